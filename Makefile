@@ -1,0 +1,89 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+TOP ?= qs_ddrc
+
+RTL_F := rtl/qs.f
+SVA_F := rtl/qs_sva.f
+WAIVERS := rtl/lint/verilator.vlt
+RTL_SRCS := $(shell sed -e 's/\#.*//' $(RTL_F) | grep -v '^\s*$$')
+SVA_SRCS := $(shell sed -e 's/\#.*//' $(SVA_F) | grep -v '^\s*$$')
+
+SIM_FLAGS := --binary --timing --assert -j $(JOBS) -O2 \
+	--x-initial unique --x-assign unique \
+	-Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
+	-CFLAGS "-O1 -std=c++17" --Mdir
+
+UNITS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
+
+.PHONY: all ci lint lint-verilator lint-slang test test-unit test-top elab model synth pnr mutants clean
+
+all: ci
+
+ci: lint test elab
+
+# lint
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@mkdir -p $(BUILD)/lint
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(WAIVERS) -f $(RTL_F) 2>&1 | tee $(BUILD)/lint/verilator.log
+	@! grep -q '^%\(Warning\|Error\)' $(BUILD)/lint/verilator.log
+
+lint-slang:
+	@mkdir -p $(BUILD)/lint
+	$(SLANG) --top $(TOP) -Weverything -Wno-unused -Wno-missing-top -Wno-implicit-net-port \
+	  -Wno-unused-but-set-variable -Wno-padded -Wno-explicit-static \
+	  --error-limit=50 -f $(RTL_F) 2>&1 | tee $(BUILD)/lint/slang.log
+	@! grep -q 'warning:\|error:' $(BUILD)/lint/slang.log
+
+# simulation
+
+test: test-unit test-top
+
+$(BUILD)/unit/%/Vtb_%: $(RTL_SRCS) $(SVA_SRCS) dv/unit/%/tb.f $(wildcard dv/unit/%/*.sv)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(SIM_FLAGS) $(dir $@)obj --top-module tb_$* -o ../Vtb_$* \
+	  -f $(RTL_F) -f $(SVA_F) -f dv/unit/$*/tb.f > $(dir $@)build.log 2>&1 || \
+	  { tail -n 40 $(dir $@)build.log; exit 1; }
+
+test-unit: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb_$(u))
+	scripts/run_tests.sh unit $(BUILD) $(UNITS)
+
+$(BUILD)/top/Vtb_top: $(RTL_SRCS) $(SVA_SRCS) dv/tb/tb.f $(wildcard dv/tb/*.sv)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(SIM_FLAGS) $(dir $@)obj --top-module tb_top -o ../Vtb_top \
+	  -f $(RTL_F) -f $(SVA_F) -f dv/tb/tb.f > $(dir $@)build.log 2>&1 || \
+	  { tail -n 40 $(dir $@)build.log; exit 1; }
+
+test-top: $(BUILD)/top/Vtb_top
+	scripts/run_tests.sh top $(BUILD) dv/tests/cases/top_tests.txt dv/tests/known_failures.txt
+
+# elaboration checks
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+# outside ci
+
+model:
+	dv/model/run_models.sh $(BUILD)/model
+
+synth:
+	syn/run_flow.sh synth $(BUILD)/syn
+
+pnr:
+	syn/run_flow.sh pnr $(BUILD)/pnr
+
+mutants:
+	scripts/run_mutants.sh $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,475 @@
+Register map
+============
+
+The register block is an APB4 slave on ``clk`` with a 12-bit byte address. Every register is 32 bits wide and word aligned. ``PREADY`` is asserted in the access phase of every transfer, so a transfer takes exactly two cycles. ``PSTRB`` selects the bytes written, and a byte lane with its strobe clear keeps its value. ``PPROT`` is ignored.
+
+A transfer answers ``PSLVERR`` and has no effect in these cases:
+
+* the address is not listed below, or is not word aligned,
+* a write to a read-only register,
+* a write to a quiescent-only register (marked Q) while the controller is running and not quiescent.
+
+The controller counts as quiescent for Q registers when ``CTRL.START`` is clear, or when ``CTRL.HOLD`` is set and ``STATUS.QUIESCENT`` reads 1. Reads never fail on a listed address. Fields not listed read as zero and ignore writes. Reset values apply after every reset of ``rst_n``.
+
+Access types: RW read-write, RO read-only, W1C write one to clear, WO write-only (reads zero), Q quiescent-only read-write.
+
+Control and status
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+     - Reset
+   * - 0x000
+     - ID
+     - RO
+     - [31:0] block identifier ``0x51534452``
+     - 0x51534452
+   * - 0x004
+     - CTRL
+     - RW
+     - [0] START, [1] HOLD, [2] SR_REQ
+     - 0
+   * - 0x008
+     - STATUS
+     - RO
+     - [0] RUNNING, [1] CFG_ERR, [2] QUIESCENT, [3] INIT_DONE, [4] SR_ACTIVE, [15:8] CFG_ERR_CAUSE
+     - 0
+   * - 0x00C
+     - INT_STATUS
+     - W1C
+     - [7:0] interrupt causes, see below
+     - 0
+   * - 0x010
+     - INT_ENABLE
+     - RW
+     - [7:0] one enable per cause
+     - 0
+
+``START`` asks the controller to run. On the rising edge of ``START`` the start-time checks below are evaluated on the current settings. If any fails, ``STATUS.CFG_ERR`` and the cause bits are set, interrupt cause 5 is raised, and the controller stays stopped until ``START`` is cleared and set again. Otherwise ``STATUS.RUNNING`` is set, the power-up sequence runs, and ``STATUS.INIT_DONE`` is set when both subchannels have finished it. Host requests are accepted before ``INIT_DONE`` and wait in the queues.
+
+``HOLD`` stops admission of new host requests. Queued requests still complete, banks are precharged and refresh continues. ``STATUS.QUIESCENT`` is 1 while ``HOLD`` is set, nothing is waiting at admission or queued, nothing is in flight to or from DRAM, and every bank is precharged.
+
+``irq`` is high while any bit of ``INT_STATUS & INT_ENABLE`` is set.
+
+.. list-table:: Interrupt causes
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+   * - 0
+     - corrected error logged
+   * - 1
+     - uncorrectable error logged
+   * - 2
+     - device marked automatically
+   * - 3
+     - mark threshold crossed on a rank that already has a mark (logged only)
+   * - 4
+     - write-back request dropped
+   * - 5
+     - start refused, configuration error
+   * - 6
+     - mode-register mailbox command done
+   * - 7
+     - poisoned line read
+
+.. list-table:: Start-time checks (STATUS.CFG_ERR_CAUSE)
+   :header-rows: 1
+
+   * - Bit
+     - Check that fails
+   * - 8
+     - two address-map runs overlap
+   * - 9
+     - the address-map runs do not cover exactly line-address bits 0 to N-1, where N is the sum of the run widths
+   * - 10
+     - ``CWL + PHY_WRLAT`` is less than 32 nCK
+   * - 11
+     - ECC mode or refresh mode holds a reserved encoding
+   * - 12
+     - a timing value that must be nonzero is zero (tRCD, tRP, tRAS, tRC, tCCD_S, tCCD_L, tRFC1, tREFI1)
+   * - 13
+     - the reserved read or write entries of the four ports and the RAS manager exceed the queue size less four
+
+DRAM configuration (quiescent-only)
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+     - Reset
+   * - 0x020
+     - DRAM_CFG
+     - Q
+     - [0] RANK2 (two ranks), [3:2] DENSITY (0 8 Gb, 1 16 Gb, 2 32 Gb, 3 64 Gb), [5:4] ECC_MODE (0 off, 1 detect, 2 correct), [7:6] REF_MODE (0 1x REFab, 1 2x REFab, 2 2x REFsb), [9:8] PAGE_POLICY (0 open, 1 closed, 2 adaptive)
+     - 0x00000224
+   * - 0x024
+     - PHY_LAT
+     - Q
+     - [5:0] PHY_WRLAT in nCK, [15:8] PHY_RDLAT in nCK
+     - 0x00001008
+   * - 0x030
+     - AMAP_OFF0
+     - Q
+     - [5:0] SC_OFF, [13:8] RANK_OFF, [21:16] BG_OFF, [29:24] BA_OFF
+     - 0x04011D00
+   * - 0x034
+     - AMAP_OFF1
+     - Q
+     - [5:0] ROW_OFF, [13:8] COL_LO_OFF, [18:16] COL_LO_W, [29:24] COL_HI_OFF
+     - 0x0600000D
+   * - 0x038
+     - AMAP_XOR_SC
+     - Q
+     - [17:0] row-bit mask for the subchannel bit
+     - 0
+   * - 0x03C
+     - AMAP_XOR_RANK
+     - Q
+     - [17:0] row-bit mask for the rank bit
+     - 0
+   * - 0x040, 0x044, 0x048
+     - AMAP_XOR_BG0..2
+     - Q
+     - [17:0] row-bit mask for bank-group bit 0, 1, 2
+     - 0
+   * - 0x04C, 0x050
+     - AMAP_XOR_BA0..1
+     - Q
+     - [17:0] row-bit mask for bank bit 0, 1
+     - 0
+
+The reset address map suits one rank of 16 Gb devices. The subchannel is line-address bit 0, the bank group bits 1 to 3, the bank bits 4 and 5, the column bits 6 to 12 and the row bits 13 to 28. The low column run is empty, and the rank run has width zero because RANK2 is clear.
+
+Timing (quiescent-only, all values in nCK)
+-------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - [7:0]
+     - [15:8]
+     - [23:16]
+     - [31:24]
+   * - 0x060
+     - TIMING0
+     - CL
+     - CWL
+     - tRCD
+     - tRP
+   * - 0x064
+     - TIMING1
+     - tRAS
+     - tRTP
+     - tWR
+     - tFAW
+   * - 0x068
+     - TIMING2
+     - tRC
+     - tRRD_S
+     - tRRD_L
+     - tCCD_S
+   * - 0x06C
+     - TIMING3
+     - tCCD_L
+     - tCCD_L_WR
+     - tWTR_S
+     - tWTR_L
+   * - 0x070
+     - TIMING4
+     - tRTW
+     - tRTRS
+     - tMRD
+     - tMRR
+   * - 0x074
+     - TIMING5
+     - tRFC1 [11:0]
+     -
+     - tRFC2 [27:16]
+     -
+   * - 0x078
+     - TIMING6
+     - tRFCsb [11:0]
+     -
+     - tREFSBRD [23:16]
+     -
+   * - 0x07C
+     - TIMING7
+     - tREFI1 [15:0]
+     -
+     - tREFI2 [31:16]
+     -
+   * - 0x080
+     - TIMING8
+     - tRFMab [11:0]
+     -
+     - tRFMsb [27:16]
+     -
+   * - 0x084
+     - TIMING9
+     - tXS [11:0]
+     -
+     - tXP [23:16]
+     - tPD [31:24]
+   * - 0x088
+     - TIMING10
+     - tZQCAL [15:0]
+     -
+     - tZQLAT [23:16]
+     -
+
+tRTW is the minimum distance from a RD to a WR on the same subchannel, and tRTRS the extra gap between data bursts of different ranks. tPD is the minimum time between power-down entry and exit. The reset values are the performance timing set of the design description (CL 48, CWL 46, tRCD 47, tRP 47, tRAS 93, tRC 140, tRRD_S 8, tRRD_L 15, tFAW 32, tCCD_S 8, tCCD_L 15, tCCD_L_WR 58, tWTR_S 8, tWTR_L 29, tRTP 22, tWR 87, tRFC1 850, tRFC2 461, tRFCsb 375, tREFI1 11232, tREFI2 5616), with tRTW 14, tRTRS 2, tMRD 34, tMRR 34, tREFSBRD 87, tRFMab 850, tRFMsb 375, tXS 870, tXP 22, tPD 22, tZQCAL 2880 and tZQLAT 87.
+
+Refresh and row hammer
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+     - Reset
+   * - 0x090
+     - REF_CFG
+     - Q
+     - [3:0] POSTPONE_MAX (refreshes that may be postponed), [7:4] PULLIN_MAX (refreshes that may be pulled in)
+     - 0x00000044
+   * - 0x0A0
+     - RH_RAA
+     - RW
+     - [9:0] RAAIMT, [25:16] RAAMMT
+     - 0x00600020
+   * - 0x0A4
+     - RH_RAA_DEC
+     - RW
+     - [9:0] RAA decrement per REF
+     - 0x00000020
+   * - 0x0A8
+     - RH_ROW
+     - RW
+     - [15:0] ROW_REQ_LEVEL, [31:16] ROW_THRESHOLD
+     - 0x04000300
+
+Scheduler
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+     - Reset
+   * - 0x0B0
+     - SCHED0
+     - RW
+     - [6:0] WQ_HIGH, [14:8] WQ_LOW, [21:16] MIN_BATCH, [29:24] HIT_CAP
+     - 0x10081030
+   * - 0x0B4
+     - SCHED1
+     - RW
+     - [3:0] RANK_SWITCH_LIMIT, [31:16] ESC_AGE in cycles
+     - 0x01000008
+
+QoS and admission
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+     - Reset
+   * - 0x0C0 + 4p
+     - QOS_PORTp (p = 0 to 3)
+     - RW
+     - [3:0] WEIGHT, [5:4] CLASS (1 low, 2 normal, 3 high), [12:8] RSV_RD, [20:16] RSV_WR (entries per subchannel)
+     - 0x00040421
+   * - 0x0D0
+     - QOS_RAS
+     - RW
+     - [4:0] RSV_RD, [12:8] RSV_WR, [19:16] SCRUB_WEIGHT
+     - 0x00010202
+   * - 0x0D4
+     - QOS_COST
+     - RW
+     - [7:0] ACT_COST in data-bus cycles
+     - 0x00000002
+   * - 0x0D8
+     - HAMMER0
+     - RW
+     - [15:0] HAMMER_BUDGET, [23:16] HAMMER_REFILL per 64 cycles
+     - 0x00100400
+   * - 0x0DC
+     - HAMMER1
+     - RW
+     - [15:0] THROTTLE_INTERVAL in cycles
+     - 0x00000010
+
+Class value 0 is reserved for the patrol scrub and reads back as written, but a port programmed with it is served as low.
+
+Power and initialization
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+     - Reset
+   * - 0x0E0
+     - PWR_PD
+     - RW
+     - [15:0] PD_IDLE cycles before power-down, 0 disables
+     - 0
+   * - 0x0E4
+     - PWR_SR
+     - RW
+     - [23:0] SR_IDLE cycles before self-refresh, 0 disables
+     - 0
+   * - 0x0F0
+     - INIT_CFG
+     - Q
+     - [15:0] RESET_CYCLES (dfi_reset_n low), [20:16] MR_COUNT (table entries written at power-up)
+     - 0x00000010
+   * - 0x0F4
+     - INIT_CKE
+     - Q
+     - [15:0] CKE_CYCLES (wait after dfi_init_complete before the first command)
+     - 0x00000010
+   * - 0x0F8
+     - MR_CMD
+     - RW
+     - [7:0] ADDR, [15:8] DATA, [16] READ, [17] RANK, [18] SC, [31] GO (write 1 to issue, reads as busy)
+     - 0
+   * - 0x0FC
+     - MR_STATUS
+     - RO
+     - [0] BUSY, [15:8] read data of the last MRR
+     - 0
+   * - 0x300 + 4i
+     - MR_TABLEi (i = 0 to 15)
+     - Q
+     - [7:0] mode-register address, [15:8] data, written to every configured rank of both subchannels in table order
+     - 0
+
+RAS
+---
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+     - Reset
+   * - 0x100
+     - RAS_CFG
+     - RW
+     - [15:0] MARK_THRESHOLD, [16] AUTO_MARK, [17] WRITEBACK_EN
+     - 0x00030400
+   * - 0x104
+     - SCRUB_CFG
+     - RW
+     - [0] SCRUB_EN, [31:8] SCRUB_INTERVAL in cycles between scrub reads
+     - 0
+   * - 0x108 + 4(2s + r)
+     - MARK_s_r (subchannel s, rank r)
+     - RW
+     - [0] VALID, [7:4] DEVICE (0 to 9)
+     - 0
+   * - 0x120
+     - ERR_FIRST_INFO
+     - RO
+     - [0] VALID, [2:1] KIND (0 corrected, 1 uncorrectable, 2 poisoned, 3 detected), [3] SC, [7:4] DEVICE, [10:8] SOURCE (0 to 3 port, 4 RAS)
+     - 0
+   * - 0x124
+     - ERR_FIRST_ADDR
+     - RO
+     - [6:0] COL, [24:7] ROW, [26:25] BANK, [29:27] BANK_GROUP, [30] RANK
+     - 0
+   * - 0x128
+     - ERR_LAST_INFO
+     - RO
+     - as ERR_FIRST_INFO
+     - 0
+   * - 0x12C
+     - ERR_LAST_ADDR
+     - RO
+     - as ERR_FIRST_ADDR
+     - 0
+   * - 0x130
+     - ERR_CLEAR
+     - WO
+     - [0] write 1 to clear both log entries
+     - 0
+   * - 0x134
+     - WB_DROPPED
+     - RO
+     - [15:0] write-back requests dropped
+     - 0
+   * - 0x200 + 4(16(2s + r) + d)
+     - DEV_CNT_s_r_d (device d = 0 to 9)
+     - RO
+     - [15:0] corrected symbols, saturating
+     - 0
+
+Event counters
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x400
+     - CYCLES
+     - RO
+     - [31:0] cycles since reset, wrapping
+   * - 0x410 + 0x20s
+     - ACT_CNT_s
+     - RO
+     - ACT commands on subchannel s
+   * - 0x414 + 0x20s
+     - RD_CNT_s
+     - RO
+     - RD and RDA commands
+   * - 0x418 + 0x20s
+     - WR_CNT_s
+     - RO
+     - WR and WRA commands
+   * - 0x41C + 0x20s
+     - REFAB_CNT_s
+     - RO
+     - REFab commands
+   * - 0x420 + 0x20s
+     - REFSB_CNT_s
+     - RO
+     - REFsb commands
+   * - 0x424 + 0x20s
+     - RFM_CNT_s
+     - RO
+     - RFM commands
+
+Event counters are 32 bits, wrap, and reset only with ``rst_n``.

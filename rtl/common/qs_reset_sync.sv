@@ -1,0 +1,19 @@
+module qs_reset_sync #(
+    parameter int unsigned STAGES = 2
+) (
+    input  logic clk,
+    input  logic rst_in_n,
+    output logic rst_out_n
+);
+
+  logic [STAGES-1:0] sync_q;
+
+  // asynchronous assertion, synchronous deassertion
+  always_ff @(posedge clk or negedge rst_in_n) begin
+    if (!rst_in_n) sync_q <= '0;
+    else sync_q <= {sync_q[STAGES-2:0], 1'b1};
+  end
+
+  assign rst_out_n = sync_q[STAGES-1];
+
+endmodule
