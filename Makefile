@@ -47,11 +47,14 @@ lint-slang:
 
 test: test-unit test-top
 
-$(BUILD)/unit/%/Vtb_%: $(RTL_SRCS) $(SVA_SRCS) dv/unit/%/tb.f $(wildcard dv/unit/%/*.sv)
-	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) $(dir $@)obj --top-module tb_$* -o ../Vtb_$* \
-	  -f $(RTL_F) -f $(SVA_F) -f dv/unit/$*/tb.f > $(dir $@)build.log 2>&1 || \
-	  { tail -n 40 $(dir $@)build.log; exit 1; }
+define unit_rule
+$(BUILD)/unit/$(1)/Vtb_$(1): $(RTL_SRCS) $(SVA_SRCS) dv/unit/$(1)/tb.f $$(shell cat dv/unit/$(1)/tb.f)
+	@mkdir -p $$(dir $$@)
+	$(VERILATOR) $(SIM_FLAGS) $$(dir $$@)obj --top-module tb_$(1) -o ../Vtb_$(1) \
+	  -f $(RTL_F) -f $(SVA_F) -f dv/unit/$(1)/tb.f > $$(dir $$@)build.log 2>&1 || \
+	  { tail -n 40 $$(dir $$@)build.log; exit 1; }
+endef
+$(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 
 test-unit: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb_$(u))
 	scripts/run_tests.sh unit $(BUILD) $(UNITS)

@@ -1,0 +1,1 @@
+dv/unit/host_port/tb_host_port.sv
