@@ -39,7 +39,7 @@ lint-verilator:
 lint-slang:
 	@mkdir -p $(BUILD)/lint
 	$(SLANG) --top $(TOP) -Weverything -Wno-unused -Wno-missing-top -Wno-implicit-net-port \
-	  -Wno-unused-but-set-variable -Wno-padded -Wno-explicit-static \
+	  -Wno-unused-but-set-variable -Wno-explicit-static \
 	  --error-limit=50 -f $(RTL_F) 2>&1 | tee $(BUILD)/lint/slang.log
 	@! grep -q 'warning:\|error:' $(BUILD)/lint/slang.log
 

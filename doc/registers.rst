@@ -50,7 +50,7 @@ Control and status
      - [7:0] one enable per cause
      - 0
 
-``START`` asks the controller to run. On the rising edge of ``START`` the start-time checks below are evaluated on the current settings. If any fails, ``STATUS.CFG_ERR`` and the cause bits are set, interrupt cause 5 is raised, and the controller stays stopped until ``START`` is cleared and set again. Otherwise ``STATUS.RUNNING`` is set, the power-up sequence runs, and ``STATUS.INIT_DONE`` is set when both subchannels have finished it. Host requests are accepted before ``INIT_DONE`` and wait in the queues.
+``START`` asks the controller to run. On the rising edge of ``START`` the start-time checks below are evaluated on the current settings, which takes three cycles. ``STATUS.CFG_ERR`` and the cause bits are updated at every rising edge and kept when ``START`` is cleared. If any check fails, interrupt cause 5 is raised and the controller stays stopped, with the Q registers locked, until ``START`` is cleared and set again. Clearing ``START`` stops the controller: both subchannels return to their reset state with ``dfi_reset_n`` low, and setting ``START`` again reruns power-up. Otherwise ``STATUS.RUNNING`` is set, the power-up sequence runs, and ``STATUS.INIT_DONE`` is set when both subchannels have finished it. Host requests are accepted before ``INIT_DONE`` and wait in the queues.
 
 ``HOLD`` stops admission of new host requests. Queued requests still complete, banks are precharged and refresh continues. ``STATUS.QUIESCENT`` is 1 while ``HOLD`` is set, nothing is waiting at admission or queued, nothing is in flight to or from DRAM, and every bank is precharged.
 
@@ -84,15 +84,15 @@ Control and status
    * - Bit
      - Check that fails
    * - 8
-     - two address-map runs overlap
+     - two address-map runs overlap (an overlap also leaves a bit uncovered, so bit 9 is set with it)
    * - 9
      - the address-map runs do not cover exactly line-address bits 0 to N-1, where N is the sum of the run widths
    * - 10
      - ``CWL + PHY_WRLAT`` is less than 32 nCK
    * - 11
-     - ECC mode or refresh mode holds a reserved encoding
+     - ECC mode, refresh mode or page policy holds a reserved encoding
    * - 12
-     - a timing value that must be nonzero is zero (tRCD, tRP, tRAS, tRC, tCCD_S, tCCD_L, tRFC1, tREFI1)
+     - a timing value that must be nonzero is zero (tRCD, tRP, tRAS, tRC, tCCD_S, tCCD_L, tRFC1, tREFI1, and tRFC2 and tREFI2 in the 2x modes, tRFCsb with REFsb)
    * - 13
      - the reserved read or write entries of the four ports and the RAS manager exceed the queue size less four
 
@@ -348,7 +348,7 @@ Power and initialization
    * - 0x0F0
      - INIT_CFG
      - Q
-     - [15:0] RESET_CYCLES (dfi_reset_n low), [20:16] MR_COUNT (table entries written at power-up)
+     - [15:0] RESET_CYCLES (dfi_reset_n low), [20:16] MR_COUNT (table entries written at power-up; values above 16 are taken as 16)
      - 0x00000010
    * - 0x0F4
      - INIT_CKE
@@ -358,7 +358,7 @@ Power and initialization
    * - 0x0F8
      - MR_CMD
      - RW
-     - [7:0] ADDR, [15:8] DATA, [16] READ, [17] RANK, [18] SC, [31] GO (write 1 to issue, reads as busy)
+     - [7:0] ADDR, [15:8] DATA, [16] READ, [17] RANK, [18] SC, [31] GO (write 1 to issue, reads as busy; a GO while busy is ignored, and a command issued while the controller is stopped completes at once with data 0)
      - 0
    * - 0x0FC
      - MR_STATUS
@@ -395,7 +395,7 @@ RAS
    * - 0x108 + 4(2s + r)
      - MARK_s_r (subchannel s, rank r)
      - RW
-     - [0] VALID, [7:4] DEVICE (0 to 9)
+     - [0] VALID, [7:4] DEVICE (0 to 9; 10 to 15 are reserved and must not be written)
      - 0
    * - 0x120
      - ERR_FIRST_INFO
@@ -432,6 +432,8 @@ RAS
      - RO
      - [15:0] corrected symbols, saturating
      - 0
+
+Periodic ZQ calibration has no interval register yet, because periodic ZQ is not built. tZQCAL is the calibration time after a ZQCAL start.
 
 Event counters
 --------------

@@ -1,0 +1,1 @@
+dv/unit/init_power/tb_init_power.sv

@@ -1,0 +1,1 @@
+dv/unit/refresh_rh/tb_refresh_rh.sv

@@ -1,0 +1,20 @@
+bind qs_regs qs_regs_chk u_regs_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .psel               (psel),
+    .penable            (penable),
+    .pwrite             (pwrite),
+    .pready             (pready),
+    .pslverr            (pslverr),
+    .start              (cfg.start),
+    .ctrl_start         (ctrl_start),
+    .running_q          (running_q),
+    .cfg_err_q          (cfg_err_q),
+    .check_busy_q       (check_busy_q),
+    .quiescent_write    (quiescent_write),
+    .quiescent_access_ok(quiescent_access_ok),
+    .mr_busy_q          (mr_busy_q),
+    .mr_req_valid       (reg_sc_mr_req.valid),
+    .reg_ras_mark_wr    (reg_ras_mark_wr),
+    .reg_ras_log_clear  (reg_ras_log_clear)
+);
