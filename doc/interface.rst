@@ -337,12 +337,14 @@ Refresh
 
 In the 1x mode every rank receives REFab. Per rank, the refresh credit is the number of tREFI1 intervals elapsed since the rank's power-up sequence ended (its ZQCAL latch) minus the number of REFab commands it received. The controller keeps the credit between -PULLIN_MAX and POSTPONE_MAX at every moment. It postpones refresh while the rank has queued work and pulls refresh in while it is idle. A refresh that becomes urgent stops new ACTs to the rank, lets open banks finish their current access, closes them and refreshes, which can end a row-hit streak.
 
+Each bank has a rolling accumulated activation (RAA) count. An ACT adds one, a REFab covering the bank subtracts RH_RAA_DEC and an RFM covering the bank subtracts RAAIMT, each floored at zero. The controller requests an RFM while the count is at or above RAAIMT and issues no ACT that would take the count past RAAMMT.
+
 For the row-activation check of a device model, each REFab refreshes the next rows/8192 rows of every bank of the rank, in row order and wrapping, and an RFM refreshes the neighbours of every row of the banks it covers.
 
 ECC
 ---
 
-The code is RS(80,64) over GF(2^8) with field polynomial x^8+x^4+x^3+x^2+1, primitive element x and generator roots alpha^1 to alpha^16, systematic with the 64 message symbols first, as built by galois ReedSolomon(80, 64) with its defaults. Codeword symbol i is galois' codeword element i.
+The code is RS(80,64) over GF(2^8) with field polynomial x^8+x^4+x^3+x^2+1, primitive element x and generator roots alpha^1 to alpha^16, systematic with the 64 message symbols first. In galois it is ReedSolomon(255, 239) with its defaults, shortened to 64 message symbols. galois refuses ReedSolomon(80, 64) itself, because its default field for n = 80 is GF(2^7) and 80 does not divide 255. Codeword symbol i is element i of galois' shortened codeword.
 
 A burst has ten x4 devices. Device d (0 to 7) drives DQ[4d+3:4d], and devices 8 and 9 drive CB[3:0] and CB[7:4]. Symbol j of device d is its nibble on beat 2j (low half) and beat 2j+1 (high half). Codeword symbol 8d+j is symbol j of device d, so devices 8 and 9 carry the 16 check symbols. Byte 4b+k of a line travels on DQ[8k+7:8k] in beat b.
 
@@ -361,6 +363,8 @@ A burst has ten x4 devices. Device d (0 to 7) drives DQ[4d+3:4d], and devices 8 
    * - correct
      - check symbols written
      - up to eight symbol errors corrected and returned OKAY, corrected symbols counted per device; otherwise SLVERR with RUSER set
+
+Device marks are set per subchannel and rank, one device each, by software through the MARK registers. A device that is marked automatically must have shown corrected errors on at least the programmed number of distinct lines, because a single stuck cell read repeatedly would otherwise mark a healthy device. Only software moves or clears a mark.
 
 A poisoned line carries a fixed pattern added to its check symbols. Its syndrome is recognised exactly, and a read answers SLVERR with RUSER set. A partial write over a line whose old data is uncorrectable or poisoned is written poisoned.
 

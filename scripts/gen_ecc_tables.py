@@ -4,7 +4,8 @@
 The code is over GF(2^8) with field polynomial x^8+x^4+x^3+x^2+1, primitive
 element x and generator roots alpha^1 to alpha^16. Codeword element i is the
 coefficient of x^(79-i), message symbols first. The tables are computed here
-from that definition alone; scripts/gen_ecc_vectors.py checks them against galois.
+from that definition alone, and the ECC unit testbench checks the encoder and
+syndrome built from them against the galois vectors.
 
 Usage: scripts/gen_ecc_tables.py [output.sv]
 """
@@ -138,7 +139,9 @@ def main():
         "  // multiplicative inverse, zero maps to zero",
         packed("ECC_GF_INV", 256, inv_rows, 8),
         "",
-        "  // every check symbol of a poisoned line is inverted",
+        "  // poison inverts every check symbol. the syndrome of that pattern is the same on every",
+        "  // codeword and belongs to no error of eight or fewer symbols, so a poisoned line is",
+        "  // recognised exactly and never corrected",
         f"  localparam logic [{8 * NROOTS}-1:0] ECC_POISON_CHECK = {{{NROOTS}{{8'h{POISON_SYMBOL:02x}}}}};",
         f"  localparam logic [{8 * NROOTS}-1:0] ECC_POISON_SYN = {8 * NROOTS}'h{poison_syndrome():032x};",
         "",

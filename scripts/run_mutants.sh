@@ -41,7 +41,7 @@ PY
   outcome=survived
   for seed in $seeds; do
     log="$work/run$seed.log"
-    (cd "$work" && timeout 600 "build/unit/$test/Vtb_$test" +verilator+rand+reset+2 "+seed=$seed" > "run$seed.log" 2>&1)
+    (cd "$work" && timeout 600 "build/unit/$test/Vtb_$test" +verilator+rand+reset+2 +verilator+error+limit+100000 "+seed=$seed" > "run$seed.log" 2>&1)
     status=$?
     if [ $status -eq 124 ]; then
       outcome=timeout

@@ -14,7 +14,7 @@ failures=()
 run_one() {
   local name=$1 exe=$2 log=$3
   shift 3
-  if timeout 900 "$exe" +verilator+rand+reset+2 "$@" > "$log" 2>&1 && grep -q '^TEST PASSED' "$log"; then
+  if timeout 900 "$exe" +verilator+rand+reset+2 +verilator+error+limit+100000 "$@" > "$log" 2>&1 && grep -q '^TEST PASSED' "$log"; then
     return 0
   fi
   return 1
