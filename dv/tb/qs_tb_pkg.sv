@@ -3,16 +3,16 @@ package qs_tb_pkg;
 
   // what the device model needs to know of the programmed configuration
   typedef struct packed {
-    logic            rank2;
-    qs_density_e     density;
-    qs_ref_mode_e    ref_mode;
-    qs_timing_cfg_t  timing;
-    logic [3:0]      postpone_max;
-    logic [3:0]      pullin_max;
-    logic [9:0]      raaimt;
-    logic [9:0]      raammt;
-    logic [9:0]      raa_ref_dec;
-    logic [15:0]     row_threshold;
+    logic           rank2;
+    qs_density_e    density;
+    qs_ref_mode_e   ref_mode;
+    qs_timing_cfg_t timing;
+    logic [3:0]     postpone_max;
+    logic [3:0]     pullin_max;
+    logic [9:0]     raaimt;
+    logic [9:0]     raammt;
+    logic [9:0]     raa_ref_dec;
+    logic [15:0]    row_threshold;
   } tb_dram_cfg_t;
 
   // performance timing set of the design description, 2 ranks of 16 Gb x4
@@ -150,8 +150,989 @@ package qs_tb_pkg;
   typedef logic [BURST_BEATS*BEAT_W-1:0] tb_burst_t;
 
   // device d drives the nibble at bit 4d of every beat, CB included
-  function automatic int unsigned tb_dev_bit(int unsigned beat, int unsigned dev, int unsigned nibble_bit);
+  function automatic int unsigned tb_dev_bit(int unsigned beat, int unsigned dev,
+                                             int unsigned nibble_bit);
     return beat * BEAT_W + dev * 4 + nibble_bit;
   endfunction
+
+  // device and PHY model of one subchannel, wrapped by the tb_ddr5_subch module. It sits in this
+  // package so that every testbench compiling the package has it.
+  /* verilator lint_off DECLFILENAME */
+  // api arguments are plain ints narrowed to the field widths on use
+  /* verilator lint_off UNUSEDSIGNAL */
+  class tb_ddr5_device;
+
+    localparam longint NEVER = -(64'sd1 <<< 40);
+    localparam int unsigned INIT_DELAY = 4;
+    localparam int unsigned NUM_BG_TOTAL = NUM_RANKS * NUM_BG;
+
+    typedef logic [RANK_W+BG_W+BA_W+ROW_W+COL_W-1:0] burst_key_t;
+
+    typedef struct packed {
+      qs_dfi_cmd_t cmd;
+      longint      ck;
+    } event_t;
+
+    typedef struct {
+      burst_key_t key;
+      tb_burst_t  data;
+      logic [7:0] got;
+      bit         missing_flagged;
+      event_t     source;
+    } wr_burst_t;
+
+    typedef struct {
+      burst_key_t key;
+      tb_burst_t  data;
+      bit         deferred;
+      bit         is_mrr;
+      int         rank;
+    } rd_burst_t;
+
+    // inputs and outputs of the current cycle
+    tb_dram_cfg_t cfg;
+    int unsigned sc_id;
+    int unsigned violations;
+    bit init_complete;
+    bit ready;
+    qs_dfi_cmd_t [NUM_SLOTS-1:0] cmd_in;
+    logic [NUM_SLOTS-1:0][PHASE_DATA_W-1:0] wrdata;
+    logic [NUM_SLOTS-1:0] wrdata_en;
+    logic [NUM_SLOTS-1:0][PHASE_DATA_W-1:0] rddata;
+    logic [NUM_SLOTS-1:0] rddata_valid;
+
+    // rule families
+    bit check_timing;
+    bit check_refresh;
+    bit check_hammer;
+
+    // violation bookkeeping
+    int unsigned rule_count[string];
+    string last_rule;
+
+    // statistics, cleared by stats_clear()
+    longint unsigned stat_cmd_count[32];
+    longint unsigned stat_rd_phases;
+    longint unsigned stat_wr_phases;
+    longint unsigned stat_total_phases;
+    longint unsigned stat_refab_count[NUM_RANKS];
+    longint unsigned stat_refsb_count[NUM_RANKS];
+    longint unsigned stat_rfm_count[NUM_RANKS];
+    int unsigned stat_max_row_acts;
+
+    longint cycle;
+    int unsigned init_countdown;
+    bit reset_seen_high;
+    bit second_slot_pending;
+    event_t second_slot_owner;
+    bit extra_run;
+
+    // bank state
+    bit bank_open[NUM_BANKS];
+    int unsigned bank_row[NUM_BANKS];
+    event_t bank_act[NUM_BANKS];
+    event_t bank_pre[NUM_BANKS];
+    event_t bank_rd[NUM_BANKS];
+    event_t bank_wr[NUM_BANKS];
+    int unsigned bank_raa[NUM_BANKS];
+    int unsigned sweep_row[NUM_BANKS];
+
+    // activations of a row since each neighbour was last refreshed
+    int unsigned acts_since_lower[NUM_BANKS][int unsigned];
+    int unsigned acts_since_upper[NUM_BANKS][int unsigned];
+
+    // bank-group and rank history
+    event_t group_act[NUM_BG_TOTAL];
+    event_t group_rd[NUM_BG_TOTAL];
+    event_t group_wr[NUM_BG_TOTAL];
+    event_t faw_window[NUM_RANKS][4];
+    event_t rank_rd[NUM_RANKS];
+    event_t rank_wr[NUM_RANKS];
+    event_t rank_refab[NUM_RANKS];
+    event_t rank_rfmab[NUM_RANKS];
+    event_t rank_mrw[NUM_RANKS];
+    event_t rank_mrr[NUM_RANKS];
+    event_t rank_zq_start[NUM_RANKS];
+    event_t rank_zq_latch[NUM_RANKS];
+    event_t rank_pde[NUM_RANKS];
+    event_t rank_pdx[NUM_RANKS];
+    event_t rank_sre[NUM_RANKS];
+    event_t rank_srx[NUM_RANKS];
+    event_t rank_refsb[NUM_RANKS][NUM_BA];
+    event_t rank_rfmsb[NUM_RANKS][NUM_BA];
+    bit rank_power_down[NUM_RANKS];
+    bit rank_self_refresh[NUM_RANKS];
+    logic [MR_DATA_W-1:0] mode_reg[NUM_RANKS][256];
+
+    // refresh credit
+    longint refresh_origin[NUM_RANKS];
+    longint refresh_sr_time[NUM_RANKS];
+    longint refresh_done[NUM_RANKS][NUM_BA];
+    bit refresh_over[NUM_RANKS];
+
+    // contents and faults
+    tb_burst_t memory[burst_key_t];
+    tb_burst_t flip_mask[burst_key_t];
+    tb_burst_t stuck_mask[burst_key_t];
+    tb_burst_t stuck_value[burst_key_t];
+    int fail_mode[NUM_RANKS][NUM_DEV];
+
+    // data in flight
+    longint wr_expect[longint];
+    wr_burst_t wr_pending[longint];
+    int unsigned wr_pending_keys[burst_key_t];
+    longint rd_phase_start[longint];
+    rd_burst_t rd_pending[longint];
+
+    // helpers
+
+    function int bank_of(int rank, int bg, int ba);
+      return (rank * NUM_BG + bg) * NUM_BA + ba;
+    endfunction
+
+    function int group_of(int rank, int bg);
+      return rank * NUM_BG + bg;
+    endfunction
+
+    function burst_key_t key_of(int rank, int bg, int ba, int row, int col);
+      return {rank[RANK_W-1:0], bg[BG_W-1:0], ba[BA_W-1:0], row[ROW_W-1:0], col[COL_W-1:0]};
+    endfunction
+
+    function int unsigned num_rows();
+      return 32'd1 << qs_row_bits(cfg.density);
+    endfunction
+
+    function int unsigned num_ba();
+      return 32'd1 << qs_ba_bits(cfg.density);
+    endfunction
+
+    function bit two_slot(qs_cmd_e c);
+      return c inside {CMD_ACT, CMD_RD, CMD_WR, CMD_MRW, CMD_MRR};
+    endfunction
+
+    function string cmd_text(qs_dfi_cmd_t c);
+      string name;
+      name = c.cmd.name();
+      if (name == "") name = $sformatf("CMD%0d", c.cmd);
+      else name = name.substr(4, name.len() - 1);
+      if (c.cmd inside {CMD_RD, CMD_WR} && c.ap) name = {name, "A"};
+      case (c.cmd)
+        CMD_ACT: return $sformatf("ACT r%0d bg%0d ba%0d row 0x%0h", c.rank, c.bg, c.ba, c.row);
+        CMD_RD, CMD_WR:
+        return $sformatf("%s r%0d bg%0d ba%0d col %0d", name, c.rank, c.bg, c.ba, c.col);
+        CMD_PRE, CMD_REFSB, CMD_RFMSB, CMD_PRESB:
+        return $sformatf("%s r%0d bg%0d ba%0d", name, c.rank, c.bg, c.ba);
+        CMD_MRW, CMD_MRR:
+        return $sformatf("%s r%0d mr%0d 0x%02h", name, c.rank, c.mr_addr, c.mr_data);
+        CMD_MPC: return $sformatf("MPC r%0d op 0x%02h", c.rank, c.mpc_op);
+        default: return $sformatf("%s r%0d", name, c.rank);
+      endcase
+    endfunction
+
+    function void flag(string rule, qs_dfi_cmd_t c, longint t, event_t earlier);
+      string text;
+      if (earlier.ck == NEVER) text = "";
+      else text = $sformatf(", after %s at nCK %0d", cmd_text(earlier.cmd), earlier.ck);
+      violations++;
+      if (rule_count.exists(rule)) rule_count[rule]++;
+      else rule_count[rule] = 1;
+      last_rule = rule;
+      $error("sc%0d cycle %0d nCK %0d: %s broken by %s%s", sc_id, t / 8, t, rule, cmd_text(c),
+             text);
+    endfunction
+
+    function event_t no_event();
+      event_t e;
+      e = '0;
+      e.ck = NEVER;
+      return e;
+    endfunction
+
+    function event_t make_event(qs_dfi_cmd_t c, longint t);
+      event_t e;
+      e.cmd = c;
+      e.ck  = t;
+      return e;
+    endfunction
+
+    // flags rule when c at t comes less than gap nCK after earlier
+    function void need_gap(bit enabled, string rule, qs_dfi_cmd_t c, longint t, event_t earlier,
+                           longint gap);
+      if (!enabled || earlier.ck == NEVER) return;
+      if (t - earlier.ck < gap) flag(rule, c, t, earlier);
+    endfunction
+
+    function event_t later_of(event_t a, event_t b);
+      return (b.ck > a.ck) ? b : a;
+    endfunction
+
+    function tb_burst_t stored_burst(burst_key_t key);
+      tb_burst_t data;
+      data = memory.exists(key) ? memory[key] : '0;
+      if (flip_mask.exists(key)) data ^= flip_mask[key];
+      if (stuck_mask.exists(key))
+        data = (data & ~stuck_mask[key]) | (stuck_value[key] & stuck_mask[key]);
+      return data;
+    endfunction
+
+    // earliest time a PRE to bank b would be legal
+    function longint earliest_pre(int b);
+      longint at;
+      at = bank_act[b].ck + longint'(cfg.timing.ras);
+      if (bank_rd[b].ck >= bank_act[b].ck && bank_rd[b].ck + longint'(cfg.timing.rtp) > at)
+        at = bank_rd[b].ck + longint'(cfg.timing.rtp);
+      if (bank_wr[b].ck >= bank_act[b].ck &&
+          bank_wr[b].ck + longint'(cfg.timing.cwl) + 8 + longint'(cfg.timing.wr) > at)
+        at = bank_wr[b].ck + longint'(cfg.timing.cwl) + 8 + longint'(cfg.timing.wr);
+      return at;
+    endfunction
+
+    // state reset, also taken when the DRAM reset is asserted because the DRAM loses its contents
+    function void clear_device();
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        bank_open[b] = 1'b0;
+        bank_row[b]  = 0;
+        bank_act[b]  = no_event();
+        bank_pre[b]  = no_event();
+        bank_rd[b]   = no_event();
+        bank_wr[b]   = no_event();
+        bank_raa[b]  = 0;
+        sweep_row[b] = 0;
+        acts_since_lower[b].delete();
+        acts_since_upper[b].delete();
+      end
+      for (int g = 0; g < NUM_BG_TOTAL; g++) begin
+        group_act[g] = no_event();
+        group_rd[g]  = no_event();
+        group_wr[g]  = no_event();
+      end
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        for (int i = 0; i < 4; i++) faw_window[r][i] = no_event();
+        rank_rd[r] = no_event();
+        rank_wr[r] = no_event();
+        rank_refab[r] = no_event();
+        rank_rfmab[r] = no_event();
+        rank_mrw[r] = no_event();
+        rank_mrr[r] = no_event();
+        rank_zq_start[r] = no_event();
+        rank_zq_latch[r] = no_event();
+        rank_pde[r] = no_event();
+        rank_pdx[r] = no_event();
+        rank_sre[r] = no_event();
+        rank_srx[r] = no_event();
+        for (int i = 0; i < NUM_BA; i++) begin
+          rank_refsb[r][i]   = no_event();
+          rank_rfmsb[r][i]   = no_event();
+          refresh_done[r][i] = 0;
+        end
+        rank_power_down[r]   = 1'b0;
+        rank_self_refresh[r] = 1'b0;
+        for (int a = 0; a < 256; a++) mode_reg[r][a] = '0;
+        refresh_origin[r] = NEVER;
+        refresh_sr_time[r] = 0;
+        refresh_over[r] = 1'b0;
+      end
+      memory.delete();
+      flip_mask.delete();
+      wr_expect.delete();
+      wr_pending.delete();
+      wr_pending_keys.delete();
+      rd_phase_start.delete();
+      rd_pending.delete();
+      second_slot_pending = 1'b0;
+      extra_run = 1'b0;
+    endfunction
+
+    // api for the testbench
+
+    function void check_enable(bit timing, bit refresh, bit hammer);
+      check_timing  = timing;
+      check_refresh = refresh;
+      check_hammer  = hammer;
+    endfunction
+
+    function void inject_flip(int rank, int bg, int ba, int row, int col, int bit_index);
+      burst_key_t key;
+      tb_burst_t  mask;
+      key = key_of(rank, bg, ba, row, col);
+      mask = flip_mask.exists(key) ? flip_mask[key] : '0;
+      mask[bit_index] = ~mask[bit_index];
+      flip_mask[key] = mask;
+    endfunction
+
+    function void inject_stuck(int rank, int bg, int ba, int row, int col, int bit_index,
+                               bit value);
+      burst_key_t key;
+      tb_burst_t  mask;
+      tb_burst_t  level;
+      key = key_of(rank, bg, ba, row, col);
+      mask = stuck_mask.exists(key) ? stuck_mask[key] : '0;
+      level = stuck_value.exists(key) ? stuck_value[key] : '0;
+      mask[bit_index] = 1'b1;
+      level[bit_index] = value;
+      stuck_mask[key] = mask;
+      stuck_value[key] = level;
+    endfunction
+
+    function void fail_device(int rank, int dev, int mode);
+      fail_mode[rank][dev] = mode;
+    endfunction
+
+    function void clear_faults();
+      flip_mask.delete();
+      stuck_mask.delete();
+      stuck_value.delete();
+      for (int r = 0; r < NUM_RANKS; r++) for (int d = 0; d < NUM_DEV; d++) fail_mode[r][d] = -1;
+    endfunction
+
+    function void backdoor_write(int rank, int bg, int ba, int row, int col, tb_burst_t burst);
+      burst_key_t key;
+      key = key_of(rank, bg, ba, row, col);
+      memory[key] = burst;
+      flip_mask.delete(key);
+    endfunction
+
+    // returns the cells as stored, flips and stuck bits included, without device failures
+    function void backdoor_read(int rank, int bg, int ba, int row, int col,
+                                output tb_burst_t burst);
+      burst = stored_burst(key_of(rank, bg, ba, row, col));
+    endfunction
+
+    function int unsigned get_rule_count(string rule);
+      return rule_count.exists(rule) ? rule_count[rule] : 0;
+    endfunction
+
+    function void stats_clear();
+      for (int i = 0; i < 32; i++) stat_cmd_count[i] = 0;
+      stat_rd_phases = 0;
+      stat_wr_phases = 0;
+      stat_total_phases = 0;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        stat_refab_count[r] = 0;
+        stat_refsb_count[r] = 0;
+        stat_rfm_count[r]   = 0;
+      end
+      stat_max_row_acts = 0;
+    endfunction
+
+    // refresh credit and row sweep
+
+    function longint refresh_interval();
+      return (cfg.ref_mode == REF_1X_AB) ? longint'(cfg.timing.refi1) : longint'(cfg.timing.refi2);
+    endfunction
+
+    function longint intervals_at(int r, longint t);
+      longint elapsed;
+      if (refresh_interval() == 0) return 0;
+      elapsed = (rank_self_refresh[r] ? rank_sre[r].ck : t) - refresh_origin[r] - refresh_sr_time[r];
+      if (elapsed < 0) return 0;
+      return elapsed / refresh_interval();
+    endfunction
+
+    function longint worst_credit(int r, longint t);
+      longint credit;
+      longint worst;
+      worst = -(64'sd1 <<< 40);
+      for (int i = 0; i < int'(num_ba()); i++) begin
+        credit = intervals_at(r, t) - refresh_done[r][i];
+        if (credit > worst) worst = credit;
+      end
+      return worst;
+    endfunction
+
+    // the victim rows refreshed lose the disturbance counted against them
+    function void refresh_rows(int b, int unsigned count);
+      int unsigned row;
+      for (int unsigned i = 0; i < count; i++) begin
+        row = (sweep_row[b] + i) % num_rows();
+        if (row > 0) acts_since_upper[b].delete(row - 1);
+        if (row + 1 < num_rows()) acts_since_lower[b].delete(row + 1);
+      end
+      sweep_row[b] = (sweep_row[b] + count) % num_rows();
+    endfunction
+
+    function void raa_decrease(int b, int unsigned amount);
+      bank_raa[b] = (bank_raa[b] > amount) ? bank_raa[b] - amount : 0;
+    endfunction
+
+    function void count_activation(qs_dfi_cmd_t c, longint t, int b, int unsigned row);
+      int unsigned lower;
+      int unsigned upper;
+      int unsigned worst;
+      lower = 0;
+      upper = 0;
+      if (row > 0) begin
+        lower = acts_since_lower[b].exists(row) ? acts_since_lower[b][row] + 1 : 1;
+        acts_since_lower[b][row] = lower;
+      end
+      if (row + 1 < num_rows()) begin
+        upper = acts_since_upper[b].exists(row) ? acts_since_upper[b][row] + 1 : 1;
+        acts_since_upper[b][row] = upper;
+      end
+      worst = (lower > upper) ? lower : upper;
+      if (worst > stat_max_row_acts) stat_max_row_acts = worst;
+      if (check_hammer && cfg.row_threshold != 0 && worst == int'(cfg.row_threshold) + 1)
+        flag("row_threshold", c, t, bank_pre[b]);
+
+      if (check_hammer && cfg.raammt != 0 && bank_raa[b] + 1 > int'(cfg.raammt))
+        flag("RAAMMT", c, t, bank_act[b]);
+      bank_raa[b]++;
+    endfunction
+
+    // rules shared by every command to a rank
+
+    function void check_rank_rules(qs_dfi_cmd_t c, longint t, int r, logic [NUM_BA-1:0] covered);
+      bit exit_cmd;
+      need_gap(check_timing, (cfg.ref_mode == REF_1X_AB) ? "tRFC1" : "tRFC2", c, t, rank_refab[r],
+               (cfg.ref_mode == REF_1X_AB) ? longint'(cfg.timing.rfc1) : longint'(cfg.timing.rfc2));
+      need_gap(check_timing, "tRFMab", c, t, rank_rfmab[r], longint'(cfg.timing.rfmab));
+      for (int i = 0; i < NUM_BA; i++)
+      if (covered[i])
+        need_gap(check_timing, "tRFMsb", c, t, rank_rfmsb[r][i], longint'(cfg.timing.rfmsb));
+      need_gap(check_timing, "tMRD", c, t, rank_mrw[r], longint'(cfg.timing.mrd));
+      need_gap(check_timing, "tMRR", c, t, rank_mrr[r], longint'(cfg.timing.mrr));
+      need_gap(check_timing, "tZQLAT", c, t, rank_zq_latch[r], longint'(cfg.timing.zqlat));
+      need_gap(check_timing, "tXP", c, t, rank_pdx[r], longint'(cfg.timing.xp));
+      need_gap(check_timing, "tXS", c, t, rank_srx[r], longint'(cfg.timing.xs));
+
+      exit_cmd = (c.cmd == CMD_PDX) || (c.cmd == CMD_SRX);
+      if (check_timing && rank_power_down[r] && c.cmd != CMD_PDX)
+        flag("power_state", c, t, rank_pde[r]);
+      else if (check_timing && rank_self_refresh[r] && c.cmd != CMD_SRX)
+        flag("power_state", c, t, rank_sre[r]);
+      else if (check_timing && exit_cmd && !rank_power_down[r] && !rank_self_refresh[r])
+        flag("power_state", c, t, no_event());
+    endfunction
+
+    // a precharge of one bank, explicit or as part of PREab and PREsb
+    function void precharge_bank(qs_dfi_cmd_t c, longint t, int b);
+      if (!bank_open[b]) return;
+      need_gap(check_timing, "tRAS", c, t, bank_act[b], longint'(cfg.timing.ras));
+      if (bank_rd[b].ck >= bank_act[b].ck)
+        need_gap(check_timing, "tRTP", c, t, bank_rd[b], longint'(cfg.timing.rtp));
+      if (bank_wr[b].ck >= bank_act[b].ck)
+        need_gap(check_timing, "tWR", c, t, bank_wr[b],
+                 longint'(cfg.timing.cwl) + 8 + longint'(cfg.timing.wr));
+      bank_open[b] = 1'b0;
+      bank_pre[b]  = make_event(c, t);
+    endfunction
+
+    // every covered bank closed, and closed for tRP
+    function void need_precharged(qs_dfi_cmd_t c, longint t, int r, logic [NUM_BA-1:0] covered);
+      int b;
+      for (int g = 0; g < NUM_BG; g++) begin
+        for (int i = 0; i < NUM_BA; i++) begin
+          if (!covered[i]) continue;
+          b = bank_of(r, g, i);
+          if (check_timing && bank_open[b]) flag("bank_state", c, t, bank_act[b]);
+          else need_gap(check_timing, "tRP", c, t, bank_pre[b], longint'(cfg.timing.rp));
+        end
+      end
+    endfunction
+
+    // commands
+
+    function void do_act(qs_dfi_cmd_t c, longint t);
+      int r;
+      int b;
+      int g;
+      r = int'(c.rank);
+      b = bank_of(r, int'(c.bg), int'(c.ba));
+      g = group_of(r, int'(c.bg));
+      check_rank_rules(c, t, r, NUM_BA'(1) << c.ba);
+
+      if (check_timing && bank_open[b]) flag("bank_state", c, t, bank_act[b]);
+      else need_gap(check_timing, "tRP", c, t, bank_pre[b], longint'(cfg.timing.rp));
+      need_gap(check_timing, "tRC", c, t, bank_act[b], longint'(cfg.timing.rc));
+      need_gap(check_timing, "tRRD_L", c, t, group_act[g], longint'(cfg.timing.rrd_l));
+      for (int o = 0; o < NUM_BG; o++)
+      if (o != int'(c.bg))
+        need_gap(check_timing, "tRRD_S", c, t, group_act[group_of(r, o)],
+                 longint'(cfg.timing.rrd_s));
+      need_gap(check_timing, "tFAW", c, t, faw_window[r][0], longint'(cfg.timing.faw));
+      for (int i = 0; i < NUM_BA; i++) begin
+        if (i == int'(c.ba))
+          need_gap(check_timing, "tRFCsb", c, t, rank_refsb[r][i], longint'(cfg.timing.rfcsb));
+        else
+          need_gap(check_timing, "tREFSBRD", c, t, rank_refsb[r][i], longint'(cfg.timing.refsbrd));
+      end
+
+      count_activation(c, t, b, int'(c.row) % num_rows());
+
+      bank_open[b] = 1'b1;
+      bank_row[b]  = int'(c.row) % num_rows();
+      bank_act[b]  = make_event(c, t);
+      group_act[g] = bank_act[b];
+      for (int i = 0; i < 3; i++) faw_window[r][i] = faw_window[r][i+1];
+      faw_window[r][3] = bank_act[b];
+    endfunction
+
+    function void do_cas(qs_dfi_cmd_t c, longint t);
+      int r;
+      int b;
+      int g;
+      bit is_rd;
+      longint start;
+      longint wr_gap;
+      event_t self;
+      burst_key_t key;
+      rd_burst_t rd;
+      wr_burst_t wr;
+      r = int'(c.rank);
+      b = bank_of(r, int'(c.bg), int'(c.ba));
+      g = group_of(r, int'(c.bg));
+      is_rd = (c.cmd == CMD_RD);
+      self = make_event(c, t);
+      check_rank_rules(c, t, r, NUM_BA'(1) << c.ba);
+
+      if (check_timing && !bank_open[b]) flag("bank_state", c, t, bank_pre[b]);
+      need_gap(check_timing, "tRCD", c, t, bank_act[b], longint'(cfg.timing.rcd));
+
+      // same direction
+      if (is_rd) begin
+        need_gap(check_timing, "tCCD_L", c, t, group_rd[g], longint'(cfg.timing.ccd_l));
+        for (int o = 0; o < NUM_BG; o++)
+        if (o != int'(c.bg))
+          need_gap(check_timing, "tCCD_S", c, t, group_rd[group_of(r, o)],
+                   longint'(cfg.timing.ccd_s));
+        need_gap(check_timing, "tRTRS", c, t, rank_rd[1-r], 8 + longint'(cfg.timing.rtrs));
+      end else begin
+        // tCCD_L_WR governs write pairs in one group, unless tCCD_L is the larger
+        if (cfg.timing.ccd_l_wr >= cfg.timing.ccd_l)
+          need_gap(check_timing, "tCCD_L_WR", c, t, group_wr[g], longint'(cfg.timing.ccd_l_wr));
+        else need_gap(check_timing, "tCCD_L", c, t, group_wr[g], longint'(cfg.timing.ccd_l));
+        for (int o = 0; o < NUM_BG; o++)
+        if (o != int'(c.bg))
+          need_gap(check_timing, "tCCD_S", c, t, group_wr[group_of(r, o)],
+                   longint'(cfg.timing.ccd_s));
+        need_gap(check_timing, "tRTRS", c, t, rank_wr[1-r], 8 + longint'(cfg.timing.rtrs));
+      end
+
+      // turnarounds
+      if (is_rd) begin
+        wr_gap = longint'(cfg.timing.cwl) + 8;
+        need_gap(check_timing, "tWTR_L", c, t, group_wr[g], wr_gap + longint'(cfg.timing.wtr_l));
+        for (int o = 0; o < NUM_BG; o++)
+        if (o != int'(c.bg))
+          need_gap(check_timing, "tWTR_S", c, t, group_wr[group_of(r, o)],
+                   wr_gap + longint'(cfg.timing.wtr_s));
+        need_gap(check_timing, "tRTRS", c, t, rank_wr[1-r],
+                 wr_gap + longint'(cfg.timing.rtrs) - longint'(cfg.timing.cl));
+      end else begin
+        need_gap(check_timing, "tRTW", c, t, later_of(rank_rd[0], rank_rd[1]),
+                 longint'(cfg.timing.rtw));
+      end
+
+      key = key_of(r, int'(c.bg), int'(c.ba), bank_row[b], int'(c.col));
+
+      if (is_rd) begin
+        bank_rd[b] = self;
+        group_rd[g] = self;
+        rank_rd[r] = self;
+        start = t + longint'(cfg.timing.cl) + longint'(cfg.timing.phy_rdlat);
+        rd.key = key;
+        rd.deferred = wr_pending_keys.exists(key);
+        rd.data = rd.deferred ? '0 : stored_burst(key);
+        rd.is_mrr = 1'b0;
+        rd.rank = r;
+        schedule_read(c, t, start, rd);
+      end else begin
+        bank_wr[b] = self;
+        group_wr[g] = self;
+        rank_wr[r] = self;
+        start = t + longint'(cfg.timing.cwl) + longint'(cfg.timing.phy_wrlat);
+        for (int j = 0; j < 8; j++) begin
+          if (wr_expect.exists(start + longint'(j))) begin
+            flag("wr_data", c, t, wr_pending[wr_expect[start+longint'(j)]].source);
+            break;
+          end
+        end
+        for (int j = 0; j < 8; j++) wr_expect[start+longint'(j)] = start;
+        wr.key = key;
+        wr.data = '0;
+        wr.got = '0;
+        wr.missing_flagged = 1'b0;
+        wr.source = self;
+        wr_pending[start] = wr;
+        if (wr_pending_keys.exists(key)) wr_pending_keys[key]++;
+        else wr_pending_keys[key] = 1;
+      end
+
+      // auto-precharge lands at the earliest legal PRE
+      if (c.ap && bank_open[b]) begin
+        bank_open[b] = 1'b0;
+        bank_pre[b]  = make_event(c, earliest_pre(b));
+      end
+    endfunction
+
+    function void schedule_read(qs_dfi_cmd_t c, longint t, longint start, rd_burst_t rd);
+      bit clash;
+      if (start < 8 * (cycle + 1)) begin
+        flag("rd_latency", c, t, no_event());
+        return;
+      end
+      clash = 1'b0;
+      for (int j = 0; j < 8; j++) begin
+        if (rd_phase_start.exists(start + longint'(j)) && !clash) begin
+          clash = 1'b1;
+          flag("rd_data_bus", c, t, no_event());
+        end
+        rd_phase_start[start+longint'(j)] = start;
+      end
+      rd_pending[start] = rd;
+    endfunction
+
+    function void do_maintenance(qs_dfi_cmd_t c, longint t);
+      int r;
+      int b;
+      logic [NUM_BA-1:0] all_ba;
+      logic [NUM_BA-1:0] one_ba;
+      rd_burst_t rd;
+      longint credit;
+      bit pulled_in;
+      event_t self;
+      r = int'(c.rank);
+      all_ba = '1;
+      one_ba = NUM_BA'(1) << c.ba;
+      self = make_event(c, t);
+
+      case (c.cmd)
+        CMD_PRE: begin
+          check_rank_rules(c, t, r, one_ba);
+          precharge_bank(c, t, bank_of(r, int'(c.bg), int'(c.ba)));
+        end
+
+        CMD_PREAB: begin
+          check_rank_rules(c, t, r, all_ba);
+          for (int g = 0; g < NUM_BG; g++)
+          for (int i = 0; i < NUM_BA; i++) precharge_bank(c, t, bank_of(r, g, i));
+        end
+
+        CMD_PRESB: begin
+          check_rank_rules(c, t, r, one_ba);
+          for (int g = 0; g < NUM_BG; g++) precharge_bank(c, t, bank_of(r, g, int'(c.ba)));
+        end
+
+        CMD_REFAB, CMD_REFSB: begin
+          if (c.cmd == CMD_REFAB) begin
+            check_rank_rules(c, t, r, all_ba);
+            need_precharged(c, t, r, all_ba);
+          end else begin
+            check_rank_rules(c, t, r, one_ba);
+            if (check_timing && cfg.ref_mode != REF_2X_SB) flag("ref_mode", c, t, no_event());
+            need_precharged(c, t, r, one_ba);
+            need_gap(check_timing, "tRFCsb", c, t, rank_refsb[r][c.ba], longint'(cfg.timing.rfcsb));
+          end
+
+          // refresh credit never falls below -PULLIN_MAX, one cycle of slack at the edge
+          if (refresh_origin[r] != NEVER) begin
+            pulled_in = 1'b0;
+            for (int i = 0; i < int'(num_ba()); i++) begin
+              if (c.cmd == CMD_REFSB && i != int'(c.ba)) continue;
+              refresh_done[r][i]++;
+              credit = intervals_at(r, t + 8) - refresh_done[r][i];
+              if (credit < -longint'(cfg.pullin_max)) pulled_in = 1'b1;
+            end
+            if (check_refresh && pulled_in) flag("refresh_pullin", c, t, no_event());
+          end
+
+          for (int g = 0; g < NUM_BG; g++) begin
+            for (int i = 0; i < NUM_BA; i++) begin
+              if (c.cmd == CMD_REFSB && i != int'(c.ba)) continue;
+              b = bank_of(r, g, i);
+              raa_decrease(b, int'(cfg.raa_ref_dec));
+              refresh_rows(b, num_rows() / ((cfg.ref_mode == REF_1X_AB) ? 8192 : 16384));
+            end
+          end
+
+          if (c.cmd == CMD_REFAB) begin
+            rank_refab[r] = self;
+            stat_refab_count[r]++;
+          end else begin
+            rank_refsb[r][c.ba] = self;
+            stat_refsb_count[r]++;
+          end
+        end
+
+        CMD_RFMAB, CMD_RFMSB: begin
+          check_rank_rules(c, t, r, (c.cmd == CMD_RFMAB) ? all_ba : one_ba);
+          need_precharged(c, t, r, (c.cmd == CMD_RFMAB) ? all_ba : one_ba);
+          for (int g = 0; g < NUM_BG; g++) begin
+            for (int i = 0; i < NUM_BA; i++) begin
+              if (c.cmd == CMD_RFMSB && i != int'(c.ba)) continue;
+              b = bank_of(r, g, i);
+              raa_decrease(b, int'(cfg.raaimt));
+              acts_since_lower[b].delete();
+              acts_since_upper[b].delete();
+            end
+          end
+          if (c.cmd == CMD_RFMAB) rank_rfmab[r] = self;
+          else rank_rfmsb[r][c.ba] = self;
+          stat_rfm_count[r]++;
+        end
+
+        CMD_MRW: begin
+          check_rank_rules(c, t, r, all_ba);
+          mode_reg[r][c.mr_addr] = c.mr_data;
+          rank_mrw[r] = self;
+        end
+
+        CMD_MRR: begin
+          check_rank_rules(c, t, r, all_ba);
+          rd.key = '0;
+          rd.data = '0;
+          rd.data[MR_DATA_W-1:0] = mode_reg[r][c.mr_addr];
+          rd.deferred = 1'b0;
+          rd.is_mrr = 1'b1;
+          rd.rank = r;
+          schedule_read(c, t, t + longint'(cfg.timing.cl) + longint'(cfg.timing.phy_rdlat), rd);
+          rank_mrr[r] = self;
+        end
+
+        CMD_MPC: begin
+          check_rank_rules(c, t, r, all_ba);
+          if (c.mpc_op == MPC_ZQCAL_START) begin
+            rank_zq_start[r] = self;
+          end else if (c.mpc_op == MPC_ZQCAL_LATCH) begin
+            if (check_timing && rank_zq_start[r].ck == NEVER) flag("tZQCAL", c, t, no_event());
+            else
+              need_gap(check_timing, "tZQCAL", c, t, rank_zq_start[r], longint'(cfg.timing.zqcal));
+            rank_zq_start[r] = no_event();
+            rank_zq_latch[r] = self;
+            if (refresh_origin[r] == NEVER) refresh_origin[r] = t;
+          end
+        end
+
+        CMD_PDE: begin
+          check_rank_rules(c, t, r, all_ba);
+          rank_power_down[r] = 1'b1;
+          rank_pde[r] = self;
+        end
+
+        CMD_PDX: begin
+          check_rank_rules(c, t, r, all_ba);
+          if (rank_power_down[r])
+            need_gap(check_timing, "tPD", c, t, rank_pde[r], longint'(cfg.timing.pd));
+          rank_power_down[r] = 1'b0;
+          rank_pdx[r] = self;
+        end
+
+        CMD_SRE: begin
+          check_rank_rules(c, t, r, all_ba);
+          need_precharged(c, t, r, all_ba);
+          rank_self_refresh[r] = 1'b1;
+          rank_sre[r] = self;
+        end
+
+        CMD_SRX: begin
+          check_rank_rules(c, t, r, all_ba);
+          if (rank_self_refresh[r]) refresh_sr_time[r] += t - rank_sre[r].ck;
+          rank_self_refresh[r] = 1'b0;
+          rank_srx[r] = self;
+        end
+
+        default: flag("cmd_code", c, t, no_event());
+      endcase
+    endfunction
+
+    function void do_command(qs_dfi_cmd_t c, longint t);
+      stat_cmd_count[c.cmd]++;
+      if (check_timing && c.rank == 1'b1 && !cfg.rank2) begin
+        flag("bank_state", c, t, no_event());
+        return;
+      end
+      case (c.cmd)
+        CMD_ACT: do_act(c, t);
+        CMD_RD, CMD_WR: do_cas(c, t);
+        default: do_maintenance(c, t);
+      endcase
+    endfunction
+
+    // one controller cycle
+
+    function void take_write_data();
+      longint p;
+      longint start;
+      int j;
+      wr_burst_t wr;
+      for (int k = 0; k < NUM_SLOTS; k++) begin
+        p = 8 * cycle + longint'(k);
+        if (wrdata_en[k]) stat_wr_phases++;
+        if (wr_expect.exists(p)) begin
+          start = wr_expect[p];
+          wr_expect.delete(p);
+          wr = wr_pending[start];
+          j  = int'(p - start);
+          if (wrdata_en[k]) begin
+            wr.data[j*PHASE_DATA_W+:PHASE_DATA_W] = wrdata[k];
+            wr.got[j] = 1'b1;
+          end else if (!wr.missing_flagged) begin
+            flag("wr_data", wr.source.cmd, p, wr.source);
+            wr.missing_flagged = 1'b1;
+          end
+          extra_run = 1'b0;
+          if (j == 7) begin
+            memory[wr.key] = wr.data;
+            flip_mask.delete(wr.key);
+            if (wr_pending_keys[wr.key] > 1) wr_pending_keys[wr.key]--;
+            else wr_pending_keys.delete(wr.key);
+            wr_pending.delete(start);
+          end else begin
+            wr_pending[start] = wr;
+          end
+        end else if (wrdata_en[k]) begin
+          if (!extra_run) begin
+            qs_dfi_cmd_t none;
+            none = '0;
+            flag("wr_data", none, p, no_event());
+          end
+          extra_run = 1'b1;
+        end else begin
+          extra_run = 1'b0;
+        end
+      end
+    endfunction
+
+    function void take_commands();
+      qs_dfi_cmd_t c;
+      longint t;
+      for (int k = 0; k < NUM_SLOTS; k++) begin
+        c = cmd_in[k];
+        t = 8 * cycle + longint'(k);
+        if (second_slot_pending) begin
+          second_slot_pending = 1'b0;
+          if (c.valid) flag("two_slot", c, t, second_slot_owner);
+          continue;
+        end
+        if (!c.valid) continue;
+        if (!ready) begin
+          flag("init", c, t, no_event());
+          continue;
+        end
+        if (two_slot(c.cmd)) begin
+          second_slot_pending = 1'b1;
+          second_slot_owner   = make_event(c, t);
+        end
+        do_command(c, t);
+      end
+    endfunction
+
+    // refresh credit never exceeds POSTPONE_MAX. The bound is checked one controller cycle late, so a
+    // refresh issued in the cycle after an interval edge still counts in time.
+    function void check_refresh_credit();
+      longint credit;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (refresh_origin[r] == NEVER || (r == 1 && !cfg.rank2)) continue;
+        credit = worst_credit(r, 8 * cycle - 1);
+        if (credit > longint'(cfg.postpone_max)) begin
+          if (check_refresh && !refresh_over[r]) begin
+            qs_dfi_cmd_t none;
+            none = '0;
+            none.rank = RANK_W'(r);
+            flag("refresh_postpone", none, 8 * cycle - 1, rank_refab[r]);
+          end
+          refresh_over[r] = 1'b1;
+        end else begin
+          refresh_over[r] = 1'b0;
+        end
+      end
+    endfunction
+
+    function logic [PHASE_DATA_W-1:0] read_phase(longint p);
+      longint start;
+      int j;
+      rd_burst_t rd;
+      tb_burst_t data;
+      logic [PHASE_DATA_W-1:0] phase;
+      start = rd_phase_start[p];
+      rd_phase_start.delete(p);
+      rd = rd_pending[start];
+      j = int'(p - start);
+      data = rd.deferred ? stored_burst(rd.key) : rd.data;
+      phase = data[j*PHASE_DATA_W+:PHASE_DATA_W];
+
+      // device failure, applied beat by beat
+      if (!rd.is_mrr) begin
+        for (int beat = 0; beat < BEATS_PER_PHASE; beat++) begin
+          for (int d = 0; d < NUM_DEV; d++) begin
+            case (fail_mode[rd.rank][d])
+              0: phase[beat*BEAT_W+4*d+:4] = 4'($urandom);
+              1: phase[beat*BEAT_W+4*d+:4] = 4'h0;
+              2: phase[beat*BEAT_W+4*d+:4] = 4'hf;
+              default: ;
+            endcase
+          end
+        end
+      end
+      if (j == 7) rd_pending.delete(start);
+      return phase;
+    endfunction
+
+    function new(int unsigned id);
+      sc_id = id;
+      violations = 0;
+      stats_clear();
+      clear_faults();
+      reset();
+    endfunction
+
+    // faults stand for the hardware, so they survive resets
+    function void reset();
+      cycle = 0;
+      rddata = '0;
+      rddata_valid = '0;
+      init_complete = 1'b0;
+      init_countdown = 0;
+      reset_seen_high = 1'b0;
+      check_enable(1'b1, 1'b1, 1'b1);
+      clear_device();
+    endfunction
+
+    function void step(tb_dram_cfg_t cfg_now, qs_dfi_cmd_t [NUM_SLOTS-1:0] cmd_now,
+                       logic [NUM_SLOTS-1:0][PHASE_DATA_W-1:0] wrdata_now,
+                       logic [NUM_SLOTS-1:0] wrdata_en_now, logic reset_n, logic init_start);
+      cfg = cfg_now;
+      cmd_in = cmd_now;
+      wrdata = wrdata_now;
+      wrdata_en = wrdata_en_now;
+      ready = init_complete && reset_n;
+      stat_total_phases += longint'(NUM_SLOTS);
+
+      // power-up handshake
+      if (!reset_n) begin
+        if (reset_seen_high) clear_device();
+        reset_seen_high = 1'b0;
+        init_countdown  = 0;
+        init_complete   = 1'b0;
+      end else begin
+        reset_seen_high = 1'b1;
+        if (init_countdown == 0 && init_start && !init_complete) init_countdown = INIT_DELAY;
+        else if (init_countdown > 1) init_countdown--;
+        else if (init_countdown == 1) begin
+          init_countdown = 0;
+          init_complete  = 1'b1;
+        end
+      end
+
+      take_write_data();
+      take_commands();
+      check_refresh_credit();
+
+      for (int k = 0; k < NUM_SLOTS; k++) begin
+        if (rd_phase_start.exists(8 * (cycle + 1) + longint'(k))) begin
+          rddata[k] = read_phase(8 * (cycle + 1) + longint'(k));
+          rddata_valid[k] = 1'b1;
+          stat_rd_phases++;
+        end else begin
+          rddata[k] = '0;
+          rddata_valid[k] = 1'b0;
+        end
+      end
+      cycle++;
+    endfunction
+
+  endclass
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on DECLFILENAME */
 
 endpackage
