@@ -24,7 +24,7 @@ module qs_rr_arb #(
 
   always_comb begin
     grant_idx = '0;
-    for (int i = 0; i < N; i++) begin
+    for (int unsigned i = 0; i < N; i++) begin
       if (grant[i]) grant_idx = IDX_W'(i);
     end
   end
@@ -32,7 +32,7 @@ module qs_rr_arb #(
   // requesters above the last grant go first next time
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) mask_q <= '1;
-    else if (advance && grant_valid) mask_q <= ~((grant << 1) - N'(1));
+    else if (advance && grant_valid) mask_q <= ~((grant << 1) - {{(N - 1) {1'b0}}, 1'b1});
   end
 
 endmodule

@@ -571,6 +571,7 @@ package qs_pkg;
       DENS_8GB:  return 5'd16;
       DENS_16GB: return 5'd16;
       DENS_32GB: return 5'd17;
+      DENS_64GB: return 5'd18;
       default:   return 5'd18;
     endcase
   endfunction

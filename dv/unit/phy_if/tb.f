@@ -1,0 +1,1 @@
+dv/unit/phy_if/tb_phy_if.sv

@@ -1,0 +1,1 @@
+dv/unit/qos_admit/tb_qos_admit.sv

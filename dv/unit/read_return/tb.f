@@ -1,0 +1,1 @@
+dv/unit/read_return/tb_read_return.sv

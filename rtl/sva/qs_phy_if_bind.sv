@@ -1,0 +1,22 @@
+bind qs_phy_if qs_phy_if_chk u_phy_if_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .te_phy_slots       (te_phy_slots),
+    .cq_phy_rd_tag_valid(cq_phy_rd_tag_valid),
+    .te_rd_valid        (te_rd_valid),
+    .te_wr_valid        (te_wr_valid),
+    .target_push_ready  (target_push_ready),
+    .target_pop_valid   (target_pop_valid),
+    .target_cycle       (target_head.cycle),
+    .cycle_q            (cycle_q),
+    .burst_ram_write    (burst_ram_write),
+    .burst_ram_count_q  (burst_ram_count_q),
+    .burst_inflight_q   (burst_inflight_q),
+    .prefetch_count_q   (prefetch_count_q),
+    .wr_late            (wr_late),
+    .wr_head_en         (wr_head_en),
+    .wr_tail_en         (wr_tail_en),
+    .tag_count_q        (tag_count_q),
+    .tag_push_count     (tag_push_count),
+    .rd_done            (rd_done)
+);

@@ -1,0 +1,94 @@
+module qs_phy_if_chk
+  import qs_pkg::*;
+(
+    input logic clk,
+    // the assertions sample rst_n on clk, which Verilator reports as a
+    // synchronous use of the asynchronous reset
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input qs_dfi_cmd_t [NUM_SLOTS-1:0] te_phy_slots,
+    input logic cq_phy_rd_tag_valid,
+    input logic te_rd_valid,
+    input logic te_wr_valid,
+    input logic target_push_ready,
+    input logic target_pop_valid,
+    input logic [7:0] target_cycle,
+    input logic [7:0] cycle_q,
+    input logic burst_ram_write,
+    input logic [6:0] burst_ram_count_q,
+    input logic burst_inflight_q,
+    input logic [2:0] prefetch_count_q,
+    input logic wr_late,
+    input logic [NUM_SLOTS-1:0] wr_head_en,
+    input logic [NUM_SLOTS-1:0] wr_tail_en,
+    input logic [6:0] tag_count_q,
+    input logic [1:0] tag_push_count,
+    input logic rd_done
+);
+
+  localparam int unsigned TAG_DEPTH = 64;
+  localparam logic [7:0] MAX_TARGET_AHEAD = 8'd64;
+
+  logic [3:0] wr_count;
+  logic [3:0] rd_count;
+  logic [3:0] mrr_count;
+  logic [NUM_SLOTS-1:0] two_slot;
+  logic [NUM_SLOTS-1:0] slot_valid;
+  logic two_slot_last_q;
+
+  always_comb begin
+    wr_count = '0;
+    rd_count = '0;
+    mrr_count = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_valid[s] = te_phy_slots[s].valid;
+      two_slot[s] = te_phy_slots[s].valid && (te_phy_slots[s].cmd inside {CMD_ACT, CMD_RD, CMD_WR, CMD_MRW, CMD_MRR});
+      if (te_phy_slots[s].valid && te_phy_slots[s].cmd == CMD_WR) wr_count++;
+      if (te_phy_slots[s].valid && te_phy_slots[s].cmd == CMD_RD) rd_count++;
+      if (te_phy_slots[s].valid && te_phy_slots[s].cmd == CMD_MRR) mrr_count++;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) two_slot_last_q <= 1'b0;
+    else two_slot_last_q <= two_slot[NUM_SLOTS-1];
+  end
+
+  // timing-engine guarantees
+  a_one_wr: assert property (@(posedge clk) disable iff (!rst_n) wr_count <= 4'd1)
+    else $error("more than one WR in a cycle");
+  a_one_rd: assert property (@(posedge clk) disable iff (!rst_n) rd_count <= 4'd1)
+    else $error("more than one RD in a cycle");
+  a_one_mrr: assert property (@(posedge clk) disable iff (!rst_n) mrr_count <= 4'd1)
+    else $error("more than one MRR in a cycle");
+  a_second_slot_empty: assert property (@(posedge clk) disable iff (!rst_n)
+      ((two_slot[NUM_SLOTS-2:0] & slot_valid[NUM_SLOTS-1:1]) == '0) && !(two_slot_last_q && slot_valid[0]))
+    else $error("slot after a two-slot command is not empty");
+  a_tag_with_rd: assert property (@(posedge clk) disable iff (!rst_n) cq_phy_rd_tag_valid == te_rd_valid)
+    else $error("read tag and RD do not match");
+
+  // write path
+  a_target_room: assert property (@(posedge clk) disable iff (!rst_n) te_wr_valid |-> target_push_ready)
+    else $error("write target FIFO overflow");
+  a_burst_room: assert property (@(posedge clk) disable iff (!rst_n) burst_ram_write |-> burst_ram_count_q < 7'd64)
+    else $error("write burst ram overflow");
+  a_prefetch_room: assert property (@(posedge clk) disable iff (!rst_n)
+      (4'(prefetch_count_q) + 4'(burst_inflight_q)) <= 4'd4)
+    else $error("write prefetch overflow");
+  a_burst_in_time: assert property (@(posedge clk) disable iff (!rst_n) !wr_late)
+    else $error("write burst arrived after its start phase");
+  a_target_ahead: assert property (@(posedge clk) disable iff (!rst_n)
+      target_pop_valid |-> (8'(target_cycle - cycle_q - 8'd1) < MAX_TARGET_AHEAD))
+    else $error("write start phase already passed");
+  a_no_overlap: assert property (@(posedge clk) disable iff (!rst_n) (wr_head_en & wr_tail_en) == '0)
+    else $error("write bursts overlap");
+
+  // read tags
+  a_tag_room: assert property (@(posedge clk) disable iff (!rst_n)
+      (7'(tag_count_q) + 7'(tag_push_count)) <= 7'(TAG_DEPTH))
+    else $error("read tag FIFO overflow");
+  a_tag_present: assert property (@(posedge clk) disable iff (!rst_n) rd_done |-> (tag_count_q != '0))
+    else $error("read burst without a tag");
+
+endmodule

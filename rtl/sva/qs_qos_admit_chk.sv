@@ -1,0 +1,100 @@
+module qs_qos_admit_chk
+  import qs_pkg::*;
+(
+    input logic clk,
+    // the assertions sample rst_n on clk, which Verilator reports as a
+    // synchronous use of the asynchronous reset
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic [NUM_PORTS-1:0][NUM_SC-1:0] hp_qa_rd_valid,
+    input logic [NUM_PORTS-1:0][NUM_SC-1:0] hp_qa_rd_ready,
+    input qs_line_req_t [NUM_PORTS-1:0][NUM_SC-1:0] hp_qa_rd_req,
+    input logic [NUM_PORTS-1:0][NUM_SC-1:0] hp_qa_wr_valid,
+    input logic [NUM_PORTS-1:0][NUM_SC-1:0] hp_qa_wr_ready,
+    input qs_line_req_t [NUM_PORTS-1:0][NUM_SC-1:0] hp_qa_wr_req,
+    input logic [NUM_SC-1:0] ras_qa_rd_valid,
+    input logic [NUM_SC-1:0] ras_qa_rd_ready,
+    input logic [NUM_SC-1:0] ras_qa_wr_valid,
+    input logic [NUM_SC-1:0] ras_qa_wr_ready,
+    input logic [NUM_SC-1:0] qa_sc_insert_valid,
+    input qs_line_req_t [NUM_SC-1:0] qa_sc_insert,
+    input qs_retire_t [NUM_SC-1:0] sc_qa_retire
+);
+
+  localparam int unsigned CNT_W = Q_CNT_W + 2;
+
+  logic [NUM_SC-1:0][CNT_W-1:0] rd_held_q;
+  logic [NUM_SC-1:0][CNT_W-1:0] wr_held_q;
+  logic [NUM_SC-1:0][CNT_W-1:0] rd_retired;
+  logic [NUM_SC-1:0][CNT_W-1:0] wr_retired;
+  logic [NUM_SC-1:0][CNT_W-1:0] rd_held_d;
+  logic [NUM_SC-1:0][CNT_W-1:0] wr_held_d;
+  logic [NUM_SC-1:0][2*NUM_SRC-1:0] grants;
+  logic [NUM_SC-1:0][2*NUM_SRC-1:0] valids;
+
+  // queue contents seen from the insert and retire ports
+  always_comb begin
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      rd_retired[sc] = '0;
+      wr_retired[sc] = '0;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        rd_retired[sc] = rd_retired[sc] + CNT_W'(sc_qa_retire[sc].rd_count[s]);
+        wr_retired[sc] = wr_retired[sc] + CNT_W'(sc_qa_retire[sc].wr_count[s]);
+      end
+      rd_held_d[sc] = rd_held_q[sc] - rd_retired[sc]
+          + CNT_W'(qa_sc_insert_valid[sc] && !qa_sc_insert[sc].is_write);
+      wr_held_d[sc] = wr_held_q[sc] - wr_retired[sc]
+          + CNT_W'(qa_sc_insert_valid[sc] && qa_sc_insert[sc].is_write);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        grants[sc][p] = hp_qa_rd_ready[p][sc];
+        grants[sc][NUM_SRC+p] = hp_qa_wr_ready[p][sc];
+        valids[sc][p] = hp_qa_rd_valid[p][sc];
+        valids[sc][NUM_SRC+p] = hp_qa_wr_valid[p][sc];
+      end
+      grants[sc][NUM_PORTS] = ras_qa_rd_ready[sc];
+      grants[sc][NUM_SRC+NUM_PORTS] = ras_qa_wr_ready[sc];
+      valids[sc][NUM_PORTS] = ras_qa_rd_valid[sc];
+      valids[sc][NUM_SRC+NUM_PORTS] = ras_qa_wr_valid[sc];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_held_q <= '0;
+      wr_held_q <= '0;
+    end else begin
+      rd_held_q <= rd_held_d;
+      wr_held_q <= wr_held_d;
+    end
+  end
+
+  for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_sc
+    a_one_grant: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grants[sc]))
+      else $error("more than one admission into a subchannel");
+    a_grant_valid: assert property (@(posedge clk) disable iff (!rst_n) (grants[sc] & ~valids[sc]) == '0)
+      else $error("ready without valid");
+    a_insert_follows: assert property (@(posedge clk) disable iff (!rst_n) (grants[sc] != '0) |=> qa_sc_insert_valid[sc])
+      else $error("admission without insert");
+    a_rd_retire: assert property (@(posedge clk) disable iff (!rst_n) rd_retired[sc] <= rd_held_q[sc])
+      else $error("more reads retired than held");
+    a_wr_retire: assert property (@(posedge clk) disable iff (!rst_n) wr_retired[sc] <= wr_held_q[sc])
+      else $error("more writes retired than held");
+    a_rd_fit: assert property (@(posedge clk) disable iff (!rst_n) rd_held_d[sc] <= CNT_W'(RQ_DEPTH))
+      else $error("read queue overfilled");
+    a_wr_fit: assert property (@(posedge clk) disable iff (!rst_n) wr_held_d[sc] <= CNT_W'(WQ_DEPTH))
+      else $error("write queue overfilled");
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_sc
+      a_rd_stable: assert property (@(posedge clk) disable iff (!rst_n)
+          hp_qa_rd_valid[p][sc] && !hp_qa_rd_ready[p][sc] |=> hp_qa_rd_valid[p][sc] && $stable(hp_qa_rd_req[p][sc]))
+        else $error("read request withdrawn or changed");
+      a_wr_stable: assert property (@(posedge clk) disable iff (!rst_n)
+          hp_qa_wr_valid[p][sc] && !hp_qa_wr_ready[p][sc] |=> hp_qa_wr_valid[p][sc] && $stable(hp_qa_wr_req[p][sc]))
+        else $error("write request withdrawn or changed");
+    end
+  end
+
+endmodule
