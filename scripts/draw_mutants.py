@@ -18,7 +18,7 @@ OPERATORS = [
     ("and_to_or", r"&&", "||"),
     ("or_to_and", r"\|\|", "&&"),
     ("ge_to_gt", r">=", ">"),
-    ("le_to_lt", r"<=(?=[^=])(?![^(]*\bposedge\b)", "<"),
+    ("le_to_lt", r"<=(?=[^=])", "<"),
     ("inc_to_dec", r"\+ 1'b1", "- 1'b1"),
     ("one_to_zero", r"1'b1", "1'b0"),
     ("zero_to_one", r"1'b0", "1'b1"),
@@ -32,7 +32,7 @@ OPERATORS = [
 
 CONTROL_HINTS = re.compile(
     r"\b(if|else|case|valid|ready|state|grant|req|ack|full|empty|count|cnt|busy|idle|hold|drain|urgent|done|enable|en)\b")
-SKIP = re.compile(r"^\s*(//|import|module|endmodule|parameter|localparam|input|output|typedef|`)")
+SKIP = re.compile(r"^\s*(//|import|module|endmodule|parameter|localparam|input|output|typedef|`)|rst_n")
 
 
 def candidates(files):
@@ -42,15 +42,18 @@ def candidates(files):
             lines = handle.read().split("\n")
         in_nonblocking_decl = False
         for number, text in enumerate(lines, start=1):
-            if SKIP.match(text) or not text.strip():
+            if SKIP.search(text) or not text.strip():
                 continue
             # lhs of a nonblocking assignment is not an operator site
             code = text.split("//")[0]
             for name, pattern, replacement in OPERATORS:
-                subject = code
-                if name == "le_to_lt":
-                    subject = re.sub(r"^\s*[\w\[\]\.:+ -]+<=", lambda m: " " * len(m.group(0)), code)
-                match = re.search(pattern, subject)
+                match = None
+                for found in re.finditer(pattern, code):
+                    # a comparison sits inside parentheses; a nonblocking assignment does not
+                    depth = code[:found.start()].count("(") - code[:found.start()].count(")")
+                    if name != "le_to_lt" or depth > 0:
+                        match = found
+                        break
                 if match:
                     new = code[:match.start()] + replacement + code[match.end():]
                     kind = "control" if CONTROL_HINTS.search(code) else "data"

@@ -1,64 +1,90 @@
 #!/usr/bin/env bash
-# usage: run_mutants.sh BUILD [TABLE]
-# Applies each row of the mutant table to a copy of the tree and runs the row's unit test.
+# usage: run_mutants.sh BUILD [TABLE] [PARALLEL]
+# Applies each row of the mutant table to its own copy of the tree and runs the row's unit test.
+# A row is killed only when the test fails or its cycle watchdog fires; a build error or a
+# wall-clock time-out is reported and counts as not killed.
 set -u
 build=${1:-build/mutants}
 table=${2:-dv/mutants/mutants.tsv}
+parallel=${3:-4}
 root=$(pwd)
 mkdir -p "$build"
-killed=0
-survived=0
-broken=0
 
-while IFS=$'\t' read -r id file line class operator test old new; do
-  [ "$id" = id ] && continue
-  [ -z "$id" ] && continue
-  work="$build/m$id"
+run_row() {
+  local id=$1 file=$2 line=$3 operator=$4 test=$5 old=$6 new=$7
+  local work="$build/m$id" result="$build/m$id.result"
   rm -rf "$work"
   mkdir -p "$work"
   cp -r "$root/rtl" "$root/dv" "$root/scripts" "$root/Makefile" "$work/"
+  local current
   current=$(sed -n "${line}p" "$work/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
   if [ "$current" != "$old" ]; then
-    echo "GONE mutant $id ($file:$line no longer holds the drawn text)"
-    broken=$((broken + 1))
-    continue
+    echo "GONE mutant $id ($file:$line no longer holds the drawn text)" > "$result"
+    return
   fi
-  python3 - "$work/$file" "$line" "$old" "$new" <<'PY'
+  python3 - "$work/$file" "$line" "$new" <<'PY'
 import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
 lines = open(path).read().split("\n")
 indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
 lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
-  if ! make -C "$work" BUILD=build "build/unit/$test/Vtb_$test" > "$work/build.log" 2>&1; then
-    echo "NOBUILD mutant $id ($file:$line)"
-    broken=$((broken + 1))
-    continue
+  if ! make -C "$work" BUILD=build JOBS=2 "build/unit/$test/Vtb_$test" > "$work/build.log" 2>&1; then
+    echo "NOBUILD mutant $id ($file:$line)" > "$result"
+    return
   fi
-  seeds="1 2 3"
+  local seeds="1 2 3" outcome=survived seed status
   [ -f "$work/dv/unit/$test/seeds" ] && seeds=$(cat "$work/dv/unit/$test/seeds")
-  outcome=survived
   for seed in $seeds; do
-    log="$work/run$seed.log"
-    (cd "$work" && timeout 600 "build/unit/$test/Vtb_$test" +verilator+rand+reset+2 +verilator+error+limit+100000 "+seed=$seed" > "run$seed.log" 2>&1)
+    (cd "$work" && timeout 600 "build/unit/$test/Vtb_$test" +verilator+rand+reset+2 \
+      +verilator+error+limit+100000 "+seed=$seed" > "run$seed.log" 2>&1)
     status=$?
     if [ $status -eq 124 ]; then
       outcome=timeout
       break
     fi
-    if ! grep -q '^TEST PASSED' "$log"; then
-      outcome=killed
+    if ! grep -q '^TEST PASSED' "$work/run$seed.log"; then
+      outcome="killed seed $seed"
       break
     fi
   done
   case $outcome in
-    killed) echo "KILLED mutant $id by $test ($file:$line $operator)"; killed=$((killed + 1)) ;;
-    timeout) echo "TIMEOUT mutant $id ($file:$line): wall-clock limit, not a kill"; survived=$((survived + 1)) ;;
-    *) echo "SURVIVED mutant $id ($file:$line $operator)"; survived=$((survived + 1)) ;;
+    killed*) echo "KILLED mutant $id by $test, $outcome ($file:$line $operator)" > "$result" ;;
+    timeout) echo "TIMEOUT mutant $id ($file:$line): wall-clock limit, not a kill" > "$result" ;;
+    *) echo "SURVIVED mutant $id ($file:$line $operator)" > "$result" ;;
   esac
-done < "$table"
+  rm -rf "$work/build/unit/$test/obj"
+}
 
-echo "mutants: $killed killed, $survived survived, $broken not built or gone"
+ids=()
+while IFS=$'\t' read -r id file line class operator test old new; do
+  [ "$id" = id ] && continue
+  [ -z "$id" ] && continue
+  ids+=("$id")
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do wait -n; done
+  run_row "$id" "$file" "$line" "$operator" "$test" "$old" "$new" &
+done < "$table"
+wait
+
+killed=0
+survived=0
+broken=0
+waived=0
+for id in "${ids[@]}"; do
+  line=$(cat "$build/m$id.result" 2>/dev/null || echo "NORESULT mutant $id")
+  if grep -q "^$id[[:space:]]" dv/mutants/waivers.txt 2>/dev/null && ! [[ $line == KILLED* ]]; then
+    echo "$line (waived: $(awk -v i="$id" '$1 == i { $1 = ""; print substr($0, 2) }' dv/mutants/waivers.txt))"
+    waived=$((waived + 1))
+    continue
+  fi
+  echo "$line"
+  case $line in
+    KILLED*) killed=$((killed + 1)) ;;
+    GONE*|NOBUILD*) broken=$((broken + 1)) ;;
+    *) survived=$((survived + 1)) ;;
+  esac
+done
+echo "mutants: $killed killed, $survived not killed, $waived waived, $broken not built or gone"
 echo "mutants: $killed passed, $survived failed"
-[ "$survived" -eq 0 ]
+[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]

@@ -1,0 +1,14 @@
+# Planted faults
+
+Every row of mutants.tsv is a deliberate test bug: a one-line change to an RTL file that a unit test must catch. A fault is applied only to a copy of the tree in the build folder by scripts/run_mutants.sh and never to the product. The rows were drawn with shuf by scripts/draw_mutants.py from the fixed operator list in that script, about half of them on control lines, and the table was committed before any run. A row leaves the table only if it does not build or its line is gone, and later draws only add rows.
+
+| Column | Meaning |
+|---|---|
+| id | row number |
+| file, line | the RTL line changed |
+| class | control or data, from the line's content |
+| operator | the operator from the fixed list |
+| test | the unit test that must catch the fault (dv/unit/TEST, its seed list) |
+| old, new | the line before and after the change |
+
+A row counts as killed only when the test fails or its cycle watchdog fires. A build error or a wall-clock time-out is not a kill. waivers.txt lists at most two rows that are not killed, each with its reason.
