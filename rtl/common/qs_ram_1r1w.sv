@@ -21,40 +21,47 @@ module qs_ram_1r1w #(
   localparam int unsigned PAD_W = COLS * MACRO_WIDTH;
   localparam int unsigned ROW_SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
+  localparam int unsigned MACRO_ADDR_W = 6;
+  localparam int unsigned PAD_ADDR_W = (ADDR_W > MACRO_ADDR_W) ? ADDR_W : MACRO_ADDR_W;
+
   logic [PAD_W-1:0] wr_data_pad;
+  logic [PAD_ADDR_W-1:0] wr_addr_pad;
+  logic [PAD_ADDR_W-1:0] rd_addr_pad;
   logic [ROWS-1:0][PAD_W-1:0] rd_data_row;
   logic [ROW_SEL_W-1:0] rd_row_q;
 
   assign wr_data_pad = PAD_W'(wr_data);
+  assign wr_addr_pad = PAD_ADDR_W'(wr_addr);
+  assign rd_addr_pad = PAD_ADDR_W'(rd_addr);
 
   for (genvar row = 0; row < ROWS; row++) begin : g_row
     logic row_wr_en;
     logic row_rd_en;
     if (ROWS > 1) begin : g_sel
-      assign row_wr_en = wr_en && (wr_addr[ADDR_W-1:6] == row);
-      assign row_rd_en = rd_en && (rd_addr[ADDR_W-1:6] == row);
+      assign row_wr_en = wr_en && (wr_addr_pad[PAD_ADDR_W-1:MACRO_ADDR_W] == row);
+      assign row_rd_en = rd_en && (rd_addr_pad[PAD_ADDR_W-1:MACRO_ADDR_W] == row);
     end else begin : g_one
       assign row_wr_en = wr_en;
       assign row_rd_en = rd_en;
     end
     for (genvar col = 0; col < COLS; col++) begin : g_col
       fakeregfile_64x64 u_macro (
-          .clk_r (clk),
-          .clk_w (clk),
-          .r_ce_in (row_rd_en),
-          .r_addr_in(rd_addr[5:0]),
-          .rd_out (rd_data_row[row][col*MACRO_WIDTH+:MACRO_WIDTH]),
-          .w_ce_in (row_wr_en),
-          .w_addr_in(wr_addr[5:0]),
-          .wd_in (wr_data_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
-          .w_mask_in({MACRO_WIDTH{1'b1}})
+          .rclk     (clk),
+          .wclk     (clk),
+          .ren_in   (row_rd_en),
+          .raddr_in (rd_addr_pad[MACRO_ADDR_W-1:0]),
+          .rdata_out(rd_data_row[row][col*MACRO_WIDTH+:MACRO_WIDTH]),
+          .wen_in   (row_wr_en),
+          .waddr_in (wr_addr_pad[MACRO_ADDR_W-1:0]),
+          .wdata_in (wr_data_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
+          .wmask_in ({MACRO_WIDTH{1'b1}})
       );
     end
   end
 
   if (ROWS > 1) begin : g_rd_row
     always_ff @(posedge clk) begin
-      if (rd_en) rd_row_q <= ROW_SEL_W'(rd_addr[ADDR_W-1:6]);
+      if (rd_en) rd_row_q <= ROW_SEL_W'(rd_addr_pad[PAD_ADDR_W-1:MACRO_ADDR_W]);
     end
   end else begin : g_rd_one
     assign rd_row_q = '0;
