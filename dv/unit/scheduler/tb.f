@@ -1,0 +1,3 @@
+dv/tb/qs_tb_pkg.sv
+dv/unit/timing_engine/tb_te_ref.sv
+dv/unit/scheduler/tb_scheduler.sv

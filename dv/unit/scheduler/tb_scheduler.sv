@@ -1,0 +1,734 @@
+module tb_scheduler;
+  import qs_pkg::*;
+  import qs_sch_pkg::*;
+  import qs_tb_pkg::*;
+
+  localparam int WATCHDOG = 400000;
+  localparam int SERVE_BOUND = 20000;
+
+  logic clk;
+  logic rst_n;
+  qs_cfg_t cfg;
+
+  qs_cq_entry_t [RQ_DEPTH-1:0] rd_entry;
+  qs_cq_entry_t [WQ_DEPTH-1:0] wr_entry;
+  logic credit_ok;
+  qs_maint_req_t rh_maint;
+  logic [NUM_BANKS-1:0] rh_act_block;
+  logic rh_ack;
+  qs_maint_req_t ip_maint;
+  logic ip_run;
+  logic ip_ack;
+  qs_dfi_cmd_t [TE_NUM_REQ-1:0] te_req;
+  logic [TE_NUM_REQ-1:0] te_placed;
+  logic [NUM_BANKS-1:0] act_rdy;
+  logic [NUM_BANKS-1:0] rd_rdy;
+  logic [NUM_BANKS-1:0] wr_rdy;
+  logic [NUM_BANKS-1:0] pre_rdy;
+  logic [NUM_BANKS-1:0] bank_open;
+  logic [NUM_BANKS-1:0][ROW_W-1:0] open_row;
+  logic all_idle;
+  qs_dfi_cmd_t [NUM_SLOTS-1:0] slots;
+  qs_cas_issue_t cas;
+  qs_bank_evt_t [NUM_BANK_EVT-1:0] bank_evt;
+  logic rd_issue;
+  qs_act_evt_t rh_act;
+  qs_service_t service;
+
+  qs_scheduler u_sch (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg                 (cfg),
+      .cq_sch_rd_entry     (rd_entry),
+      .cq_sch_wr_entry     (wr_entry),
+      .ecc_sch_rd_credit_ok(credit_ok),
+      .rh_sch_maint        (rh_maint),
+      .rh_sch_act_block    (rh_act_block),
+      .sch_rh_maint_ack    (rh_ack),
+      .ip_sch_maint        (ip_maint),
+      .ip_run              (ip_run),
+      .sch_ip_maint_ack    (ip_ack),
+      .sch_te_req          (te_req),
+      .te_sch_placed       (te_placed),
+      .te_sch_act_rdy      (act_rdy),
+      .te_sch_rd_rdy       (rd_rdy),
+      .te_sch_wr_rdy       (wr_rdy),
+      .te_sch_pre_rdy      (pre_rdy),
+      .te_cq_bank_open     (bank_open),
+      .sch_cq_cas          (cas),
+      .sch_cq_bank_evt     (bank_evt),
+      .sch_ecc_rd_issue    (rd_issue),
+      .sch_rh_act          (rh_act),
+      .sch_qa_service      (service)
+  );
+
+  qs_timing_engine u_te (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .sch_te_req     (te_req),
+      .te_sch_placed  (te_placed),
+      .te_sch_act_rdy (act_rdy),
+      .te_sch_rd_rdy  (rd_rdy),
+      .te_sch_wr_rdy  (wr_rdy),
+      .te_sch_pre_rdy (pre_rdy),
+      .te_phy_slots   (slots),
+      .te_cq_bank_open(bank_open),
+      .te_cq_open_row (open_row),
+      .te_all_idle    (all_idle)
+  );
+
+  tb_te_ref u_ref (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg),
+      .slots(slots)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // queue model
+  typedef struct {
+    bit      valid;
+    bit      is_write;
+    bit      need_rd;
+    bit      cas_ok;
+    bit      wr_dep;
+    bit      rd_dep;
+    bit      rd_blocked;
+    bit      urgent;
+    int      cls;
+    int      src;
+    int      age;
+    int      rank;
+    int      bg;
+    int      ba;
+    int      row;
+    int      col;
+    int      merge_wait;
+    longint  born;
+    longint  free_at;
+  } entry_t;
+
+  entry_t rq[RQ_DEPTH];
+  entry_t wq[WQ_DEPTH];
+  longint cycle;
+  int seed;
+  int served_rd;
+  int served_wr;
+  int served_rmw;
+  int max_wait;
+  int cas_in_window;
+  bit count_window;
+  longint last_wr_cycle;
+  longint last_rd_cycle;
+  int acts_on_rank[NUM_RANKS];
+  bit credit_random;
+  bit [NUM_BANKS-1:0] watch_banks;
+  int watch_acts;
+
+  function automatic void clear_queues();
+    for (int i = 0; i < RQ_DEPTH; i++) rq[i] = '{default: 0};
+    for (int i = 0; i < WQ_DEPTH; i++) wq[i] = '{default: 0};
+  endfunction
+
+  function automatic int wq_count();
+    int n;
+    n = 0;
+    for (int i = 0; i < WQ_DEPTH; i++) n += wq[i].valid;
+    return n;
+  endfunction
+
+  function automatic int rq_count();
+    int n;
+    n = 0;
+    for (int i = 0; i < RQ_DEPTH; i++) n += rq[i].valid;
+    return n;
+  endfunction
+
+  // insert one request, returns the slot or -1 when the queue is full
+  function automatic int insert(bit is_write, int rank, int bg, int ba, int row, bit partial = 0,
+                                int cls = CLS_NORMAL, bit wr_dep = 0, bit rd_dep = 0);
+    entry_t e;
+    e = '{default: 0};
+    e.valid = 1;
+    e.is_write = is_write;
+    e.need_rd = is_write && partial;
+    e.cas_ok = 1;
+    e.wr_dep = wr_dep;
+    e.rd_dep = rd_dep;
+    e.cls = cls;
+    e.src = $urandom_range(3, 0);
+    e.rank = rank;
+    e.bg = bg;
+    e.ba = ba;
+    e.row = row;
+    e.col = $urandom_range(127, 0);
+    e.born = cycle;
+    if (!is_write) begin
+      for (int i = 0; i < RQ_DEPTH; i++) begin
+        if (!rq[i].valid && rq[i].free_at <= cycle) begin
+          rq[i] = e;
+          return i;
+        end
+      end
+    end else begin
+      for (int i = 0; i < WQ_DEPTH; i++) begin
+        if (!wq[i].valid && wq[i].free_at <= cycle) begin
+          wq[i] = e;
+          return i;
+        end
+      end
+    end
+    return -1;
+  endfunction
+
+  // the cas on the slots must be the entry's own address
+  function automatic void check_cas_slot(entry_t e, bit is_rd);
+    bit hit;
+    hit = 0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (slots[s].valid && slots[s].cmd == (is_rd ? CMD_RD : CMD_WR) && slots[s].rank == RANK_W'(e.rank) &&
+          slots[s].bg == BG_W'(e.bg) && slots[s].ba == BA_W'(e.ba) && slots[s].row == ROW_W'(e.row) &&
+          slots[s].col == COL_W'(e.col)) begin
+        hit = 1;
+      end
+    end
+    if (!hit) $fatal(1, "cycle %0d: issued CAS not on the slots", cycle);
+  endfunction
+
+  function automatic void retire(int wait_cycles);
+    if (wait_cycles > max_wait) max_wait = wait_cycles;
+  endfunction
+
+  // apply the issue of the last cycle, as the command queue would
+  function automatic void apply_issue();
+    if (!cas.valid) return;
+    if (count_window) cas_in_window++;
+    if (!cas.is_write_q) begin
+      int i;
+      i = int'(cas.idx);
+      if (i >= RQ_DEPTH || !rq[i].valid || !cas.is_rd) $fatal(1, "cycle %0d: CAS for read entry %0d that is not waiting", cycle, i);
+      check_cas_slot(rq[i], 1);
+      retire(int'(cycle - rq[i].born));
+      rq[i].valid = 0;
+      rq[i].free_at = cycle + 4;
+      served_rd++;
+      last_rd_cycle = cycle;
+    end else begin
+      int i;
+      i = int'(cas.idx);
+      if (i >= WQ_DEPTH || !wq[i].valid) $fatal(1, "cycle %0d: CAS for write entry %0d that is not valid", cycle, i);
+      if (cas.is_rd != wq[i].need_rd || !wq[i].cas_ok) $fatal(1, "cycle %0d: wrong CAS kind for write entry %0d", cycle, i);
+      check_cas_slot(wq[i], cas.is_rd);
+      if (cas.is_rd) begin
+        wq[i].need_rd = 0;
+        wq[i].cas_ok = 0;
+        wq[i].merge_wait = 12;
+        served_rmw++;
+      end else begin
+        retire(int'(cycle - wq[i].born));
+        wq[i].valid = 0;
+        wq[i].free_at = cycle + 4;
+        served_wr++;
+        last_wr_cycle = cycle;
+      end
+    end
+  endfunction
+
+  function automatic qs_cq_entry_t summary(entry_t e, bit is_write);
+    qs_cq_entry_t s;
+    int b;
+    s = '0;
+    b = e.rank * NUM_BG * NUM_BA + e.bg * NUM_BA + e.ba;
+    s.valid = e.valid;
+    s.is_write = is_write;
+    s.need_rd = is_write ? e.need_rd : e.valid;
+    s.cas_ok = e.cas_ok;
+    s.row_hit = bank_open[b] && open_row[b] == ROW_W'(e.row);
+    s.wr_dep = e.wr_dep;
+    s.rd_dep = e.rd_dep;
+    s.rd_blocked = e.rd_blocked;
+    s.urgent = e.urgent;
+    s.cls = qs_class_e'(e.cls);
+    s.src = SRC_W'(e.src);
+    s.age = (e.age > 1023) ? 10'd1023 : AGE_W'(e.age);
+    s.addr.rank = RANK_W'(e.rank);
+    s.addr.bg = BG_W'(e.bg);
+    s.addr.ba = BA_W'(e.ba);
+    s.addr.row = ROW_W'(e.row);
+    s.addr.col = COL_W'(e.col);
+    return s;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog");
+    if (u_ref.errors != 0) $fatal(1, "timing checker found %0d violations", u_ref.errors);
+    if (rst_n) begin
+      apply_issue();
+      if (rh_act.valid) acts_on_rank[rh_act.bank.rank]++;
+      if (rh_act.valid && watch_banks[qs_bank_index(rh_act.bank)]) watch_acts++;
+      for (int i = 0; i < RQ_DEPTH; i++) begin
+        if (rq[i].valid) begin
+          rq[i].age++;
+          if (cycle - rq[i].born > SERVE_BOUND) $fatal(1, "read entry %0d waits too long", i);
+        end
+      end
+      for (int i = 0; i < WQ_DEPTH; i++) begin
+        if (wq[i].valid) begin
+          wq[i].age++;
+          if (!wq[i].cas_ok && wq[i].merge_wait > 0 && --wq[i].merge_wait == 0) wq[i].cas_ok = 1;
+          if (cycle - wq[i].born > SERVE_BOUND) $fatal(1, "write entry %0d waits too long", i);
+        end
+      end
+    end
+    for (int i = 0; i < RQ_DEPTH; i++) rd_entry[i] <= summary(rq[i], 0);
+    for (int i = 0; i < WQ_DEPTH; i++) wr_entry[i] <= summary(wq[i], 1);
+    credit_ok <= !credit_random || ($urandom_range(99, 0) < 95);
+  end
+
+  // maintenance requesters follow the one-cycle ack rule
+  always @(posedge clk) begin
+    if (rh_ack) rh_maint.valid <= 1'b0;
+    if (ip_ack) ip_maint.valid <= 1'b0;
+  end
+
+  task automatic reset_all(qs_timing_cfg_t timing);
+    rst_n = 1'b0;
+    cfg.timing = timing;
+    clear_queues();
+    rh_maint = '0;
+    ip_maint = '0;
+    rh_act_block = '0;
+    ip_run = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    // a few init commands from the init unit before running
+    ip_req(CMD_MPC, 0, MPC_ZQCAL_START);
+    ip_req(CMD_MPC, 0, MPC_ZQCAL_LATCH);
+    ip_req(CMD_MRW, 1, 8'h00);
+    ip_run = 1'b1;
+  endtask
+
+  task automatic ip_req(qs_cmd_e cmd, int rank, logic [7:0] op);
+    qs_maint_req_t m;
+    int waited;
+    m = '0;
+    m.valid = 1'b1;
+    m.cmd = cmd;
+    m.rank = RANK_W'(rank);
+    m.mpc_op = op;
+    m.mr_addr = 8'd13;
+    m.mr_data = op;
+    @(negedge clk);
+    ip_maint = m;
+    waited = 0;
+    while (ip_maint.valid) begin
+      @(negedge clk);
+      if (++waited > 2000) $fatal(1, "init command %s never acked", cmd.name());
+    end
+  endtask
+
+  task automatic wait_empty(string name, int limit);
+    int n;
+    n = 0;
+    while (rq_count() != 0 || wq_count() != 0) begin
+      @(posedge clk);
+      if (++n > limit) $fatal(1, "%s: queues not empty after %0d cycles (%0d reads, %0d writes)", name, limit,
+                              rq_count(), wq_count());
+    end
+  endtask
+
+  // back-to-back hits to one bank, tCCD_L of 8
+  task automatic test_one_bank_hits();
+    qs_timing_cfg_t t;
+    int start;
+    t = tb_perf_timing();
+    t.ccd_l = 8;
+    reset_all(t);
+    cfg.sched.page_policy = PAGE_OPEN;
+    for (int i = 0; i < 48; i++) void'(insert(0, 0, 2, 1, 77));
+    start = served_rd;
+    wait_empty("one bank hits", 3000);
+    if (served_rd - start != 48) $fatal(1, "one bank hits: %0d served", served_rd - start);
+    $display("one bank hits: 48 reads served once each, max wait %0d", max_wait);
+  endtask
+
+  // an urgent refresh in the middle of a row-hit streak
+  task automatic test_refresh_in_streak(qs_timing_cfg_t t, string name);
+    int ref_cycle;
+    int acts_before;
+    reset_all(t);
+    cfg.sched.page_policy = PAGE_OPEN;
+    for (int i = 0; i < 60; i++) void'(insert(0, 0, 3, 0, 5));
+    repeat (40) @(posedge clk);
+    @(negedge clk);
+    rh_maint = '0;
+    rh_maint.valid = 1'b1;
+    rh_maint.urgent = 1'b1;
+    rh_maint.cmd = CMD_REFAB;
+    rh_maint.rank = '0;
+    acts_before = acts_on_rank[0];
+    ref_cycle = 0;
+    while (rh_maint.valid) begin
+      @(negedge clk);
+      if (++ref_cycle > 400) $fatal(1, "%s: urgent REFab not issued", name);
+      // more hits keep arriving
+      if (ref_cycle % 2 == 0) void'(insert(0, 0, 3, 0, 5));
+    end
+    // the ack arrives one cycle after the placement, allow the act of that cycle
+    if (acts_on_rank[0] != acts_before) $fatal(1, "%s: ACT to rank 0 during the urgent refresh", name);
+    if (u_ref.count_cmd[CMD_REFAB] == 0) $fatal(1, "%s: REFab not on the slots", name);
+    wait_empty(name, 6000);
+    $display("%s: REFab issued %0d cycles after urgency", name, ref_cycle);
+  endtask
+
+  // row hits spread over bank groups, one rank
+  task automatic test_spread_hits();
+    int window;
+    real rate;
+    reset_all(tb_perf_timing());
+    cfg.sched.page_policy = PAGE_OPEN;
+    // open one row per bank group
+    for (int g = 0; g < NUM_BG; g++) void'(insert(0, 0, g, 0, 9));
+    wait_empty("spread warm-up", 2000);
+    window = 2000;
+    count_window = 1;
+    cas_in_window = 0;
+    credit_random = 0;
+    for (int i = 0; i < window; i++) begin
+      @(negedge clk);
+      while (rq_count() < RQ_DEPTH - 8) void'(insert(0, 0, $urandom_range(NUM_BG - 1, 0), 0, 9));
+    end
+    count_window = 0;
+    credit_random = 1;
+    rate = real'(cas_in_window) / real'(window);
+    $display("METRIC spread_hits_cas_per_cycle %0.3f", rate);
+    if (rate < 0.9) $fatal(1, "row hits over bank groups: %0.3f CAS per cycle", rate);
+    wait_empty("spread hits", 4000);
+  endtask
+
+  // write batching around the watermarks
+  task automatic test_write_drain();
+    int wr_start;
+    int n;
+    longint t0;
+    reset_all(tb_perf_timing());
+    cfg.sched.page_policy = PAGE_ADAPTIVE;
+    cfg.sched.wq_high = 16;
+    cfg.sched.wq_low = 6;
+    cfg.sched.min_batch = 4;
+
+    // below the watermark with reads pending, no write issues
+    for (int i = 0; i < 40; i++) void'(insert(0, 0, $urandom_range(7, 0), $urandom_range(3, 0), $urandom_range(3, 0)));
+    repeat (4) @(negedge clk);
+    for (int i = 0; i < 10; i++) void'(insert(1, 1, i % NUM_BG, 2, 3));
+    wr_start = served_wr;
+    for (int i = 0; i < 600; i++) begin
+      @(negedge clk);
+      while (rq_count() < 40) void'(insert(0, 0, $urandom_range(7, 0), $urandom_range(3, 0), $urandom_range(3, 0)));
+    end
+    if (served_wr != wr_start) $fatal(1, "drain: %0d writes issued below the watermark", served_wr - wr_start);
+
+    // a write that a read waits for goes out of batch
+    void'(insert(1, 1, 4, 1, 8, 0, CLS_NORMAL, 1, 0));
+    n = 0;
+    while (served_wr == wr_start) begin
+      @(negedge clk);
+      while (rq_count() < 40) void'(insert(0, 0, $urandom_range(7, 0), $urandom_range(3, 0), $urandom_range(3, 0)));
+      if (++n > 400) $fatal(1, "drain: write with wr_dep waited outside the batch");
+    end
+    wr_start = served_wr;
+
+    // reaching the high watermark drains to the low one
+    for (int i = 0; i < 6; i++) void'(insert(1, 1, i, 3, 4));
+    n = 0;
+    while (wq_count() > 6) begin
+      @(negedge clk);
+      while (rq_count() < 40) void'(insert(0, 0, $urandom_range(7, 0), $urandom_range(3, 0), $urandom_range(3, 0)));
+      if (++n > 3000) $fatal(1, "drain: watermark drain did not reach the low mark (%0d left)", wq_count());
+    end
+    repeat (300) begin
+      @(negedge clk);
+      while (rq_count() < 40) void'(insert(0, 0, $urandom_range(7, 0), $urandom_range(3, 0), $urandom_range(3, 0)));
+    end
+    if (wq_count() < 5) $fatal(1, "drain: went on below the low watermark (%0d left)", wq_count());
+
+    // a read that a write waits for goes out during a drain
+    for (int i = 0; i < 12; i++) void'(insert(1, 1, i % NUM_BG, 0, 11 + i, i % 3 == 0));
+    void'(insert(0, 0, 6, 3, 21, 0, CLS_NORMAL, 0, 1));
+    t0 = cycle;
+    n = 0;
+    while (rq_count() != 0) begin
+      @(negedge clk);
+      if (++n > 3000) $fatal(1, "drain: reads stuck");
+    end
+
+    // no read pending, the writes drain
+    wait_empty("drain without reads", 6000);
+    $display("write drain: done, %0d writes and %0d rmw reads", served_wr, served_rmw);
+  endtask
+
+  // random mixed traffic with reset in the middle
+  task automatic test_random(int cycles);
+    reset_all(tb_perf_timing());
+    cfg.sched.page_policy = qs_page_policy_e'($urandom_range(2, 0));
+    for (int i = 0; i < cycles; i++) begin
+      @(negedge clk);
+      if ($urandom_range(99, 0) < 60) begin
+        bit w;
+        w = ($urandom_range(99, 0) < 35);
+        void'(insert(w, $urandom_range(1, 0), $urandom_range(7, 0), $urandom_range(3, 0), $urandom_range(3, 0),
+                     w && ($urandom_range(99, 0) < 20), $urandom_range(3, 0)));
+      end
+      if (!rh_maint.valid && $urandom_range(999, 0) < 3) begin
+        rh_maint = '0;
+        rh_maint.valid = 1'b1;
+        rh_maint.urgent = ($urandom_range(1, 0) == 1);
+        rh_maint.cmd = ($urandom_range(1, 0) == 1) ? CMD_REFAB : CMD_REFSB;
+        rh_maint.rank = RANK_W'($urandom_range(1, 0));
+        rh_maint.ba = BA_W'($urandom_range(3, 0));
+      end
+      rh_act_block = ($urandom_range(99, 0) < 10) ? NUM_BANKS'({$urandom, $urandom}) : '0;
+      if (i == cycles / 2) begin
+        // reset in mid-traffic: the queue model starts over as the real one would
+        rst_n = 1'b0;
+        clear_queues();
+        rh_maint = '0;
+        @(negedge clk);
+        rst_n = 1'b1;
+      end
+    end
+    rh_act_block = '0;
+    rh_maint.urgent = 1'b1;
+    wait_empty("random", 20000);
+    $display("random (%s): %0d reads, %0d writes, max wait %0d", cfg.sched.page_policy.name(), served_rd, served_wr,
+             max_wait);
+  endtask
+
+  function automatic bit rd_waiting(int i);
+    return rq[i].valid;
+  endfunction
+
+  task automatic keep_reads(int rank, int bg, int ba, int row, int level);
+    int n;
+    n = 0;
+    for (int i = 0; i < RQ_DEPTH; i++) begin
+      if (rq[i].valid && rq[i].rank == rank && rq[i].bg == bg && rq[i].ba == ba && rq[i].row == row) n++;
+    end
+    for (int i = n; i < level; i++) void'(insert(0, rank, bg, ba, row));
+  endtask
+
+  // row hits over the bank groups of both ranks
+  task automatic test_spread_two_ranks();
+    int window;
+    real rate;
+    reset_all(tb_perf_timing());
+    cfg.sched.page_policy = PAGE_OPEN;
+    credit_random = 0;
+    for (int g = 0; g < 2 * NUM_BG; g++) void'(insert(0, g / NUM_BG, g % NUM_BG, 0, 9));
+    wait_empty("two rank warm-up", 2000);
+    window = 2000;
+    count_window = 1;
+    cas_in_window = 0;
+    for (int i = 0; i < window; i++) begin
+      @(negedge clk);
+      while (rq_count() < RQ_DEPTH - 8) void'(insert(0, $urandom_range(1, 0), $urandom_range(NUM_BG - 1, 0), 0, 9));
+    end
+    count_window = 0;
+    credit_random = 1;
+    rate = real'(cas_in_window) / real'(window);
+    $display("METRIC two_rank_hits_cas_per_cycle %0.3f", rate);
+    if (rate < 0.8) $fatal(1, "row hits over two ranks: %0.3f CAS per cycle", rate);
+    wait_empty("two rank hits", 4000);
+  endtask
+
+  // a miss behind a long streak of hits gets the bank once the cap is reached
+  task automatic test_hit_cap();
+    int miss;
+    int n;
+    reset_all(tb_perf_timing());
+    cfg.sched.page_policy = PAGE_OPEN;
+    cfg.sched.hit_cap = 4;
+    keep_reads(0, 5, 2, 40, 8);
+    repeat (30) begin
+      @(negedge clk);
+      keep_reads(0, 5, 2, 40, 8);
+    end
+    miss = insert(0, 0, 5, 2, 41);
+    n = 0;
+    while (rq[miss].valid) begin
+      @(negedge clk);
+      keep_reads(0, 5, 2, 40, 8);
+      if (++n > 200) $fatal(1, "hit cap: the miss waited %0d cycles behind the streak", n);
+    end
+    $display("hit cap: miss served after %0d cycles of streak", n);
+    cfg.sched.hit_cap = 16;
+    wait_empty("hit cap", 4000);
+  endtask
+
+  // a high-class read ends a drain after the minimum batch
+  task automatic test_high_cut();
+    int high;
+    int n;
+    int left;
+    reset_all(tb_perf_timing());
+    cfg.sched.page_policy = PAGE_OPEN;
+    cfg.sched.wq_high = 16;
+    cfg.sched.wq_low = 2;
+    cfg.sched.min_batch = 4;
+    for (int i = 0; i < 20; i++) void'(insert(0, 0, i % NUM_BG, 1, 2, 0, CLS_LOW));
+    repeat (4) @(negedge clk);
+    // writes to closed rows, so the drain is slow
+    for (int i = 0; i < 40; i++) void'(insert(1, 1, i % NUM_BG, i % NUM_BA, 50 + i));
+    repeat (20) @(negedge clk);
+    high = insert(0, 0, 7, 3, 3, 0, CLS_HIGH);
+    n = 0;
+    while (rq[high].valid) begin
+      @(negedge clk);
+      if (++n > 2000) $fatal(1, "high cut: high-class read not served");
+    end
+    left = wq_count();
+    $display("high cut: high-class read served after %0d cycles with %0d writes queued", n, left);
+    if (left <= int'(cfg.sched.wq_low) + 4) $fatal(1, "high cut: the drain was not cut short");
+    wait_empty("high cut", 8000);
+    cfg.sched.wq_high = 48;
+    cfg.sched.wq_low = 16;
+    cfg.sched.min_batch = 8;
+  endtask
+
+  // urgent same-bank refresh in a streak to one of its banks
+  task automatic test_refsb_urgent();
+    int n;
+    reset_all(tb_perf_timing());
+    cfg.rh.ref_mode = REF_2X_SB;
+    cfg.sched.page_policy = PAGE_OPEN;
+    for (int g = 0; g < NUM_BG; g++) void'(insert(0, 0, g, 1, 7));
+    repeat (30) begin
+      @(negedge clk);
+      keep_reads(0, 3, 1, 7, 6);
+      keep_reads(0, 3, 2, 7, 6);
+    end
+    @(negedge clk);
+    rh_maint = '0;
+    rh_maint.valid = 1'b1;
+    rh_maint.urgent = 1'b1;
+    rh_maint.cmd = CMD_REFSB;
+    rh_maint.rank = '0;
+    rh_maint.ba = 2'd1;
+    watch_banks = '0;
+    for (int g = 0; g < NUM_BG; g++) watch_banks[g*NUM_BA+1] = 1'b1;
+    watch_acts = 0;
+    n = 0;
+    while (rh_maint.valid) begin
+      @(negedge clk);
+      keep_reads(0, 3, 1, 7, 6);
+      keep_reads(0, 3, 2, 7, 6);
+      if (++n > 400) $fatal(1, "urgent REFsb not issued");
+    end
+    if (watch_acts != 0) $fatal(1, "ACT to a bank of the urgent REFsb");
+    watch_banks = '0;
+    $display("urgent REFsb issued %0d cycles after urgency", n);
+    wait_empty("refsb", 6000);
+    cfg.rh.ref_mode = REF_1X_AB;
+  endtask
+
+  // adaptive page policy with a hit arriving around the auto-precharge
+  task automatic test_adaptive_race();
+    reset_all(tb_perf_timing());
+    cfg.sched.page_policy = PAGE_ADAPTIVE;
+    for (int d = 0; d < 14; d++) begin
+      int acts_seen;
+      int n;
+      acts_seen = acts_on_rank[0];
+      void'(insert(0, 0, 4, 2, 100 + d));
+      n = 0;
+      while (acts_on_rank[0] == acts_seen) begin
+        @(negedge clk);
+        if (++n > 200) $fatal(1, "adaptive: no ACT");
+      end
+      repeat (d) @(negedge clk);
+      void'(insert(0, 0, 4, 2, 100 + d));
+      wait_empty("adaptive race", 2000);
+    end
+    $display("adaptive race: hits inserted 0 to 13 cycles after the ACT all served once");
+  endtask
+
+  // a relaxed refresh waits for an idle rank, then closes it and refreshes
+  task automatic test_idle_refresh();
+    int n;
+    int refs_seen;
+    reset_all(tb_perf_timing());
+    cfg.sched.page_policy = PAGE_OPEN;
+    for (int g = 0; g < 4; g++) void'(insert(0, 1, g, 0, 3));
+    wait_empty("idle refresh warm-up", 2000);
+    @(negedge clk);
+    rh_maint = '0;
+    rh_maint.valid = 1'b1;
+    rh_maint.cmd = CMD_REFAB;
+    rh_maint.rank = 1'b1;
+    refs_seen = u_ref.count_cmd[CMD_REFAB];
+    n = 0;
+    while (rh_maint.valid) begin
+      @(negedge clk);
+      keep_reads(0, 2, 0, 5, 4);
+      if (++n > 400) $fatal(1, "relaxed REFab to an idle rank not issued");
+    end
+    repeat (2) @(negedge clk);
+    if (u_ref.count_cmd[CMD_REFAB] == refs_seen) $fatal(1, "idle refresh: REFab not on the slots");
+    if (u_ref.count_cmd[CMD_PREAB] == 0) $fatal(1, "idle refresh: rank not closed first");
+    $display("relaxed REFab to the idle rank issued after %0d cycles", n);
+    wait_empty("idle refresh", 2000);
+  endtask
+
+  initial begin
+    qs_timing_cfg_t short_set;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    max_wait = 0;
+    cfg = '0;
+    cfg.rank2 = 1'b1;
+    cfg.density = DENS_16GB;
+    cfg.rh.ref_mode = REF_1X_AB;
+    cfg.sched.wq_high = 48;
+    cfg.sched.wq_low = 16;
+    cfg.sched.min_batch = 8;
+    cfg.sched.hit_cap = 16;
+    cfg.sched.rank_switch_limit = 4;
+    rd_entry = '0;
+    wr_entry = '0;
+    credit_ok = 1'b1;
+    rh_maint = '0;
+    ip_maint = '0;
+    rh_act_block = '0;
+    ip_run = 1'b0;
+    rst_n = 1'b0;
+    credit_random = 1;
+    watch_banks = '0;
+    watch_acts = 0;
+
+    short_set = tb_perf_timing();
+    short_set.rtp = 2;
+    short_set.rcd = 3;
+
+    test_one_bank_hits();
+    test_refresh_in_streak(tb_perf_timing(), "refresh in streak");
+    test_refresh_in_streak(short_set, "refresh in streak, small tRTP");
+    test_spread_hits();
+    test_spread_two_ranks();
+    test_hit_cap();
+    test_write_drain();
+    test_high_cut();
+    test_refsb_urgent();
+    test_adaptive_race();
+    test_idle_refresh();
+    test_random(6000);
+
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
