@@ -1,0 +1,1 @@
+dv/unit/cmd_queue/tb_cmd_queue.sv
