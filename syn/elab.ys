@@ -3,6 +3,5 @@ hierarchy -check -top qs_ddrc
 proc
 flatten
 opt_clean
-tee -o build/elab/latches.txt select -list t:$dlatch t:$adlatch t:$dlatchsr
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr
 check -assert -noinit

@@ -1,0 +1,35 @@
+rtl/pkg/qs_pkg.sv
+rtl/host/qs_host_pkg.sv
+rtl/subch/qs_sch_pkg.sv
+rtl/ecc/qs_ecc_tables_pkg.sv
+rtl/ecc/qs_ecc_pkg.sv
+rtl/common/qs_reset_sync.sv
+rtl/common/qs_ram_1r1w.sv
+rtl/common/qs_fifo.sv
+rtl/common/qs_rr_arb.sv
+rtl/host/qs_host_amap.sv
+rtl/host/qs_host_split.sv
+rtl/host/qs_host_bresp.sv
+rtl/host/qs_host_wbuf.sv
+rtl/host/qs_host_port.sv
+rtl/ret/qs_read_return.sv
+rtl/qos/qs_qos_admit.sv
+rtl/ras/qs_ras.sv
+rtl/regs/qs_regs.sv
+rtl/subch/qs_cmd_queue.sv
+rtl/subch/qs_sch_pick.sv
+rtl/subch/qs_scheduler.sv
+rtl/subch/qs_timing_engine.sv
+rtl/subch/qs_refresh_rh.sv
+rtl/subch/qs_init_power.sv
+rtl/subch/qs_phy_if.sv
+rtl/ecc/qs_ecc_enc.sv
+rtl/ecc/qs_ecc_syn.sv
+rtl/ecc/qs_ecc_bm.sv
+rtl/ecc/qs_ecc_chien.sv
+rtl/ecc/qs_ecc_dec.sv
+rtl/ecc/qs_ecc_wr.sv
+rtl/ecc/qs_ecc_rd.sv
+rtl/ecc/qs_ecc.sv
+rtl/subch/qs_subchannel.sv
+rtl/top/qs_ddrc.sv

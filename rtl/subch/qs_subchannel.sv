@@ -1,0 +1,290 @@
+module qs_subchannel
+  import qs_pkg::*;
+  import qs_sch_pkg::*;
+#(
+    parameter int unsigned SC_ID = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input qs_cfg_t cfg,
+    input qs_mark_t [NUM_RANKS-1:0] ras_sc_mark,
+
+    // queue insert from admission
+    input  logic         qa_sc_insert_valid,
+    input  qs_line_req_t qa_sc_insert,
+    output qs_retire_t   sc_qa_retire,
+    output qs_service_t  sc_qa_service,
+    output logic         sc_qa_hold,
+
+    // host write buffers
+    output qs_wbuf_ref_t                      sc_hp_wbuf_rd,
+    output qs_wbuf_ref_t                      sc_hp_wbuf_rel,
+    input  qs_wbuf_data_t [NUM_PORTS-1:0]     hp_sc_wbuf_data,
+
+    // read return stream
+    output qs_ret_data_t   sc_rr_data,
+    output qs_ret_status_t sc_rr_status,
+
+    // ras and registers
+    output qs_ecc_event_t sc_ras_event,
+    input  qs_mr_req_t    reg_sc_mr_req,
+    output qs_mr_rsp_t    sc_reg_mr_rsp,
+    output qs_sc_status_t sc_reg_status,
+
+    // dfi phase-slot interface
+    output qs_dfi_cmd_t [NUM_SLOTS-1:0]                   dfi_cmd,
+    output logic        [NUM_SLOTS-1:0][PHASE_DATA_W-1:0] dfi_wrdata,
+    output logic        [NUM_SLOTS-1:0]                   dfi_wrdata_en,
+    input  logic        [NUM_SLOTS-1:0][PHASE_DATA_W-1:0] dfi_rddata,
+    input  logic        [NUM_SLOTS-1:0]                   dfi_rddata_valid,
+    output logic                                          dfi_reset_n,
+    output logic                                          dfi_init_start,
+    input  logic                                          dfi_init_complete
+);
+
+  // queue
+  qs_cq_entry_t   [RQ_DEPTH-1:0]     cq_sch_rd_entry;
+  qs_cq_entry_t   [WQ_DEPTH-1:0]     cq_sch_wr_entry;
+  qs_cas_issue_t                     sch_cq_cas;
+  qs_bank_evt_t   [NUM_BANK_EVT-1:0] sch_cq_bank_evt;
+  logic           [NUM_BANKS-1:0]    te_cq_bank_open;
+  logic           [NUM_BANKS-1:0][ROW_W-1:0] te_cq_open_row;
+  logic                              cq_phy_rd_tag_valid;
+  qs_rd_tag_t                        cq_phy_rd_tag;
+  logic                              cq_ecc_wr_tag_valid;
+  qs_wr_tag_t                        cq_ecc_wr_tag;
+  qs_merge_done_t                    ecc_cq_merge_done;
+  qs_wbuf_ref_t                      cq_fwd_wbuf_rd;
+  qs_fwd_t                           cq_ecc_fwd;
+  qs_fwd_t                           cq_ecc_fwd_granted;
+  logic                              fwd_grant;
+  logic                              ecc_cq_fwd_ready;
+  logic           [NUM_RANKS-1:0]    cq_rank_busy;
+  logic                              cq_empty;
+
+  // scheduler and timing engine
+  logic                              ecc_sch_rd_credit_ok;
+  logic                              sch_ecc_rd_issue;
+  qs_maint_req_t                     rh_sch_maint;
+  logic                              sch_rh_maint_ack;
+  logic           [NUM_BANKS-1:0]    rh_sch_act_block;
+  qs_maint_req_t                     ip_sch_maint;
+  logic                              sch_ip_maint_ack;
+  qs_act_evt_t                       sch_rh_act;
+  qs_dfi_cmd_t    [NUM_SLOTS-1:0]    te_phy_slots;
+  logic                              te_all_idle;
+
+  // ecc and phy
+  qs_wbuf_ref_t                      ecc_wbuf_rd;
+  logic                              ecc_phy_wr_valid;
+  logic           [CW_W-1:0]         ecc_phy_wr_burst;
+  logic                              phy_ecc_rd_valid;
+  logic           [CW_W-1:0]         phy_ecc_rd_burst;
+  qs_rd_tag_t                        phy_ecc_rd_tag;
+  logic                              phy_ip_mrr_valid;
+  logic           [MR_DATA_W-1:0]    phy_ip_mrr_data;
+  logic                              phy_idle;
+  logic                              ecc_idle;
+
+  // init, power and refresh
+  logic                              ip_run;
+  logic                              ip_qa_hold;
+  logic                              ip_init_done;
+  logic                              ip_sr_active;
+  logic                              rh_refab_pulse;
+  logic                              rh_refsb_pulse;
+  logic                              rh_rfm_pulse;
+  qs_service_t                       sch_qa_service;
+
+  // write-buffer read port: the write path owns it, forwards take free cycles
+  assign fwd_grant = cq_fwd_wbuf_rd.valid && !ecc_wbuf_rd.valid;
+  assign sc_hp_wbuf_rd = ecc_wbuf_rd.valid ? ecc_wbuf_rd : cq_fwd_wbuf_rd;
+
+  always_comb begin
+    cq_ecc_fwd_granted = cq_ecc_fwd;
+    cq_ecc_fwd_granted.valid = cq_ecc_fwd.valid && fwd_grant;
+  end
+
+  qs_cmd_queue u_cmd_queue (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg                (cfg),
+      .qa_cq_insert_valid (qa_sc_insert_valid),
+      .qa_cq_insert       (qa_sc_insert),
+      .cq_sch_rd_entry    (cq_sch_rd_entry),
+      .cq_sch_wr_entry    (cq_sch_wr_entry),
+      .sch_cq_cas         (sch_cq_cas),
+      .sch_cq_bank_evt    (sch_cq_bank_evt),
+      .te_cq_bank_open    (te_cq_bank_open),
+      .te_cq_open_row     (te_cq_open_row),
+      .cq_phy_rd_tag_valid(cq_phy_rd_tag_valid),
+      .cq_phy_rd_tag      (cq_phy_rd_tag),
+      .cq_ecc_wr_tag_valid(cq_ecc_wr_tag_valid),
+      .cq_ecc_wr_tag      (cq_ecc_wr_tag),
+      .ecc_cq_merge_done  (ecc_cq_merge_done),
+      .cq_fwd_wbuf_rd     (cq_fwd_wbuf_rd),
+      .cq_ecc_fwd         (cq_ecc_fwd),
+      .fwd_grant          (fwd_grant),
+      .ecc_cq_fwd_ready   (ecc_cq_fwd_ready),
+      .cq_hp_wbuf_rel     (sc_hp_wbuf_rel),
+      .cq_qa_retire       (sc_qa_retire),
+      .cq_rank_busy       (cq_rank_busy),
+      .cq_empty           (cq_empty)
+  );
+
+  qs_dfi_cmd_t [TE_NUM_REQ-1:0] sch_te_req;
+  logic [TE_NUM_REQ-1:0] te_sch_placed;
+  logic [NUM_BANKS-1:0] te_sch_act_rdy;
+  logic [NUM_BANKS-1:0] te_sch_rd_rdy;
+  logic [NUM_BANKS-1:0] te_sch_wr_rdy;
+  logic [NUM_BANKS-1:0] te_sch_pre_rdy;
+
+  qs_scheduler u_scheduler (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg                 (cfg),
+      .cq_sch_rd_entry     (cq_sch_rd_entry),
+      .cq_sch_wr_entry     (cq_sch_wr_entry),
+      .ecc_sch_rd_credit_ok(ecc_sch_rd_credit_ok),
+      .rh_sch_maint        (rh_sch_maint),
+      .rh_sch_act_block    (rh_sch_act_block),
+      .sch_rh_maint_ack    (sch_rh_maint_ack),
+      .ip_sch_maint        (ip_sch_maint),
+      .ip_run              (ip_run),
+      .sch_ip_maint_ack    (sch_ip_maint_ack),
+      .sch_te_req          (sch_te_req),
+      .te_sch_placed       (te_sch_placed),
+      .te_sch_act_rdy      (te_sch_act_rdy),
+      .te_sch_rd_rdy       (te_sch_rd_rdy),
+      .te_sch_wr_rdy       (te_sch_wr_rdy),
+      .te_sch_pre_rdy      (te_sch_pre_rdy),
+      .te_cq_bank_open     (te_cq_bank_open),
+      .sch_cq_cas          (sch_cq_cas),
+      .sch_cq_bank_evt     (sch_cq_bank_evt),
+      .sch_ecc_rd_issue    (sch_ecc_rd_issue),
+      .sch_rh_act          (sch_rh_act),
+      .sch_qa_service      (sch_qa_service)
+  );
+
+  // the issue loop crosses into the timing engine combinationally
+  qs_timing_engine u_timing_engine (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .sch_te_req     (sch_te_req),
+      .te_sch_placed  (te_sch_placed),
+      .te_sch_act_rdy (te_sch_act_rdy),
+      .te_sch_rd_rdy  (te_sch_rd_rdy),
+      .te_sch_wr_rdy  (te_sch_wr_rdy),
+      .te_sch_pre_rdy (te_sch_pre_rdy),
+      .te_phy_slots   (te_phy_slots),
+      .te_cq_bank_open(te_cq_bank_open),
+      .te_cq_open_row (te_cq_open_row),
+      .te_all_idle    (te_all_idle)
+  );
+
+  qs_refresh_rh u_refresh_rh (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg),
+      .ip_rh_run       (ip_run),
+      .cq_rank_busy    (cq_rank_busy),
+      .sch_rh_act      (sch_rh_act),
+      .rh_sch_maint    (rh_sch_maint),
+      .sch_rh_maint_ack(sch_rh_maint_ack),
+      .rh_sch_act_block(rh_sch_act_block),
+      .rh_refab_pulse  (rh_refab_pulse),
+      .rh_refsb_pulse  (rh_refsb_pulse),
+      .rh_rfm_pulse    (rh_rfm_pulse)
+  );
+
+  qs_init_power #(
+      .SC_ID(SC_ID)
+  ) u_init_power (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg),
+      .dfi_reset_n      (dfi_reset_n),
+      .dfi_init_start   (dfi_init_start),
+      .dfi_init_complete(dfi_init_complete),
+      .ip_sch_maint     (ip_sch_maint),
+      .sch_ip_maint_ack (sch_ip_maint_ack),
+      .ip_run           (ip_run),
+      .ip_qa_hold       (ip_qa_hold),
+      .cq_empty         (cq_empty),
+      .te_all_idle      (te_all_idle),
+      .reg_sc_mr_req    (reg_sc_mr_req),
+      .sc_reg_mr_rsp    (sc_reg_mr_rsp),
+      .phy_ip_mrr_valid (phy_ip_mrr_valid),
+      .phy_ip_mrr_data  (phy_ip_mrr_data),
+      .ip_init_done     (ip_init_done),
+      .ip_sr_active     (ip_sr_active)
+  );
+
+  qs_ecc u_ecc (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg                 (cfg),
+      .ras_sc_mark         (ras_sc_mark),
+      .cq_ecc_wr_tag_valid (cq_ecc_wr_tag_valid),
+      .cq_ecc_wr_tag       (cq_ecc_wr_tag),
+      .ecc_wbuf_rd         (ecc_wbuf_rd),
+      .hp_sc_wbuf_data     (hp_sc_wbuf_data),
+      .ecc_phy_wr_valid    (ecc_phy_wr_valid),
+      .ecc_phy_wr_burst    (ecc_phy_wr_burst),
+      .phy_ecc_rd_valid    (phy_ecc_rd_valid),
+      .phy_ecc_rd_burst    (phy_ecc_rd_burst),
+      .phy_ecc_rd_tag      (phy_ecc_rd_tag),
+      .ecc_sch_rd_credit_ok(ecc_sch_rd_credit_ok),
+      .sch_ecc_rd_issue    (sch_ecc_rd_issue),
+      .ecc_cq_merge_done   (ecc_cq_merge_done),
+      .cq_ecc_fwd          (cq_ecc_fwd_granted),
+      .ecc_cq_fwd_ready    (ecc_cq_fwd_ready),
+      .sc_rr_data          (sc_rr_data),
+      .sc_rr_status        (sc_rr_status),
+      .sc_ras_event        (sc_ras_event),
+      .ecc_idle            (ecc_idle)
+  );
+
+  qs_phy_if u_phy_if (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg                (cfg),
+      .te_phy_slots       (te_phy_slots),
+      .cq_phy_rd_tag_valid(cq_phy_rd_tag_valid),
+      .cq_phy_rd_tag      (cq_phy_rd_tag),
+      .ecc_phy_wr_valid   (ecc_phy_wr_valid),
+      .ecc_phy_wr_burst   (ecc_phy_wr_burst),
+      .phy_ecc_rd_valid   (phy_ecc_rd_valid),
+      .phy_ecc_rd_burst   (phy_ecc_rd_burst),
+      .phy_ecc_rd_tag     (phy_ecc_rd_tag),
+      .phy_ip_mrr_valid   (phy_ip_mrr_valid),
+      .phy_ip_mrr_data    (phy_ip_mrr_data),
+      .phy_idle           (phy_idle),
+      .dfi_cmd            (dfi_cmd),
+      .dfi_wrdata         (dfi_wrdata),
+      .dfi_wrdata_en      (dfi_wrdata_en),
+      .dfi_rddata         (dfi_rddata),
+      .dfi_rddata_valid   (dfi_rddata_valid)
+  );
+
+  // status toward admission and registers
+  assign sc_qa_hold = ip_qa_hold;
+  assign sc_qa_service = sch_qa_service;
+
+  always_comb begin
+    sc_reg_status = '0;
+    sc_reg_status.init_done = ip_init_done;
+    sc_reg_status.quiescent = cq_empty && te_all_idle && phy_idle && ecc_idle;
+    sc_reg_status.sr_active = ip_sr_active;
+    sc_reg_status.refab_pulse = rh_refab_pulse;
+    sc_reg_status.refsb_pulse = rh_refsb_pulse;
+    sc_reg_status.rfm_pulse = rh_rfm_pulse;
+    for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (dfi_cmd[slot].valid && dfi_cmd[slot].cmd == CMD_ACT) sc_reg_status.act_pulse = 1'b1;
+      if (dfi_cmd[slot].valid && dfi_cmd[slot].cmd == CMD_RD) sc_reg_status.rd_pulse = 1'b1;
+      if (dfi_cmd[slot].valid && dfi_cmd[slot].cmd == CMD_WR) sc_reg_status.wr_pulse = 1'b1;
+    end
+  end
+
+endmodule
