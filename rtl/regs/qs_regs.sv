@@ -420,7 +420,8 @@ module qs_regs
   // pprot is ignored
   assign unused_pprot = ^pprot;
 
-  assign pready = 1'b1;
+  // no transfer completes while the block is in reset
+  assign pready = rst_n;
   assign pslverr = psel && penable && apb_err_q;
   assign prdata = apb_rdata_q;
 
