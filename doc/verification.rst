@@ -1,0 +1,205 @@
+Verification
+============
+
+The top-level testbench checks Quickstep-DDRC at its ports against a transaction-level reference model written from :doc:`interface` and :doc:`registers`. It is class-based SystemVerilog, runs in Verilator 5.052 with assertions on and from random initial state, and needs nothing beyond the repository.
+
+Environment
+-----------
+
+``tb_top`` instantiates ``qs_ddrc`` with ``ID_W`` = 8 and a 360 MHz ``clk``. Around it are the components below. The test is chosen with ``+test=<name>`` and every random choice follows ``+seed=<n>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - File
+     - Role
+   * - AXI master agent (four)
+     - ``tb_env_pkg.sv`` (``tb_axi_master``)
+     - drives AW, W and AR with several transactions outstanding, applies random RREADY and BREADY back-pressure and random WVALID gaps, and passes every handshake to the scoreboard
+   * - Traffic generator
+     - ``tb_env_pkg.sv`` (``tb_traffic``)
+     - constrained-random INCR, WRAP and FIXED bursts of 1 to 256 beats, narrow and full sizes, aligned and unaligned starts, random strobes, several IDs per port, and lines beyond the capacity
+   * - APB driver and firmware
+     - ``tb_env_pkg.sv`` (``tb_apb_driver``, ``tb_firmware``)
+     - programs DRAM_CFG, PHY_LAT, the address map, the timing registers from one ``qs_timing_cfg_t``, refresh, scheduler, QoS, RAS, INIT and the MR table, sets START and polls STATUS.INIT_DONE
+   * - Device and PHY model (two)
+     - ``tb_ddr5_subch.sv``
+     - stores bursts, checks every programmed timing rule, refresh postponement and row activations, and injects bit flips, stuck bits and device failures
+   * - Reference model
+     - ``tb_env_pkg.sv`` (``tb_ref_model``)
+     - memory image with the serialization windows of the memory-ordering rules
+   * - Scoreboard (one per port)
+     - ``tb_env_pkg.sv`` (``tb_scoreboard``)
+     - checks every R beat and every B response
+   * - DFI monitor (two)
+     - ``tb_dfi_monitor.sv``
+     - command census, data-bus utilization and the refresh credit of each rank
+   * - Coverage
+     - ``tb_coverage.sv``
+     - covergroups of the cover points below
+   * - RS encoder
+     - ``tb_env_pkg.sv`` (``tb_rs_code``)
+     - independent RS(80,64) encoder for backdoor preload and for checking written bursts
+
+The firmware hands the same configuration to the device models as ``tb_dram_cfg_t``. Tests that need known memory contents preload lines through the device model's backdoor, with check symbols from ``tb_rs_code``. That encoder reproduces all 256 codewords of ``dv/tests/cases/ecc_codewords.txt``, which galois generated. The device model clears its contents when ``dfi_reset_n`` falls, so preloading happens after STATUS.INIT_DONE.
+
+Unless a test says otherwise, the controller is configured as two ranks of 16 Gb devices, ECC correct mode, 1x refresh, open page policy and the performance timing set. The address map places the subchannel at line-address bit 0, the bank group at bits 1 to 3, the bank at bits 4 and 5, the column at bits 6 to 12, the rank at bit 13 and the row from bit 14.
+
+Reference model
+---------------
+
+Each write record holds the line's bytes and strobes and an open interval (lo, hi) of instants where its serialization point may lie. The interval starts as (AW handshake, B handshake). An injected uncorrectable fault is a record that poisons the line at a fixed instant. A line's possible states are the base state followed by the records applied in order.
+
+A read of the line with window (AR handshake, first cycle that RVALID shows the line's first beat) may see state k when max(lo of record k, AR) is less than min(hi of record k + 1, R). The data must equal that state's bytes on all 64 lanes with RRESP OKAY and RUSER 0, or, for a poisoned state, RRESP SLVERR with RUSER 1. A line never written since reset may return anything with OKAY or SLVERR. When exactly one state matches, the model narrows the windows of the two records around it, so later reads must agree with the order that this read revealed. When several states carry the same bytes, nothing is narrowed. Records that no open or future read can observe are folded into the base state.
+
+To keep every outcome decidable the generator constrains its stimulus as follows:
+
+* at most one write to a line is outstanding (AW handshake to B handshake) at any time, across all ports,
+* a partial write goes only to a line that has been fully written or preloaded, because the contents of an unwritten line are undefined,
+* reads go only to written or preloaded lines,
+* a WRAP write that visits one line twice is not overlapped by reads of that line,
+* a 256-beat burst uses beats of at most 8 bytes, so no read burst needs more than 32 lines of the reorder buffer.
+
+The first rule gives the writes of a line disjoint windows, so the exact set of allowed outcomes reduces to the interval test above. Two writes with overlapping windows on one line are therefore never generated, and the outcome of such a race is not checked.
+
+Lines at or above 2^N, where N is the sum of the field widths, are checked separately. A read beat must carry DECERR, RUSER 0 and zero data, and such writes create no record. BRESP is DECERR when any line of the burst is beyond the capacity.
+
+Scoreboard rules
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Rule
+   * - B
+     - BID and BRESP of the oldest open write of the port, in AW order, and only after its last W beat
+   * - R
+     - RID of an open read, beats of one ID in AR order, RLAST on the last beat only
+   * - R
+     - every beat of one line access carries the same line and RRESP, and no other beat interleaves with it
+   * - R
+     - RDATA, RID, RRESP and RUSER stay constant while RVALID waits for RREADY
+   * - DFI
+     - no device-model violation, and in the 1x mode a refresh credit between -PULLIN_MAX and POSTPONE_MAX for every rank
+   * - reset
+     - while ``rst_n`` is low, AXI ready and valid outputs, PREADY, irq, DFI command slots, ``dfi_wrdata_en`` and ``dfi_reset_n`` are low
+
+Any failed check, assertion or device-model violation stops the test with ``$fatal``. The first lines of the log then give the seed, the test, the cycle, the expected value and the value seen.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - smoke
+     - one full-line write and one read on port 0
+   * - rand_rw
+     - random traffic on four ports over both subchannels and ranks, with back-pressure, a random legal address map with column split and row hashing, and a few lines beyond the capacity
+   * - narrow_wrap_fixed
+     - mostly narrow, WRAP and FIXED bursts with unaligned starts and 256-beat narrow INCR bursts
+   * - partial_writes
+     - read-modify-write on a small set of hot lines with random strobes, mixed with reads of the same lines
+   * - decerr
+     - one rank, so N is 29, with bursts beyond the capacity. No RD or WR command may appear for them, and the lines that dropped writes alias onto keep their data.
+   * - ecc_correct
+     - one symbol, one whole device and eight devices in error on all four subchannel and rank combinations. Data returns corrected with OKAY, DEV_CNT counts each corrected symbol, ERR_FIRST and ERR_LAST log the first and latest event, and INT_STATUS bit 0 raises ``irq``.
+   * - ecc_uncorr
+     - ten devices in error give SLVERR with RUSER. A partial write over the line leaves it poisoned, and a full write repairs it.
+   * - reset_idle
+     - reset while idle, reset values of CTRL, STATUS, DRAM_CFG and INT_STATUS, then a full restart with traffic
+   * - reset_mid_traffic
+     - reset at a random point of random traffic, twice, then a restart with traffic
+   * - reset_first_cycle
+     - a write, a read beyond the capacity and an APB read of ID offered in the first cycle after ``rst_n`` rises, with the reset configuration
+   * - apb_regs
+     - reset values of every register, PSLVERR on unmapped, unaligned and read-only addresses, field masks, PSTRB, W1C, start refused on overlapping map runs, PSLVERR on quiescent-only writes while running, and HOLD holding new writes until it clears
+   * - raw_during_drain
+     - 60 writes to different rows fill the write queue. Each line is read from another port as soon as its B arrives, while WR commands are still being issued.
+   * - refresh_in_hit_streak
+     - two ports stream row hits to one bank of each subchannel while refresh falls due, first with the performance set, then with small tRCD and tRTP and a short tREFI. POSTPONE_MAX is 1.
+   * - b2b_bank_hits
+     - four ports read one row of one bank back to back with tCCD_L of 8 nCK
+   * - adaptive_hit_before_rda
+     - adaptive page policy with row hits arriving just as the queue empties and conflicting reads to a second row of the bank
+   * - waw_two_ports_drain
+     - during a write flood, port 0 and then port 1 write one line, the second AW after the first B, and port 2 reads it. Every read must see port 1's data.
+   * - max_phy_rdlat
+     - perf_seq_read traffic with PHY_RDLAT of 128 nCK, the largest read latency that the correction buffer supports at one RD per cycle
+   * - partial_write_then_read
+     - one partial write followed by a read of the same line with no other traffic and ESC_AGE of 4000. The read must return within 200 cycles.
+   * - perf_seq_read
+     - four ports stream sequential 1 KB reads, two ports per rank sharing rows. The target is 90% data-bus utilization per subchannel.
+   * - perf_rand_read
+     - four ports issue uniform random 64-byte reads over both ranks, all banks and 1024 rows. The target is 60% utilization per subchannel.
+
+The performance tests use the performance timing set, refresh on and two ranks of 16 Gb, and measure over 12,000 cycles after 2,000 cycles of warm-up. Utilization is the number of DFI data phases with write enable or read valid over all phases of the window. A test that misses its target fails. They also print delivered bandwidth per port and the 50th and 99th percentile read latency per port, from AR handshake to the first R beat.
+
+Results are printed as lines that a Makefile can filter:
+
+.. code-block:: text
+
+   METRIC util_seq_read sc0 0.930 target 0.90
+   METRIC bw_util_seq_read p0 5.42 GB/s
+   METRIC lat_util_seq_read p0 p50 31 p99 58 max 77 cycles
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Points
+   * - cg_aw, cg_ar
+     - burst type, length (1, 2 to 4, 5 to 16, 17 to 256), narrow or full size, aligned or unaligned start, burst type crossed with size
+   * - cg_wstrb
+     - W beats with no, some or all strobes set
+   * - cg_resp
+     - OKAY, SLVERR and DECERR on R and B, RUSER clear and set
+   * - cg_dfi
+     - ACT, RD, WR, PRE, PREab, REFab, REFsb, RFM, MRW and MPC seen on the DFI
+   * - cg_apb
+     - APB transfers with and without PSLVERR
+   * - cg_scenario
+     - read behind a queued write during a drain, refresh in a row-hit streak, two-port write pair during a drain, read behind a partial write, corrected, uncorrectable, poisoned and repaired lines, each reset case, quiescent and refused quiescent-only writes, DECERR
+
+Verilator returns 0 from ``get_coverage()``, so coverage is read from the ``coverage.dat`` file written by a build with ``COVERAGE=1``.
+
+Running
+-------
+
+``make test-top`` builds ``tb_top`` and runs every line of ``dv/tests/cases/top_tests.txt`` (``<test> <seed>``), printing one result per line with its METRIC lines. A failing test listed in ``dv/tests/known_failures.txt`` (``<test> <reason>``) is reported as a known failure and does not fail the target. Every run uses ``+verilator+rand+reset+2`` on a build with ``--x-initial unique`` and ``--x-assign unique``, so state that the design does not reset starts random.
+
+One test can be built with the testbench lint on and run alone with the Makefile in ``dv/tb``, which builds into ``build/tb`` unless ``BUILD`` is given. ``COVERAGE=1`` adds ``--coverage-user``, and a passing run then writes ``coverage.dat``.
+
+.. code-block:: sh
+
+   make -C dv/tb run TEST=rand_rw SEED=3
+
+Current results
+---------------
+
+Every line of ``top_tests.txt`` was run once on the build of ``make test-top``, from random initial state with assertions on. Tests that fail are listed in ``known_failures.txt`` with their short cases.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Tests
+   * - pass
+     - smoke, ecc_correct, partial_write_then_read (worst latency 48 cycles), perf_rand_read (utilization 0.801 on both subchannels)
+   * - a read forwarded from another port's write returns the reading port's own write-buffer data
+     - rand_rw, narrow_wrap_fixed, partial_writes, decerr, ecc_uncorr, reset_idle, reset_mid_traffic, raw_during_drain, refresh_in_hit_streak, b2b_bank_hits, waw_two_ports_drain
+   * - an APB transfer right after reset completes before the logic leaves reset and reads zero
+     - apb_regs, reset_first_cycle
+   * - ACT to a bank whose RAA count reached RAAMMT, flagged by the device model
+     - adaptive_hit_before_rda
+   * - target missed
+     - perf_seq_read (0.897 and 0.895), max_phy_rdlat (0.881 on both subchannels)
+
+Coverage has not been collected yet.

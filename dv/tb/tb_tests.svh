@@ -1,0 +1,843 @@
+  bit perf_stop;
+  bit traffic_done;
+
+  // shared pieces
+
+  function automatic void random_map();
+    bit [17:0] row_mask = (18'd1 << cfg.row_w()) - 1;
+    if ($urandom_range(1) == 1) begin
+      cfg.amap.sc_off = 0;
+      cfg.amap.col_lo_off = 1;
+      cfg.amap.col_lo_w = 2;
+      cfg.amap.bg_off = 3;
+      cfg.amap.ba_off = 6;
+      cfg.amap.col_hi_off = 8;
+      cfg.amap.rank_off = 13;
+      cfg.amap.row_off = 14;
+    end
+    cfg.amap.xor_sc = 18'($urandom()) & row_mask;
+    cfg.amap.xor_rank = 18'($urandom()) & row_mask;
+    for (int i = 0; i < 3; i++) cfg.amap.xor_bg[i] = 18'($urandom()) & row_mask;
+    for (int i = 0; i < 2; i++) cfg.amap.xor_ba[i] = 18'($urandom()) & row_mask;
+  endfunction
+
+  function automatic void add_random_regions(int count, int lines);
+    for (int r = 0; r < count; r++) begin
+      bit [33:0] base = random_base(lines);
+      preload_region(base, lines);
+      traffic.add_region(base, lines);
+    end
+  endfunction
+
+  function automatic void set_outstanding(int writes, int reads);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      masters[p].max_wr_out = writes;
+      masters[p].max_rd_out = reads;
+    end
+  endfunction
+
+  task automatic run_traffic(int count);
+    traffic.stop = 0;
+    traffic.run(count);
+    wait_all_idle();
+  endtask
+
+  task automatic wait_written(bit [33:0] line, bit [511:0] data);
+    tb_coord_t c = cfg.decode(line);
+    logic [639:0] expected = tb_rs_code::line_to_burst(data);
+    logic [639:0] seen;
+    for (int i = 0; i < 5000; i++) begin
+      if (c.sc == 1'b0) u_sc0_dram.backdoor_read(c.rank, c.bg, c.ba, c.row, c.col, seen);
+      else u_sc1_dram.backdoor_read(c.rank, c.bg, c.ba, c.row, c.col, seen);
+      if (seen == expected) return;
+      @(posedge clk);
+    end
+    tb_fail("write reaches the device", $sformatf("burst %0160h with galois check symbols", expected),
+            $sformatf("burst %0160h", seen));
+  endtask
+
+  function automatic longint cmd_total(qs_cmd_e cmd);
+    return u_sc0_mon.cmd_count[int'(cmd)] + u_sc1_mon.cmd_count[int'(cmd)];
+  endfunction
+
+  task automatic seq_stream(int port, bit [33:0] base, int lines);
+    int i = 0;
+    while (!perf_stop) begin
+      tb_axi_txn t = new();
+      t.is_write = 1'b0;
+      t.id = 8'(i % 4);
+      t.addr = {base + 34'((i * 16) % lines), 6'd0};
+      t.len = 8'd15;
+      t.size = 3'd6;
+      t.burst = BURST_INCR;
+      t.compute(cfg);
+      while (masters[port].queued() >= 2 && !perf_stop) @(posedge clk);
+      if (perf_stop) break;
+      masters[port].send(t);
+      i++;
+    end
+  endtask
+
+  task automatic rand_stream(int port, int row_bits);
+    bit [33:0] mask = (34'd1 << (14 + row_bits)) - 1;
+    while (!perf_stop) begin
+      tb_axi_txn t;
+      bit [33:0] line = 34'({$urandom(), $urandom()}) & mask;
+      if (!locks.is_ready(line)) preload_line(line, random_line_data());
+      t = line_txn(1'b0, line, '1, 8'($urandom_range(7)));
+      while (masters[port].queued() >= 4 && !perf_stop) @(posedge clk);
+      if (perf_stop) break;
+      masters[port].send(t);
+    end
+  endtask
+
+  task automatic measure(string metric, real target, int warm_cycles, int window_cycles);
+    real util[NUM_SC];
+    repeat (warm_cycles) @(posedge clk);
+    u_sc0_mon.clear_counts();
+    u_sc1_mon.clear_counts();
+    for (int p = 0; p < NUM_PORTS; p++) sb[p].clear_stats();
+    window_on = 1'b1;
+    repeat (window_cycles) @(posedge clk);
+    window_on = 1'b0;
+    util[0] = u_sc0_mon.utilization();
+    util[1] = u_sc1_mon.utilization();
+    for (int s = 0; s < NUM_SC; s++) $display("METRIC %s sc%0d %0.3f target %0.2f", metric, s, util[s], target);
+    for (int p = 0; p < NUM_PORTS; p++)
+      $display("METRIC bw_%s p%0d %0.2f GB/s", metric, p, real'(sb[p].rd_bytes) * 0.36 / real'(window_cycles));
+    print_metrics(metric);
+    perf_stop = 1;
+    for (int s = 0; s < NUM_SC; s++)
+      if (util[s] < target)
+        tb_fail($sformatf("%s sc%0d", metric, s), $sformatf("utilization at least %0.2f", target),
+                $sformatf("%0.3f", util[s]));
+    wait_all_idle();
+  endtask
+
+  // tests
+
+  task automatic test_smoke();
+    tb_axi_txn w, r;
+    bring_up();
+    write_line(0, 34'h40, '1, w);
+    read_line(0, 34'h40, r);
+  endtask
+
+  task automatic test_rand_rw();
+    random_map();
+    bring_up();
+    add_random_regions(8, 64);
+    add_random_regions(1, 16);
+    traffic.decerr_pct = 3;
+    traffic.long_pct = 1;
+    set_backpressure(70, 80);
+    set_outstanding(6, 6);
+    run_traffic(200);
+  endtask
+
+  task automatic test_narrow_wrap_fixed();
+    bring_up();
+    add_random_regions(4, 64);
+    traffic.narrow_pct = 80;
+    traffic.fixed_pct = 35;
+    traffic.wrap_pct = 45;
+    traffic.unaligned_pct = 40;
+    traffic.long_pct = 10;
+    traffic.partial_pct = 30;
+    set_backpressure(80, 80);
+    run_traffic(120);
+  endtask
+
+  task automatic test_partial_writes();
+    bring_up();
+    add_random_regions(2, 16);
+    traffic.write_pct = 60;
+    traffic.partial_pct = 80;
+    traffic.narrow_pct = 30;
+    traffic.max_len = 3;
+    set_backpressure(80, 90);
+    run_traffic(150);
+  endtask
+
+  task automatic test_decerr();
+    longint rd_before, wr_before;
+    cfg.rank2 = 0;
+    cfg.set_default_map();
+    bring_up();
+    preload_region(0, 256);
+    traffic.add_region(0, 256);
+    add_random_regions(2, 64);
+    traffic.decerr_pct = 30;
+    run_traffic(80);
+    for (int p = 0; p < NUM_PORTS; p++) if (sb[p].resp_count[RESP_DECERR] == 0) tb_fail("decerr", "DECERR responses", "none");
+
+    // nothing beyond the capacity reaches the dram
+    rd_before = cmd_total(CMD_RD);
+    wr_before = cmd_total(CMD_WR);
+    traffic.decerr_pct = 100;
+    run_traffic(30);
+    repeat (200) @(posedge clk);
+    if (cmd_total(CMD_RD) != rd_before || cmd_total(CMD_WR) != wr_before)
+      tb_fail("decerr", "no RD or WR command for lines beyond the capacity",
+              $sformatf("%0d RD and %0d WR commands", cmd_total(CMD_RD) - rd_before, cmd_total(CMD_WR) - wr_before));
+
+    // lines that the dropped writes alias onto are unchanged
+    traffic.decerr_pct = 0;
+    traffic.write_pct = 0;
+    run_traffic(40);
+    u_cov.hit(u_cov.SCN_DECERR_WRITE);
+  endtask
+
+  task automatic test_ecc_correct();
+    int exp_cnt[2][2][10];
+    bit [31:0] first_info, first_addr;
+
+    // without write-back every corrected symbol is counted exactly once, by the demand read
+    cfg.ras_cfg = 32'h0001_0400;
+    bring_up();
+    apb_drv.write_ok(REG_INT_ENABLE, 32'h1);
+    for (int i = 0; i < 8; i++) begin
+      tb_axi_txn w, r;
+      bit sc = i[0];
+      bit rank = i[1];
+      int port = i % 4;
+      int dev = $urandom_range(9);
+      int devs[$];
+      bit [2:0] bg = 3'($urandom());
+      bit [1:0] ba = 2'($urandom());
+      bit [17:0] row = 18'($urandom_range(65535));
+      bit [6:0] col = 7'($urandom());
+      bit [33:0] line = coord_line(sc, rank, bg, ba, row, col);
+      bit [31:0] info, addr;
+      write_line(port, line, '1, w);
+      wait_written(line, w.lines[0].data);
+
+      // one symbol, a whole device, or eight devices with one symbol each
+      case (i / 4 == 0 ? i % 3 : 2 - (i % 3))
+        0: begin
+          inject_flip(line, tb_rs_code::symbol_bit(8 * dev + $urandom_range(7), $urandom_range(7)));
+          devs.push_back(dev);
+        end
+        1: begin
+          for (int s = 0; s < 8; s++) inject_flip(line, tb_rs_code::symbol_bit(8 * dev + s, $urandom_range(7)));
+          for (int s = 0; s < 8; s++) devs.push_back(dev);
+        end
+        default: begin
+          for (int d = 0; d < 8; d++) begin
+            int dd = (dev + d) % 10;
+            inject_flip(line, tb_rs_code::symbol_bit(8 * dd + $urandom_range(7), $urandom_range(7)));
+            devs.push_back(dd);
+          end
+        end
+      endcase
+      read_line(port, line, r);
+      u_cov.hit(u_cov.SCN_ECC_CORRECTED);
+      repeat (100) @(posedge clk);
+      foreach (devs[k]) exp_cnt[sc][rank][devs[k]]++;
+      for (int d = 0; d < 10; d++) reg_expect(dev_cnt_addr(sc, rank, d), 32'(exp_cnt[sc][rank][d]), 32'hFFFF);
+
+      // last error log
+      apb_drv.read_ok(REG_ERR_LAST_INFO, info);
+      apb_drv.read_ok(REG_ERR_LAST_ADDR, addr);
+      check_reg("ERR_LAST_INFO", info, {21'd0, 3'(port), 4'(dev), sc, 2'd0, 1'b1},
+                (devs.size() == 1 || devs[0] == devs[$]) ? 32'h7FF : 32'h70F);
+      check_reg("ERR_LAST_ADDR", addr, {1'b0, rank, bg, ba, row, col}, 32'h7FFF_FFFF);
+      if (i == 0) begin
+        first_info = info;
+        first_addr = addr;
+      end
+    end
+    reg_expect(REG_ERR_FIRST_INFO, first_info);
+    reg_expect(REG_ERR_FIRST_ADDR, first_addr);
+    reg_expect(REG_INT_STATUS, 32'h1, 32'h3);
+    if (!irq) tb_fail("irq", "irq high with cause 0 enabled", "low");
+    apb_drv.write_ok(REG_INT_STATUS, 32'h1);
+    reg_expect(REG_INT_STATUS, 32'h0, 32'h1);
+    repeat (2) @(posedge clk);
+    if (irq) tb_fail("irq", "irq low after the cause is cleared", "high");
+    apb_drv.write_ok(REG_ERR_CLEAR, 32'h1);
+    reg_expect(REG_ERR_FIRST_INFO, 32'h0, 32'h1);
+    reg_expect(REG_ERR_LAST_INFO, 32'h0, 32'h1);
+  endtask
+
+  task automatic test_ecc_uncorr();
+    tb_axi_txn w, r;
+    bit [33:0] line;
+    bit [31:0] info;
+    bring_up();
+    for (int i = 0; i < 4; i++) begin
+      bit sc = i[0];
+      bit rank = i[1];
+      int port = i;
+      line = coord_line(sc, rank, 3'($urandom()), 2'($urandom()), 18'($urandom_range(65535)), 7'($urandom()));
+      write_line(port, line, '1, w);
+      wait_written(line, w.lines[0].data);
+
+      // ten devices with one bad symbol each
+      for (int d = 0; d < 10; d++) inject_flip(line, tb_rs_code::symbol_bit(8 * d + $urandom_range(7), $urandom_range(7)));
+      ref_model.add_fault(line, tb_cycle());
+      read_line(port, line, r);
+      u_cov.hit(u_cov.SCN_ECC_UNCORRECTABLE);
+      repeat (50) @(posedge clk);
+      apb_drv.read_ok(REG_ERR_LAST_INFO, info);
+      check_reg("ERR_LAST_INFO uncorrectable", info, {21'd0, 3'(port), 4'd0, sc, 2'd1, 1'b1}, 32'h70F);
+      reg_expect(REG_INT_STATUS, 32'h2, 32'h2);
+
+      // a partial write keeps the line poisoned
+      write_line(port, line, 64'h0000_0000_FFFF_FFFF, w);
+      read_line((port + 1) % 4, line, r);
+      u_cov.hit(u_cov.SCN_POISON_PARTIAL);
+      repeat (50) @(posedge clk);
+      reg_expect(REG_INT_STATUS, 32'h80, 32'h80);
+
+      // a full write repairs it
+      write_line(port, line, '1, w);
+      read_line((port + 2) % 4, line, r);
+      u_cov.hit(u_cov.SCN_POISON_REPAIRED);
+      apb_drv.write_ok(REG_INT_STATUS, 32'hFF);
+    end
+  endtask
+
+  task automatic test_reset_idle();
+    tb_axi_txn w, r;
+    bring_up();
+    write_line(0, 34'h1234, '1, w);
+    read_line(1, 34'h1234, r);
+    repeat (100) @(posedge clk);
+    refresh_check_on = 1'b0;
+    apply_reset(8);
+    u_cov.hit(u_cov.SCN_RESET_IDLE);
+    reg_expect(REG_CTRL, 32'h0);
+    reg_expect(REG_STATUS, 32'h0);
+    reg_expect(REG_DRAM_CFG, 32'h224);
+    reg_expect(REG_INT_STATUS, 32'h0);
+    bring_up();
+    write_line(2, 34'h1234, '1, w);
+    read_line(3, 34'h1234, r);
+    add_random_regions(2, 32);
+    run_traffic(30);
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    for (int round = 0; round < 2; round++) begin
+      bring_up();
+      add_random_regions(4, 64);
+      set_backpressure(80, 90);
+      traffic.stop = 0;
+      traffic_done = 0;
+      fork
+        begin
+          traffic.run(100000);
+          traffic_done = 1;
+        end
+      join_none
+      repeat ($urandom_range(500, 3000)) @(posedge clk);
+      traffic.stop = 1;
+      while (!traffic_done) @(posedge clk);
+      refresh_check_on = 1'b0;
+      apply_reset($urandom_range(1, 20));
+      u_cov.hit(u_cov.SCN_RESET_MID_TRAFFIC);
+      traffic.region_base.delete();
+      traffic.region_lines.delete();
+    end
+    bring_up();
+    add_random_regions(4, 64);
+    run_traffic(60);
+  endtask
+
+  task automatic test_reset_first_cycle();
+    tb_axi_txn w, r, d, check;
+    bit [31:0] id_value;
+    bit err;
+    bit [33:0] line = 34'h2468;
+
+    // reset values of the controller serve as the configuration
+    cfg.rank2 = 0;
+    cfg.set_default_map();
+    cfg.mr_table.delete();
+    dram_cfg = cfg.dram_cfg();
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      masters[p].enabled = 0;
+      masters[p].flush();
+    end
+    repeat (6) @(posedge clk);
+    w = line_txn(1'b1, line, '1, 8'h11);
+    d = line_txn(1'b0, 34'h3_0000_0000, '1, 8'h22);
+    masters[0].send(w);
+    masters[1].send(d);
+    @(negedge clk);
+    rst_n = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) masters[p].enabled = 1;
+    u_cov.hit(u_cov.SCN_RESET_FIRST_CYCLE);
+    apb_drv.read(REG_ID, id_value, err);
+    check_reg("ID in the first cycle", id_value, 32'h51534452);
+    if (err) tb_fail("ID in the first cycle", "OKAY", "PSLVERR");
+    fw.start();
+    refresh_check_on = 1'b1;
+    wait_done(w);
+    wait_done(d);
+    read_line(2, line, check);
+    refresh_check_on = 1'b0;
+
+    // second reset, with the write and the read on other ports
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      masters[p].enabled = 0;
+      masters[p].flush();
+    end
+    ref_model.clear();
+    locks.clear();
+    repeat (3) @(posedge clk);
+    w = line_txn(1'b1, line, '1, 8'h33);
+    d = line_txn(1'b0, 34'h2_0000_0000, '1, 8'h44);
+    masters[3].send(w);
+    masters[2].send(d);
+    @(negedge clk);
+    rst_n = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) masters[p].enabled = 1;
+    fw.start();
+    refresh_check_on = 1'b1;
+    wait_done(w);
+    wait_done(d);
+    r = line_txn(1'b0, line, '1, 8'h55);
+    masters[0].send(r);
+    wait_done(r);
+  endtask
+
+  task automatic test_apb_regs();
+    bit [31:0] regs[11];
+    bit [31:0] v;
+    bit err;
+    tb_axi_txn w;
+    longint b_before;
+    bit [11:0] unmapped[$] = '{12'h014, 12'h018, 12'h01C, 12'h028, 12'h02C, 12'h054, 12'h05C, 12'h08C, 12'h094, 12'h0AC,
+                               12'h0B8, 12'h0E8, 12'h0EC, 12'h118, 12'h138, 12'h1FC, 12'h228, 12'h2E8, 12'h340,
+                               12'h3FC, 12'h404, 12'h428, 12'h448, 12'h800, 12'hFFC, 12'h001, 12'h006};
+    bit [11:0] read_only[$] = '{REG_ID, REG_STATUS, REG_MR_STATUS, REG_ERR_FIRST_INFO, REG_ERR_LAST_ADDR,
+                                REG_WB_DROPPED, REG_DEV_CNT0, REG_CYCLES, REG_ACT_CNT0};
+
+    // reset values
+    reg_expect(REG_ID, 32'h51534452);
+    reg_expect(REG_CTRL, 32'h0);
+    reg_expect(REG_STATUS, 32'h0);
+    reg_expect(REG_INT_STATUS, 32'h0);
+    reg_expect(REG_INT_ENABLE, 32'h0);
+    reg_expect(REG_DRAM_CFG, 32'h00000224);
+    reg_expect(REG_PHY_LAT, 32'h00001008);
+    reg_expect(REG_AMAP_OFF0, 32'h04011D00);
+    reg_expect(REG_AMAP_OFF1, 32'h0600000D);
+    for (int i = 0; i < 7; i++) reg_expect(REG_AMAP_XOR_SC + 12'(4 * i), 32'h0);
+    timing_regs(tb_perf_timing(), regs);
+    for (int i = 0; i < 11; i++) reg_expect(REG_TIMING0 + 12'(4 * i), regs[i]);
+    reg_expect(REG_REF_CFG, 32'h00000044);
+    reg_expect(REG_RH_RAA, 32'h00600020);
+    reg_expect(REG_RH_RAA_DEC, 32'h00000020);
+    reg_expect(REG_RH_ROW, 32'h04000300);
+    reg_expect(REG_SCHED0, 32'h10081030);
+    reg_expect(REG_SCHED1, 32'h01000008);
+    for (int p = 0; p < 4; p++) reg_expect(REG_QOS_PORT0 + 12'(4 * p), 32'h00040421);
+    reg_expect(REG_QOS_RAS, 32'h00010202);
+    reg_expect(REG_QOS_COST, 32'h00000002);
+    reg_expect(REG_HAMMER0, 32'h00100400);
+    reg_expect(REG_HAMMER1, 32'h00000010);
+    reg_expect(REG_PWR_PD, 32'h0);
+    reg_expect(REG_PWR_SR, 32'h0);
+    reg_expect(REG_INIT_CFG, 32'h00000010);
+    reg_expect(REG_INIT_CKE, 32'h00000010);
+    reg_expect(REG_MR_CMD, 32'h0);
+    reg_expect(REG_MR_STATUS, 32'h0);
+    reg_expect(REG_RAS_CFG, 32'h00030400);
+    reg_expect(REG_SCRUB_CFG, 32'h0);
+    for (int i = 0; i < 4; i++) reg_expect(REG_MARK0 + 12'(4 * i), 32'h0);
+    for (int i = 0; i < 6; i++) reg_expect(REG_ERR_FIRST_INFO + 12'(4 * i), 32'h0);
+    for (int s = 0; s < 2; s++)
+      for (int rk = 0; rk < 2; rk++) for (int d = 0; d < 10; d++) reg_expect(dev_cnt_addr(1'(s), 1'(rk), d), 32'h0);
+    for (int i = 0; i < 16; i++) reg_expect(REG_MR_TABLE0 + 12'(4 * i), 32'h0);
+    for (int s = 0; s < 2; s++) for (int i = 0; i < 6; i++) reg_expect(REG_ACT_CNT0 + 12'(32 * s + 4 * i), 32'h0);
+    apb_drv.read_ok(REG_CYCLES, v);
+    begin
+      bit [31:0] later;
+      apb_drv.read_ok(REG_CYCLES, later);
+      if (later - v < 2 || later - v > 8) tb_fail("CYCLES", "2 to 8 cycles between two reads", $sformatf("%0d", later - v));
+    end
+
+    // unmapped, unaligned and read-only
+    foreach (unmapped[i]) begin
+      apb_drv.read(unmapped[i], v, err);
+      if (!err) tb_fail($sformatf("read 0x%03h", unmapped[i]), "PSLVERR", "OKAY");
+      apb_drv.write(unmapped[i], 32'hFFFF_FFFF, err);
+      if (!err) tb_fail($sformatf("write 0x%03h", unmapped[i]), "PSLVERR", "OKAY");
+    end
+    foreach (read_only[i]) begin
+      bit [31:0] old_value;
+      apb_drv.read_ok(read_only[i], old_value);
+      apb_drv.write(read_only[i], ~old_value, err);
+      if (!err) tb_fail($sformatf("write read-only 0x%03h", read_only[i]), "PSLVERR", "OKAY");
+      if (read_only[i] != REG_CYCLES) reg_expect(read_only[i], old_value);
+    end
+
+    // field masks, strobes, write-only and write-one-to-clear
+    apb_drv.write_ok(REG_INT_ENABLE, 32'hFFFF_FFFF);
+    reg_expect(REG_INT_ENABLE, 32'h0000_00FF);
+    apb_drv.write_ok(REG_INT_ENABLE, 32'h0);
+    apb_drv.write_ok(REG_QOS_COST, 32'hFFFF_FFFF);
+    reg_expect(REG_QOS_COST, 32'h0000_00FF);
+    apb_drv.write_ok(REG_QOS_COST, 32'h2);
+    apb_drv.write(REG_QOS_PORT0, 32'hAABB_CCDD, err, 4'b0001);
+    if (err) tb_fail("QOS_PORT0 strobe write", "OKAY", "PSLVERR");
+    reg_expect(REG_QOS_PORT0, 32'h0004_041D);
+    apb_drv.write_ok(REG_QOS_PORT0, 32'h0004_0421);
+    apb_drv.write_ok(REG_INT_STATUS, 32'hFF);
+    reg_expect(REG_INT_STATUS, 32'h0);
+    apb_drv.write_ok(REG_ERR_CLEAR, 32'h1);
+    reg_expect(REG_ERR_CLEAR, 32'h0);
+
+    // start refused on an overlapping map
+    cfg.amap.bg_off = 0;
+    fw.program_config();
+    apb_drv.write_ok(REG_CTRL, 32'h1);
+    repeat (20) @(posedge clk);
+    apb_drv.read_ok(REG_STATUS, v);
+    if (!v[STATUS_CFG_ERR] || !v[8] || v[STATUS_RUNNING])
+      tb_fail("start with overlapping runs", "CFG_ERR and cause bit 8 set, RUNNING clear", $sformatf("STATUS 0x%08h", v));
+    reg_expect(REG_INT_STATUS, 32'h20, 32'h20);
+    apb_drv.write_ok(REG_INT_STATUS, 32'h20);
+    apb_drv.write_ok(REG_CTRL, 32'h0);
+    cfg.set_default_map();
+    bring_up();
+    apb_drv.read_ok(REG_STATUS, v);
+    check_reg("STATUS running", v, 32'h9, 32'hB);
+
+    // quiescent-only registers refuse writes while running
+    begin
+      bit [11:0] q_regs[$] = '{REG_DRAM_CFG, REG_PHY_LAT, REG_AMAP_OFF0, REG_AMAP_XOR_BA0, REG_TIMING0, REG_REF_CFG,
+                               REG_INIT_CFG, REG_INIT_CKE, REG_MR_TABLE0};
+      foreach (q_regs[i]) begin
+        bit [31:0] old_value;
+        apb_drv.read_ok(q_regs[i], old_value);
+        apb_drv.write(q_regs[i], old_value ^ 32'h1, err);
+        if (!err) tb_fail($sformatf("Q write 0x%03h while running", q_regs[i]), "PSLVERR", "OKAY");
+        reg_expect(q_regs[i], old_value);
+      end
+    end
+    u_cov.hit(u_cov.SCN_RUNNING_Q_REFUSED);
+
+    // hold stops admission and leads to quiescence
+    apb_drv.write_ok(REG_CTRL, 32'h3);
+    begin
+      int polls = 0;
+      do begin
+        apb_drv.read_ok(REG_STATUS, v);
+        polls++;
+        if (polls > 2000) tb_fail("HOLD", "STATUS.QUIESCENT", $sformatf("STATUS 0x%08h", v));
+      end while (!v[STATUS_QUIESCENT]);
+    end
+    apb_drv.read_ok(REG_TIMING0 + 12'h010, v);
+    apb_drv.write(REG_TIMING0 + 12'h010, v, err);
+    if (err) tb_fail("Q write while quiescent", "OKAY", "PSLVERR");
+    u_cov.hit(u_cov.SCN_QUIESCENT_WRITE);
+    b_before = sb[0].b_count;
+    write_line(0, 34'h777, '1, w, 0);
+    repeat (400) @(posedge clk);
+    if (sb[0].b_count != b_before) tb_fail("HOLD", "no B while admission is held", "B received");
+    apb_drv.write_ok(REG_CTRL, 32'h1);
+    wait_done(w);
+  endtask
+
+  task automatic test_raw_during_drain();
+    tb_axi_txn w[$];
+    bit [33:0] lines[$];
+    int hits = 0;
+    bring_up();
+    for (int i = 0; i < 60; i++) begin
+      bit [33:0] l = coord_line(1'b0, 1'(i / 30), 3'(i % 2), 2'(i % 4), 18'(100 + i), 7'(i));
+      preload_line(l, random_line_data());
+      lines.push_back(l);
+    end
+    set_outstanding(32, 8);
+    for (int round = 0; round < 3; round++) begin
+      w.delete();
+      foreach (lines[i]) begin
+        tb_axi_txn t;
+        bit [63:0] strb = ($urandom_range(3) == 0) ? {$urandom(), $urandom()} | 64'h1 : '1;
+        write_line(0, lines[i], strb, t, 0);
+        w.push_back(t);
+      end
+      foreach (w[i]) begin
+        tb_axi_txn r;
+        wait_done(w[i]);
+        if (cmd_total(CMD_WR) < sb[0].b_count) hits++;
+        read_line(1 + i % 3, lines[i], r, 0);
+      end
+      wait_all_idle();
+    end
+    $display("METRIC raw_during_drain reads_behind_queued_writes %0d", hits);
+    if (hits == 0) tb_fail("raw_during_drain", "reads issued while their writes are queued", "none");
+    u_cov.hit(u_cov.SCN_RAW_DURING_DRAIN);
+  endtask
+
+  task automatic hit_streak_phase(qs_timing_cfg_t timing, string label);
+    bit [33:0] row_lines[2][$];
+    longint refs_before;
+    int duration;
+    cfg.timing = timing;
+    cfg.postpone_max = 1;
+    cfg.pullin_max = 1;
+    bring_up();
+    for (int s = 0; s < 2; s++)
+      for (int c = 0; c < 128; c++) begin
+        bit [33:0] l = coord_line(1'(s), 1'b0, 3'd0, 2'd0, 18'd5, 7'(c));
+        preload_line(l, random_line_data());
+        row_lines[s].push_back(l);
+      end
+    set_outstanding(4, 8);
+    refs_before = cmd_total(CMD_REFAB) + cmd_total(CMD_PREAB);
+    duration = 3 * int'(timing.refi1) / 8;
+    perf_stop = 0;
+    fork
+      for (int p = 0; p < 2; p++) begin
+        automatic int port = p;
+        fork
+          begin
+            int i = 0;
+            while (!perf_stop) begin
+              tb_axi_txn t = line_txn(1'b0, row_lines[port][i % 128], '1, 8'(i % 2));
+              while (masters[port].queued() >= 2 && !perf_stop) @(posedge clk);
+              if (!perf_stop) masters[port].send(t);
+              i++;
+            end
+          end
+        join_none
+      end
+      begin
+        while (!perf_stop) begin
+          tb_axi_txn t;
+          int s = $urandom_range(1);
+          repeat ($urandom_range(20, 60)) @(posedge clk);
+          if (!locks.wr_busy.exists(row_lines[s][0])) begin
+            bit [33:0] l = row_lines[s][$urandom_range(127)];
+            if (!locks.wr_busy.exists(l)) begin
+              t = line_txn(1'b1, l, '1, 8'h5);
+              locks.take(t);
+              masters[2].send(t);
+            end
+          end
+        end
+      end
+    join_none
+    repeat (duration) @(posedge clk);
+    perf_stop = 1;
+    wait_all_idle();
+    $display("METRIC refresh_in_hit_streak_%s refreshes %0d", label, cmd_total(CMD_REFAB) + cmd_total(CMD_PREAB) - refs_before);
+    if (u_sc0_mon.refab_count[0] < 2)
+      tb_fail($sformatf("refresh in hit streak (%s)", label), "at least two REFab to rank 0 during the streak",
+              $sformatf("%0d", u_sc0_mon.refab_count[0]));
+    u_cov.hit(u_cov.SCN_REFRESH_IN_STREAK);
+  endtask
+
+  task automatic test_refresh_in_hit_streak();
+    hit_streak_phase(tb_perf_timing(), "perf");
+    refresh_check_on = 1'b0;
+    apply_reset(4);
+    hit_streak_phase(stress_streak_timing(), "stress");
+  endtask
+
+  task automatic one_bank_reads(int count, int max_gap, int write_pct);
+    bit [33:0] row_lines[$];
+    int finished;
+    for (int c = 0; c < 128; c++) begin
+      bit [33:0] l = coord_line(1'b1, 1'b0, 3'd2, 2'd1, 18'd77, 7'(c));
+      preload_line(l, random_line_data());
+      row_lines.push_back(l);
+    end
+    finished = 0;
+    fork
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        automatic int port = p;
+        fork
+          for (int i = 0; i < count; i++) begin
+            tb_axi_txn t;
+            bit [33:0] l = row_lines[$urandom_range(127)];
+            if ($urandom_range(99) < write_pct && !locks.wr_busy.exists(l)) begin
+              t = line_txn(1'b1, l, '1, 8'(port));
+              locks.take(t);
+            end else begin
+              t = line_txn(1'b0, l, '1, 8'($urandom_range(3)));
+            end
+            while (masters[port].queued() >= 2) @(posedge clk);
+            masters[port].send(t);
+            repeat ($urandom_range(max_gap)) @(posedge clk);
+            if (i == count - 1) finished++;
+          end
+        join_none
+      end
+    join_none
+    while (finished < NUM_PORTS) @(posedge clk);
+    wait_all_idle();
+  endtask
+
+  task automatic test_b2b_bank_hits();
+    cfg.timing.ccd_l = 8;
+    bring_up();
+    set_outstanding(8, 16);
+    one_bank_reads(300, 1, 0);
+    one_bank_reads(200, 3, 20);
+  endtask
+
+  task automatic test_adaptive_hit_before_rda();
+    bit [33:0] row_a[$], row_b[$];
+    int finished;
+    cfg.page_policy = PAGE_ADAPTIVE;
+    cfg.timing.ccd_l = 8;
+    bring_up();
+    for (int c = 0; c < 32; c++) begin
+      row_a.push_back(coord_line(1'b0, 1'b1, 3'd4, 2'd3, 18'd900, 7'(c)));
+      row_b.push_back(coord_line(1'b0, 1'b1, 3'd4, 2'd3, 18'd901, 7'(c)));
+      preload_line(row_a[$], random_line_data());
+      preload_line(row_b[$], random_line_data());
+    end
+    finished = 0;
+    fork
+      for (int p = 0; p < 3; p++) begin
+        automatic int port = p;
+        fork
+          for (int i = 0; i < 200; i++) begin
+            tb_axi_txn t;
+            bit [33:0] l = (port == 2) ? row_b[$urandom_range(31)] : row_a[$urandom_range(31)];
+            t = line_txn(1'b0, l, '1, 8'(i % 2));
+            masters[port].send(t);
+            if (port == 2) repeat ($urandom_range(10, 40)) @(posedge clk);
+            else wait_done(t);
+            repeat ($urandom_range(0, 12)) @(posedge clk);
+            if (i == 199) finished++;
+          end
+        join_none
+      end
+    join_none
+    while (finished < 3) @(posedge clk);
+    wait_all_idle();
+  endtask
+
+  task automatic test_waw_two_ports_drain();
+    bit [33:0] targets[$];
+    bit stop_flood = 0;
+    int hits = 0;
+    bring_up();
+    set_outstanding(32, 8);
+    for (int j = 0; j < 24; j++) targets.push_back(coord_line(1'(j % 2), 1'b0, 3'(j % 8), 2'd2, 18'(2000 + j), 7'(j)));
+    fork
+      begin
+        int i = 0;
+        while (!stop_flood) begin
+          tb_axi_txn t = line_txn(1'b1, coord_line(1'(i % 2), 1'b1, 3'(i % 8), 2'(i / 8), 18'(3000 + i % 512), 7'(i)),
+                                  '1, 8'h3);
+          while (masters[3].queued() >= 4 && !stop_flood) @(posedge clk);
+          if (!stop_flood) masters[3].send(t);
+          i++;
+        end
+      end
+    join_none
+    repeat (200) @(posedge clk);
+    foreach (targets[j]) begin
+      tb_axi_txn w0, w1, r;
+      longint wr_before;
+      write_line(0, targets[j], '1, w0);
+      wr_before = cmd_total(CMD_WR);
+      write_line(1, targets[j], '1, w1);
+      if (cmd_total(CMD_WR) != wr_before) hits++;
+      read_line(2, targets[j], r, 0);
+    end
+    stop_flood = 1;
+    wait_all_idle();
+    foreach (targets[j]) begin
+      tb_axi_txn r;
+      read_line(j % 4, targets[j], r);
+    end
+    $display("METRIC waw_two_ports_drain pairs_during_write_issue %0d", hits);
+    if (hits == 0) tb_fail("waw_two_ports_drain", "write pairs during a drain", "none");
+    u_cov.hit(u_cov.SCN_WAW_DURING_DRAIN);
+  endtask
+
+  task automatic seq_read_test(string metric);
+    bring_up();
+    for (int p = 0; p < NUM_PORTS; p++) preload_region(34'((p % 2) << 13 | (p / 2) << 12), 4096);
+    set_outstanding(4, 4);
+    perf_stop = 0;
+    fork
+      seq_stream(0, 34'(0 << 13 | 0 << 12), 4096);
+      seq_stream(1, 34'(1 << 13 | 0 << 12), 4096);
+      seq_stream(2, 34'(0 << 13 | 1 << 12), 4096);
+      seq_stream(3, 34'(1 << 13 | 1 << 12), 4096);
+    join_none
+    measure(metric, 0.90, 2000, 12000);
+  endtask
+
+  task automatic test_perf_seq_read();
+    seq_read_test("util_seq_read");
+  endtask
+
+  task automatic test_max_phy_rdlat();
+    cfg.timing.phy_rdlat = 128;
+    seq_read_test("util_max_phy_rdlat");
+  endtask
+
+  task automatic test_perf_rand_read();
+    bring_up();
+    set_outstanding(4, 32);
+    perf_stop = 0;
+    fork
+      rand_stream(0, 10);
+      rand_stream(1, 10);
+      rand_stream(2, 10);
+      rand_stream(3, 10);
+    join_none
+    measure("util_rand_read", 0.60, 2000, 12000);
+  endtask
+
+  task automatic test_partial_write_then_read();
+    int worst = 0;
+    cfg.sched1 = {16'd4000, 12'd0, 4'd8};
+    bring_up();
+    for (int i = 0; i < 8; i++) begin
+      tb_axi_txn w, r;
+      bit [33:0] l = coord_line(1'(i % 2), 1'(i / 4), 3'(i), 2'(i % 4), 18'(40 + i), 7'(3 * i));
+      bit [63:0] strb = {$urandom(), $urandom()} & ~64'h1;
+      preload_line(l, random_line_data());
+      repeat (300) @(posedge clk);
+      write_line(i % 4, l, strb | 64'h2, w);
+      read_line((i + 1) % 4, l, r);
+      if (sb[(i + 1) % 4].latency[$] > worst) worst = sb[(i + 1) % 4].latency[$];
+    end
+    u_cov.hit(u_cov.SCN_PARTIAL_RAW);
+    $display("METRIC partial_write_then_read worst_latency %0d bound 200", worst);
+    if (worst > 200) tb_fail("read behind a partial write", "latency at most 200 cycles", $sformatf("%0d", worst));
+  endtask
+
+  task automatic run_test(string name);
+    case (name)
+      "smoke": test_smoke();
+      "rand_rw": test_rand_rw();
+      "narrow_wrap_fixed": test_narrow_wrap_fixed();
+      "partial_writes": test_partial_writes();
+      "decerr": test_decerr();
+      "ecc_correct": test_ecc_correct();
+      "ecc_uncorr": test_ecc_uncorr();
+      "reset_idle": test_reset_idle();
+      "reset_mid_traffic": test_reset_mid_traffic();
+      "reset_first_cycle": test_reset_first_cycle();
+      "apb_regs": test_apb_regs();
+      "raw_during_drain": test_raw_during_drain();
+      "refresh_in_hit_streak": test_refresh_in_hit_streak();
+      "b2b_bank_hits": test_b2b_bank_hits();
+      "adaptive_hit_before_rda": test_adaptive_hit_before_rda();
+      "waw_two_ports_drain": test_waw_two_ports_drain();
+      "max_phy_rdlat": test_max_phy_rdlat();
+      "partial_write_then_read": test_partial_write_then_read();
+      "perf_seq_read": test_perf_seq_read();
+      "perf_rand_read": test_perf_rand_read();
+      default: tb_fail("test name", "a known test", name);
+    endcase
+  endtask
