@@ -256,6 +256,8 @@ module qs_regs
   logic [APB_DATA_W-1:0] apb_rdata;
   logic apb_err_q;
   logic [APB_DATA_W-1:0] apb_rdata_q;
+  logic apb_setup_seen_q;
+  logic apb_resp_err;
   logic apb_write_ok;
 
   logic ctrl_start;
@@ -329,7 +331,7 @@ module qs_regs
   assign apb_write_access = psel && penable && pwrite;
   assign apb_word = paddr[APB_ADDR_W-1:2];
   assign apb_aligned = (paddr[1:0] == 2'b00);
-  assign apb_write_ok = apb_write_access && !apb_err_q;
+  assign apb_write_ok = apb_write_access && !apb_resp_err;
 
   for (genvar b = 0; b < 4; b++) begin : g_byte_mask
     assign apb_byte_mask[8*b+:8] = {8{pstrb[b]}};
@@ -417,13 +419,26 @@ module qs_regs
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_setup_seen_q <= 1'b0;
+    end else if (psel) begin
+      apb_setup_seen_q <= apb_setup;
+    end
+  end
+
+  // a transfer whose setup phase fell in reset has nothing captured, so its access
+  // phase is answered from the decode of the held address. This adds a combinational
+  // path from the apb inputs to prdata and pslverr.
+  assign apb_resp_err = apb_setup_seen_q ? apb_err_q : apb_err;
+
   // pprot is ignored
   assign unused_pprot = ^pprot;
 
   // no transfer completes while the block is in reset
   assign pready = rst_n;
-  assign pslverr = psel && penable && apb_err_q;
-  assign prdata = apb_rdata_q;
+  assign pslverr = psel && penable && apb_resp_err;
+  assign prdata = apb_setup_seen_q ? apb_rdata_q : ((pwrite || apb_err) ? '0 : apb_rdata);
 
   // storage file
   for (genvar i = 0; i < NUM_STORE; i++) begin : g_store

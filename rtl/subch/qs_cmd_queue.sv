@@ -168,7 +168,7 @@ module qs_cmd_queue
   always_comb begin
     merge_alloc_idx = '0;
     for (int m = MERGE_DEPTH - 1; m >= 0; m--) begin
-      if (merge_free_q[m]) merge_alloc_idx = MERGE_IDX_W'(m);
+      if (merge_free_q[m]) merge_alloc_idx = MERGE_IDX_W'(unsigned'(m));
     end
     merge_alloc = '0;
     if (cas_rmw) merge_alloc[merge_alloc_idx] = 1'b1;
@@ -225,12 +225,12 @@ module qs_cmd_queue
   assign ins_scrub = (qa_cq_insert.src == SRC_RAS);
 
   always_comb begin
-    for (int i = 0; i < RQ_DEPTH; i++) begin
+    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
       rd_line_match[i] = rd_valid_q[i] && (rd_info_q[i].addr == qa_cq_insert.addr);
     end
     // an entry whose WR is applied this cycle counts as gone, or a read
     // would block on a write that can no longer release it
-    for (int j = 0; j < WQ_DEPTH; j++) begin
+    for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
       wr_youngest[j] = wr_valid_q[j] && !wr_younger_q[j] && !wr_retire[j] &&
           (wr_info_q[j].addr == qa_cq_insert.addr);
     end
@@ -242,8 +242,8 @@ module qs_cmd_queue
     youngest_full  = 1'b0;
     youngest_src   = '0;
     youngest_slot  = '0;
-    for (int j = 0; j < WQ_DEPTH; j++) begin
-      youngest_idx |= wr_youngest[j] ? WQ_IDX_W'(j) : '0;
+    for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
+      youngest_idx |= wr_youngest[j] ? WQ_IDX_W'(unsigned'(j)) : '0;
       youngest_full |= wr_youngest[j] && wr_info_q[j].full;
       youngest_src |= wr_youngest[j] ? wr_info_q[j].src : '0;
       youngest_slot |= wr_youngest[j] ? wr_info_q[j].slot : '0;
@@ -253,17 +253,17 @@ module qs_cmd_queue
   always_comb begin
     rd_free_idx = '0;
     for (int i = RQ_DEPTH - 1; i >= 0; i--) begin
-      if (!rd_valid_q[i]) rd_free_idx = RQ_IDX_W'(i);
+      if (!rd_valid_q[i]) rd_free_idx = RQ_IDX_W'(unsigned'(i));
     end
     wr_free_idx = '0;
     for (int j = WQ_DEPTH - 1; j >= 0; j--) begin
-      if (!wr_valid_q[j]) wr_free_idx = WQ_IDX_W'(j);
+      if (!wr_valid_q[j]) wr_free_idx = WQ_IDX_W'(unsigned'(j));
     end
     rd_insert = '0;
     wr_insert = '0;
     if (ins_rd) rd_insert[rd_free_idx] = 1'b1;
     if (ins_wr) wr_insert[wr_free_idx] = 1'b1;
-    for (int i = 0; i < RQ_DEPTH; i++) begin
+    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
       rd_link[i] = ins_wr && rd_line_match[i] && !rd_next_valid_q[i] && !rd_retire[i];
     end
   end
@@ -290,7 +290,7 @@ module qs_cmd_queue
     logic result;
     logic same_bank;
     result = hit;
-    for (int k = 0; k < NUM_BANK_EVT; k++) begin
+    for (int unsigned k = 0; k < NUM_BANK_EVT; k++) begin
       same_bank = (evt[k].bank == bank);
       if (evt[k].valid) begin
         case (evt[k].kind)
@@ -328,7 +328,7 @@ module qs_cmd_queue
   always_comb begin
     wr_rd_wait  = '0;
     wr_dep_read = '0;
-    for (int i = 0; i < RQ_DEPTH; i++) begin
+    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
       if (rd_valid_q[i] && rd_next_valid_q[i]) wr_rd_wait[rd_next_wr_q[i]] = 1'b1;
       if (rd_valid_q[i] && (rd_state_q[i] == RD_BLOCKED)) wr_dep_read[rd_dep_q[i]] = 1'b1;
     end
@@ -354,7 +354,7 @@ module qs_cmd_queue
 
   always_comb begin
     rel_fwd_named = 1'b0;
-    for (int i = 0; i < RQ_DEPTH; i++) begin
+    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
       rel_fwd_named |= rd_valid_q[i] && (rd_state_q[i] == RD_FWD) &&
           (rd_info_q[i].fwd_port == rel_head.port) && (rd_info_q[i].fwd_slot == rel_head.slot);
     end
@@ -383,6 +383,8 @@ module qs_cmd_queue
 
   logic [MERGE_DEPTH-1:0] merge_free_next;
   logic                   merge_ok_next;
+  logic [MERGE_DEPTH-1:0] merge_free_less1;
+  logic [MERGE_DEPTH-1:0] merge_free_less2;
   logic                   rel_ok_next;
 
   always_comb begin
@@ -390,10 +392,13 @@ module qs_cmd_queue
     if (rel_pop && rel_head.merge_valid) merge_free_next[rel_head.merge_slot] = 1'b1;
   end
 
-  // one rmw read may be picked before its allocation shows here, so two
-  // free slots are needed. The release fifo keeps the same margin for WRs.
-  assign merge_ok_next = |(merge_free_next & (merge_free_next - 1'b1));
-  assign rel_ok_next   = (rel_count_next <= REL_CNT_W'(REL_DEPTH - 2));
+  // a cas_ok seen here reaches the queue as a CAS three cycles later, so up to
+  // three rmw reads or WRs can arrive before the next update. Keep three merge
+  // slots and three release records in reserve.
+  assign merge_free_less1 = merge_free_next & (merge_free_next - 1'b1);
+  assign merge_free_less2 = merge_free_less1 & (merge_free_less1 - 1'b1);
+  assign merge_ok_next = |merge_free_less2;
+  assign rel_ok_next   = (rel_count_next <= REL_CNT_W'(REL_DEPTH - 3));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) merge_free_q <= '1;
@@ -420,7 +425,7 @@ module qs_cmd_queue
   logic [RQ_DEPTH-1:0][AGE_W-1:0] rd_age_next;
 
   always_comb begin
-    for (int i = 0; i < RQ_DEPTH; i++) begin
+    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
       rd_bank[i] = '{
           rank: rd_info_q[i].addr.rank,
           bg: rd_info_q[i].addr.bg,
@@ -454,7 +459,7 @@ module qs_cmd_queue
       rd_urgent_q <= '0;
     end else begin
       rd_valid_q <= rd_valid_next;
-      for (int i = 0; i < RQ_DEPTH; i++) begin
+      for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
         if (rd_insert[i] || rd_link[i] || rd_retire[i]) rd_next_valid_q[i] <= rd_link[i];
         rd_sch_valid_q[i] <= rd_valid_next[i] && (rd_state_next[i] != RD_FWD);
         rd_cas_ok_q[i] <= rd_valid_next[i] && (rd_state_next[i] == RD_NEED_RD);
@@ -466,7 +471,7 @@ module qs_cmd_queue
   end
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < RQ_DEPTH; i++) begin
+    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
       if (rd_insert[i]) begin
         rd_info_q[i] <= '{
             urgent: qa_cq_insert.urgent,
@@ -500,7 +505,7 @@ module qs_cmd_queue
   always_comb begin
     wr_merge_done = '0;
     if (ecc_cq_merge_done.valid) wr_merge_done[ecc_cq_merge_done.wq_idx] = 1'b1;
-    for (int j = 0; j < WQ_DEPTH; j++) begin
+    for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
       wr_bank[j] = '{
           rank: wr_info_q[j].addr.rank,
           bg: wr_info_q[j].addr.bg,
@@ -512,7 +517,7 @@ module qs_cmd_queue
       if (wr_insert[j]) begin
         wr_state_next[j] = qa_cq_insert.full ? WR_NEED_WR : WR_NEED_RD;
         wr_prev_valid_next[j] = youngest_valid;
-      end else if (cas_rmw && (cas_wr_idx == WQ_IDX_W'(j))) begin
+      end else if (cas_rmw && (cas_wr_idx == WQ_IDX_W'(unsigned'(j)))) begin
         wr_state_next[j] = WR_WAIT_MERGE;
       end else if (wr_merge_done[j] && (wr_state_q[j] == WR_WAIT_MERGE)) begin
         wr_state_next[j] = WR_NEED_WR;
@@ -541,7 +546,7 @@ module qs_cmd_queue
     end else begin
       wr_valid_q <= wr_valid_next;
       wr_prev_valid_q <= wr_prev_valid_next & wr_valid_next;
-      for (int j = 0; j < WQ_DEPTH; j++) begin
+      for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
         if (wr_insert[j]) wr_younger_q[j] <= 1'b0;
         else if (ins_wr && wr_youngest[j]) wr_younger_q[j] <= 1'b1;
         wr_need_rd_q[j] <= wr_valid_next[j] && (wr_state_next[j] == WR_NEED_RD);
@@ -559,7 +564,7 @@ module qs_cmd_queue
   end
 
   always_ff @(posedge clk) begin
-    for (int j = 0; j < WQ_DEPTH; j++) begin
+    for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
       if (wr_insert[j]) begin
         wr_info_q[j] <= '{
             urgent: qa_cq_insert.urgent,
@@ -571,7 +576,7 @@ module qs_cmd_queue
         };
         wr_prev_q[j] <= youngest_idx;
       end
-      if (cas_rmw && (cas_wr_idx == WQ_IDX_W'(j))) wr_merge_slot_q[j] <= merge_alloc_idx;
+      if (cas_rmw && (cas_wr_idx == WQ_IDX_W'(unsigned'(j)))) wr_merge_slot_q[j] <= merge_alloc_idx;
       if (wr_valid_next[j]) begin
         wr_state_q[j] <= wr_state_next[j];
         wr_row_hit_q[j] <= wr_row_hit_next[j];
@@ -590,10 +595,10 @@ module qs_cmd_queue
     fwd_next = '0;
     for (int i = RQ_DEPTH - 1; i >= 0; i--) begin
       if (rd_valid_q[i] && (rd_state_q[i] == RD_FWD) &&
-          !(fwd_req_q.valid && (fwd_req_q.idx == RQ_IDX_W'(i)))) begin
+          !(fwd_req_q.valid && (fwd_req_q.idx == RQ_IDX_W'(unsigned'(i))))) begin
         fwd_next = '{
             valid: 1'b1,
-            idx: RQ_IDX_W'(i),
+            idx: RQ_IDX_W'(unsigned'(i)),
             src: rd_info_q[i].src,
             wbuf_port: rd_info_q[i].fwd_port,
             wbuf_slot: rd_info_q[i].fwd_slot,
@@ -621,7 +626,7 @@ module qs_cmd_queue
 
   // summaries
   always_comb begin
-    for (int i = 0; i < RQ_DEPTH; i++) begin
+    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
       cq_sch_rd_entry[i] = '{
           valid: rd_sch_valid_q[i],
           is_write: 1'b0,
@@ -638,7 +643,7 @@ module qs_cmd_queue
           addr: rd_info_q[i].addr
       };
     end
-    for (int j = 0; j < WQ_DEPTH; j++) begin
+    for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
       cq_sch_wr_entry[j] = '{
           valid: wr_valid_q[j],
           is_write: 1'b1,
@@ -664,17 +669,17 @@ module qs_cmd_queue
 
   always_comb begin
     retire_next = '0;
-    for (int s = 0; s < NUM_SRC; s++) begin
+    for (int unsigned s = 0; s < NUM_SRC; s++) begin
       retire_next.rd_count[s] = 2'(cas_rd && (cas_rd_info.src == SRC_W'(s))) +
           2'(fwd_fire && (fwd_req_q.src == SRC_W'(s)));
       retire_next.wr_count[s] = 2'(cas_wr && (cas_wr_info.src == SRC_W'(s)));
     end
     rank_busy_next = '0;
     if (qa_cq_insert_valid) rank_busy_next[qa_cq_insert.addr.rank] = 1'b1;
-    for (int i = 0; i < RQ_DEPTH; i++) begin
+    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
       if (rd_valid_q[i]) rank_busy_next[rd_info_q[i].addr.rank] = 1'b1;
     end
-    for (int j = 0; j < WQ_DEPTH; j++) begin
+    for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
       if (wr_valid_q[j]) rank_busy_next[wr_info_q[j].addr.rank] = 1'b1;
     end
     empty_next = !qa_cq_insert_valid && !(|rd_valid_q) && !(|wr_valid_q) &&

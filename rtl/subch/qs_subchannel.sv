@@ -110,7 +110,10 @@ module qs_subchannel
     if (!rst_n) begin
       wbuf_port_q <= '0;
     end else begin
-      wbuf_port_q <= {wbuf_port_q[WBUF_RD_LAT-2:0], sc_hp_wbuf_rd.port};
+      wbuf_port_q[0] <= sc_hp_wbuf_rd.port;
+      for (int unsigned stage = 1; stage < WBUF_RD_LAT; stage++) begin
+        wbuf_port_q[stage] <= wbuf_port_q[stage-1];
+      end
     end
   end
 
