@@ -16,11 +16,16 @@ run_row() {
   rm -rf "$work"
   mkdir -p "$work"
   cp -r "$root/rtl" "$root/dv" "$root/scripts" "$root/Makefile" "$work/"
-  local current
+  # a line that moved is found again by its text, when the text is unique in the file
+  local current matches
   current=$(sed -n "${line}p" "$work/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
   if [ "$current" != "$old" ]; then
-    echo "GONE mutant $id ($file:$line no longer holds the drawn text)" > "$result"
-    return
+    matches=$(awk -v want="$old" '{ text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text); if (text == want) print NR }' "$work/$file")
+    if [ "$(printf '%s\n' "$matches" | grep -c .)" -ne 1 ]; then
+      echo "GONE mutant $id ($file:$line no longer holds the drawn text)" > "$result"
+      return
+    fi
+    line=$matches
   fi
   python3 - "$work/$file" "$line" "$new" <<'PY'
 import sys

@@ -776,6 +776,42 @@ module tb_cmd_queue;
     drain(2000);
   endtask
 
+  // status flags of an empty queue in reset and in the first cycle after it
+  task automatic check_reset_status(string when);
+    if (cq_empty !== 1'b1) $fatal(1, "cq_empty %b %s", cq_empty, when);
+    if (cq_rank_busy !== '0) $fatal(1, "cq_rank_busy %b %s", cq_rank_busy, when);
+    if (cq_qa_retire !== '0) $fatal(1, "retire counts not zero %s", when);
+  endtask
+
+  task automatic test_reset_status();
+    int length;
+    default_knobs();
+    random_inserts = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      run_cycles($urandom_range(20, 300));
+      length = $urandom_range(1, 4);
+      @(negedge clk);
+      rst_n = 1'b0;
+      drive_idle();
+      model_reset();
+      #1;
+      check_reset_status("in reset");
+      repeat (length) begin
+        @(negedge clk);
+        #1;
+        check_reset_status("in reset");
+      end
+      rst_n = 1'b1;
+      #1;
+      check_reset_status("in the first cycle after reset");
+    end
+    random_inserts = 1'b0;
+    pick_pct = 100;
+    ready_pct = 100;
+    grant_pct = 100;
+    drain(20000);
+  endtask
+
   task automatic test_random(int cycles, bit with_reset, bit wide);
     default_knobs();
     random_inserts = 1'b1;
@@ -845,6 +881,7 @@ module tb_cmd_queue;
     test_random(20000, 1'b1, 1'b0);
     test_random(20000, 1'b0, 1'b1);
     test_random(20000, 1'b0, 1'b0);
+    test_reset_status();
 
     if (wr_dep_seen == 0 || rd_dep_seen == 0 || scrub_issued == 0 || rmw_issued == 0)
       $fatal(1, "random traffic missed a dependency kind");

@@ -172,6 +172,8 @@ module tb_host_port;
 
   // test state
   int seed;
+  int idle_w_seed;
+  int stat_idle_w_cycles;
   int cycle;
   int epoch_cycle;
   int burst_count;
@@ -577,6 +579,15 @@ module tb_host_port;
       s_axi_wlast  = w_queue[0].last;
     end
 
+    // payload while WVALID is low
+    // a separate random stream keeps the rest of the stimulus of a seed as it was
+    if (!s_axi_wvalid) begin
+      for (int w = 0; w < AXI_DATA_W / 32; w++) s_axi_wdata[w*32+:32] = $random(idle_w_seed);
+      for (int w = 0; w < AXI_STRB_W / 32; w++) s_axi_wstrb[w*32+:32] = $random(idle_w_seed);
+      s_axi_wlast = 1'($random(idle_w_seed));
+      stat_idle_w_cycles++;
+    end
+
     // reorder-buffer slots
     rr_hp_alloc_ready = 1'b0;
     rr_hp_alloc_slot = ROB_SLOT_W'($urandom);
@@ -908,6 +919,8 @@ module tb_host_port;
     bit short_writes;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    idle_w_seed = seed;
+    stat_idle_w_cycles = 0;
     $display("tb_host_port: seed %0d", seed);
     cycle = 0;
     burst_count = 0;
@@ -1035,6 +1048,7 @@ module tb_host_port;
     $display({"cycles with burst tags full %0d, a buffer out of slots %0d, a read fifo full %0d, ",
               "a write fifo full %0d, alloc stalled %0d"}, stat_tags_full, stat_slots_out,
                stat_rd_fifo_full, stat_wr_fifo_full, stat_alloc_stall);
+    $display("cycles with a random W payload while WVALID is low %0d", stat_idle_w_cycles);
     $display("TEST PASSED");
     $finish;
   end

@@ -4,6 +4,9 @@ module tb_phy_if;
   localparam int unsigned RUN_CYCLES = 200000;
   localparam int unsigned WATCHDOG_CYCLES = 210000;
   localparam int unsigned NUM_EPOCHS = 16;
+  localparam int unsigned FILL_CYCLES = 3000;
+  localparam int unsigned FILL_RUN = 64;
+  localparam int unsigned TAG_DEPTH = 64;
 
   typedef struct {
     logic [CW_W-1:0] burst;
@@ -66,6 +69,14 @@ module tb_phy_if;
   bit in_reset;
   int unsigned reset_count;
 
+  // tag fifo fill
+  bit fill_mode;
+  int unsigned fill_slot;
+  int unsigned fill_run_left;
+  int unsigned fill_gap_left;
+  int unsigned fill_runs;
+  int unsigned fill_max_pending;
+
   // models
   qs_dfi_cmd_t [NUM_SLOTS-1:0] te_prev;
   bit slot0_reserved;
@@ -122,6 +133,20 @@ module tb_phy_if;
     read_latency = longint'(cfg.timing.cl) + longint'(cfg.timing.phy_rdlat);
   endtask
 
+  // every burst ends 64 cycles after its RD, so runs of 64 back-to-back RDs
+  // hold the tag FIFO at 63 and 64 entries in cycles without a pop
+  task automatic pick_fill_config();
+    int unsigned latency;
+    pick_config();
+    fill_slot = $urandom_range(0, NUM_SLOTS - 1);
+    latency = $urandom_range(497 - fill_slot, 504 - fill_slot);
+    cfg.timing.cl = NCK_W'(255);
+    cfg.timing.phy_rdlat = NCK_W'(latency - 255);
+    read_latency = longint'(latency);
+    fill_run_left = FILL_RUN;
+    fill_gap_left = 0;
+  endtask
+
   task automatic clear_models();
     exp_wrdata.delete();
     rd_schedule.delete();
@@ -155,7 +180,7 @@ module tb_phy_if;
     if (slot0_reserved) busy[0] = 1'b1;
 
     for (int attempt = 0; attempt < 2; attempt++) begin
-      if (traffic_on && $urandom_range(0, 99) < 70) begin
+      if (traffic_on && !fill_mode && $urandom_range(0, 99) < 70) begin
         slot = longint'($urandom_range(0, NUM_SLOTS - 1));
         kind = $urandom_range(0, 99);
         phase = 8 * (next_cycle + 1) + slot;
@@ -213,6 +238,29 @@ module tb_phy_if;
           end
         end
       end
+    end
+
+    if (traffic_on && fill_mode) begin
+      if (fill_gap_left != 0) begin
+        fill_gap_left--;
+      end else begin
+        slot = longint'(fill_slot);
+        slots[slot].valid = 1'b1;
+        slots[slot].cmd = CMD_RD;
+        slots[slot].rank = 1'($urandom());
+        slots[slot].col = 7'($urandom());
+        rd_tag_valid = 1'b1;
+        rd_tag = random_tag();
+        exp_reads.push_back('{burst: '0, mrr: 1'b0, tag: rd_tag});
+        last_rd_phase = 8 * (next_cycle + 1) + slot;
+        fill_run_left--;
+        if (fill_run_left == 0) begin
+          fill_runs++;
+          fill_run_left = ($urandom_range(0, 3) == 0) ? $urandom_range(40, FILL_RUN) : FILL_RUN;
+          fill_gap_left = $urandom_range(1, 3);
+        end
+      end
+      if (exp_reads.size() > fill_max_pending) fill_max_pending = exp_reads.size();
     end
 
     slot0_reserved <= next_reserved;
@@ -317,13 +365,14 @@ module tb_phy_if;
     dfi_rddata <= '0;
   endtask
 
-  task automatic do_reset(int unsigned length);
+  task automatic do_reset(int unsigned length, bit fill = 1'b0);
     in_reset = 1'b1;
     @(negedge clk);
     rst_n = 1'b0;
     idle_inputs();
     clear_models();
-    pick_config();
+    if (fill) pick_fill_config();
+    else pick_config();
     repeat (length) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -342,10 +391,28 @@ module tb_phy_if;
     straddled_writes = 0;
     straddled_reads = 0;
     reset_count = 0;
+    fill_mode = 1'b0;
+    fill_runs = 0;
+    fill_max_pending = 0;
     idle_inputs();
     clear_models();
     pick_config();
-    do_reset(4);
+    do_reset(4, 1'b1);
+
+    // tag fifo at its limit
+    traffic_on = 1'b1;
+    fill_mode = 1'b1;
+    repeat (FILL_CYCLES) @(negedge clk);
+    traffic_on = 1'b0;
+    repeat (80) @(negedge clk);
+    fill_mode = 1'b0;
+    if (exp_reads.size() != 0 || rd_bursts.size() != 0) begin
+      $fatal(1, "tag FIFO fill not drained: %0d reads", exp_reads.size());
+    end
+    if (fill_runs < 20 || fill_max_pending < TAG_DEPTH) begin
+      $fatal(1, "tag FIFO not filled: %0d runs, %0d pending", fill_runs, fill_max_pending);
+    end
+    do_reset($urandom_range(1, 5));
     traffic_on = 1'b1;
 
     // traffic with resets in mid-flight
@@ -366,6 +433,7 @@ module tb_phy_if;
     if (!phy_idle) $fatal(1, "phy_idle low after draining");
     $display("reads %0d, mrr %0d, write phases %0d, straddled writes %0d, straddled reads %0d, resets %0d",
              reads_checked, mrrs_checked, write_phases_checked, straddled_writes, straddled_reads, reset_count);
+    $display("tag FIFO fill: %0d runs, %0d reads pending at most", fill_runs, fill_max_pending);
     if (reads_checked < 1000 || mrrs_checked < 50 || write_phases_checked < 8000) $fatal(1, "too little traffic checked");
     $display("TEST PASSED");
     $finish;
