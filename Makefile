@@ -25,7 +25,7 @@ UNITS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # lint
 
@@ -87,7 +87,7 @@ pnr:
 	syn/run_flow.sh pnr $(BUILD)/pnr
 
 mutants:
-	scripts/run_mutants.sh $(BUILD)/mutants
+	scripts/run_mutants.sh $(BUILD)/mutants dv/mutants/mutants.tsv 3
 
 clean:
 	rm -rf $(BUILD)
