@@ -16,17 +16,17 @@ The architecture was reviewed before design work by reviewers who had no part in
      - Commands picked in one cycle were checked only against history. A refresh at its postpone limit during a row-hit streak put the last RD in slots 1 and 2 and the PREab in slot 3 (tRTP broken), and an RFM and an ACT to a covered bank could share a cycle.
      - high
      - The timing engine places the picks of a cycle in slot order, each applying its constraints before the next is placed. A two-slot command that spills into the next cycle reserves slot 0 there.
-     - TBD
+     - top test refresh_in_hit_streak (performance set and a small-tRTP, short-tREFI set), the scheduler unit test's urgent REFab in a row-hit streak, the timing-engine unit test over five timing sets, and the timing-engine checker. The picks are placed in request order (CAS, ACT, PRE, maintenance), each checked against the ones already placed.
    * - 2
      - Stage one's per-bank summary lagged one cycle, so an entry could issue its CAS twice, and a CAS could follow a PRE or an auto-precharge to its bank in the next cycle.
      - high
      - The issuing entry and every bank that received a command are masked from stage two until the queue summary reflects them. The timing engine keeps each bank's state and vetoes commands the state forbids.
-     - TBD
+     - top tests b2b_bank_hits and adaptive_hit_before_rda, the scheduler unit test of back-to-back hits with tCCD_L = 8, the scheduler checker (each CAS once) and the device model's bank-state check
    * - 3
      - The issue loop (counter compare, 64-bank rotating pick, slot placement, counter reload) was about 3.2 ns against 2.78 ns and crossed two unit boundaries.
      - high
      - Stage one picks a winner per bank group with eligibility computed a cycle ahead, stage two picks among 16, and the loop is the one allowed boundary crossing, budgeted at 2.5 ns.
-     - TBD
+     - not measured: ``make synth`` of the scheduler and the timing engine did not finish
    * - 4
      - A row-tracker estimate at the threshold only requested an RFM, so with RAAMMT above the threshold the row was activated again before the RFM issued.
      - high
@@ -36,7 +36,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A younger full-line write replaced an older one in place in the cycle the older entry was selected for WR, so the younger write's data was lost after its B response.
      - high
      - Writes are never merged or replaced. Each write takes its own entry and issues in order.
-     - TBD
+     - Murphi model cq_pipeline, the command-queue unit test of the same-cycle window, top test waw_two_ports_drain
    * - 6
      - The high-priority 99th-percentile read latency exceeded three times idle even in REFsb mode, because reads meeting a refreshing bank index waited the close-out time plus tRFCsb.
      - high
@@ -51,7 +51,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - Sixteen correction-buffer credits, each held about 12 cycles plus the PHY read latency, capped RD issue below one per cycle.
      - medium
      - 32 entries, and a credit is released when the syndrome is known to be zero.
-     - TBD
+     - top tests perf_seq_read and max_phy_rdlat (both below the 90% target), the ECC unit test of credits at 27 to 30 cycles from pick to data
    * - 9
      - A port making one ordinary ACT to a row could inherit a space-saving estimate near the threshold and be billed for the hammerer's RFM.
      - medium
@@ -66,7 +66,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A read waiting on a queued partial write could wait until escalation, because the write queue sat below its watermark and the blocked read counted as pending.
      - low
      - A write that a waiting read depends on may issue outside a drain, and such a read does not count as pending.
-     - TBD
+     - top test partial_write_then_read
    * - 12
      - A subchannel is far past 40,000 cells, so it cannot go through place and route whole.
      - low
@@ -81,12 +81,12 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A write drain waits for older reads to its lines, while the drain holds those reads back, so write occupancy never falls to the low watermark and the subchannel stops.
      - high
      - A read that a queued write waits for may issue during a drain, and writes blocked that way are left out of the watermark, full-queue and minimum-batch decisions.
-     - TBD
+     - the scheduler unit test's write-drain cases, top test raw_during_drain
    * - R3
      - Raising refresh urgency one tRC before the limit is too late. Closing a bank activated just before can take tRCD + CWL + 8 + tWR + tRP = 235 nCK with the performance set.
      - high
      - Refresh becomes urgent as soon as the rank's refresh credit reaches the postponement limit, a full tREFI before the limit would be passed.
-     - TBD
+     - the refresh unit test's credit model over long runs, and the device model's refresh-credit check in every top test
    * - R4
      - A port idle for a long time returns with the highest bucket level and takes far more than its share until the levels meet.
      - medium
