@@ -368,6 +368,11 @@ Device marks are set per subchannel and rank, one device each, by software throu
 
 A poisoned line carries a fixed pattern added to its check symbols. Its syndrome is recognised exactly, and a read answers SLVERR with RUSER set. A partial write over a line whose old data is uncorrectable or poisoned is written poisoned.
 
+Quality of service
+------------------
+
+Each port has a class (QOS_PORTp.CLASS) and a weight. Admission inserts at most one request per cycle into each subchannel, and a port always finds its reserved read and write entries (QOS_PORTp.RSV_RD, RSV_WR) free for its own requests, so no port can fill a queue. The following rules bind the share regulation, which is not built yet. Delivered service is counted in data-bus cycles, one per burst plus QOS_COST.ACT_COST per ACT plus the RFM time billed to a port. Tokens earned for each unit of service are shared only among ports that have requests waiting at admission or queued, in proportion to their weights, so a port returning from idle does not carry credit that lets it exceed its share. The data-bus turnaround lost to a write issued outside a write drain, because a read of the same line depends on it, is billed to the port of that read.
+
 Errors
 ------
 
