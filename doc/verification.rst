@@ -61,6 +61,8 @@ To keep every outcome decidable the generator constrains its stimulus as follows
 * a WRAP write that visits one line twice is not overlapped by reads of that line,
 * a 256-beat burst uses beats of at most 8 bytes, so no read burst needs more than 32 lines of the reorder buffer.
 
+A burst's lines are checked against these rules and locked in the same time step, and the lock covers every line that any beat of the burst touches. Locking a line whose write is still in flight stops the test.
+
 The first rule gives the writes of a line disjoint windows, so the exact set of allowed outcomes reduces to the interval test above. Two writes with overlapping windows on one line are therefore never generated, and the outcome of such a race is not checked.
 
 Lines at or above 2^N, where N is the sum of the field widths, are checked separately. A read beat must carry DECERR, RUSER 0 and zero data, and such writes create no record. BRESP is DECERR when any line of the burst is beyond the capacity.
@@ -105,7 +107,7 @@ Tests
    * - partial_writes
      - read-modify-write on a small set of hot lines with random strobes, mixed with reads of the same lines
    * - decerr
-     - one rank, so N is 29, with bursts beyond the capacity. No RD or WR command may appear for them, and the lines that dropped writes alias onto keep their data.
+     - one rank, so N is 29, with bursts beyond the capacity. The DFI commands are counted from a point where HOLD has brought the controller to STATUS.QUIESCENT, because earlier writes are answered at admission and may still be queued. No RD or WR command may appear up to the next quiescent point, and the lines that dropped writes alias onto keep their data.
    * - ecc_correct
      - one symbol, one whole device and eight devices in error on all four subchannel and rank combinations. Data returns corrected with OKAY, DEV_CNT counts each corrected symbol, ERR_FIRST and ERR_LAST log the first and latest event, and INT_STATUS bit 0 raises ``irq``.
    * - ecc_uncorr
@@ -192,14 +194,20 @@ Every line of ``top_tests.txt`` was run once on the build of ``make test-top``, 
    * - Result
      - Tests
    * - pass
-     - smoke, ecc_correct, partial_write_then_read (worst latency 48 cycles), perf_rand_read (utilization 0.801 on both subchannels)
-   * - a read forwarded from another port's write returns the reading port's own write-buffer data
-     - rand_rw, narrow_wrap_fixed, partial_writes, decerr, ecc_uncorr, reset_idle, reset_mid_traffic, raw_during_drain, refresh_in_hit_streak, b2b_bank_hits, waw_two_ports_drain
-   * - an APB transfer right after reset completes before the logic leaves reset and reads zero
-     - apb_regs, reset_first_cycle
-   * - ACT to a bank whose RAA count reached RAAMMT, flagged by the device model
+     - smoke, rand_rw, narrow_wrap_fixed, partial_writes, decerr, ecc_correct, ecc_uncorr, reset_idle, reset_mid_traffic, reset_first_cycle, apb_regs, raw_during_drain, refresh_in_hit_streak, b2b_bank_hits, waw_two_ports_drain, partial_write_then_read, perf_rand_read (utilization 0.801 on both subchannels)
+   * - ACT to a bank whose RAA count reached RAAMMT, flagged by the device model, because RFM is not built
      - adaptive_hit_before_rda
    * - target missed
      - perf_seq_read (0.897 and 0.895), max_phy_rdlat (0.881 on both subchannels)
 
-Coverage has not been collected yet.
+Coverage has not been collected yet. The reference model cannot represent two writes to one line in flight at once, so the generator never issues them, and cross-port write-after-write ordering is checked only for writes whose windows do not overlap.
+
+Planned cases
+-------------
+
+These cases come from a review of the plan and wait for features that are not built yet:
+
+* a stuck cell read in a loop must not get a healthy device marked, and a later failure of another device in the rank must still be corrected,
+* a port idle for a long time returns at weights 4:2:1:1 and gets no more than its share,
+* a port that writes one byte of a line and reads it back in a loop is billed for the turnarounds it forces, and the other ports keep their shares,
+* RFMs delayed until RAAMMT lower the RAA count by RAAIMT each, and no bank exceeds RAAMMT.

@@ -784,6 +784,9 @@ package tb_env_pkg;
       if (t.is_write) begin
         foreach (t.lines[i])
           if (t.lines[i].in_range) begin
+            if (wr_busy.exists(t.lines[i].line))
+              tb_fail("line lock", "one write in flight per line",
+                      $sformatf("line 0x%09h taken again by %s", t.lines[i].line, t.describe()));
             wr_busy[t.lines[i].line] = 1;
             if (t.split) split[t.lines[i].line] = 1;
           end
@@ -1234,6 +1237,10 @@ package tb_env_pkg;
       for (int i = 0; i < count && !stop; i++) begin
         tb_axi_txn t;
         int tries = 0;
+        while (m.queued() >= queue_depth && !stop) @(posedge m.vif.clk);
+        if (stop) break;
+
+        // check and take the lock in one time step, because other ports take lines while this one waits for room
         forever begin
           t = make(port);
           if (allowed(t)) break;
@@ -1241,8 +1248,6 @@ package tb_env_pkg;
           skipped++;
           if (tries % 16 == 0) @(posedge m.vif.clk);
         end
-        while (m.queued() >= queue_depth && !stop) @(posedge m.vif.clk);
-        if (stop) break;
         locks.take(t);
         m.send(t);
         issued++;

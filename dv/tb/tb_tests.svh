@@ -56,6 +56,20 @@
             $sformatf("burst %0160h", seen));
   endtask
 
+  // hold admission until the dram side is idle, then release it
+  task automatic quiesce(string label, int timeout_cycles = 20000);
+    bit [31:0] v;
+    longint t0 = tb_cycle();
+    apb_drv.write_ok(REG_CTRL, 32'h3);
+    do begin
+      apb_drv.read_ok(REG_STATUS, v);
+      if (tb_cycle() - t0 > timeout_cycles)
+        tb_fail(label, $sformatf("STATUS.QUIESCENT within %0d cycles of HOLD", timeout_cycles),
+                $sformatf("STATUS 0x%08h", v));
+    end while (!v[STATUS_QUIESCENT]);
+    apb_drv.write_ok(REG_CTRL, 32'h1);
+  endtask
+
   function automatic longint cmd_total(qs_cmd_e cmd);
     return u_sc0_mon.cmd_count[int'(cmd)] + u_sc1_mon.cmd_count[int'(cmd)];
   endfunction
@@ -172,11 +186,14 @@
     for (int p = 0; p < NUM_PORTS; p++) if (sb[p].resp_count[RESP_DECERR] == 0) tb_fail("decerr", "DECERR responses", "none");
 
     // nothing beyond the capacity reaches the dram
+    // writes of the first phase are answered at admission and can still be queued, so the count starts from idle
+    quiesce("decerr quiescent before counting");
     rd_before = cmd_total(CMD_RD);
     wr_before = cmd_total(CMD_WR);
     traffic.decerr_pct = 100;
     run_traffic(30);
     repeat (200) @(posedge clk);
+    quiesce("decerr quiescent after the dropped bursts");
     if (cmd_total(CMD_RD) != rd_before || cmd_total(CMD_WR) != wr_before)
       tb_fail("decerr", "no RD or WR command for lines beyond the capacity",
               $sformatf("%0d RD and %0d WR commands", cmd_total(CMD_RD) - rd_before, cmd_total(CMD_WR) - wr_before));
