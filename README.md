@@ -77,7 +77,9 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 
 Failing tests (dv/tests/known_failures.txt has the short cases):
 
-- see dv/tests/known_failures.txt, which lists each failing top-level test with its seed, cycle, expected and seen values.
+- adaptive_hit_before_rda: the device model flags an ACT to a bank whose RAA count reached RAAMMT, because RAA counting and RFM are not built.
+- perf_seq_read: utilization target missed (below).
+- max_phy_rdlat: utilization target missed (below).
 
 Missed targets:
 
@@ -103,4 +105,6 @@ Weaknesses found and left:
 - An APB transfer whose setup phase fell in reset is answered from a combinational decode in its access phase.
 - `make elab` takes about 10 minutes and 8.4 GB, which is most of the CI time.
 - Simulation applies an asynchronous reset held from time zero only at the first clock edge, so the reset checks skip that edge.
+- STATUS.QUIESCENT took 440 to 540 cycles after HOLD even with nothing queued, and the specification gives no bound for it.
+- The reference model cannot represent two writes to one line in flight at once, so the random traffic never issues them, and cross-port write-after-write order is checked only for writes that do not overlap.
 - The Murphi pipeline model takes about 100 s on eight cores, and its deadlock check relies on rumur's stuttering detection because the liveness check did not finish in five minutes.
