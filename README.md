@@ -58,7 +58,7 @@ A top-level test that fails on the design as it stands is listed with its short 
 | CAS per cycle, row hits over eight bank groups of one rank | 1 | 0.998 | `make test-unit UNITS=scheduler` |
 | AR handshake to line request at the admission FIFO head, idle | at most 4 cycles | 3 cycles | `make test-unit UNITS=host_port` |
 | Completed line to first R beat, idle | at most 4 cycles from DFI read data | 2 cycles in the reorder buffer | `make test-unit UNITS=read_return` |
-| Mutants killed | 30 of 30, at most two waived | 30 of 30 in the last run before landing | `make mutants` |
+| Planted faults killed | 30 of 30, at most two waived | 30 of 30, none waived | `make mutants` |
 
 Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>`:
 
@@ -103,7 +103,7 @@ Weaknesses found and left:
 - The entry age saturates at 1023 cycles, so SCHED1.ESC_AGE above 1023 never escalates.
 - Under the open page policy, STATUS.QUIESCENT waits until refresh closes idle banks, up to one tREFI.
 - An APB transfer whose setup phase fell in reset is answered from a combinational decode in its access phase.
-- `make elab` takes about 10 minutes and 8.4 GB, which is most of the CI time.
+- `make elab` takes about 8 to 10 minutes and 8.4 GB, most of the 17 minutes that `make -k -j4 ci` took on eight cores.
 - Simulation applies an asynchronous reset held from time zero only at the first clock edge, so the reset checks skip that edge.
 - STATUS.QUIESCENT took 440 to 540 cycles after HOLD even with nothing queued, and the specification gives no bound for it.
 - The reference model cannot represent two writes to one line in flight at once, so the random traffic never issues them, and cross-port write-after-write order is checked only for writes that do not overlap.
