@@ -78,6 +78,7 @@ package qs_pkg;
   localparam int unsigned NCK_LONG_W = 12;
   localparam int unsigned REFI_W = 16;
   localparam int unsigned RFM_COST_W = 8;
+  localparam int unsigned TURN_COST_W = 4;
 
   typedef enum logic [1:0] {
     CLS_SCRUB  = 2'd0,
@@ -131,6 +132,13 @@ package qs_pkg;
     CMD_SRX   = 5'd16,
     CMD_PRESB = 5'd17
   } qs_cmd_e;
+
+  // power state of a rank
+  typedef enum logic [1:0] {
+    PWR_ACTIVE       = 2'd0,
+    PWR_DOWN         = 2'd1,
+    PWR_SELF_REFRESH = 2'd2
+  } qs_pwr_state_e;
 
   // mpc opcodes used by the controller
   localparam logic [7:0] MPC_ZQCAL_START = 8'h05;
@@ -234,6 +242,9 @@ package qs_pkg;
     logic [SRC_W-1:0]      cas_src;
     logic                  act_valid;
     logic [SRC_W-1:0]      act_src;
+    logic                  turn_valid;
+    logic [SRC_W-1:0]      turn_src;
+    logic [TURN_COST_W-1:0] turn_cycles;
     logic                  rfm_valid;
     logic [SRC_W-1:0]      rfm_src;
     logic [RFM_COST_W-1:0] rfm_cycles;
@@ -311,6 +322,9 @@ package qs_pkg;
     logic init_done;
     logic quiescent;
     logic sr_active;
+    qs_pwr_state_e [NUM_RANKS-1:0] rank_pwr;
+    logic sr_entry_pulse;
+    logic sr_exit_pulse;
     logic act_pulse;
     logic rd_pulse;
     logic wr_pulse;
@@ -420,6 +434,8 @@ package qs_pkg;
     logic [15:0] mark_threshold;
     logic        auto_mark;
     logic        writeback_en;
+    logic [3:0]  mark_rows;
+    logic [23:0] decay_interval;
     logic        scrub_en;
     logic [23:0] scrub_interval;
   } qs_ras_cfg_t;
@@ -428,7 +444,9 @@ package qs_pkg;
     logic [15:0] pd_idle;
     logic [23:0] sr_idle;
     logic        sr_req;
+    logic [23:0] zq_interval;
   } qs_pwr_cfg_t;
+
 
   localparam int unsigned MR_TABLE_DEPTH = 16;
   localparam int unsigned MR_TABLE_IDX_W = 4;
@@ -555,7 +573,7 @@ package qs_pkg;
   localparam int unsigned DEV_CNT_W = 16;
 
   // interrupt causes
-  localparam int unsigned NUM_IRQ = 8;
+  localparam int unsigned NUM_IRQ = 10;
   localparam int unsigned IRQ_CORR = 0;
   localparam int unsigned IRQ_UNCORR = 1;
   localparam int unsigned IRQ_MARK = 2;
@@ -564,6 +582,8 @@ package qs_pkg;
   localparam int unsigned IRQ_CFG_ERR = 5;
   localparam int unsigned IRQ_MR_DONE = 6;
   localparam int unsigned IRQ_POISON = 7;
+  localparam int unsigned IRQ_SR_ENTRY = 8;
+  localparam int unsigned IRQ_SR_EXIT = 9;
 
   // row width for a density
   function automatic logic [4:0] qs_row_bits(qs_density_e density);
