@@ -294,6 +294,7 @@ package qs_pkg;
     logic [SRC_W-1:0]                       src;
     qs_dram_addr_t                          addr;
     logic [NUM_DEV-1:0][DEV_SYM_CNT_W-1:0]  dev_syms;
+    logic                                   beyond_mark;
   } qs_ecc_event_t;
 
   // device mark, per subchannel and rank
