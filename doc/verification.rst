@@ -67,6 +67,19 @@ The first rule gives the writes of a line disjoint windows, so the exact set of 
 
 Lines at or above 2^N, where N is the sum of the field widths, are checked separately. A read beat must carry DECERR, RUSER 0 and zero data, and such writes create no record. BRESP is DECERR when any line of the burst is beyond the capacity.
 
+Device model rules
+------------------
+
+Beyond the timing rules of :doc:`interface`, the device model keeps the refresh, RAA and row-activation state below and flags any breach as a violation.
+
+The refresh credit is kept per rank and bank index. It is the number of refresh intervals elapsed since the rank's ZQCAL latch, with time in self-refresh left out, minus the refreshes that counted for the index. The interval is tREFI1 in the 1x mode and tREFI2 in the 2x modes. A REFab counts for every bank index of its rank and a REFsb for its own index only, so in the REFab modes every index holds the rank's credit. The credit of every index must stay at or below POSTPONE_MAX, which is checked in every cycle with one controller cycle of slack, and at or above -PULLIN_MAX, which is checked at each refresh. Interface specification, Refresh, gives the rule for the 1x mode only. The model applies the same rule in the 2x REFsb mode until that section states its own, and the rule sits in one function of the model.
+
+Each REFab refreshes the next rows/8192 rows of every bank of the rank, in row order and wrapping, and each REFsb does the same for bank ba of every group, advancing that bank's own row pointer. The count is rows/8192 in every mode, as the Refresh section states it without naming a mode.
+
+Each bank has an RAA count. An ACT adds one, a REFab or REFsb covering the bank subtracts RH_RAA_DEC, and an RFMab or RFMsb covering it subtracts RAAIMT, each floored at zero. An ACT that takes the count past RAAMMT is a violation. The model also counts the ACTs of every row since each of its two neighbours was last refreshed, by the sweep or by an RFM covering the bank, and an ACT that takes either count past RH_ROW.ROW_THRESHOLD is a violation.
+
+Tests of row hammer also keep their own RAA count per bank from the DFI commands and compare it with the model's count for every bank covered by every RFM. A mismatch, or an RFM that only one of the two saw, stops the test.
+
 Scoreboard rules
 ----------------
 
@@ -84,7 +97,7 @@ Scoreboard rules
    * - R
      - RDATA, RID, RRESP and RUSER stay constant while RVALID waits for RREADY
    * - DFI
-     - no device-model violation, and in the 1x mode a refresh credit between -PULLIN_MAX and POSTPONE_MAX for every rank
+     - no device-model violation, which includes the refresh credit of every rank and bank index in every refresh mode, checked again by the DFI monitor in the 1x mode
    * - reset
      - while ``rst_n`` is low, AXI ready and valid outputs, PREADY, irq, DFI command slots, ``dfi_wrdata_en`` and ``dfi_reset_n`` are low
 
@@ -138,6 +151,30 @@ Tests
      - four ports stream sequential 1 KB reads, two ports per rank sharing rows. The target is 90% data-bus utilization per subchannel.
    * - perf_rand_read
      - four ports issue uniform random 64-byte reads over both ranks, all banks and 1024 rows. The target is 60% utilization per subchannel.
+   * - perf_seq_read_refsb
+     - perf_seq_read in the 2x REFsb mode, with the same 90% target
+   * - qos_share_read, qos_share_write, qos_share_mix
+     - weights 4:2:1:1, four ports saturating with 1 KB bursts of reads, of writes, or of both at random, each port over its own lines. Every port's share is judged.
+   * - qos_idle_return
+     - weights 4:2:1:1, port 0 idle for 40,000 cycles while the others saturate, then saturating as well. The shares of ports 1 to 3 are judged over the last 12,000 idle cycles, and all four shares over the 12,000 cycles that start at the return.
+   * - qos_hammer_isolation
+     - weights 4:2:1:1 and mixed 1 KB bursts on every port. Port 3 then reads one line of each of eight rows of one bank in turn, so every read is a row miss. Ports 0 to 2 must keep at least 90% of the bursts they received in the same run while port 3 streamed, and RFMs must issue. RH_RAA_DEC is 16. RFM_BILL and ACT_BILL are reported for the hammering window, and the hammerer's RFM_BILL must grow.
+   * - qos_hi_latency
+     - port 0 in the high class makes random single-line reads, at most four outstanding, while ports 1 to 3 idle and then saturate with mixed bursts. In the 2x REFsb mode the 99th percentile under load must be at most three times the idle median. The same run in the 1x REFab mode is reported only.
+   * - rh_four_port_hammer
+     - four ports read two rows each, all in one bank, with ROW_THRESHOLD 64, ROW_REQ_LEVEL 48, RAAIMT 900 and RAAMMT 1000, for 30,000 cycles. The device model's row and RAA checks must hold, the bank must take at least eight times ROW_THRESHOLD + 1 ACTs, and RFMs must issue.
+   * - rh_four_port_hammer_fast
+     - rh_four_port_hammer for 15,000 cycles with the stress set whose tRC is two controller cycles (tRCD 4, tRAS 8, tRP 8, tRC 16, tRTP 2, tWR 4)
+   * - rh_rfm_under_load
+     - with RAAIMT 32 and RAAMMT 96, port 3 cycles eight rows of one bank while ports 0 to 2 stream row hits to bank index 0 of six other groups of the rank, so an RFM of that index has to close busy banks. No ACT may take a bank past RAAMMT, RFMs must issue, at least one must find a count above RAAIMT, and the model's count after every RFM is compared as described above.
+   * - rh_billing_bystander
+     - port 3 cycles eight rows of one bank of rank 0, port 2 streams in rank 1 and reads a new row of that bank every 64th read, and ports 0 and 1 stream in rank 1. The bystander's RFM_BILL must be at most 5% of the hammerer's, and the ACT_BILL of the four ports must add up to the ACTs seen on the DFI.
+   * - ref_streak_refsb
+     - refresh_in_hit_streak in the 2x REFsb mode, with the performance set and then with the stress set of refresh_in_hit_streak (tREFSBRD 16). At least two refreshes must cover the streaming bank in each phase, and REFsb commands must be seen.
+   * - ref_never_late_refsb
+     - 60,000 cycles of random traffic in the 2x REFsb mode with POSTPONE_MAX 1 and PULLIN_MAX 2, alternating saturated stretches of 3,000 to 9,000 cycles with idle gaps of 300 to 3,000 cycles. REFsb commands must be seen.
+   * - ref_never_late_refab
+     - the same traffic for 30,000 cycles in the 1x mode, then, after a reset, for 30,000 cycles in the 2x REFab mode
 
 The performance tests use the performance timing set, refresh on and two ranks of 16 Gb, and measure over 12,000 cycles after 2,000 cycles of warm-up. Utilization is the number of DFI data phases with write enable or read valid over all phases of the window. A test that misses its target fails. They also print delivered bandwidth per port and the 50th and 99th percentile read latency per port, from AR handshake to the first R beat.
 
@@ -148,6 +185,23 @@ Results are printed as lines that a Makefile can filter:
    METRIC util_seq_read sc0 0.930 target 0.90
    METRIC bw_util_seq_read p0 5.42 GB/s
    METRIC lat_util_seq_read p0 p50 31 p99 58 max 77 cycles
+
+Quality of service measurements
+-------------------------------
+
+The QoS, row-hammer and refresh tests run with refresh on, two ranks of 16 Gb and the performance timing set unless the table above says otherwise.
+
+A port's delivered bandwidth is the number of data bursts it receives at its AXI port in the window. A read line counts at its first R beat and a written line at the B response of its burst. A port's measured share is its count divided by the sum of the counts of the ports judged, and its configured share is its weight divided by the sum of their weights. A share passes when the measured share m and the configured share s satisfy \|m - s\| <= 0.05 s, so a configured share of 0.125 must measure between 0.11875 and 0.13125. The windows are 12,000 cycles after 3,000 cycles of warm-up, which at full load is about 20,000 bursts, so the smallest share is judged on about 2,500 bursts. The measured shares and the utilization of the window are printed as METRIC lines.
+
+Interface specification, Quality of service, does not yet say how bandwidth that the DRAM loses to a hammering port's RFMs is shared among the other ports. qos_hammer_isolation therefore judges each other port against the bursts it received in an 8,000-cycle window of the same run, before the hammering began, in which port 3 streamed at the same weight. The hammering window is also 8,000 cycles, after 3,000 cycles of warm-up.
+
+Read latency runs from the AR handshake to the first R beat. In qos_hi_latency the idle median comes from 300 reads and the 99th percentile under load from 800 reads, after 2,000 cycles of warm-up. The REFab figures come from 200 and 400 reads.
+
+.. code-block:: text
+
+   METRIC share_<test> p<port> <measured share> share <configured share> bursts <count>
+   METRIC hammer_isolation p<port> kept <ratio> bursts <count> reference <count> target 0.90
+   METRIC lat_hi_refsb p99 <cycles> idle <cycles> ratio <ratio> target 3.00
 
 Cover points
 ------------
@@ -168,7 +222,7 @@ Cover points
    * - cg_apb
      - APB transfers with and without PSLVERR
    * - cg_scenario
-     - read behind a queued write during a drain, refresh in a row-hit streak, two-port write pair during a drain, read behind a partial write, corrected, uncorrectable, poisoned and repaired lines, each reset case, quiescent and refused quiescent-only writes, DECERR
+     - read behind a queued write during a drain, refresh in a row-hit streak in the 1x and REFsb modes, two-port write pair during a drain, read behind a partial write, corrected, uncorrectable, poisoned and repaired lines, each reset case, quiescent and refused quiescent-only writes, DECERR, an RFM finding a count above RAAIMT and at RAAMMT, a row mitigated under hammering, a port returning from idle, a hammer under load
 
 Verilator returns 0 from ``get_coverage()``, so coverage is read from the ``coverage.dat`` file written by a build with ``COVERAGE=1``.
 
@@ -208,6 +262,4 @@ Planned cases
 These cases come from a review of the plan and wait for features that are not built yet:
 
 * a stuck cell read in a loop must not get a healthy device marked, and a later failure of another device in the rank must still be corrected,
-* a port idle for a long time returns at weights 4:2:1:1 and gets no more than its share,
 * a port that writes one byte of a line and reads it back in a loop is billed for the turnarounds it forces, and the other ports keep their shares,
-* RFMs delayed until RAAMMT lower the RAA count by RAAIMT each, and no bank exceeds RAAMMT.

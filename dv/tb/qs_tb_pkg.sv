@@ -146,6 +146,14 @@ package qs_tb_pkg;
     return c;
   endfunction
 
+  // RAA count of one bank across an RFM that covered it
+  typedef struct packed {
+    longint      ck;
+    int unsigned bank;
+    int unsigned count_in;
+    int unsigned count_out;
+  } tb_rfm_entry_t;
+
   // one stored burst: sixteen 40-bit beats, beat b at bits 40b+39:40b
   typedef logic [BURST_BEATS*BEAT_W-1:0] tb_burst_t;
 
@@ -219,6 +227,15 @@ package qs_tb_pkg;
     longint unsigned stat_refsb_count[NUM_RANKS];
     longint unsigned stat_rfm_count[NUM_RANKS];
     int unsigned stat_max_row_acts;
+    int unsigned stat_max_raa;
+    longint unsigned stat_rfm_above_imt;
+    longint unsigned stat_rfm_at_mmt;
+    longint stat_max_credit;
+    longint stat_min_credit;
+
+    // RAA counts across every RFM, kept only while rfm_log_on is set
+    bit rfm_log_on;
+    tb_rfm_entry_t rfm_log[$];
 
     longint cycle;
     int unsigned init_countdown;
@@ -434,6 +451,7 @@ package qs_tb_pkg;
       end
       memory.delete();
       flip_mask.delete();
+      rfm_log.delete();
       wr_expect.delete();
       wr_pending.delete();
       wr_pending_keys.delete();
@@ -513,6 +531,15 @@ package qs_tb_pkg;
         stat_rfm_count[r]   = 0;
       end
       stat_max_row_acts = 0;
+      stat_max_raa = 0;
+      stat_rfm_above_imt = 0;
+      stat_rfm_at_mmt = 0;
+      stat_max_credit = -(64'sd1 <<< 40);
+      stat_min_credit = 64'sd1 <<< 40;
+    endfunction
+
+    function int unsigned get_raa(int rank, int bg, int ba);
+      return bank_raa[bank_of(rank, bg, ba)];
     endfunction
 
     // refresh credit and row sweep
@@ -529,12 +556,28 @@ package qs_tb_pkg;
       return elapsed / refresh_interval();
     endfunction
 
+    // The refresh rules of every mode sit in the next three functions. The credit is kept per rank and
+    // bank index; a REFab counts for every index, a REFsb for its own index only. In the 1x and 2x REFab
+    // modes every index therefore holds the same credit, the rank's.
+    function bit refresh_covers(qs_dfi_cmd_t c, int i);
+      return (c.cmd == CMD_REFAB) || (c.cmd == CMD_REFSB && int'(c.ba) == i);
+    endfunction
+
+    function longint refresh_credit(int r, int i, longint t);
+      return intervals_at(r, t) - refresh_done[r][i];
+    endfunction
+
+    // rows of every covered bank refreshed by one REFab or REFsb, the same in every mode
+    function int unsigned rows_per_refresh();
+      return num_rows() / 8192;
+    endfunction
+
     function longint worst_credit(int r, longint t);
       longint credit;
       longint worst;
       worst = -(64'sd1 <<< 40);
       for (int i = 0; i < int'(num_ba()); i++) begin
-        credit = intervals_at(r, t) - refresh_done[r][i];
+        credit = refresh_credit(r, i, t);
         if (credit > worst) worst = credit;
       end
       return worst;
@@ -577,6 +620,7 @@ package qs_tb_pkg;
       if (check_hammer && cfg.raammt != 0 && bank_raa[b] + 1 > int'(cfg.raammt))
         flag("RAAMMT", c, t, bank_act[b]);
       bank_raa[b]++;
+      if (bank_raa[b] > stat_max_raa) stat_max_raa = bank_raa[b];
     endfunction
 
     // rules shared by every command to a rank
@@ -828,9 +872,10 @@ package qs_tb_pkg;
           if (refresh_origin[r] != NEVER) begin
             pulled_in = 1'b0;
             for (int i = 0; i < int'(num_ba()); i++) begin
-              if (c.cmd == CMD_REFSB && i != int'(c.ba)) continue;
+              if (!refresh_covers(c, i)) continue;
               refresh_done[r][i]++;
-              credit = intervals_at(r, t + 8) - refresh_done[r][i];
+              credit = refresh_credit(r, i, t + 8);
+              if (credit < stat_min_credit) stat_min_credit = credit;
               if (credit < -longint'(cfg.pullin_max)) pulled_in = 1'b1;
             end
             if (check_refresh && pulled_in) flag("refresh_pullin", c, t, no_event());
@@ -838,10 +883,10 @@ package qs_tb_pkg;
 
           for (int g = 0; g < NUM_BG; g++) begin
             for (int i = 0; i < NUM_BA; i++) begin
-              if (c.cmd == CMD_REFSB && i != int'(c.ba)) continue;
+              if (!refresh_covers(c, i)) continue;
               b = bank_of(r, g, i);
               raa_decrease(b, int'(cfg.raa_ref_dec));
-              refresh_rows(b, num_rows() / ((cfg.ref_mode == REF_1X_AB) ? 8192 : 16384));
+              refresh_rows(b, rows_per_refresh());
             end
           end
 
@@ -855,17 +900,31 @@ package qs_tb_pkg;
         end
 
         CMD_RFMAB, CMD_RFMSB: begin
+          bit above_imt;
+          bit at_mmt;
+          tb_rfm_entry_t entry;
           check_rank_rules(c, t, r, (c.cmd == CMD_RFMAB) ? all_ba : one_ba);
           need_precharged(c, t, r, (c.cmd == CMD_RFMAB) ? all_ba : one_ba);
+          above_imt = 1'b0;
+          at_mmt = 1'b0;
           for (int g = 0; g < NUM_BG; g++) begin
             for (int i = 0; i < NUM_BA; i++) begin
               if (c.cmd == CMD_RFMSB && i != int'(c.ba)) continue;
               b = bank_of(r, g, i);
+              entry.ck = t;
+              entry.bank = b;
+              entry.count_in = bank_raa[b];
+              if (bank_raa[b] > int'(cfg.raaimt)) above_imt = 1'b1;
+              if (cfg.raammt != 0 && bank_raa[b] >= int'(cfg.raammt)) at_mmt = 1'b1;
               raa_decrease(b, int'(cfg.raaimt));
+              entry.count_out = bank_raa[b];
+              if (rfm_log_on) rfm_log.push_back(entry);
               acts_since_lower[b].delete();
               acts_since_upper[b].delete();
             end
           end
+          if (above_imt) stat_rfm_above_imt++;
+          if (at_mmt) stat_rfm_at_mmt++;
           if (c.cmd == CMD_RFMAB) rank_rfmab[r] = self;
           else rank_rfmsb[r][c.ba] = self;
           stat_rfm_count[r]++;
@@ -1024,6 +1083,7 @@ package qs_tb_pkg;
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (refresh_origin[r] == NEVER || (r == 1 && !cfg.rank2)) continue;
         credit = worst_credit(r, 8 * cycle - 1);
+        if (credit > stat_max_credit) stat_max_credit = credit;
         if (credit > longint'(cfg.postpone_max)) begin
           if (check_refresh && !refresh_over[r]) begin
             qs_dfi_cmd_t none;

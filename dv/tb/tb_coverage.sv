@@ -45,7 +45,13 @@ module tb_coverage
     SCN_QUIESCENT_WRITE,
     SCN_RUNNING_Q_REFUSED,
     SCN_DECERR_WRITE,
-    SCN_DECERR_READ
+    SCN_DECERR_READ,
+    SCN_REFSB_IN_STREAK,
+    SCN_RFM_ABOVE_RAAIMT,
+    SCN_RFM_AT_RAAMMT,
+    SCN_ROW_MITIGATED,
+    SCN_PORT_IDLE_RETURN,
+    SCN_HAMMER_UNDER_LOAD
   } tb_scenario_e;
 
   tb_scenario_e scenario;

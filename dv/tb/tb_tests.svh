@@ -833,6 +833,778 @@
     if (worst > 200) tb_fail("read behind a partial write", "latency at most 200 cycles", $sformatf("%0d", worst));
   endtask
 
+  // qos, refresh and row hammer
+
+  localparam int STREAM_LINES = 4096;
+
+  typedef enum int {
+    PM_IDLE,
+    PM_READ,
+    PM_WRITE,
+    PM_MIX,
+    PM_LIST
+  } port_mode_e;
+
+  port_mode_e port_mode[NUM_PORTS];
+  int port_depth[NUM_PORTS];
+  bit [33:0] port_base[NUM_PORTS];
+  bit [33:0] port_list[NUM_PORTS][$];
+
+  string fail_check[$];
+  string fail_expected[$];
+  string fail_seen[$];
+
+  // independent census of the dfi and RAA count per bank
+  bit watch_on;
+  longint watch_cmds[NUM_SC][32];
+  longint watch_refsb[NUM_SC][NUM_RANKS][NUM_BA];
+  longint watch_refab[NUM_SC][NUM_RANKS];
+  longint watch_bank_acts[NUM_SC][NUM_BANKS];
+  int unsigned raa_track[NUM_SC][NUM_BANKS];
+  tb_rfm_entry_t raa_expect[NUM_SC][$];
+  longint rfm_checked;
+
+  function automatic void note_fail(string check, string expected, string seen);
+    $display("CHECK FAILED %s: expected %s, seen %s", check, expected, seen);
+    fail_check.push_back(check);
+    fail_expected.push_back(expected);
+    fail_seen.push_back(seen);
+  endfunction
+
+  // every metric is printed before the first failed check stops the test
+  function automatic void end_checks();
+    if (fail_check.size() > 0) tb_fail(fail_check[0], fail_expected[0], fail_seen[0]);
+  endfunction
+
+  function automatic tb_ddr5_device dram_model(int s);
+    return (s == 0) ? u_sc0_dram.model() : u_sc1_dram.model();
+  endfunction
+
+  function automatic int bank_index(int rank, int bg, int ba);
+    return (rank * NUM_BG + bg) * NUM_BA + ba;
+  endfunction
+
+  function automatic void watch_command(int s, qs_dfi_cmd_t c);
+    int r = int'(c.rank);
+    int unsigned amount;
+    bit all_banks;
+    watch_cmds[s][int'(c.cmd)]++;
+    if (c.cmd == CMD_ACT) begin
+      raa_track[s][bank_index(r, int'(c.bg), int'(c.ba))]++;
+      watch_bank_acts[s][bank_index(r, int'(c.bg), int'(c.ba))]++;
+    end
+    if (c.cmd == CMD_REFSB) watch_refsb[s][r][c.ba]++;
+    if (c.cmd == CMD_REFAB) watch_refab[s][r]++;
+    if (!(c.cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB})) return;
+
+    // a refresh takes RH_RAA_DEC and an RFM takes RAAIMT from each bank it covers, floored at zero
+    amount = (c.cmd inside {CMD_RFMAB, CMD_RFMSB}) ? int'(cfg.raaimt) : int'(cfg.raa_ref_dec);
+    all_banks = c.cmd inside {CMD_REFAB, CMD_RFMAB};
+    for (int g = 0; g < NUM_BG; g++)
+      for (int i = 0; i < NUM_BA; i++) begin
+        int b = bank_index(r, g, i);
+        if (!all_banks && i != int'(c.ba)) continue;
+        raa_track[s][b] = (raa_track[s][b] > amount) ? raa_track[s][b] - amount : 0;
+        if (c.cmd inside {CMD_RFMAB, CMD_RFMSB}) begin
+          tb_rfm_entry_t e;
+          e.ck = longint'(tb_cycle());
+          e.bank = b;
+          e.count_in = 0;
+          e.count_out = raa_track[s][b];
+          raa_expect[s].push_back(e);
+        end
+      end
+  endfunction
+
+  // the device model logs its RAA count after every RFM; both logs run in command order
+  function automatic void compare_rfm_log(int s);
+    tb_ddr5_device m = dram_model(s);
+    while (m.rfm_log.size() > 0 && raa_expect[s].size() > 0) begin
+      tb_rfm_entry_t seen = m.rfm_log.pop_front();
+      tb_rfm_entry_t want = raa_expect[s].pop_front();
+      if (seen.bank != want.bank || seen.count_out != want.count_out)
+        tb_fail($sformatf("sc%0d RAA count after RFM", s),
+                $sformatf("bank %0d at %0d (RAAIMT %0d taken, floor zero)", want.bank, want.count_out, cfg.raaimt),
+                $sformatf("device model bank %0d at %0d, %0d before the RFM", seen.bank, seen.count_out, seen.count_in));
+      rfm_checked++;
+    end
+  endfunction
+
+  task automatic dfi_watch();
+    forever begin
+      @(posedge clk);
+      if (watch_on && rst_n) begin
+        for (int s = 0; s < NUM_SC; s++)
+          for (int k = 0; k < NUM_SLOTS; k++) if (dfi_cmd[s][k].valid) watch_command(s, dfi_cmd[s][k]);
+        for (int s = 0; s < NUM_SC; s++) compare_rfm_log(s);
+      end
+    end
+  endtask
+
+  // starts before power-up, so the census and the RAA counts begin at zero with the device model's
+  task automatic start_watch();
+    for (int s = 0; s < NUM_SC; s++) begin
+      for (int i = 0; i < 32; i++) watch_cmds[s][i] = 0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        raa_track[s][b] = 0;
+        watch_bank_acts[s][b] = 0;
+      end
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        watch_refab[s][r] = 0;
+        for (int i = 0; i < NUM_BA; i++) watch_refsb[s][r][i] = 0;
+      end
+      raa_expect[s].delete();
+      dram_model(s).rfm_log.delete();
+      dram_model(s).rfm_log_on = 1'b1;
+    end
+    rfm_checked = 0;
+    watch_on = 1'b1;
+    fork
+      dfi_watch();
+    join_none
+  endtask
+
+  task automatic end_watch();
+    repeat (4) @(posedge clk);
+    for (int s = 0; s < NUM_SC; s++) begin
+      compare_rfm_log(s);
+      if (raa_expect[s].size() != 0 || dram_model(s).rfm_log.size() != 0)
+        tb_fail($sformatf("sc%0d RAA count after RFM", s), "one device-model entry per bank covered by each RFM",
+                $sformatf("%0d expected and %0d logged entries left", raa_expect[s].size(),
+                          dram_model(s).rfm_log.size()));
+    end
+  endtask
+
+  function automatic longint watch_total(qs_cmd_e cmd);
+    return watch_cmds[0][int'(cmd)] + watch_cmds[1][int'(cmd)];
+  endfunction
+
+  function automatic void set_weights(int weight[NUM_PORTS]);
+    for (int p = 0; p < NUM_PORTS; p++) cfg.qos_port[p][3:0] = 4'(weight[p]);
+  endfunction
+
+  // two ports per rank, sharing rows, so streams see row hits as perf_seq_read does
+  function automatic bit [33:0] stream_base(int port);
+    return 34'((port % 2) << 13 | (port / 2) << 12);
+  endfunction
+
+  function automatic void preload_streams();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_base[p] = stream_base(p);
+      preload_region(port_base[p], STREAM_LINES);
+    end
+  endfunction
+
+  // one line of each row, in row order, starting at first_row
+  function automatic void row_list(int port, bit sc, bit rank, bit [2:0] bg, bit [1:0] ba, int first_row, int rows,
+                                   int row_step);
+    port_list[port].delete();
+    for (int k = 0; k < rows; k++) begin
+      bit [33:0] l = coord_line(sc, rank, bg, ba, 18'(first_row + k * row_step), 7'(k % 128));
+      preload_line(l, random_line_data());
+      port_list[port].push_back(l);
+    end
+  endfunction
+
+  // saturating 1 KB bursts over the port's own region, or single-line reads cycling over its list
+  task automatic port_driver(int port);
+    int burst = 0;
+    int item = 0;
+    while (!perf_stop) begin
+      tb_axi_txn t;
+      if (port_mode[port] == PM_IDLE || masters[port].queued() >= port_depth[port]) begin
+        @(posedge clk);
+        continue;
+      end
+      if (port_mode[port] == PM_LIST) begin
+        t = line_txn(1'b0, port_list[port][item%port_list[port].size()], '1, 8'(item % 4));
+        item++;
+      end else begin
+        t = new();
+        t.is_write = (port_mode[port] == PM_WRITE) || (port_mode[port] == PM_MIX && $urandom_range(1) == 1);
+        t.id = 8'(burst % 4);
+        t.addr = {port_base[port] + 34'((burst * 16) % STREAM_LINES), 6'd0};
+        t.len = 8'd15;
+        t.size = 3'd6;
+        t.burst = BURST_INCR;
+        t.fill(cfg, 0);
+        burst++;
+      end
+      if (t.is_write ? !locks.can_write(t) : !locks.can_read(t)) begin
+        @(posedge clk);
+        continue;
+      end
+      locks.take(t);
+      masters[port].send(t);
+    end
+  endtask
+
+  task automatic start_drivers();
+    perf_stop = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      automatic int port = p;
+      if (port_depth[port] == 0) port_depth[port] = 4;
+      fork
+        port_driver(port);
+      join_none
+    end
+  endtask
+
+  task automatic stop_drivers();
+    perf_stop = 1;
+    repeat (2) @(posedge clk);
+    wait_all_idle(60000);
+    for (int p = 0; p < NUM_PORTS; p++) port_mode[p] = PM_IDLE;
+  endtask
+
+  function automatic longint port_lines(int port);
+    return sb[port].rd_lines + sb[port].wr_lines;
+  endfunction
+
+  // data bursts delivered at each AXI port over a window, reads at their first R beat and writes at B
+  task automatic count_window(int cycles, output longint count[NUM_PORTS]);
+    longint start[NUM_PORTS];
+    u_sc0_mon.clear_counts();
+    u_sc1_mon.clear_counts();
+    for (int p = 0; p < NUM_PORTS; p++) start[p] = port_lines(p);
+    window_on = 1'b1;
+    repeat (cycles) @(posedge clk);
+    window_on = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) count[p] = port_lines(p) - start[p];
+  endtask
+
+  // a port's share of the bursts delivered to the judged ports must lie within 5% of its weight's share
+  function automatic void judge_shares(string metric, longint count[NUM_PORTS], int weight[NUM_PORTS],
+                                       bit [NUM_PORTS-1:0] judged, bit report_only = 1'b0);
+    longint total = 0;
+    int weight_sum = 0;
+    $display("METRIC %s utilization sc0 %0.3f sc1 %0.3f", metric, u_sc0_mon.utilization(), u_sc1_mon.utilization());
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (judged[p]) begin
+        total += count[p];
+        weight_sum += weight[p];
+      end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      real measured;
+      real share;
+      if (!judged[p]) continue;
+      measured = (total == 0) ? 0.0 : real'(count[p]) / real'(total);
+      share = real'(weight[p]) / real'(weight_sum);
+      $display("METRIC %s p%0d %0.4f share %0.4f bursts %0d", metric, p, measured, share, count[p]);
+      if (!report_only && (measured - share > 0.05 * share || share - measured > 0.05 * share))
+        note_fail($sformatf("%s p%0d", metric, p), $sformatf("share %0.4f within 5%% (%0.4f to %0.4f)", share,
+                                                             0.95 * share, 1.05 * share),
+                  $sformatf("%0.4f (%0d of %0d bursts)", measured, count[p], total));
+    end
+  endfunction
+
+  // a register that is not there yet is noted after the test's own checks, not at the read
+  task automatic read_bills(output bit [31:0] rfm[NUM_PORTS], output bit [31:0] act[NUM_PORTS], output bit ok);
+    ok = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bit err;
+      apb_drv.read(REG_RFM_BILL0 + 12'(4 * p), rfm[p], err);
+      if (err) ok = 1'b0;
+      apb_drv.read(REG_ACT_BILL0 + 12'(4 * p), act[p], err);
+      if (err) ok = 1'b0;
+    end
+  endtask
+
+  function automatic void bills_readable(bit ok);
+    if (!ok) note_fail("RFM_BILL_p and ACT_BILL_p", "OKAY at 0x140 to 0x15C", "PSLVERR");
+  endfunction
+
+  localparam int SHARE_WARM = 3000;
+  localparam int SHARE_WINDOW = 12000;
+
+  task automatic share_test(string metric, port_mode_e mode);
+    int weight[NUM_PORTS] = '{4, 2, 1, 1};
+    longint count[NUM_PORTS];
+    set_weights(weight);
+    bring_up();
+    preload_streams();
+    set_outstanding(16, 16);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_mode[p] = mode;
+      port_depth[p] = 4;
+    end
+    start_drivers();
+    repeat (SHARE_WARM) @(posedge clk);
+    count_window(SHARE_WINDOW, count);
+    stop_drivers();
+    judge_shares(metric, count, weight, 4'hF);
+    end_checks();
+  endtask
+
+  task automatic test_qos_share_read();
+    share_test("share_read", PM_READ);
+  endtask
+
+  task automatic test_qos_share_write();
+    share_test("share_write", PM_WRITE);
+  endtask
+
+  task automatic test_qos_share_mix();
+    share_test("share_mix", PM_MIX);
+  endtask
+
+  // port 0 (weight 4) idles while the others saturate, then saturates too
+  localparam int IDLE_CYCLES = 40000;
+
+  task automatic test_qos_idle_return();
+    int weight[NUM_PORTS] = '{4, 2, 1, 1};
+    longint idle_count[NUM_PORTS];
+    longint early[NUM_PORTS];
+    longint late[NUM_PORTS];
+    longint total[NUM_PORTS];
+    max_cycles = 200000;
+    set_weights(weight);
+    bring_up();
+    preload_streams();
+    set_outstanding(16, 16);
+    port_mode[0] = PM_IDLE;
+    for (int p = 1; p < NUM_PORTS; p++) port_mode[p] = PM_READ;
+    for (int p = 0; p < NUM_PORTS; p++) port_depth[p] = 4;
+    start_drivers();
+    repeat (IDLE_CYCLES - SHARE_WINDOW) @(posedge clk);
+    count_window(SHARE_WINDOW, idle_count);
+    judge_shares("share_idle_before", idle_count, weight, 4'hE);
+
+    port_mode[0] = PM_READ;
+    u_cov.hit(u_cov.SCN_PORT_IDLE_RETURN);
+    count_window(SHARE_WINDOW / 4, early);
+    count_window(SHARE_WINDOW - SHARE_WINDOW / 4, late);
+    stop_drivers();
+    for (int p = 0; p < NUM_PORTS; p++) total[p] = early[p] + late[p];
+    begin
+      longint sum = early[0] + early[1] + early[2] + early[3];
+      $display("METRIC share_idle_return_first_%0d p0 %0.4f share 0.5000 bursts %0d", SHARE_WINDOW / 4,
+               (sum == 0) ? 0.0 : real'(early[0]) / real'(sum), early[0]);
+    end
+    judge_shares("share_idle_return", total, weight, 4'hF);
+    end_checks();
+  endtask
+
+  // port 3 streams like the others, then cycles rows of one bank with single-line reads
+  localparam int HAMMER_WINDOW = 8000;
+
+  task automatic test_qos_hammer_isolation();
+    int weight[NUM_PORTS] = '{4, 2, 1, 1};
+    longint base[NUM_PORTS];
+    longint hammer[NUM_PORTS];
+    bit [31:0] rfm_before[NUM_PORTS], rfm_after[NUM_PORTS];
+    bit [31:0] act_before[NUM_PORTS], act_after[NUM_PORTS];
+    bit ok_before, ok_after;
+    longint rfm_cmds;
+
+    // a hammer slowed by the others' row hits still outruns a refresh decrement of 16
+    cfg.raa_ref_dec = 10'd16;
+    set_weights(weight);
+    start_watch();
+    bring_up();
+    preload_streams();
+    row_list(3, 1'b0, 1'b0, 3'd0, 2'd0, 300, 8, 1);
+    set_outstanding(16, 16);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_mode[p] = PM_MIX;
+      port_depth[p] = 4;
+    end
+    start_drivers();
+    repeat (SHARE_WARM) @(posedge clk);
+    count_window(HAMMER_WINDOW, base);
+    judge_shares("share_hammer_reference", base, weight, 4'hF, 1'b1);
+
+    port_mode[3] = PM_LIST;
+    port_depth[3] = 2;
+    masters[3].max_rd_out = 4;
+    repeat (SHARE_WARM) @(posedge clk);
+    read_bills(rfm_before, act_before, ok_before);
+    rfm_cmds = watch_total(CMD_RFMAB) + watch_total(CMD_RFMSB);
+    count_window(HAMMER_WINDOW, hammer);
+    rfm_cmds = watch_total(CMD_RFMAB) + watch_total(CMD_RFMSB) - rfm_cmds;
+    read_bills(rfm_after, act_after, ok_after);
+    u_cov.hit(u_cov.SCN_HAMMER_UNDER_LOAD);
+    stop_drivers();
+
+    $display("METRIC hammer_isolation utilization sc0 %0.3f sc1 %0.3f", u_sc0_mon.utilization(),
+             u_sc1_mon.utilization());
+    $display("METRIC hammer_isolation p3 bursts %0d acts_to_bank %0d rfm_commands %0d", hammer[3],
+             watch_bank_acts[0][bank_index(0, 0, 0)], rfm_cmds);
+    for (int p = 0; p < 3; p++) begin
+      real kept = (base[p] == 0) ? 0.0 : real'(hammer[p]) / real'(base[p]);
+      $display("METRIC hammer_isolation p%0d kept %0.4f bursts %0d reference %0d target 0.90", p, kept, hammer[p],
+               base[p]);
+      if (kept < 0.90)
+        note_fail($sformatf("hammer isolation p%0d", p), $sformatf("at least 90%% of its %0d reference bursts", base[p]),
+                  $sformatf("%0d bursts, %0.4f", hammer[p], kept));
+    end
+    if (ok_before && ok_after) begin
+      for (int p = 0; p < NUM_PORTS; p++)
+        $display("METRIC hammer_isolation p%0d rfm_bill %0d act_bill %0d cycles over the window", p,
+                 rfm_after[p] - rfm_before[p], act_after[p] - act_before[p]);
+      if (rfm_cmds > 0 && rfm_after[3] == rfm_before[3])
+        note_fail("RFM_BILL_3 of the hammering port", "RFM time billed while RFMs issue",
+                  $sformatf("no change over %0d RFM commands", rfm_cmds));
+    end
+    if (rfm_cmds == 0) note_fail("hammer isolation scenario", "RFM commands while port 3 hammers", "none");
+    bills_readable(ok_before && ok_after);
+    end_watch();
+    end_checks();
+  endtask
+
+  // light random reads of a high-class port, against idle and saturated neighbours
+  task automatic light_reads(int port, int samples);
+    while (sb[port].latency.size() < samples) begin
+      tb_axi_txn t;
+      bit [33:0] l = coord_line(1'($urandom_range(1)), 1'($urandom_range(1)), 3'($urandom_range(7)),
+                                2'($urandom_range(3)), 18'(1024 + $urandom_range(1023)), 7'($urandom_range(127)));
+      if (!locks.is_ready(l)) preload_line(l, random_line_data());
+      t = line_txn(1'b0, l, '1, 8'($urandom_range(3)));
+      while (masters[port].pending() >= 4) @(posedge clk);
+      masters[port].send(t);
+      repeat ($urandom_range(30)) @(posedge clk);
+    end
+    masters[port].wait_idle();
+  endtask
+
+  task automatic latency_phase(string label, bit loaded, int samples, output int p50, output int p99);
+    int worst;
+    if (loaded) begin
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        port_mode[p] = PM_MIX;
+        port_depth[p] = 4;
+      end
+      start_drivers();
+      repeat (2000) @(posedge clk);
+    end
+    sb[0].latency.delete();
+    light_reads(0, samples);
+    latency_stats(sb[0].latency, p50, p99, worst);
+    if (loaded) stop_drivers();
+    $display("METRIC lat_%s p0 p50 %0d p99 %0d max %0d samples %0d cycles", label, p50, p99, worst,
+             sb[0].latency.size());
+  endtask
+
+  task automatic test_qos_hi_latency();
+    int idle_p50, idle_p99, load_p50, load_p99;
+    max_cycles = 300000;
+    cfg.qos_port[0][5:4] = 2'(CLS_HIGH);
+    cfg.ref_mode = REF_2X_SB;
+    bring_up();
+    preload_streams();
+    set_outstanding(16, 16);
+    latency_phase("hi_idle_refsb", 1'b0, 300, idle_p50, idle_p99);
+    latency_phase("hi_loaded_refsb", 1'b1, 800, load_p50, load_p99);
+    $display("METRIC lat_hi_refsb p99 %0d idle %0d ratio %0.2f target 3.00", load_p99, idle_p50,
+             real'(load_p99) / real'(idle_p50));
+    if (load_p99 > 3 * idle_p50)
+      note_fail("high-class p99 read latency, REFsb", $sformatf("at most %0d cycles, three times the idle median %0d",
+                                                                3 * idle_p50, idle_p50),
+                $sformatf("%0d cycles", load_p99));
+
+    // REFab is reported, not judged, because tRFC1 alone exceeds the bound
+    refresh_check_on = 1'b0;
+    apply_reset(4);
+    cfg.ref_mode = REF_1X_AB;
+    bring_up();
+    preload_streams();
+    latency_phase("hi_idle_refab", 1'b0, 200, idle_p50, idle_p99);
+    latency_phase("hi_loaded_refab", 1'b1, 400, load_p50, load_p99);
+    $display("METRIC lat_hi_refab p99 %0d idle %0d ratio %0.2f reported", load_p99, idle_p50,
+             real'(load_p99) / real'(idle_p50));
+    end_checks();
+  endtask
+
+  // four ports, each alternating two rows of its own, all in one bank
+  task automatic four_port_hammer(string label, qs_timing_cfg_t timing, int cycles);
+    int b = bank_index(0, 2, 1);
+    longint acts;
+    tb_ddr5_device m;
+    cfg.timing = timing;
+    cfg.row_threshold = 16'd64;
+    cfg.row_req_level = 16'd48;
+    cfg.raaimt = 10'd900;
+    cfg.raammt = 10'd1000;
+    start_watch();
+    bring_up();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_list[p].delete();
+      for (int k = 0; k < 16; k++) begin
+        bit [33:0] l = coord_line(1'b0, 1'b0, 3'd2, 2'd1, 18'(4000 + 2 * p + 8 * (k % 2)), 7'(k));
+        preload_line(l, random_line_data());
+        port_list[p].push_back(l);
+      end
+      port_mode[p] = PM_LIST;
+      port_depth[p] = 2;
+    end
+    set_outstanding(4, 4);
+    start_drivers();
+    repeat (cycles) @(posedge clk);
+    stop_drivers();
+    end_watch();
+    m = dram_model(0);
+    acts = watch_bank_acts[0][b];
+    $display("METRIC %s acts_to_bank %0d rfm %0d max_row_acts %0d threshold %0d max_raa %0d", label, acts,
+             watch_cmds[0][int'(CMD_RFMAB)] + watch_cmds[0][int'(CMD_RFMSB)], m.stat_max_row_acts, cfg.row_threshold,
+             m.stat_max_raa);
+
+    // without mitigation some row would have passed the threshold, otherwise the case was not reached
+    if (acts < 8 * (longint'(cfg.row_threshold) + 1))
+      note_fail($sformatf("%s scenario", label), $sformatf("at least %0d ACTs to the bank", 8 * (cfg.row_threshold + 1)),
+                $sformatf("%0d", acts));
+    if (watch_cmds[0][int'(CMD_RFMAB)] + watch_cmds[0][int'(CMD_RFMSB)] == 0)
+      note_fail($sformatf("%s RFM", label), "RFM commands on sc0", "none");
+    else u_cov.hit(u_cov.SCN_ROW_MITIGATED);
+    end_checks();
+  endtask
+
+  task automatic test_rh_four_port_hammer();
+    four_port_hammer("rh_four_port_hammer", tb_perf_timing(), 30000);
+  endtask
+
+  task automatic test_rh_four_port_hammer_fast();
+    four_port_hammer("rh_four_port_hammer_fast", tb_stress_tight_rc(), 15000);
+  endtask
+
+  // row-hit streams keep bank index 0 of the rank busy in six groups while port 3 cycles rows of group 0
+  task automatic test_rh_rfm_under_load();
+    tb_ddr5_device m;
+    longint rfm;
+    start_watch();
+    bring_up();
+    for (int p = 0; p < 3; p++) begin
+      port_list[p].delete();
+      for (int k = 0; k < 128; k++) begin
+        bit [33:0] l = coord_line(1'b0, 1'b0, 3'(1 + 2 * p + k % 2), 2'd0, 18'(64 + p), 7'(k / 2 + 64 * (k % 2)));
+        preload_line(l, random_line_data());
+        port_list[p].push_back(l);
+      end
+      port_mode[p] = PM_LIST;
+      port_depth[p] = 8;
+    end
+    row_list(3, 1'b0, 1'b0, 3'd0, 2'd0, 500, 8, 1);
+    port_mode[3] = PM_LIST;
+    port_depth[3] = 4;
+    set_outstanding(8, 8);
+    start_drivers();
+    repeat (30000) @(posedge clk);
+    stop_drivers();
+    end_watch();
+    m = dram_model(0);
+    rfm = watch_cmds[0][int'(CMD_RFMAB)] + watch_cmds[0][int'(CMD_RFMSB)];
+    $display("METRIC rh_rfm_under_load acts_to_bank %0d rfm %0d above_raaimt %0d at_raammt %0d max_raa %0d raammt %0d",
+             watch_bank_acts[0][bank_index(0, 0, 0)], rfm, m.stat_rfm_above_imt, m.stat_rfm_at_mmt, m.stat_max_raa,
+             cfg.raammt);
+    $display("METRIC rh_rfm_under_load raa_checked_after_rfm %0d", rfm_checked);
+    if (rfm == 0) note_fail("RFM under load", "RFM commands on sc0", "none");
+    if (m.stat_rfm_above_imt == 0)
+      note_fail("RFM under load scenario", "an RFM issued with the RAA count above RAAIMT", "none");
+    else u_cov.hit(u_cov.SCN_RFM_ABOVE_RAAIMT);
+    if (m.stat_rfm_at_mmt > 0) u_cov.hit(u_cov.SCN_RFM_AT_RAAMMT);
+    end_checks();
+  endtask
+
+  // port 2 streams and now and then reads a row of the bank that port 3 hammers
+  task automatic test_rh_billing_bystander();
+    bit [31:0] rfm_before[NUM_PORTS], rfm_after[NUM_PORTS];
+    bit [31:0] act_before[NUM_PORTS], act_after[NUM_PORTS];
+    bit ok_before, ok_after;
+    longint acts_before, acts_after, rfm;
+    start_watch();
+    bring_up();
+    // ports 0 and 1 stream rank 1 only, so none of their ACTs lands in a bank that a rank 0 RFM covers
+    for (int p = 0; p < 2; p++) begin
+      port_base[p] = stream_base(2 * p + 1);
+      preload_region(port_base[p], STREAM_LINES);
+    end
+    port_list[2].delete();
+    for (int k = 0; k < 512; k++) begin
+      bit [33:0] l = (k % 64 == 63) ? coord_line(1'b0, 1'b0, 3'd0, 2'd0, 18'(7000 + k / 64), 7'(k % 128)) :
+          coord_line(1'(k % 2), 1'b1, 3'((k / 2) % 8), 2'((k / 16) % 4), 18'(9), 7'(k / 64));
+      preload_line(l, random_line_data());
+      port_list[2].push_back(l);
+    end
+    row_list(3, 1'b0, 1'b0, 3'd0, 2'd0, 600, 8, 1);
+    port_mode[0] = PM_READ;
+    port_mode[1] = PM_READ;
+    port_mode[2] = PM_LIST;
+    port_mode[3] = PM_LIST;
+    port_depth[0] = 4;
+    port_depth[1] = 4;
+    port_depth[2] = 4;
+    port_depth[3] = 4;
+    read_bills(rfm_before, act_before, ok_before);
+    acts_before = watch_total(CMD_ACT);
+    set_outstanding(16, 16);
+    masters[2].max_rd_out = 8;
+    masters[3].max_rd_out = 4;
+    start_drivers();
+    repeat (30000) @(posedge clk);
+    stop_drivers();
+    repeat (100) @(posedge clk);
+    acts_after = watch_total(CMD_ACT);
+    read_bills(rfm_after, act_after, ok_after);
+    end_watch();
+    rfm = watch_cmds[0][int'(CMD_RFMAB)] + watch_cmds[0][int'(CMD_RFMSB)];
+    $display("METRIC rh_billing_bystander rfm %0d bank_acts %0d", rfm, watch_bank_acts[0][bank_index(0, 0, 0)]);
+    if (rfm == 0) note_fail("billing scenario", "RFM commands while port 3 hammers", "none");
+    if (ok_before && ok_after) begin
+      longint act_sum = 0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        $display("METRIC rh_billing_bystander p%0d rfm_bill %0d act_bill %0d", p, rfm_after[p] - rfm_before[p],
+                 act_after[p] - act_before[p]);
+        act_sum += longint'(act_after[p] - act_before[p]);
+      end
+      if (rfm_after[3] == rfm_before[3])
+        note_fail("RFM_BILL_3 of the hammering port", "RFM time billed", "no change");
+      else if (real'(rfm_after[2] - rfm_before[2]) > 0.05 * real'(rfm_after[3] - rfm_before[3]))
+        note_fail("RFM_BILL_2 of the bystander", $sformatf("at most 5%% of the hammerer's %0d cycles",
+                                                           rfm_after[3] - rfm_before[3]),
+                  $sformatf("%0d cycles", rfm_after[2] - rfm_before[2]));
+      if (act_sum != acts_after - acts_before)
+        note_fail("ACT_BILL sum", $sformatf("%0d ACTs seen on the DFI", acts_after - acts_before),
+                  $sformatf("%0d billed", act_sum));
+    end
+    bills_readable(ok_before && ok_after);
+    end_checks();
+  endtask
+
+  // refresh due in a row-hit streak, REFsb mode
+  task automatic refsb_streak_phase(qs_timing_cfg_t timing, string label);
+    bit [33:0] row_lines[2][$];
+    longint refsb_before[NUM_SC];
+    longint refab_before[NUM_SC];
+    longint refsb_all_before[NUM_SC];
+    int duration;
+    cfg.timing = timing;
+    cfg.ref_mode = REF_2X_SB;
+    cfg.postpone_max = 1;
+    cfg.pullin_max = 1;
+    bring_up();
+    for (int s = 0; s < 2; s++)
+      for (int c = 0; c < 128; c++) begin
+        bit [33:0] l = coord_line(1'(s), 1'b0, 3'd0, 2'd0, 18'd5, 7'(c));
+        preload_line(l, random_line_data());
+        row_lines[s].push_back(l);
+      end
+    for (int s = 0; s < NUM_SC; s++) begin
+      refsb_before[s] = watch_refsb[s][0][0];
+      refab_before[s] = watch_refab[s][0];
+      refsb_all_before[s] = watch_cmds[s][int'(CMD_REFSB)];
+    end
+    port_list[0] = row_lines[0];
+    port_list[1] = row_lines[1];
+    port_mode[0] = PM_LIST;
+    port_mode[1] = PM_LIST;
+    port_depth[0] = 2;
+    port_depth[1] = 2;
+    set_outstanding(4, 8);
+    duration = 3 * int'(timing.refi1) / 8;
+    start_drivers();
+    fork
+      begin
+        while (!perf_stop) begin
+          int s = $urandom_range(1);
+          bit [33:0] l = row_lines[s][$urandom_range(127)];
+          repeat ($urandom_range(20, 60)) @(posedge clk);
+          if (!perf_stop && !locks.wr_busy.exists(l)) begin
+            tb_axi_txn t = line_txn(1'b1, l, '1, 8'h5);
+            locks.take(t);
+            masters[2].send(t);
+          end
+        end
+      end
+    join_none
+    repeat (duration) @(posedge clk);
+    stop_drivers();
+    // a REFab to the rank refreshes the streaming bank as well, but the case needs REFsb to be in use
+    for (int s = 0; s < NUM_SC; s++) begin
+      longint refsb = watch_refsb[s][0][0] - refsb_before[s];
+      longint refab = watch_refab[s][0] - refab_before[s];
+      longint refsb_all = watch_cmds[s][int'(CMD_REFSB)] - refsb_all_before[s];
+      $display("METRIC ref_streak_refsb_%s sc%0d refsb_to_streak_index %0d refab_to_rank %0d refsb_all %0d", label, s,
+               refsb, refab, refsb_all);
+      if (refsb + refab < 2)
+        note_fail($sformatf("refresh in hit streak (%s) sc%0d", label, s),
+                  "at least two refreshes of the streaming bank during the streak", $sformatf("%0d", refsb + refab));
+      if (refsb_all == 0)
+        note_fail($sformatf("REFsb mode in hit streak (%s) sc%0d", label, s), "REFsb commands during the streak",
+                  $sformatf("none, %0d REFab", watch_cmds[s][int'(CMD_REFAB)]));
+    end
+    u_cov.hit(u_cov.SCN_REFSB_IN_STREAK);
+  endtask
+
+  task automatic test_ref_streak_refsb();
+    qs_timing_cfg_t stress = stress_streak_timing();
+    stress.refsbrd = 16;
+    start_watch();
+    refsb_streak_phase(tb_perf_timing(), "perf");
+    refresh_check_on = 1'b0;
+    apply_reset(4);
+    refsb_streak_phase(stress, "stress");
+    end_checks();
+  endtask
+
+  // saturating random traffic in bursts with idle gaps, so refresh is both postponed and pulled in
+  task automatic never_late_phase(qs_ref_mode_e mode, int cycles, string label);
+    longint t_end;
+    cfg.ref_mode = mode;
+    cfg.postpone_max = 1;
+    cfg.pullin_max = 2;
+    bring_up();
+    dram_model(0).stats_clear();
+    dram_model(1).stats_clear();
+    add_random_regions(8, 64);
+    traffic.queue_depth = 4;
+    set_outstanding(8, 8);
+    t_end = tb_cycle() + longint'(cycles);
+    while (tb_cycle() < t_end) begin
+      traffic.stop = 0;
+      traffic_done = 0;
+      fork
+        begin
+          traffic.run(1000000);
+          traffic_done = 1;
+        end
+      join_none
+      repeat ($urandom_range(3000, 9000)) @(posedge clk);
+      traffic.stop = 1;
+      while (!traffic_done) @(posedge clk);
+      wait_all_idle();
+      repeat ($urandom_range(300, 3000)) @(posedge clk);
+    end
+    for (int s = 0; s < NUM_SC; s++) begin
+      tb_ddr5_device m = dram_model(s);
+      $display("METRIC ref_never_late_%s sc%0d refab %0d %0d refsb %0d %0d credit max %0d min %0d limit %0d -%0d",
+               label, s, m.stat_refab_count[0], m.stat_refab_count[1], m.stat_refsb_count[0], m.stat_refsb_count[1],
+               m.stat_max_credit, m.stat_min_credit, cfg.postpone_max, cfg.pullin_max);
+      if (mode == REF_2X_SB && m.stat_refsb_count[0] + m.stat_refsb_count[1] == 0)
+        note_fail($sformatf("REFsb mode sc%0d", s), "REFsb commands in the 2x REFsb mode",
+                  $sformatf("none, %0d REFab", m.stat_refab_count[0] + m.stat_refab_count[1]));
+    end
+    traffic.region_base.delete();
+    traffic.region_lines.delete();
+  endtask
+
+  task automatic test_ref_never_late_refsb();
+    max_cycles = 200000;
+    never_late_phase(REF_2X_SB, 60000, "refsb");
+    end_checks();
+  endtask
+
+  task automatic test_ref_never_late_refab();
+    max_cycles = 200000;
+    never_late_phase(REF_1X_AB, 30000, "refab_1x");
+    refresh_check_on = 1'b0;
+    apply_reset(4);
+    never_late_phase(REF_2X_AB, 30000, "refab_2x");
+  endtask
+
+  task automatic test_perf_seq_read_refsb();
+    cfg.ref_mode = REF_2X_SB;
+    seq_read_test("util_seq_read_refsb");
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "smoke": test_smoke();
@@ -855,6 +1627,20 @@
       "partial_write_then_read": test_partial_write_then_read();
       "perf_seq_read": test_perf_seq_read();
       "perf_rand_read": test_perf_rand_read();
+      "qos_share_read": test_qos_share_read();
+      "qos_share_write": test_qos_share_write();
+      "qos_share_mix": test_qos_share_mix();
+      "qos_idle_return": test_qos_idle_return();
+      "qos_hammer_isolation": test_qos_hammer_isolation();
+      "qos_hi_latency": test_qos_hi_latency();
+      "rh_four_port_hammer": test_rh_four_port_hammer();
+      "rh_four_port_hammer_fast": test_rh_four_port_hammer_fast();
+      "rh_rfm_under_load": test_rh_rfm_under_load();
+      "rh_billing_bystander": test_rh_billing_bystander();
+      "ref_streak_refsb": test_ref_streak_refsb();
+      "ref_never_late_refsb": test_ref_never_late_refsb();
+      "ref_never_late_refab": test_ref_never_late_refab();
+      "perf_seq_read_refsb": test_perf_seq_read_refsb();
       default: tb_fail("test name", "a known test", name);
     endcase
   endtask
