@@ -42,12 +42,12 @@ Control and status
    * - 0x00C
      - INT_STATUS
      - W1C
-     - [7:0] interrupt causes, see below
+     - [9:0] interrupt causes, see below
      - 0
    * - 0x010
      - INT_ENABLE
      - RW
-     - [7:0] one enable per cause
+     - [9:0] one enable per cause
      - 0
 
 ``START`` asks the controller to run. On the rising edge of ``START`` the start-time checks below are evaluated on the current settings, which takes three cycles. ``STATUS.CFG_ERR`` and the cause bits are updated at every rising edge and kept when ``START`` is cleared. If any check fails, interrupt cause 5 is raised and the controller stays stopped, with the Q registers locked, until ``START`` is cleared and set again. Clearing ``START`` stops the controller: both subchannels return to their reset state with ``dfi_reset_n`` low, and setting ``START`` again reruns power-up. Otherwise ``STATUS.RUNNING`` is set, the power-up sequence runs, and ``STATUS.INIT_DONE`` is set when both subchannels have finished it. Host requests are accepted before ``INIT_DONE`` and wait in the queues.
@@ -77,6 +77,10 @@ Control and status
      - mode-register mailbox command done
    * - 7
      - poisoned line read
+   * - 8
+     - a rank entered self-refresh
+   * - 9
+     - a rank left self-refresh
 
 .. list-table:: Start-time checks (STATUS.CFG_ERR_CAUSE)
    :header-rows: 1
@@ -324,6 +328,32 @@ QoS and admission
 
 Class value 0 is reserved for the patrol scrub and reads back as written, but a port programmed with it is served as low.
 
+.. list-table:: Billing and admission state
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+     - Reset
+   * - 0x140 + 4p
+     - RFM_BILL_p (p = 0 to 3)
+     - RO
+     - [31:0] RFM time billed to port p on both subchannels, in cycles, wrapping
+     - 0
+   * - 0x150 + 4p
+     - ACT_BILL_p (p = 0 to 3)
+     - RO
+     - [31:0] ACT commands billed to port p on both subchannels, wrapping
+     - 0
+   * - 0x160
+     - QOS_STATUS
+     - RO
+     - [3:0] THROTTLED, one bit per port held to the throttle interval, [11:8] IN_PROFILE, one bit per port whose share bucket is at or above zero
+     - 0
+
+The billing counters take the service reports of the subchannels and are updated two cycles after the report. Their values differ from one another only by what each subchannel billed, so the sum of RFM_BILL over the ports is the RFM time that was charged to ports.
+
 Power and initialization
 ------------------------
 
@@ -344,6 +374,16 @@ Power and initialization
      - PWR_SR
      - RW
      - [23:0] SR_IDLE cycles before self-refresh, 0 disables
+     - 0
+   * - 0x0E8
+     - PWR_ZQ
+     - RW
+     - [23:0] ZQ_INTERVAL cycles between ZQ calibrations of a rank, 0 disables
+     - 0
+   * - 0x0EC
+     - PWR_STATUS
+     - RO
+     - [1:0] subchannel 0 rank 0, [3:2] subchannel 0 rank 1, [5:4] subchannel 1 rank 0, [7:6] subchannel 1 rank 1, each 0 active, 1 power-down, 2 self-refresh
      - 0
    * - 0x0F0
      - INIT_CFG
@@ -427,13 +467,23 @@ RAS
      - RO
      - [15:0] write-back requests dropped
      - 0
+   * - 0x138
+     - RAS_MARK
+     - RW
+     - [3:0] MARK_ROWS, distinct rows needed for an automatic mark, [31:8] DECAY_INTERVAL in cycles, 0 disables decay
+     - 0x10000002
+   * - 0x13C
+     - SCRUB_STATUS
+     - RO
+     - [15:0] SWEEPS, completed patrol-scrub sweeps, wrapping, [16] BEHIND, a scrub read is overdue
+     - 0
    * - 0x200 + 4(16(2s + r) + d)
      - DEV_CNT_s_r_d (device d = 0 to 9)
      - RO
      - [15:0] corrected symbols, saturating
      - 0
 
-Periodic ZQ calibration has no interval register yet, because periodic ZQ is not built. tZQCAL is the calibration time after a ZQCAL start.
+tZQCAL is the calibration time after a ZQCAL start.
 
 Event counters
 --------------

@@ -20,26 +20,33 @@ module qs_regs
     output qs_cfg_t cfg,
 
     // status
-    input qs_sc_status_t [NUM_SC-1:0] sc_reg_status,
-    input logic                       qa_reg_idle,
-    input logic [NUM_PORTS-1:0]       fe_reg_idle,
+    input qs_sc_status_t [   NUM_SC-1:0] sc_reg_status,
+    input logic                          qa_reg_idle,
+    input logic          [NUM_PORTS-1:0] fe_reg_idle,
 
     // mode-register mailbox
-    output qs_mr_req_t                reg_sc_mr_req,
-    input  qs_mr_rsp_t [NUM_SC-1:0]   sc_reg_mr_rsp,
+    output qs_mr_req_t              reg_sc_mr_req,
+    input  qs_mr_rsp_t [NUM_SC-1:0] sc_reg_mr_rsp,
 
     // ras
-    output logic                                                      reg_ras_mark_wr,
-    output logic                                                      reg_ras_mark_sc,
-    output logic     [RANK_W-1:0]                                     reg_ras_mark_rank,
-    output qs_mark_t                                                  reg_ras_mark,
-    input  qs_mark_t [NUM_SC-1:0][NUM_RANKS-1:0]                      ras_sc_mark,
-    input  qs_err_log_t                                               ras_reg_first,
-    input  qs_err_log_t                                               ras_reg_last,
-    output logic                                                      reg_ras_log_clear,
-    input  logic [NUM_SC-1:0][NUM_RANKS-1:0][NUM_DEV-1:0][DEV_CNT_W-1:0] ras_reg_dev_cnt,
-    input  logic [DEV_CNT_W-1:0]                                      ras_reg_wb_dropped,
-    input  logic [NUM_IRQ-1:0]                                        ras_reg_irq,
+    output logic reg_ras_mark_wr,
+    output logic reg_ras_mark_sc,
+    output logic [RANK_W-1:0] reg_ras_mark_rank,
+    output qs_mark_t reg_ras_mark,
+    input qs_mark_t [NUM_SC-1:0][NUM_RANKS-1:0] ras_sc_mark,
+    input qs_err_log_t ras_reg_first,
+    input qs_err_log_t ras_reg_last,
+    output logic reg_ras_log_clear,
+    input logic [NUM_SC-1:0][NUM_RANKS-1:0][NUM_DEV-1:0][DEV_CNT_W-1:0] ras_reg_dev_cnt,
+    input logic [DEV_CNT_W-1:0] ras_reg_wb_dropped,
+    input logic [NUM_IRQ-1:0] ras_reg_irq,
+    input logic [15:0] ras_reg_scrub_sweeps,
+    input logic ras_reg_scrub_behind,
+
+    // billing and admission state
+    input qs_service_t [   NUM_SC-1:0] sc_reg_service,
+    input logic        [NUM_PORTS-1:0] qa_reg_throttled,
+    input logic        [NUM_PORTS-1:0] qa_reg_in_profile,
 
     output logic irq
 );
@@ -74,7 +81,9 @@ module qs_regs
   localparam int R_MR_CMD = 42;
   localparam int R_RAS_CFG = 43;
   localparam int R_SCRUB_CFG = 44;
-  localparam int R_MR_TABLE = 45;
+  localparam int R_PWR_ZQ = 45;
+  localparam int R_RAS_MARK = 46;
+  localparam int R_MR_TABLE = 47;
   localparam int NUM_STORE = R_MR_TABLE + int'(MR_TABLE_DEPTH);
 
   // word addresses
@@ -94,6 +103,11 @@ module qs_regs
   localparam logic [WORD_W-1:0] W_ERR_LAST_ADDR = WORD_W'('h12C >> 2);
   localparam logic [WORD_W-1:0] W_ERR_CLEAR = WORD_W'('h130 >> 2);
   localparam logic [WORD_W-1:0] W_WB_DROPPED = WORD_W'('h134 >> 2);
+  localparam logic [WORD_W-1:0] W_PWR_STATUS = WORD_W'('h0EC >> 2);
+  localparam logic [WORD_W-1:0] W_SCRUB_STATUS = WORD_W'('h13C >> 2);
+  localparam logic [WORD_W-1:0] W_RFM_BILL = WORD_W'('h140 >> 2);
+  // act bills follow the rfm bills at 0x150
+  localparam logic [WORD_W-1:0] W_QOS_STATUS = WORD_W'('h160 >> 2);
   localparam logic [WORD_W-1:0] W_CYCLES = WORD_W'('h400 >> 2);
   localparam logic [WORD_W-1:0] W_EVT = WORD_W'('h410 >> 2);
   localparam logic [WORD_W-1:0] EVT_SPAN = WORD_W'('h40 >> 2);
@@ -126,9 +140,12 @@ module qs_regs
 
   function automatic logic [WORD_W-1:0] store_word(int index);
     if (index >= R_MR_TABLE) return W_MR_TABLE + WORD_W'(unsigned'(index - R_MR_TABLE));
-    if (index >= R_QOS_PORT && index < R_QOS_RAS) return W_QOS_PORT + WORD_W'(unsigned'(index - R_QOS_PORT));
-    if (index >= R_TIMING && index < R_REF_CFG) return W_TIMING + WORD_W'(unsigned'(index - R_TIMING));
-    if (index >= R_AMAP_XOR && index < R_TIMING) return W_AMAP_XOR + WORD_W'(unsigned'(index - R_AMAP_XOR));
+    if (index >= R_QOS_PORT && index < R_QOS_RAS)
+      return W_QOS_PORT + WORD_W'(unsigned'(index - R_QOS_PORT));
+    if (index >= R_TIMING && index < R_REF_CFG)
+      return W_TIMING + WORD_W'(unsigned'(index - R_TIMING));
+    if (index >= R_AMAP_XOR && index < R_TIMING)
+      return W_AMAP_XOR + WORD_W'(unsigned'(index - R_AMAP_XOR));
     case (index)
       R_CTRL:       return WORD_W'('h004 >> 2);
       R_INT_ENABLE: return WORD_W'('h010 >> 2);
@@ -152,6 +169,8 @@ module qs_regs
       R_INIT_CKE:   return WORD_W'('h0F4 >> 2);
       R_MR_CMD:     return WORD_W'('h0F8 >> 2);
       R_RAS_CFG:    return WORD_W'('h100 >> 2);
+      R_PWR_ZQ:     return WORD_W'('h0E8 >> 2);
+      R_RAS_MARK:   return WORD_W'('h138 >> 2);
       default:      return WORD_W'('h104 >> 2);
     endcase
   endfunction
@@ -161,69 +180,72 @@ module qs_regs
     if (index >= R_QOS_PORT && index < R_QOS_RAS) return 32'h001F_1F3F;
     if (index >= R_AMAP_XOR && index < R_TIMING) return 32'h0003_FFFF;
     case (index)
-      R_CTRL:            return 32'h0000_0007;
-      R_INT_ENABLE:      return 32'h0000_00FF;
-      R_DRAM_CFG:        return 32'h0000_03FD;
-      R_PHY_LAT:         return 32'h0000_FF3F;
-      R_AMAP_OFF0:       return 32'h3F3F_3F3F;
-      R_AMAP_OFF1:       return 32'h3F07_3F3F;
-      R_TIMING + 5:      return 32'h0FFF_0FFF;
-      R_TIMING + 6:      return 32'h00FF_0FFF;
-      R_TIMING + 8:      return 32'h0FFF_0FFF;
-      R_TIMING + 9:      return 32'hFFFF_0FFF;
-      R_TIMING + 10:     return 32'h00FF_FFFF;
-      R_REF_CFG:         return 32'h0000_00FF;
-      R_RH_RAA:          return 32'h03FF_03FF;
-      R_RH_RAA_DEC:      return 32'h0000_03FF;
-      R_SCHED0:          return 32'h3F3F_7F7F;
-      R_SCHED1:          return 32'hFFFF_000F;
-      R_QOS_RAS:         return 32'h000F_1F1F;
-      R_QOS_COST:        return 32'h0000_00FF;
-      R_HAMMER0:         return 32'h00FF_FFFF;
-      R_HAMMER1:         return 32'h0000_FFFF;
-      R_PWR_PD:          return 32'h0000_FFFF;
-      R_PWR_SR:          return 32'h00FF_FFFF;
-      R_INIT_CFG:        return 32'h001F_FFFF;
-      R_INIT_CKE:        return 32'h0000_FFFF;
-      R_MR_CMD:          return 32'h0007_FFFF;
-      R_RAS_CFG:         return 32'h0003_FFFF;
-      R_SCRUB_CFG:       return 32'hFFFF_FF01;
-      default:           return 32'hFFFF_FFFF;
+      R_CTRL:        return 32'h0000_0007;
+      R_INT_ENABLE:  return 32'h0000_03FF;
+      R_DRAM_CFG:    return 32'h0000_03FD;
+      R_PHY_LAT:     return 32'h0000_FF3F;
+      R_AMAP_OFF0:   return 32'h3F3F_3F3F;
+      R_AMAP_OFF1:   return 32'h3F07_3F3F;
+      R_TIMING + 5:  return 32'h0FFF_0FFF;
+      R_TIMING + 6:  return 32'h00FF_0FFF;
+      R_TIMING + 8:  return 32'h0FFF_0FFF;
+      R_TIMING + 9:  return 32'hFFFF_0FFF;
+      R_TIMING + 10: return 32'h00FF_FFFF;
+      R_REF_CFG:     return 32'h0000_00FF;
+      R_RH_RAA:      return 32'h03FF_03FF;
+      R_RH_RAA_DEC:  return 32'h0000_03FF;
+      R_SCHED0:      return 32'h3F3F_7F7F;
+      R_SCHED1:      return 32'hFFFF_000F;
+      R_QOS_RAS:     return 32'h000F_1F1F;
+      R_QOS_COST:    return 32'h0000_00FF;
+      R_HAMMER0:     return 32'h00FF_FFFF;
+      R_HAMMER1:     return 32'h0000_FFFF;
+      R_PWR_PD:      return 32'h0000_FFFF;
+      R_PWR_SR:      return 32'h00FF_FFFF;
+      R_INIT_CFG:    return 32'h001F_FFFF;
+      R_INIT_CKE:    return 32'h0000_FFFF;
+      R_MR_CMD:      return 32'h0007_FFFF;
+      R_RAS_CFG:     return 32'h0003_FFFF;
+      R_SCRUB_CFG:   return 32'hFFFF_FF01;
+      R_PWR_ZQ:      return 32'h00FF_FFFF;
+      R_RAS_MARK:    return 32'hFFFF_FF0F;
+      default:       return 32'hFFFF_FFFF;
     endcase
   endfunction
 
   function automatic logic [APB_DATA_W-1:0] store_reset(int index);
     if (index >= R_QOS_PORT && index < R_QOS_RAS) return 32'h0004_0421;
     case (index)
-      R_DRAM_CFG:   return 32'h0000_0224;
-      R_PHY_LAT:    return 32'h0000_1008;
-      R_AMAP_OFF0:  return 32'h0401_1D00;
-      R_AMAP_OFF1:  return 32'h0600_000D;
-      R_TIMING + 0: return 32'h2F2F_2E30;
-      R_TIMING + 1: return 32'h2057_165D;
-      R_TIMING + 2: return 32'h080F_088C;
-      R_TIMING + 3: return 32'h1D08_3A0F;
-      R_TIMING + 4: return 32'h2222_020E;
-      R_TIMING + 5: return 32'h01CD_0352;
-      R_TIMING + 6: return 32'h0057_0177;
-      R_TIMING + 7: return 32'h15F0_2BE0;
-      R_TIMING + 8: return 32'h0177_0352;
-      R_TIMING + 9: return 32'h1616_0366;
+      R_DRAM_CFG:    return 32'h0000_0224;
+      R_PHY_LAT:     return 32'h0000_1008;
+      R_AMAP_OFF0:   return 32'h0401_1D00;
+      R_AMAP_OFF1:   return 32'h0600_000D;
+      R_TIMING + 0:  return 32'h2F2F_2E30;
+      R_TIMING + 1:  return 32'h2057_165D;
+      R_TIMING + 2:  return 32'h080F_088C;
+      R_TIMING + 3:  return 32'h1D08_3A0F;
+      R_TIMING + 4:  return 32'h2222_020E;
+      R_TIMING + 5:  return 32'h01CD_0352;
+      R_TIMING + 6:  return 32'h0057_0177;
+      R_TIMING + 7:  return 32'h15F0_2BE0;
+      R_TIMING + 8:  return 32'h0177_0352;
+      R_TIMING + 9:  return 32'h1616_0366;
       R_TIMING + 10: return 32'h0057_0B40;
-      R_REF_CFG:    return 32'h0000_0044;
-      R_RH_RAA:     return 32'h0060_0020;
-      R_RH_RAA_DEC: return 32'h0000_0020;
-      R_RH_ROW:     return 32'h0400_0300;
-      R_SCHED0:     return 32'h1008_1030;
-      R_SCHED1:     return 32'h0100_0008;
-      R_QOS_RAS:    return 32'h0001_0202;
-      R_QOS_COST:   return 32'h0000_0002;
-      R_HAMMER0:    return 32'h0010_0400;
-      R_HAMMER1:    return 32'h0000_0010;
-      R_INIT_CFG:   return 32'h0000_0010;
-      R_INIT_CKE:   return 32'h0000_0010;
-      R_RAS_CFG:    return 32'h0003_0400;
-      default:      return 32'h0000_0000;
+      R_REF_CFG:     return 32'h0000_0044;
+      R_RH_RAA:      return 32'h0060_0020;
+      R_RH_RAA_DEC:  return 32'h0000_0020;
+      R_RH_ROW:      return 32'h0400_0300;
+      R_SCHED0:      return 32'h1008_1030;
+      R_SCHED1:      return 32'h0100_0008;
+      R_QOS_RAS:     return 32'h0001_0202;
+      R_QOS_COST:    return 32'h0000_0002;
+      R_HAMMER0:     return 32'h0010_0400;
+      R_HAMMER1:     return 32'h0000_0010;
+      R_INIT_CFG:    return 32'h0000_0010;
+      R_INIT_CKE:    return 32'h0000_0010;
+      R_RAS_CFG:     return 32'h0003_0400;
+      R_RAS_MARK:    return 32'h1000_0002;
+      default:       return 32'h0000_0000;
     endcase
   endfunction
 
@@ -309,6 +331,16 @@ module qs_regs
   logic [NUM_SC-1:0][NUM_EVT-1:0][APB_DATA_W-1:0] evt_cnt_q;
   logic [NUM_SC-1:0][NUM_EVT-1:0] evt_pulse;
 
+  logic [NUM_PORTS-1:0][APB_DATA_W-1:0] rfm_bill_q;
+  logic [NUM_PORTS-1:0][APB_DATA_W-1:0] act_bill_q;
+  logic [NUM_PORTS-1:0][RFM_COST_W:0] rfm_bill_add_s1_q;
+  logic [NUM_PORTS-1:0][1:0] act_bill_add_s1_q;
+  logic [NUM_PORTS-1:0] bill_en_s1_q;
+  logic [APB_DATA_W-1:0] pwr_status_word;
+  logic [APB_DATA_W-1:0] qos_status_word;
+  logic bill_hit;
+  logic [WORD_W-1:0] bill_rel;
+
   qs_density_e dram_density;
   qs_ecc_mode_e dram_ecc_mode;
   qs_ref_mode_e dram_ref_mode;
@@ -358,12 +390,15 @@ module qs_regs
   assign dev_cnt_hit = (apb_word[WORD_W-1:6] == 4'h2) && (apb_word[3:0] < 4'(NUM_DEV));
   assign evt_rel = apb_word - W_EVT;
   assign evt_hit = (evt_rel < EVT_SPAN) && (evt_rel[2:0] < EVT_PER_SC);
+  assign bill_rel = apb_word - W_RFM_BILL;
+  assign bill_hit = (bill_rel < WORD_W'(2 * NUM_PORTS));
 
   always_comb begin
     case (apb_word)
       W_ID, W_STATUS, W_MR_STATUS, W_ERR_FIRST_INFO, W_ERR_FIRST_ADDR, W_ERR_LAST_INFO,
-      W_ERR_LAST_ADDR, W_WB_DROPPED, W_CYCLES: apb_hit_ro = 1'b1;
-      default: apb_hit_ro = dev_cnt_hit || evt_hit;
+      W_ERR_LAST_ADDR, W_WB_DROPPED, W_CYCLES, W_PWR_STATUS, W_SCRUB_STATUS, W_QOS_STATUS:
+      apb_hit_ro = 1'b1;
+      default: apb_hit_ro = dev_cnt_hit || evt_hit || bill_hit;
     endcase
   end
 
@@ -383,27 +418,51 @@ module qs_regs
     end
     if (store_hit[R_MR_CMD]) apb_rdata[31] = mr_busy_q;
     case (apb_word)
-      W_ID:             apb_rdata = BLOCK_ID;
-      W_STATUS:         apb_rdata = status_word;
-      W_INT_STATUS:     apb_rdata = 32'(int_status_q);
-      W_MR_STATUS:      apb_rdata = {16'h0, mr_rdata_q, 7'h0, mr_busy_q};
-      W_ERR_FIRST_INFO: apb_rdata = {21'h0, ras_reg_first.src, ras_reg_first.dev,
-                                     ras_reg_first.sc, ras_reg_first.kind, ras_reg_first.valid};
+      W_ID: apb_rdata = BLOCK_ID;
+      W_STATUS: apb_rdata = status_word;
+      W_INT_STATUS: apb_rdata = 32'(int_status_q);
+      W_MR_STATUS: apb_rdata = {16'h0, mr_rdata_q, 7'h0, mr_busy_q};
+      W_ERR_FIRST_INFO:
+      apb_rdata = {
+        21'h0,
+        ras_reg_first.src,
+        ras_reg_first.dev,
+        ras_reg_first.sc,
+        ras_reg_first.kind,
+        ras_reg_first.valid
+      };
       W_ERR_FIRST_ADDR: apb_rdata = {1'b0, ras_reg_first.addr};
-      W_ERR_LAST_INFO:  apb_rdata = {21'h0, ras_reg_last.src, ras_reg_last.dev,
-                                     ras_reg_last.sc, ras_reg_last.kind, ras_reg_last.valid};
-      W_ERR_LAST_ADDR:  apb_rdata = {1'b0, ras_reg_last.addr};
-      W_WB_DROPPED:     apb_rdata = 32'(ras_reg_wb_dropped);
-      W_CYCLES:         apb_rdata = cycles_q;
+      W_ERR_LAST_INFO:
+      apb_rdata = {
+        21'h0,
+        ras_reg_last.src,
+        ras_reg_last.dev,
+        ras_reg_last.sc,
+        ras_reg_last.kind,
+        ras_reg_last.valid
+      };
+      W_ERR_LAST_ADDR: apb_rdata = {1'b0, ras_reg_last.addr};
+      W_WB_DROPPED: apb_rdata = 32'(ras_reg_wb_dropped);
+      W_CYCLES: apb_rdata = cycles_q;
+      W_PWR_STATUS: apb_rdata = pwr_status_word;
+      W_SCRUB_STATUS: apb_rdata = {15'h0, ras_reg_scrub_behind, ras_reg_scrub_sweeps};
+      W_QOS_STATUS: apb_rdata = qos_status_word;
       default: begin
         if (mark_hit) begin
-          apb_rdata = {24'h0, ras_sc_mark[mark_select[1]][mark_select[0]].dev, 3'h0,
-                       ras_sc_mark[mark_select[1]][mark_select[0]].valid};
+          apb_rdata = {
+            24'h0,
+            ras_sc_mark[mark_select[1]][mark_select[0]].dev,
+            3'h0,
+            ras_sc_mark[mark_select[1]][mark_select[0]].valid
+          };
         end
         if (dev_cnt_hit) begin
           apb_rdata = 32'(ras_reg_dev_cnt[apb_word[5]][apb_word[4]][apb_word[3:0]]);
         end
         if (evt_hit) apb_rdata = evt_cnt_q[evt_rel[3]][evt_rel[2:0]];
+        if (bill_hit) begin
+          apb_rdata = bill_rel[2] ? act_bill_q[bill_rel[1:0]] : rfm_bill_q[bill_rel[1:0]];
+        end
       end
     endcase
   end
@@ -463,8 +522,17 @@ module qs_regs
   assign status_quiescent = ctrl_hold && qa_reg_idle && (&fe_reg_idle)
       && sc_reg_status[0].quiescent && sc_reg_status[1].quiescent;
 
-  assign status_word = {16'h0, 2'b00, cfg_err_cause_q, 3'b000, status_sr_active,
-                        status_init_done, status_quiescent, cfg_err_q, running_q};
+  assign status_word = {
+    16'h0,
+    2'b00,
+    cfg_err_cause_q,
+    3'b000,
+    status_sr_active,
+    status_init_done,
+    status_quiescent,
+    cfg_err_q,
+    running_q
+  };
 
   // a quiescent-only write during the check restarts it
   assign quiescent_write = apb_write_ok && apb_hit_quiescent_only;
@@ -542,8 +610,11 @@ module qs_regs
       for (int r = 0; r < NUM_RUN; r++) begin
         run_mask_s1_q[r] <= run_mask(run_offset[r], run_width[r]);
       end
-      line_bits_s1_q <= FIXED_LINE_BITS + (RUN_W_W + 2)'(dram_rank2)
-          + (RUN_W_W + 2)'(qs_ba_bits(dram_density)) + (RUN_W_W + 2)'(qs_row_bits(dram_density));
+      line_bits_s1_q <= FIXED_LINE_BITS + (RUN_W_W + 2)'(dram_rank2) + (RUN_W_W + 2)'(qs_ba_bits(
+          dram_density
+      )) + (RUN_W_W + 2)'(qs_row_bits(
+          dram_density
+      ));
       cause_s1_q <= '0;
       cause_s1_q[CAUSE_WRLAT] <= (write_latency < 9'd32);
       cause_s1_q[CAUSE_ENCODING] <= (store_q[R_DRAM_CFG][5:4] == 2'b11)
@@ -560,11 +631,11 @@ module qs_regs
 
   // start-time checks, stage 2
   always_comb begin
-    map_union = '0;
+    map_union   = '0;
     map_overlap = 1'b0;
     for (int r = 0; r < NUM_RUN; r++) begin
       map_overlap = map_overlap || ((map_union & run_mask_s1_q[r]) != '0);
-      map_union = map_union | run_mask_s1_q[r];
+      map_union   = map_union | run_mask_s1_q[r];
     end
   end
 
@@ -584,9 +655,12 @@ module qs_regs
   // interrupts
   always_comb begin
     int_set = ras_reg_irq;
-    int_set[IRQ_CFG_ERR] = ras_reg_irq[IRQ_CFG_ERR]
-        || (check_done && cause_s2_q != '0);
+    int_set[IRQ_CFG_ERR] = ras_reg_irq[IRQ_CFG_ERR] || (check_done && cause_s2_q != '0);
     int_set[IRQ_MR_DONE] = ras_reg_irq[IRQ_MR_DONE] || mr_done;
+    int_set[IRQ_SR_ENTRY] = ras_reg_irq[IRQ_SR_ENTRY]
+        || sc_reg_status[0].sr_entry_pulse || sc_reg_status[1].sr_entry_pulse;
+    int_set[IRQ_SR_EXIT] = ras_reg_irq[IRQ_SR_EXIT]
+        || sc_reg_status[0].sr_exit_pulse || sc_reg_status[1].sr_exit_pulse;
   end
 
   assign int_clear = (apb_write_ok && apb_word == W_INT_STATUS && pstrb[0])
@@ -684,6 +758,57 @@ module qs_regs
     else cycles_q <= cycles_q + 1'b1;
   end
 
+  // billing counters, one register stage ahead of the add
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rfm_bill_add_s1_q <= '0;
+      act_bill_add_s1_q <= '0;
+      bill_en_s1_q      <= '0;
+    end else begin
+      for (int p = 0; p < int'(NUM_PORTS); p++) begin
+        logic [RFM_COST_W:0] rfm_add;
+        logic [1:0] act_add;
+        rfm_add = '0;
+        act_add = '0;
+        for (int s = 0; s < int'(NUM_SC); s++) begin
+          if (sc_reg_service[s].rfm_valid && sc_reg_service[s].rfm_src == SRC_W'(unsigned'(p))) begin
+            rfm_add = rfm_add + (RFM_COST_W + 1)'(sc_reg_service[s].rfm_cycles);
+          end
+          if (sc_reg_service[s].act_valid && sc_reg_service[s].act_src == SRC_W'(unsigned'(p))) begin
+            act_add = act_add + 2'd1;
+          end
+        end
+        rfm_bill_add_s1_q[p] <= rfm_add;
+        act_bill_add_s1_q[p] <= act_add;
+        bill_en_s1_q[p] <= (rfm_add != '0) || (act_add != '0);
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_bill
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rfm_bill_q[p] <= '0;
+        act_bill_q[p] <= '0;
+      end else if (bill_en_s1_q[p]) begin
+        rfm_bill_q[p] <= rfm_bill_q[p] + APB_DATA_W'(rfm_bill_add_s1_q[p]);
+        act_bill_q[p] <= act_bill_q[p] + APB_DATA_W'(act_bill_add_s1_q[p]);
+      end
+    end
+  end
+
+  // power and admission state
+  always_comb begin
+    pwr_status_word = '0;
+    for (int unsigned s = 0; s < NUM_SC; s++) begin
+      for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+        pwr_status_word[2*(NUM_RANKS*s+r)+:2] = sc_reg_status[s].rank_pwr[r];
+      end
+    end
+  end
+
+  assign qos_status_word = {20'h0, qa_reg_in_profile, 4'h0, qa_reg_throttled};
+
   // configuration bundle
   always_comb begin
     cfg = '0;
@@ -763,12 +888,15 @@ module qs_regs
     cfg.ras.mark_threshold = store_q[R_RAS_CFG][15:0];
     cfg.ras.auto_mark = store_q[R_RAS_CFG][16];
     cfg.ras.writeback_en = store_q[R_RAS_CFG][17];
+    cfg.ras.mark_rows = store_q[R_RAS_MARK][3:0];
+    cfg.ras.decay_interval = store_q[R_RAS_MARK][31:8];
     cfg.ras.scrub_en = store_q[R_SCRUB_CFG][0];
     cfg.ras.scrub_interval = store_q[R_SCRUB_CFG][31:8];
 
     cfg.pwr.pd_idle = store_q[R_PWR_PD][15:0];
     cfg.pwr.sr_idle = store_q[R_PWR_SR][23:0];
     cfg.pwr.sr_req = store_q[R_CTRL][2];
+    cfg.pwr.zq_interval = store_q[R_PWR_ZQ][23:0];
 
     cfg.init.reset_cycles = store_q[R_INIT_CFG][15:0];
     cfg.init.mr_count = store_q[R_INIT_CFG][20:16];

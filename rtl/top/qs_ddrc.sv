@@ -136,6 +136,16 @@ module qs_ddrc
   logic [DEV_CNT_W-1:0]                 ras_reg_wb_dropped;
   logic [NUM_IRQ-1:0]                   ras_reg_irq;
 
+  // integration placeholder: driven by admission and the ras manager once merged
+  logic [NUM_PORTS-1:0] qa_reg_throttled;
+  logic [NUM_PORTS-1:0] qa_reg_in_profile;
+  logic [15:0]          ras_reg_scrub_sweeps;
+  logic                 ras_reg_scrub_behind;
+  assign qa_reg_throttled = '0;
+  assign qa_reg_in_profile = '0;
+  assign ras_reg_scrub_sweeps = '0;
+  assign ras_reg_scrub_behind = 1'b0;
+
   qs_reset_sync u_reset_sync (
       .clk      (clk),
       .rst_in_n (rst_n),
@@ -173,6 +183,11 @@ module qs_ddrc
       .ras_reg_dev_cnt   (ras_reg_dev_cnt),
       .ras_reg_wb_dropped(ras_reg_wb_dropped),
       .ras_reg_irq       (ras_reg_irq),
+      .ras_reg_scrub_sweeps(ras_reg_scrub_sweeps),
+      .ras_reg_scrub_behind(ras_reg_scrub_behind),
+      .sc_reg_service    (sc_qa_service),
+      .qa_reg_throttled  (qa_reg_throttled),
+      .qa_reg_in_profile (qa_reg_in_profile),
       .irq               (irq)
   );
 

@@ -38,6 +38,11 @@ module tb_regs;
   logic [NUM_SC-1:0][NUM_RANKS-1:0][NUM_DEV-1:0][DEV_CNT_W-1:0] ras_reg_dev_cnt;
   logic [DEV_CNT_W-1:0] ras_reg_wb_dropped;
   logic [NUM_IRQ-1:0] ras_reg_irq;
+  logic [15:0] ras_reg_scrub_sweeps;
+  logic ras_reg_scrub_behind;
+  qs_service_t [NUM_SC-1:0] sc_reg_service;
+  logic [NUM_PORTS-1:0] qa_reg_throttled;
+  logic [NUM_PORTS-1:0] qa_reg_in_profile;
   logic irq;
 
   qs_regs u_dut (
@@ -70,6 +75,11 @@ module tb_regs;
       .ras_reg_dev_cnt   (ras_reg_dev_cnt),
       .ras_reg_wb_dropped(ras_reg_wb_dropped),
       .ras_reg_irq       (ras_reg_irq),
+      .ras_reg_scrub_sweeps(ras_reg_scrub_sweeps),
+      .ras_reg_scrub_behind(ras_reg_scrub_behind),
+      .sc_reg_service    (sc_reg_service),
+      .qa_reg_throttled  (qa_reg_throttled),
+      .qa_reg_in_profile (qa_reg_in_profile),
       .irq               (irq)
   );
 
@@ -106,6 +116,8 @@ module tb_regs;
   // environment models
   logic pulses_on;
   int unsigned evt_count[NUM_SC][6];
+  int unsigned rfm_bill[NUM_PORTS];
+  int unsigned act_bill[NUM_PORTS];
   int unsigned mark_pulses;
   qs_mark_t mark_last;
   logic mark_last_sc;
@@ -154,8 +166,8 @@ module tb_regs;
     add_reg('h000, ACC_RO, '1, 32'h5153_4452);
     add_reg('h004, ACC_RW, field(2, 0), 0);
     add_reg('h008, ACC_RO, '0, 0);
-    add_reg('h00C, ACC_W1C, field(7, 0), 0);
-    add_reg('h010, ACC_RW, field(7, 0), 0);
+    add_reg('h00C, ACC_W1C, field(9, 0), 0);
+    add_reg('h010, ACC_RW, field(9, 0), 0);
     add_reg('h020, ACC_Q, field(0, 0) | field(9, 2), 32'h224);
     add_reg('h024, ACC_Q, field(5, 0) | field(15, 8), 32'h1008);
     add_reg('h030, ACC_Q, field(5, 0) | field(13, 8) | field(21, 16) | field(29, 24), 32'h0401_1D00);
@@ -187,6 +199,8 @@ module tb_regs;
     add_reg('h0DC, ACC_RW, field(15, 0), 32'h10);
     add_reg('h0E0, ACC_RW, field(15, 0), 0);
     add_reg('h0E4, ACC_RW, field(23, 0), 0);
+    add_reg('h0E8, ACC_RW, field(23, 0), 0);
+    add_reg('h0EC, ACC_RO, '0, 0);
     add_reg('h0F0, ACC_Q, field(20, 0), 32'h10);
     add_reg('h0F4, ACC_Q, field(15, 0), 32'h10);
     add_reg('h0F8, ACC_RW, field(18, 0), 0);
@@ -198,6 +212,11 @@ module tb_regs;
     for (int i = 0; i < 4; i++) add_reg('h120 + 4 * i, ACC_RO, '0, 0);
     add_reg('h130, ACC_WO, field(0, 0), 0);
     add_reg('h134, ACC_RO, '0, 0);
+    add_reg('h138, ACC_RW, field(3, 0) | field(31, 8), 32'h1000_0002);
+    add_reg('h13C, ACC_RO, '0, 0);
+    for (int p = 0; p < 4; p++) add_reg('h140 + 4 * p, ACC_RO, '0, 0);
+    for (int p = 0; p < 4; p++) add_reg('h150 + 4 * p, ACC_RO, '0, 0);
+    add_reg('h160, ACC_RO, '0, 0);
     for (int sr = 0; sr < 4; sr++) begin
       for (int d = 0; d < NUM_DEV; d++) add_reg('h200 + 4 * (16 * sr + d), ACC_RO, '0, 0);
     end
@@ -219,6 +238,10 @@ module tb_regs;
   task automatic model_reset();
     foreach (regs[i]) if (regs[i].stored) model[regs[i].offset] = regs[i].reset;
     for (int s = 0; s < NUM_SC; s++) for (int e = 0; e < 6; e++) evt_count[s][e] = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rfm_bill[p] = 0;
+      act_bill[p] = 0;
+    end
   endtask
 
   task automatic model_status_reset();
@@ -255,6 +278,18 @@ module tb_regs;
       return log_word((offset < 'h128) ? ras_reg_first : ras_reg_last, offset[2]);
     end
     if (offset == 'h134) return 32'(ras_reg_wb_dropped);
+    if (offset == 'h0EC) begin
+      logic [31:0] w;
+      w = '0;
+      for (int s = 0; s < NUM_SC; s++) begin
+        for (int r = 0; r < NUM_RANKS; r++) w[2*(2*s+r)+:2] = sc_reg_status[s].rank_pwr[r];
+      end
+      return w;
+    end
+    if (offset == 'h13C) return {15'h0, ras_reg_scrub_behind, ras_reg_scrub_sweeps};
+    if (offset >= 'h140 && offset < 'h150) return rfm_bill[(offset - 'h140) / 4];
+    if (offset >= 'h150 && offset < 'h160) return act_bill[(offset - 'h150) / 4];
+    if (offset == 'h160) return {20'h0, qa_reg_in_profile, 4'h0, qa_reg_throttled};
     if (offset >= 'h200 && offset < 'h300) begin
       int unsigned word;
       word = (offset - 'h200) / 4;
@@ -369,7 +404,7 @@ module tb_regs;
           & regs[idx].mask;
     end
     if (!expect_err && offset == 'h00C && strb[0]) begin
-      model['h00C][7:0] = model['h00C][7:0] & ~data[7:0];
+      model['h00C][9:0] = model['h00C][9:0] & ~data[9:0];
     end
     maybe_idle();
   endtask
@@ -484,6 +519,7 @@ module tb_regs;
     c.qos.throttle_interval = model['h0DC][15:0];
     c.pwr.pd_idle = model['h0E0][15:0];
     c.pwr.sr_idle = model['h0E4][23:0];
+    c.pwr.zq_interval = model['h0E8][23:0];
     c.init.reset_cycles = model['h0F0][15:0];
     c.init.mr_count = model['h0F0][20:16];
     c.init.cke_cycles = model['h0F4][15:0];
@@ -494,6 +530,8 @@ module tb_regs;
     c.ras.mark_threshold = model['h100][15:0];
     c.ras.auto_mark = model['h100][16];
     c.ras.writeback_en = model['h100][17];
+    c.ras.mark_rows = model['h138][3:0];
+    c.ras.decay_interval = model['h138][31:8];
     c.ras.scrub_en = model['h104][0];
     c.ras.scrub_interval = model['h104][31:8];
     return c;
@@ -519,6 +557,16 @@ module tb_regs;
       sc_reg_status[s].rfm_pulse <= p[5];
       if (rst_n) begin
         for (int e = 0; e < 6; e++) if (p[e]) evt_count[s][e]++;
+      end
+    end
+
+    for (int s = 0; s < NUM_SC; s++) begin
+      qs_service_t v;
+      v = pulses_on ? qs_service_t'({$urandom, $urandom}) : '0;
+      sc_reg_service[s] <= v;
+      if (rst_n) begin
+        if (v.rfm_valid && v.rfm_src < NUM_PORTS) rfm_bill[v.rfm_src] += v.rfm_cycles;
+        if (v.act_valid && v.act_src < NUM_PORTS) act_bill[v.act_src] += 1;
       end
     end
 
@@ -866,24 +914,32 @@ module tb_regs;
   endtask
 
   task automatic test_interrupts();
-    logic [7:0] expected;
-    reg_write('h00C, 32'hFF, 4'h1);
-    for (int i = 0; i < 60; i++) begin
+    logic [9:0] expected;
+    reg_write('h00C, 32'h3FF, 4'h3);
+    for (int i = 0; i < 80; i++) begin
       logic [NUM_IRQ-1:0] pulse;
+      logic [1:0] sr_pulse;
       pulse = 8'($urandom) & 8'($urandom);
+      sr_pulse = 2'($urandom) & 2'($urandom);
       ras_reg_irq = pulse;
+      sc_reg_status[i%2].sr_entry_pulse = sr_pulse[0];
+      sc_reg_status[(i/2)%2].sr_exit_pulse = sr_pulse[1];
       @(negedge clk);
       ras_reg_irq = '0;
-      model['h00C][7:0] = model['h00C][7:0] | pulse;
+      for (int s = 0; s < NUM_SC; s++) begin
+        sc_reg_status[s].sr_entry_pulse = 1'b0;
+        sc_reg_status[s].sr_exit_pulse = 1'b0;
+      end
+      model['h00C][9:0] = model['h00C][9:0] | {sr_pulse, pulse[7:0]};
       if (i % 5 == 0) reg_write('h010, $urandom, 4'($urandom));
       if (i % 3 == 0) reg_write('h00C, $urandom, 4'($urandom));
       apb_xfer(1'b0, 12'h00C, '0, '0);
-      expected = model['h00C][7:0];
+      expected = model['h00C][9:0];
       if (rsp_data != 32'(expected)) $fatal(1, "INT_STATUS %h, expected %h", rsp_data, expected);
       #1;
-      if (irq != |(expected & model['h010][7:0])) $fatal(1, "irq %0d, expected %0d", irq, !irq);
+      if (irq != |(expected & model['h010][9:0])) $fatal(1, "irq %0d, expected %0d", irq, !irq);
     end
-    reg_write('h00C, 32'hFF, 4'h1);
+    reg_write('h00C, 32'h3FF, 4'h3);
   endtask
 
   task automatic test_mailbox();
@@ -986,6 +1042,10 @@ module tb_regs;
     pulses_on = 1'b0;
     idle(3);
     for (int s = 0; s < 2; s++) for (int e = 0; e < 6; e++) reg_check('h410 + 'h20 * s + 4 * e);
+    for (int p = 0; p < 4; p++) begin
+      reg_check('h140 + 4 * p);
+      reg_check('h150 + 4 * p);
+    end
     begin
       int unsigned c0;
       apb_xfer(1'b0, 12'h400, '0, '0);
@@ -1001,8 +1061,16 @@ module tb_regs;
       for (int s = 0; s < 2; s++) begin
         sc_reg_status[s].init_done = 1'($urandom);
         sc_reg_status[s].sr_active = 1'($urandom);
+        for (int r = 0; r < NUM_RANKS; r++) sc_reg_status[s].rank_pwr[r] = qs_pwr_state_e'($urandom_range(2, 0));
       end
+      ras_reg_scrub_sweeps = 16'($urandom);
+      ras_reg_scrub_behind = 1'($urandom);
+      qa_reg_throttled = 4'($urandom);
+      qa_reg_in_profile = 4'($urandom);
       check_status();
+      reg_check('h0EC);
+      reg_check('h13C);
+      reg_check('h160);
     end
   endtask
 
@@ -1060,6 +1128,11 @@ module tb_regs;
     ras_reg_dev_cnt = '0;
     ras_reg_wb_dropped = '0;
     ras_reg_irq = '0;
+    ras_reg_scrub_sweeps = '0;
+    ras_reg_scrub_behind = 1'b0;
+    sc_reg_service = '0;
+    qa_reg_throttled = '0;
+    qa_reg_in_profile = '0;
     pulses_on = 1'b0;
     mark_pulses = 0;
     log_clear_pulses = 0;
