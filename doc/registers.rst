@@ -352,7 +352,7 @@ Class value 0 is reserved for the patrol scrub and reads back as written, but a 
      - [3:0] THROTTLED, one bit per port held to the throttle interval, [11:8] IN_PROFILE, one bit per port whose share bucket is at or above zero
      - 0
 
-The billing counters take the service reports of the subchannels and are updated two cycles after the report. Their values differ from one another only by what each subchannel billed, so the sum of RFM_BILL over the ports is the RFM time that was charged to ports.
+The billing counters add up the service reports of both subchannels and show a report two cycles after the subchannel makes it.
 
 Power and initialization
 ------------------------
