@@ -431,7 +431,7 @@
     tb_axi_txn w;
     longint b_before;
     bit [11:0] unmapped[$] = '{12'h014, 12'h018, 12'h01C, 12'h028, 12'h02C, 12'h054, 12'h05C, 12'h08C, 12'h094, 12'h0AC,
-                               12'h0B8, 12'h0E8, 12'h0EC, 12'h118, 12'h138, 12'h1FC, 12'h228, 12'h2E8, 12'h340,
+                               12'h0B8, 12'h118, 12'h164, 12'h168, 12'h1FC, 12'h228, 12'h2E8, 12'h340,
                                12'h3FC, 12'h404, 12'h428, 12'h448, 12'h800, 12'hFFC, 12'h001, 12'h006};
     bit [11:0] read_only[$] = '{REG_ID, REG_STATUS, REG_MR_STATUS, REG_ERR_FIRST_INFO, REG_ERR_LAST_ADDR,
                                 REG_WB_DROPPED, REG_DEV_CNT0, REG_CYCLES, REG_ACT_CNT0};
@@ -498,7 +498,7 @@
 
     // field masks, strobes, write-only and write-one-to-clear
     apb_drv.write_ok(REG_INT_ENABLE, 32'hFFFF_FFFF);
-    reg_expect(REG_INT_ENABLE, 32'h0000_00FF);
+    reg_expect(REG_INT_ENABLE, 32'h0000_03FF);
     apb_drv.write_ok(REG_INT_ENABLE, 32'h0);
     apb_drv.write_ok(REG_QOS_COST, 32'hFFFF_FFFF);
     reg_expect(REG_QOS_COST, 32'h0000_00FF);
