@@ -1228,8 +1228,8 @@
 
     $display("METRIC hammer_isolation utilization sc0 %0.3f sc1 %0.3f", u_sc0_mon.utilization(),
              u_sc1_mon.utilization());
-    $display("METRIC hammer_isolation p3 bursts %0d acts_to_bank %0d rfm_commands %0d", hammer[3],
-             watch_bank_acts[0][bank_index(0, 0, 0)], rfm_cmds);
+    $display("METRIC hammer_isolation p3 bursts %0d acts_to_bank %0d rfm_commands %0d max_raa %0d", hammer[3],
+             watch_bank_acts[0][bank_index(0, 0, 0)], rfm_cmds, dram_model(0).stat_max_raa);
     for (int p = 0; p < 3; p++) begin
       real kept = (base[p] == 0) ? 0.0 : real'(hammer[p]) / real'(base[p]);
       $display("METRIC hammer_isolation p%0d kept %0.4f bursts %0d reference %0d target 0.90", p, kept, hammer[p],
