@@ -276,6 +276,7 @@ package qs_tb_pkg;
     tb_burst_t stuck_mask[burst_key_t];
     tb_burst_t stuck_value[burst_key_t];
     int fail_mode[NUM_RANKS][NUM_DEV];
+    longint fail_from[NUM_RANKS][NUM_DEV];
 
     // data in flight
     longint wr_expect[longint];
@@ -476,13 +477,33 @@ package qs_tb_pkg;
 
     function void fail_device(int rank, int dev, int mode);
       fail_mode[rank][dev] = mode;
+      fail_from[rank][dev] = NEVER;
+    endfunction
+
+    // the device fails from the middle of the next read burst of the rank still to be returned, and
+    // the nCK of its first bad phase is returned (NEVER when no such burst is scheduled)
+    function longint fail_device_mid_burst(int rank, int dev, int mode);
+      longint start;
+      start = NEVER;
+      foreach (rd_pending[s])
+        if (s >= 8 * (cycle + 1) && !rd_pending[s].is_mrr && rd_pending[s].rank == rank &&
+            (start == NEVER || s < start))
+          start = s;
+      if (start == NEVER) return NEVER;
+      fail_mode[rank][dev] = mode;
+      fail_from[rank][dev] = start + 4;
+      return start + 4;
     endfunction
 
     function void clear_faults();
       flip_mask.delete();
       stuck_mask.delete();
       stuck_value.delete();
-      for (int r = 0; r < NUM_RANKS; r++) for (int d = 0; d < NUM_DEV; d++) fail_mode[r][d] = -1;
+      for (int r = 0; r < NUM_RANKS; r++)
+      for (int d = 0; d < NUM_DEV; d++) begin
+        fail_mode[r][d] = -1;
+        fail_from[r][d] = NEVER;
+      end
     endfunction
 
     function void backdoor_write(int rank, int bg, int ba, int row, int col, tb_burst_t burst);
@@ -1055,7 +1076,7 @@ package qs_tb_pkg;
       if (!rd.is_mrr) begin
         for (int beat = 0; beat < BEATS_PER_PHASE; beat++) begin
           for (int d = 0; d < NUM_DEV; d++) begin
-            case (fail_mode[rd.rank][d])
+            case ((p >= fail_from[rd.rank][d]) ? fail_mode[rd.rank][d] : -1)
               0: phase[beat*BEAT_W+4*d+:4] = 4'($urandom);
               1: phase[beat*BEAT_W+4*d+:4] = 4'h0;
               2: phase[beat*BEAT_W+4*d+:4] = 4'hf;

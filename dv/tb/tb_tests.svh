@@ -855,6 +855,18 @@
       "partial_write_then_read": test_partial_write_then_read();
       "perf_seq_read": test_perf_seq_read();
       "perf_rand_read": test_perf_rand_read();
+      "ecc_device_fail_midburst": test_ecc_device_fail_midburst();
+      "ecc_device_fail_automark": test_ecc_device_fail_automark();
+      "ecc_erasure_plus4": test_ecc_erasure_plus4();
+      "ecc_two_device_rate": test_ecc_two_device_rate();
+      "ras_stuck_cell_no_mark": test_ras_stuck_cell_no_mark();
+      "ras_patrol_scrub": test_ras_patrol_scrub();
+      "ras_writeback_poison": test_ras_writeback_poison();
+      "pwr_sr_writes_pending": test_pwr_sr_writes_pending();
+      "pwr_sr_idle": test_pwr_sr_idle();
+      "pwr_pd_bursty": test_pwr_pd_bursty();
+      "pwr_zq_interval": test_pwr_zq_interval();
+      "pwr_reset_in_states": test_pwr_reset_in_states();
       default: tb_fail("test name", "a known test", name);
     endcase
   endtask

@@ -220,6 +220,26 @@ module tb_top;
       .refresh_check_on(refresh_check_on)
   );
 
+  tb_power_checker #(
+      .SC_ID(0)
+  ) u_sc0_pwr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (dram_cfg),
+      .dfi_cmd    (dfi_cmd[0]),
+      .dfi_reset_n(dfi_reset_n[0])
+  );
+
+  tb_power_checker #(
+      .SC_ID(1)
+  ) u_sc1_pwr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (dram_cfg),
+      .dfi_cmd    (dfi_cmd[1]),
+      .dfi_reset_n(dfi_reset_n[1])
+  );
+
   logic [NUM_PORTS-1:0][5:0] awoffset, aroffset;
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_offset
     assign awoffset[p] = awaddr[p][5:0];
@@ -495,6 +515,7 @@ module tb_top;
   endtask
 
   `include "tb_tests.svh"
+  `include "tb_tests_ras.svh"
 
   initial begin
     // start high and fall at once, so the asynchronous reset acts before the first clock edge
