@@ -35,6 +35,9 @@ Environment
    * - DFI monitor (two)
      - ``tb_dfi_monitor.sv``
      - command census, data-bus utilization and the refresh credit of each rank
+   * - Power checker (two)
+     - ``tb_power_checker.sv``
+     - power-state commands of each rank and their exit and calibration times, with a record of power events and of the lines of every RD and WR for the tests
    * - Coverage
      - ``tb_coverage.sv``
      - covergroups of the cover points below
@@ -85,6 +88,8 @@ Scoreboard rules
      - RDATA, RID, RRESP and RUSER stay constant while RVALID waits for RREADY
    * - DFI
      - no device-model violation, and in the 1x mode a refresh credit between -PULLIN_MAX and POSTPONE_MAX for every rank
+   * - DFI power
+     - per rank, PDE and SRE only to an active rank, PDX only to a powered-down rank and SRX only to a rank in self-refresh, no other command to a powered-down rank or a rank in self-refresh, PDE to PDX at least tPD, PDX to the next command at least tXP, SRX to the next command at least tXS, a REFab or REFsb between SRX and the next ACT, ZQCAL latch only after a start and at least tZQCAL later, and nothing to the rank within tZQLAT of the latch
    * - reset
      - while ``rst_n`` is low, AXI ready and valid outputs, PREADY, irq, DFI command slots, ``dfi_wrdata_en`` and ``dfi_reset_n`` are low
 
@@ -149,6 +154,52 @@ Results are printed as lines that a Makefile can filter:
    METRIC bw_util_seq_read p0 5.42 GB/s
    METRIC lat_util_seq_read p0 p50 31 p99 58 max 77 cycles
 
+ECC, RAS and power tests
+------------------------
+
+These tests live in ``tb_tests_ras.svh``. Faults are placed with the device model's ``inject_flip``, ``inject_stuck`` and ``fail_device``. ``fail_device_mid_burst`` makes a device return random nibbles from the fifth phase of the next read burst of its rank that the model has yet to return, so the first bad beat falls in the middle of a burst. Unless a test says otherwise, they use the default configuration above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ecc_device_fail_midburst
+     - Reads and full-line writes (one in five) from four ports over 3000 lines of both subchannels and ranks. One device of a random subchannel and rank fails mid-burst, and software marks it 3000 cycles later. Every read before, during and after the switch must return the data written, checked by the scoreboard. Utilization is measured over 6000 cycles before the failure, 3000 cycles after it without a mark, and 6000 cycles with the mark. With the mark it must stay above half of the healthy figure on both subchannels.
+   * - ecc_device_fail_automark
+     - as ecc_device_fail_midburst, with AUTO_MARK set, MARK_THRESHOLD 16 and MARK_ROWS 2. The failed device must be marked within 40,000 cycles, with interrupt cause 2 and ``irq``.
+   * - ecc_erasure_plus4
+     - One device of a rank is marked. Lines with all eight symbols of the marked device in error and zero to five further symbol errors, spread over the other devices or in one of them, six lines per count. Up to four further errors return OKAY and the data. Five give SLVERR with RUSER, interrupt cause 1 and an uncorrectable entry in ERR_LAST_INFO. The other rank, unmarked, still corrects a whole bad device.
+   * - ecc_two_device_rate
+     - 1600 lines, outside the reference model, each with every symbol of two random devices in error and no mark. Reads are counted as detected (SLVERR), intact (OKAY, data equal) and miscorrected (OKAY, data wrong). None may be intact, and the miscorrected fraction must not exceed the bound below.
+   * - ras_stuck_cell_no_mark
+     - AUTO_MARK with MARK_THRESHOLD 8 and MARK_ROWS 2, write-back off. One stuck bit in one line is read 2000 times. No MARK register becomes valid, cause 2 stays clear, and DEV_CNT of the device reaches at least 2000. Then a second device of the rank fails, 256 lines over 32 rows are read, and that device must be marked. Every line, the stuck one included, reads back correctly afterwards.
+   * - ras_patrol_scrub
+     - One rank of 8 Gb devices, the smallest configuration. A one-bit error is placed in every line of rows 0 and 1 of every bank. With no host traffic and SCRUB_INTERVAL 32, the number of distinct lines read in 8000 cycles must be 250 within 10%, no R beat may appear on any port, every line with an error that was read must be written and stored clean, no clean line may be written, and at least one seeded line must be read. SCRUB_STATUS.SWEEPS must read 0. Then host traffic runs beside the scrub for 6000 cycles.
+   * - ras_writeback_poison
+     - With WRITEBACK_EN clear a corrected read leaves the device untouched. With it set the line is rewritten clean, also for eight lines with one to four bad symbols over both subchannels and ranks. An uncorrectable line answers SLVERR with RUSER across two partial writes and four reads after each, until a full-line write repairs it.
+   * - pwr_sr_writes_pending
+     - 64 full-line writes over both subchannels and ranks. SR_REQ is set once half of them are answered, and the test requires that some answered writes have not yet been issued. STATUS.SR_ACTIVE must rise within 20,000 cycles with PWR_STATUS 0xAA, cause 8 and ``irq``, and every write answered before its rank's SRE must be in the device. After 2000 cycles in self-refresh SR_REQ is cleared, SR_ACTIVE must fall within 5000 cycles with cause 9, every rank must have had SRX, and every line reads back.
+   * - pwr_sr_idle
+     - SR_IDLE of 1500 cycles. Five reads of closed banks of subchannel 0 rank 0, 300 cycles apart, give the idle latency and must not let that rank enter self-refresh. After 2500 idle cycles every rank must be in self-refresh, entered no sooner than SR_IDLE after its last CAS, with cause 8. A read to one rank then wakes only that rank, with cause 9, and its latency is bounded as below.
+   * - pwr_pd_bursty
+     - PD_IDLE of 40 cycles. Ten bursts of 200 to 600 cycles of traffic, each followed by an idle gap of 200 to 700 cycles, and two of 1800 cycles so that refresh falls due in a gap. Every rank must get a PDE in each gap, no sooner than PD_IDLE after its last CAS, and PWR_STATUS must report power-down for every rank at least once.
+   * - pwr_zq_interval
+     - ZQ_INTERVAL of 3000 cycles with traffic on both ranks for 13,500 cycles. Consecutive ZQCAL starts to a rank must be 2999 to 3300 cycles apart, each start is followed by one latch before the next start, and every rank gets at least four periodic starts.
+   * - pwr_reset_in_states
+     - Reset while subchannel 0 rank 0 is in power-down, while every rank is in self-refresh, and two cycles after SR_REQ with 32 writes still draining. Each time a full-line write is offered in the first cycle after reset, and it must complete and read back after power-up. CTRL must read START only afterwards.
+
+Tests that drive saturating random rows (ecc_device_fail_midburst, ecc_device_fail_automark, ras_patrol_scrub, pwr_pd_bursty, pwr_zq_interval) program RAAIMT 80 and RAAMMT 480, the largest values JEDEC allows, so that their results do not depend on RFM. The device model checks RAA against those values as usual. The self-refresh tests turn the DFI monitor's refresh-credit check off, because it counts time in self-refresh as owed refresh. The device model's own refresh check, which excludes that time, stays on.
+
+The bounds used by these tests follow from the code, not from the design:
+
+* With eight erasures the code keeps eight check symbols, so up to four further errors (2e ≤ 8) are corrected. Five further errors are beyond that radius, and a bounded-distance decoder answers uncorrectable unless the word happens to lie within four symbols of another codeword. For random errors that chance is about C(72,4)·255^4/256^8, or 2.4e-4 per line.
+* Without a mark a bounded-distance decoder of eight symbols miscorrects only when the received word falls within eight symbols of another codeword. Those words make up sum(i = 0 to 8) C(80,i)·255^i/256^16 of all words, 1.5e-9. Sixteen symbol errors leave the syndrome close to uniform, so this is the bound on the miscorrected fraction, and in 1600 lines no miscorrection at all is allowed.
+* The first read after self-refresh exit may take tXS plus tRFC1, each rounded up to cycles, plus the median idle latency of a closed-bank read measured in the same test, plus 24 cycles for the exit decision and command placement. With the performance set that is 240 cycles plus the idle latency.
+* A periodic ZQCAL start may come up to 300 cycles late, which covers a REFab in progress (tRFC1 is 107 cycles) and the closing of open banks after their last access.
+
+Some properties are not checked. Completion of a patrol-scrub sweep (SCRUB_STATUS.SWEEPS advancing) needs 2^28 scrub reads in the smallest configuration, which is far beyond the time of a test, so only its value before a sweep can finish is checked. The register map does not say whether SCRUB_INTERVAL counts per subchannel or for the controller, and ras_patrol_scrub reads it for the controller. RUSER is not checked in ecc_two_device_rate, because its lines are kept outside the reference model so that a miscorrection is counted instead of stopping the test. ecc_erasure_plus4 checks RUSER instead. The power rules of :doc:`interface` are not written yet, so the power tests check what :doc:`registers` describes (PWR_PD, PWR_SR, PWR_ZQ, CTRL.SR_REQ, STATUS.SR_ACTIVE, PWR_STATUS and interrupt causes 8 and 9) together with the JEDEC exit and calibration times.
+
 Cover points
 ------------
 
@@ -207,7 +258,6 @@ Planned cases
 
 These cases come from a review of the plan and wait for features that are not built yet:
 
-* a stuck cell read in a loop must not get a healthy device marked, and a later failure of another device in the rank must still be corrected,
 * a port idle for a long time returns at weights 4:2:1:1 and gets no more than its share,
 * a port that writes one byte of a line and reads it back in a loop is billed for the turnarounds it forces, and the other ports keep their shares,
 * RFMs delayed until RAAMMT lower the RAA count by RAAIMT each, and no bank exceeds RAAMMT.
