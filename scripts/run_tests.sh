@@ -1,51 +1,80 @@
 #!/usr/bin/env bash
 # usage: run_tests.sh unit BUILD UNIT...
 #        run_tests.sh top BUILD TEST_LIST KNOWN_FAILURES
+# TEST_JOBS sets how many simulations run at once (default 4)
 set -u
 kind=$1
 build=$2
 shift 2
+jobs=${TEST_JOBS:-4}
 passed=0
 failed=0
 expected_fail=0
 unexpected_pass=0
-failures=()
 
+# one simulation; its verdict goes into LOG.verdict
 run_one() {
-  local name=$1 exe=$2 log=$3
-  shift 3
-  if timeout 900 "$exe" +verilator+rand+reset+2 +verilator+error+limit+100000 "$@" > "$log" 2>&1 && grep -q '^TEST PASSED' "$log"; then
-    return 0
+  local exe=$1 log=$2
+  shift 2
+  if timeout 900 "$exe" +verilator+rand+reset+2 +verilator+error+limit+100000 "$@" > "$log" 2>&1 &&
+    grep -q '^TEST PASSED' "$log"; then
+    echo pass > "$log.verdict"
+  else
+    echo fail > "$log.verdict"
   fi
-  return 1
+}
+export -f run_one
+
+# name|exe|log|args lines, run with at most $jobs at once
+launch() {
+  tr '\n' '\0' | xargs -0 -r -P "$jobs" -I{} bash -c 'IFS="|" read -r exe log args <<< "$1"; run_one "$exe" "$log" $args' _ {}
 }
 
 if [ "$kind" = unit ]; then
+  plan=()
   for unit in "$@"; do
     seeds="1 2 3"
     [ -f "dv/unit/$unit/seeds" ] && seeds=$(cat "dv/unit/$unit/seeds")
     for seed in $seeds; do
-      log="$build/unit/$unit/seed$seed.log"
-      if run_one "$unit" "$build/unit/$unit/Vtb_$unit" "$log" "+seed=$seed"; then
-        echo "PASS unit $unit seed $seed"
-        passed=$((passed + 1))
-      else
-        echo "FAIL unit $unit seed $seed ($log)"
-        tail -n 5 "$log" | sed 's/^/    /'
-        failed=$((failed + 1))
-        failures+=("$unit:$seed")
-      fi
+      plan+=("$unit $seed")
     done
+  done
+  for entry in "${plan[@]}"; do
+    read -r unit seed <<< "$entry"
+    rm -f "$build/unit/$unit/seed$seed.log.verdict"
+    echo "$build/unit/$unit/Vtb_$unit|$build/unit/$unit/seed$seed.log|+seed=$seed"
+  done | launch
+  for entry in "${plan[@]}"; do
+    read -r unit seed <<< "$entry"
+    log="$build/unit/$unit/seed$seed.log"
+    if [ "$(cat "$log.verdict" 2>/dev/null)" = pass ]; then
+      echo "PASS unit $unit seed $seed"
+      passed=$((passed + 1))
+    else
+      echo "FAIL unit $unit seed $seed ($log)"
+      tail -n 5 "$log" 2>/dev/null | sed 's/^/    /'
+      failed=$((failed + 1))
+    fi
   done
 else
   list=$1
   known=$2
   mkdir -p "$build/top/logs"
+  plan=()
   while read -r test seed rest; do
-    case "$test" in ''|'#'*) continue ;; esac
+    case "$test" in '' | '#'*) continue ;; esac
+    plan+=("$test $seed")
+  done < "$list"
+  for entry in "${plan[@]}"; do
+    read -r test seed <<< "$entry"
+    rm -f "$build/top/logs/$test.$seed.log.verdict"
+    echo "$build/top/Vtb_top|$build/top/logs/$test.$seed.log|+test=$test +seed=$seed"
+  done | launch
+  for entry in "${plan[@]}"; do
+    read -r test seed <<< "$entry"
     log="$build/top/logs/$test.$seed.log"
     reason=$(awk -v t="$test" '$1 == t { $1 = ""; print substr($0, 2) }' "$known" 2>/dev/null)
-    if run_one "$test" "$build/top/Vtb_top" "$log" "+test=$test" "+seed=$seed"; then
+    if [ "$(cat "$log.verdict" 2>/dev/null)" = pass ]; then
       if [ -n "$reason" ]; then
         echo "XPASS top $test seed $seed (listed as known failure: $reason)"
         unexpected_pass=$((unexpected_pass + 1))
@@ -60,11 +89,10 @@ else
       expected_fail=$((expected_fail + 1))
     else
       echo "FAIL top $test seed $seed ($log)"
-      tail -n 8 "$log" | sed 's/^/    /'
+      tail -n 8 "$log" 2>/dev/null | sed 's/^/    /'
       failed=$((failed + 1))
-      failures+=("$test:$seed")
     fi
-  done < "$list"
+  done
 fi
 
 echo "$kind: $expected_fail known failures, $unexpected_pass unexpected passes"
