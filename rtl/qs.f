@@ -1,6 +1,7 @@
 rtl/pkg/qs_pkg.sv
 rtl/host/qs_host_pkg.sv
 rtl/subch/qs_sch_pkg.sv
+rtl/qos/qs_qos_pkg.sv
 rtl/ecc/qs_ecc_tables_pkg.sv
 rtl/ecc/qs_ecc_pkg.sv
 rtl/common/qs_reset_sync.sv
@@ -13,6 +14,7 @@ rtl/host/qs_host_bresp.sv
 rtl/host/qs_host_wbuf.sv
 rtl/host/qs_host_port.sv
 rtl/ret/qs_read_return.sv
+rtl/qos/qs_qos_bucket.sv
 rtl/qos/qs_qos_admit.sv
 rtl/ras/qs_ras.sv
 rtl/regs/qs_regs.sv

@@ -1,5 +1,6 @@
 module qs_qos_admit
   import qs_pkg::*;
+  import qs_qos_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -30,8 +31,10 @@ module qs_qos_admit
     input qs_service_t [NUM_SC-1:0] sc_qa_service,
     input logic        [NUM_SC-1:0] sc_qa_hold,
 
-    // no request waiting or queued
-    output logic qa_reg_idle
+    // status for the register block
+    output logic                 qa_reg_idle,
+    output logic [NUM_PORTS-1:0] qa_reg_throttled,
+    output logic [NUM_PORTS-1:0] qa_reg_in_profile
 );
 
   // requesters of one subchannel are numbered queue * NUM_SRC + source, so
@@ -49,20 +52,32 @@ module qs_qos_admit
   typedef logic [NUM_QUEUES-1:0][NUM_SRC-1:0] req_vector_t;
 
   logic active_q;
+  logic hold_q;
   logic [NUM_QUEUES-1:0][Q_CNT_W-1:0] queue_depth;
   logic [NUM_QUEUES-1:0][NUM_SRC-1:0][RSV_W-1:0] reserve;
+  logic [NUM_QUEUES-1:0][NUM_SRC-1:0][RSV_W-1:0] reserve_q;
   logic [NUM_QUEUES-1:0][SUM_W-1:0] reserve_sum;
   logic [NUM_QUEUES-1:0][Q_CNT_W-1:0] shared_cap_d;
   logic [NUM_QUEUES-1:0][Q_CNT_W-1:0] shared_cap_q;
   logic [NUM_SC-1:0] sc_quiet;
   logic [NUM_SC-1:0] sc_empty_d;
 
-  // billing and the request's own class, source and urgency are not used in
-  // this version of admission
-  logic unused_inputs;
+  // per-source state shared by both subchannels
+  logic [NUM_SC-1:0][NUM_SRC-1:0] src_valid;
+  logic [NUM_SC-1:0][NUM_SRC-1:0] src_held;
+  logic [NUM_SRC-1:0] src_active_q;
+  logic [NUM_SRC-1:0][TIER_W-1:0] bucket_tier_q;
+  logic [NUM_PORTS-1:0] bucket_in_profile_q;
+  logic [NUM_PORTS-1:0] bucket_throttled_q;
+  logic [NUM_SC-1:0][NUM_PORTS-1:0] port_wants;
+  logic [NUM_SC-1:0][NUM_PORTS-1:0] port_admitted;
+  logic [NUM_PORTS-1:0][GAP_W-1:0] gap_q;
+  logic [NUM_PORTS-1:0] turn_sc_q;
 
-  assign unused_inputs = ^{sc_qa_service, hp_qa_rd_req, hp_qa_wr_req, ras_qa_rd_req,
-      ras_qa_wr_req, cfg};
+  // admission reads the qos fields, hold and esc_age of the bundle
+  qs_cfg_t unused_cfg;
+
+  assign unused_cfg = cfg;
 
   assign queue_depth[Q_RD] = Q_CNT_W'(RQ_DEPTH);
   assign queue_depth[Q_WR] = Q_CNT_W'(WQ_DEPTH);
@@ -72,7 +87,7 @@ module qs_qos_admit
     else active_q <= 1'b1;
   end
 
-  // reserved and shared entries
+  // reserved and shared entries, registered from the configuration
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       reserve[Q_RD][p] = cfg.qos.port[p].rsv_rd;
@@ -82,28 +97,73 @@ module qs_qos_admit
     reserve[Q_WR][SRC_RAS] = cfg.qos.ras_rsv_wr;
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
       reserve_sum[q] = '0;
-      for (int unsigned s = 0; s < NUM_SRC; s++) reserve_sum[q] = reserve_sum[q] + SUM_W'(reserve[q][s]);
+      for (int unsigned s = 0; s < NUM_SRC; s++)
+      reserve_sum[q] = reserve_sum[q] + SUM_W'(reserve[q][s]);
       if (reserve_sum[q] >= SUM_W'(queue_depth[q])) shared_cap_d[q] = '0;
       else shared_cap_d[q] = queue_depth[q] - Q_CNT_W'(reserve_sum[q]);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) shared_cap_q <= '0;
-    else shared_cap_q <= shared_cap_d;
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+      reserve_q <= '0;
+      shared_cap_q <= '0;
+    end else begin
+      hold_q <= cfg.hold;
+      reserve_q <= reserve;
+      shared_cap_q <= shared_cap_d;
+    end
   end
+
+  // buckets, tiers and throttling
+  logic      [  NUM_SRC-1:0][WEIGHT_W-1:0] cfg_weight;
+  qs_class_e [NUM_PORTS-1:0]               cfg_class;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      cfg_weight[p] = cfg.qos.port[p].weight;
+      cfg_class[p]  = cfg.qos.port[p].cls;
+    end
+    cfg_weight[SRC_RAS] = cfg.qos.scrub_weight;
+  end
+
+  qs_qos_bucket u_bucket (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_weight         (cfg_weight),
+      .cfg_class          (cfg_class),
+      .cfg_act_cost       (cfg.qos.act_cost),
+      .cfg_hammer_budget  (cfg.qos.hammer_budget),
+      .cfg_hammer_refill  (cfg.qos.hammer_refill),
+      .sc_qa_service      (sc_qa_service),
+      .src_active_q       (src_active_q),
+      .bucket_tier_q      (bucket_tier_q),
+      .bucket_in_profile_q(bucket_in_profile_q),
+      .bucket_throttled_q (bucket_throttled_q)
+  );
 
   for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_sc
     logic [NUM_QUEUES-1:0][NUM_SRC-1:0] valid;
     qs_line_req_t [NUM_QUEUES-1:0][NUM_SRC-1:0] req;
     logic [NUM_QUEUES-1:0][NUM_SRC-1:0] allowed;
+    logic [NUM_QUEUES-1:0][NUM_SRC-1:0] open;
     logic [NUM_QUEUES-1:0][NUM_SRC-1:0] eligible;
+    logic [NUM_QUEUES-1:0][NUM_SRC-1:0] escalated;
+    logic [NUM_QUEUES-1:0][NUM_SRC-1:0][TIER_W-1:0] tier;
+    logic [NUM_QUEUES-1:0][NUM_SRC-1:0] candidate;
+    logic [NUM_TIERS-1:0] tier_present;
+    logic [NUM_TIERS-1:0] tier_best;
     logic [NUM_QUEUES-1:0][NUM_SRC-1:0] grant;
     logic [NUM_REQ-1:0] arb_grant;
     logic [REQ_IDX_W-1:0] unused_grant_idx;
     logic grant_valid;
     logic [NUM_QUEUES-1:0][NUM_SRC-1:0][1:0] retire;
     qs_line_req_t insert_d;
+
+    logic [NUM_QUEUES-1:0][NUM_SRC-1:0][WAIT_W-1:0] wait_q;
+    logic [NUM_QUEUES-1:0][NUM_SRC-1:0][WAIT_W-1:0] wait_d;
+    logic [NUM_QUEUES-1:0][NUM_SRC-1:0] escalated_q;
 
     src_count_t [NUM_QUEUES-1:0] occ_q;
     src_count_t [NUM_QUEUES-1:0] occ_base;
@@ -123,8 +183,8 @@ module qs_qos_admit
         valid[Q_WR][p] = hp_qa_wr_valid[p][sc];
         req[Q_RD][p] = hp_qa_rd_req[p][sc];
         req[Q_WR][p] = hp_qa_wr_req[p][sc];
-        allowed[Q_RD][p] = !cfg.hold;
-        allowed[Q_WR][p] = !cfg.hold;
+        allowed[Q_RD][p] = !hold_q;
+        allowed[Q_WR][p] = !hold_q;
       end
       valid[Q_RD][SRC_RAS] = ras_qa_rd_valid[sc];
       valid[Q_WR][SRC_RAS] = ras_qa_wr_valid[sc];
@@ -134,16 +194,53 @@ module qs_qos_admit
       allowed[Q_WR][SRC_RAS] = 1'b1;
     end
 
-    // eligibility from registered occupancy
+    // room from registered occupancy
     // retirements of this cycle only free entries, so leaving them out is safe.
     // the total check keeps the queue from overfilling while the reserves are
     // being reprogrammed
     always_comb begin
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
         for (int unsigned s = 0; s < NUM_SRC; s++) begin
-          eligible[q][s] = active_q && !sc_qa_hold[sc] && allowed[q][s] && valid[q][s]
+          open[q][s] = active_q && !sc_qa_hold[sc] && allowed[q][s] && valid[q][s]
               && (total_q[q] < queue_depth[q])
-              && ((occ_q[q][s] < Q_CNT_W'(reserve[q][s])) || (shared_q[q] < shared_cap_q[q]));
+              && ((occ_q[q][s] < Q_CNT_W'(reserve_q[q][s])) || (shared_q[q] < shared_cap_q[q]));
+        end
+      end
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        port_wants[sc][p] = open[Q_RD][p] || open[Q_WR][p];
+      end
+    end
+
+    // a throttled port is admitted once its gap has run out, in one subchannel
+    // only; the subchannel not served last goes first when both want it
+    always_comb begin
+      eligible = open;
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (bucket_throttled_q[p] && ((gap_q[p] != '0) ||
+            ((turn_sc_q[p] != 1'(unsigned'(sc))) && port_wants[1-sc][p]))) begin
+          eligible[Q_RD][p] = 1'b0;
+          eligible[Q_WR][p] = 1'b0;
+        end
+      end
+    end
+
+    // tiers: escalated first, then the source's bucket tier
+    always_comb begin
+      tier_present = '0;
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        for (int unsigned s = 0; s < NUM_SRC; s++) begin
+          escalated[q][s] = escalated_q[q][s] || req[q][s].urgent;
+          tier[q][s] = escalated[q][s] ? TIER_ESCALATED : bucket_tier_q[s];
+          if (eligible[q][s]) tier_present[tier[q][s]] = 1'b1;
+        end
+      end
+      tier_best = '0;
+      for (int unsigned t = 0; t < NUM_TIERS; t++) begin
+        if (tier_present[t]) tier_best = NUM_TIERS'(1'b1) << t;
+      end
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        for (int unsigned s = 0; s < NUM_SRC; s++) begin
+          candidate[q][s] = eligible[q][s] && tier_best[tier[q][s]];
         end
       end
     end
@@ -153,7 +250,7 @@ module qs_qos_admit
     ) u_arb (
         .clk        (clk),
         .rst_n      (rst_n),
-        .req        (NUM_REQ'(eligible)),
+        .req        (NUM_REQ'(candidate)),
         .advance    (1'b1),
         .grant      (arb_grant),
         .grant_idx  (unused_grant_idx),
@@ -165,9 +262,35 @@ module qs_qos_admit
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ready
       assign hp_qa_rd_ready[p][sc] = grant[Q_RD][p];
       assign hp_qa_wr_ready[p][sc] = grant[Q_WR][p];
+      assign port_admitted[sc][p]  = grant[Q_RD][p] || grant[Q_WR][p];
     end
     assign ras_qa_rd_ready[sc] = grant[Q_RD][SRC_RAS];
     assign ras_qa_wr_ready[sc] = grant[Q_WR][SRC_RAS];
+
+    // admission wait, counted while a request is refused
+    always_comb begin
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        for (int unsigned s = 0; s < NUM_SRC; s++) begin
+          if (valid[q][s] && !grant[q][s])
+            wait_d[q][s] = wait_q[q][s] + WAIT_W'(wait_q[q][s] != '1);
+          else wait_d[q][s] = '0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_q <= '0;
+        escalated_q <= '0;
+      end else begin
+        wait_q <= wait_d;
+        for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+          for (int unsigned s = 0; s < NUM_SRC; s++) begin
+            escalated_q[q][s] <= (wait_d[q][s] >= cfg.sched.esc_age);
+          end
+        end
+      end
+    end
 
     // insert
     always_comb begin
@@ -178,7 +301,7 @@ module qs_qos_admit
             insert_d = req[q][s];
             insert_d.is_write = (q == Q_WR);
             insert_d.src = SRC_W'(s);
-            insert_d.urgent = 1'b0;
+            insert_d.urgent = escalated[q][s];
             if (SRC_W'(s) == SRC_RAS) insert_d.cls = CLS_SCRUB;
             else insert_d.cls = cfg.qos.port[PORT_W'(s)].cls;
           end
@@ -211,14 +334,14 @@ module qs_qos_admit
         for (int unsigned s = 0; s < NUM_SRC; s++) begin
           occ_base[q][s] = occ_q[q][s] - Q_CNT_W'(retire[q][s]);
           occ_d[q][s] = occ_base[q][s] + Q_CNT_W'(grant[q][s]);
-          if (occ_base[q][s] > Q_CNT_W'(reserve[q][s])) begin
-            shared_base[q] = shared_base[q] + SUM_W'(occ_base[q][s] - Q_CNT_W'(reserve[q][s]));
+          if (occ_base[q][s] > Q_CNT_W'(reserve_q[q][s])) begin
+            shared_base[q] = shared_base[q] + SUM_W'(occ_base[q][s] - Q_CNT_W'(reserve_q[q][s]));
           end
-          if (grant[q][s] && (occ_base[q][s] >= Q_CNT_W'(reserve[q][s]))) insert_shared[q] = 1'b1;
+          if (grant[q][s] && (occ_base[q][s] >= Q_CNT_W'(reserve_q[q][s]))) insert_shared[q] = 1'b1;
           retire_sum[q] = retire_sum[q] + SUM_W'(retire[q][s]);
         end
         shared_d[q] = Q_CNT_W'(shared_base[q]) + Q_CNT_W'(insert_shared[q]);
-        total_d[q] = total_q[q] - Q_CNT_W'(retire_sum[q]) + Q_CNT_W'(grant[q] != '0);
+        total_d[q]  = total_q[q] - Q_CNT_W'(retire_sum[q]) + Q_CNT_W'(grant[q] != '0);
       end
     end
 
@@ -234,14 +357,50 @@ module qs_qos_admit
       end
     end
 
-    assign sc_quiet[sc] = (valid == '0);
+    // source activity for the buckets
+    always_comb begin
+      for (int unsigned s = 0; s < NUM_SRC; s++) begin
+        src_valid[sc][s] = valid[Q_RD][s] || valid[Q_WR][s];
+        src_held[sc][s]  = (occ_q[Q_RD][s] != '0) || (occ_q[Q_WR][s] != '0);
+      end
+    end
+
+    assign sc_quiet[sc]   = (valid == '0);
     assign sc_empty_d[sc] = (occ_d == '0);
   end
 
-  // idle
+  // throttle gap and subchannel turn per port
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) qa_reg_idle <= 1'b0;
-    else qa_reg_idle <= (sc_quiet == '1) && (sc_empty_d == '1);
+    if (!rst_n) begin
+      gap_q <= '0;
+      turn_sc_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (port_admitted[0][p] || port_admitted[1][p]) begin
+          gap_q[p] <= (cfg.qos.throttle_interval == '0) ? '0 : cfg.qos.throttle_interval - 1'b1;
+        end else if (gap_q[p] != '0) begin
+          gap_q[p] <= gap_q[p] - 1'b1;
+        end
+        if (port_admitted[0][p] && !port_admitted[1][p]) turn_sc_q[p] <= 1'b1;
+        else if (port_admitted[1][p] && !port_admitted[0][p]) turn_sc_q[p] <= 1'b0;
+      end
+    end
   end
+
+  // activity, status and idle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      src_active_q <= '0;
+      qa_reg_idle  <= 1'b0;
+    end else begin
+      for (int unsigned s = 0; s < NUM_SRC; s++) begin
+        src_active_q[s] <= src_valid[0][s] || src_valid[1][s] || src_held[0][s] || src_held[1][s];
+      end
+      qa_reg_idle <= (sc_quiet == '1) && (sc_empty_d == '1);
+    end
+  end
+
+  assign qa_reg_throttled  = bucket_throttled_q;
+  assign qa_reg_in_profile = bucket_in_profile_q;
 
 endmodule

@@ -45,6 +45,7 @@ module qs_cmd_queue
 
   localparam int unsigned REL_DEPTH = 8;
   localparam int unsigned REL_CNT_W = 4;
+  localparam int unsigned WAIT_W = $bits(cfg.sched.esc_age);
 
   typedef enum logic [1:0] {
     RD_NEED_RD = 2'd0,
@@ -103,7 +104,7 @@ module qs_cmd_queue
   logic         [   RQ_DEPTH-1:0]                  rd_next_valid_q;
   logic         [   RQ_DEPTH-1:0][   WQ_IDX_W-1:0] rd_next_wr_q;
   logic         [   RQ_DEPTH-1:0]                  rd_row_hit_q;
-  logic         [   RQ_DEPTH-1:0][      AGE_W-1:0] rd_age_q;
+  logic         [   RQ_DEPTH-1:0][     WAIT_W-1:0] rd_age_q;
   logic         [   RQ_DEPTH-1:0]                  rd_sch_valid_q;
   logic         [   RQ_DEPTH-1:0]                  rd_cas_ok_q;
   logic         [   RQ_DEPTH-1:0]                  rd_blocked_q;
@@ -118,7 +119,7 @@ module qs_cmd_queue
   logic         [   WQ_DEPTH-1:0]                  wr_younger_q;
   logic         [   WQ_DEPTH-1:0][MERGE_IDX_W-1:0] wr_merge_slot_q;
   logic         [   WQ_DEPTH-1:0]                  wr_row_hit_q;
-  logic         [   WQ_DEPTH-1:0][      AGE_W-1:0] wr_age_q;
+  logic         [   WQ_DEPTH-1:0][     WAIT_W-1:0] wr_age_q;
   logic         [   WQ_DEPTH-1:0]                  wr_need_rd_q;
   logic         [   WQ_DEPTH-1:0]                  wr_cas_ok_q;
   logic         [   WQ_DEPTH-1:0]                  wr_rd_wait_q;
@@ -422,7 +423,7 @@ module qs_cmd_queue
   logic [RQ_DEPTH-1:0] rd_valid_next;
   rd_state_e [RQ_DEPTH-1:0] rd_state_next;
   logic [RQ_DEPTH-1:0] rd_row_hit_next;
-  logic [RQ_DEPTH-1:0][AGE_W-1:0] rd_age_next;
+  logic [RQ_DEPTH-1:0][WAIT_W-1:0] rd_age_next;
 
   always_comb begin
     for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
@@ -444,7 +445,7 @@ module qs_cmd_queue
       end else begin
         rd_row_hit_next[i] =
             row_hit_update(rd_row_hit_q[i], rd_bank[i], rd_info_q[i].addr.row, sch_cq_bank_evt);
-        rd_age_next[i] = rd_age_q[i] + AGE_W'(rd_age_q[i] != '1);
+        rd_age_next[i] = rd_age_q[i] + WAIT_W'(rd_age_q[i] != '1);
       end
     end
   end
@@ -465,7 +466,7 @@ module qs_cmd_queue
         rd_cas_ok_q[i] <= rd_valid_next[i] && (rd_state_next[i] == RD_NEED_RD);
         rd_blocked_q[i] <= rd_valid_next[i] && (rd_state_next[i] == RD_BLOCKED);
         rd_urgent_q[i] <= (rd_insert[i] ? qa_cq_insert.urgent : rd_info_q[i].urgent) ||
-            (16'(rd_age_next[i]) >= cfg.sched.esc_age);
+            (rd_age_next[i] >= cfg.sched.esc_age);
       end
     end
   end
@@ -499,7 +500,7 @@ module qs_cmd_queue
   wr_state_e [WQ_DEPTH-1:0] wr_state_next;
   logic [WQ_DEPTH-1:0] wr_prev_valid_next;
   logic [WQ_DEPTH-1:0] wr_row_hit_next;
-  logic [WQ_DEPTH-1:0][AGE_W-1:0] wr_age_next;
+  logic [WQ_DEPTH-1:0][WAIT_W-1:0] wr_age_next;
   logic [WQ_DEPTH-1:0] wr_merge_done;
 
   always_comb begin
@@ -528,7 +529,7 @@ module qs_cmd_queue
       end else begin
         wr_row_hit_next[j] =
             row_hit_update(wr_row_hit_q[j], wr_bank[j], wr_info_q[j].addr.row, sch_cq_bank_evt);
-        wr_age_next[j] = wr_age_q[j] + AGE_W'(wr_age_q[j] != '1);
+        wr_age_next[j] = wr_age_q[j] + WAIT_W'(wr_age_q[j] != '1);
       end
     end
   end
@@ -558,7 +559,7 @@ module qs_cmd_queue
         wr_rd_wait_q[j] <= wr_valid_next[j] && (wr_insert[j] ? |rd_link : wr_rd_wait[j]);
         wr_dep_q[j] <= wr_valid_next[j] && !wr_insert[j] && wr_dep_read[j];
         wr_urgent_q[j] <= (wr_insert[j] ? qa_cq_insert.urgent : wr_info_q[j].urgent) ||
-            (16'(wr_age_next[j]) >= cfg.sched.esc_age);
+            (wr_age_next[j] >= cfg.sched.esc_age);
       end
     end
   end
@@ -624,6 +625,12 @@ module qs_cmd_queue
           rob_slot: fwd_req_q.rob_slot
       };
 
+  // the entry counts its age to the width of esc_age, and the scheduler sees it
+  // saturated to its own field
+  function automatic logic [AGE_W-1:0] age_field(logic [WAIT_W-1:0] age);
+    return (age[WAIT_W-1:AGE_W] != '0) ? '1 : age[AGE_W-1:0];
+  endfunction
+
   // summaries
   always_comb begin
     for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
@@ -639,7 +646,7 @@ module qs_cmd_queue
           urgent: rd_urgent_q[i],
           cls: rd_info_q[i].cls,
           src: rd_info_q[i].src,
-          age: rd_age_q[i],
+          age: age_field(rd_age_q[i]),
           addr: rd_info_q[i].addr
       };
     end
@@ -656,7 +663,7 @@ module qs_cmd_queue
           urgent: wr_urgent_q[j],
           cls: wr_info_q[j].cls,
           src: wr_info_q[j].src,
-          age: wr_age_q[j],
+          age: age_field(wr_age_q[j]),
           addr: wr_info_q[j].addr
       };
     end

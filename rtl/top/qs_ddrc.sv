@@ -109,6 +109,11 @@ module qs_ddrc
   logic         [NUM_SC-1:0] qa_sc_insert_valid;
   qs_line_req_t [NUM_SC-1:0] qa_sc_insert;
   logic                      qa_reg_idle;
+  // QOS_STATUS reads these once the register block takes them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [NUM_PORTS-1:0] qa_reg_throttled;
+  logic      [NUM_PORTS-1:0] qa_reg_in_profile;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // subchannels
   qs_retire_t     [NUM_SC-1:0] sc_qa_retire;
@@ -283,7 +288,9 @@ module qs_ddrc
       .sc_qa_retire      (sc_qa_retire),
       .sc_qa_service     (sc_qa_service),
       .sc_qa_hold        (sc_qa_hold),
-      .qa_reg_idle       (qa_reg_idle)
+      .qa_reg_idle       (qa_reg_idle),
+      .qa_reg_throttled  (qa_reg_throttled),
+      .qa_reg_in_profile (qa_reg_in_profile)
   );
 
   // ras manager

@@ -350,7 +350,8 @@ module tb_cmd_queue;
         if (cq_sch_rd_entry[i].row_hit != (bank_open[b] && bank_row[b] == int'(cq_sch_rd_entry[i].addr.row)))
           $fatal(1, "read entry %0d row_hit wrong at cycle %0d", i, cycle);
         if (cq_sch_rd_entry[i].rd_dep) rd_dep_seen++;
-        if (cq_sch_rd_entry[i].age >= AGE_W'(cfg.sched.esc_age) && !cq_sch_rd_entry[i].urgent)
+        if (cfg.sched.esc_age < 16'(2 ** AGE_W) &&
+            cq_sch_rd_entry[i].age >= AGE_W'(cfg.sched.esc_age) && !cq_sch_rd_entry[i].urgent)
           $fatal(1, "read entry %0d old but not urgent", i);
       end
     end
@@ -812,6 +813,62 @@ module tb_cmd_queue;
     drain(20000);
   endtask
 
+  // escalation age above the summary's age field: the age field saturates at
+  // 1023 while urgency still follows the full count
+  task automatic test_long_escalation_age();
+    qs_line_req_t rd_req;
+    qs_line_req_t wr_req;
+    int age;
+    int rd_idx;
+    int wr_idx;
+    int rd_flip;
+    int wr_flip;
+    int esc;
+    default_knobs();
+    pick_pct = 0;
+    esc = 1500 + $urandom_range(0, 400);
+    cfg.sched.esc_age = 16'(esc);
+    rd_req = make_req(0, 0, 1, 7);
+    rd_req.urgent = 1'b0;
+    wr_req = make_req(1, 1, 2, 8);
+    wr_req.urgent = 1'b0;
+    script_q.push_back(rd_req);
+    script_q.push_back(wr_req);
+    rd_idx = -1;
+    wr_idx = -1;
+    rd_flip = -1;
+    wr_flip = -1;
+    for (int k = 0; k < esc + 40; k++) begin
+      step();
+      if (rd_idx < 0) begin
+        for (int i = 0; i < RQ_DEPTH; i++) if (cq_sch_rd_entry[i].valid) rd_idx = i;
+        if (rd_idx >= 0 && cq_sch_rd_entry[rd_idx].age != '0) $fatal(1, "read entry starts at age %0d", cq_sch_rd_entry[rd_idx].age);
+      end
+      if (wr_idx < 0) begin
+        for (int j = 0; j < WQ_DEPTH; j++) if (cq_sch_wr_entry[j].valid) wr_idx = j;
+        if (wr_idx >= 0 && cq_sch_wr_entry[wr_idx].age != '0) $fatal(1, "write entry starts at age %0d", cq_sch_wr_entry[wr_idx].age);
+      end
+      if (rd_idx >= 0) begin
+        rd_flip++;
+        age = (rd_flip > 1023) ? 1023 : rd_flip;
+        if (int'(cq_sch_rd_entry[rd_idx].age) != age) $fatal(1, "read age %0d after %0d cycles", cq_sch_rd_entry[rd_idx].age, rd_flip);
+        if (cq_sch_rd_entry[rd_idx].urgent != (rd_flip >= esc))
+          $fatal(1, "read urgent %0d after %0d cycles with esc_age %0d", cq_sch_rd_entry[rd_idx].urgent, rd_flip, esc);
+      end
+      if (wr_idx >= 0) begin
+        wr_flip++;
+        age = (wr_flip > 1023) ? 1023 : wr_flip;
+        if (int'(cq_sch_wr_entry[wr_idx].age) != age) $fatal(1, "write age %0d after %0d cycles", cq_sch_wr_entry[wr_idx].age, wr_flip);
+        if (cq_sch_wr_entry[wr_idx].urgent != (wr_flip >= esc))
+          $fatal(1, "write urgent %0d after %0d cycles with esc_age %0d", cq_sch_wr_entry[wr_idx].urgent, wr_flip, esc);
+      end
+    end
+    if (rd_flip < esc || wr_flip < esc) $fatal(1, "entries did not reach the escalation age");
+    cfg.sched.esc_age = 16'd300;
+    pick_pct = 100;
+    drain(2000);
+  endtask
+
   task automatic test_random(int cycles, bit with_reset, bit wide);
     default_knobs();
     random_inserts = 1'b1;
@@ -878,6 +935,7 @@ module tb_cmd_queue;
     test_release_timing();
     test_merge_pressure();
     test_release_backpressure();
+    test_long_escalation_age();
     test_random(20000, 1'b1, 1'b0);
     test_random(20000, 1'b0, 1'b1);
     test_random(20000, 1'b0, 1'b0);

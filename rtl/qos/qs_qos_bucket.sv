@@ -1,0 +1,249 @@
+module qs_qos_bucket
+  import qs_pkg::*;
+  import qs_qos_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // settings
+    input logic      [  NUM_SRC-1:0][WEIGHT_W-1:0] cfg_weight,
+    input qs_class_e [NUM_PORTS-1:0]               cfg_class,
+    input logic      [          7:0]               cfg_act_cost,
+    input logic      [ HAMMER_W-1:0]               cfg_hammer_budget,
+    input logic      [          7:0]               cfg_hammer_refill,
+
+    input qs_service_t [NUM_SC-1:0] sc_qa_service,
+
+    // sources with a request waiting or an entry held, one cycle old
+    input logic [NUM_SRC-1:0] src_active_q,
+
+    output logic [  NUM_SRC-1:0][TIER_W-1:0] bucket_tier_q,
+    output logic [NUM_PORTS-1:0]             bucket_in_profile_q,
+    output logic [NUM_PORTS-1:0]             bucket_throttled_q
+);
+
+  // report register
+  qs_service_t [NUM_SC-1:0] service_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) service_q <= '0;
+    else service_q <= sc_qa_service;
+  end
+
+  // stage one: cost per source, total cost and active weights
+  logic [NUM_SRC-1:0][NUM_SC-1:0][COST_W-1:0] cost_part;
+  logic [NUM_SRC-1:0][NUM_SC-1:0][COST_W-1:0] hammer_part;
+  logic [NUM_SC-1:0][COST_W-1:0] total_part;
+  logic [NUM_SRC-1:0][COST_W-1:0] cost_d;
+  logic [NUM_PORTS-1:0][COST_W-1:0] hammer_d;
+  logic [COST_W-1:0] total_d;
+  logic [NUM_SRC-1:0][WEIGHT_W-1:0] weight_d;
+  logic [WEIGHT_SUM_W-1:0] weight_sum_d;
+
+  logic [NUM_SRC-1:0][COST_W-1:0] cost_q;
+  logic [NUM_PORTS-1:0][COST_W-1:0] hammer_q;
+  logic [COST_W-1:0] total_q;
+  logic [NUM_SRC-1:0][WEIGHT_W-1:0] weight_q;
+  logic [WEIGHT_SUM_W-1:0] weight_sum_q;
+
+  function automatic logic [COST_W-1:0] billed(logic valid, logic [SRC_W-1:0] src,
+                                               logic [SRC_W-1:0] s, logic [COST_W-1:0] cycles);
+    return (valid && (src == s)) ? cycles : '0;
+  endfunction
+
+  always_comb begin
+    for (int unsigned sc = 0; sc < NUM_SC; sc++) begin
+      for (int unsigned s = 0; s < NUM_SRC; s++) begin
+        hammer_part[s][sc] = billed(
+          service_q[sc].act_valid, service_q[sc].act_src, SRC_W'(s), COST_W'(cfg_act_cost)
+        ) + billed(
+          service_q[sc].rfm_valid,
+          service_q[sc].rfm_src,
+          SRC_W'(s),
+          COST_W'(service_q[sc].rfm_cycles)
+        );
+        cost_part[s][sc] = hammer_part[s][sc] + billed(
+          service_q[sc].cas_valid, service_q[sc].cas_src, SRC_W'(s), COST_W'(1)
+        ) + billed(
+          service_q[sc].turn_valid,
+          service_q[sc].turn_src,
+          SRC_W'(s),
+          COST_W'(service_q[sc].turn_cycles)
+        );
+      end
+      total_part[sc] =
+          COST_W'(service_q[sc].cas_valid && (service_q[sc].cas_src < SRC_W'(NUM_SRC))) +
+          ((service_q[sc].act_valid && (service_q[sc].act_src < SRC_W'(NUM_SRC))) ?
+               COST_W'(cfg_act_cost) : '0) +
+          ((service_q[sc].turn_valid && (service_q[sc].turn_src < SRC_W'(NUM_SRC))) ?
+               COST_W'(service_q[sc].turn_cycles) : '0) +
+          ((service_q[sc].rfm_valid && (service_q[sc].rfm_src < SRC_W'(NUM_SRC))) ?
+               COST_W'(service_q[sc].rfm_cycles) : '0);
+    end
+
+    total_d = '0;
+    weight_sum_d = '0;
+    for (int unsigned s = 0; s < NUM_SRC; s++) begin
+      cost_d[s] = '0;
+      for (int unsigned sc = 0; sc < NUM_SC; sc++) cost_d[s] = cost_d[s] + cost_part[s][sc];
+      weight_d[s]  = src_active_q[s] ? cfg_weight[s] : '0;
+      weight_sum_d = weight_sum_d + WEIGHT_SUM_W'(weight_d[s]);
+    end
+    for (int unsigned sc = 0; sc < NUM_SC; sc++) total_d = total_d + total_part[sc];
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      hammer_d[p] = '0;
+      for (int unsigned sc = 0; sc < NUM_SC; sc++) hammer_d[p] = hammer_d[p] + hammer_part[p][sc];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cost_q <= '0;
+      hammer_q <= '0;
+      total_q <= '0;
+      weight_q <= '0;
+      weight_sum_q <= '0;
+    end else begin
+      cost_q <= cost_d;
+      hammer_q <= hammer_d;
+      total_q <= total_d;
+      weight_q <= weight_d;
+      weight_sum_q <= weight_sum_d;
+    end
+  end
+
+  // stage two: earnings and charges
+  logic [  NUM_SRC-1:0][  EARN_W-1:0] earn_q;
+  logic [  NUM_SRC-1:0][CHARGE_W-1:0] charge_q;
+  logic [NUM_PORTS-1:0][  COST_W-1:0] hammer_charge_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      earn_q <= '0;
+      charge_q <= '0;
+      hammer_charge_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NUM_SRC; s++) begin
+        earn_q[s]   <= EARN_W'(weight_q[s]) * EARN_W'(total_q);
+        charge_q[s] <= CHARGE_W'(cost_q[s]) * CHARGE_W'(weight_sum_q);
+      end
+      hammer_charge_q <= hammer_q;
+    end
+  end
+
+  // stage three: share levels, two's complement
+  logic [NUM_SRC-1:0][LEVEL_W-1:0] level_q;
+  logic [NUM_SRC-1:0][LEVEL_SUM_W-1:0] level_sum;
+  logic [NUM_SRC-1:0][LEVEL_W-1:0] level_d;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SRC; s++) begin
+      level_sum[s] = {{(LEVEL_SUM_W - LEVEL_W) {level_q[s][LEVEL_W-1]}}, level_q[s]} +
+          LEVEL_SUM_W'(earn_q[s]) - LEVEL_SUM_W'(charge_q[s]);
+      if (!level_sum[s][LEVEL_SUM_W-1] && (level_sum[s][LEVEL_SUM_W-2:LEVEL_W-1] != '0)) begin
+        level_d[s] = LEVEL_W'(LEVEL_MAX);
+      end else if (level_sum[s][LEVEL_SUM_W-1] && (level_sum[s][LEVEL_SUM_W-2:LEVEL_W-1] != '1)) begin
+        level_d[s] = LEVEL_W'(LEVEL_MIN);
+      end else begin
+        level_d[s] = level_sum[s][LEVEL_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) level_q <= '0;
+    else level_q <= level_d;
+  end
+
+  // stage three: hammer levels
+  // the levels leave reset at their maximum, and the first update clamps them
+  // to the budget, so a bucket starts full
+  logic [REFILL_PERIOD_W-1:0] refill_timer_q;
+  logic [HAMMER_W-1:0] refill;
+  logic [NUM_PORTS-1:0][HAMMER_W-1:0] hammer_level_q;
+  logic [NUM_PORTS-1:0][HAMMER_SUM_W-1:0] hammer_sum;
+  logic [NUM_PORTS-1:0][HAMMER_W-1:0] hammer_level_d;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) refill_timer_q <= '0;
+    else refill_timer_q <= refill_timer_q + 1'b1;
+  end
+
+  assign refill = (refill_timer_q == '1) ? HAMMER_W'(cfg_hammer_refill) : '0;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      hammer_sum[p] = HAMMER_SUM_W'(hammer_level_q[p]) + HAMMER_SUM_W'(refill) -
+          HAMMER_SUM_W'(hammer_charge_q[p]);
+      if (hammer_sum[p][HAMMER_SUM_W-1]) hammer_level_d[p] = '0;
+      else if (hammer_sum[p] > HAMMER_SUM_W'(cfg_hammer_budget))
+        hammer_level_d[p] = cfg_hammer_budget;
+      else hammer_level_d[p] = hammer_sum[p][HAMMER_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hammer_level_q <= '1;
+    else hammer_level_q <= hammer_level_d;
+  end
+
+  // stage four: tiers and flags
+  logic [NUM_SRC-1:0][RANK_CNT_W-1:0] rank;
+  logic [NUM_SRC-1:0][TIER_W-1:0] tier_d;
+  logic [NUM_SRC-1:0] in_profile_d;
+  logic [HAMMER_W:0] recover_level;
+  logic [NUM_PORTS-1:0] throttled_d;
+
+  function automatic logic [TIER_W-1:0] class_tier(qs_class_e cls);
+    case (cls)
+      CLS_HIGH:   return TIER_IN_HIGH;
+      CLS_NORMAL: return TIER_IN_NORMAL;
+      CLS_LOW:    return TIER_IN_LOW;
+      CLS_SCRUB:  return TIER_IN_LOW;
+      default:    return TIER_IN_LOW;
+    endcase
+  endfunction
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SRC; s++) begin
+      rank[s] = '0;
+      for (int unsigned o = 0; o < NUM_SRC; o++) begin
+        if ({!level_q[o][LEVEL_W-1], level_q[o][LEVEL_W-2:0]} >
+            {!level_q[s][LEVEL_W-1], level_q[s][LEVEL_W-2:0]}) begin
+          rank[s] = rank[s] + 1'b1;
+        end
+      end
+      in_profile_d[s] = !level_q[s][LEVEL_W-1];
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      tier_d[p] = in_profile_d[p] ? class_tier(cfg_class[p]) : TIER_OUT_TOP - TIER_W'(rank[p]);
+    end
+    tier_d[SRC_RAS] = in_profile_d[SRC_RAS] ? TIER_IN_SCRUB : TIER_OUT_TOP - TIER_W'(rank[SRC_RAS]);
+  end
+
+  // throttled once the bucket is empty, released at a quarter of the budget
+  // rounded up; a zero budget turns throttling off
+  assign recover_level = ((HAMMER_W + 1)'(cfg_hammer_budget) + (HAMMER_W + 1)'(2'd3)) >> 2;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (cfg_hammer_budget == '0) throttled_d[p] = 1'b0;
+      else if (hammer_level_q[p] == '0) throttled_d[p] = 1'b1;
+      else if ((HAMMER_W + 1)'(hammer_level_q[p]) >= recover_level) throttled_d[p] = 1'b0;
+      else throttled_d[p] = bucket_throttled_q[p];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bucket_tier_q <= '0;
+      bucket_in_profile_q <= '1;
+      bucket_throttled_q <= '0;
+    end else begin
+      bucket_tier_q <= tier_d;
+      bucket_in_profile_q <= in_profile_d[NUM_PORTS-1:0];
+      bucket_throttled_q <= throttled_d;
+    end
+  end
+
+endmodule

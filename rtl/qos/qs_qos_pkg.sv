@@ -1,0 +1,38 @@
+package qs_qos_pkg;
+  import qs_pkg::*;
+
+  // admission tiers, higher wins
+  localparam int unsigned NUM_TIERS = 10;
+  localparam int unsigned TIER_W = 4;
+  localparam logic [TIER_W-1:0] TIER_ESCALATED = 4'd9;
+  localparam logic [TIER_W-1:0] TIER_IN_HIGH = 4'd8;
+  localparam logic [TIER_W-1:0] TIER_IN_NORMAL = 4'd7;
+  localparam logic [TIER_W-1:0] TIER_IN_LOW = 4'd6;
+  localparam logic [TIER_W-1:0] TIER_IN_SCRUB = 4'd5;
+  localparam logic [TIER_W-1:0] TIER_OUT_TOP = 4'd4;
+
+  // share buckets, in units of 1/W data-bus cycles
+  localparam int unsigned LEVEL_W = 16;
+  localparam int unsigned LEVEL_SUM_W = 20;
+  localparam int signed LEVEL_MAX = 32767;
+  localparam int signed LEVEL_MIN = -32768;
+
+  // billing widths: two subchannels of one burst, one ACT, one turnaround and
+  // one RFM each
+  localparam int unsigned COST_W = 11;
+  localparam int unsigned WEIGHT_W = 4;
+  localparam int unsigned WEIGHT_SUM_W = 7;
+  localparam int unsigned EARN_W = WEIGHT_W + COST_W;
+  localparam int unsigned CHARGE_W = COST_W + WEIGHT_SUM_W;
+  localparam int unsigned RANK_CNT_W = 3;
+
+  // hammer buckets
+  localparam int unsigned HAMMER_W = 16;
+  localparam int unsigned HAMMER_SUM_W = 18;
+  localparam int unsigned REFILL_PERIOD_W = 6;
+
+  // admission wait and throttle gap, as wide as their settings
+  localparam int unsigned WAIT_W = 16;
+  localparam int unsigned GAP_W = 16;
+
+endpackage
