@@ -97,8 +97,9 @@ module qs_qos_admit
     reserve[Q_WR][SRC_RAS] = cfg.qos.ras_rsv_wr;
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
       reserve_sum[q] = '0;
-      for (int unsigned s = 0; s < NUM_SRC; s++)
-      reserve_sum[q] = reserve_sum[q] + SUM_W'(reserve[q][s]);
+      for (int unsigned s = 0; s < NUM_SRC; s++) begin
+        reserve_sum[q] = reserve_sum[q] + SUM_W'(reserve[q][s]);
+      end
       if (reserve_sum[q] >= SUM_W'(queue_depth[q])) shared_cap_d[q] = '0;
       else shared_cap_d[q] = queue_depth[q] - Q_CNT_W'(reserve_sum[q]);
     end

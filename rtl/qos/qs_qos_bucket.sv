@@ -155,14 +155,17 @@ module qs_qos_bucket
     else level_q <= level_d;
   end
 
-  // stage three: hammer levels
-  // the levels leave reset at their maximum, and the first update clamps them
-  // to the budget, so a bucket starts full
+  // stage three: hammer levels, two's complement between minus and plus the
+  // budget
+  // charges arrive after the lines that caused them were admitted, so the level
+  // keeps that debt below zero instead of forgiving it. the levels leave reset
+  // at their maximum, and the first update clamps them, so a bucket starts full
   logic [REFILL_PERIOD_W-1:0] refill_timer_q;
   logic [HAMMER_W-1:0] refill;
-  logic [NUM_PORTS-1:0][HAMMER_W-1:0] hammer_level_q;
+  logic [NUM_PORTS-1:0][HAMMER_LEVEL_W-1:0] hammer_level_q;
   logic [NUM_PORTS-1:0][HAMMER_SUM_W-1:0] hammer_sum;
-  logic [NUM_PORTS-1:0][HAMMER_W-1:0] hammer_level_d;
+  logic [NUM_PORTS-1:0][HAMMER_SUM_W-1:0] hammer_floor_margin;
+  logic [NUM_PORTS-1:0][HAMMER_LEVEL_W-1:0] hammer_level_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) refill_timer_q <= '0;
@@ -173,25 +176,33 @@ module qs_qos_bucket
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      hammer_sum[p] = HAMMER_SUM_W'(hammer_level_q[p]) + HAMMER_SUM_W'(refill) -
-          HAMMER_SUM_W'(hammer_charge_q[p]);
-      if (hammer_sum[p][HAMMER_SUM_W-1]) hammer_level_d[p] = '0;
-      else if (hammer_sum[p] > HAMMER_SUM_W'(cfg_hammer_budget))
-        hammer_level_d[p] = cfg_hammer_budget;
-      else hammer_level_d[p] = hammer_sum[p][HAMMER_W-1:0];
+      hammer_sum[p] = {{(HAMMER_SUM_W - HAMMER_LEVEL_W) {hammer_level_q[p][HAMMER_LEVEL_W-1]}},
+                       hammer_level_q[p]} + HAMMER_SUM_W'(refill) - HAMMER_SUM_W'(hammer_charge_q[p]);
+      hammer_floor_margin[p] = hammer_sum[p] + HAMMER_SUM_W'(cfg_hammer_budget);
+      if (hammer_floor_margin[p][HAMMER_SUM_W-1]) begin
+        hammer_level_d[p] = -HAMMER_LEVEL_W'(cfg_hammer_budget);
+      end else if (!hammer_sum[p][HAMMER_SUM_W-1] && (hammer_sum[p] > HAMMER_SUM_W'(cfg_hammer_budget))) begin
+        hammer_level_d[p] = HAMMER_LEVEL_W'(cfg_hammer_budget);
+      end else begin
+        hammer_level_d[p] = hammer_sum[p][HAMMER_LEVEL_W-1:0];
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) hammer_level_q <= '1;
-    else hammer_level_q <= hammer_level_d;
+    if (!rst_n) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++)
+      hammer_level_q[p] <= HAMMER_LEVEL_W'({HAMMER_W{1'b1}});
+    end else begin
+      hammer_level_q <= hammer_level_d;
+    end
   end
 
   // stage four: tiers and flags
   logic [NUM_SRC-1:0][RANK_CNT_W-1:0] rank;
   logic [NUM_SRC-1:0][TIER_W-1:0] tier_d;
   logic [NUM_SRC-1:0] in_profile_d;
-  logic [HAMMER_W:0] recover_level;
+  logic [HAMMER_LEVEL_W-1:0] recover_level;
   logic [NUM_PORTS-1:0] throttled_d;
 
   function automatic logic [TIER_W-1:0] class_tier(qs_class_e cls);
@@ -223,13 +234,14 @@ module qs_qos_bucket
 
   // throttled once the bucket is empty, released at a quarter of the budget
   // rounded up; a zero budget turns throttling off
-  assign recover_level = ((HAMMER_W + 1)'(cfg_hammer_budget) + (HAMMER_W + 1)'(2'd3)) >> 2;
+  assign recover_level = (HAMMER_LEVEL_W'(cfg_hammer_budget) + HAMMER_LEVEL_W'(2'd3)) >> 2;
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       if (cfg_hammer_budget == '0) throttled_d[p] = 1'b0;
-      else if (hammer_level_q[p] == '0) throttled_d[p] = 1'b1;
-      else if ((HAMMER_W + 1)'(hammer_level_q[p]) >= recover_level) throttled_d[p] = 1'b0;
+      else if (hammer_level_q[p][HAMMER_LEVEL_W-1] || (hammer_level_q[p] == '0))
+        throttled_d[p] = 1'b1;
+      else if (hammer_level_q[p] >= recover_level) throttled_d[p] = 1'b0;
       else throttled_d[p] = bucket_throttled_q[p];
     end
   end

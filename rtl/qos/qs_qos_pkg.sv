@@ -28,7 +28,8 @@ package qs_qos_pkg;
 
   // hammer buckets
   localparam int unsigned HAMMER_W = 16;
-  localparam int unsigned HAMMER_SUM_W = 18;
+  localparam int unsigned HAMMER_LEVEL_W = HAMMER_W + 1;
+  localparam int unsigned HAMMER_SUM_W = HAMMER_W + 3;
   localparam int unsigned REFILL_PERIOD_W = 6;
 
   // admission wait and throttle gap, as wide as their settings

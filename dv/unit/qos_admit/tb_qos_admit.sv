@@ -1,11 +1,24 @@
+// model integers use only some of their bits
+/* verilator lint_off UNUSEDSIGNAL */
 module tb_qos_admit;
   import qs_pkg::*;
 
-  localparam int unsigned NUM_QUEUES = 2;
-  localparam int unsigned NUM_REQ = NUM_QUEUES * NUM_SRC;
-  localparam int unsigned NUM_EPOCHS = 12;
-  localparam int unsigned EPOCH_CYCLES = 30000;
-  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int NUM_QUEUES = 2;
+  localparam int NUM_REQ = NUM_QUEUES * NUM_SRC;
+  localparam int HIST = 8;
+  localparam int LEVEL_MAX = 32767;
+  localparam int LEVEL_MIN = -32768;
+  localparam int HAMMER_RESET = 65535;
+  localparam int WAIT_MAX = 65535;
+  localparam longint WATCHDOG_CYCLES = 64'd4000000;
+
+  // tiers as the specification orders them, higher wins
+  localparam int T_ESCALATED = 9;
+  localparam int T_HIGH = 8;
+  localparam int T_NORMAL = 7;
+  localparam int T_LOW = 6;
+  localparam int T_SCRUB = 5;
+  localparam int T_OUT_TOP = 4;
 
   logic clk;
   logic rst_n;
@@ -28,6 +41,8 @@ module tb_qos_admit;
   qs_service_t [NUM_SC-1:0] sc_qa_service;
   logic [NUM_SC-1:0] sc_qa_hold;
   logic qa_reg_idle;
+  logic [NUM_PORTS-1:0] qa_reg_throttled;
+  logic [NUM_PORTS-1:0] qa_reg_in_profile;
 
   qs_qos_admit u_dut (
       .clk               (clk),
@@ -50,233 +65,518 @@ module tb_qos_admit;
       .sc_qa_retire      (sc_qa_retire),
       .sc_qa_service     (sc_qa_service),
       .sc_qa_hold        (sc_qa_hold),
-      .qa_reg_idle       (qa_reg_idle)
+      .qa_reg_idle       (qa_reg_idle),
+      .qa_reg_throttled  (qa_reg_throttled),
+      .qa_reg_in_profile (qa_reg_in_profile)
   );
 
-  int unsigned seed;
-  longint unsigned cycle;
-  bit in_reset;
-  bit traffic_on;
-  bit drain;
-  int unsigned request_percent[NUM_REQ];
-  int unsigned retire_percent;
-  int unsigned hold_percent;
+  typedef struct {
+    int src;
+    bit is_write;
+    longint ready_at;
+    bit hammer;
+  } entry_t;
 
-  // model
-  int unsigned depth[NUM_QUEUES];
-  int unsigned reserve[NUM_QUEUES][NUM_SRC];
-  int unsigned occ[NUM_SC][NUM_QUEUES][NUM_SRC];
-  int unsigned fresh[NUM_SC][NUM_QUEUES][NUM_SRC];
-  int unsigned waited[NUM_SC][NUM_REQ];
+  int unsigned seed;
+  longint cycle;
+  longint n;
+  bit in_reset;
+
+  // stimulus knobs
+  int request_percent[NUM_SC][NUM_QUEUES][NUM_SRC];
+  int serve_percent;
+  int act_percent[NUM_SRC];
+  int rfm_every[NUM_SRC];
+  int rfm_cycles;
+  bit random_reports;
+  int urgent_percent;
+  int hold_percent;
+  int second_retire_percent;
+
+  // tb queue contents, for the service model
+  entry_t queued[NUM_SC][$];
+  int rfm_count[NUM_SRC];
+
+  // model state
+  int depth[NUM_QUEUES];
+  int occ[NUM_SC][NUM_QUEUES][NUM_SRC];
+  longint level[NUM_SRC];
+  int hammer[NUM_PORTS];
+  bit throttled[NUM_PORTS];
+  bit in_profile[NUM_SRC];
+  int src_tier[NUM_SRC];
+  int wait_count[NUM_SC][NUM_QUEUES][NUM_SRC];
+  bit escalated[NUM_SC][NUM_QUEUES][NUM_SRC];
+  int gap[NUM_PORTS];
+  int turn_sc[NUM_PORTS];
+  bit hold_seen;
+  int reserve_seen[NUM_QUEUES][NUM_SRC];
+  qs_service_t [NUM_SC-1:0] service_hist[HIST];
+  bit active_hist[HIST][NUM_SRC];
+  qs_cfg_t cfg_hist[HIST];
   bit exp_insert_valid[NUM_SC];
   qs_line_req_t exp_insert[NUM_SC];
   bit exp_idle;
-  int unsigned inserts;
-  int unsigned shared_inserts;
-  int unsigned reserve_inserts;
-  int unsigned full_cycles;
-  int unsigned max_wait;
+  int passed_over[NUM_SC][NUM_REQ];
+
+  // measurements
+  longint served[NUM_SRC];
+  longint admitted[NUM_SRC];
+  longint last_admit[NUM_PORTS];
+  int max_admit_wait[NUM_SRC];
+  longint admissions;
+  longint busy_sc_cycles;
+  longint decided_by_class;
+  longint decided_by_profile;
+  longint decided_by_level;
+  longint decided_by_escalation;
+  longint throttle_blocked;
+  longint throttle_rises;
+  longint throttle_falls;
+  longint urgent_inserts;
+  longint reserve_only_cycles;
+  longint out_of_profile_cycles[NUM_PORTS];
+  longint throttled_cycles[NUM_PORTS];
 
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
   end
 
-  function automatic int unsigned total(int unsigned sc, int unsigned q);
-    int unsigned sum;
-    sum = 0;
+  // requester access
+  function automatic bit in_valid(int sc, int q, int s);
+    if (s == int'(SRC_RAS)) return (q == 0) ? ras_qa_rd_valid[sc] : ras_qa_wr_valid[sc];
+    return (q == 0) ? hp_qa_rd_valid[s][sc] : hp_qa_wr_valid[s][sc];
+  endfunction
+
+  function automatic bit in_ready(int sc, int q, int s);
+    if (s == int'(SRC_RAS)) return (q == 0) ? ras_qa_rd_ready[sc] : ras_qa_wr_ready[sc];
+    return (q == 0) ? hp_qa_rd_ready[s][sc] : hp_qa_wr_ready[s][sc];
+  endfunction
+
+  function automatic qs_line_req_t in_req(int sc, int q, int s);
+    if (s == int'(SRC_RAS)) return (q == 0) ? ras_qa_rd_req[sc] : ras_qa_wr_req[sc];
+    return (q == 0) ? hp_qa_rd_req[s][sc] : hp_qa_wr_req[s][sc];
+  endfunction
+
+  function automatic int weight_of(qs_cfg_t c, int s);
+    if (s == int'(SRC_RAS)) return int'(c.qos.scrub_weight);
+    return int'(c.qos.port[s].weight);
+  endfunction
+
+  function automatic int reserve_of(qs_cfg_t c, int q, int s);
+    if (s == int'(SRC_RAS)) return (q == 0) ? int'(c.qos.ras_rsv_rd) : int'(c.qos.ras_rsv_wr);
+    return (q == 0) ? int'(c.qos.port[s].rsv_rd) : int'(c.qos.port[s].rsv_wr);
+  endfunction
+
+  function automatic int total(int sc, int q);
+    int sum = 0;
     for (int s = 0; s < NUM_SRC; s++) sum += occ[sc][q][s];
     return sum;
   endfunction
 
-  function automatic int unsigned shared_used(int unsigned sc, int unsigned q);
-    int unsigned sum;
-    sum = 0;
-    for (int s = 0; s < NUM_SRC; s++) if (occ[sc][q][s] > reserve[q][s]) sum += occ[sc][q][s] - reserve[q][s];
+  function automatic int shared_used(int sc, int q);
+    int sum = 0;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      if (occ[sc][q][s] > reserve_seen[q][s]) sum += occ[sc][q][s] - reserve_seen[q][s];
+    end
     return sum;
   endfunction
 
-  function automatic int unsigned shared_size(int unsigned q);
-    int unsigned sum;
-    sum = 0;
-    for (int s = 0; s < NUM_SRC; s++) sum += reserve[q][s];
+  function automatic int shared_size(int q);
+    int sum = 0;
+    for (int s = 0; s < NUM_SRC; s++) sum += reserve_seen[q][s];
     return (sum >= depth[q]) ? 0 : depth[q] - sum;
   endfunction
 
-  function automatic bit input_valid(int unsigned sc, int unsigned q, int unsigned s);
-    if (s == SRC_RAS) return (q == 0) ? ras_qa_rd_valid[sc] : ras_qa_wr_valid[sc];
-    return (q == 0) ? hp_qa_rd_valid[s][sc] : hp_qa_wr_valid[s][sc];
-  endfunction
-
-  function automatic bit input_ready(int unsigned sc, int unsigned q, int unsigned s);
-    if (s == SRC_RAS) return (q == 0) ? ras_qa_rd_ready[sc] : ras_qa_wr_ready[sc];
-    return (q == 0) ? hp_qa_rd_ready[s][sc] : hp_qa_wr_ready[s][sc];
-  endfunction
-
-  function automatic qs_line_req_t input_req(int unsigned sc, int unsigned q, int unsigned s);
-    if (s == SRC_RAS) return (q == 0) ? ras_qa_rd_req[sc] : ras_qa_wr_req[sc];
-    return (q == 0) ? hp_qa_rd_req[s][sc] : hp_qa_wr_req[s][sc];
-  endfunction
-
-  // the rule under test, from the model's own occupancy
-  function automatic bit eligible(int unsigned sc, int unsigned q, int unsigned s);
+  // room and hold, before throttling
+  function automatic bit open_at(int sc, int q, int s);
+    if (n < 1 || !in_valid(sc, q, s)) return 1'b0;
     if (sc_qa_hold[sc]) return 1'b0;
-    if (s != SRC_RAS && cfg.hold) return 1'b0;
+    if (s != int'(SRC_RAS) && hold_seen) return 1'b0;
     if (total(sc, q) >= depth[q]) return 1'b0;
-    return (occ[sc][q][s] < reserve[q][s]) || (shared_used(sc, q) < shared_size(q));
+    return (occ[sc][q][s] < reserve_seen[q][s]) || (shared_used(sc, q) < shared_size(q));
   endfunction
 
-  function automatic qs_line_req_t random_req();
-    qs_line_req_t req;
-    req = qs_line_req_t'({$urandom(), $urandom()});
-    return req;
+  function automatic bit port_wants(int sc, int p);
+    return open_at(sc, 0, p) || open_at(sc, 1, p);
   endfunction
 
-  task automatic pick_config();
-    int unsigned budget;
-    cfg = '0;
-    depth[0] = RQ_DEPTH;
-    depth[1] = WQ_DEPTH;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      budget = depth[q] - $urandom_range(1, 8);
-      for (int s = 0; s < NUM_SRC; s++) begin
-        reserve[q][s] = $urandom_range(0, 31);
-        if ($urandom_range(0, 3) == 0) reserve[q][s] = 0;
-        if (reserve[q][s] > budget) reserve[q][s] = budget;
-        budget -= reserve[q][s];
-      end
-    end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      cfg.qos.port[p].rsv_rd = 5'(reserve[0][p]);
-      cfg.qos.port[p].rsv_wr = 5'(reserve[1][p]);
-      cfg.qos.port[p].cls = qs_class_e'($urandom_range(1, 3));
-      cfg.qos.port[p].weight = 4'($urandom());
-    end
-    cfg.qos.ras_rsv_rd = 5'(reserve[0][SRC_RAS]);
-    cfg.qos.ras_rsv_wr = 5'(reserve[1][SRC_RAS]);
-    for (int r = 0; r < NUM_REQ; r++) request_percent[r] = $urandom_range(0, 3) == 0 ? 100 : $urandom_range(5, 60);
-    retire_percent = $urandom_range(5, 60);
-    hold_percent = $urandom_range(0, 1) * 3;
-  endtask
+  function automatic bit eligible_at(int sc, int q, int s);
+    if (!open_at(sc, q, s)) return 1'b0;
+    if (s == int'(SRC_RAS) || !throttled[s]) return 1'b1;
+    if (gap[s] != 0) return 1'b0;
+    if (turn_sc[s] != sc && port_wants(1 - sc, s)) return 1'b0;
+    return 1'b1;
+  endfunction
 
-  task automatic clear_model();
+  function automatic int class_tier(qs_class_e cls);
+    case (cls)
+      CLS_HIGH: return T_HIGH;
+      CLS_NORMAL: return T_NORMAL;
+      default: return T_LOW;
+    endcase
+  endfunction
+
+  function automatic bit req_escalated(int sc, int q, int s);
+    return escalated[sc][q][s] || in_req(sc, q, s).urgent;
+  endfunction
+
+  function automatic int tier_at(int sc, int q, int s);
+    return req_escalated(sc, q, s) ? T_ESCALATED : src_tier[s];
+  endfunction
+
+  task automatic model_reset();
     for (int sc = 0; sc < NUM_SC; sc++) begin
       exp_insert_valid[sc] = 1'b0;
-      for (int q = 0; q < NUM_QUEUES; q++) for (int s = 0; s < NUM_SRC; s++) fresh[sc][q][s] = 0;
-      for (int q = 0; q < NUM_QUEUES; q++) for (int s = 0; s < NUM_SRC; s++) occ[sc][q][s] = 0;
-      for (int r = 0; r < NUM_REQ; r++) waited[sc][r] = 0;
+      queued[sc].delete();
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        for (int s = 0; s < NUM_SRC; s++) begin
+          occ[sc][q][s] = 0;
+          wait_count[sc][q][s] = 0;
+          escalated[sc][q][s] = 1'b0;
+        end
+      end
+      for (int r = 0; r < NUM_REQ; r++) passed_over[sc][r] = 0;
     end
+    for (int s = 0; s < NUM_SRC; s++) begin
+      level[s] = 0;
+      in_profile[s] = 1'b1;
+      src_tier[s] = 0;
+      rfm_count[s] = 0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      hammer[p] = HAMMER_RESET;
+      throttled[p] = 1'b0;
+      gap[p] = 0;
+      turn_sc[p] = 0;
+      last_admit[p] = -1000000;
+    end
+    for (int h = 0; h < HIST; h++) begin
+      service_hist[h] = '0;
+      cfg_hist[h] = cfg;
+      for (int s = 0; s < NUM_SRC; s++) active_hist[h][s] = 1'b0;
+    end
+    hold_seen = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) for (int s = 0; s < NUM_SRC; s++) reserve_seen[q][s] = 0;
     exp_idle = 1'b0;
   endtask
 
-  task automatic check_cycle();
-    int unsigned grants;
-    bit any_eligible;
-    bit any_valid;
-    bit el[NUM_QUEUES][NUM_SRC];
-    int unsigned gq;
-    int unsigned gs;
-    qs_line_req_t req;
-    bit all_zero;
+  task automatic clear_measurements();
+    for (int s = 0; s < NUM_SRC; s++) begin
+      served[s] = 0;
+      admitted[s] = 0;
+      max_admit_wait[s] = 0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      out_of_profile_cycles[p] = 0;
+      throttled_cycles[p] = 0;
+    end
+    admissions = 0;
+    busy_sc_cycles = 0;
+  endtask
 
-    if (qa_reg_idle !== exp_idle) $fatal(1, "cycle %0d: qa_reg_idle %0d, expected %0d", cycle, qa_reg_idle, exp_idle);
+  // cost of one subchannel's report for source s
+  function automatic longint report_cost(qs_service_t r, int s, qs_cfg_t c, bit hammer_only);
+    longint cost = 0;
+    if (r.act_valid && int'(r.act_src) == s) cost += c.qos.act_cost;
+    if (r.rfm_valid && int'(r.rfm_src) == s) cost += r.rfm_cycles;
+    if (hammer_only) return cost;
+    if (r.cas_valid && int'(r.cas_src) == s) cost += 1;
+    if (r.turn_valid && int'(r.turn_src) == s) cost += r.turn_cycles;
+    return cost;
+  endfunction
+
+  // levels and flags from cycle n to n + 1
+  task automatic advance_buckets();
+    qs_service_t [NUM_SC-1:0] report;
+    qs_cfg_t price_cfg;
+    qs_cfg_t now_cfg;
+    longint cost[NUM_SRC];
+    longint cost_total;
+    longint weight_sum;
+    longint hammer_charge[NUM_PORTS];
+    longint sum;
+    int rank;
+    int recover;
+    int refill;
+    bit next_throttled[NUM_PORTS];
+
+    now_cfg = cfg_hist[n%HIST];
+
+    // flags seen in n + 1 come from the levels of n
+    for (int s = 0; s < NUM_SRC; s++) begin
+      rank = 0;
+      for (int o = 0; o < NUM_SRC; o++) if (level[o] > level[s]) rank++;
+      in_profile[s] = (level[s] >= 0);
+      if (!in_profile[s]) src_tier[s] = T_OUT_TOP - rank;
+      else if (s == int'(SRC_RAS)) src_tier[s] = T_SCRUB;
+      else src_tier[s] = class_tier(now_cfg.qos.port[s].cls);
+    end
+    recover = (int'(now_cfg.qos.hammer_budget) + 3) / 4;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (now_cfg.qos.hammer_budget == 0) next_throttled[p] = 1'b0;
+      else if (hammer[p] <= 0) next_throttled[p] = 1'b1;
+      else if (hammer[p] >= recover) next_throttled[p] = 1'b0;
+      else next_throttled[p] = throttled[p];
+      if (next_throttled[p] && !throttled[p]) throttle_rises++;
+      if (!next_throttled[p] && throttled[p]) throttle_falls++;
+      throttled[p] = next_throttled[p];
+    end
+
+    // the report of n - 3, priced with the settings of n - 2 among the sources
+    // active in n - 3
+    for (int s = 0; s < NUM_SRC; s++) cost[s] = 0;
+    for (int p = 0; p < NUM_PORTS; p++) hammer_charge[p] = 0;
+    cost_total = 0;
+    weight_sum = 0;
+    if (n >= 3) begin
+      report = service_hist[(n-3)%HIST];
+      price_cfg = cfg_hist[(n-2)%HIST];
+      for (int sc = 0; sc < NUM_SC; sc++) begin
+        for (int s = 0; s < NUM_SRC; s++) begin
+          cost[s] += report_cost(report[sc], s, price_cfg, 1'b0);
+          if (s < NUM_PORTS) hammer_charge[s] += report_cost(report[sc], s, price_cfg, 1'b1);
+        end
+      end
+      for (int s = 0; s < NUM_SRC; s++) begin
+        cost_total += cost[s];
+        if (active_hist[(n-3)%HIST][s]) weight_sum += weight_of(price_cfg, s);
+      end
+      for (int s = 0; s < NUM_SRC; s++) begin
+        sum = level[s] - cost[s] * weight_sum;
+        if (active_hist[(n-3)%HIST][s]) sum += weight_of(price_cfg, s) * cost_total;
+        if (sum > LEVEL_MAX) sum = LEVEL_MAX;
+        if (sum < LEVEL_MIN) sum = LEVEL_MIN;
+        level[s] = sum;
+      end
+    end
+
+    // hammer levels: refill in every 64th cycle, charge, then clamp
+    refill = ((n % 64) == 63) ? int'(now_cfg.qos.hammer_refill) : 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      sum = longint'(hammer[p]) + refill - hammer_charge[p];
+      if (sum < -longint'(now_cfg.qos.hammer_budget)) sum = -longint'(now_cfg.qos.hammer_budget);
+      if (sum > longint'(now_cfg.qos.hammer_budget)) sum = now_cfg.qos.hammer_budget;
+      hammer[p] = int'(sum);
+    end
+  endtask
+
+  task automatic check_cycle();
+    bit el[NUM_QUEUES][NUM_SRC];
+    bit present[T_ESCALATED+1];
+    int best;
+    int grants;
+    int gq;
+    int gs;
+    int tiers_present;
+    bit lower_present;
+    bit any_valid;
+    bit all_zero;
+    bit admitted_port[NUM_SC][NUM_PORTS];
+    qs_line_req_t req;
+
+    cfg_hist[n%HIST] = cfg;
+
+    // registered outputs
+    if (qa_reg_idle !== exp_idle) $fatal(1, "cycle %0d: qa_reg_idle %0d, expected %0d", n, qa_reg_idle, exp_idle);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (qa_reg_in_profile[p] !== in_profile[p])
+        $fatal(1, "cycle %0d: in_profile[%0d] %0d, model %0d (level %0d)", n, p, qa_reg_in_profile[p], in_profile[p], level[p]);
+      if (qa_reg_throttled[p] !== throttled[p])
+        $fatal(1, "cycle %0d: throttled[%0d] %0d, model %0d (hammer %0d)", n, p, qa_reg_throttled[p], throttled[p], hammer[p]);
+      if (!in_profile[p]) out_of_profile_cycles[p]++;
+      if (throttled[p]) throttled_cycles[p]++;
+    end
+
     any_valid = 1'b0;
     all_zero = 1'b1;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      if (qa_sc_insert_valid[sc] !== exp_insert_valid[sc]) $fatal(1, "cycle %0d sc %0d: insert valid wrong", n, sc);
+      if (exp_insert_valid[sc] && qa_sc_insert[sc] !== exp_insert[sc])
+        $fatal(1, "cycle %0d sc %0d: insert %h, expected %h", n, sc, qa_sc_insert[sc], exp_insert[sc]);
+      if (exp_insert_valid[sc]) begin
+        if (exp_insert[sc].urgent) urgent_inserts++;
+        queued[sc].push_back('{src: int'(exp_insert[sc].src), is_write: exp_insert[sc].is_write,
+                               ready_at: n + 1, hammer: 1'b0});
+      end
+      for (int p = 0; p < NUM_PORTS; p++) admitted_port[sc][p] = 1'b0;
+    end
 
     for (int sc = 0; sc < NUM_SC; sc++) begin
-      // insert registered from the previous grant
-      if (qa_sc_insert_valid[sc] !== exp_insert_valid[sc]) $fatal(1, "cycle %0d sc %0d: insert valid wrong", cycle, sc);
-      if (exp_insert_valid[sc] && qa_sc_insert[sc] !== exp_insert[sc]) begin
-        $fatal(1, "cycle %0d sc %0d: insert %h, expected %h", cycle, sc, qa_sc_insert[sc], exp_insert[sc]);
-      end
-
-      // grant against the model
+      for (int t = 0; t <= T_ESCALATED; t++) present[t] = 1'b0;
       grants = 0;
-      any_eligible = 1'b0;
       gq = 0;
       gs = 0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         for (int s = 0; s < NUM_SRC; s++) begin
-          el[q][s] = input_valid(sc, q, s) && eligible(sc, q, s);
-          if (input_valid(sc, q, s)) any_valid = 1'b1;
-          if (el[q][s]) any_eligible = 1'b1;
-          if (input_ready(sc, q, s)) begin
-            if (!input_valid(sc, q, s)) $fatal(1, "cycle %0d sc %0d: ready without valid (q %0d src %0d)", cycle, sc, q, s);
-            if (!el[q][s]) $fatal(1, "cycle %0d sc %0d: q %0d src %0d admitted while not eligible", cycle, sc, q, s);
+          el[q][s] = eligible_at(sc, q, s);
+          if (in_valid(sc, q, s)) any_valid = 1'b1;
+          if (el[q][s]) present[tier_at(sc, q, s)] = 1'b1;
+          if (open_at(sc, q, s) && !el[q][s]) throttle_blocked++;
+          if (in_ready(sc, q, s)) begin
+            if (!in_valid(sc, q, s)) $fatal(1, "cycle %0d sc %0d: ready without valid (q %0d src %0d)", n, sc, q, s);
+            if (!el[q][s]) $fatal(1, "cycle %0d sc %0d: q %0d src %0d admitted while not eligible", n, sc, q, s);
             grants++;
             gq = q;
             gs = s;
           end
-          if (input_valid(sc, q, s) && occ[sc][q][s] < reserve[q][s] && !el[q][s] && !sc_qa_hold[sc]
-              && !(cfg.hold && s != SRC_RAS)) begin
-            $fatal(1, "cycle %0d sc %0d: q %0d src %0d refused within its reserve", cycle, sc, q, s);
-          end
+          if (in_valid(sc, q, s) && n >= 1 && occ[sc][q][s] < reserve_seen[q][s] && !open_at(sc, q, s)
+              && !sc_qa_hold[sc] && !(hold_seen && s != int'(SRC_RAS)) && total(sc, q) < depth[q])
+            $fatal(1, "cycle %0d sc %0d: q %0d src %0d refused within its reserve", n, sc, q, s);
         end
       end
-      if (grants > 1) $fatal(1, "cycle %0d sc %0d: %0d grants", cycle, sc, grants);
-      if (any_eligible && grants == 0) $fatal(1, "cycle %0d sc %0d: eligible requests but no grant", cycle, sc);
+      best = -1;
+      tiers_present = 0;
+      for (int t = 0; t <= T_ESCALATED; t++) begin
+        if (present[t]) begin
+          best = t;
+          tiers_present++;
+        end
+      end
+      if (grants > 1) $fatal(1, "cycle %0d sc %0d: %0d grants", n, sc, grants);
+      if (best >= 0 && grants == 0) $fatal(1, "cycle %0d sc %0d: eligible requests but no grant", n, sc);
+      if (grants == 1 && tier_at(sc, gq, gs) != best)
+        $fatal(1, "cycle %0d sc %0d: granted q %0d src %0d in tier %0d, best tier %0d", n, sc, gq, gs, tier_at(sc, gq, gs), best);
+      if (grants == 1 && tiers_present > 1) begin
+        if (best == T_ESCALATED) decided_by_escalation++;
+        else if (best >= T_SCRUB && (present[T_HIGH] + present[T_NORMAL] + present[T_LOW] + present[T_SCRUB]) > 1)
+          decided_by_class++;
+        else if (best >= T_SCRUB) decided_by_profile++;
+        else decided_by_level++;
+      end
+      if (grants == 1 && shared_used(sc, gq) >= shared_size(gq)) reserve_only_cycles++;
 
-      // round-robin bound
+      // round robin inside the best tier
       for (int q = 0; q < NUM_QUEUES; q++) begin
         for (int s = 0; s < NUM_SRC; s++) begin
-          if (!el[q][s] || input_ready(sc, q, s)) begin
-            waited[sc][q*NUM_SRC+s] = 0;
+          if (!el[q][s] || tier_at(sc, q, s) != best || in_ready(sc, q, s)) begin
+            passed_over[sc][q*NUM_SRC+s] = 0;
           end else begin
-            waited[sc][q*NUM_SRC+s]++;
-            if (waited[sc][q*NUM_SRC+s] > max_wait) max_wait = waited[sc][q*NUM_SRC+s];
-            if (waited[sc][q*NUM_SRC+s] >= NUM_REQ) $fatal(1, "cycle %0d sc %0d: q %0d src %0d passed over %0d times", cycle, sc, q, s, waited[sc][q*NUM_SRC+s]);
+            passed_over[sc][q*NUM_SRC+s]++;
+            if (passed_over[sc][q*NUM_SRC+s] >= NUM_REQ)
+              $fatal(1, "cycle %0d sc %0d: q %0d src %0d passed over %0d times in its tier", n, sc, q, s, passed_over[sc][q*NUM_SRC+s]);
           end
         end
       end
 
-      // occupancy model
+      // expected insert and occupancy
       exp_insert_valid[sc] = (grants == 1);
-      for (int q = 0; q < NUM_QUEUES; q++) for (int s = 0; s < NUM_SRC; s++) fresh[sc][q][s] = 0;
       if (grants == 1) begin
-        req = input_req(sc, gq, gs);
+        req = in_req(sc, gq, gs);
         req.is_write = (gq == 1);
         req.src = SRC_W'(gs);
-        req.urgent = 1'b0;
-        req.cls = (gs == SRC_RAS) ? CLS_SCRUB : cfg.qos.port[gs].cls;
+        req.urgent = req_escalated(sc, gq, gs);
+        req.cls = (gs == int'(SRC_RAS)) ? CLS_SCRUB : cfg.qos.port[gs].cls;
         exp_insert[sc] = req;
-        if (occ[sc][gq][gs] < reserve[gq][gs]) reserve_inserts++;
-        else shared_inserts++;
-        occ[sc][gq][gs]++;
-        fresh[sc][gq][gs] = 1;
-        inserts++;
+        admitted[gs]++;
+        admissions++;
+        if (wait_count[sc][gq][gs] > max_admit_wait[gs]) max_admit_wait[gs] = wait_count[sc][gq][gs];
+        if (gs < NUM_PORTS) admitted_port[sc][gs] = 1'b1;
       end
-      for (int s = 0; s < NUM_SRC; s++) begin
-        if (occ[sc][0][s] < sc_qa_retire[sc].rd_count[s] || occ[sc][1][s] < sc_qa_retire[sc].wr_count[s]) begin
-          $fatal(1, "testbench retired more than it held");
+      if (best >= 0) busy_sc_cycles++;
+    end
+
+    // throttled ports keep their spacing
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (admitted_port[0][p] || admitted_port[1][p]) begin
+        if (throttled[p] && admitted_port[0][p] && admitted_port[1][p])
+          $fatal(1, "cycle %0d: throttled port %0d admitted in both subchannels", n, p);
+        if (throttled[p] && cfg_hist[(n+HIST-1)%HIST].qos.throttle_interval > 1 &&
+            n - last_admit[p] < longint'(cfg_hist[(n+HIST-1)%HIST].qos.throttle_interval))
+          $fatal(1, "cycle %0d: throttled port %0d admitted %0d cycles after the last", n, p, n - last_admit[p]);
+        last_admit[p] = n;
+      end
+    end
+
+    // active sources of this cycle, from valids and the held counts at its start
+    for (int s = 0; s < NUM_SRC; s++) begin
+      active_hist[n%HIST][s] = 1'b0;
+      for (int sc = 0; sc < NUM_SC; sc++) begin
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          if (in_valid(sc, q, s) || occ[sc][q][s] != 0) active_hist[n%HIST][s] = 1'b1;
         end
+      end
+    end
+    service_hist[n%HIST] = sc_qa_service;
+
+    // admission wait and escalation seen next cycle
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        for (int s = 0; s < NUM_SRC; s++) begin
+          if (in_valid(sc, q, s) && !in_ready(sc, q, s)) begin
+            if (wait_count[sc][q][s] < WAIT_MAX) wait_count[sc][q][s]++;
+          end else begin
+            wait_count[sc][q][s] = 0;
+          end
+          escalated[sc][q][s] = (wait_count[sc][q][s] >= int'(cfg.sched.esc_age));
+        end
+      end
+    end
+
+    // throttle gap and subchannel turn
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (admitted_port[0][p] || admitted_port[1][p]) begin
+        gap[p] = (cfg.qos.throttle_interval == 0) ? 0 : int'(cfg.qos.throttle_interval) - 1;
+      end else if (gap[p] != 0) begin
+        gap[p]--;
+      end
+      if (admitted_port[0][p] && !admitted_port[1][p]) turn_sc[p] = 1;
+      else if (admitted_port[1][p] && !admitted_port[0][p]) turn_sc[p] = 0;
+    end
+
+    // occupancy after this cycle's inserts and retire reports
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      if (exp_insert_valid[sc]) occ[sc][exp_insert[sc].is_write][exp_insert[sc].src]++;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (occ[sc][0][s] < int'(sc_qa_retire[sc].rd_count[s]) || occ[sc][1][s] < int'(sc_qa_retire[sc].wr_count[s]))
+          $fatal(1, "testbench retired more than it held");
         occ[sc][0][s] -= sc_qa_retire[sc].rd_count[s];
         occ[sc][1][s] -= sc_qa_retire[sc].wr_count[s];
       end
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (total(sc, q) > depth[q]) $fatal(1, "cycle %0d sc %0d: queue %0d overfilled to %0d", cycle, sc, q, total(sc, q));
-        if (total(sc, q) == depth[q]) full_cycles++;
+        if (total(sc, q) > depth[q]) $fatal(1, "cycle %0d sc %0d: queue %0d overfilled", n, sc, q);
         if (total(sc, q) != 0) all_zero = 1'b0;
       end
     end
     exp_idle = !any_valid && all_zero;
+
+    // settings registered for next cycle
+    hold_seen = cfg.hold;
+    for (int q = 0; q < NUM_QUEUES; q++) for (int s = 0; s < NUM_SRC; s++) reserve_seen[q][s] = reserve_of(cfg, q, s);
+
+    advance_buckets();
+
+    for (int s = 0; s < NUM_SRC; s++) begin
+      if (sc_qa_service[0].cas_valid && int'(sc_qa_service[0].cas_src) == s) served[s]++;
+      if (sc_qa_service[1].cas_valid && int'(sc_qa_service[1].cas_src) == s) served[s]++;
+    end
   endtask
 
+  function automatic qs_line_req_t random_req();
+    qs_line_req_t req;
+    req = qs_line_req_t'({$urandom(), $urandom()});
+    req.urgent = ($urandom_range(0, 99) < urgent_percent);
+    return req;
+  endfunction
+
+  // service model: each cycle a subchannel may serve one queued entry, which
+  // charges one burst and retires it in the same report
   task automatic drive_inputs();
     qs_retire_t [NUM_SC-1:0] retire;
-    int unsigned count;
-    int unsigned rate;
-    // alternate slow and fast retirement so that queues fill and drain
-    rate = ((cycle / 400) % 2 == 0 && !drain) ? 1 : retire_percent;
+    qs_service_t [NUM_SC-1:0] service;
+    int pick;
+    entry_t e;
+
     for (int sc = 0; sc < NUM_SC; sc++) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         for (int s = 0; s < NUM_SRC; s++) begin
-          // a request stays until it is taken
-          if (input_valid(sc, q, s) && !input_ready(sc, q, s)) continue;
-          if (traffic_on && $urandom_range(0, 99) < request_percent[q*NUM_SRC+s]) begin
-            if (s == SRC_RAS && q == 0) begin
+          if (in_valid(sc, q, s) && !in_ready(sc, q, s)) continue;
+          if ($urandom_range(0, 99) < request_percent[sc][q][s]) begin
+            if (s == int'(SRC_RAS) && q == 0) begin
               ras_qa_rd_valid[sc] <= 1'b1;
               ras_qa_rd_req[sc] <= random_req();
-            end else if (s == SRC_RAS) begin
+            end else if (s == int'(SRC_RAS)) begin
               ras_qa_wr_valid[sc] <= 1'b1;
               ras_qa_wr_req[sc] <= random_req();
             end else if (q == 0) begin
@@ -287,39 +587,86 @@ module tb_qos_admit;
               hp_qa_wr_req[s][sc] <= random_req();
             end
           end else begin
-            if (s == SRC_RAS && q == 0) ras_qa_rd_valid[sc] <= 1'b0;
-            else if (s == SRC_RAS) ras_qa_wr_valid[sc] <= 1'b0;
+            if (s == int'(SRC_RAS) && q == 0) ras_qa_rd_valid[sc] <= 1'b0;
+            else if (s == int'(SRC_RAS)) ras_qa_wr_valid[sc] <= 1'b0;
             else if (q == 0) hp_qa_rd_valid[s][sc] <= 1'b0;
             else hp_qa_wr_valid[s][sc] <= 1'b0;
           end
         end
       end
 
-      // an entry admitted this cycle reaches the queue next cycle and can
-      // retire only after that
       retire[sc] = '0;
-      for (int s = 0; s < NUM_SRC; s++) begin
-        count = occ[sc][0][s] - fresh[sc][0][s];
-        if (count > 3) count = 3;
-        if ($urandom_range(0, 99) < rate) retire[sc].rd_count[s] = 2'($urandom_range(0, count));
-        count = occ[sc][1][s] - fresh[sc][1][s];
-        if (count > 3) count = 3;
-        if ($urandom_range(0, 99) < rate) retire[sc].wr_count[s] = 2'($urandom_range(0, count));
+      service[sc] = '0;
+      if (queued[sc].size() != 0 && $urandom_range(0, 99) < serve_percent) begin
+        pick = $urandom_range(0, queued[sc].size() - 1);
+        e = queued[sc][pick];
+        if (e.ready_at <= n) begin
+          queued[sc].delete(pick);
+          service[sc].cas_valid = 1'b1;
+          service[sc].cas_src = SRC_W'(e.src);
+          if ($urandom_range(0, 99) < act_percent[e.src]) begin
+            service[sc].act_valid = 1'b1;
+            service[sc].act_src = SRC_W'(e.src);
+          end
+          if (rfm_every[e.src] != 0 && ++rfm_count[e.src] >= rfm_every[e.src]) begin
+            rfm_count[e.src] = 0;
+            service[sc].rfm_valid = 1'b1;
+            service[sc].rfm_src = SRC_W'(e.src);
+            service[sc].rfm_cycles = RFM_COST_W'(rfm_cycles);
+          end
+          if (e.is_write) retire[sc].wr_count[e.src] = 2'd1;
+          else retire[sc].rd_count[e.src] = 2'd1;
+        end
       end
-
+      // a second entry may leave without a burst, as a forwarded read does
+      if (queued[sc].size() != 0 && $urandom_range(0, 99) < second_retire_percent) begin
+        e = queued[sc][0];
+        if (e.ready_at <= n && int'(retire[sc].rd_count[e.src]) + int'(retire[sc].wr_count[e.src]) < 2) begin
+          void'(queued[sc].pop_front());
+          if (e.is_write) retire[sc].wr_count[e.src] += 2'd1;
+          else retire[sc].rd_count[e.src] += 2'd1;
+        end
+      end
+      if (random_reports) begin
+        if ($urandom_range(0, 9) == 0) begin
+          service[sc].act_valid = 1'b1;
+          service[sc].act_src = SRC_W'($urandom_range(0, 7));
+        end
+        if ($urandom_range(0, 19) == 0) begin
+          service[sc].turn_valid = 1'b1;
+          service[sc].turn_src = SRC_W'($urandom_range(0, 7));
+          service[sc].turn_cycles = TURN_COST_W'($urandom());
+        end
+        if ($urandom_range(0, 99) == 0) begin
+          service[sc].rfm_valid = 1'b1;
+          service[sc].rfm_src = SRC_W'($urandom_range(0, 7));
+          service[sc].rfm_cycles = RFM_COST_W'($urandom());
+        end
+        if ($urandom_range(0, 99) == 0) begin
+          service[sc].cas_valid = 1'b1;
+          service[sc].cas_src = SRC_W'($urandom_range(5, 7));
+        end
+      end
       if ($urandom_range(0, 999) < hold_percent * 10) sc_qa_hold[sc] <= !sc_qa_hold[sc];
     end
     sc_qa_retire <= retire;
-    sc_qa_service <= qs_service_t'({$urandom(), $urandom()});
+    sc_qa_service <= service;
     if ($urandom_range(0, 999) < hold_percent * 5) cfg.hold <= !cfg.hold;
   endtask
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog expired");
-    if (!in_reset && rst_n) begin
+    if (!rst_n && cycle > 1) begin
+      // nothing is admitted in reset, and the status outputs hold their reset values
+      if (hp_qa_rd_ready !== '0 || hp_qa_wr_ready !== '0 || ras_qa_rd_ready !== '0 || ras_qa_wr_ready !== '0)
+        $fatal(1, "ready in reset");
+      if (qa_sc_insert_valid !== '0 || qa_reg_idle !== 1'b0 || qa_reg_throttled !== '0 || qa_reg_in_profile !== '1)
+        $fatal(1, "status outputs not at reset values in reset");
+    end else if (rst_n && !in_reset) begin
       check_cycle();
       drive_inputs();
+      n++;
     end
   end
 
@@ -337,55 +684,353 @@ module tb_qos_admit;
     sc_qa_hold <= '0;
   endtask
 
-  task automatic do_reset();
+  task automatic default_knobs();
+    for (int sc = 0; sc < NUM_SC; sc++)
+      for (int q = 0; q < NUM_QUEUES; q++) for (int s = 0; s < NUM_SRC; s++) request_percent[sc][q][s] = 0;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      act_percent[s] = 0;
+      rfm_every[s] = 0;
+    end
+    rfm_cycles = 0;
+    serve_percent = 100;
+    random_reports = 1'b0;
+    urgent_percent = 0;
+    hold_percent = 0;
+    second_retire_percent = 0;
+  endtask
+
+  function automatic qs_cfg_t base_cfg();
+    qs_cfg_t c;
+    c = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      c.qos.port[p].weight = 4'd1;
+      c.qos.port[p].cls = CLS_NORMAL;
+      c.qos.port[p].rsv_rd = 5'd4;
+      c.qos.port[p].rsv_wr = 5'd4;
+    end
+    c.qos.ras_rsv_rd = 5'd2;
+    c.qos.ras_rsv_wr = 5'd2;
+    c.qos.scrub_weight = 4'd1;
+    c.qos.act_cost = 8'd2;
+    c.qos.hammer_budget = 16'd0;
+    c.qos.hammer_refill = 8'd16;
+    c.qos.throttle_interval = 16'd16;
+    c.sched.esc_age = 16'hffff;
+    return c;
+  endfunction
+
+  function automatic qs_cfg_t random_cfg();
+    qs_cfg_t c;
+    int budget;
+    int r;
+    c = base_cfg();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      budget = depth[q] - $urandom_range(1, 8);
+      for (int s = 0; s < NUM_SRC; s++) begin
+        r = $urandom_range(0, 31);
+        if ($urandom_range(0, 3) == 0) r = 0;
+        if (r > budget) r = budget;
+        budget -= r;
+        if (s == int'(SRC_RAS) && q == 0) c.qos.ras_rsv_rd = 5'(r);
+        else if (s == int'(SRC_RAS)) c.qos.ras_rsv_wr = 5'(r);
+        else if (q == 0) c.qos.port[s].rsv_rd = 5'(r);
+        else c.qos.port[s].rsv_wr = 5'(r);
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      c.qos.port[p].cls = qs_class_e'($urandom_range(0, 3));
+      c.qos.port[p].weight = 4'($urandom());
+    end
+    c.qos.scrub_weight = 4'($urandom());
+    c.qos.act_cost = 8'($urandom());
+    c.qos.hammer_budget = ($urandom_range(0, 3) == 0) ? 16'd0 : 16'($urandom_range(1, 2000));
+    c.qos.hammer_refill = 8'($urandom());
+    c.qos.throttle_interval = 16'($urandom_range(0, 40));
+    c.sched.esc_age = ($urandom_range(0, 3) == 0) ? 16'($urandom()) : 16'($urandom_range(0, 300));
+    return c;
+  endfunction
+
+  // reset at a negedge, optionally in the middle of traffic
+  task automatic do_reset(qs_cfg_t c);
     in_reset = 1'b1;
     @(negedge clk);
     rst_n = 1'b0;
     idle_inputs();
-    clear_model();
-    pick_config();
+    cfg = c;
     repeat ($urandom_range(1, 4)) @(negedge clk);
+    model_reset();
+    n = 0;
     rst_n = 1'b1;
     in_reset = 1'b0;
+  endtask
+
+  task automatic saturate_reads(int p, int percent);
+    for (int sc = 0; sc < NUM_SC; sc++) request_percent[sc][0][p] = percent;
+  endtask
+
+  function automatic real fraction(int p, int weights[NUM_PORTS]);
+    longint all = 0;
+    for (int s = 0; s < NUM_PORTS; s++) all += served[s];
+    return (all == 0) ? 0.0 : real'(served[p]) / real'(all);
+  endfunction
+
+  // delivered shares against the weights, each within 5% of its share
+  task automatic check_shares(string name, int weights[NUM_PORTS]);
+    int sum = 0;
+    real want;
+    real got;
+    for (int p = 0; p < NUM_PORTS; p++) sum += weights[p];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      want = real'(weights[p]) / real'(sum);
+      got = fraction(p, weights);
+      $display("%s: port %0d served %0d, share %.4f, configured %.4f", name, p, served[p], got, want);
+      if (got < want * 0.95 || got > want * 1.05) $fatal(1, "%s: port %0d share %.4f outside 5%% of %.4f", name, p, got, want);
+    end
+  endtask
+
+  // random settings, traffic, reports, holds and resets in mid-traffic
+  task automatic test_random(int epochs, int cycles);
+    for (int epoch = 0; epoch < epochs; epoch++) begin
+      default_knobs();
+      for (int sc = 0; sc < NUM_SC; sc++)
+        for (int q = 0; q < NUM_QUEUES; q++)
+          for (int s = 0; s < NUM_SRC; s++)
+            request_percent[sc][q][s] = ($urandom_range(0, 3) == 0) ? 100 : $urandom_range(0, 60);
+      serve_percent = $urandom_range(40, 100);
+      for (int s = 0; s < NUM_SRC; s++) act_percent[s] = $urandom_range(0, 100);
+      rfm_every[0] = $urandom_range(0, 20);
+      rfm_cycles = $urandom_range(0, 255);
+      random_reports = 1'b1;
+      urgent_percent = $urandom_range(0, 2);
+      hold_percent = $urandom_range(0, 1) * 3;
+      second_retire_percent = $urandom_range(0, 20);
+      do_reset(random_cfg());
+      repeat ($urandom_range(cycles / 2, cycles)) @(negedge clk);
+      // settings written while traffic runs
+      if (epoch % 2 == 1) begin
+        cfg.qos.port[$urandom_range(0, 3)].weight <= 4'($urandom());
+        cfg.qos.port[$urandom_range(0, 3)].cls <= qs_class_e'($urandom_range(1, 3));
+        cfg.qos.act_cost <= 8'($urandom());
+        cfg.qos.hammer_budget <= 16'($urandom_range(0, 600));
+        cfg.sched.esc_age <= 16'($urandom_range(0, 200));
+        repeat (cycles / 2) @(negedge clk);
+      end
+    end
+    if (decided_by_level == 0 || decided_by_profile == 0 || decided_by_class == 0 || decided_by_escalation == 0)
+      $fatal(1, "random traffic missed a decision kind: level %0d profile %0d class %0d escalation %0d",
+             decided_by_level, decided_by_profile, decided_by_class, decided_by_escalation);
+  endtask
+
+  // weights 4:2:1:1 with every port saturating, then changed at run time
+  task automatic test_shares();
+    int weights[NUM_PORTS];
+    qs_cfg_t c;
+    default_knobs();
+    for (int p = 0; p < NUM_PORTS; p++) saturate_reads(p, 100);
+    c = base_cfg();
+    weights = '{4, 2, 1, 1};
+    for (int p = 0; p < NUM_PORTS; p++) c.qos.port[p].weight = 4'(weights[p]);
+    do_reset(c);
+    repeat (20000) @(negedge clk);
+    clear_measurements();
+    repeat (100000) @(negedge clk);
+    check_shares("shares 4:2:1:1", weights);
+
+    weights = '{1, 1, 2, 4};
+    for (int p = 0; p < NUM_PORTS; p++) cfg.qos.port[p].weight = 4'(weights[p]);
+    repeat (20000) @(negedge clk);
+    clear_measurements();
+    repeat (100000) @(negedge clk);
+    check_shares("shares after a change to 1:1:2:4", weights);
+  endtask
+
+  // a port idle for a long time returns with no credit beyond its share
+  task automatic test_idle_return();
+    int weights[NUM_PORTS];
+    qs_cfg_t c;
+    longint first_bursts;
+    default_knobs();
+    for (int p = 0; p < NUM_PORTS; p++) saturate_reads(p, 100);
+    c = base_cfg();
+    weights = '{4, 2, 1, 1};
+    for (int p = 0; p < NUM_PORTS; p++) c.qos.port[p].weight = 4'(weights[p]);
+    do_reset(c);
+    repeat (20000) @(negedge clk);
+    saturate_reads(0, 0);
+    repeat (360000) @(negedge clk);
+    saturate_reads(0, 100);
+    clear_measurements();
+    repeat (2000) @(negedge clk);
+    first_bursts = served[0];
+    $display("idle return: port 0 served %0d of the first 4000 bursts after its return", first_bursts);
+    repeat (48000) @(negedge clk);
+    check_shares("shares from the return of an idle port", weights);
+  endtask
+
+  // classes in profile, and a high-class port that exceeds its share
+  task automatic test_classes();
+    qs_cfg_t c;
+    default_knobs();
+    c = base_cfg();
+    c.qos.port[0].cls = CLS_HIGH;
+    c.qos.port[0].weight = 4'd4;
+    c.qos.port[1].cls = CLS_NORMAL;
+    c.qos.port[2].cls = CLS_LOW;
+    c.qos.port[3].cls = CLS_LOW;
+    saturate_reads(0, 10);
+    for (int p = 1; p < NUM_PORTS; p++) saturate_reads(p, 100);
+    do_reset(c);
+    repeat (20000) @(negedge clk);
+    clear_measurements();
+    repeat (40000) @(negedge clk);
+    $display("classes: light high-class port waited at most %0d cycles at admission", max_admit_wait[0]);
+    if (max_admit_wait[0] > 2) $fatal(1, "classes: in-profile high-class port waited %0d cycles", max_admit_wait[0]);
+
+    // the high-class port now saturates and falls out of profile
+    saturate_reads(0, 100);
+    repeat (20000) @(negedge clk);
+    clear_measurements();
+    repeat (60000) @(negedge clk);
+    if (out_of_profile_cycles[0] == 0) $fatal(1, "classes: saturating high-class port never left its profile");
+    check_shares("shares of a saturating high-class port", '{4, 1, 1, 1});
+  endtask
+
+  // out of profile work is still admitted when nothing in profile waits
+  task automatic test_work_conserving();
+    qs_cfg_t c;
+    default_knobs();
+    c = base_cfg();
+    c.qos.port[0].weight = 4'd1;
+    c.qos.port[1].weight = 4'd15;
+    c.qos.port[2].weight = 4'd0;
+    saturate_reads(0, 100);
+    saturate_reads(1, 3);
+    do_reset(c);
+    repeat (10000) @(negedge clk);
+    clear_measurements();
+    repeat (40000) @(negedge clk);
+    $display("work conserving: %0d admissions in %0d busy subchannel cycles, port 0 out of profile %0d cycles",
+             admissions, busy_sc_cycles, out_of_profile_cycles[0]);
+    if (out_of_profile_cycles[0] < 1000) $fatal(1, "work conserving: port 0 stayed in profile");
+    if (served[0] < 40000 * 2 * 8 / 10) $fatal(1, "work conserving: port 0 served only %0d bursts", served[0]);
+
+    // a port of weight zero alone gets the whole channel
+    saturate_reads(0, 0);
+    saturate_reads(1, 0);
+    saturate_reads(2, 100);
+    repeat (2000) @(negedge clk);
+    clear_measurements();
+    repeat (20000) @(negedge clk);
+    if (served[2] < 20000 * 2 * 95 / 100) $fatal(1, "work conserving: weight-zero port served only %0d bursts", served[2]);
+  endtask
+
+  // escalation overtakes profile and class
+  task automatic test_escalation();
+    qs_cfg_t c;
+    int esc;
+    default_knobs();
+    c = base_cfg();
+    esc = 64;
+    c.sched.esc_age = 16'(esc);
+    for (int p = 0; p < 3; p++) c.qos.port[p].cls = CLS_HIGH;
+    c.qos.port[3].cls = CLS_LOW;
+    c.qos.port[3].weight = 4'd0;
+    for (int p = 0; p < NUM_PORTS; p++) saturate_reads(p, 100);
+    second_retire_percent = 100;
+    do_reset(c);
+    urgent_inserts = 0;
+    repeat (5000) @(negedge clk);
+    clear_measurements();
+    repeat (40000) @(negedge clk);
+    $display("escalation: weight-zero low port waited at most %0d cycles with esc_age %0d, %0d urgent inserts",
+             max_admit_wait[3], esc, urgent_inserts);
+    if (max_admit_wait[3] > esc + NUM_REQ) $fatal(1, "escalation: port 3 waited %0d cycles", max_admit_wait[3]);
+    if (max_admit_wait[3] < esc || urgent_inserts == 0 || admitted[3] == 0) $fatal(1, "escalation: nothing escalated");
+  endtask
+
+  // a hammering port is throttled and recovers, and the others keep going
+  task automatic test_hammer();
+    qs_cfg_t c;
+    longint rises;
+    longint falls;
+    default_knobs();
+    c = base_cfg();
+    c.qos.hammer_budget = 16'd300;
+    c.qos.hammer_refill = 8'd16;
+    c.qos.throttle_interval = 16'd32;
+    c.qos.act_cost = 8'd2;
+    for (int p = 0; p < NUM_PORTS; p++) saturate_reads(p, 100);
+    act_percent[0] = 100;
+    rfm_every[0] = 8;
+    rfm_cycles = 200;
+    for (int p = 1; p < NUM_PORTS; p++) act_percent[p] = 5;
+    do_reset(c);
+    rises = throttle_rises;
+    repeat (5000) @(negedge clk);
+    clear_measurements();
+    repeat (20000) @(negedge clk);
+    if (throttle_rises == rises || !qa_reg_throttled[0]) $fatal(1, "hammer: port 0 was not throttled");
+    if (qa_reg_throttled[3:1] != '0) $fatal(1, "hammer: a quiet port was throttled");
+    $display("hammer: port 0 admitted %0d lines in 20000 cycles, throttled for %0d, others %0d %0d %0d",
+             admitted[0], throttled_cycles[0], admitted[1], admitted[2], admitted[3]);
+    if (admitted[0] > 20000 * 2 / 4) $fatal(1, "hammer: hammering port admitted %0d lines, above its share", admitted[0]);
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      if (real'(served[p]) < 0.9 * real'(20000 * 2) / 4.0) $fatal(1, "hammer: port %0d served only %0d bursts", p, served[p]);
+    end
+
+    // the hammering stops and the bucket refills past a quarter
+    act_percent[0] = 0;
+    rfm_every[0] = 0;
+    falls = throttle_falls;
+    repeat (2000) @(negedge clk);
+    if (throttle_falls == falls || qa_reg_throttled[0]) $fatal(1, "hammer: port 0 did not recover");
   endtask
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    depth[0] = RQ_DEPTH;
+    depth[1] = WQ_DEPTH;
     cycle = 0;
+    n = 0;
     in_reset = 1'b1;
-    traffic_on = 1'b1;
-    drain = 1'b0;
-    inserts = 0;
-    shared_inserts = 0;
-    reserve_inserts = 0;
-    full_cycles = 0;
-    max_wait = 0;
     rst_n = 1'b0;
     cfg = '0;
+    decided_by_class = 0;
+    decided_by_profile = 0;
+    decided_by_level = 0;
+    decided_by_escalation = 0;
+    throttle_blocked = 0;
+    throttle_rises = 0;
+    throttle_falls = 0;
+    urgent_inserts = 0;
+    reserve_only_cycles = 0;
+    default_knobs();
     idle_inputs();
-    clear_model();
+    model_reset();
+    clear_measurements();
+    repeat (3) @(negedge clk);
 
-    for (int epoch = 0; epoch < NUM_EPOCHS; epoch++) begin
-      do_reset();
-      repeat (EPOCH_CYCLES) @(negedge clk);
-    end
+    test_random(10, 20000);
+    test_shares();
+    test_idle_return();
+    test_classes();
+    test_work_conserving();
+    test_escalation();
+    test_hammer();
 
     // drain to idle
-    traffic_on = 1'b0;
-    retire_percent = 100;
-    drain = 1'b1;
-    hold_percent = 0;
-    sc_qa_hold <= '0;
-    cfg.hold <= 1'b0;
-    repeat (200) @(negedge clk);
+    default_knobs();
+    repeat (400) @(negedge clk);
     if (!qa_reg_idle) $fatal(1, "qa_reg_idle low after draining");
 
-    $display("inserts %0d (%0d within reserve, %0d shared), full-queue cycles %0d, longest wait %0d",
-             inserts, reserve_inserts, shared_inserts, full_cycles, max_wait);
-    if (full_cycles == 0 || inserts < 20000) $fatal(1, "stimulus too weak");
+    $display("decisions: class %0d, profile %0d, level %0d, escalation %0d; throttle blocks %0d, rises %0d, falls %0d; reserve-only grants %0d",
+             decided_by_class, decided_by_profile, decided_by_level, decided_by_escalation, throttle_blocked,
+             throttle_rises, throttle_falls, reserve_only_cycles);
+    if (throttle_blocked == 0 || reserve_only_cycles == 0) $fatal(1, "stimulus too weak");
     $display("TEST PASSED");
     $finish;
   end
 
 endmodule
+/* verilator lint_on UNUSEDSIGNAL */
