@@ -191,8 +191,9 @@ module qs_qos_bucket
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++)
-      hammer_level_q[p] <= HAMMER_LEVEL_W'({HAMMER_W{1'b1}});
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        hammer_level_q[p] <= HAMMER_LEVEL_W'({HAMMER_W{1'b1}});
+      end
     end else begin
       hammer_level_q <= hammer_level_d;
     end
