@@ -109,11 +109,8 @@ module qs_ddrc
   logic         [NUM_SC-1:0] qa_sc_insert_valid;
   qs_line_req_t [NUM_SC-1:0] qa_sc_insert;
   logic                      qa_reg_idle;
-  // QOS_STATUS reads these once the register block takes them
-  /* verilator lint_off UNUSEDSIGNAL */
   logic      [NUM_PORTS-1:0] qa_reg_throttled;
   logic      [NUM_PORTS-1:0] qa_reg_in_profile;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // subchannels
   qs_retire_t     [NUM_SC-1:0] sc_qa_retire;
@@ -141,13 +138,9 @@ module qs_ddrc
   logic [DEV_CNT_W-1:0]                 ras_reg_wb_dropped;
   logic [NUM_IRQ-1:0]                   ras_reg_irq;
 
-  // integration placeholder: driven by admission and the ras manager once merged
-  logic [NUM_PORTS-1:0] qa_reg_throttled;
-  logic [NUM_PORTS-1:0] qa_reg_in_profile;
+  // integration placeholder: driven by the ras manager once merged
   logic [15:0]          ras_reg_scrub_sweeps;
   logic                 ras_reg_scrub_behind;
-  assign qa_reg_throttled = '0;
-  assign qa_reg_in_profile = '0;
   assign ras_reg_scrub_sweeps = '0;
   assign ras_reg_scrub_behind = 1'b0;
 
