@@ -26,7 +26,7 @@ Units
      - ``qs_qos_admit``
      - qa
      - 1
-     - Per-source queue occupancy, reserved and shared entries, one arbiter per subchannel
+     - Share and hammer buckets, billing, per-source queue occupancy, reserved and shared entries, escalation and throttling, one arbiter per subchannel
    * - Command queue
      - ``qs_cmd_queue``
      - cq
@@ -112,7 +112,7 @@ Interfaces with a ready signal use the AXI valid and ready rule. Interfaces with
    * - ``sc_qa_service``
      - sch
      - qa
-     - CAS and ACT issued and the source charged. Not used by admission yet.
+     - Bursts, ACTs, billed turnaround and RFM cycles of the cycle and the source charged for each. Admission registers it before use.
    * - ``sc_qa_hold``
      - ip
      - qa
@@ -256,22 +256,64 @@ Line requests carry class NORMAL from the port. Admission replaces it with the p
 QoS and admission
 -----------------
 
-Admission keeps, per subchannel, the number of read and write entries held by each of its five sources (four ports and the RAS manager) and the total per queue. A shared capacity per queue, the queue depth minus the sum of the reserves, is registered from the configuration.
+``qs_qos_admit`` holds the entry accounting and one arbiter per subchannel, and ``qs_qos_bucket`` holds the share and hammer buckets and turns them into a tier per source. Constants shared by the two are in ``qs_qos_pkg``. Every decision input is a flop, so there is no combinational path from the configuration or from the service reports to a ready.
 
-Each cycle, per subchannel, a round-robin arbiter (``qs_rr_arb``) grants one of ten requesters: the four host read FIFOs, the scrub read, the four host write FIFOs and the write-back. A requester is eligible when all of the following hold:
+Entry accounting
+~~~~~~~~~~~~~~~~
 
-* the subchannel is not held (``sc_qa_hold``), and for a host port ``cfg.hold`` is clear,
+Admission keeps, per subchannel, the number of read and write entries held by each of its five sources (four ports and the RAS manager) and the total per queue. The reserves, the shared capacity per queue (the queue depth minus the sum of the reserves) and CTRL.HOLD are registered from the configuration. A requester is open when all of the following hold:
+
+* the subchannel is not held (``sc_qa_hold``), and for a host port the registered hold is clear,
 * the queue total is below its depth,
 * the source holds fewer entries than its reserve, or the queue's shared use is below the shared capacity.
 
-The grant is the ready of the requester, and the insert is registered, so ``qa_sc_insert`` follows the grant by one cycle. Admission sets the source, the class (the port's programmed class, or SCRUB for the RAS manager) and clears ``urgent``. Retirements arrive one cycle after the command queue retires the entries, so occupancy can read one entry high for a cycle, never low.
+Retirements arrive one cycle after the command queue retires the entries, so occupancy can read one entry high for a cycle, never low.
 
-Share buckets, hammer buckets and throttling, class preference at admission, escalation at admission and service billing are not built. ``sc_qa_service`` and the request fields other than the address, slot and ``full`` are not read. Age escalation is done in the command queue.
+Billing pipeline
+~~~~~~~~~~~~~~~~
+
+``qs_qos_bucket`` registers both subchannels' ``sc_qa_service`` and then works in four stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - 1
+     - Per source, the cost of the report (bursts, ACT_COST per ACT, turnaround and RFM cycles) and its ACT and RFM part for the hammer bucket. The total cost C of the cycle. The weight of each active source and their sum W, from the registered activity flags.
+   * - 2
+     - Earnings w(s) * C (4 x 11 bits) and charges cost(s) * W (11 x 7 bits) into flops.
+   * - 3
+     - Share levels: a 20-bit sum of the 16-bit level, the earning and the negated charge, saturated to 16 bits. Hammer levels: a 19-bit sum of the 17-bit level, the refill and the negated charge, clamped to plus or minus the budget.
+   * - 4
+     - Flags: in profile (sign of the level), throttled (level at or below zero sets it, a quarter of the budget rounded up clears it), and the tier of each source.
+
+The out-of-profile tier needs the order of the five levels. Stage four compares every pair (ten 16-bit comparisons with the sign bit inverted) and counts, for each source, the levels above its own. That count is the source's rank, and equal levels give equal ranks. Doing this once per cycle for five sources keeps level comparisons out of the per-subchannel arbiters, which only see a 4-bit tier.
+
+A source is active when any of its four requesters is valid or any of its four held counts is nonzero, registered once. The refill timer is a free-running 6-bit counter from reset.
+
+Arbitration
+~~~~~~~~~~~
+
+Each requester's tier is 9 when it is escalated, and otherwise the registered tier of its source: 8, 7 and 6 for a port in profile with class high, normal and low, 5 for the RAS manager in profile, and 4 down to 0 for a source out of profile by rank. The eligible requesters mark the tiers present in a 10-bit vector, the highest one is isolated, and the requesters in it drive ``qs_rr_arb``. The arbiter's mask advances on every grant, whatever the tier. The grant is the ready of the requester, and the insert is registered, so ``qa_sc_insert`` follows the grant by one cycle. Admission sets the source, the class (the port's programmed class, or SCRUB for the RAS manager) and ``urgent`` when the request was escalated.
+
+Escalation
+~~~~~~~~~~
+
+Each of the twenty requesters has a 16-bit wait counter that counts while its request waits and clears on a grant or when the request is absent. The escalation flag is registered as the next wait compared with ``esc_age``, so it is ready at the start of the cycle in which the wait reaches the threshold. A request that arrives with ``urgent`` set is escalated at once.
+
+The command queue counts each entry's age in 16 bits, the width of ``esc_age``, and compares the full count, so every programmed ``esc_age`` escalates. The scheduler's summary keeps its 10-bit ``age`` field, which shows the count saturated at 1023.
+
+Throttling
+~~~~~~~~~~
+
+Each port has a 16-bit gap counter, loaded with THROTTLE_INTERVAL minus one on every admission of the port in either subchannel and counted down to zero, and a turn bit that names the subchannel allowed first. A throttled port is eligible only while its gap is zero, and in the subchannel without the turn only when the other subchannel has no open request of the port. The turn moves to the other subchannel whenever only one subchannel admits the port. The gap runs for unthrottled ports as well, so a port that becomes throttled right after an admission waits out the interval.
 
 Command queue
 -------------
 
-The command queue holds a 96-entry read table and a 64-entry write table in flops. Each entry keeps its request (source, class, slot, DRAM address), a state, a row-hit flag, a 10-bit saturating age and its dependency links. The queue also holds a 16-bit merge-slot free map, an eight-entry release FIFO and one forward request register.
+The command queue holds a 96-entry read table and a 64-entry write table in flops. Each entry keeps its request (source, class, slot, DRAM address), a state, a row-hit flag, a 16-bit saturating age and its dependency links. The queue also holds a 16-bit merge-slot free map, an eight-entry release FIFO and one forward request register.
 
 .. list-table::
    :header-rows: 1
@@ -338,8 +380,10 @@ The summary of each entry is registered. It is the state of the entry after this
    * - ``rd_blocked``
      - Read in BLOCKED, or write waiting for linked reads.
    * - ``urgent``
-     - Age at or above ``esc_age``. Because the age saturates at 1023, an ``esc_age`` above 1023 does not escalate.
-   * - ``cls``, ``src``, ``age``, ``addr``
+     - Inserted urgent, or age at or above ``esc_age``. The age is counted in 16 bits, so every ``esc_age`` escalates.
+   * - ``age``
+     - Cycles since insert, saturated at 1023.
+   * - ``cls``, ``src``, ``addr``
      - Copied from the request.
 
 A read-table entry shows ``need_rd`` set while it waits for its RD, so the scheduler's eligibility and pending-read count treat it as a read.
@@ -847,7 +891,7 @@ Each checker is a module in ``rtl/sva``, bound into its unit by a separate bind 
    * - ``qs_host_port_chk``
      - AXI and line-request payloads held until taken, request FIFOs do not overflow, buffer slots taken only while free and read or released only while taken, no ready during reset.
    * - ``qs_qos_admit_chk``
-     - One grant per subchannel and only to a valid requester, insert follows every grant, retirements do not exceed held entries, no insert overfills a queue.
+     - One grant per subchannel and only to a valid requester, insert follows every grant, retirements do not exceed held entries, no insert overfills a queue, a request older than ``esc_age`` is inserted urgent, a throttled port is admitted in one subchannel at a time and not before its interval has passed.
    * - ``qs_cmd_queue_chk``
      - Each CAS, RMW RD, WR, forward and merge done targets an entry in the right state, write order and RMW order per line, write-buffer slots released once and forwarded only while held, fresh slots at insert, no insert into a full table.
    * - ``qs_scheduler_chk``

@@ -371,7 +371,165 @@ A poisoned line carries a fixed pattern added to its check symbols. Its syndrome
 Quality of service
 ------------------
 
-Each port has a class (QOS_PORTp.CLASS) and a weight. Admission inserts at most one request per cycle into each subchannel, and a port always finds its reserved read and write entries (QOS_PORTp.RSV_RD, RSV_WR) free for its own requests, so no port can fill a queue. The following rules bind the share regulation, which is not built yet. Delivered service is counted in data-bus cycles, one per burst plus QOS_COST.ACT_COST per ACT plus the RFM time billed to a port. Tokens earned for each unit of service are shared only among ports that have requests waiting at admission or queued, in proportion to their weights, so a port returning from idle does not carry credit that lets it exceed its share. The data-bus turnaround lost to a write issued outside a write drain, because a read of the same line depends on it, is billed to the port of that read.
+Admission decides which request enters a command queue. In every cycle it inserts at most one request into each subchannel, chosen among ten requesters per subchannel: the read and the write request of each host port, the patrol-scrub read and the write-back of the RAS manager. It keeps one share bucket for each host port and one for the RAS manager, and one hammer bucket for each host port. The share buckets divide the service that the DRAM delivers in proportion to the programmed weights, the hammer buckets limit the row activations and refresh management that a port causes, and age-based escalation bounds the time that any request waits.
+
+Sources and classes
+~~~~~~~~~~~~~~~~~~~
+
+Service reports and queue entries name their source by number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Requests
+     - Class
+     - Weight
+   * - 0 to 3
+     - host port p, reads and writes
+     - QOS_PORTp.CLASS: 1 low, 2 normal, 3 high (0 is served as low)
+     - QOS_PORTp.WEIGHT
+   * - 4
+     - RAS manager, scrub reads and write-backs
+     - scrub, below low
+     - QOS_RAS.SCRUB_WEIGHT
+
+A request inserted into a queue carries its source, the class of its source (scrub for source 4) and an urgent flag.
+
+Cost of service
+~~~~~~~~~~~~~~~
+
+Service is counted in data-bus cycles. Each subchannel reports the service of a cycle on ``sc_qa_service``, and every valid field of a report is billed to the source it names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Report field
+     - Cost
+     - Share bucket
+     - Hammer bucket
+   * - cas_valid, cas_src
+     - 1 per burst
+     - yes
+     - no
+   * - act_valid, act_src
+     - QOS_COST.ACT_COST
+     - yes
+     - yes
+   * - turn_valid, turn_src, turn_cycles
+     - turn_cycles
+     - yes
+     - no
+   * - rfm_valid, rfm_src, rfm_cycles
+     - rfm_cycles
+     - yes
+     - yes
+
+An ACT is billed to the source of the request that caused it. Every RFM is billed to the port with the most ACTs to the covered banks since their last RFM, whichever counter triggered it, so a port that made one ACT to a row whose estimate it inherited is never charged for another port's hammering. The data-bus turnaround lost when a write issues outside a write drain, because a read of the same line waits for it, is billed to the source of that read. Source numbers 5 to 7 are ignored. Source 4 has no hammer bucket, so its ACT and RFM costs reach only its share bucket.
+
+Let cost(s) be the sum over both subchannels of the costs billed to source s in one cycle, and C the sum of cost(s) over the five sources.
+
+Share buckets
+~~~~~~~~~~~~~
+
+A source is active in cycle t when it presents a request at either subchannel in cycle t, or when it holds an entry in either queue at the start of cycle t. Admission counts held entries as the requests it inserted before cycle t minus the retirements reported on ``sc_qa_retire`` before cycle t.
+
+Let A be the set of sources active in cycle t, w(s) the weight of source s, and W the sum of w(s) over A. The report of cycle t changes the level L(s) of every share bucket by
+
+.. code-block:: none
+
+   L(s) = clamp(L(s) + w(s) * C - cost(s) * W, -32768, 32767)    for s in A
+   L(s) = clamp(L(s) - cost(s) * W, -32768, 32767)               for s not in A
+
+Every unit of service therefore earns tokens for the active sources in proportion to their weights, and the source served spends its cost. The level is counted in units of 1/W data-bus cycle, which avoids a divider. An inactive source earns nothing, so a port that returns from idle holds no credit beyond the level it had when it went idle. When W is zero, no bucket changes. A source of weight zero never earns, so it is served only out of profile. A source is in profile while its level is at or above zero, and every level is zero after reset.
+
+Admission order
+~~~~~~~~~~~~~~~
+
+A request is eligible when all of these hold:
+
+* the subchannel is not held (``sc_qa_hold``), and for a host port CTRL.HOLD is clear,
+* the target queue holds fewer entries than its depth (96 reads, 64 writes),
+* its source holds fewer entries of that queue than its reserve (QOS_PORTp.RSV_RD and RSV_WR, QOS_RAS.RSV_RD and RSV_WR), or the entries that all sources hold above their reserves are fewer than the queue depth minus the sum of the reserves,
+* its port is not throttled, or the throttle rule below admits it.
+
+Whenever a request of a subchannel is eligible, exactly one request is admitted into that subchannel in that cycle, so admission is work-conserving. It is taken from the highest tier that holds an eligible request:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tier
+     - Requests
+   * - 1
+     - escalated requests, of any source and profile
+   * - 2
+     - in profile, class high
+   * - 3
+     - in profile, class normal
+   * - 4
+     - in profile, class low
+   * - 5
+     - in profile, scrub (source 4)
+   * - 6 to 10
+     - out of profile, by level: a source whose level is lower than that of k other sources (of all five) is in tier 6 + k
+
+Out of profile the class has no effect, so a high-class port that exceeds its share competes like any other port. Sources with equal levels share a tier. Within a tier the requesters take turns in the order host reads 0 to 3, scrub read, host writes 0 to 3, write-back. The first eligible requester after the one admitted last in that subchannel (in any tier) wins, so a requester that stays eligible in the winning tier is admitted within ten cycles.
+
+A reserve guarantees entries, not bandwidth. A source below its reserve is always eligible unless the subchannel or the host ports are held or the port is throttled, so no port can fill a queue.
+
+Escalation
+~~~~~~~~~~
+
+A requester's wait is the number of consecutive cycles in which its current request was presented and not admitted. It is zero in the cycle after an admission or a cycle without a request, and it saturates at 65535. A request is escalated in cycle t when its wait in cycle t is at least SCHED1.ESC_AGE (as programmed in cycle t - 1), or when the request arrives with its urgent flag set. An escalated request is inserted with its urgent flag set.
+
+In the command queue every entry counts its age from zero in the cycle after its insert, and the age saturates at 65535. An entry is urgent when it was inserted urgent, or when its age is at least ESC_AGE. The scheduler serves urgent entries ahead of class and row hits. An ESC_AGE of zero makes every request and entry escalated, which leaves round-robin and the scheduler's own order as the only preference.
+
+Hammer throttling
+~~~~~~~~~~~~~~~~~
+
+Each host port has a hammer bucket with a level H between -HAMMER0.HAMMER_BUDGET and +HAMMER_BUDGET. It is full after reset. In every 64th cycle (cycles 63, 127 and so on, counted from zero in the first cycle after reset) it gains HAMMER0.HAMMER_REFILL, and every report charges it the ACT and RFM costs billed to the port. The level is clamped to its range after each cycle, and a negative level carries the cost of work already admitted.
+
+A port becomes throttled when its level is at or below zero, and it stays throttled until the level reaches a quarter of the budget, rounded up. A HAMMER_BUDGET of zero turns throttling off. While a port is throttled, it is admitted at most once in any HAMMER1.THROTTLE_INTERVAL consecutive cycles over both subchannels, reads and writes together. In detail, a throttled port is eligible only when at least the interval that was in force at its previous admission has passed since that admission. When both subchannels hold an eligible request of a throttled port, only the subchannel that did not admit the port last may take it. An interval of 0 or 1 leaves a throttled port unlimited. Throttling also applies to escalated requests.
+
+Status
+~~~~~~
+
+QOS_STATUS.THROTTLED shows the throttled ports and QOS_STATUS.IN_PROFILE the ports whose share level is at or above zero, both as admission uses them in that cycle. After reset every port is in profile and none is throttled.
+
+Timing of the rules
+~~~~~~~~~~~~~~~~~~~
+
+Admission registers its settings, its service input and its decision state, so every rule above applies with a fixed delay. In this table t and c are cycles at the inputs of ``qs_qos_admit``. The register block adds its own delay between an APB write and the unit input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Takes effect
+   * - report of cycle t
+     - priced with the weights and ACT_COST of cycle t + 1, shared among the sources active in cycle t, and included in the levels of cycle t + 4
+   * - share level of cycle c
+     - in-profile flag, tier and QOS_STATUS.IN_PROFILE of cycle c + 1, with the class of cycle c
+   * - hammer level of cycle c + 1
+     - H(c) + refill of cycle c - charge of the report of cycle c - 3, clamped with the budget of cycle c
+   * - hammer level of cycle c
+     - throttled state of cycle c + 1, with the budget of cycle c
+   * - ESC_AGE, reserves and CTRL.HOLD of cycle c
+     - admission of cycle c + 1
+   * - THROTTLE_INTERVAL of cycle c
+     - the gap that follows an admission in cycle c
+
+Run-time changes
+~~~~~~~~~~~~~~~~
+
+Weights, classes, ACT_COST, the hammer settings, ESC_AGE and the reserves can be written while traffic runs, without a quiesce. Nothing is reset by such a write.
+
+* A weight change applies to later reports. The levels keep their values, so the new shares are reached as the levels move. A change in the active weight sum changes the scale of a stored level by the same ratio, and the level bounds limit the effect.
+* A class change moves the port to its new tier in the next cycle.
+* A lower HAMMER_BUDGET clamps the levels into the new range at the next update, and a higher one is reached by refill only. A budget written to zero releases every throttled port.
+* A new THROTTLE_INTERVAL applies from the next admission of each port, so a running gap is not shortened.
+* A new ESC_AGE compares with the waits and ages that are already counted, so requests older than the new value escalate at once.
+* While reserves are reprogrammed, a queue is never filled past its depth, but a source can find its new reserve taken by entries admitted under the old setting until they retire.
 
 Errors
 ------

@@ -13,5 +13,7 @@ bind qs_qos_admit qs_qos_admit_chk u_qos_admit_chk (
     .ras_qa_wr_ready   (ras_qa_wr_ready),
     .qa_sc_insert_valid(qa_sc_insert_valid),
     .qa_sc_insert      (qa_sc_insert),
-    .sc_qa_retire      (sc_qa_retire)
+    .sc_qa_retire      (sc_qa_retire),
+    .cfg               (cfg),
+    .qa_reg_throttled  (qa_reg_throttled)
 );

@@ -19,8 +19,13 @@ module qs_qos_admit_chk
     input logic [NUM_SC-1:0] ras_qa_wr_ready,
     input logic [NUM_SC-1:0] qa_sc_insert_valid,
     input qs_line_req_t [NUM_SC-1:0] qa_sc_insert,
-    input qs_retire_t [NUM_SC-1:0] sc_qa_retire
+    input qs_retire_t [NUM_SC-1:0] sc_qa_retire,
+    input qs_cfg_t cfg,
+    input logic [NUM_PORTS-1:0] qa_reg_throttled
 );
+
+  localparam int unsigned WAIT_W = $bits(cfg.sched.esc_age);
+  localparam int unsigned GAP_W = $bits(cfg.qos.throttle_interval);
 
   localparam int unsigned CNT_W = Q_CNT_W + 2;
 
@@ -69,7 +74,64 @@ module qs_qos_admit_chk
     end
   end
 
+  // admission wait per requester, and the interval since each port's last
+  // admission in either subchannel
+  logic [NUM_SC-1:0][2*NUM_SRC-1:0][WAIT_W-1:0] waited_q;
+  logic [NUM_SC-1:0][2*NUM_SRC-1:0] old_q;
+  logic [NUM_PORTS-1:0][NUM_SC-1:0] port_grant;
+  logic [NUM_PORTS-1:0][GAP_W-1:0] since_q;
+  logic [NUM_PORTS-1:0][GAP_W-1:0] interval_q;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int sc = 0; sc < NUM_SC; sc++) port_grant[p][sc] = hp_qa_rd_ready[p][sc] || hp_qa_wr_ready[p][sc];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waited_q <= '0;
+      old_q <= '0;
+      since_q <= '1;
+      interval_q <= '0;
+    end else begin
+      for (int sc = 0; sc < NUM_SC; sc++) begin
+        for (int r = 0; r < 2 * NUM_SRC; r++) begin
+          if (valids[sc][r] && !grants[sc][r]) begin
+            if (waited_q[sc][r] != '1) waited_q[sc][r] <= waited_q[sc][r] + 1'b1;
+            old_q[sc][r] <= (waited_q[sc][r] + WAIT_W'(waited_q[sc][r] != '1)) >= cfg.sched.esc_age;
+          end else begin
+            waited_q[sc][r] <= '0;
+            old_q[sc][r] <= (cfg.sched.esc_age == '0);
+          end
+        end
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (port_grant[p] != '0) begin
+          since_q[p] <= GAP_W'(1);
+          interval_q[p] <= cfg.qos.throttle_interval;
+        end else if (since_q[p] != '1) begin
+          since_q[p] <= since_q[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_throttle
+    a_throttled_once: assert property (@(posedge clk) disable iff (!rst_n)
+        qa_reg_throttled[p] |-> $onehot0(port_grant[p]))
+      else $error("throttled port admitted in both subchannels");
+    a_throttled_gap: assert property (@(posedge clk) disable iff (!rst_n)
+        qa_reg_throttled[p] && (port_grant[p] != '0) |-> since_q[p] >= interval_q[p])
+      else $error("throttled port admitted before its interval ran out");
+  end
+
   for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_sc
+    for (genvar r = 0; r < 2 * NUM_SRC; r++) begin : g_req
+      a_old_urgent: assert property (@(posedge clk) disable iff (!rst_n)
+          grants[sc][r] && old_q[sc][r] |=> qa_sc_insert[sc].urgent)
+        else $error("request older than esc_age inserted without urgent");
+    end
     a_one_grant: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grants[sc]))
       else $error("more than one admission into a subchannel");
     a_grant_valid: assert property (@(posedge clk) disable iff (!rst_n) (grants[sc] & ~valids[sc]) == '0)
