@@ -471,9 +471,9 @@ Whenever a request of a subchannel is eligible, exactly one request is admitted 
    * - 5
      - in profile, scrub (source 4)
    * - 6 to 10
-     - out of profile, by level: a source whose level is lower than that of k other sources (of all five) is in tier 6 + k
+     - out of profile, by level: a source whose step is lower than that of k other sources (of all five) is in tier 6 + k
 
-Out of profile the class has no effect, so a high-class port that exceeds its share competes like any other port. Sources with equal levels share a tier. Within a tier the requesters take turns in the order host reads 0 to 3, scrub read, host writes 0 to 3, write-back. The first eligible requester after the one admitted last in that subchannel (in any tier) wins, so a requester that stays eligible in the winning tier is admitted within ten cycles.
+The step of a source is its level divided by 256 and rounded down (an arithmetic shift right by 8). Out of profile the class has no effect, so a high-class port that exceeds its share competes like any other port. Sources with equal steps share a tier, so sources whose levels are close take turns. Within a tier the requesters take turns in the order host reads 0 to 3, scrub read, host writes 0 to 3, write-back. The first eligible requester after the one admitted last in that subchannel (in any tier) wins, so a requester that stays eligible in the winning tier is admitted within ten cycles.
 
 A reserve guarantees entries, not bandwidth. A source below its reserve is always eligible unless the subchannel or the host ports are held or the port is throttled, so no port can fill a queue.
 

@@ -200,6 +200,9 @@ module qs_qos_bucket
   end
 
   // stage four: tiers and flags
+  // levels are ranked in steps of 2^RANK_STEP_W, so sources that are close
+  // share a tier and take turns instead of one source winning every cycle
+  // until the lagging charges arrive
   logic [NUM_SRC-1:0][RANK_CNT_W-1:0] rank;
   logic [NUM_SRC-1:0][TIER_W-1:0] tier_d;
   logic [NUM_SRC-1:0] in_profile_d;
@@ -220,8 +223,8 @@ module qs_qos_bucket
     for (int unsigned s = 0; s < NUM_SRC; s++) begin
       rank[s] = '0;
       for (int unsigned o = 0; o < NUM_SRC; o++) begin
-        if ({!level_q[o][LEVEL_W-1], level_q[o][LEVEL_W-2:0]} >
-            {!level_q[s][LEVEL_W-1], level_q[s][LEVEL_W-2:0]}) begin
+        if ({!level_q[o][LEVEL_W-1], level_q[o][LEVEL_W-2:RANK_STEP_W]} >
+            {!level_q[s][LEVEL_W-1], level_q[s][LEVEL_W-2:RANK_STEP_W]}) begin
           rank[s] = rank[s] + 1'b1;
         end
       end

@@ -25,6 +25,7 @@ package qs_qos_pkg;
   localparam int unsigned EARN_W = WEIGHT_W + COST_W;
   localparam int unsigned CHARGE_W = COST_W + WEIGHT_SUM_W;
   localparam int unsigned RANK_CNT_W = 3;
+  localparam int unsigned RANK_STEP_W = 8;
 
   // hammer buckets
   localparam int unsigned HAMMER_W = 16;

@@ -307,7 +307,7 @@ module tb_qos_admit;
     // flags seen in n + 1 come from the levels of n
     for (int s = 0; s < NUM_SRC; s++) begin
       rank = 0;
-      for (int o = 0; o < NUM_SRC; o++) if (level[o] > level[s]) rank++;
+      for (int o = 0; o < NUM_SRC; o++) if ((level[o] >>> 8) > (level[s] >>> 8)) rank++;
       in_profile[s] = (level[s] >= 0);
       if (!in_profile[s]) src_tier[s] = T_OUT_TOP - rank;
       else if (s == int'(SRC_RAS)) src_tier[s] = T_SCRUB;
