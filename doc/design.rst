@@ -289,7 +289,7 @@ Billing pipeline
    * - 4
      - Flags: in profile (sign of the level), throttled (level at or below zero sets it, a quarter of the budget rounded up clears it), and the tier of each source.
 
-The out-of-profile tier needs the order of the five levels. Stage four compares every pair on the upper eight bits of the level (ten 8-bit comparisons with the sign bit inverted) and counts, for each source, the levels above its own. That count is the source's rank, and equal upper bits give equal ranks. Doing this once per cycle for five sources keeps level comparisons out of the per-subchannel arbiters, which only see a 4-bit tier. Ranking on the full level made the highest source win every cycle until its charges arrived, about a queue residence later, so one port filled the queue in long runs. Four streaming ports then left fewer bank groups to interleave, and sequential-read utilization fell by 1.7 points at the top level. In steps of 256, close sources share a tier and take turns.
+The out-of-profile tier needs the order of the five levels. Stage four compares every pair on the upper eight bits of the level (ten 8-bit comparisons with the sign bit inverted) and counts, for each source, the levels above its own. That count is the source's rank, and equal upper bits give equal ranks. Doing this once per cycle for five sources keeps level comparisons out of the per-subchannel arbiters, which only see a 4-bit tier. Ranking on the full level would let the highest source win every cycle until its charges arrive, about a queue residence later, so one port would fill the queue in long runs and leave the scheduler fewer streams to interleave. In steps of 256, close sources share a tier and take turns.
 
 A source is active when any of its four requesters is valid or any of its four held counts is nonzero, registered once. The refill timer is a free-running 6-bit counter from reset.
 
