@@ -319,7 +319,7 @@ QoS and admission
      - HAMMER0
      - RW
      - [15:0] HAMMER_BUDGET, [23:16] HAMMER_REFILL per 64 cycles
-     - 0x00100400
+     - 0x00800400
    * - 0x0DC
      - HAMMER1
      - RW
@@ -350,7 +350,7 @@ Class value 0 is reserved for the patrol scrub and reads back as written, but a 
      - QOS_STATUS
      - RO
      - [3:0] THROTTLED, one bit per port held to the throttle interval, [11:8] IN_PROFILE, one bit per port whose share bucket is at or above zero
-     - 0
+     - 0x00000F00
 
 The billing counters add up the service reports of both subchannels and show a report two cycles after the subchannel makes it.
 

@@ -458,7 +458,7 @@
     for (int p = 0; p < 4; p++) reg_expect(REG_QOS_PORT0 + 12'(4 * p), 32'h00040421);
     reg_expect(REG_QOS_RAS, 32'h00010202);
     reg_expect(REG_QOS_COST, 32'h00000002);
-    reg_expect(REG_HAMMER0, 32'h00100400);
+    reg_expect(REG_HAMMER0, 32'h00800400);
     reg_expect(REG_HAMMER1, 32'h00000010);
     reg_expect(REG_PWR_PD, 32'h0);
     reg_expect(REG_PWR_SR, 32'h0);

@@ -239,7 +239,7 @@ module qs_regs
       R_SCHED1:      return 32'h0100_0008;
       R_QOS_RAS:     return 32'h0001_0202;
       R_QOS_COST:    return 32'h0000_0002;
-      R_HAMMER0:     return 32'h0010_0400;
+      R_HAMMER0:     return 32'h0080_0400;
       R_HAMMER1:     return 32'h0000_0010;
       R_INIT_CFG:    return 32'h0000_0010;
       R_INIT_CKE:    return 32'h0000_0010;

@@ -195,7 +195,7 @@ module tb_regs;
     end
     add_reg('h0D0, ACC_RW, field(4, 0) | field(12, 8) | field(19, 16), 32'h0001_0202);
     add_reg('h0D4, ACC_RW, field(7, 0), 2);
-    add_reg('h0D8, ACC_RW, field(23, 0), 32'h0010_0400);
+    add_reg('h0D8, ACC_RW, field(23, 0), 32'h0080_0400);
     add_reg('h0DC, ACC_RW, field(15, 0), 32'h10);
     add_reg('h0E0, ACC_RW, field(15, 0), 0);
     add_reg('h0E4, ACC_RW, field(23, 0), 0);
