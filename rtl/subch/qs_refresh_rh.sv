@@ -3,15 +3,21 @@ module qs_refresh_rh
 (
     input logic clk,
     input logic rst_n,
+    // the bundle goes to every unit whole, only some fields are read here
+    /* verilator lint_off UNUSEDSIGNAL */
     input qs_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic ip_rh_run,
 
-    input logic [NUM_RANKS-1:0] cq_rank_busy,
-    input qs_act_evt_t          sch_rh_act,
+    input logic        [NUM_RANKS-1:0] cq_rank_busy,
+    input logic        [NUM_BANKS-1:0] sch_rh_hi_work,
+    input qs_act_evt_t                 sch_rh_act,
 
-    output qs_maint_req_t        rh_sch_maint,
-    input  logic                 sch_rh_maint_ack,
-    output logic [NUM_BANKS-1:0] rh_sch_act_block,
+    output qs_maint_req_t                 rh_sch_maint,
+    input  logic                          sch_rh_maint_ack,
+    output logic          [NUM_BANKS-1:0] rh_sch_act_block,
+
+    output qs_service_t rh_qa_service,
 
     output logic rh_refab_pulse,
     output logic rh_refsb_pulse,
@@ -20,49 +26,94 @@ module qs_refresh_rh
 
   localparam int unsigned CREDIT_W = 6;
   localparam int unsigned NCK_PER_CYCLE = 8;
+  localparam int unsigned RAA_W = 10;
+  localparam int unsigned EST_W = 16;
+  localparam int unsigned TRACKER_ENTRIES = 4;
+  localparam int unsigned NUM_UNITS = NUM_RANKS * NUM_BA;
+  localparam int unsigned UNIT_W = RANK_W + BA_W;
   localparam logic signed [CREDIT_W-1:0] CREDIT_ONE = 6'sd1;
   localparam logic signed [CREDIT_W-1:0] CREDIT_MAX = {1'b0, {(CREDIT_W - 1) {1'b1}}};
 
+  // request levels, a higher level may displace a pending request that is not urgent
+  typedef enum logic [2:0] {
+    LVL_NONE      = 3'd0,
+    LVL_PULLIN    = 3'd1,
+    LVL_RFM       = 3'd2,
+    LVL_EARLY_SB  = 3'd3,
+    LVL_RFM_BLOCK = 3'd4,
+    LVL_URGENT    = 3'd5
+  } level_e;
+
   logic [REFI_W-1:0] refi;
   logic [REFI_W:0] refi_less_cycle_q;
+  logic [REFI_W:0] refi_half_q;
   logic refi_short_q;
   logic [REFI_W:0] phase_q;
   logic [REFI_W:0] phase_wrap;
   logic interval_tick;
+  logic late_half;
 
-  logic signed [CREDIT_W-1:0] credit_q[NUM_RANKS];
+  logic sb_mode;
+  logic [NUM_RANKS-1:0] rank_present;
+  logic [NUM_BA-1:0] index_present;
   logic signed [CREDIT_W-1:0] postpone_limit;
   logic signed [CREDIT_W-1:0] pullin_limit;
-  logic [NUM_RANKS-1:0] rank_present;
-  logic [NUM_RANKS-1:0] rank_urgent;
-  logic [NUM_RANKS-1:0] rank_allowed;
-  logic [NUM_RANKS-1:0] rank_want;
-  logic [NUM_RANKS-1:0] rank_want_urgent;
-  logic [NUM_RANKS-1:0] rank_issued;
-  logic [RANK_W-1:0] pick_rank;
+
+  logic [NUM_RANKS-1:0][NUM_BA-1:0][CREDIT_W-1:0] credit_q;
+  logic [NUM_RANKS-1:0][BA_W-1:0] sb_next_q;
+  logic [UNIT_W-1:0] rfm_next_q;
 
   qs_maint_req_t req_q;
-  logic req_ack;
+  level_e req_level_q;
+  logic withdrawn_q;
+  logic [NUM_BANKS-1:0] act_block_q;
   logic refab_pulse_q;
-  logic unused_inputs;
+  logic refsb_pulse_q;
+  logic rfm_pulse_q;
+
+  // first set bit at or after start, wrapping
+  function automatic logic [BA_W-1:0] pick_index(logic [NUM_BA-1:0] mask, logic [BA_W-1:0] start);
+    logic [BA_W-1:0] pick;
+    pick = start;
+    for (int unsigned step = NUM_BA; step > 0; step--) begin
+      logic [BA_W-1:0] pos;
+      pos = start + BA_W'(step - 1);
+      if (mask[pos]) pick = pos;
+    end
+    return pick;
+  endfunction
+
+  function automatic logic [UNIT_W-1:0] pick_unit(logic [NUM_UNITS-1:0] mask,
+                                                  logic [UNIT_W-1:0] start);
+    logic [UNIT_W-1:0] pick;
+    pick = start;
+    for (int unsigned step = NUM_UNITS; step > 0; step--) begin
+      logic [UNIT_W-1:0] pos;
+      pos = start + UNIT_W'(step - 1);
+      if (mask[pos]) pick = pos;
+    end
+    return pick;
+  endfunction
 
   // interval timer
-  // until REFsb exists, both 2x modes refresh all banks at tREFI2
   assign refi = (cfg.rh.ref_mode == REF_1X_AB) ? cfg.timing.refi1 : cfg.timing.refi2;
 
   // tREFI below one cycle of nCK is treated as one interval per cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refi_less_cycle_q <= '0;
+      refi_half_q       <= '0;
       refi_short_q      <= 1'b1;
     end else begin
       refi_less_cycle_q <= (REFI_W + 1)'(refi) - (REFI_W + 1)'(NCK_PER_CYCLE);
+      refi_half_q       <= (REFI_W + 1)'(refi >> 1);
       refi_short_q      <= (refi <= REFI_W'(NCK_PER_CYCLE));
     end
   end
 
   assign interval_tick = refi_short_q || (phase_q >= refi_less_cycle_q);
   assign phase_wrap = phase_q - refi_less_cycle_q;
+  assign late_half = !refi_short_q && (phase_q >= refi_half_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -74,70 +125,351 @@ module qs_refresh_rh
     end
   end
 
-  // refresh credit per rank
+  // geometry and limits
+  assign sb_mode = (cfg.rh.ref_mode == REF_2X_SB);
   assign postpone_limit = $signed(CREDIT_W'(cfg.rh.postpone_max));
   assign pullin_limit = -$signed(CREDIT_W'(cfg.rh.pullin_max));
-  assign req_ack = req_q.valid && sch_rh_maint_ack;
+
+  for (genvar i = 0; i < NUM_BA; i++) begin : g_index_present
+    assign index_present[i] = (i < 2) || (qs_ba_bits(cfg.density) != 2'd1);
+  end
+
+  // acknowledgement of the request shown in the previous cycle
+  logic ack;
+  logic ref_ack;
+  logic rfm_ack;
+  logic ack_all_bank;
+  logic [NUM_BANKS-1:0] ack_banks;
+
+  assign ack = sch_rh_maint_ack && ip_rh_run && (req_q.valid || withdrawn_q);
+  assign ack_all_bank = (req_q.cmd == CMD_REFAB) || (req_q.cmd == CMD_RFMAB);
+  assign ref_ack = ack && (req_q.cmd inside {CMD_REFAB, CMD_REFSB});
+  assign rfm_ack = ack && (req_q.cmd inside {CMD_RFMAB, CMD_RFMSB});
+
+  always_comb begin
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      ack_banks[b] = (RANK_W'(b >> (BG_W + BA_W)) == req_q.rank) &&
+                     (ack_all_bank || BA_W'(b) == req_q.ba);
+    end
+  end
+
+  // refresh credit per rank and bank index
+  // rank 1 counts one interval more in the second half of each interval, so under load its
+  // refreshes fall between those of rank 0
+  logic [NUM_RANKS-1:0][NUM_BA-1:0] idx_present;
+  logic [NUM_RANKS-1:0][NUM_BA-1:0] idx_allowed;
+  logic [NUM_RANKS-1:0][NUM_BA-1:0] idx_late;
+  logic [NUM_RANKS-1:0][NUM_BA-1:0] idx_due;
+  logic [NUM_RANKS-1:0][NUM_BA-1:0] idx_hi;
 
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
-    assign rank_present[r] = (r == 0) || cfg.rank2;
-    assign rank_issued[r] = req_ack && (req_q.rank == RANK_W'(unsigned'(r)));
-    // urgent from the postpone limit on, a full tREFI before the credit could pass it
-    assign rank_urgent[r] = rank_present[r] && (credit_q[r] >= postpone_limit);
-    assign rank_allowed[r] = rank_present[r] && (credit_q[r] > pullin_limit);
-    assign rank_want[r] = rank_allowed[r] && (rank_urgent[r] || !cq_rank_busy[r]);
-    assign rank_want_urgent[r] = rank_want[r] && rank_urgent[r];
+    logic stagger;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        credit_q[r] <= '0;
-      end else if (!ip_rh_run) begin
-        credit_q[r] <= '0;
-      end else if (interval_tick && !rank_issued[r]) begin
-        if (credit_q[r] != CREDIT_MAX) credit_q[r] <= credit_q[r] + CREDIT_ONE;
-      end else if (!interval_tick && rank_issued[r]) begin
-        credit_q[r] <= credit_q[r] - CREDIT_ONE;
+    assign rank_present[r] = (r == 0) || cfg.rank2;
+    assign stagger = (r == 1) && late_half;
+
+    for (genvar i = 0; i < NUM_BA; i++) begin : g_index
+      logic signed [CREDIT_W-1:0] credit;
+      logic signed [CREDIT_W:0] effective;
+      logic issued;
+      logic tick;
+
+      assign credit = $signed(credit_q[r][i]);
+      assign effective = $signed(
+          {credit[CREDIT_W-1], credit}
+      ) + $signed(
+          {{CREDIT_W{1'b0}}, stagger}
+      );
+      assign idx_present[r][i] = rank_present[r] && index_present[i];
+      assign idx_allowed[r][i] = idx_present[r][i] && (credit > pullin_limit);
+      assign idx_late[r][i] = idx_present[r][i] && (effective >= $signed(
+          {postpone_limit[CREDIT_W-1], postpone_limit}
+      ));
+      assign idx_due[r][i] = idx_allowed[r][i] && (effective > 0);
+
+      always_comb begin
+        idx_hi[r][i] = 1'b0;
+        for (int unsigned g = 0; g < NUM_BG; g++) begin
+          if (sch_rh_hi_work[(r*NUM_BG+g)*NUM_BA+i]) idx_hi[r][i] = 1'b1;
+        end
+      end
+
+      assign issued = ref_ack && idx_present[r][i] && (req_q.rank == RANK_W'(unsigned'(r))) &&
+                      ((req_q.cmd == CMD_REFAB) || (req_q.ba == BA_W'(unsigned'(i))));
+      assign tick = interval_tick && idx_present[r][i];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          credit_q[r][i] <= '0;
+        end else if (!ip_rh_run) begin
+          credit_q[r][i] <= '0;
+        end else if (tick && !issued) begin
+          if (credit != CREDIT_MAX) credit_q[r][i] <= unsigned'(credit + CREDIT_ONE);
+        end else if (!tick && issued) begin
+          credit_q[r][i] <= unsigned'(credit - CREDIT_ONE);
+        end
       end
     end
   end
 
-  assign pick_rank = rank_want_urgent[0] ? '0
-      : rank_want_urgent[1] ? '1
-      : rank_want[0] ? '0 : '1;
+  // refresh choice per rank
+  level_e [NUM_RANKS-1:0] rank_level;
+  logic [NUM_RANKS-1:0][BA_W-1:0] rank_index;
 
-  // one request at a time
-  // a pending request turns urgent when any rank is urgent, so a pull-in REF that the
-  // scheduler holds back cannot delay the other rank's refresh by more than one close-out
-  // and one tRFC
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_q <= '0;
-    end else if (!ip_rh_run) begin
-      req_q <= '0;
-    end else if (req_q.valid) begin
-      if (req_ack) req_q.valid <= 1'b0;
-      else req_q.urgent <= req_q.urgent || (rank_urgent != '0);
-    end else if (rank_want != '0) begin
-      req_q        <= '0;
-      req_q.valid  <= 1'b1;
-      req_q.cmd    <= CMD_REFAB;
-      req_q.rank   <= pick_rank;
-      req_q.urgent <= rank_urgent != '0;
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      logic [NUM_BA-1:0] urgent_mask;
+      logic [NUM_BA-1:0] early_mask;
+      logic [NUM_BA-1:0] pull_mask;
+      logic [NUM_BA-1:0] cand;
+      logic [NUM_BA-1:0] quiet;
+      logic all_allowed;
+
+      urgent_mask = idx_allowed[r] & idx_late[r];
+      early_mask = idx_due[r] & ~idx_hi[r];
+      pull_mask = cq_rank_busy[r] ? '0 : idx_allowed[r];
+      all_allowed = rank_present[r] && ((idx_allowed[r] | ~idx_present[r]) == '1);
+
+      rank_level[r] = LVL_NONE;
+      rank_index[r] = '0;
+      cand = '0;
+      quiet = '0;
+      if (!sb_mode) begin
+        if (all_allowed && idx_late[r] != '0) rank_level[r] = LVL_URGENT;
+        else if (all_allowed && !cq_rank_busy[r]) rank_level[r] = LVL_PULLIN;
+      end else begin
+        if (urgent_mask != '0) begin
+          rank_level[r] = LVL_URGENT;
+          cand = urgent_mask;
+        end else if (early_mask != '0) begin
+          rank_level[r] = LVL_EARLY_SB;
+          cand = early_mask;
+        end else if (pull_mask != '0) begin
+          rank_level[r] = LVL_PULLIN;
+          cand = pull_mask;
+        end
+        quiet = cand & ~idx_hi[r];
+        rank_index[r] = pick_index((quiet != '0) ? quiet : cand, sb_next_q[r]);
+      end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) refab_pulse_q <= 1'b0;
-    else refab_pulse_q <= req_ack;
+  // rfm need per bank, gathered per rank and bank index
+  logic [NUM_BANKS-1:0] raa_req;
+  logic [NUM_BANKS-1:0] raa_block;
+  logic [NUM_BANKS-1:0] trk_req;
+  logic [NUM_BANKS-1:0] trk_block;
+  logic [NUM_BANKS-1:0] trk_busy;
+  logic [NUM_RANKS-1:0][NUM_BA-1:0] idx_need;
+  logic [NUM_RANKS-1:0][NUM_BA-1:0] idx_must;
+  logic [NUM_RANKS-1:0][NUM_BA-1:0] idx_trk_block;
+  logic [NUM_UNITS-1:0] unit_need;
+  logic [NUM_UNITS-1:0] unit_must;
+  level_e rfm_level;
+  logic [UNIT_W-1:0] rfm_unit;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      for (int unsigned i = 0; i < NUM_BA; i++) begin
+        idx_need[r][i] = 1'b0;
+        idx_must[r][i] = 1'b0;
+        idx_trk_block[r][i] = 1'b0;
+        for (int unsigned g = 0; g < NUM_BG; g++) begin
+          logic [BANK_W-1:0] b;
+          b = BANK_W'((r * NUM_BG + g) * NUM_BA + i);
+          if (raa_req[b] || trk_req[b] || raa_block[b] || trk_block[b]) idx_need[r][i] = 1'b1;
+          if (raa_block[b] || trk_block[b]) idx_must[r][i] = 1'b1;
+          if (trk_block[b]) idx_trk_block[r][i] = 1'b1;
+        end
+      end
+    end
+
+    for (int unsigned u = 0; u < NUM_UNITS; u++) begin
+      int unsigned r;
+      int unsigned i;
+      r = u / NUM_BA;
+      i = u % NUM_BA;
+      if (sb_mode) begin
+        unit_need[u] = idx_need[r][i] && idx_present[r][i];
+        unit_must[u] = idx_must[r][i] && idx_present[r][i];
+      end else begin
+        unit_need[u] = (i == 0) && (idx_need[r] != '0) && rank_present[r];
+        unit_must[u] = (i == 0) && (idx_must[r] != '0) && rank_present[r];
+      end
+    end
+
+    if (unit_must != '0) rfm_level = LVL_RFM_BLOCK;
+    else if (unit_need != '0) rfm_level = LVL_RFM;
+    else rfm_level = LVL_NONE;
+    rfm_unit = pick_unit((unit_must != '0) ? unit_must : unit_need, rfm_next_q);
   end
 
-  // refsb, rfm and the row-hammer trackers are not implemented yet
-  assign unused_inputs = (^sch_rh_act) ^ (^cfg);
-  assign rh_sch_act_block = '0;
-  assign rh_refsb_pulse = 1'b0;
-  assign rh_rfm_pulse = 1'b0;
+  // best request of the cycle
+  level_e best_level;
+  qs_maint_req_t best_req;
+
+  always_comb begin
+    logic [RANK_W-1:0] ref_rank;
+    ref_rank = (rank_level[1] > rank_level[0]) ? '1 : '0;
+
+    best_req = '0;
+    best_req.valid = 1'b1;
+    if (rfm_level > rank_level[ref_rank]) begin
+      best_level = rfm_level;
+      best_req.cmd = sb_mode ? CMD_RFMSB : CMD_RFMAB;
+      best_req.rank = rfm_unit[UNIT_W-1:BA_W];
+      best_req.ba = sb_mode ? rfm_unit[BA_W-1:0] : '0;
+    end else begin
+      best_level = rank_level[ref_rank];
+      best_req.cmd = sb_mode ? CMD_REFSB : CMD_REFAB;
+      best_req.rank = ref_rank;
+      best_req.ba = rank_index[ref_rank];
+    end
+    best_req.urgent = best_level inside {LVL_EARLY_SB, LVL_RFM_BLOCK, LVL_URGENT};
+  end
+
+  // one request at a time
+  // a request that is not urgent is withdrawn for a better one; an acknowledgement may
+  // still arrive in the cycle after, so nothing is loaded in that cycle
+  logic withdraw;
+  logic load;
+
+  assign withdraw = req_q.valid && !req_q.urgent && !sch_rh_maint_ack && (best_level > req_level_q);
+  assign load = !req_q.valid && !sch_rh_maint_ack && !withdrawn_q && (best_level != LVL_NONE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_q       <= '0;
+      req_level_q <= LVL_NONE;
+      withdrawn_q <= 1'b0;
+    end else if (!ip_rh_run) begin
+      req_q       <= '0;
+      req_level_q <= LVL_NONE;
+      withdrawn_q <= 1'b0;
+    end else begin
+      withdrawn_q <= withdraw;
+      if (req_q.valid && (sch_rh_maint_ack || withdraw)) begin
+        req_q.valid <= 1'b0;
+      end else if (load) begin
+        req_q       <= best_req;
+        req_level_q <= best_level;
+      end
+    end
+  end
+
+  // rotation pointers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sb_next_q  <= '0;
+      rfm_next_q <= '0;
+    end else if (!ip_rh_run) begin
+      sb_next_q  <= '0;
+      rfm_next_q <= '0;
+    end else begin
+      if (ref_ack && req_q.cmd == CMD_REFSB) sb_next_q[req_q.rank] <= req_q.ba + 1'b1;
+      if (rfm_ack) begin
+        rfm_next_q <= {req_q.rank, (req_q.cmd == CMD_RFMSB) ? req_q.ba : BA_W'(NUM_BA - 1)} + 1'b1;
+      end
+    end
+  end
+
+  // rolling activation counts
+  qs_rh_raa #(
+      .RAA_W(RAA_W)
+  ) u_raa (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .run       (ip_rh_run),
+      .act_valid (sch_rh_act.valid),
+      .act_bank  (qs_bank_index(sch_rh_act.bank)),
+      .dec_valid (ack),
+      .dec_banks (ack_banks),
+      .dec_amount(ref_ack ? cfg.rh.raa_ref_dec : cfg.rh.raaimt),
+      .raaimt    (cfg.rh.raaimt),
+      .raammt    (cfg.rh.raammt),
+      .raa_req   (raa_req),
+      .raa_block (raa_block)
+  );
+
+  // hot row trackers
+  qs_rh_tracker #(
+      .NUM_ENTRIES(TRACKER_ENTRIES),
+      .EST_W      (EST_W)
+  ) u_tracker (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .run        (ip_rh_run),
+      .act_valid  (sch_rh_act.valid),
+      .act_bank   (qs_bank_index(sch_rh_act.bank)),
+      .act_row    (sch_rh_act.row),
+      .req_level  (cfg.rh.row_req_level),
+      .threshold  (cfg.rh.row_threshold),
+      .clear_valid(rfm_ack),
+      .clear_banks(ack_banks),
+      .trk_req    (trk_req),
+      .trk_block  (trk_block),
+      .trk_busy   (trk_busy)
+  );
+
+  // rfm billing
+  logic [NCK_LONG_W-1:0] rfm_nck;
+  logic [  NCK_LONG_W:0] rfm_round;
+  logic [RFM_COST_W-1:0] rfm_cycles;
+
+  assign rfm_nck = (req_q.cmd == CMD_RFMAB) ? cfg.timing.rfmab : cfg.timing.rfmsb;
+  assign rfm_round = ((NCK_LONG_W + 1)'(rfm_nck) + (NCK_LONG_W + 1)'(NCK_PER_CYCLE - 1)) >> 3;
+  assign rfm_cycles = (rfm_round > (NCK_LONG_W + 1)'({RFM_COST_W{1'b1}})) ? '1 : RFM_COST_W'(rfm_round);
+
+  qs_rh_bill u_bill (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .run          (ip_rh_run),
+      .act_valid    (sch_rh_act.valid),
+      .act_rank     (sch_rh_act.bank.rank),
+      .act_ba       (sch_rh_act.bank.ba),
+      .act_src      (sch_rh_act.src),
+      .rfm_valid    (rfm_ack),
+      .rfm_all_bank (ack_all_bank),
+      .rfm_rank     (req_q.rank),
+      .rfm_ba       (req_q.ba),
+      .rfm_cycles   (rfm_cycles),
+      .rh_qa_service(rh_qa_service)
+  );
+
+  // act block: rolling count at RAAMMT, a covering rfm owed by a tracker, or an update in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_block_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        logic [RANK_W-1:0] r;
+        logic [BA_W-1:0] i;
+        logic owed;
+        r = RANK_W'(b >> (BG_W + BA_W));
+        i = BA_W'(b);
+        owed = sb_mode ? idx_trk_block[r][i] : (idx_trk_block[r] != '0);
+        act_block_q[b] <= raa_block[b] || trk_busy[b] || owed;
+      end
+    end
+  end
+
+  // statistics pulses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refab_pulse_q <= 1'b0;
+      refsb_pulse_q <= 1'b0;
+      rfm_pulse_q   <= 1'b0;
+    end else begin
+      refab_pulse_q <= ref_ack && req_q.cmd == CMD_REFAB;
+      refsb_pulse_q <= ref_ack && req_q.cmd == CMD_REFSB;
+      rfm_pulse_q   <= rfm_ack;
+    end
+  end
 
   assign rh_sch_maint = req_q;
+  assign rh_sch_act_block = act_block_q;
   assign rh_refab_pulse = refab_pulse_q;
+  assign rh_refsb_pulse = refsb_pulse_q;
+  assign rh_rfm_pulse = rfm_pulse_q;
 
 endmodule

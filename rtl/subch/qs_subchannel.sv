@@ -68,6 +68,7 @@ module qs_subchannel
   qs_maint_req_t                     rh_sch_maint;
   logic                              sch_rh_maint_ack;
   logic           [NUM_BANKS-1:0]    rh_sch_act_block;
+  logic           [NUM_BANKS-1:0]    sch_rh_hi_work;
   qs_maint_req_t                     ip_sch_maint;
   logic                              sch_ip_maint_ack;
   qs_act_evt_t                       sch_rh_act;
@@ -95,6 +96,10 @@ module qs_subchannel
   logic                              rh_refsb_pulse;
   logic                              rh_rfm_pulse;
   qs_service_t                       sch_qa_service;
+  // only the rfm fields are driven
+  /* verilator lint_off UNUSEDSIGNAL */
+  qs_service_t                       rh_qa_service;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // write-buffer read port: the write path owns it, forwards take free cycles
   assign fwd_grant = cq_fwd_wbuf_rd.valid && !ecc_wbuf_rd.valid;
@@ -206,16 +211,21 @@ module qs_subchannel
       .te_all_idle    (te_all_idle)
   );
 
+  // high-class work per bank, tied off until the scheduler drives it
+  assign sch_rh_hi_work = '0;
+
   qs_refresh_rh u_refresh_rh (
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg             (cfg),
       .ip_rh_run       (ip_run),
       .cq_rank_busy    (cq_rank_busy),
+      .sch_rh_hi_work  (sch_rh_hi_work),
       .sch_rh_act      (sch_rh_act),
       .rh_sch_maint    (rh_sch_maint),
       .sch_rh_maint_ack(sch_rh_maint_ack),
       .rh_sch_act_block(rh_sch_act_block),
+      .rh_qa_service   (rh_qa_service),
       .rh_refab_pulse  (rh_refab_pulse),
       .rh_refsb_pulse  (rh_refsb_pulse),
       .rh_rfm_pulse    (rh_rfm_pulse)
@@ -293,7 +303,14 @@ module qs_subchannel
 
   // status toward admission and registers
   assign sc_qa_hold = ip_qa_hold;
-  assign sc_qa_service = sch_qa_service;
+
+  // the scheduler leaves the rfm fields zero
+  always_comb begin
+    sc_qa_service            = sch_qa_service;
+    sc_qa_service.rfm_valid  = rh_qa_service.rfm_valid;
+    sc_qa_service.rfm_src    = rh_qa_service.rfm_src;
+    sc_qa_service.rfm_cycles = rh_qa_service.rfm_cycles;
+  end
 
   always_comb begin
     sc_reg_status = '0;

@@ -9,56 +9,117 @@ module qs_refresh_rh_chk
     /* verilator lint_on SYNCASYNCNET */
     input logic ip_rh_run,
     input logic rank2,
+    input qs_ref_mode_e ref_mode,
     input logic [3:0] postpone_max,
     input logic [3:0] pullin_max,
-    input logic signed [5:0] credit0,
-    input logic signed [5:0] credit1,
-    input logic maint_valid,
-    input logic maint_urgent,
-    input qs_cmd_e maint_cmd,
-    input logic [RANK_W-1:0] maint_rank,
+    input logic [NUM_RANKS-1:0][NUM_BA-1:0][5:0] credit,
+    input logic [NUM_BANKS-1:0] raa_block,
+    input logic withdrawn,
+    input qs_maint_req_t rh_sch_maint,
     input logic sch_rh_maint_ack,
+    input qs_act_evt_t sch_rh_act,
     input logic [NUM_BANKS-1:0] rh_sch_act_block,
-    input logic rh_refsb_pulse,
+    input qs_service_t rh_qa_service,
     input logic rh_rfm_pulse
 );
 
-  // the postpone limit holds only if the scheduler serves an urgent REFab within tREFI
-  a_credit0_high: assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
-      credit0 <= $signed({2'b00, postpone_max}))
-    else $error("rank 0 refresh postponed past the limit");
-  a_credit1_high: assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
-      !rank2 || credit1 <= $signed({2'b00, postpone_max}))
-    else $error("rank 1 refresh postponed past the limit");
-  a_credit0_low: assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
-      credit0 >= -$signed({2'b00, pullin_max}))
-    else $error("rank 0 refresh pulled in past the limit");
-  a_credit1_low: assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
-      !rank2 || credit1 >= -$signed({2'b00, pullin_max}))
-    else $error("rank 1 refresh pulled in past the limit");
+  logic [BANK_W-1:0] act_bank;
+  logic [NUM_BANKS-1:0] block_prev_q;
+  logic [NUM_BANKS-1:0] raa_block_prev_q;
+  qs_maint_req_t maint_prev_q;
+  logic run_prev_q;
+  logic ack_prev_q;
+  logic rfm_pulse_prev_q;
+
+  // the unit testbench clears this while it drives acts to blocked banks to exercise the bypass
+  bit act_block_check;
+  initial act_block_check = 1'b1;
+
+  assign act_bank = qs_bank_index(sch_rh_act.bank);
+
+  // previous-cycle copies, kept here because sampled-value functions do not survive formatting
+  always_ff @(posedge clk) begin
+    block_prev_q     <= rh_sch_act_block;
+    raa_block_prev_q <= raa_block;
+    maint_prev_q     <= rh_sch_maint;
+    run_prev_q       <= ip_rh_run;
+    ack_prev_q       <= sch_rh_maint_ack;
+    rfm_pulse_prev_q <= rh_rfm_pulse;
+  end
+
+  // credit bounds, which hold only if the scheduler serves an urgent refresh within tREFI
+  logic signed [5:0] high_limit;
+  logic signed [5:0] low_limit;
+
+  assign high_limit = $signed({2'b00, postpone_max});
+  assign low_limit  = -$signed({2'b00, pullin_max});
+
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
+    for (genvar i = 0; i < NUM_BA; i++) begin : g_index
+      logic signed [5:0] value;
+      assign value = credit[r][i];
+
+      a_credit_high :
+      assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
+          (r == 0 || rank2) |-> value <= high_limit)
+      else $error("rank %0d index %0d refresh postponed past the limit", r, i);
+      a_credit_low :
+      assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
+          (r == 0 || rank2) |-> value >= low_limit)
+      else $error("rank %0d index %0d refresh pulled in past the limit", r, i);
+    end
+  end
 
   // request
-  a_refab_only: assert property (@(posedge clk) disable iff (!rst_n)
-      maint_valid |-> maint_cmd == CMD_REFAB)
-    else $error("maintenance request other than REFab");
-  a_rank_present: assert property (@(posedge clk) disable iff (!rst_n)
-      maint_valid |-> maint_rank == '0 || rank2)
-    else $error("REFab to an absent rank");
-  // a stop withdraws the request, so an ack may still arrive in the next cycle
-  a_ack_with_request: assert property (@(posedge clk) disable iff (!rst_n)
-      sch_rh_maint_ack |-> maint_valid || !$past(ip_rh_run))
-    else $error("ack without a request");
-  a_hold_until_ack: assert property (@(posedge clk) disable iff (!rst_n)
-      maint_valid && !sch_rh_maint_ack && ip_rh_run
-      |=> !ip_rh_run || (maint_valid && $stable(maint_rank) && (maint_urgent || !$past(maint_urgent))))
-    else $error("request changed or lost urgency before its ack");
-  a_drop_after_ack: assert property (@(posedge clk) disable iff (!rst_n)
-      maint_valid && sch_rh_maint_ack |=> !maint_valid)
-    else $error("request held after its ack");
+  a_cmd_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rh_sch_maint.valid |-> (ref_mode == REF_2X_SB) ?
+          (rh_sch_maint.cmd inside {CMD_REFSB, CMD_RFMSB}) :
+          (rh_sch_maint.cmd inside {CMD_REFAB, CMD_RFMAB}))
+  else $error("maintenance command %0d does not match the refresh mode", rh_sch_maint.cmd);
+  a_rank_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rh_sch_maint.valid |-> rh_sch_maint.rank == '0 || rank2)
+  else $error("request to an absent rank");
+  // a stop or a withdrawal drops the request, so an ack may still arrive in the next cycle
+  a_ack_with_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_rh_maint_ack |-> rh_sch_maint.valid || withdrawn || !run_prev_q)
+  else $error("ack without a request");
+  a_urgent_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
+      maint_prev_q.valid && maint_prev_q.urgent && run_prev_q && !ack_prev_q
+      |-> rh_sch_maint == maint_prev_q)
+  else $error("urgent request changed before its ack");
+  a_drop_after_ack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rh_sch_maint.valid && sch_rh_maint_ack |=> !rh_sch_maint.valid)
+  else $error("request held after its ack");
+  a_withdraw_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) withdrawn |-> !rh_sch_maint.valid)
+  else $error("request loaded in the cycle after a withdrawal");
 
-  // not implemented yet
-  a_quiet_outputs: assert property (@(posedge clk) disable iff (!rst_n)
-      rh_sch_act_block == '0 && !rh_refsb_pulse && !rh_rfm_pulse)
-    else $error("act block, REFsb or RFM output set");
+  // the scheduler honours the act block of the cycle it placed the act in
+  a_act_not_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
+      act_block_check && sch_rh_act.valid |-> !block_prev_q[act_bank])
+  else $error("act to blocked bank %0d", act_bank);
+  a_block_covers_raa :
+  assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
+      (rh_sch_act_block & raa_block_prev_q) == raa_block_prev_q)
+  else $error("bank at RAAMMT not blocked");
+
+  // billing carries only the rfm fields and follows an rfm
+  a_bill_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rh_qa_service.cas_valid && !rh_qa_service.act_valid && !rh_qa_service.turn_valid &&
+      rh_qa_service.cas_src == '0 && rh_qa_service.act_src == '0 && rh_qa_service.turn_src == '0 &&
+      rh_qa_service.turn_cycles == '0)
+  else $error("service fields other than rfm set");
+  a_bill_after_rfm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rh_qa_service.rfm_valid |-> rfm_pulse_prev_q && rh_qa_service.rfm_src < SRC_W'(NUM_SRC) &&
+      rh_qa_service.rfm_cycles != '0)
+  else $error("rfm billed without an rfm");
 
 endmodule

@@ -4,8 +4,24 @@ module tb_refresh_rh;
   // model state in the clocked processes is updated with blocking assignments on purpose
   /* verilator lint_off BLKSEQ */
 
-  localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
+  localparam int unsigned WATCHDOG_CYCLES = 8_000_000;
   localparam int unsigned MAX_URGENT_DELAY = 24;
+
+  // figures from the Refresh section of the specification
+  localparam int unsigned TRACKER_K = 4;
+  localparam int unsigned TRACKER_LAG = 3;
+  localparam int unsigned BILL_LAG = 2;
+  localparam int unsigned RAA_MAX = 1023;
+  localparam int unsigned EST_MAX = 65535;
+  localparam int unsigned COST_MAX = 255;
+
+  // request levels, highest first in the specification's order
+  localparam int LVL_NONE = 0;
+  localparam int LVL_PULLIN = 1;
+  localparam int LVL_RFM = 2;
+  localparam int LVL_EARLY_SB = 3;
+  localparam int LVL_RFM_BLOCK = 4;
+  localparam int LVL_URGENT = 5;
 
   logic clk;
   // the testbench samples the reset in clocked processes
@@ -15,10 +31,12 @@ module tb_refresh_rh;
   qs_cfg_t cfg;
   logic ip_rh_run;
   logic [NUM_RANKS-1:0] cq_rank_busy;
+  logic [NUM_BANKS-1:0] sch_rh_hi_work;
   qs_act_evt_t sch_rh_act;
   qs_maint_req_t rh_sch_maint;
   logic sch_rh_maint_ack;
   logic [NUM_BANKS-1:0] rh_sch_act_block;
+  qs_service_t rh_qa_service;
   logic rh_refab_pulse;
   logic rh_refsb_pulse;
   logic rh_rfm_pulse;
@@ -29,10 +47,12 @@ module tb_refresh_rh;
       .cfg             (cfg),
       .ip_rh_run       (ip_rh_run),
       .cq_rank_busy    (cq_rank_busy),
+      .sch_rh_hi_work  (sch_rh_hi_work),
       .sch_rh_act      (sch_rh_act),
       .rh_sch_maint    (rh_sch_maint),
       .sch_rh_maint_ack(sch_rh_maint_ack),
       .rh_sch_act_block(rh_sch_act_block),
+      .rh_qa_service   (rh_qa_service),
       .rh_refab_pulse  (rh_refab_pulse),
       .rh_refsb_pulse  (rh_refsb_pulse),
       .rh_rfm_pulse    (rh_rfm_pulse)
@@ -41,150 +61,647 @@ module tb_refresh_rh;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // busy pattern kinds
+  // stimulus kinds
   localparam int unsigned BUSY_RANDOM = 0;
   localparam int unsigned BUSY_ALL = 1;
   localparam int unsigned BUSY_NONE = 2;
+  localparam int unsigned BUSY_HOLD = 3;
+
+  localparam int unsigned RESP_REAL = 0;
+  localparam int unsigned RESP_ALL = 1;
+  localparam int unsigned RESP_HOLD = 2;
+
+  localparam int unsigned ACT_NONE = 0;
+  localparam int unsigned ACT_RANDOM = 1;
+  localparam int unsigned ACT_TASK = 2;
 
   int unsigned seed;
+  bit verbose;
   int unsigned cycle;
   int unsigned busy_kind;
   int unsigned busy_flip_chance;
   int unsigned pullin_chance;
+  int unsigned resp_kind;
+  int unsigned act_kind;
+  int unsigned act_chance;
+  int unsigned hi_flip_chance;
+  int unsigned row_span;
+  logic [ROW_W-1:0] row_base;
+  logic [NUM_BANKS-1:0] act_bank_mask;
 
-  // model state
+  // model: refresh credit
   longint run_cycles;
-  longint issued[NUM_RANKS];
+  longint issued_ab[NUM_RANKS];
+  longint issued_sb[NUM_RANKS][NUM_BA];
   longint max_credit[NUM_RANKS];
   longint min_credit[NUM_RANKS];
   int refi_nck;
-  int unsigned acks_seen;
-  int unsigned pulses_seen;
   int postpone_max;
   int pullin_max;
+  int sb_next[NUM_RANKS];
+  int rfm_next;
+  longint last_ref_ack[NUM_RANKS];
+  bit stagger_check;
 
-  // responder state
+  // model: rolling counts, trackers, billing
+  int unsigned raa[NUM_BANKS];
+  int unsigned raa_prev[NUM_BANKS];
+  int unsigned ss_row[NUM_BANKS][TRACKER_K];
+  int unsigned ss_est[NUM_BANKS][TRACKER_K];
+  bit trk_req_vis[NUM_BANKS];
+  bit trk_blk_vis[NUM_BANKS];
+  bit trk_req_prev[NUM_BANKS];
+  bit trk_blk_prev[NUM_BANKS];
+  int unsigned act_count[NUM_BANKS][NUM_SRC];
+
+  typedef struct {
+    longint due;
+    int bank;
+    bit req;
+    bit blk;
+  } flag_t;
+  flag_t pending_flags[$];
+
+  typedef struct {
+    longint due;
+    bit billed;
+    int src;
+    int cycles;
+  } bill_t;
+  bill_t pending_bills[$];
+
+  // act and clear history for the block check, newest first
+  int hist_act[4];
+  logic [NUM_BANKS-1:0] hist_clear[4];
+
+  // counters for the report
+  int unsigned acks_seen;
+  int unsigned refsb_seen;
+  int unsigned rfm_seen;
+  int unsigned bills_seen;
+  int unsigned unbilled_seen;
+  int unsigned loads_checked;
+  int unsigned withdraws_seen;
+  int unsigned blocks_seen;
+
+  // responder and monitor state
   int unsigned pick_delay;
   logic pick_armed;
   qs_maint_req_t maint_prev;
-  logic unused_maint_prev;
   logic ack_prev;
-  logic fire_prev;
-  logic [NUM_RANKS-1:0] busy_prev;
-
-  assign unused_maint_prev = ^maint_prev;
-
-  function automatic longint model_credit(logic [RANK_W-1:0] r);
-    return (run_cycles * 8) / longint'(refi_nck) - issued[r];
-  endfunction
+  int choice_level;
+  qs_maint_req_t choice_req;
+  int choice_level_prev;
+  qs_maint_req_t choice_req_prev;
+  int req_level;
+  logic [NUM_BANKS-1:0] block_prev;
+  logic hold_busy;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog expired");
   end
 
-  // scheduler responder, model and checks
+  // geometry
+
+  function automatic int num_index();
+    return (cfg.density == DENS_8GB) ? 2 : 4;
+  endfunction
+
+  function automatic bit rank_present(int r);
+    return (r == 0) || cfg.rank2;
+  endfunction
+
+  function automatic int bank_of(int r, int g, int i);
+    return (r * NUM_BG + g) * NUM_BA + i;
+  endfunction
+
+  function automatic int rank_of(int b);
+    return b / (NUM_BG * NUM_BA);
+  endfunction
+
+  function automatic int index_of(int b);
+    return b % NUM_BA;
+  endfunction
+
+  function automatic bit sb_mode();
+    return cfg.rh.ref_mode == REF_2X_SB;
+  endfunction
+
+  function automatic bit covers(qs_maint_req_t req, int b);
+    if (rank_of(b) != int'(req.rank)) return 1'b0;
+    if (req.cmd == CMD_REFAB || req.cmd == CMD_RFMAB) return 1'b1;
+    return index_of(b) == int'(req.ba);
+  endfunction
+
+  // refresh credit: intervals since run start minus the refreshes that covered the index
+  function automatic longint model_credit(int r, int i);
+    return (run_cycles * 8) / longint'(refi_nck) - issued_ab[r] - issued_sb[r][i];
+  endfunction
+
+  function automatic bit late_half();
+    return ((run_cycles * 8) % longint'(refi_nck)) >= longint'(refi_nck / 2);
+  endfunction
+
+  // request choice of the specification
+  function automatic void model_choice(output int level, output qs_maint_req_t req);
+    int rank_level[NUM_RANKS];
+    int rank_index[NUM_RANKS];
+    int ref_rank;
+    bit need[NUM_RANKS][NUM_BA];
+    bit must[NUM_RANKS][NUM_BA];
+    bit unit_need[NUM_RANKS*NUM_BA];
+    bit unit_must[NUM_RANKS*NUM_BA];
+    bit any_must;
+    bit any_need;
+    int rfm_level;
+    int rfm_unit;
+
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      bit allowed[NUM_BA];
+      bit late[NUM_BA];
+      bit due[NUM_BA];
+      bit hi[NUM_BA];
+      bit all_allowed;
+      bit any_late;
+      bit cand[NUM_BA];
+      bit any_cand;
+      bit any_quiet;
+      rank_level[r] = LVL_NONE;
+      rank_index[r] = 0;
+      if (!rank_present(r)) continue;
+      all_allowed = 1'b1;
+      any_late = 1'b0;
+      for (int i = 0; i < num_index(); i++) begin
+        longint credit;
+        longint eff;
+        credit = model_credit(r, i);
+        eff = credit + ((r == 1 && late_half()) ? 1 : 0);
+        allowed[i] = credit > -longint'(pullin_max);
+        late[i] = eff >= longint'(postpone_max);
+        due[i] = allowed[i] && eff >= 1;
+        hi[i] = 1'b0;
+        for (int g = 0; g < NUM_BG; g++) if (sch_rh_hi_work[bank_of(r, g, i)]) hi[i] = 1'b1;
+        if (!allowed[i]) all_allowed = 1'b0;
+        if (late[i]) any_late = 1'b1;
+      end
+      if (!sb_mode()) begin
+        if (all_allowed && any_late) rank_level[r] = LVL_URGENT;
+        else if (all_allowed && !cq_rank_busy[r]) rank_level[r] = LVL_PULLIN;
+        continue;
+      end
+      any_cand = 1'b0;
+      for (int i = 0; i < NUM_BA; i++) cand[i] = 1'b0;
+      for (int i = 0; i < num_index(); i++) begin
+        cand[i] = allowed[i] && late[i];
+        if (cand[i]) any_cand = 1'b1;
+      end
+      if (any_cand) begin
+        rank_level[r] = LVL_URGENT;
+      end else begin
+        for (int i = 0; i < num_index(); i++) begin
+          cand[i] = due[i] && !hi[i];
+          if (cand[i]) any_cand = 1'b1;
+        end
+        if (any_cand) begin
+          rank_level[r] = LVL_EARLY_SB;
+        end else if (!cq_rank_busy[r]) begin
+          for (int i = 0; i < num_index(); i++) begin
+            cand[i] = allowed[i];
+            if (cand[i]) any_cand = 1'b1;
+          end
+          if (any_cand) rank_level[r] = LVL_PULLIN;
+        end
+      end
+      any_quiet = 1'b0;
+      for (int i = 0; i < num_index(); i++) if (cand[i] && !hi[i]) any_quiet = 1'b1;
+      rank_index[r] = sb_next[r];
+      for (int step = NUM_BA - 1; step >= 0; step--) begin
+        int pos;
+        pos = (sb_next[r] + step) % NUM_BA;
+        if (cand[pos] && (!any_quiet || !hi[pos])) rank_index[r] = pos;
+      end
+    end
+    ref_rank = (rank_level[1] > rank_level[0]) ? 1 : 0;
+
+    // rfm need per rank and bank index
+    any_must = 1'b0;
+    any_need = 1'b0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      for (int i = 0; i < NUM_BA; i++) begin
+        need[r][i] = 1'b0;
+        must[r][i] = 1'b0;
+        for (int g = 0; g < NUM_BG; g++) begin
+          int b;
+          bit raa_req;
+          bit raa_blk;
+          b = bank_of(r, g, i);
+          raa_req = cfg.rh.raaimt != 0 && raa[b] >= int'(cfg.rh.raaimt);
+          raa_blk = cfg.rh.raammt != 0 && raa[b] >= int'(cfg.rh.raammt);
+          if (raa_req || raa_blk || trk_req_vis[b] || trk_blk_vis[b]) need[r][i] = 1'b1;
+          if (raa_blk || trk_blk_vis[b]) must[r][i] = 1'b1;
+        end
+      end
+    end
+    for (int u = 0; u < NUM_RANKS * NUM_BA; u++) begin
+      int r;
+      int i;
+      r = u / NUM_BA;
+      i = u % NUM_BA;
+      unit_need[u] = 1'b0;
+      unit_must[u] = 1'b0;
+      if (!rank_present(r)) continue;
+      if (sb_mode()) begin
+        if (i < num_index()) begin
+          unit_need[u] = need[r][i];
+          unit_must[u] = must[r][i];
+        end
+      end else if (i == 0) begin
+        for (int j = 0; j < NUM_BA; j++) begin
+          if (need[r][j]) unit_need[u] = 1'b1;
+          if (must[r][j]) unit_must[u] = 1'b1;
+        end
+      end
+      if (unit_need[u]) any_need = 1'b1;
+      if (unit_must[u]) any_must = 1'b1;
+    end
+    rfm_level = any_must ? LVL_RFM_BLOCK : any_need ? LVL_RFM : LVL_NONE;
+    rfm_unit = rfm_next;
+    for (int step = NUM_RANKS * NUM_BA - 1; step >= 0; step--) begin
+      int pos;
+      pos = (rfm_next + step) % (NUM_RANKS * NUM_BA);
+      if (any_must ? unit_must[pos] : unit_need[pos]) rfm_unit = pos;
+    end
+
+    req = '0;
+    req.valid = 1'b1;
+    if (rfm_level > rank_level[ref_rank]) begin
+      level = rfm_level;
+      req.cmd = sb_mode() ? CMD_RFMSB : CMD_RFMAB;
+      req.rank = RANK_W'(rfm_unit / NUM_BA);
+      req.ba = sb_mode() ? BA_W'(rfm_unit % NUM_BA) : '0;
+    end else begin
+      level = rank_level[ref_rank];
+      req.cmd = sb_mode() ? CMD_REFSB : CMD_REFAB;
+      req.rank = RANK_W'(ref_rank);
+      req.ba = BA_W'(rank_index[ref_rank]);
+    end
+    req.urgent = (level == LVL_EARLY_SB) || (level == LVL_RFM_BLOCK) || (level == LVL_URGENT);
+    if (level == LVL_NONE) req = '0;
+  endfunction
+
+  // space-saving update of one bank, returns the new estimate of the row
+  function automatic int unsigned tracker_update(int b, int unsigned row);
+    int hit;
+    int low;
+    hit = -1;
+    for (int k = TRACKER_K - 1; k >= 0; k--) if (ss_est[b][k] != 0 && ss_row[b][k] == row) hit = k;
+    if (hit < 0) begin
+      low = 0;
+      for (int k = 1; k < TRACKER_K; k++) if (ss_est[b][k] < ss_est[b][low]) low = k;
+      hit = low;
+      ss_row[b][hit] = row;
+    end
+    if (ss_est[b][hit] < EST_MAX) ss_est[b][hit]++;
+    return ss_est[b][hit];
+  endfunction
+
+  function automatic void tracker_clear(int b);
+    for (int k = 0; k < TRACKER_K; k++) ss_est[b][k] = 0;
+    trk_req_vis[b] = 1'b0;
+    trk_blk_vis[b] = 1'b0;
+    for (int n = pending_flags.size() - 1; n >= 0; n--) begin
+      if (pending_flags[n].bank == b) pending_flags.delete(n);
+    end
+  endfunction
+
+  task automatic model_clear();
+    run_cycles = 0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      issued_ab[r] = 0;
+      for (int i = 0; i < NUM_BA; i++) issued_sb[r][i] = 0;
+      max_credit[r] = 0;
+      min_credit[r] = 0;
+      sb_next[r] = 0;
+      last_ref_ack[r] = -1_000_000;
+    end
+    rfm_next = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      raa[b] = 0;
+      raa_prev[b] = 0;
+      tracker_clear(b);
+      trk_req_prev[b] = 1'b0;
+      trk_blk_prev[b] = 1'b0;
+      for (int s = 0; s < NUM_SRC; s++) act_count[b][s] = 0;
+    end
+    pending_flags.delete();
+    pending_bills.delete();
+    for (int h = 0; h < 4; h++) begin
+      hist_act[h] = -1;
+      hist_clear[h] = '0;
+    end
+  endtask
+
+  // checks of one cycle against the model
+  task automatic check_cycle();
+    qs_maint_req_t req;
+    req = rh_sch_maint;
+
+    // credits and their bounds
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (!rank_present(r)) continue;
+      for (int i = 0; i < num_index(); i++) begin
+        longint credit;
+        credit = model_credit(r, i);
+        if (credit > longint'(postpone_max))
+          $fatal(1, "rank %0d index %0d credit %0d above postpone limit %0d", r, i, credit,
+                 postpone_max);
+        if (credit < -longint'(pullin_max))
+          $fatal(1, "rank %0d index %0d credit %0d below pull-in limit %0d", r, i, credit,
+                 pullin_max);
+        if (credit != longint'($signed(u_dut.credit_q[r][i])))
+          $fatal(1, "rank %0d index %0d model credit %0d, design %0d", r, i, credit,
+                 $signed(u_dut.credit_q[r][i]));
+        if (credit > max_credit[r]) max_credit[r] = credit;
+        if (credit < min_credit[r]) min_credit[r] = credit;
+      end
+    end
+
+    // rolling counts
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (raa[b] != int'(u_dut.u_raa.count_q[b]))
+        $fatal(1, "bank %0d model RAA %0d, design %0d", b, raa[b], u_dut.u_raa.count_q[b]);
+    end
+
+    // tracker flags take effect in the third cycle after the act report
+    for (int n = pending_flags.size() - 1; n >= 0; n--) begin
+      if (pending_flags[n].due <= longint'(cycle)) begin
+        if (pending_flags[n].req) trk_req_vis[pending_flags[n].bank] = 1'b1;
+        if (pending_flags[n].blk) trk_blk_vis[pending_flags[n].bank] = 1'b1;
+        pending_flags.delete(n);
+      end
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (trk_req_vis[b] != u_dut.trk_req[b])
+        $fatal(1, "bank %0d tracker request model %0d, design %0d", b, trk_req_vis[b],
+               u_dut.trk_req[b]);
+      if (trk_blk_vis[b] != u_dut.trk_block[b])
+        $fatal(1, "bank %0d tracker block model %0d, design %0d", b, trk_blk_vis[b],
+               u_dut.trk_block[b]);
+    end
+
+    // act block against the state of the previous cycle
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bit must;
+      bit may;
+      bit owed;
+      owed = 1'b0;
+      for (int o = 0; o < NUM_BANKS; o++) begin
+        if (!trk_blk_prev[o] || rank_of(o) != rank_of(b)) continue;
+        if (!sb_mode() || index_of(o) == index_of(b)) owed = 1'b1;
+      end
+      must = owed || (cfg.rh.raammt != 0 && raa_prev[b] >= int'(cfg.rh.raammt));
+      may = must;
+      if (hist_act[0] == b) must = 1'b1;
+      if (hist_act[1] == b && !hist_clear[1][b]) must = 1'b1;
+      if (hist_act[2] == b && !hist_clear[2][b] && !hist_clear[1][b]) must = 1'b1;
+      for (int h = 0; h < 3; h++) if (hist_act[h] == b) may = 1'b1;
+      if (must && !rh_sch_act_block[b]) $fatal(1, "bank %0d not blocked", b);
+      if (!may && rh_sch_act_block[b])
+        $fatal(1, "bank %0d blocked without a reason (count %0d, acts %0d %0d %0d, owed %0d)", b,
+               raa_prev[b], hist_act[0], hist_act[1], hist_act[2], owed);
+      if (rh_sch_act_block[b]) blocks_seen++;
+    end
+
+    // request protocol and choice
+    if (req.valid && !maint_prev.valid) begin
+      if (req !== choice_req_prev)
+        $fatal(1, "request %0d rank %0d ba %0d urgent %0d, model %0d rank %0d ba %0d urgent %0d",
+               req.cmd, req.rank, req.ba, req.urgent, choice_req_prev.cmd, choice_req_prev.rank,
+               choice_req_prev.ba, choice_req_prev.urgent);
+      req_level = choice_level_prev;
+      loads_checked++;
+    end else if (maint_prev.valid && !ack_prev && ip_rh_run) begin
+      bit better;
+      better = !maint_prev.urgent && choice_level_prev > req_level;
+      if (better && req.valid) $fatal(1, "request not withdrawn for a better one");
+      if (!better && !req.valid) $fatal(1, "request withdrawn without a better one");
+      if (!better && req != maint_prev) $fatal(1, "request changed before its ack");
+      if (better) withdraws_seen++;
+    end
+    if (maint_prev.valid && ack_prev && req.valid) $fatal(1, "request still valid after its ack");
+
+    // billing
+    if (pending_bills.size() != 0 && pending_bills[0].due == longint'(cycle)) begin
+      bill_t bill;
+      bill = pending_bills.pop_front();
+      if (bill.billed) begin
+        if (!rh_qa_service.rfm_valid || int'(rh_qa_service.rfm_src) != bill.src ||
+            int'(rh_qa_service.rfm_cycles) != bill.cycles)
+          $fatal(1, "rfm billing %0d src %0d cycles %0d, model src %0d cycles %0d",
+                 rh_qa_service.rfm_valid, rh_qa_service.rfm_src, rh_qa_service.rfm_cycles,
+                 bill.src, bill.cycles);
+        bills_seen++;
+      end else begin
+        if (rh_qa_service.rfm_valid) $fatal(1, "rfm with no acts billed");
+        unbilled_seen++;
+      end
+    end else if (rh_qa_service.rfm_valid) begin
+      $fatal(1, "rfm billing without an rfm");
+    end
+    if (rh_qa_service.cas_valid || rh_qa_service.act_valid || rh_qa_service.turn_valid)
+      $fatal(1, "service fields other than rfm set");
+  endtask
+
+  // apply the act and acknowledgement of one cycle to the model
+  task automatic model_step();
+    qs_maint_req_t acked;
+    bit ack;
+    int act_bank;
+
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      raa_prev[b] = raa[b];
+      trk_req_prev[b] = trk_req_vis[b];
+      trk_blk_prev[b] = trk_blk_vis[b];
+    end
+    for (int h = 3; h > 0; h--) begin
+      hist_act[h] = hist_act[h-1];
+      hist_clear[h] = hist_clear[h-1];
+    end
+    hist_act[0] = -1;
+    hist_clear[0] = '0;
+
+    // an act reported with an acknowledgement came first
+    act_bank = -1;
+    if (sch_rh_act.valid) begin
+      int unsigned est;
+      flag_t flag;
+      act_bank = int'(qs_bank_index(sch_rh_act.bank));
+      hist_act[0] = act_bank;
+      if (raa[act_bank] < RAA_MAX) raa[act_bank]++;
+      est = tracker_update(act_bank, int'(sch_rh_act.row));
+      flag.due = longint'(cycle) + TRACKER_LAG;
+      flag.bank = act_bank;
+      flag.req = cfg.rh.row_req_level != 0 && est >= int'(cfg.rh.row_req_level);
+      flag.blk = cfg.rh.row_threshold != 0 && est >= int'(cfg.rh.row_threshold);
+      pending_flags.push_back(flag);
+      if (int'(sch_rh_act.src) < NUM_SRC) act_count[act_bank][sch_rh_act.src]++;
+    end
+
+    ack = sch_rh_maint_ack && ip_rh_run;
+    acked = maint_prev;
+    if (verbose && (ack || (rh_sch_maint.valid && !maint_prev.valid)))
+      $display("%0d ack %0d cmd %0d rank %0d ba %0d | req %0d cmd %0d rank %0d ba %0d urgent %0d | credit r0 %0d %0d %0d %0d r1 %0d %0d %0d %0d",
+               cycle, ack, acked.cmd, acked.rank, acked.ba, rh_sch_maint.valid, rh_sch_maint.cmd,
+               rh_sch_maint.rank, rh_sch_maint.ba, rh_sch_maint.urgent, model_credit(0, 0),
+               model_credit(0, 1), model_credit(0, 2), model_credit(0, 3), model_credit(1, 0),
+               model_credit(1, 1), model_credit(1, 2), model_credit(1, 3));
+    if (verbose && (ack || (rh_sch_maint.valid && !maint_prev.valid)))
+      $display("    design credit %h density %0d mode %0d", u_dut.credit_q, cfg.density, cfg.rh.ref_mode);
+    if (ack) begin
+      acks_seen++;
+      case (acked.cmd)
+        CMD_REFAB: begin
+          issued_ab[acked.rank]++;
+          if (stagger_check && last_ref_ack[1-acked.rank] > longint'(cycle) - refi_nck / 32)
+            $fatal(1, "ranks refreshed together under load");
+          last_ref_ack[acked.rank] = longint'(cycle);
+        end
+        CMD_REFSB: begin
+          issued_sb[acked.rank][acked.ba]++;
+          sb_next[acked.rank] = (int'(acked.ba) + 1) % NUM_BA;
+          refsb_seen++;
+        end
+        CMD_RFMAB, CMD_RFMSB: begin
+          bill_t bill;
+          int sum[NUM_SRC];
+          int best;
+          rfm_seen++;
+          for (int s = 0; s < NUM_SRC; s++) sum[s] = 0;
+          for (int b = 0; b < NUM_BANKS; b++) begin
+            if (!covers(acked, b)) continue;
+            for (int s = 0; s < NUM_SRC; s++) sum[s] += act_count[b][s];
+          end
+          best = 0;
+          for (int s = 1; s < NUM_SRC; s++) if (sum[s] > sum[best]) best = s;
+          bill.due = longint'(cycle) + BILL_LAG;
+          bill.billed = sum[best] != 0;
+          bill.src = best;
+          bill.cycles = (int'((acked.cmd == CMD_RFMAB) ? cfg.timing.rfmab : cfg.timing.rfmsb) + 7) / 8;
+          if (bill.cycles > COST_MAX) bill.cycles = COST_MAX;
+          pending_bills.push_back(bill);
+          rfm_next = (int'(acked.rank) * NUM_BA + ((acked.cmd == CMD_RFMSB) ? int'(acked.ba) : NUM_BA - 1) + 1)
+                     % (NUM_RANKS * NUM_BA);
+        end
+        default: $fatal(1, "acknowledged command %0d", acked.cmd);
+      endcase
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        int unsigned amount;
+        if (!covers(acked, b)) continue;
+        amount = (acked.cmd inside {CMD_REFAB, CMD_REFSB}) ? cfg.rh.raa_ref_dec : cfg.rh.raaimt;
+        raa[b] = (raa[b] > amount) ? raa[b] - amount : 0;
+        if (acked.cmd inside {CMD_RFMAB, CMD_RFMSB}) begin
+          tracker_clear(b);
+          hist_clear[0][b] = 1'b1;
+          for (int s = 0; s < NUM_SRC; s++) act_count[b][s] = 0;
+        end
+      end
+    end
+  endtask
+
+  // scheduler stand-in: monitor, model and stimulus
   always @(posedge clk) begin
     if (!rst_n) begin
       sch_rh_maint_ack <= 1'b0;
+      sch_rh_act <= '0;
       pick_armed <= 1'b0;
       maint_prev <= '0;
       ack_prev <= 1'b0;
-      fire_prev <= 1'b0;
+      choice_level_prev = LVL_NONE;
+      choice_req_prev = '0;
+      req_level = LVL_NONE;
     end else begin
-      if (rh_refsb_pulse || rh_rfm_pulse || rh_sch_act_block != '0)
-        $fatal(1, "refsb, rfm or act block driven");
-
-      if (rh_sch_maint.valid) begin
-        if (rh_sch_maint.cmd != CMD_REFAB) $fatal(1, "request is not REFab");
-        if (rh_sch_maint.rank != 0 && !cfg.rank2) $fatal(1, "REFab to an absent rank");
-        if (maint_prev.valid && !ack_prev) begin
-          if (rh_sch_maint.rank != maint_prev.rank) $fatal(1, "request rank changed before ack");
-          if (maint_prev.urgent && !rh_sch_maint.urgent) $fatal(1, "urgency dropped before ack");
-        end
-        if (!maint_prev.valid && !rh_sch_maint.urgent && busy_prev[rh_sch_maint.rank])
-          $fatal(1, "pull-in REFab requested for a busy rank %0d", rh_sch_maint.rank);
-      end else if (maint_prev.valid && !ack_prev && ip_rh_run) begin
-        $fatal(1, "request withdrawn before ack");
-      end
-      if (maint_prev.valid && ack_prev && rh_sch_maint.valid)
-        $fatal(1, "request still valid the cycle after its ack");
-
-      // model credit of the cycle, against the bounds and the design
+      logic ack_next;
       if (ip_rh_run) begin
-        for (int r = 0; r < NUM_RANKS; r++) begin
-          longint credit;
-          if (r == 1 && !cfg.rank2) continue;
-          credit = model_credit(RANK_W'(r));
-          if (credit > longint'(postpone_max))
-            $fatal(1, "rank %0d credit %0d above postpone limit %0d", r, credit, postpone_max);
-          if (credit < -longint'(pullin_max))
-            $fatal(1, "rank %0d credit %0d below pull-in limit %0d", r, credit, pullin_max);
-          if (credit != longint'(u_dut.credit_q[r]))
-            $fatal(1, "rank %0d model credit %0d, design %0d", r, credit, u_dut.credit_q[r]);
-          if (credit > max_credit[r]) max_credit[r] = credit;
-          if (credit < min_credit[r]) min_credit[r] = credit;
-        end
-        if (rh_sch_maint.valid && sch_rh_maint_ack) begin
-          issued[rh_sch_maint.rank]++;
-          acks_seen++;
-        end
-        run_cycles++;
+        check_cycle();
+        model_choice(choice_level, choice_req);
+      end else begin
+        choice_level = LVL_NONE;
+        choice_req = '0;
       end
-      if (rh_refab_pulse) pulses_seen++;
-      if (rh_refab_pulse != fire_prev) $fatal(1, "refab pulse does not follow its ack");
-      fire_prev <= rh_sch_maint.valid && sch_rh_maint_ack;
+      if (ip_rh_run) model_step();
+      if (ip_rh_run) run_cycles++;
+      choice_level_prev = choice_level;
+      choice_req_prev = choice_req;
 
       // pick, then ack one cycle later
-      sch_rh_maint_ack <= 1'b0;
+      ack_next = 1'b0;
       if (rh_sch_maint.valid && !sch_rh_maint_ack) begin
-        if (!pick_armed) begin
+        if (!pick_armed || rh_sch_maint != maint_prev) begin
           pick_armed <= 1'b1;
           pick_delay <= $urandom_range(MAX_URGENT_DELAY, 0);
-        end else if (rh_sch_maint.urgent) begin
-          if (pick_delay == 0) begin
-            sch_rh_maint_ack <= 1'b1;
-            pick_armed <= 1'b0;
-          end else begin
-            pick_delay <= pick_delay - 1;
-          end
-        end else if (!cq_rank_busy[rh_sch_maint.rank] && $urandom_range(99, 0) < pullin_chance) begin
-          sch_rh_maint_ack <= 1'b1;
-          pick_armed <= 1'b0;
+        end else if (resp_kind == RESP_ALL || (resp_kind == RESP_REAL && rh_sch_maint.urgent)) begin
+          if (pick_delay == 0) ack_next = 1'b1;
+          else pick_delay <= pick_delay - 1;
+        end else if (resp_kind == RESP_REAL && !cq_rank_busy[rh_sch_maint.rank] &&
+                     $urandom_range(99, 0) < pullin_chance) begin
+          ack_next = 1'b1;
         end
       end
+      if (ack_next) pick_armed <= 1'b0;
+      sch_rh_maint_ack <= ack_next;
       maint_prev <= rh_sch_maint;
       ack_prev <= sch_rh_maint_ack;
+
+      // random acts to unblocked banks, never to a bank of this cycle or one being refreshed
+      if (act_kind == ACT_RANDOM) begin
+        qs_act_evt_t act;
+        act = '0;
+        if (ip_rh_run && $urandom_range(99, 0) < act_chance) begin
+          int b;
+          b = $urandom_range(NUM_BANKS - 1, 0);
+          if (act_bank_mask[b] && rank_present(rank_of(b)) && index_of(b) < num_index() &&
+              !rh_sch_act_block[b] && !(sch_rh_act.valid && int'(qs_bank_index(sch_rh_act.bank)) == b) &&
+              !(ack_next && covers(rh_sch_maint, b))) begin
+            act.valid = 1'b1;
+            act.bank.rank = RANK_W'(rank_of(b));
+            act.bank.bg = BG_W'((b / NUM_BA) % NUM_BG);
+            act.bank.ba = BA_W'(index_of(b));
+            act.row = row_base + ROW_W'($urandom_range(row_span - 1, 0));
+            act.src = SRC_W'($urandom_range(NUM_SRC - 1, 0));
+          end
+        end
+        sch_rh_act <= act;
+      end else if (act_kind == ACT_NONE) begin
+        sch_rh_act <= '0;
+      end
     end
-    busy_prev <= cq_rank_busy;
   end
 
-  // busy stimulus
+  // busy and high-class work stimulus
   always @(posedge clk) begin
     case (busy_kind)
       BUSY_ALL:  cq_rank_busy <= '1;
       BUSY_NONE: cq_rank_busy <= '0;
+      BUSY_HOLD: ;
       default: begin
         for (int r = 0; r < NUM_RANKS; r++) begin
           if ($urandom_range(999, 0) < busy_flip_chance) cq_rank_busy[r] <= ~cq_rank_busy[r];
         end
       end
     endcase
-  end
-
-  task automatic model_clear();
-    run_cycles = 0;
-    for (int r = 0; r < NUM_RANKS; r++) begin
-      issued[r] = 0;
-      max_credit[r] = 0;
-      min_credit[r] = 0;
+    if (hi_flip_chance != 0) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if ($urandom_range(9999, 0) < hi_flip_chance) sch_rh_hi_work[b] <= ~sch_rh_hi_work[b];
+      end
     end
-  endtask
+  end
 
   task automatic configure(int unsigned postpone, int unsigned pullin, int unsigned refi,
                            logic rank2, qs_ref_mode_e mode);
     cfg = '0;
     cfg.rank2 = rank2;
+    cfg.density = qs_density_e'($urandom_range(3, 0));
     cfg.rh.ref_mode = mode;
     cfg.rh.postpone_max = 4'(postpone);
     cfg.rh.pullin_max = 4'(pullin);
@@ -192,46 +709,23 @@ module tb_refresh_rh;
     cfg.timing.refi2 = REFI_W'(refi);
     if (mode == REF_1X_AB) cfg.timing.refi2 = REFI_W'($urandom_range(20000, 9));
     else cfg.timing.refi1 = REFI_W'($urandom_range(20000, 9));
+    cfg.timing.rfmab = NCK_LONG_W'($urandom_range(4095, 1));
+    cfg.timing.rfmsb = NCK_LONG_W'($urandom_range(1200, 1));
     postpone_max = int'(postpone);
     pullin_max = int'(pullin);
     refi_nck = int'(refi);
   endtask
 
-  task automatic run_phase(int unsigned kind, int unsigned cycles);
-    busy_kind = kind;
-    repeat (cycles) @(posedge clk);
-  endtask
-
-  // a whole test of one setting: pull in, postpone, random, reset or stop mid-run
-  task automatic run_setting(int unsigned postpone, int unsigned pullin, int unsigned refi,
-                             logic rank2, qs_ref_mode_e mode, int unsigned stop_kind);
-    int unsigned interval_cycles;
-    int unsigned limit;
-    configure(postpone, pullin, refi, rank2, mode);
-    interval_cycles = (refi + 7) / 8;
+  task automatic start_run();
+    $display("%0d run: mode %0d ranks %0d density %0d RAAIMT %0d RAAMMT %0d row levels %0d %0d", cycle,
+             cfg.rh.ref_mode, cfg.rank2 + 1, cfg.density, cfg.rh.raaimt, cfg.rh.raammt,
+             cfg.rh.row_req_level, cfg.rh.row_threshold);
     @(posedge clk);
     model_clear();
     ip_rh_run <= 1'b1;
+  endtask
 
-    run_phase(BUSY_NONE, interval_cycles * 2 + 100 * (pullin + 2));
-    for (int r = 0; r < (rank2 ? 2 : 1); r++) begin
-      if (model_credit(RANK_W'(r)) > -longint'(pullin) + 1)
-        $fatal(1, "idle rank %0d was not pulled in (credit %0d)", r, model_credit(RANK_W'(r)));
-    end
-
-    run_phase(BUSY_ALL, interval_cycles * (postpone + pullin + 3));
-    for (int r = 0; r < (rank2 ? 2 : 1); r++) begin
-      if (max_credit[r] != longint'(postpone))
-        $fatal(1, "busy rank %0d peaked at credit %0d, not %0d", r, max_credit[r], postpone);
-    end
-
-    busy_flip_chance = $urandom_range(200, 1);
-    run_phase(BUSY_RANDOM, interval_cycles * 30);
-    busy_flip_chance = $urandom_range(20, 1);
-    run_phase(BUSY_RANDOM, interval_cycles * 30);
-
-    limit = $urandom_range(interval_cycles * 4, 1);
-    run_phase(BUSY_RANDOM, limit);
+  task automatic stop_run(int unsigned stop_kind);
     if (stop_kind == 1) begin
       rst_n <= 1'b0;
       ip_rh_run <= 1'b0;
@@ -241,24 +735,265 @@ module tb_refresh_rh;
       ip_rh_run <= 1'b0;
       @(posedge clk);
     end
+    act_kind = ACT_NONE;
     @(posedge clk);
     if (rh_sch_maint.valid) $fatal(1, "request survived a stop");
+    @(posedge clk);
+  endtask
+
+  task automatic run_phase(int unsigned kind, int unsigned cycles);
+    busy_kind = kind;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // a whole test of one refresh setting: pull in, postpone, random, then reset or stop
+  task automatic run_setting(int unsigned postpone, int unsigned pullin, int unsigned refi,
+                             logic rank2, qs_ref_mode_e mode, int unsigned stop_kind);
+    int unsigned interval_cycles;
+    int unsigned limit;
+    if (mode == REF_2X_SB && refi < 4000) refi = 4000 + refi;
+    configure(postpone, pullin, refi, rank2, mode);
+    $display("%0d setting postpone %0d pull-in %0d tREFI %0d ranks %0d mode %0d density %0d", cycle,
+             postpone, pullin, refi, rank2 + 1, mode, cfg.density);
+    cfg.rh.raaimt = 10'd0;
+    cfg.rh.raammt = 10'd0;
+    interval_cycles = (refi + 7) / 8;
+    resp_kind = RESP_REAL;
+    act_kind = ACT_NONE;
+    start_run();
+
+    run_phase(BUSY_NONE, interval_cycles * 2 + 100 * (pullin + 2) * ((mode == REF_2X_SB) ? 4 : 1));
+    for (int r = 0; r < (rank2 ? 2 : 1); r++) begin
+      for (int i = 0; i < ((mode == REF_2X_SB) ? num_index() : 1); i++) begin
+        if (model_credit(r, i) > -longint'(pullin) + 1)
+          $fatal(1, "idle rank %0d index %0d was not pulled in (credit %0d)", r, i, model_credit(r, i));
+      end
+    end
+
+    stagger_check = rank2 && mode != REF_2X_SB && int'(postpone) - 1 > -int'(pullin) &&
+                    interval_cycles >= 8 * MAX_URGENT_DELAY;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      max_credit[r] = -100;
+      min_credit[r] = 100;
+    end
+    run_phase(BUSY_ALL, interval_cycles * (postpone + pullin + 3));
+    stagger_check = 1'b0;
+    // rank 1 refreshes half an interval early under load where the pull-in limit allows it
+    for (int r = 0; r < (rank2 ? 2 : 1); r++) begin
+      longint peak;
+      peak = longint'(postpone);
+      if (r == 1 && int'(postpone) - 1 > -int'(pullin)) peak = peak - 1;
+      if (mode != REF_2X_SB && max_credit[r] != peak)
+        $fatal(1, "busy rank %0d peaked at credit %0d, not %0d", r, max_credit[r], peak);
+    end
+
+    busy_flip_chance = $urandom_range(200, 1);
+    run_phase(BUSY_RANDOM, interval_cycles * 30);
+    busy_flip_chance = $urandom_range(20, 1);
+    run_phase(BUSY_RANDOM, interval_cycles * 30);
+
+    limit = $urandom_range(interval_cycles * 4, 1);
+    run_phase(BUSY_RANDOM, limit);
+    stop_run(stop_kind);
+  endtask
+
+  // REFsb index choice with fixed high-class work: quiet indexes go as soon as they are due,
+  // the others only when urgent
+  task automatic refsb_choice();
+    int unsigned interval_cycles;
+    logic [NUM_BA-1:0] hi_index;
+    configure(3, 2, $urandom_range(6000, 4000), 1'b1, REF_2X_SB);
+    cfg.density = DENS_16GB;
+    cfg.rh.raaimt = 10'd0;
+    cfg.rh.raammt = 10'd0;
+    interval_cycles = (refi_nck + 7) / 8;
+    resp_kind = RESP_REAL;
+    act_kind = ACT_NONE;
+    hi_index = NUM_BA'($urandom_range(14, 1));
+    for (int b = 0; b < NUM_BANKS; b++) sch_rh_hi_work[b] <= hi_index[index_of(b)];
+    busy_kind = BUSY_ALL;
+    start_run();
+    run_phase(BUSY_ALL, interval_cycles * 12);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      longint peak;
+      peak = longint'(postpone_max) - ((r == 1) ? 1 : 0);
+      if (max_credit[r] != peak)
+        $fatal(1, "rank %0d with high-class work peaked at %0d, not %0d", r, max_credit[r], peak);
+    end
+    hi_flip_chance = 30;
+    run_phase(BUSY_RANDOM, interval_cycles * 20);
+    hi_flip_chance = 0;
+    sch_rh_hi_work <= '0;
+    stop_run(0);
+  endtask
+
+  // directed rolling-count cases: RAAIMT request, RAAMMT block, REF and RFM decrement, floor
+  task automatic raa_cases();
+    configure(4, 4, 60000, 1'b1, REF_1X_AB);
+    cfg.rh.raaimt = 10'($urandom_range(12, 4));
+    cfg.rh.raammt = cfg.rh.raaimt + 10'($urandom_range(12, 1));
+    cfg.rh.raa_ref_dec = 10'($urandom_range(6, 1));
+    resp_kind = RESP_HOLD;
+    busy_kind = BUSY_ALL;
+    act_kind = ACT_TASK;
+    start_run();
+    repeat (2) @(posedge clk);
+    // hammer one bank up to the block, an act every fifth cycle while the bank is free
+    for (int n = 0; n < 2 * int'(cfg.rh.raammt) + 8; n++) begin
+      if (!rh_sch_act_block[5]) begin
+        sch_rh_act <= '{valid: 1'b1, bank: '{rank: 1'b0, bg: 3'd1, ba: 2'd1}, row: 18'd77, src: 3'd2};
+      end
+      @(posedge clk);
+      sch_rh_act <= '0;
+      repeat (4) @(posedge clk);
+    end
+    if (raa[5] != int'(cfg.rh.raammt)) $fatal(1, "count %0d did not stop at RAAMMT", raa[5]);
+    if (!rh_sch_act_block[5]) $fatal(1, "bank at RAAMMT not blocked");
+    if (!rh_sch_maint.valid || rh_sch_maint.cmd != CMD_RFMAB || !rh_sch_maint.urgent)
+      $fatal(1, "no urgent RFMab at RAAMMT");
+    // let the rfm go, twice if needed, then a refresh on the floor
+    resp_kind = RESP_ALL;
+    repeat (150) @(posedge clk);
+    resp_kind = RESP_HOLD;
+    if (raa[5] >= int'(cfg.rh.raaimt)) $fatal(1, "RFMs did not bring the count under RAAIMT");
+    stop_run(0);
+  endtask
+
+  // tracker cases: back-to-back acts to one bank through the bypass, the threshold block
+  // over every bank the rfm covers, and clearing by the rfm
+  task automatic tracker_cases(qs_ref_mode_e mode);
+    int unsigned level;
+    configure(4, 4, 60000, 1'b1, mode);
+    cfg.density = DENS_32GB;
+    level = $urandom_range(40, 8);
+    cfg.rh.row_req_level = 16'(level);
+    cfg.rh.row_threshold = 16'(level + $urandom_range(6, 1));
+    resp_kind = RESP_HOLD;
+    busy_kind = BUSY_ALL;
+    act_kind = ACT_TASK;
+    start_run();
+    repeat (2) @(posedge clk);
+    u_dut.u_refresh_rh_chk.act_block_check = 1'b0;
+    // same bank every cycle, five hot rows and some cold ones
+    for (int n = 0; n < 5 * int'(cfg.rh.row_threshold); n++) begin
+      int unsigned row;
+      row = ($urandom_range(3, 0) == 0) ? 1000 + $urandom_range(50, 0) : 10 + n % 5;
+      sch_rh_act <= '{valid: 1'b1, bank: '{rank: 1'b1, bg: 3'd6, ba: 2'd2}, row: 18'(row),
+                      src: SRC_W'(n % NUM_SRC)};
+      @(posedge clk);
+      if ($urandom_range(3, 0) == 0) begin
+        sch_rh_act <= '0;
+        repeat ($urandom_range(2, 1)) @(posedge clk);
+      end
+    end
+    sch_rh_act <= '0;
+    repeat (6) @(posedge clk);
+    u_dut.u_refresh_rh_chk.act_block_check = 1'b1;
+    if (!trk_blk_vis[bank_of(1, 6, 2)]) $fatal(1, "hot row did not reach the threshold");
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (rank_of(b) == 1 && (mode != REF_2X_SB || index_of(b) == 2) && !rh_sch_act_block[b])
+        $fatal(1, "bank %0d covered by the owed rfm not blocked", b);
+    end
+    resp_kind = RESP_ALL;
+    repeat (40) @(posedge clk);
+    resp_kind = RESP_HOLD;
+    if (rh_sch_act_block != '0) $fatal(1, "block left after the rfm");
+    stop_run(0);
+  endtask
+
+  // billing: two sources share a bank and the heavier one pays, a tie goes to the lower
+  // source, and the further rfms that the rolling count still asks for bill nobody
+  task automatic billing_cases(qs_ref_mode_e mode);
+    configure(4, 4, 60000, 1'b1, mode);
+    cfg.density = DENS_16GB;
+    cfg.rh.raaimt = 10'd8;
+    cfg.rh.raammt = 10'd0;
+    cfg.rh.raa_ref_dec = 10'd0;
+    resp_kind = RESP_HOLD;
+    busy_kind = BUSY_ALL;
+    act_kind = ACT_TASK;
+    start_run();
+    repeat (2) @(posedge clk);
+    for (int round = 0; round < 8; round++) begin
+      int heavy;
+      int light;
+      heavy = $urandom_range(NUM_SRC - 1, 0);
+      light = (heavy + 1 + $urandom_range(NUM_SRC - 2, 0)) % NUM_SRC;
+      for (int n = 0; n < 26; n++) begin
+        int src;
+        if (round % 2 == 1) src = (n % 2 == 0) ? heavy : light;
+        else src = (n % 3 == 2) ? light : heavy;
+        sch_rh_act <= '{valid: 1'b1, bank: '{rank: 1'(round / 4), bg: 3'(round), ba: 2'(round % 4)},
+                        row: 18'(round), src: SRC_W'(src)};
+        @(posedge clk);
+        sch_rh_act <= '0;
+        repeat (4) @(posedge clk);
+      end
+      resp_kind = RESP_ALL;
+      repeat (160) @(posedge clk);
+      resp_kind = RESP_HOLD;
+      repeat (4) @(posedge clk);
+    end
+    stop_run(0);
+  endtask
+
+  // everything at once with random settings
+  task automatic random_mix(int unsigned cycles);
+    qs_ref_mode_e mode;
+    mode = qs_ref_mode_e'($urandom_range(2, 0));
+    configure($urandom_range(6, 1), $urandom_range(6, 1),
+              (mode == REF_2X_SB) ? $urandom_range(6000, 4000) : $urandom_range(3000, 600),
+              1'($urandom_range(1, 0)), mode);
+    cfg.rh.raaimt = 10'($urandom_range(24, 2));
+    cfg.rh.raammt = cfg.rh.raaimt + 10'($urandom_range(30, 0));
+    cfg.rh.raa_ref_dec = 10'($urandom_range(12, 0));
+    cfg.rh.row_req_level = 16'($urandom_range(20, 2));
+    cfg.rh.row_threshold = cfg.rh.row_req_level + 16'($urandom_range(10, 0));
+    resp_kind = RESP_REAL;
+    pullin_chance = $urandom_range(100, 5);
+    act_kind = ACT_RANDOM;
+    act_chance = $urandom_range(90, 10);
+    act_bank_mask = ($urandom_range(1, 0) == 0) ? '1 : NUM_BANKS'(64'h0000_00f0_0000_000f);
+    row_base = ROW_W'($urandom_range(1000, 0));
+    row_span = $urandom_range(12, 1);
+    hi_flip_chance = $urandom_range(40, 0);
+    busy_flip_chance = $urandom_range(100, 1);
+    busy_kind = BUSY_RANDOM;
+    start_run();
+    repeat (cycles) @(posedge clk);
+    hi_flip_chance = 0;
+    stop_run($urandom_range(1, 0));
   endtask
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    verbose = $test$plusargs("verbose");
     void'($urandom(seed));
     $display("tb_refresh_rh seed %0d", seed);
     cycle = 0;
     rst_n = 1'b0;
     ip_rh_run = 1'b0;
     cq_rank_busy = '0;
-    sch_rh_act = '0;
+    sch_rh_hi_work <= '0;
     busy_kind = BUSY_NONE;
     busy_flip_chance = 10;
     pullin_chance = 30;
+    resp_kind = RESP_REAL;
+    act_kind = ACT_NONE;
+    act_chance = 0;
+    hi_flip_chance = 0;
+    row_span = 1;
+    row_base = '0;
+    act_bank_mask = '1;
+    stagger_check = 1'b0;
     acks_seen = 0;
-    pulses_seen = 0;
+    refsb_seen = 0;
+    rfm_seen = 0;
+    bills_seen = 0;
+    unbilled_seen = 0;
+    loads_checked = 0;
+    withdraws_seen = 0;
+    blocks_seen = 0;
     cfg = '0;
     refi_nck = 1000;
     model_clear();
@@ -266,9 +1001,10 @@ module tb_refresh_rh;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
-    // performance set, one and two ranks
+    // credit model: performance set, one and two ranks
     run_setting(4, 4, 11232, 1'b1, REF_1X_AB, 0);
     run_setting(4, 4, 5616, 1'b0, REF_2X_AB, 1);
+    run_setting(4, 4, 5616, 1'b1, REF_2X_SB, 0);
 
     // no postponement, large pull-in
     run_setting(0, 15, $urandom_range(1600, 600), 1'b1, REF_1X_AB, 0);
@@ -278,11 +1014,24 @@ module tb_refresh_rh;
     for (int i = 0; i < 6; i++) begin
       pullin_chance = $urandom_range(100, 5);
       run_setting($urandom_range(8, 0), $urandom_range(15, 1), $urandom_range(2400, 600),
-                  1'($urandom_range(1, 0)), REF_1X_AB, $urandom_range(1, 0));
+                  1'($urandom_range(1, 0)), qs_ref_mode_e'($urandom_range(2, 0)), $urandom_range(1, 0));
     end
 
+    refsb_choice();
+    raa_cases();
+    tracker_cases(REF_1X_AB);
+    tracker_cases(REF_2X_SB);
+    billing_cases(REF_1X_AB);
+    billing_cases(REF_2X_SB);
+    for (int i = 0; i < 6; i++) random_mix(40_000);
+
     repeat (2) @(posedge clk);
-    $display("refreshes acknowledged %0d, refab pulses %0d", acks_seen, pulses_seen);
+    $display("acks %0d, REFsb %0d, RFM %0d, billed %0d, unbilled %0d", acks_seen, refsb_seen,
+             rfm_seen, bills_seen, unbilled_seen);
+    $display("requests checked %0d, withdrawals %0d, blocked bank-cycles %0d", loads_checked,
+             withdraws_seen, blocks_seen);
+    if (refsb_seen == 0 || rfm_seen == 0 || bills_seen == 0 || unbilled_seen == 0 || withdraws_seen == 0)
+      $fatal(1, "a feature was never exercised");
     $display("TEST PASSED");
     $finish;
   end
