@@ -46,7 +46,7 @@ Units
      - ``qs_refresh_rh``
      - rh
      - 2
-     - Refresh interval timer and per-rank refresh credit
+     - Refresh credits, REFab and REFsb requests, RAA counts, row trackers, RFM requests and billing
    * - ECC
      - ``qs_ecc`` (``qs_ecc_wr``, ``qs_ecc_rd``)
      - ecc
@@ -215,11 +215,19 @@ Inside a subchannel the units exchange the following.
    * - ``rh_sch_maint``, ``sch_rh_maint_ack``
      - rh
      - sch
-     - Refresh request held until a registered acknowledge.
+     - Refresh or RFM request and its registered acknowledge. Urgent requests are held until acknowledged, others may be withdrawn.
    * - ``rh_sch_act_block``, ``sch_rh_act``
      - rh, sch
      - sch, rh
-     - Per-bank ACT block (tied low) and every ACT issued.
+     - Per-bank ACT block and every ACT issued, with its row and source.
+   * - ``sch_rh_hi_work``
+     - sch
+     - rh
+     - Banks with queued high-class work, for the REFsb index choice (tied low until the scheduler drives it).
+   * - ``rh_qa_service``
+     - rh
+     - qa
+     - RFM billing, merged into the subchannel's service record.
    * - ``ip_sch_maint``, ``sch_ip_maint_ack``, ``ip_run``
      - ip
      - sch
@@ -427,7 +435,7 @@ Issue results
 
 The timing engine returns ``te_sch_placed`` combinationally. The scheduler registers the CAS issue and bank events for the queue, the RD issue for the ECC credit, the ACT event for the refresh unit, the maintenance acknowledges and the service record. Hit counters per bank count CASes since the bank's last ACT.
 
-Not built: ``rh_sch_act_block`` is always low, the RFM fields of the service record are zero, and high-class ACTs are not exempt from a pending refresh.
+Not built: the RFM fields of the scheduler's service record are zero (the subchannel takes them from the refresh unit), and high-class ACTs are not exempt from a pending refresh.
 
 Timing engine
 -------------
@@ -485,14 +493,102 @@ The PHY read latency setting is not used here, because read data is matched by i
 Refresh and row hammer
 ----------------------
 
-The refresh unit issues REFab only. An interval timer advances eight nCK per cycle and ticks once per tREFI (tREFI1 in 1x mode, tREFI2 in both 2x modes). Each rank has a signed refresh credit that rises by one per tick and falls by one per acknowledged REFab.
+``qs_refresh_rh`` holds the refresh credits and the request to the scheduler. Three parts sit beside it: ``qs_rh_raa`` (RAA counts), ``qs_rh_tracker`` (row trackers) and ``qs_rh_bill`` (RFM billing). Every output is registered.
 
-* A rank is urgent when its credit is at or above ``postpone_max``.
-* A rank wants a refresh when its credit is above minus ``pullin_max`` and it is urgent or has no queued work (``cq_rank_busy``).
+.. list-table:: Ports of ``qs_refresh_rh``
+   :header-rows: 1
 
-One request is outstanding at a time. An urgent rank is chosen first, then rank 0. A pending request becomes urgent when any rank turns urgent, so a pulled-in refresh that the scheduler holds back cannot delay the other rank's refresh past one close-out and one tRFC. The timer, the credits and the request are cleared while ``ip_run`` is low.
+   * - Port
+     - Direction
+     - Meaning
+   * - ``ip_rh_run``
+     - in
+     - Power-up has ended. While low the timer, credits, counts, trackers and request are cleared.
+   * - ``cq_rank_busy``
+     - in
+     - The rank has queued work.
+   * - ``sch_rh_hi_work``
+     - in
+     - The bank has queued high-class work, registered in the scheduler.
+   * - ``sch_rh_act``
+     - in
+     - ACT placed in the previous cycle, with bank, row and source.
+   * - ``rh_sch_maint``, ``sch_rh_maint_ack``
+     - out, in
+     - Refresh or RFM request and its registered acknowledge.
+   * - ``rh_sch_act_block``
+     - out
+     - Per-bank ACT block.
+   * - ``rh_qa_service``
+     - out
+     - RFM billing, only the RFM fields set.
+   * - ``rh_refab_pulse``, ``rh_refsb_pulse``, ``rh_rfm_pulse``
+     - out
+     - One cycle per acknowledged command, for the statistics counters.
 
-Not built: REFsb, RAA counters, RFM, the row trackers, ACT and RFM billing, and the per-bank ACT block. ``sch_rh_act`` is received and not used.
+Credits and refresh choice
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An interval timer advances eight nCK per cycle and ticks once per tREFI (tREFI1 in 1x mode, tREFI2 in both 2x modes). A tREFI of eight nCK or less ticks every cycle. The timer also reports when it is in the second half of the interval.
+
+The credit is a six-bit signed count per rank and bank index, eight in all. A tick adds one to every present index, and an acknowledged REFab subtracts one from every index of its rank, a REFsb from its own index. Indexes absent with 8 Gb devices and the absent rank stay at zero. Rank 1 adds one to its credit for the urgency and due tests in the second half of the interval, which staggers the ranks by half an interval.
+
+Each rank computes a request kind and a bank index from its credits, ``cq_rank_busy`` and the OR of ``sch_rh_hi_work`` over the eight bank groups of each index. The kinds rank as in the specification: urgent refresh, blocking RFM, due REFsb, RFM, pull-in. In REFsb mode the index is found by a rotating find-first over four bits, starting after the rank's last REFsb, on the candidates without high-class work if there are any.
+
+RFM choice
+~~~~~~~~~~
+
+Per-bank needs from the RAA counts and the trackers are ORed over the bank groups of each rank and index. In REFsb mode the eight rank and index pairs are the RFM targets, and in the REFab modes each rank is one target, kept in the index 0 position. A rotating find-first over the eight positions picks among the blocking targets, or among all targets with a need, starting after the previous RFM.
+
+Request and acknowledge
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The best of the rank choices and the RFM choice is loaded into the request register when it is empty. The scheduler acknowledges, one cycle later, the request that it saw in the cycle it placed the command, so the acknowledge always refers to the request register's contents, which are kept after the valid bit falls. A request that is not urgent is withdrawn when a better kind appears. Nothing is loaded in the cycle after a withdrawal, because the withdrawn request may still be acknowledged then, nor in the cycle of an acknowledge, because the credits and counts have not yet seen it. Urgent requests stay until acknowledged.
+
+An acknowledge produces a mask of the covered banks (a rank, or a rank and index), which drives the credit update, the RAA decrement, the tracker clear, the billing and the rotation pointers.
+
+RAA counts
+~~~~~~~~~~
+
+``qs_rh_raa`` keeps a 10-bit count per bank in flops. An ACT adds one, saturating, and an acknowledge subtracts RH_RAA_DEC or RAAIMT from every covered bank, floored at zero. The increment is applied before the decrement when both arrive in one cycle, which matches command order because an ACT and a refresh of the same bank are never placed in one cycle. Request and block flags are compares on the registered counts.
+
+Row trackers
+~~~~~~~~~~~~
+
+``qs_rh_tracker`` keeps K = 4 entries of an 18-bit row and a 16-bit estimate per bank, 136 bits, in one ``qs_ram_1r1w`` of 64 words per subchannel (three 64-by-64 register-file macros on ASAP7). A bank's four entries are one word, so an update reads, modifies and writes one word and nothing searches the RAM.
+
+.. list-table:: Tracker pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Cycle
+     - Work
+   * - 0
+     - ACT report
+     - RAM read of the bank's word.
+   * - 1
+     - next
+     - Bypass, row match against the four entries, smallest estimate, increment, new word.
+   * - 2
+     - next
+     - RAM write, request and threshold flags set.
+   * - 3
+     - next
+     - Copy of the word written in stage 2, for the bypass.
+
+The RAM returns the old word when it is read and written at one address in one cycle. Stage 1 therefore takes the word from stage 2 if that stage holds the same bank, from stage 3 if that holds it, and from the RAM otherwise. A 64-bit live vector, cleared by reset and by an RFM covering the bank, marks banks whose RAM word is valid, so nothing depends on the RAM's contents after reset and an RFM clears a bank's tracker in one cycle. An RFM acknowledge also drops every stage that holds a covered bank, because those ACTs came before the RFM, and the clear wins over a flag set in the same cycle.
+
+``trk_busy`` marks the banks in stages 0 to 2. Together with the scheduler's one-cycle mask of a bank that has just received a command, it keeps a bank from its next ACT until the flags of its previous ACT are visible. Stage 1 is the longest path, a 34-bit word mux, four row compares, a smallest-of-four on 16-bit estimates and a 16-bit increment.
+
+Billing
+~~~~~~~
+
+``qs_rh_bill`` counts ACTs per rank, bank index and source in 12-bit saturating counters, which are the per-bank counts of the specification summed over the eight bank groups. The sums are kept instead of the per-bank counts because every RFM covers whole bank indexes, so the per-bank counts of one index are always cleared together and only their sum is ever read. On an RFM acknowledge the covered counts (with an ACT of the same cycle) are summed per source and registered, and the counts are cleared. In the next cycle the source with the largest sum, the lowest on a tie, is found, and ``rh_qa_service`` carries it with tRFM rounded up to cycles, two cycles after the acknowledge. A zero sum leaves ``rfm_valid`` low. The subchannel merges the RFM fields into the scheduler's service record field by field.
+
+ACT block
+~~~~~~~~~
+
+``rh_sch_act_block`` is registered from three sources: a bank whose RAA count is at RAAMMT, every bank of a target whose tracker has reached ROW_THRESHOLD, and the banks in the tracker pipeline. For an ACT placed in cycle P the scheduler masks the bank in P + 1, the pipeline covers P + 2 to P + 4, and a threshold flag set by that ACT blocks from P + 5.
 
 ECC
 ---
@@ -855,7 +951,7 @@ Each checker is a module in ``rtl/sva``, bound into its unit by a separate bind 
    * - ``qs_timing_engine_chk``
      - Placed picks were requested, placed commands appear in the slots the next cycle, one command per kind and no overlapping CA slots, slot 0 free after a spill.
    * - ``qs_refresh_rh_chk``
-     - Refresh credit within the postpone and pull-in limits, REFab only to a present rank, request held until acknowledged and dropped after, outputs of the parts not built stay quiet.
+     - Refresh credits within the postpone and pull-in limits, command kind matching the refresh mode, requests only to a present rank, urgent requests held until acknowledged and every request dropped after, nothing loaded in the cycle after a withdrawal, no ACT to a blocked bank, banks at RAAMMT blocked, billing only in the RFM fields and only after an RFM.
    * - ``qs_ecc_chk``
      - Control outputs known, credit bounds and RD issue only with credit, correction-buffer and forward FIFO room, decoded lines only in cycles free of DRAM data, write pipeline timing (fetch one cycle and burst four cycles after the tag), no merge fill and read on one slot in one cycle.
    * - ``qs_read_return_chk``

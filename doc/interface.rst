@@ -335,11 +335,152 @@ The controller never issues a command that breaks one of these rules with the pr
 Refresh
 -------
 
-In the 1x mode every rank receives REFab. Per rank, the refresh credit is the number of tREFI1 intervals elapsed since the rank's power-up sequence ended (its ZQCAL latch) minus the number of REFab commands it received. The controller keeps the credit between -PULLIN_MAX and POSTPONE_MAX at every moment. It postpones refresh while the rank has queued work and pulls refresh in while it is idle. A refresh that becomes urgent stops new ACTs to the rank, lets open banks finish their current access, closes them and refreshes, which can end a row-hit streak.
+Each rank is refreshed in the mode set by DRAM_CFG.REF_MODE. The refresh interval is tREFI1 in the 1x mode and tREFI2 in both 2x modes.
 
-Each bank has a rolling accumulated activation (RAA) count. An ACT adds one, a REFab covering the bank subtracts RH_RAA_DEC and an RFM covering the bank subtracts RAAIMT, each floored at zero. The controller requests an RFM while the count is at or above RAAIMT and issues no ACT that would take the count past RAAMMT.
+.. list-table:: Refresh modes
+   :header-rows: 1
 
-For the row-activation check of a device model, each REFab refreshes the next rows/8192 rows of every bank of the rank, in row order and wrapping, and an RFM refreshes the neighbours of every row of the banks it covers.
+   * - REF_MODE
+     - Command
+     - Interval
+     - Refresh of a rank
+   * - 0
+     - REFab
+     - tREFI1
+     - one REFab
+   * - 1
+     - REFab
+     - tREFI2
+     - one REFab
+   * - 2
+     - REFsb
+     - tREFI2
+     - one REFsb with each bank index (ba = 0 to 3, or 0 and 1 with 8 Gb devices)
+
+A REFsb with ba = i refreshes bank i of every bank group of the rank.
+
+Refresh credit
+~~~~~~~~~~~~~~
+
+The controller keeps a refresh credit per rank and bank index. The credit of rank r and index i is the number of whole intervals elapsed since the rank's ZQCAL latch at power-up, minus the REFab commands that rank r has received, minus the REFsb commands with ba = i that it has received. In the REFab modes every index of a rank therefore has the same credit, which is the rank's credit. In the REFsb mode the credit is counted per bank index against tREFI2, so one REFsb to every index makes one refresh of the rank.
+
+The controller keeps every credit between -PULLIN_MAX and POSTPONE_MAX (REF_CFG) at every moment, in every mode. The upper bound is checked one controller cycle after each interval boundary. Software must program POSTPONE_MAX + PULLIN_MAX of at least 1, because with both limits at zero the credit cannot stay in range across an interval boundary.
+
+The controller's own interval timer starts when power-up of the subchannel has ended, which is after every rank's ZQCAL latch and less than one interval later. Its count of intervals is therefore never ahead of the credit defined above.
+
+Postponement, pull-in and urgency
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the REFab modes a rank with queued work postpones its refresh, and a rank with no queued work pulls refresh in while its credit is above -PULLIN_MAX. A refresh becomes urgent when the rank's credit reaches POSTPONE_MAX, a full interval before the limit would be passed.
+
+An urgent refresh stops new ACTs to the rank (REFab) or to the banks of the bank index (REFsb), for requests of every class. Open banks finish the access in progress and are closed, and the refresh is issued. A refresh that falls due during a long row-hit streak ends the streak this way.
+
+In the REFsb mode each bank index of a rank is in one of these states, checked in this order:
+
+.. list-table:: Bank indexes in the REFsb mode
+   :header-rows: 1
+
+   * - State
+     - Condition
+     - Handling
+   * - urgent
+     - credit at POSTPONE_MAX
+     - refreshed as an urgent refresh
+   * - due
+     - credit at least 1, and no bank of the index in any bank group holds queued high-class work
+     - refreshed at once, with the close-out of an urgent refresh
+   * - pull-in
+     - the rank has no queued work
+     - refreshed when no queued work targets the index
+   * - postponed
+     - any other case
+     - waits
+
+An index is refreshed only while its credit is above -PULLIN_MAX, so that the REFsb leaves it at -PULLIN_MAX or above. An index whose banks hold queued high-class work is thus postponed until it becomes urgent or its high-class work has been served. When several indexes of a rank are in the same state, an index without queued high-class work is chosen before one with it, and among those the first in cyclic order after the index of the rank's previous REFsb (starting at index 0).
+
+Rank stagger
+~~~~~~~~~~~~
+
+With two ranks, rank 1 counts one interval more for urgency and for the due test during the second half of each interval of the controller's interval timer. The credit bounds above still hold, and a refresh that would take rank 1's credit below -PULLIN_MAX is not issued early. Under continuous traffic to both ranks, rank 0 is then refreshed near the start of each interval and rank 1 near its middle, so the two ranks are not refreshed at the same time while traffic waits, provided tRFC and the close-out fit in half an interval. Where POSTPONE_MAX - 1 is above -PULLIN_MAX, rank 1's credit stays at or below POSTPONE_MAX - 1 under load, as counted by the controller's interval timer.
+
+Rolling activation counts
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each bank has a rolling accumulated activation (RAA) count from 0 to 1023, cleared at power-up. Commands change it in command order:
+
+* an ACT to the bank adds one, saturating at 1023,
+* a REFab or REFsb covering the bank subtracts RH_RAA_DEC, floored at zero,
+* an RFM covering the bank subtracts RAAIMT, floored at zero.
+
+The controller requests an RFM for a bank while its count is at or above RAAIMT. It issues no ACT that would take a count past RAAMMT, so a bank whose count is at RAAMMT takes no ACT until a refresh or an RFM has lowered the count. RAAIMT or RAAMMT at zero disables its rule. Software must program RAAIMT no greater than RAAMMT and nonzero whenever RAAMMT is nonzero.
+
+Row trackers
+~~~~~~~~~~~~
+
+Each bank has a space-saving tracker of K = 4 entries, numbered 0 to 3. An entry holds a row and an estimate from 0 to 65535, and an entry with estimate 0 is empty. On an ACT to the bank, if an entry holds the ACT's row with a nonzero estimate, that estimate rises by one, saturating at 65535. Otherwise the entry with the smallest estimate takes the row and that estimate plus one, and on a tie the lowest-numbered entry is taken. An estimate is never below the number of ACTs to its row since the tracker was last emptied, and a row without an entry has had no more ACTs than the smallest estimate.
+
+These rules apply to the estimate that an ACT produces (RH_ROW, a field at zero disables its rule):
+
+* at or above ROW_REQ_LEVEL, an RFM is requested for the bank,
+* at or above ROW_THRESHOLD, ACTs to every bank that this RFM covers are blocked until the RFM is issued.
+
+An RFM covering a bank empties its tracker. A refresh does not. No row therefore receives more than ROW_THRESHOLD ACTs between two RFMs that cover its bank. A bank receives no ACT in the four controller cycles that follow an ACT to it, so the block is always in place before the next ACT whatever tRC is programmed. ROW_REQ_LEVEL is meant to lie below ROW_THRESHOLD.
+
+RFM
+~~~
+
+In the REFab modes the controller issues RFMab, which covers every bank of the rank. In the REFsb mode it issues RFMsb with ba = i, which covers bank i of every bank group of the rank. The banks that one RFM covers form its target, a rank or a rank and bank index.
+
+A target needs an RFM when one of its banks has an RAA count at or above RAAIMT or a tracker request. The need is blocking when a bank of the target has an RAA count at RAAMMT or a tracker at ROW_THRESHOLD. A blocking RFM is issued like an urgent refresh. Any other RFM is issued only when no queued work targets the covered banks. Among targets with a need, blocking ones are served first, then targets in cyclic order (rank 0 index 0 to 3, then rank 1 index 0 to 3, ranks alone in the REFab modes) after the target of the previous RFM.
+
+The controller has one refresh or RFM request outstanding per subchannel and chooses it in this order:
+
+#. urgent refresh, rank 0 before rank 1,
+#. blocking RFM,
+#. due REFsb,
+#. RFM without a block,
+#. pulled-in refresh.
+
+A request of the last two kinds is withdrawn when a request of an earlier kind appears. Requests of the first three kinds are held until issued.
+
+RFM billing
+~~~~~~~~~~~
+
+Every ACT is billed to the requester whose request caused it (ports 0 to 3, and the RAS manager as source 4). For each bank and requester the controller counts the ACTs since the last RFM that covered the bank. Each RFM, whichever rule asked for it, is billed to the requester with the largest count summed over the banks the RFM covers, and a tie goes to the lowest source number. The billed time is tRFMab or tRFMsb rounded up to whole controller cycles, at most 255. An RFM whose covered banks have had no ACT since their last RFM is billed to no requester, and no RFM time is charged for it. A requester that made a few ACTs to a row whose estimate another requester had raised is therefore not charged for that RFM.
+
+Stop and reset
+~~~~~~~~~~~~~~
+
+While a subchannel is in reset or not running (CTRL.START clear, or power-up in progress), its credits, RAA counts, trackers and billing counts are cleared, together with the power-up of the DRAM.
+
+Device model contract
+~~~~~~~~~~~~~~~~~~~~~
+
+A device model that checks row activations counts, for each row, the ACTs since each of its two neighbours was last refreshed, and flags the ACT that takes a count to ROW_THRESHOLD + 1. Refresh and RFM act on it as follows.
+
+.. list-table:: Effect of refresh and RFM in the device model
+   :header-rows: 1
+
+   * - Command
+     - Rows refreshed
+     - RAA count
+   * - REFab, 1x mode
+     - the next rows/8192 rows of every bank of the rank, in row order and wrapping
+     - RH_RAA_DEC subtracted in every bank of the rank
+   * - REFab, 2x mode
+     - the next rows/16384 rows of every bank of the rank, in row order and wrapping
+     - RH_RAA_DEC subtracted in every bank of the rank
+   * - REFsb, ba = i
+     - the next rows/16384 rows of bank i of every bank group of the rank, in row order and wrapping
+     - RH_RAA_DEC subtracted in those banks
+   * - RFMab
+     - the neighbours of every row of every bank of the rank, so every count of those banks is reset
+     - RAAIMT subtracted in every bank of the rank
+   * - RFMsb, ba = i
+     - the neighbours of every row of bank i of every bank group of the rank
+     - RAAIMT subtracted in those banks
+
+The model flags an ACT that takes a bank's RAA count past RAAMMT, and a credit outside the bounds above.
 
 ECC
 ---
