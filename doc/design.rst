@@ -578,7 +578,7 @@ Row trackers
 
 The RAM returns the old word when it is read and written at one address in one cycle. Stage 1 therefore takes the word from stage 2 if that stage holds the same bank, from stage 3 if that holds it, and from the RAM otherwise. A 64-bit live vector, cleared by reset and by an RFM covering the bank, marks banks whose RAM word is valid, so nothing depends on the RAM's contents after reset and an RFM clears a bank's tracker in one cycle. An RFM acknowledge also drops every stage that holds a covered bank, because those ACTs came before the RFM, and the clear wins over a flag set in the same cycle.
 
-``trk_busy`` marks the banks in stages 0 to 2. Together with the scheduler's one-cycle mask of a bank that has just received a command, it keeps a bank from its next ACT until the flags of its previous ACT are visible. Stage 1 is the longest path, a 34-bit word mux, four row compares, a smallest-of-four on 16-bit estimates and a 16-bit increment.
+The flags of an ACT reported in cycle A are visible from cycle A + 3. ``trk_busy`` marks the banks in stages 0 to 2. Together with the scheduler's one-cycle mask of a bank that has just received a command, it keeps a bank from its next ACT until the flags of its previous ACT are visible. Stage 1 is the longest path, a 34-bit word mux, four row compares, a smallest-of-four on 16-bit estimates and a 16-bit increment.
 
 Billing
 ~~~~~~~

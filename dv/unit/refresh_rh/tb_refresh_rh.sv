@@ -7,7 +7,7 @@ module tb_refresh_rh;
   localparam int unsigned WATCHDOG_CYCLES = 8_000_000;
   localparam int unsigned MAX_URGENT_DELAY = 24;
 
-  // figures from the Refresh section of the specification
+  // figures from the refresh sections of the specification and the design description
   localparam int unsigned TRACKER_K = 4;
   localparam int unsigned TRACKER_LAG = 3;
   localparam int unsigned BILL_LAG = 2;
