@@ -240,7 +240,7 @@ One test can be built with the testbench lint on and run alone with the Makefile
 Current results
 ---------------
 
-Every line of ``top_tests.txt`` was run once on the build of ``make test-top``, from random initial state with assertions on. Tests that fail are listed in ``known_failures.txt`` with their short cases.
+Every line of ``top_tests.txt`` was run once with the binary and flags of ``make test-top``, from random initial state with assertions on. Tests that fail are listed in ``known_failures.txt`` with their short cases.
 
 .. list-table::
    :header-rows: 1
@@ -248,13 +248,23 @@ Every line of ``top_tests.txt`` was run once on the build of ``make test-top``, 
    * - Result
      - Tests
    * - pass
-     - smoke, rand_rw, narrow_wrap_fixed, partial_writes, decerr, ecc_correct, ecc_uncorr, reset_idle, reset_mid_traffic, reset_first_cycle, apb_regs, raw_during_drain, refresh_in_hit_streak, b2b_bank_hits, waw_two_ports_drain, partial_write_then_read, perf_rand_read (utilization 0.801 on both subchannels)
-   * - ACT to a bank whose RAA count reached RAAMMT, flagged by the device model, because RFM is not built
-     - adaptive_hit_before_rda
+     - smoke, rand_rw, narrow_wrap_fixed, partial_writes, decerr, ecc_correct, ecc_uncorr, reset_idle, reset_mid_traffic, reset_first_cycle, apb_regs, raw_during_drain, refresh_in_hit_streak, b2b_bank_hits, waw_two_ports_drain, partial_write_then_read, perf_rand_read (utilization 0.801 on both subchannels), ref_never_late_refab
+   * - no RFM is issued, so an ACT passes RAAMMT or a row passes ROW_THRESHOLD, flagged by the device model
+     - adaptive_hit_before_rda, rh_four_port_hammer, rh_four_port_hammer_fast, rh_rfm_under_load, rh_billing_bystander
+   * - no RFM while one port hammers, with the RAA count short of RAAMMT
+     - qos_hammer_isolation (ports 0 to 2 kept at least 103% of their reference bursts)
+   * - shares not regulated, every port near 0.25 at weights 4:2:1:1
+     - qos_share_read, qos_share_mix
+   * - refresh postponed past POSTPONE_MAX under saturating 1 KB streams in the 1x mode, flagged by the DFI monitor
+     - qos_share_write, qos_idle_return
+   * - no REFsb in the 2x REFsb mode, only REFab, and refresh postponed past POSTPONE_MAX in that mode
+     - perf_seq_read_refsb, ref_streak_refsb, ref_never_late_refsb
    * - target missed
-     - perf_seq_read (0.897 and 0.895), max_phy_rdlat (0.881 on both subchannels)
+     - perf_seq_read (0.897 and 0.895), max_phy_rdlat (0.881 on both subchannels), qos_hi_latency (p99 126 cycles against 81 in the REFsb mode, 99 cycles reported in the REFab mode, idle median 27)
 
-Coverage has not been collected yet. The reference model cannot represent two writes to one line in flight at once, so the generator never issues them, and cross-port write-after-write ordering is checked only for writes whose windows do not overlap.
+Coverage has not been collected yet. The reference model cannot represent two writes to one line in flight at once, so the generator never issues them, and cross-port write-after-write ordering is checked only for writes whose windows do not overlap. Because the design issues no RFM yet, the comparison of RAA counts across RFMs has compared no entry, and the billing checks of rh_billing_bystander and qos_hammer_isolation have not been reached with RFM time to bill.
+
+The limits of the checks that pass or are reached on this design were tightened once in a scratch copy to confirm that they fire: POSTPONE_MAX and PULLIN_MAX of the device model (ref_never_late_refab), the 90% isolation floor (qos_hammer_isolation), the refresh count in the streak (ref_streak_refsb) and the ACT_BILL sum (rh_billing_bystander, run with the device model's row-hammer checks off so that it reaches the end).
 
 Planned cases
 -------------

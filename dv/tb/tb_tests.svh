@@ -1461,6 +1461,7 @@
         note_fail("RFM_BILL_2 of the bystander", $sformatf("at most 5%% of the hammerer's %0d cycles",
                                                            rfm_after[3] - rfm_before[3]),
                   $sformatf("%0d cycles", rfm_after[2] - rfm_before[2]));
+      $display("METRIC rh_billing_bystander act_bill_sum %0d dfi_acts %0d", act_sum, acts_after - acts_before);
       if (act_sum != acts_after - acts_before)
         note_fail("ACT_BILL sum", $sformatf("%0d ACTs seen on the DFI", acts_after - acts_before),
                   $sformatf("%0d billed", act_sum));
