@@ -941,8 +941,8 @@
     end
   endtask
 
-  // starts before power-up, so the census and the RAA counts begin at zero with the device model's
-  task automatic start_watch();
+  // called before power-up and after every reset, so the RAA counts start at zero with the device model's
+  function automatic void clear_watch();
     for (int s = 0; s < NUM_SC; s++) begin
       for (int i = 0; i < 32; i++) watch_cmds[s][i] = 0;
       for (int b = 0; b < NUM_BANKS; b++) begin
@@ -958,10 +958,16 @@
       dram_model(s).rfm_log_on = 1'b1;
     end
     rfm_checked = 0;
-    watch_on = 1'b1;
-    fork
-      dfi_watch();
-    join_none
+  endfunction
+
+  task automatic start_watch();
+    clear_watch();
+    if (!watch_on) begin
+      watch_on = 1'b1;
+      fork
+        dfi_watch();
+      join_none
+    end
   endtask
 
   task automatic end_watch();
@@ -1542,6 +1548,7 @@
     refsb_streak_phase(tb_perf_timing(), "perf");
     refresh_check_on = 1'b0;
     apply_reset(4);
+    clear_watch();
     refsb_streak_phase(stress, "stress");
     end_checks();
   endtask
