@@ -264,7 +264,7 @@ Every line of ``top_tests.txt`` was run once with the binary and flags of ``make
 
 Coverage has not been collected yet. The reference model cannot represent two writes to one line in flight at once, so the generator never issues them, and cross-port write-after-write ordering is checked only for writes whose windows do not overlap. Because the design issues no RFM yet, the comparison of RAA counts across RFMs has compared no entry, and the billing checks of rh_billing_bystander and qos_hammer_isolation have not been reached with RFM time to bill.
 
-The limits of the checks that pass or are reached on this design were tightened once in a scratch copy to confirm that they fire: POSTPONE_MAX and PULLIN_MAX of the device model (ref_never_late_refab), the 90% isolation floor (qos_hammer_isolation), the refresh count in the streak (ref_streak_refsb) and the ACT_BILL sum (rh_billing_bystander, run with the device model's row-hammer checks off so that it reaches the end).
+The limits of the checks that pass or are reached on this design were tightened once in a scratch copy to confirm that they fire: POSTPONE_MAX and PULLIN_MAX of the device model (ref_never_late_refab), the 90% isolation floor (qos_hammer_isolation), the refresh count in the streak (ref_streak_refsb) and the ACT_BILL sum (rh_billing_bystander, run with the device model's row-hammer and refresh checks off so that it reaches the end, where the four ACT_BILL counts added up to the 4201 ACTs seen on the DFI).
 
 Planned cases
 -------------
