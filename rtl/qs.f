@@ -3,6 +3,7 @@ rtl/host/qs_host_pkg.sv
 rtl/subch/qs_sch_pkg.sv
 rtl/ecc/qs_ecc_tables_pkg.sv
 rtl/ecc/qs_ecc_pkg.sv
+rtl/ras/qs_ras_pkg.sv
 rtl/common/qs_reset_sync.sv
 rtl/common/qs_ram_1r1w.sv
 rtl/common/qs_fifo.sv
@@ -14,6 +15,10 @@ rtl/host/qs_host_wbuf.sv
 rtl/host/qs_host_port.sv
 rtl/ret/qs_read_return.sv
 rtl/qos/qs_qos_admit.sv
+rtl/ras/qs_ras_dev.sv
+rtl/ras/qs_ras_mark.sv
+rtl/ras/qs_ras_wb.sv
+rtl/ras/qs_ras_scrub.sv
 rtl/ras/qs_ras.sv
 rtl/regs/qs_regs.sv
 rtl/subch/qs_cmd_queue.sv

@@ -1,6 +1,9 @@
 module qs_ras
   import qs_pkg::*;
-(
+  import qs_ras_pkg::*;
+#(
+    parameter int unsigned SCRUB_ROW_W = ROW_W
+) (
     input logic clk,
     input logic rst_n,
     input qs_cfg_t cfg,
@@ -22,6 +25,8 @@ module qs_ras
     output logic [NUM_SC-1:0][NUM_RANKS-1:0][NUM_DEV-1:0][DEV_CNT_W-1:0] ras_reg_dev_cnt,
     output logic [DEV_CNT_W-1:0] ras_reg_wb_dropped,
     output logic [NUM_IRQ-1:0] ras_reg_irq,
+    output logic [SWEEP_W-1:0] ras_reg_scrub_sweeps,
+    output logic ras_reg_scrub_behind,
 
     // scrub reads and write-backs to admission
     output logic         [NUM_SC-1:0] ras_qa_rd_valid,
@@ -44,18 +49,23 @@ module qs_ras
   logic [NUM_SC-1:0][NUM_RANKS-1:0][NUM_DEV-1:0][DEV_CNT_W-1:0] dev_cnt_q;
   logic [NUM_SC-1:0][NUM_RANKS-1:0][NUM_DEV-1:0][DEV_CNT_W:0] dev_cnt_sum;
   logic [NUM_SC-1:0][NUM_RANKS-1:0][NUM_DEV-1:0] dev_cnt_en;
-  qs_mark_t [NUM_SC-1:0][NUM_RANKS-1:0] mark_q;
+  qs_mark_t [NUM_SC-1:0][NUM_RANKS-1:0] marks;
+  qs_dram_addr_t [NUM_SC-1:0] wb_req_addr;
   logic [NUM_IRQ-1:0] irq_q;
   logic [NUM_IRQ-1:0] irq_next;
+  ras_err_t [NUM_SC-1:0] err_d;
+  ras_err_t [NUM_SC-1:0] err_s1_q;
+  logic [NUM_SC-1:0] wb_req_valid;
+  logic [NUM_SC-1:0] wb_drop;
+  logic [DEV_CNT_W-1:0] wb_dropped_q;
+  logic [DEV_CNT_W:0] wb_dropped_sum;
+  logic irq_mark;
+  logic irq_mark_log;
 
-  // scrub, write-back and automatic marking are not built, so their settings and
-  // readies are unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  qs_cfg_t unused_cfg;
-  logic [2*NUM_SC-1:0] unused_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_cfg   = cfg;
-  assign unused_ready = {ras_qa_rd_ready, ras_qa_wr_ready};
+  logic unused_cfg;
+
+  // only the ras settings, the density and the rank count are read here
+  assign unused_cfg = ^cfg;
 
   // event records
   always_comb begin
@@ -137,6 +147,9 @@ module qs_ras
     irq_next[IRQ_CORR] = |event_corrected;
     irq_next[IRQ_UNCORR] = |event_uncorrected;
     irq_next[IRQ_POISON] = |event_poison;
+    irq_next[IRQ_MARK] = irq_mark;
+    irq_next[IRQ_MARK_LOG] = irq_mark_log;
+    irq_next[IRQ_WB_DROP] = |wb_drop;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -144,28 +157,116 @@ module qs_ras
     else irq_q <= irq_next;
   end
 
-  // software marks, a device number past the last device leaves the rank unmarked
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mark_q <= '0;
-    end else if (reg_ras_mark_wr) begin
-      mark_q[reg_ras_mark_sc][reg_ras_mark_rank].valid <= reg_ras_mark.valid
-          && (reg_ras_mark.dev < DEV_W'(NUM_DEV));
-      mark_q[reg_ras_mark_sc][reg_ras_mark_rank].dev <= reg_ras_mark.dev;
-    end
-  end
-
-  assign ras_sc_mark = mark_q;
+  assign ras_sc_mark = marks;
   assign ras_reg_first = first_q;
   assign ras_reg_last = last_q;
   assign ras_reg_dev_cnt = dev_cnt_q;
   assign ras_reg_irq = irq_q;
 
-  // scrub reads, write-backs and the dropped count are not generated yet
-  assign ras_reg_wb_dropped = '0;
-  assign ras_qa_rd_valid = '0;
-  assign ras_qa_rd_req = '0;
-  assign ras_qa_wr_valid = '0;
-  assign ras_qa_wr_req = '0;
+  // corrected errors for marking and write-back, one cycle after the event
+  always_comb begin
+    for (int unsigned sc = 0; sc < NUM_SC; sc++) begin
+      err_d[sc].corrected = event_corrected[sc];
+      err_d[sc].writeback = event_corrected[sc] && (sc_ras_event[sc].dst inside {DST_ROB, DST_SCRUB});
+      err_d[sc].beyond_mark = sc_ras_event[sc].beyond_mark;
+      err_d[sc].rank = sc_ras_event[sc].addr.rank;
+      err_d[sc].line = '{
+          bg: sc_ras_event[sc].addr.bg,
+          ba: sc_ras_event[sc].addr.ba,
+          row: sc_ras_event[sc].addr.row,
+          col: sc_ras_event[sc].addr.col
+      };
+      for (int unsigned d = 0; d < NUM_DEV; d++) begin
+        err_d[sc].devs[d] = (sc_ras_event[sc].dev_syms[d] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_s1_q <= '0;
+    end else begin
+      for (int unsigned sc = 0; sc < NUM_SC; sc++) begin
+        err_s1_q[sc].corrected <= err_d[sc].corrected;
+        err_s1_q[sc].writeback <= err_d[sc].writeback;
+        if (sc_ras_event[sc].valid) begin
+          err_s1_q[sc].beyond_mark <= err_d[sc].beyond_mark;
+          err_s1_q[sc].rank <= err_d[sc].rank;
+          err_s1_q[sc].line <= err_d[sc].line;
+          err_s1_q[sc].devs <= err_d[sc].devs;
+        end
+      end
+    end
+  end
+
+  // automatic marking
+  qs_ras_mark u_mark (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .auto_mark        (cfg.ras.auto_mark),
+      .mark_threshold   (cfg.ras.mark_threshold),
+      .mark_rows        (cfg.ras.mark_rows),
+      .decay_interval   (cfg.ras.decay_interval),
+      .err_s1           (err_s1_q),
+      .reg_ras_mark_wr  (reg_ras_mark_wr),
+      .reg_ras_mark_sc  (reg_ras_mark_sc),
+      .reg_ras_mark_rank(reg_ras_mark_rank),
+      .reg_ras_mark     (reg_ras_mark),
+      .mark             (marks),
+      .irq_mark         (irq_mark),
+      .irq_mark_log     (irq_mark_log)
+  );
+
+  // write-back requests, none for a line whose errors all lie in the marked device
+  for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_wb
+    assign wb_req_addr[sc] = '{
+            rank: err_s1_q[sc].rank,
+            bg: err_s1_q[sc].line.bg,
+            ba: err_s1_q[sc].line.ba,
+            row: err_s1_q[sc].line.row,
+            col: err_s1_q[sc].line.col
+        };
+    assign wb_req_valid[sc] = cfg.ras.writeback_en && err_s1_q[sc].writeback
+        && (!marks[sc][err_s1_q[sc].rank].valid || err_s1_q[sc].beyond_mark);
+
+    qs_ras_wb u_wb (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .wb_req_valid   (wb_req_valid[sc]),
+        .wb_req_addr    (wb_req_addr[sc]),
+        .ras_qa_wr_valid(ras_qa_wr_valid[sc]),
+        .ras_qa_wr_ready(ras_qa_wr_ready[sc]),
+        .ras_qa_wr_req  (ras_qa_wr_req[sc]),
+        .wb_drop        (wb_drop[sc])
+    );
+  end
+
+  // dropped write-backs, saturating
+  assign wb_dropped_sum = {1'b0, wb_dropped_q} + (DEV_CNT_W + 1)'(wb_drop[0])
+      + (DEV_CNT_W + 1)'(wb_drop[1]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wb_dropped_q <= '0;
+    else if (wb_drop != '0) wb_dropped_q <= wb_dropped_sum[DEV_CNT_W] ? '1 : wb_dropped_sum[DEV_CNT_W-1:0];
+  end
+
+  assign ras_reg_wb_dropped = wb_dropped_q;
+
+  // patrol scrub
+  qs_ras_scrub #(
+      .SCRUB_ROW_W(SCRUB_ROW_W)
+  ) u_scrub (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .scrub_en       (cfg.ras.scrub_en),
+      .scrub_interval (cfg.ras.scrub_interval),
+      .density        (cfg.density),
+      .rank2          (cfg.rank2),
+      .ras_qa_rd_valid(ras_qa_rd_valid),
+      .ras_qa_rd_ready(ras_qa_rd_ready),
+      .ras_qa_rd_req  (ras_qa_rd_req),
+      .sweeps         (ras_reg_scrub_sweeps),
+      .behind         (ras_reg_scrub_behind)
+  );
 
 endmodule

@@ -135,6 +135,11 @@ module qs_ddrc
   logic [NUM_SC-1:0][NUM_RANKS-1:0][NUM_DEV-1:0][DEV_CNT_W-1:0] ras_reg_dev_cnt;
   logic [DEV_CNT_W-1:0]                 ras_reg_wb_dropped;
   logic [NUM_IRQ-1:0]                   ras_reg_irq;
+  // scrub status has no register field yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [15:0]                          ras_reg_scrub_sweeps;
+  logic                                 ras_reg_scrub_behind;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   qs_reset_sync u_reset_sync (
       .clk      (clk),
@@ -303,6 +308,8 @@ module qs_ddrc
       .ras_reg_dev_cnt   (ras_reg_dev_cnt),
       .ras_reg_wb_dropped(ras_reg_wb_dropped),
       .ras_reg_irq       (ras_reg_irq),
+      .ras_reg_scrub_sweeps(ras_reg_scrub_sweeps),
+      .ras_reg_scrub_behind(ras_reg_scrub_behind),
       .ras_qa_rd_valid   (ras_qa_rd_valid),
       .ras_qa_rd_ready   (ras_qa_rd_ready),
       .ras_qa_rd_req     (ras_qa_rd_req),
