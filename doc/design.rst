@@ -76,7 +76,7 @@ Units
      - ``qs_ras``
      - ras
      - 1
-     - Error log, per-device counters, device marks
+     - Error log, per-device counters, device marks and automatic marking, patrol scrub, write-back buffers
 
 ``qs_subchannel`` instantiates the seven per-subchannel units. The unit tags form the source and destination part of signal names (``cq_phy_rd_tag``), and the suffix ``_q`` marks a flop output. Data outputs are registered at their source. The exceptions are the issue loop between the scheduler and the timing engine, the per-bank hints of the timing engine, the readies and slot numbers of the host-port handshakes, the write-buffer read mux in ``qs_subchannel``, and the tags that the command queue derives from its registered CAS input.
 
@@ -140,7 +140,7 @@ Interfaces with a ready signal use the AXI valid and ready rule. Interfaces with
    * - ``ras_qa_*``
      - ras
      - qa
-     - Scrub read and write-back requests. Tied off.
+     - Scrub read and write-back requests, one of each per subchannel. Valid and ready, payload held until taken except that the urgent bit of a scrub read may rise.
    * - ``reg_sc_mr_req``, ``sc_reg_mr_rsp``
      - reg
      - ip
@@ -682,9 +682,52 @@ A write to a quiescent-only register during the check restarts it. The block rep
 RAS manager
 -----------
 
-The RAS manager receives one error event per subchannel per cycle. It counts corrected symbols per subchannel, rank and device in saturating 16-bit counters, and it keeps the first error (until software clears the log) and the most recent one. The device of a log record is the lowest-numbered device with a corrected symbol. When both subchannels report in one cycle, subchannel 0 is logged first. Corrected, uncorrected (including detected) and poison events raise their interrupt causes. Device marks per subchannel and rank are set only by software, and a device number past the last device clears the mark.
+The RAS manager is ``qs_ras`` with four submodules: ``qs_ras_mark`` (automatic marking and the mark registers), ``qs_ras_dev`` (the counting state of one device, 40 instances), ``qs_ras_wb`` (the write-back buffer, one per subchannel) and ``qs_ras_scrub`` (the patrol scrub). Sizes and shared types are in ``qs_ras_pkg``. Everything is held in flops, because the records of all ten devices of a rank are looked up by every event.
 
-Not built: automatic marking, the mark-logging cause, patrol scrub, write-back requests and the dropped-write-back count.
+``qs_ras`` receives one event per subchannel per cycle from ECC. It logs the event, adds the corrected symbols to the device counters and raises causes 0, 1 and 7 directly from the event. It also registers a reduced copy of the event (``err_s1_q``: corrected, write-back wanted, beyond the mark, rank, line and the devices with corrected symbols), which feeds marking and write-back one cycle later.
+
+.. list-table:: Timing from an event on ``sc_ras_event`` in cycle t
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Effect
+   * - t + 1
+     - ERR_FIRST, ERR_LAST and DEV_CNT updated, causes 0, 1 and 7 on ``ras_reg_irq``. The reduced event is in ``err_s1_q``. The write-back decision is taken with the mark on ``ras_sc_mark`` in this cycle, and the request enters the buffer or is dropped at the end of it. The error is applied to the device records, after the decay of this cycle.
+   * - t + 2
+     - A new write-back at the head of an empty buffer is on ``ras_qa_wr_valid``. WB_DROPPED and cause 4 show a drop. Each device's over-limit flag is evaluated from the updated records with this cycle's settings and compared with the flag of the previous cycle.
+   * - t + 3
+     - An automatic mark is on ``ras_sc_mark``, with cause 2 or 3 on ``ras_reg_irq``.
+
+A software mark write on ``reg_ras_mark_wr`` in cycle u is on ``ras_sc_mark`` in cycle u + 1.
+
+Marking
+~~~~~~~
+
+Each ``qs_ras_dev`` holds a 16-bit error count, a row count of 0 to 8, four line slots of 30 bits (bank group, bank, row, column) with valid bits and a two-bit insert pointer, and seven row slots of 23 bits whose valid bits are implied by the row count. The lookup compares the line with the four line slots and its row with the valid row slots, and the update writes the line at the pointer and the row at the slot that the row count names. The decay is applied in the same cycle ahead of the lookup, so a device whose count halves to zero looks up empty records. The row record needs only seven slots for a limit of eight rows, because the eighth distinct row is recognised as absent from the seven and needs no slot of its own. Per device this is 307 flops, about 12,300 for the 40 devices, and it makes up most of the unit's area.
+
+``qs_ras_mark`` holds the 24-bit decay timer, which counts every cycle while RAS_MARK.DECAY_INTERVAL is nonzero, fires when it reaches DECAY_INTERVAL - 1 (or more, after the interval was lowered) and restarts from zero. It registers the over-limit flags of all devices, so a crossing is the rising edge of a flag, and it resolves the crossings of each rank in device order against the mark register and a software write in the same cycle. While AUTO_MARK is clear every ``qs_ras_dev`` is held cleared and the flags are low.
+
+Write-back buffer
+~~~~~~~~~~~~~~~~~
+
+``qs_ras_wb`` is a collapsing queue of four addresses, with entry 0 on ``ras_qa_wr_*``. A request is compared with the valid entries, including one that admission takes in the same cycle, and a match absorbs it. Otherwise it is written behind the remaining entries if entry 3 was free at the start of the cycle, or dropped. The request carries ``is_write``, a clear ``full`` bit, class SCRUB and source RAS. The command queue turns it into a write entry without a write-buffer slot (``qs_wr_tag_t.from_host`` clear), whose RD lands in the merge buffer, and ``qs_ecc_wr`` then takes every byte from the merge buffer, so the corrected line is re-encoded, or written poisoned when the old data was uncorrectable.
+
+Patrol scrub
+~~~~~~~~~~~~
+
+``qs_ras_scrub`` keeps one position (rank, bank group, bank, row, column) for both subchannels and one request register per subchannel. The interval timer counts while SCRUB_EN is set and marks a read due when it reaches SCRUB_INTERVAL - 1. A read is issued at the end of a cycle in which it is due (or was kept due) and every subchannel's request register is empty or handing its request to admission, so the new line is on ``ras_qa_rd_valid`` of both subchannels one cycle later. The position advances by a carry chain with the limits of the configured density and ranks, and fields left out of range by an earlier configuration are masked before use. The position returns to zero while SCRUB_EN is clear.
+
+The urgent bit of a request is set when it is issued while behind, and it rises on a waiting request when the scrub falls behind. It is the only field of a request that may change while the request waits, and it only rises. The command queue gives a RAS read the destination SCRUB, so no reorder-buffer slot is used and ECC drops the data after its check.
+
+The parameter ``SCRUB_ROW_W`` (default ``ROW_W``) caps the number of row bits that a sweep covers. The unit testbench sets it to 2, so that complete sweeps of every density fit in a simulation; the top level uses the default.
+
+Checks and dependencies
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Admission must pass the request's urgent bit through for escalation to take effect, and must give the scrub class its reserved entries and bucket. ECC must fill ``beyond_mark`` in each corrected event of a marked rank. HOLD does not stop RAS requests at admission, so quiescence needs SCRUB_EN clear.
+
+Synthesized alone (``make synth UNIT=qs_ras``), the unit is 73,250 cells with a worst slack of +858.5 ps at 2778 ps.
 
 RAMs
 ----
@@ -867,4 +910,4 @@ Each checker is a module in ``rtl/sva``, bound into its unit by a separate bind 
    * - ``qs_regs_chk``
      - APB protocol from the master, ready in each access and error only in the access phase, start and running consistent with the check, quiescent-only writes refused while running, mailbox and mark pulses.
    * - ``qs_ras_chk``
-     - Outputs known, no scrub or write-back requests, only the logging interrupt causes, first error held until cleared, marks name a valid device, device counters do not decrease.
+     - Outputs known, only the RAS interrupt causes, first error held until cleared, requests held until taken with only the scrub urgent bit rising, request kinds, both subchannels scrubbing one line, scrub addresses inside the configuration, marks name a valid device and change only by a software write or an automatic mark of an unmarked rank, device and dropped counters do not decrease, a drop raises cause 4.

@@ -364,9 +364,79 @@ A burst has ten x4 devices. Device d (0 to 7) drives DQ[4d+3:4d], and devices 8 
      - check symbols written
      - up to eight symbol errors corrected and returned OKAY, corrected symbols counted per device; otherwise SLVERR with RUSER set
 
-Device marks are set per subchannel and rank, one device each, by software through the MARK registers. A device that is marked automatically must have shown corrected errors on at least the programmed number of distinct lines, because a single stuck cell read repeatedly would otherwise mark a healthy device. Only software moves or clears a mark.
+Device marks are set per subchannel and rank, one device each, by software through the MARK registers or automatically by the RAS manager (see RAS below). Only software moves or clears a mark.
 
 A poisoned line carries a fixed pattern added to its check symbols. Its syndrome is recognised exactly, and a read answers SLVERR with RUSER set. A partial write over a line whose old data is uncorrectable or poisoned is written poisoned.
+
+RAS
+~~~
+
+The RAS manager receives an error event for every read whose syndrome is nonzero in the detect and correct modes. Demand reads, patrol scrub reads and the old-data reads of read-modify-writes all produce events. An event carries its kind (corrected, uncorrectable, poisoned or detected), the line, the source (port 0 to 3, or 4 for the RAS manager) and the number of corrected symbols per device. From these events the RAS manager logs errors, counts them, marks failing devices and writes corrected lines back. The patrol scrub reads every line in the background so that errors are found before a host read meets them.
+
+Errors are logged in ERR_FIRST (kept until software writes ERR_CLEAR) and ERR_LAST. The device of a record is the lowest-numbered device with a corrected symbol, and when both subchannels report in one cycle, subchannel 0 is taken as the earlier. Every corrected event adds its corrected symbols to the DEV_CNT counter of each device, which saturates at 65535.
+
+.. list-table:: Interrupt causes raised by the RAS manager
+   :header-rows: 1
+
+   * - Cause
+     - Raised by
+   * - 0
+     - a corrected event
+   * - 1
+     - an uncorrectable or detected event
+   * - 2
+     - a device marked automatically
+   * - 3
+     - a device that reaches the marking condition but cannot take its rank's mark
+   * - 4
+     - a write-back request dropped
+   * - 7
+     - a poisoned line read
+
+Automatic marking
+^^^^^^^^^^^^^^^^^
+
+Automatic marking runs while RAS_CFG.AUTO_MARK is set. While it is clear nothing is counted and every marking count and record below is cleared.
+
+Each device of each subchannel and rank has an error count E (0 to 65535), a row count R (0 to 8), a record of the four lines most recently counted for it, and a record of the first seven rows counted for it. A line is identified by its bank group, bank, row and column, and a row by its bank group, bank and row, within the rank. A corrected event on line L is an error of every device that has at least one corrected symbol in it, whatever the kind of read. Each such error is applied to the device as follows:
+
+#. If L is in the device's line record, nothing changes.
+#. Otherwise E is incremented (it stays at 65535 once there), and L enters the line record, replacing the oldest of the four lines when the record is full.
+#. If the row of L is not in the device's row record and R is below 8, R is incremented, and the row enters the row record if it holds fewer than seven rows.
+
+R is therefore the number of distinct rows among the counted errors, up to 8.
+
+When RAS_MARK.DECAY_INTERVAL is nonzero, the counts decay once every DECAY_INTERVAL cycles. E of every device is halved, rounding down, and a device whose E becomes zero empties both its records and sets R to zero. An error counted in the cycle of a decay is applied after the halving. A DECAY_INTERVAL of zero stops the decay.
+
+A device is over its limit while AUTO_MARK is set, E is at least RAS_CFG.MARK_THRESHOLD and R is at least N, where N is RAS_MARK.MARK_ROWS limited to the range 2 to 8 (0 and 1 act as 2, and 9 to 15 act as 8). The device crosses when it goes from under to over its limit, whether through an error or through a change of the settings. A device that stays over its limit does not cross again until decay or a change of the settings has taken it under.
+
+When a device crosses and its rank has no mark, the device is marked and cause 2 is raised. When the rank already has a mark, the mark is kept and cause 3 is raised, because replacing the mark of a dead device would leave that device uncorrectable. A crossing by the device that holds the mark raises nothing. When several devices of one rank cross in the same cycle, the lowest-numbered device is treated first, so it takes a free mark and the others raise cause 3. A software write to the rank's MARK register in the cycle of a crossing takes precedence, and the crossing raises cause 3. Clearing a mark does not mark a device that is still over its limit.
+
+A single failing line can never mark its device, because its errors lie in one row and N is at least 2. Repeated errors on one line count once while the line is among the four most recent lines of its device. A mark set automatically is visible in the MARK register and is applied by ECC within four cycles of the error event.
+
+Patrol scrub
+^^^^^^^^^^^^
+
+While SCRUB_CFG.SCRUB_EN is set the scrub reads every configured line, one line at a time, the same line on both subchannels. Lines are taken in DRAM coordinates with the column fastest, then the bank group, the bank, the row and the rank. The column runs over 0 to 127, the bank group over 0 to 7, the bank over 0 and 1 for 8 Gb devices and 0 to 3 otherwise, the row over the configured row width (16, 16, 17 or 18 bits) and the rank over 0, or 0 and 1 with DRAM_CFG.RANK2 set. A sweep is one pass over these lines, and the next sweep starts again at column 0 of row 0 of rank 0.
+
+A scrub read falls due every SCRUB_INTERVAL cycles (a value of 0 acts as 1), counted from the cycle in which SCRUB_EN is set. When a read falls due and the previous line has been accepted by admission on both subchannels, the next line is offered on both. Otherwise the read is kept due and the line is offered as soon as the previous line has been accepted on both. At most one read is kept due, so time lost to back-pressure is not made up, and the sweep then takes longer than its period.
+
+Without back-pressure a sweep therefore takes SCRUB_INTERVAL cycles per line. Two ranks of 16 Gb devices hold 2^29 lines per subchannel, so a 24-hour sweep at 360 MHz needs a SCRUB_INTERVAL of about 57900.
+
+SCRUB_STATUS.BEHIND is set when a read falls due while the previous line still waits for admission on either subchannel. It is cleared when a read falls due on time again, that is with the previous line accepted on both subchannels and no read kept due, and when SCRUB_EN is cleared. While BEHIND is set every scrub read is offered urgent, and a read that is already waiting becomes urgent too, so admission and the scheduler serve it ahead of class and row-hit order.
+
+SCRUB_STATUS.SWEEPS counts completed sweeps, wrapping at 65536. A sweep completes when its last line has been accepted on both subchannels. Clearing SCRUB_EN stops new scrub reads (a read already offered is still admitted), and setting it again starts a new sweep at the first line.
+
+Scrub reads belong to the scrub class with its own reserved entries, have source 4 and take no reorder-buffer slot. Their data is checked by ECC and then discarded. Their errors are logged, counted and written back like those of demand reads.
+
+Write-back
+^^^^^^^^^^
+
+While RAS_CFG.WRITEBACK_EN is set, a corrected event of a demand read or a scrub read requests a write-back of its line. No write-back is requested for an uncorrectable, poisoned or detected event, nor for the old-data read of a read-modify-write, because that write re-encodes the line anyway. When the line's rank has a mark, a write-back is requested only if ECC corrected symbols outside the marked device, since the marked device's symbols are recovered on every read.
+
+A write-back is a write of the line with every strobe clear, issued by the RAS manager. The controller performs it as a read-modify-write in write order with the host writes to the line, so the line is read again, corrected and written with new check symbols, and a host write that reaches the line first is never overwritten with older data. If the line has become uncorrectable by then, it is written poisoned.
+
+Requests wait in a buffer of four lines per subchannel and are offered to admission in request order. A request for a line that is already in the buffer is absorbed into that entry. A request that finds the buffer full is dropped, which increments WB_DROPPED (saturating at 65535) and raises cause 4. An entry that is accepted by admission in the cycle of a request does not make room for it. A dropped request never delays read data.
 
 Quality of service
 ------------------
@@ -384,7 +454,7 @@ Errors
    * - line beyond the configured capacity
      - DECERR, no DRAM access, write data dropped
    * - correctable error
-     - corrected data returned OKAY, logged and counted
+     - corrected data returned OKAY, logged, counted and written back
    * - uncorrectable or poisoned read
      - SLVERR with RUSER set, logged, interrupt cause
    * - partial write over uncorrectable data
