@@ -247,7 +247,8 @@ module qs_ras
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) wb_dropped_q <= '0;
-    else if (wb_drop != '0) wb_dropped_q <= wb_dropped_sum[DEV_CNT_W] ? '1 : wb_dropped_sum[DEV_CNT_W-1:0];
+    else if (wb_drop != '0)
+      wb_dropped_q <= wb_dropped_sum[DEV_CNT_W] ? '1 : wb_dropped_sum[DEV_CNT_W-1:0];
   end
 
   assign ras_reg_wb_dropped = wb_dropped_q;

@@ -56,12 +56,12 @@ module qs_ras_dev
     end
   end
 
-  assign line_hit = |line_match;
-  assign row_hit = |row_match;
-  assign counted = err_valid && !line_hit;
-  assign new_row = counted && !row_hit && (rows_base < ROW_CNT_W'(ROW_SLOTS + 1));
+  assign line_hit  = |line_match;
+  assign row_hit   = |row_match;
+  assign counted   = err_valid && !line_hit;
+  assign new_row   = counted && !row_hit && (rows_base < ROW_CNT_W'(ROW_SLOTS + 1));
   assign store_row = new_row && (rows_base < ROW_CNT_W'(ROW_SLOTS));
-  assign state_en = clear || decay_tick || counted;
+  assign state_en  = clear || decay_tick || counted;
 
   // counts and record state
   always_ff @(posedge clk or negedge rst_n) begin

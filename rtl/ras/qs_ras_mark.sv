@@ -11,10 +11,10 @@ module qs_ras_mark
 
     input ras_err_t [NUM_SC-1:0] err_s1,
 
-    input logic                 reg_ras_mark_wr,
-    input logic                 reg_ras_mark_sc,
+    input logic                  reg_ras_mark_wr,
+    input logic                  reg_ras_mark_sc,
     input logic     [RANK_W-1:0] reg_ras_mark_rank,
-    input qs_mark_t             reg_ras_mark,
+    input qs_mark_t              reg_ras_mark,
 
     output qs_mark_t [NUM_SC-1:0][NUM_RANKS-1:0] mark,
     output logic irq_mark,
@@ -33,8 +33,7 @@ module qs_ras_mark
   logic [NUM_SC-1:0][NUM_RANKS-1:0] rank_log;
 
   // decay timer
-  assign decay_tick = (decay_interval != '0)
-      && (decay_timer_q >= decay_interval - 1'b1);
+  assign decay_tick = (decay_interval != '0) && (decay_timer_q >= decay_interval - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) decay_timer_q <= '0;
@@ -56,16 +55,16 @@ module qs_ras_mark
         logic over_raw;
 
         qs_ras_dev u_dev (
-            .clk        (clk),
-            .rst_n      (rst_n),
-            .clear      (!auto_mark),
-            .decay_tick (decay_tick),
+            .clk(clk),
+            .rst_n(rst_n),
+            .clear(!auto_mark),
+            .decay_tick(decay_tick),
             .err_valid  (err_s1[sc].corrected && (err_s1[sc].rank == RANK_W'(unsigned'(r)))
                 && err_s1[sc].devs[d]),
-            .err_line   (err_s1[sc].line),
-            .threshold  (mark_threshold),
+            .err_line(err_s1[sc].line),
+            .threshold(mark_threshold),
             .rows_needed(rows_needed),
-            .over       (over_raw)
+            .over(over_raw)
         );
 
         assign over[sc][r][d] = over_raw && auto_mark;
@@ -106,7 +105,7 @@ module qs_ras_mark
         end
         if (sw_write) begin
           mark_next[sc][r].valid = reg_ras_mark.valid && (reg_ras_mark.dev < DEV_W'(NUM_DEV));
-          mark_next[sc][r].dev = reg_ras_mark.dev;
+          mark_next[sc][r].dev   = reg_ras_mark.dev;
         end
       end
     end

@@ -35,12 +35,12 @@ package qs_ras_pkg;
 
   // corrected error, registered from an ecc event
   typedef struct packed {
-    logic                corrected;
-    logic                writeback;
-    logic                beyond_mark;
-    logic [RANK_W-1:0]   rank;
-    ras_line_t           line;
-    logic [NUM_DEV-1:0]  devs;
+    logic               corrected;
+    logic               writeback;
+    logic               beyond_mark;
+    logic [RANK_W-1:0]  rank;
+    ras_line_t          line;
+    logic [NUM_DEV-1:0] devs;
   } ras_err_t;
 
 endpackage

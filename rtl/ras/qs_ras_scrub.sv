@@ -52,7 +52,7 @@ module qs_ras_scrub
     row_bits = qs_row_bits(density);
     if (row_bits > 5'(SCRUB_ROW_W)) row_bits = 5'(SCRUB_ROW_W);
     row_mask = ROW_W'((32'd1 << row_bits) - 32'd1);
-    ba_mask = BA_W'((32'd1 << qs_ba_bits(density)) - 32'd1);
+    ba_mask  = BA_W'((32'd1 << qs_ba_bits(density)) - 32'd1);
     rank_max = rank2;
   end
 
@@ -89,10 +89,10 @@ module qs_ras_scrub
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= 1'b0;
-      behind_q <= 1'b0;
+      behind_q  <= 1'b0;
     end else begin
       pending_q <= enable && !issue && (due || pending_q);
-      behind_q <= behind_next;
+      behind_q  <= behind_next;
     end
   end
 
@@ -131,12 +131,12 @@ module qs_ras_scrub
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pos_q <= '0;
+      pos_q  <= '0;
       last_q <= 1'b0;
     end else if (!enable) begin
       pos_q <= '0;
     end else if (issue) begin
-      pos_q <= pos_next;
+      pos_q  <= pos_next;
       last_q <= pos_last;
     end
   end

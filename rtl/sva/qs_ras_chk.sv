@@ -37,12 +37,17 @@ module qs_ras_chk
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
-
-  a_known :
+  default disable iff (!rst_n); a_known :
   assert property (!$isunknown(
-      {ras_sc_mark, ras_reg_first.valid, ras_reg_irq, ras_reg_wb_dropped, ras_reg_scrub_behind,
-       ras_qa_rd_valid, ras_qa_wr_valid}
+      {
+        ras_sc_mark,
+        ras_reg_first.valid,
+        ras_reg_irq,
+        ras_reg_wb_dropped,
+        ras_reg_scrub_behind,
+        ras_qa_rd_valid,
+        ras_qa_wr_valid
+      }
   ));
 
   // only the ras causes are raised here
@@ -66,11 +71,15 @@ module qs_ras_chk
   for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_sc
     // requests held until taken, and a waiting scrub read may only gain urgency
     a_rd_held :
-    assert property (ras_qa_rd_valid[sc] && !ras_qa_rd_ready[sc] |=> ras_qa_rd_valid[sc]
-        && $stable(ras_qa_rd_req[sc].addr) && ras_qa_rd_req[sc].urgent >= $past(ras_qa_rd_req[sc].urgent));
+    assert property (ras_qa_rd_valid[sc] && !ras_qa_rd_ready[sc] |=> ras_qa_rd_valid[sc] && $stable(
+        ras_qa_rd_req[sc].addr
+    ) && ras_qa_rd_req[sc].urgent >= $past(
+        ras_qa_rd_req[sc].urgent
+    ));
     a_wr_held :
-    assert property (ras_qa_wr_valid[sc] && !ras_qa_wr_ready[sc] |=> ras_qa_wr_valid[sc]
-        && $stable(ras_qa_wr_req[sc]));
+    assert property (ras_qa_wr_valid[sc] && !ras_qa_wr_ready[sc] |=> ras_qa_wr_valid[sc] && $stable(
+        ras_qa_wr_req[sc]
+    ));
 
     // request kinds
     a_rd_kind :
@@ -82,10 +91,11 @@ module qs_ras_chk
 
     // scrub addresses inside the configured capacity
     a_rd_in_range :
-    assert property (ras_qa_rd_valid[sc] && cfg.ras.scrub_en && $stable(cfg) |->
-        (cfg.rank2 || ras_qa_rd_req[sc].addr.rank == '0)
-        && (cfg.density != DENS_8GB || ras_qa_rd_req[sc].addr.ba[1] == 1'b0)
-        && (ras_qa_rd_req[sc].addr.row >> row_bits) == '0);
+    assert property (ras_qa_rd_valid[sc] && cfg.ras.scrub_en && $stable(
+        cfg
+    ) |-> (cfg.rank2 || ras_qa_rd_req[sc].addr.rank == '0) &&
+        (cfg.density != DENS_8GB || ras_qa_rd_req[sc].addr.ba[1] == 1'b0) &&
+        (ras_qa_rd_req[sc].addr.row >> row_bits) == '0);
 
     for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
       a_mark_device :
@@ -94,10 +104,14 @@ module qs_ras_chk
       // a mark changes only by a software write or an automatic mark of an
       // unmarked rank, and only software moves or clears one
       a_mark_changes :
-      assert property (ras_sc_mark[sc][r] != $past(ras_sc_mark[sc][r]) |->
-          $past(reg_ras_mark_wr && reg_ras_mark_sc == 1'(unsigned'(sc))
-              && reg_ras_mark_rank == RANK_W'(unsigned'(r)))
-          || (!$past(ras_sc_mark[sc][r].valid) && ras_reg_irq[IRQ_MARK]));
+      assert property (ras_sc_mark[sc][r] != $past(
+          ras_sc_mark[sc][r]
+      ) |-> $past(
+          reg_ras_mark_wr && reg_ras_mark_sc == 1'(unsigned'(sc))
+              && reg_ras_mark_rank == RANK_W'(unsigned'(r))
+      ) || (!$past(
+          ras_sc_mark[sc][r].valid
+      ) && ras_reg_irq[IRQ_MARK]));
 
       for (genvar d = 0; d < NUM_DEV; d++) begin : g_dev
         a_count_rises :

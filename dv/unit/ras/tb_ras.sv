@@ -78,9 +78,7 @@ module tb_ras;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog expired");
   end
 
-  // ---------------------------------------------------------------------------
   // reference model, written from the RAS section of the specification
-  // ---------------------------------------------------------------------------
 
   // logging and symbol counters
   int model_cnt[NUM_SC][NUM_RANKS][NUM_DEV];
@@ -152,7 +150,7 @@ module tb_ras;
     for (int s = 0; s < NUM_SC; s++) begin
       m_prev_event[s] = '0;
       m_wb[s].delete();
-      s_valid[s] = 1'b0;
+      s_valid[s]  = 1'b0;
       s_urgent[s] = 1'b0;
     end
     m_dropped = 0;
@@ -234,26 +232,36 @@ module tb_ras;
     $fatal(1, "cycle %0d: %s", cycle, what);
   endtask
 
-  // compare every output with the model in the middle of a cycle
+  // compare every output with the model
   task automatic check_outputs();
     foreach (model_cnt[s, r, d]) begin
       if (int'(dev_cnt[s][r][d]) != model_cnt[s][r][d])
-        fail($sformatf("counter sc %0d rank %0d device %0d is %0d, expected %0d", s, r, d,
-                       dev_cnt[s][r][d], model_cnt[s][r][d]));
+        fail($sformatf(
+             "counter sc %0d rank %0d device %0d is %0d, expected %0d",
+             s,
+             r,
+             d,
+             dev_cnt[s][r][d],
+             model_cnt[s][r][d]
+             ));
     end
-    if (first != model_first) fail($sformatf("first error log %p, expected %p", first, model_first));
+    if (first != model_first)
+      fail($sformatf("first error log %p, expected %p", first, model_first));
     if (last != model_last) fail($sformatf("last error log %p, expected %p", last, model_last));
     foreach (model_mark[s, r]) begin
       if (marks[s][r] != model_mark[s][r])
-        fail($sformatf("mark sc %0d rank %0d is %p, expected %p", s, r, marks[s][r], model_mark[s][r]));
+        fail($sformatf(
+             "mark sc %0d rank %0d is %p, expected %p", s, r, marks[s][r], model_mark[s][r]));
     end
     if (irq != model_irq) fail($sformatf("interrupt causes %b, expected %b", irq, model_irq));
     if (int'(wb_dropped) != m_dropped)
       fail($sformatf("dropped write-backs %0d, expected %0d", wb_dropped, m_dropped));
     for (int s = 0; s < NUM_SC; s++) begin
       if (qa_wr_valid[s] != (m_wb[s].size() != 0))
-        fail($sformatf("write-back valid sc %0d is %b, expected %0d entries", s, qa_wr_valid[s],
-                       m_wb[s].size()));
+        fail(
+            $sformatf(
+            "write-back valid sc %0d is %b, expected %0d entries", s, qa_wr_valid[s], m_wb[s].size()
+            ));
       if (qa_wr_valid[s]) begin
         qs_line_req_t exp;
         exp = '0;
@@ -277,7 +285,8 @@ module tb_ras;
           fail($sformatf("scrub read sc %0d is %p, expected %p", s, qa_rd_req[s], exp));
       end
     end
-    if (scrub_behind != s_behind) fail($sformatf("scrub behind %b, expected %b", scrub_behind, s_behind));
+    if (scrub_behind != s_behind)
+      fail($sformatf("scrub behind %b, expected %b", scrub_behind, s_behind));
     if (int'(scrub_sweeps) != (s_sweeps & 16'hFFFF))
       fail($sformatf("sweeps %0d, expected %0d", scrub_sweeps, s_sweeps));
     if (irq[IRQ_MARK]) cause_mark_seen++;
@@ -287,7 +296,7 @@ module tb_ras;
     checks++;
   endtask
 
-  // advance the model by the cycle whose inputs are now driven
+  // advance the model by one cycle, with the inputs held during it
   task automatic model_advance();
     logic [NUM_IRQ-1:0] irq_next;
     qs_mark_t mark_next[NUM_SC][NUM_RANKS];
@@ -341,7 +350,8 @@ module tb_ras;
         void'(m_wb[s].pop_front());
         wb_accepted++;
       end
-      if (request && !merged && m_wb[s].size() + int'(popped) < WB_ENTRIES) m_wb[s].push_back(ev.addr);
+      if (request && !merged && m_wb[s].size() + int'(popped) < WB_ENTRIES)
+        m_wb[s].push_back(ev.addr);
     end
 
     // crossings, from the records as they stand at the start of the cycle
@@ -371,7 +381,7 @@ module tb_ras;
       end
       if (sw_write) begin
         mark_next[s][r].valid = mark.valid && (int'(mark.dev) < NUM_DEV);
-        mark_next[s][r].dev = mark.dev;
+        mark_next[s][r].dev   = mark.dev;
       end
     end
     foreach (m_over_prev[s, r, d]) m_over_prev[s][r][d] = over_now[s][r][d];
@@ -385,7 +395,7 @@ module tb_ras;
       ev = m_prev_event[s];
       if (!cfg.ras.auto_mark) begin
         m_count[s][r][d] = 0;
-        m_rows[s][r][d] = 0;
+        m_rows[s][r][d]  = 0;
         m_lines[s][r][d].delete();
         m_row_set[s][r][d].delete();
         continue;
@@ -408,10 +418,12 @@ module tb_ras;
           m_lines[s][r][d].push_back(line_key(ev.addr));
           if (m_lines[s][r][d].size() > LINE_RECORD) void'(m_lines[s][r][d].pop_front());
           row_known = 1'b0;
-          foreach (m_row_set[s][r][d][i]) if (m_row_set[s][r][d][i] == row_key(ev.addr)) row_known = 1'b1;
+          foreach (m_row_set[s][r][d][i])
+          if (m_row_set[s][r][d][i] == row_key(ev.addr)) row_known = 1'b1;
           if (!row_known && m_rows[s][r][d] < ROW_RECORD + 1) begin
             m_rows[s][r][d]++;
-            if (m_row_set[s][r][d].size() < ROW_RECORD) m_row_set[s][r][d].push_back(row_key(ev.addr));
+            if (m_row_set[s][r][d].size() < ROW_RECORD)
+              m_row_set[s][r][d].push_back(row_key(ev.addr));
           end
         end
       end
@@ -462,22 +474,20 @@ module tb_ras;
       if (!enable) begin
         s_index = 0;
       end else if (issue) begin
-        s_addr = scrub_line(s_index);
-        s_last = (s_index == scrub_lines() - 1);
+        s_addr  = scrub_line(s_index);
+        s_last  = (s_index == scrub_lines() - 1);
         s_index = s_last ? 0 : s_index + 1;
       end
       s_pending = enable && !issue && (due || s_pending);
-      s_behind = behind_next;
-      s_timer = (!enable || due) ? 0 : s_timer + 1;
+      s_behind  = behind_next;
+      s_timer   = (!enable || due) ? 0 : s_timer + 1;
     end
 
     for (int s = 0; s < NUM_SC; s++) m_prev_event[s] = events[s];
     model_irq = irq_next;
   endtask
 
-  // ---------------------------------------------------------------------------
   // stimulus
-  // ---------------------------------------------------------------------------
 
   // inputs for the next cycle, set by the scenarios
   qs_ecc_event_t next_event[NUM_SC];
@@ -491,7 +501,7 @@ module tb_ras;
 
   task automatic clear_next();
     for (int s = 0; s < NUM_SC; s++) next_event[s] = '0;
-    next_mark_wr = 1'b0;
+    next_mark_wr   = 1'b0;
     next_log_clear = 1'b0;
   endtask
 
@@ -508,7 +518,7 @@ module tb_ras;
     check_outputs();
     seen_rd_valid = qa_rd_valid;
     seen_wr_valid = qa_wr_valid;
-    seen_rd_req = qa_rd_req;
+    seen_rd_req   = qa_rd_req;
     for (int s = 0; s < NUM_SC; s++) events[s] = next_event[s];
     mark_wr = next_mark_wr;
     mark_sc = next_mark_sc;
@@ -536,8 +546,8 @@ module tb_ras;
     qs_dram_addr_t a;
     a = qs_dram_addr_t'({$urandom, $urandom});
     if (pool > 0) begin
-      a.bg = BG_W'($urandom % 2);
-      a.ba = BA_W'($urandom % 2);
+      a.bg  = BG_W'($urandom % 2);
+      a.ba  = BA_W'($urandom % 2);
       a.row = ROW_W'($urandom % pool);
       a.col = COL_W'($urandom % 2);
     end
@@ -605,10 +615,10 @@ module tb_ras;
   function automatic qs_dram_addr_t coord(bit rank, int bg, int ba, int row, int col);
     qs_dram_addr_t a;
     a.rank = rank;
-    a.bg = BG_W'(bg);
-    a.ba = BA_W'(ba);
-    a.row = ROW_W'(row);
-    a.col = COL_W'(col);
+    a.bg   = BG_W'(bg);
+    a.ba   = BA_W'(ba);
+    a.row  = ROW_W'(row);
+    a.col  = COL_W'(col);
     return a;
   endfunction
 
@@ -654,9 +664,7 @@ module tb_ras;
     return c;
   endfunction
 
-  // ---------------------------------------------------------------------------
   // scenarios
-  // ---------------------------------------------------------------------------
 
   // a stuck cell read thousands of times, by demand, scrub and RMW reads
   task automatic stuck_cell();
@@ -670,6 +678,10 @@ module tb_ras;
     repeat (4000) begin
       next_event[0] = corrected_event(a, 6, qs_rd_dst_e'($urandom % 3));
       step();
+    end
+    // more failing lines of the same row stay in one row
+    for (int i = 0; i < 6; i++) begin
+      report_event(0, corrected_event(coord(1, 5, 2, 4711, 40 + i), 6, DST_ROB));
     end
     idle(5);
     expect_mark("stuck cell", 0, 1, 1'b0, 0);
@@ -777,11 +789,12 @@ module tb_ras;
       ev.kind = EV_POISON;
       report_event(0, ev);
       ev.kind = EV_DETECTED;
-      ev.dst = DST_SCRUB;
+      ev.dst  = DST_SCRUB;
       report_event(0, ev);
     end
     idle(6);
-    if (wb_accepted != accepted_before + 2) fail("write-backs not exactly for the two corrected reads");
+    if (wb_accepted != accepted_before + 2)
+      fail("write-backs not exactly for the two corrected reads");
 
     // a marked rank writes back only lines corrected outside the mark
     write_mark(0, 1, 1'b1, 2);
@@ -794,7 +807,7 @@ module tb_ras;
       ev.addr.col = 2;
       ev.beyond_mark = 1'b1;
       report_event(0, ev);
-      ev.addr.rank = 0;
+      ev.addr.rank   = 0;
       ev.beyond_mark = 1'b0;
       report_event(0, ev);
     end
@@ -818,7 +831,8 @@ module tb_ras;
   endtask
 
   // complete sweeps in address order, at full rate and under back-pressure
-  task automatic scrub_sweep(qs_density_e density, bit rank2, int interval, int ready_pct, int sweeps);
+  task automatic scrub_sweep(qs_density_e density, bit rank2, int interval, int ready_pct,
+                             int sweeps);
     int start;
     longint lines;
     cfg = base_cfg();
@@ -953,7 +967,8 @@ module tb_ras;
       end
       step();
     end
-    if (model_cnt[0][1][7] != CNT_MAX || model_cnt[1][1][7] != CNT_MAX) fail("saturation not reached");
+    if (model_cnt[0][1][7] != CNT_MAX || model_cnt[1][1][7] != CNT_MAX)
+      fail("saturation not reached");
     idle(4);
 
     $display("ras: %0d cycles checked, %0d corrected events, %0d write-backs, %0d scrub reads",
