@@ -135,21 +135,14 @@ module qs_ddrc
   logic [NUM_SC-1:0][NUM_RANKS-1:0][NUM_DEV-1:0][DEV_CNT_W-1:0] ras_reg_dev_cnt;
   logic [DEV_CNT_W-1:0]                 ras_reg_wb_dropped;
   logic [NUM_IRQ-1:0]                   ras_reg_irq;
-  // scrub status has no register field yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [15:0]                          ras_reg_scrub_sweeps;
   logic                                 ras_reg_scrub_behind;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  // integration placeholder: driven by admission and the ras manager once merged
+  // integration placeholder: driven by admission once merged
   logic [NUM_PORTS-1:0] qa_reg_throttled;
   logic [NUM_PORTS-1:0] qa_reg_in_profile;
-  logic [15:0]          ras_reg_scrub_sweeps;
-  logic                 ras_reg_scrub_behind;
   assign qa_reg_throttled = '0;
   assign qa_reg_in_profile = '0;
-  assign ras_reg_scrub_sweeps = '0;
-  assign ras_reg_scrub_behind = 1'b0;
 
   qs_reset_sync u_reset_sync (
       .clk      (clk),
