@@ -720,12 +720,12 @@ Patrol scrub
 
 The urgent bit of a request is set when it is issued while behind, and it rises on a waiting request when the scrub falls behind. It is the only field of a request that may change while the request waits, and it only rises. The command queue gives a RAS read the destination SCRUB, so no reorder-buffer slot is used and ECC drops the data after its check.
 
-The parameter ``SCRUB_ROW_W`` (default ``ROW_W``) caps the number of row bits that a sweep covers. The unit testbench sets it to 2, so that complete sweeps of every density fit in a simulation; the top level uses the default.
+The parameter ``SCRUB_ROW_W`` (default ``ROW_W``) caps the number of row bits that a sweep covers. The unit testbench sets it to 2 so that complete sweeps of every density fit in a simulation, and the top level uses the default.
 
-Checks and dependencies
-~~~~~~~~~~~~~~~~~~~~~~~
+Dependencies and size
+~~~~~~~~~~~~~~~~~~~~~
 
-Admission must pass the request's urgent bit through for escalation to take effect, and must give the scrub class its reserved entries and bucket. ECC must fill ``beyond_mark`` in each corrected event of a marked rank. HOLD does not stop RAS requests at admission, so quiescence needs SCRUB_EN clear.
+Admission must pass the request's urgent bit through for escalation to take effect, and must give the scrub class its reserved entries and bucket. ECC must fill ``beyond_mark`` in each corrected event of a marked rank.
 
 Synthesized alone (``make synth UNIT=qs_ras``), the unit is 73,250 cells with a worst slack of +858.5 ps at 2778 ps.
 
