@@ -404,9 +404,9 @@ Each device of each subchannel and rank has an error count E (0 to 65535), a row
 #. Otherwise E is incremented (it stays at 65535 once there), and L enters the line record, replacing the oldest of the four lines when the record is full.
 #. If the row of L is not in the device's row record and R is below 8, R is incremented, and the row enters the row record if it holds fewer than seven rows.
 
-R is therefore the number of distinct rows among the counted errors, up to 8.
+R is therefore the number of distinct rows among the errors counted since the records were last emptied, up to 8.
 
-When RAS_MARK.DECAY_INTERVAL is nonzero, the counts decay once every DECAY_INTERVAL cycles. E of every device is halved, rounding down, and a device whose E becomes zero empties both its records and sets R to zero. An error counted in the cycle of a decay is applied after the halving. A DECAY_INTERVAL of zero stops the decay.
+When RAS_MARK.DECAY_INTERVAL is nonzero, the counts decay once every DECAY_INTERVAL cycles. E of every device is halved, rounding down, and a device whose E becomes zero empties both its records and sets R to zero. An error counted in the cycle of a decay is applied after the halving. A DECAY_INTERVAL of zero stops the decay. Errors that arrive at a steady rate hold E near twice the number counted per interval, so a device reaches the threshold only if it shows at least MARK_THRESHOLD / 2 errors on new lines per DECAY_INTERVAL.
 
 A device is over its limit while AUTO_MARK is set, E is at least RAS_CFG.MARK_THRESHOLD and R is at least N, where N is RAS_MARK.MARK_ROWS limited to the range 2 to 8 (0 and 1 act as 2, and 9 to 15 act as 8). The device crosses when it goes from under to over its limit, whether through an error or through a change of the settings. A device that stays over its limit does not cross again until decay or a change of the settings has taken it under.
 
