@@ -137,12 +137,9 @@ module qs_ddrc
   logic [NUM_SC-1:0][NUM_RANKS-1:0][NUM_DEV-1:0][DEV_CNT_W-1:0] ras_reg_dev_cnt;
   logic [DEV_CNT_W-1:0]                 ras_reg_wb_dropped;
   logic [NUM_IRQ-1:0]                   ras_reg_irq;
+  logic [15:0]                          ras_reg_scrub_sweeps;
+  logic                                 ras_reg_scrub_behind;
 
-  // integration placeholder: driven by the ras manager once merged
-  logic [15:0]          ras_reg_scrub_sweeps;
-  logic                 ras_reg_scrub_behind;
-  assign ras_reg_scrub_sweeps = '0;
-  assign ras_reg_scrub_behind = 1'b0;
 
   qs_reset_sync u_reset_sync (
       .clk      (clk),
@@ -303,27 +300,29 @@ module qs_ddrc
 
   // ras manager
   qs_ras u_ras (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .cfg               (cfg),
-      .sc_ras_event      (sc_ras_event),
-      .ras_sc_mark       (ras_sc_mark),
-      .reg_ras_mark_wr   (reg_ras_mark_wr),
-      .reg_ras_mark_sc   (reg_ras_mark_sc),
-      .reg_ras_mark_rank (reg_ras_mark_rank),
-      .reg_ras_mark      (reg_ras_mark),
-      .ras_reg_first     (ras_reg_first),
-      .ras_reg_last      (ras_reg_last),
-      .reg_ras_log_clear (reg_ras_log_clear),
-      .ras_reg_dev_cnt   (ras_reg_dev_cnt),
-      .ras_reg_wb_dropped(ras_reg_wb_dropped),
-      .ras_reg_irq       (ras_reg_irq),
-      .ras_qa_rd_valid   (ras_qa_rd_valid),
-      .ras_qa_rd_ready   (ras_qa_rd_ready),
-      .ras_qa_rd_req     (ras_qa_rd_req),
-      .ras_qa_wr_valid   (ras_qa_wr_valid),
-      .ras_qa_wr_ready   (ras_qa_wr_ready),
-      .ras_qa_wr_req     (ras_qa_wr_req)
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .cfg                 (cfg),
+      .sc_ras_event        (sc_ras_event),
+      .ras_sc_mark         (ras_sc_mark),
+      .reg_ras_mark_wr     (reg_ras_mark_wr),
+      .reg_ras_mark_sc     (reg_ras_mark_sc),
+      .reg_ras_mark_rank   (reg_ras_mark_rank),
+      .reg_ras_mark        (reg_ras_mark),
+      .ras_reg_first       (ras_reg_first),
+      .ras_reg_last        (ras_reg_last),
+      .reg_ras_log_clear   (reg_ras_log_clear),
+      .ras_reg_dev_cnt     (ras_reg_dev_cnt),
+      .ras_reg_wb_dropped  (ras_reg_wb_dropped),
+      .ras_reg_irq         (ras_reg_irq),
+      .ras_reg_scrub_sweeps(ras_reg_scrub_sweeps),
+      .ras_reg_scrub_behind(ras_reg_scrub_behind),
+      .ras_qa_rd_valid     (ras_qa_rd_valid),
+      .ras_qa_rd_ready     (ras_qa_rd_ready),
+      .ras_qa_rd_req       (ras_qa_rd_req),
+      .ras_qa_wr_valid     (ras_qa_wr_valid),
+      .ras_qa_wr_ready     (ras_qa_wr_ready),
+      .ras_qa_wr_req       (ras_qa_wr_req)
   );
 
   // subchannel back ends
