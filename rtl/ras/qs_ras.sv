@@ -259,7 +259,7 @@ module qs_ras
   ) u_scrub (
       .clk            (clk),
       .rst_n          (rst_n),
-      .scrub_en       (cfg.ras.scrub_en),
+      .scrub_en       (cfg.ras.scrub_en && !cfg.hold),
       .scrub_interval (cfg.ras.scrub_interval),
       .density        (cfg.density),
       .rank2          (cfg.rank2),
