@@ -1,6 +1,7 @@
 rtl/pkg/qs_pkg.sv
 rtl/host/qs_host_pkg.sv
 rtl/subch/qs_sch_pkg.sv
+rtl/subch/qs_te_pkg.sv
 rtl/ecc/qs_ecc_tables_pkg.sv
 rtl/ecc/qs_ecc_pkg.sv
 rtl/common/qs_reset_sync.sv
@@ -19,6 +20,8 @@ rtl/regs/qs_regs.sv
 rtl/subch/qs_cmd_queue.sv
 rtl/subch/qs_sch_pick.sv
 rtl/subch/qs_scheduler.sv
+rtl/subch/qs_te_place.sv
+rtl/subch/qs_te_bank.sv
 rtl/subch/qs_timing_engine.sv
 rtl/subch/qs_refresh_rh.sv
 rtl/subch/qs_init_power.sv

@@ -1,6 +1,7 @@
 module qs_timing_engine
   import qs_pkg::*;
   import qs_sch_pkg::*;
+  import qs_te_pkg::*;
 (
     input logic    clk,
     input logic    rst_n,
@@ -26,86 +27,37 @@ module qs_timing_engine
     output logic                                   te_all_idle
 );
 
-  localparam int unsigned NUM_GROUPS = NUM_RANKS * NUM_BG;
-  localparam int unsigned GROUP_W = RANK_W + BG_W;
-  localparam int unsigned BANKS_PER_RANK = NUM_BG * NUM_BA;
-  localparam int unsigned FAW_DEPTH = 4;
-  localparam int unsigned SLOT_IDX_W = SLOT_W + 1;
-  localparam int unsigned IN_RANK_W = BG_W + BA_W;
-
-  // readiness horizon of the hints: a slot of the next cycle
-  localparam logic [TE_T_W-1:0] HINT_LIMIT = TE_T_W'(2 * NUM_SLOTS - 1);
-
-  typedef struct packed {
-    logic              open;
-    logic [ROW_W-1:0]  row;
-    logic [TE_T_W-1:0] act_rdy;
-    logic [TE_T_W-1:0] cas_rdy;
-    logic [TE_T_W-1:0] pre_rdy;
-  } bank_state_t;
-
-  typedef struct packed {
-    logic [TE_T_W-1:0] act_rdy;
-    logic [TE_T_W-1:0] rd_rdy;
-    logic [TE_T_W-1:0] wr_rdy;
-  } group_state_t;
-
-  typedef struct packed {
-    logic                             power_down;
-    logic                             self_refresh;
-    logic [TE_T_W-1:0]                act_rdy;
-    logic [TE_T_W-1:0]                rd_rdy;
-    logic [TE_T_W-1:0]                wr_rdy;
-    logic [TE_T_W-1:0]                any_rdy;
-    logic [TE_T_W-1:0]                sb_rdy;
-    logic [TE_T_W-1:0]                exit_rdy;
-    logic [FAW_DEPTH-1:0][TE_T_W-1:0] faw;
-  } rank_state_t;
-
-  bank_state_t                  bank_q       [ NUM_BANKS];
-  group_state_t                 group_q      [NUM_GROUPS];
-  rank_state_t                  rank_q       [ NUM_RANKS];
-  logic                         spill_q;
-
-  bank_state_t                  bank_d       [ NUM_BANKS];
-  group_state_t                 group_d      [NUM_GROUPS];
-  rank_state_t                  rank_d       [ NUM_RANKS];
-  logic                         spill_d;
-
-  qs_dfi_cmd_t  [NUM_SLOTS-1:0] slots_d;
-  logic                         all_idle_d;
-
   // programmed values widened to counter width
-  logic         [   TE_T_W-1:0] t_rcd;
-  logic         [   TE_T_W-1:0] t_rp;
-  logic         [   TE_T_W-1:0] t_ras;
-  logic         [   TE_T_W-1:0] t_rc;
-  logic         [   TE_T_W-1:0] t_rtp;
-  logic         [   TE_T_W-1:0] t_wr_rec;
-  logic         [   TE_T_W-1:0] t_rrd_s;
-  logic         [   TE_T_W-1:0] t_rrd_l;
-  logic         [   TE_T_W-1:0] t_faw;
-  logic         [   TE_T_W-1:0] t_ccd_s;
-  logic         [   TE_T_W-1:0] t_ccd_l;
-  logic         [   TE_T_W-1:0] t_ccd_l_wr;
-  logic         [   TE_T_W-1:0] t_wtr_s;
-  logic         [   TE_T_W-1:0] t_wtr_l;
-  logic         [   TE_T_W-1:0] t_rtw;
-  logic         [   TE_T_W-1:0] t_rtw_rank;
-  logic         [   TE_T_W-1:0] t_burst_rank;
-  logic         [   TE_T_W-1:0] t_wtr_rank;
-  logic         [   TE_T_W-1:0] t_rfc;
-  logic         [   TE_T_W-1:0] t_rfcsb;
-  logic         [   TE_T_W-1:0] t_refsbrd;
-  logic         [   TE_T_W-1:0] t_rfmab;
-  logic         [   TE_T_W-1:0] t_rfmsb;
-  logic         [   TE_T_W-1:0] t_mrd;
-  logic         [   TE_T_W-1:0] t_mrr;
-  logic         [   TE_T_W-1:0] t_zqlat;
-  logic         [   TE_T_W-1:0] t_xp;
-  logic         [   TE_T_W-1:0] t_xs;
-  logic         [   TE_T_W-1:0] t_pd;
-  logic         [   TE_T_W-1:0] t_wr_end;
+  logic [TE_T_W-1:0] t_rcd;
+  logic [TE_T_W-1:0] t_rp;
+  logic [TE_T_W-1:0] t_ras;
+  logic [TE_T_W-1:0] t_rc;
+  logic [TE_T_W-1:0] t_rtp;
+  logic [TE_T_W-1:0] t_wr_rec;
+  logic [TE_T_W-1:0] t_rrd_s;
+  logic [TE_T_W-1:0] t_rrd_l;
+  logic [TE_T_W-1:0] t_faw;
+  logic [TE_T_W-1:0] t_ccd_s;
+  logic [TE_T_W-1:0] t_ccd_l;
+  logic [TE_T_W-1:0] t_ccd_l_wr;
+  logic [TE_T_W-1:0] t_wtr_s;
+  logic [TE_T_W-1:0] t_wtr_l;
+  logic [TE_T_W-1:0] t_rtw;
+  logic [TE_T_W-1:0] t_rtw_rank;
+  logic [TE_T_W-1:0] t_burst_rank;
+  logic [TE_T_W-1:0] t_wtr_rank;
+  logic [TE_T_W-1:0] t_rfc;
+  logic [TE_T_W-1:0] t_rfcsb;
+  logic [TE_T_W-1:0] t_refsbrd;
+  logic [TE_T_W-1:0] t_rfmab;
+  logic [TE_T_W-1:0] t_rfmsb;
+  logic [TE_T_W-1:0] t_mrd;
+  logic [TE_T_W-1:0] t_mrr;
+  logic [TE_T_W-1:0] t_zqlat;
+  logic [TE_T_W-1:0] t_xp;
+  logic [TE_T_W-1:0] t_xs;
+  logic [TE_T_W-1:0] t_pd;
+  logic [TE_T_W-1:0] t_wr_end;
 
   always_comb begin
     t_rcd = TE_T_W'(cfg.timing.rcd);
@@ -146,435 +98,555 @@ module qs_timing_engine
     t_pd = TE_T_W'(cfg.timing.pd);
   end
 
-  function automatic logic [TE_T_W-1:0] tmax(logic [TE_T_W-1:0] a, logic [TE_T_W-1:0] b);
-    return (a > b) ? a : b;
-  endfunction
+  // state
+  qs_te_bank_t  [ NUM_BANKS-1:0] bank_q;
+  logic         [ NUM_BANKS-1:0] bank_idle_d;
+  qs_te_group_t [NUM_GROUPS-1:0] group_q;
+  qs_te_group_t [NUM_GROUPS-1:0] group_d;
+  qs_te_rank_t  [ NUM_RANKS-1:0] rank_q;
+  qs_te_rank_t  [ NUM_RANKS-1:0] rank_d;
+  logic                          spill_q;
+  logic                          spill_d;
 
-  function automatic logic [TE_T_W-1:0] next_cycle(logic [TE_T_W-1:0] value);
-    return (value > TE_T_W'(NUM_SLOTS)) ? value - TE_T_W'(NUM_SLOTS) : '0;
-  endfunction
-
-  // slots of this cycle, where NUM_SLOTS stands for a later cycle
-  function automatic logic [SLOT_IDX_W-1:0] clip_slot(logic [TE_T_W-1:0] value);
-    return (value >= TE_T_W'(NUM_SLOTS)) ? SLOT_IDX_W'(NUM_SLOTS) : SLOT_IDX_W'(value);
-  endfunction
-
-  function automatic logic [SLOT_IDX_W-1:0] slot_max(logic [SLOT_IDX_W-1:0] a,
-                                                     logic [SLOT_IDX_W-1:0] b);
-    return (a > b) ? a : b;
-  endfunction
-
-  function automatic logic two_slot(qs_cmd_e cmd);
-    return (cmd == CMD_ACT) || (cmd == CMD_RD) || (cmd == CMD_WR) ||
-           (cmd == CMD_MRW) || (cmd == CMD_MRR);
-  endfunction
-
-  // earliest slot of each kind from history, per bank and per rank
-  logic [NUM_BANKS-1:0][    TE_T_W-1:0]                 act_need;
-  logic [NUM_BANKS-1:0][    TE_T_W-1:0]                 rd_need;
-  logic [NUM_BANKS-1:0][    TE_T_W-1:0]                 wr_need;
-  logic [NUM_BANKS-1:0][    TE_T_W-1:0]                 pre_need;
-  logic [NUM_RANKS-1:0][    TE_T_W-1:0]                 preab_need;
-  logic [NUM_RANKS-1:0][    TE_T_W-1:0]                 refab_need;
-  logic [NUM_RANKS-1:0]                                 refab_closed;
-  logic [NUM_RANKS-1:0][    NUM_BA-1:0][    TE_T_W-1:0] refsb_need;
-  logic [NUM_RANKS-1:0][    NUM_BA-1:0]                 refsb_closed;
-  logic [NUM_RANKS-1:0]                                 rank_asleep;
-
-  logic [NUM_BANKS-1:0][SLOT_IDX_W-1:0]                 act_slot;
-  logic [NUM_BANKS-1:0][SLOT_IDX_W-1:0]                 rd_slot;
-  logic [NUM_BANKS-1:0][SLOT_IDX_W-1:0]                 wr_slot;
-  logic [NUM_BANKS-1:0][SLOT_IDX_W-1:0]                 pre_slot;
-  logic [NUM_RANKS-1:0][SLOT_IDX_W-1:0]                 preab_slot;
-  logic [NUM_RANKS-1:0][SLOT_IDX_W-1:0]                 refab_slot;
-  logic [NUM_RANKS-1:0][    NUM_BA-1:0][SLOT_IDX_W-1:0] refsb_slot;
-  logic [NUM_RANKS-1:0][SLOT_IDX_W-1:0]                 any_slot;
-  logic [NUM_RANKS-1:0][SLOT_IDX_W-1:0]                 exit_slot;
+  // slot masks and hint bits of every counter
+  qs_te_mask_t  [ NUM_BANKS-1:0] bank_act_mask;
+  qs_te_mask_t  [ NUM_BANKS-1:0] bank_cas_mask;
+  qs_te_mask_t  [ NUM_BANKS-1:0] bank_pre_mask;
+  logic         [ NUM_BANKS-1:0] bank_act_hint;
+  logic         [ NUM_BANKS-1:0] bank_cas_hint;
+  logic         [ NUM_BANKS-1:0] bank_pre_hint;
+  qs_te_mask_t  [NUM_GROUPS-1:0] group_act_mask;
+  qs_te_mask_t  [NUM_GROUPS-1:0] group_rd_mask;
+  qs_te_mask_t  [NUM_GROUPS-1:0] group_wr_mask;
+  logic         [NUM_GROUPS-1:0] group_act_hint;
+  logic         [NUM_GROUPS-1:0] group_rd_hint;
+  logic         [NUM_GROUPS-1:0] group_wr_hint;
+  qs_te_mask_t  [ NUM_RANKS-1:0] rank_act_mask;
+  qs_te_mask_t  [ NUM_RANKS-1:0] rank_rd_mask;
+  qs_te_mask_t  [ NUM_RANKS-1:0] rank_wr_mask;
+  qs_te_mask_t  [ NUM_RANKS-1:0] rank_any_mask;
+  qs_te_mask_t  [ NUM_RANKS-1:0] rank_exit_mask;
+  qs_te_mask_t  [ NUM_RANKS-1:0] rank_faw_mask;
+  logic         [ NUM_RANKS-1:0] rank_act_hint;
+  logic         [ NUM_RANKS-1:0] rank_rd_hint;
+  logic         [ NUM_RANKS-1:0] rank_wr_hint;
+  logic         [ NUM_RANKS-1:0] rank_any_hint;
+  logic         [ NUM_RANKS-1:0] rank_faw_hint;
+  logic         [ NUM_RANKS-1:0] rank_asleep;
 
   always_comb begin
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-      logic [GROUP_W-1:0] g;
-      logic [ RANK_W-1:0] r;
-      g = GROUP_W'(b >> BA_W);
-      r = RANK_W'(b >> (BG_W + BA_W));
-      act_need[b] = tmax(
-        tmax(
-          bank_q[b].act_rdy, group_q[g].act_rdy
-        ),
-        tmax(
-          tmax(rank_q[r].act_rdy, rank_q[r].any_rdy), rank_q[r].faw[FAW_DEPTH-1])
-      );
-      rd_need[b] = tmax(tmax(bank_q[b].cas_rdy, group_q[g].rd_rdy),
-                        tmax(rank_q[r].rd_rdy, rank_q[r].any_rdy));
-      wr_need[b] = tmax(tmax(bank_q[b].cas_rdy, group_q[g].wr_rdy),
-                        tmax(rank_q[r].wr_rdy, rank_q[r].any_rdy));
-      pre_need[b] = tmax(bank_q[b].pre_rdy, rank_q[r].any_rdy);
+      bank_act_mask[b] = te_slot_mask(bank_q[b].act);
+      bank_cas_mask[b] = te_slot_mask(TE_T_W'(bank_q[b].cas));
+      bank_pre_mask[b] = te_slot_mask(TE_T_W'(bank_q[b].pre));
+      bank_act_hint[b] = te_hint(bank_q[b].act);
+      bank_cas_hint[b] = te_hint(TE_T_W'(bank_q[b].cas));
+      bank_pre_hint[b] = te_hint(TE_T_W'(bank_q[b].pre));
     end
-
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      group_act_mask[g] = te_slot_mask(TE_T_W'(group_q[g].act));
+      group_rd_mask[g]  = te_slot_mask(TE_T_W'(group_q[g].rd));
+      group_wr_mask[g]  = te_slot_mask(TE_T_W'(group_q[g].wr));
+      group_act_hint[g] = te_hint(TE_T_W'(group_q[g].act));
+      group_rd_hint[g]  = te_hint(TE_T_W'(group_q[g].rd));
+      group_wr_hint[g]  = te_hint(TE_T_W'(group_q[g].wr));
+    end
     for (int unsigned r = 0; r < NUM_RANKS; r++) begin
-      rank_asleep[r]  = rank_q[r].power_down || rank_q[r].self_refresh;
-      preab_need[r]   = rank_q[r].any_rdy;
-      refab_need[r]   = rank_q[r].any_rdy;
+      rank_act_mask[r]  = te_slot_mask(TE_T_W'(rank_q[r].act));
+      rank_rd_mask[r]   = te_slot_mask(TE_T_W'(rank_q[r].rd));
+      rank_wr_mask[r]   = te_slot_mask(TE_T_W'(rank_q[r].wr));
+      rank_any_mask[r]  = te_slot_mask(rank_q[r].any);
+      rank_exit_mask[r] = te_slot_mask(TE_T_W'(rank_q[r].exit));
+      rank_faw_mask[r]  = te_slot_mask(TE_T_W'(rank_q[r].faw[FAW_DEPTH-1]));
+      rank_act_hint[r]  = te_hint(TE_T_W'(rank_q[r].act));
+      rank_rd_hint[r]   = te_hint(TE_T_W'(rank_q[r].rd));
+      rank_wr_hint[r]   = te_hint(TE_T_W'(rank_q[r].wr));
+      rank_any_hint[r]  = te_hint(rank_q[r].any);
+      rank_faw_hint[r]  = te_hint(TE_T_W'(rank_q[r].faw[FAW_DEPTH-1]));
+      rank_asleep[r]    = rank_q[r].power_down || rank_q[r].self_refresh;
+    end
+  end
+
+  // whole-rank and same-bank maintenance bounds
+  qs_te_mask_t [NUM_RANKS-1:0]             preab_mask;
+  qs_te_mask_t [NUM_RANKS-1:0]             refab_mask;
+  logic        [NUM_RANKS-1:0]             refab_closed;
+  qs_te_mask_t [NUM_RANKS-1:0][NUM_BA-1:0] refsb_mask;
+  logic        [NUM_RANKS-1:0][NUM_BA-1:0] refsb_closed;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      preab_mask[r]   = rank_any_mask[r];
+      refab_mask[r]   = rank_any_mask[r];
       refab_closed[r] = 1'b1;
       for (int unsigned a = 0; a < NUM_BA; a++) begin
-        refsb_need[r][a]   = tmax(rank_q[r].any_rdy, rank_q[r].sb_rdy);
+        refsb_mask[r][a]   = rank_any_mask[r] & te_slot_mask(TE_T_W'(rank_q[r].sb));
         refsb_closed[r][a] = 1'b1;
       end
       for (int unsigned i = 0; i < BANKS_PER_RANK; i++) begin
-        logic [BANK_W-1:0] b;
-        b = BANK_W'(r * BANKS_PER_RANK + i);
-        if (bank_q[b].open) preab_need[r] = tmax(preab_need[r], bank_q[b].pre_rdy);
-        refab_need[r] = tmax(refab_need[r], bank_q[b].act_rdy);
+        int unsigned b;
+        b = r * BANKS_PER_RANK + i;
+        if (bank_q[b].open) preab_mask[r] &= bank_pre_mask[b];
+        refab_mask[r] &= bank_act_mask[b];
         refab_closed[r] &= !bank_q[b].open;
-        refsb_need[r][i%NUM_BA] = tmax(refsb_need[r][i%NUM_BA], bank_q[b].act_rdy);
+        refsb_mask[r][i%NUM_BA] &= bank_act_mask[b];
         refsb_closed[r][i%NUM_BA] &= !bank_q[b].open;
       end
     end
   end
 
-  // history clipped to this cycle ahead of the issue loop
+  // readiness hints, legal by history at some slot of the next cycle
   always_comb begin
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-      act_slot[b] = clip_slot(act_need[b]);
-      rd_slot[b]  = clip_slot(rd_need[b]);
-      wr_slot[b]  = clip_slot(wr_need[b]);
-      pre_slot[b] = clip_slot(pre_need[b]);
-    end
-    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
-      preab_slot[r] = clip_slot(preab_need[r]);
-      refab_slot[r] = clip_slot(refab_need[r]);
-      any_slot[r]   = clip_slot(rank_q[r].any_rdy);
-      exit_slot[r]  = clip_slot(rank_q[r].exit_rdy);
-      for (int unsigned a = 0; a < NUM_BA; a++) refsb_slot[r][a] = clip_slot(refsb_need[r][a]);
-    end
-  end
-
-  // readiness hints: legal at some slot of the next cycle
-  always_comb begin
-    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-      logic awake;
-      awake = !rank_asleep[b>>(BG_W+BA_W)];
-      te_sch_act_rdy[b] = awake && (act_need[b] <= HINT_LIMIT);
-      te_sch_rd_rdy[b] = awake && (rd_need[b] <= HINT_LIMIT);
-      te_sch_wr_rdy[b] = awake && (wr_need[b] <= HINT_LIMIT);
-      te_sch_pre_rdy[b] = awake && (pre_need[b] <= HINT_LIMIT);
-    end
-  end
-
-  // placement in request order
-  // only the ca slots chain from one pick to the next: a second pick to a bank already
-  // commanded this cycle is vetoed, and maintenance is checked pairwise against the picks
-  // before it, so every history term comes straight from the registers
-  logic [TE_NUM_REQ-1:0]                 place;
-  logic [TE_NUM_REQ-1:0][SLOT_IDX_W-1:0] place_slot;
-
-  always_comb begin
-    logic [NUM_SLOTS:0] busy;
-
-    busy = '0;
-    busy[0] = spill_q;
-    place = '0;
-    place_slot = '0;
-
-    for (int unsigned k = 0; k < TE_NUM_REQ; k++) begin
-      // the placement reads only the address and kind of each pick
-      /* verilator lint_off UNUSEDSIGNAL */
-      qs_dfi_cmd_t req;
-      /* verilator lint_on UNUSEDSIGNAL */
-      logic legal;
-      logic [SLOT_IDX_W-1:0] need;
-      logic [SLOT_IDX_W-1:0] first;
-      logic found;
-      logic [SLOT_IDX_W-1:0] slot;
-      logic [BANK_W-1:0] bank;
-
-      req   = sch_te_req[k];
-      bank  = {req.rank, req.bg, req.ba};
-      legal = req.valid && ((req.rank == '0) || cfg.rank2);
-      need  = any_slot[req.rank];
-      first = '0;
-
-      // every rank command but the exits waits while the rank sleeps
-      if ((rank_q[req.rank].power_down && req.cmd != CMD_PDX) ||
-          (rank_q[req.rank].self_refresh && req.cmd != CMD_SRX)) begin
-        legal = 1'b0;
-      end
-
-      // history and bank state
-      case (req.cmd)
-        CMD_ACT: begin
-          legal &= !bank_q[bank].open;
-          need = act_slot[bank];
-        end
-        CMD_RD: begin
-          legal &= bank_q[bank].open && (bank_q[bank].row == req.row);
-          need = rd_slot[bank];
-        end
-        CMD_WR: begin
-          legal &= bank_q[bank].open && (bank_q[bank].row == req.row);
-          need = wr_slot[bank];
-        end
-        CMD_PRE: begin
-          legal &= bank_q[bank].open;
-          need = pre_slot[bank];
-        end
-        CMD_PREAB: need = preab_slot[req.rank];
-        CMD_REFAB, CMD_RFMAB, CMD_SRE: begin
-          legal &= refab_closed[req.rank];
-          need = refab_slot[req.rank];
-        end
-        CMD_REFSB, CMD_RFMSB: begin
-          legal &= refsb_closed[req.rank][req.ba];
-          need = refsb_slot[req.rank][req.ba];
-        end
-        CMD_MRW, CMD_MRR, CMD_MPC, CMD_PDE: need = any_slot[req.rank];
-        CMD_PDX: begin
-          legal &= rank_q[req.rank].power_down;
-          need = exit_slot[req.rank];
-        end
-        CMD_SRX: begin
-          legal &= rank_q[req.rank].self_refresh;
-          need = exit_slot[req.rank];
-        end
-        CMD_NOP, CMD_PRESB: legal = 1'b0;
-        default: legal = 1'b0;
-      endcase
-
-      // picks placed earlier in this cycle
-      for (int unsigned j = 0; j < k; j++) begin
-        /* verilator lint_off UNUSEDSIGNAL */
-        qs_dfi_cmd_t prev;
-        /* verilator lint_on UNUSEDSIGNAL */
-        logic [TE_T_W-1:0] prev_at;
-        prev = sch_te_req[j];
-        prev_at = TE_T_W'(place_slot[j]);
-        if (place[j] && prev.rank == req.rank) begin
-          if (req.cmd inside {CMD_ACT, CMD_RD, CMD_WR, CMD_PRE} && prev.bg == req.bg && prev.ba == req.ba) begin
-            legal = 1'b0;
-          end
-          if (req.cmd == CMD_PREAB) begin
-            if (prev.cmd == CMD_ACT) need = slot_max(need, clip_slot(prev_at + t_ras));
-            if (prev.cmd == CMD_RD) need = slot_max(need, clip_slot(prev_at + t_rtp));
-            if (prev.cmd == CMD_WR) need = slot_max(need, clip_slot(prev_at + t_wr_rec));
-          end
-          if (req.cmd inside {CMD_REFAB, CMD_RFMAB, CMD_SRE, CMD_REFSB, CMD_RFMSB} &&
-              (prev.cmd == CMD_ACT || prev.cmd == CMD_PRE || (prev.cmd inside {CMD_RD, CMD_WR} && prev.ap))) begin
-            legal = 1'b0;
-          end
-        end
-      end
-
-      // maintenance goes after everything placed before it
-      if (k == TE_REQ_MAINT) begin
-        for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-          if (busy[s]) first = SLOT_IDX_W'(s + 1);
-        end
-      end
-
-      // earliest free slot at or after the constraints
-      found = 1'b0;
-      slot  = '0;
-      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-        if (!found && SLOT_IDX_W'(s) >= need && SLOT_IDX_W'(s) >= first && !busy[s] && !(two_slot(
-                req.cmd
-            ) && busy[s+1])) begin
-          found = 1'b1;
-          slot  = SLOT_IDX_W'(s);
-        end
-      end
-
-      if (legal && found) begin
-        place[k] = 1'b1;
-        place_slot[k] = slot;
-        busy[slot] = 1'b1;
-        if (two_slot(req.cmd)) busy[slot+1] = 1'b1;
-      end
-    end
-    spill_d = busy[NUM_SLOTS];
-  end
-
-  assign te_sch_placed = place;
-
-  // state after the placed commands
-  always_comb begin
-    bank_state_t bank_w[NUM_BANKS];
-    group_state_t group_w[NUM_GROUPS];
-    rank_state_t rank_w[NUM_RANKS];
-    logic [TE_T_W-1:0] close_at;
-    logic [BANK_W-1:0] member;
-
-    close_at = '0;
-    member = '0;
-    slots_d = '0;
-    all_idle_d = 1'b1;
-    for (int unsigned b = 0; b < NUM_BANKS; b++) bank_w[b] = bank_q[b];
-    for (int unsigned g = 0; g < NUM_GROUPS; g++) group_w[g] = group_q[g];
-    for (int unsigned r = 0; r < NUM_RANKS; r++) rank_w[r] = rank_q[r];
-    for (int unsigned b = 0; b < NUM_BANKS; b++) bank_d[b] = '0;
-    for (int unsigned g = 0; g < NUM_GROUPS; g++) group_d[g] = '0;
-    for (int unsigned r = 0; r < NUM_RANKS; r++) rank_d[r] = '0;
-
-    for (int unsigned k = 0; k < TE_NUM_REQ; k++) begin
-      qs_dfi_cmd_t req;
-      logic [TE_T_W-1:0] at;
-      logic [BANK_W-1:0] bank;
-      logic [GROUP_W-1:0] group;
+      logic [GROUP_W-1:0] g;
       logic [RANK_W-1:0] r;
+      logic awake;
+      g = GROUP_W'(b / NUM_BA);
+      r = RANK_W'(b / BANKS_PER_RANK);
+      awake = !rank_asleep[r] && rank_any_hint[r];
+      te_sch_act_rdy[b] = awake && bank_act_hint[b] && group_act_hint[g] && rank_act_hint[r] &&
+                          rank_faw_hint[r];
+      te_sch_rd_rdy[b] = awake && bank_cas_hint[b] && group_rd_hint[g] && rank_rd_hint[r];
+      te_sch_wr_rdy[b] = awake && bank_cas_hint[b] && group_wr_hint[g] && rank_wr_hint[r];
+      te_sch_pre_rdy[b] = awake && bank_pre_hint[b];
+    end
+  end
 
-      req = sch_te_req[k];
-      bank = {req.rank, req.bg, req.ba};
-      group = {req.rank, req.bg};
-      r = req.rank;
-      at = TE_T_W'(place_slot[k]);
+  // picks against the registers
+  logic        [TE_NUM_REQ-1:0][ BANK_W-1:0] req_bank;
+  logic        [TE_NUM_REQ-1:0][GROUP_W-1:0] req_group;
+  logic        [TE_NUM_REQ-1:0]              legal;
+  logic        [TE_NUM_REQ-1:0]              two_slot;
+  qs_te_mask_t [TE_NUM_REQ-1:0]              need;
 
-      if (place[k]) begin
-        slots_d[place_slot[k][SLOT_W-1:0]] = req;
+  // a pick in the wrong position is refused, the checker flags it
+  always_comb begin
+    for (int unsigned k = 0; k < TE_NUM_REQ; k++) begin
+      logic [RANK_W-1:0] r;
+      qs_cmd_e cmd;
+      r = sch_te_req[k].rank;
+      cmd = sch_te_req[k].cmd;
+      req_bank[k] = {r, sch_te_req[k].bg, sch_te_req[k].ba};
+      req_group[k] = {r, sch_te_req[k].bg};
+      two_slot[k] = te_two_slot(cmd);
+      legal[k] = sch_te_req[k].valid && ((r == '0) || cfg.rank2);
+      if ((rank_q[r].power_down && cmd != CMD_PDX) || (rank_q[r].self_refresh && cmd != CMD_SRX)) begin
+        legal[k] = 1'b0;
+      end
+    end
+  end
 
-        case (req.cmd)
-          CMD_ACT: begin
-            bank_w[bank].open = 1'b1;
-            bank_w[bank].row = req.row;
-            bank_w[bank].cas_rdy = at + t_rcd;
-            bank_w[bank].pre_rdy = at + t_ras;
-            bank_w[bank].act_rdy = tmax(bank_w[bank].act_rdy, at + t_rc);
-            group_w[group].act_rdy = tmax(group_w[group].act_rdy, at + t_rrd_l);
-            rank_w[r].act_rdy = tmax(rank_w[r].act_rdy, at + t_rrd_s);
-            rank_w[r].sb_rdy = tmax(rank_w[r].sb_rdy, at + 2);
-            for (int unsigned i = FAW_DEPTH - 1; i >= 1; i--) rank_w[r].faw[i] = rank_w[r].faw[i-1];
-            rank_w[r].faw[0] = at + t_faw;
-          end
-          CMD_RD, CMD_WR: begin
-            if (req.cmd == CMD_RD) begin
-              close_at = tmax(bank_w[bank].pre_rdy, at + t_rtp);
-              group_w[group].rd_rdy = tmax(group_w[group].rd_rdy, at + t_ccd_l);
-            end else begin
-              close_at = tmax(bank_w[bank].pre_rdy, at + t_wr_rec);
-              group_w[group].rd_rdy = tmax(group_w[group].rd_rdy, at + t_wtr_l);
-              group_w[group].wr_rdy = tmax(group_w[group].wr_rdy, at + t_ccd_l_wr);
-            end
-            bank_w[bank].pre_rdy = close_at;
-            if (req.ap) begin
-              bank_w[bank].open = 1'b0;
-              bank_w[bank].act_rdy = tmax(bank_w[bank].act_rdy, close_at + t_rp);
-            end
-            for (int unsigned q = 0; q < NUM_RANKS; q++) begin
-              if (RANK_W'(q) == r && req.cmd == CMD_RD) begin
-                rank_w[q].rd_rdy = tmax(rank_w[q].rd_rdy, at + t_ccd_s);
-                rank_w[q].wr_rdy = tmax(rank_w[q].wr_rdy, at + t_rtw);
-              end else if (RANK_W'(q) == r) begin
-                rank_w[q].rd_rdy = tmax(rank_w[q].rd_rdy, at + t_wtr_s);
-                rank_w[q].wr_rdy = tmax(rank_w[q].wr_rdy, at + t_ccd_s);
-              end else if (req.cmd == CMD_RD) begin
-                rank_w[q].rd_rdy = tmax(rank_w[q].rd_rdy, at + t_burst_rank);
-                rank_w[q].wr_rdy = tmax(rank_w[q].wr_rdy, at + t_rtw_rank);
-              end else begin
-                rank_w[q].rd_rdy = tmax(rank_w[q].rd_rdy, at + t_wtr_rank);
-                rank_w[q].wr_rdy = tmax(rank_w[q].wr_rdy, at + t_burst_rank);
-              end
-            end
-          end
-          CMD_PRE: begin
-            bank_w[bank].open = 1'b0;
-            bank_w[bank].act_rdy = tmax(bank_w[bank].act_rdy, at + t_rp);
-          end
-          CMD_PREAB: begin
-            for (int unsigned i = 0; i < BANKS_PER_RANK; i++) begin
-              member = {r, IN_RANK_W'(i)};
-              if (bank_w[member].open) begin
-                bank_w[member].open = 1'b0;
-                bank_w[member].act_rdy = tmax(bank_w[member].act_rdy, at + t_rp);
-              end
-            end
-          end
-          CMD_REFAB: rank_w[r].any_rdy = tmax(rank_w[r].any_rdy, at + t_rfc);
-          CMD_RFMAB: rank_w[r].any_rdy = tmax(rank_w[r].any_rdy, at + t_rfmab);
-          CMD_REFSB, CMD_RFMSB: begin
-            for (int unsigned g = 0; g < NUM_BG; g++) begin
-              member = {r, BG_W'(g), req.ba};
-              bank_w[member].act_rdy =
-                  tmax(bank_w[member].act_rdy, at + ((req.cmd == CMD_REFSB) ? t_rfcsb : t_rfmsb));
-            end
-            rank_w[r].act_rdy = tmax(rank_w[r].act_rdy, at + t_refsbrd);
-            rank_w[r].sb_rdy  = tmax(rank_w[r].sb_rdy, at + t_refsbrd);
-          end
-          CMD_MRW: rank_w[r].any_rdy = tmax(rank_w[r].any_rdy, at + t_mrd);
-          CMD_MRR: rank_w[r].any_rdy = tmax(rank_w[r].any_rdy, at + t_mrr);
-          CMD_MPC: begin
-            if (req.mpc_op == MPC_ZQCAL_LATCH)
-              rank_w[r].any_rdy = tmax(rank_w[r].any_rdy, at + t_zqlat);
-            else rank_w[r].any_rdy = tmax(rank_w[r].any_rdy, at + 1);
-          end
+  // the placement reads only the address and kind of each pick
+  /* verilator lint_off UNUSEDSIGNAL */
+  qs_dfi_cmd_t cas_req;
+  qs_dfi_cmd_t act_req;
+  qs_dfi_cmd_t pre_req;
+  qs_dfi_cmd_t maint_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cas_req   = sch_te_req[TE_REQ_CAS];
+  assign act_req   = sch_te_req[TE_REQ_ACT];
+  assign pre_req   = sch_te_req[TE_REQ_PRE];
+  assign maint_req = sch_te_req[TE_REQ_MAINT];
+
+  logic        [NUM_BANKS-1:0] cas_row_hit;
+  logic                        cas_kind;
+  logic                        cas_open;
+  logic                        act_open;
+  logic                        pre_open;
+  logic                        maint_ok;
+  qs_te_mask_t                 maint_need;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      cas_row_hit[b] = bank_q[b].open && (bank_q[b].row == cas_req.row);
+    end
+    cas_kind   = (cas_req.cmd == CMD_RD) || (cas_req.cmd == CMD_WR);
+    cas_open   = cas_row_hit[req_bank[TE_REQ_CAS]];
+    act_open   = bank_q[req_bank[TE_REQ_ACT]].open;
+    pre_open   = bank_q[req_bank[TE_REQ_PRE]].open;
+
+    maint_ok   = 1'b1;
+    maint_need = rank_any_mask[maint_req.rank];
+    case (maint_req.cmd)
+      CMD_PREAB: maint_need = preab_mask[maint_req.rank];
+      CMD_REFAB, CMD_RFMAB, CMD_SRE: begin
+        maint_ok   = refab_closed[maint_req.rank];
+        maint_need = refab_mask[maint_req.rank];
+      end
+      CMD_REFSB, CMD_RFMSB: begin
+        maint_ok   = refsb_closed[maint_req.rank][maint_req.ba];
+        maint_need = refsb_mask[maint_req.rank][maint_req.ba];
+      end
+      // the mode register read returns a burst, so it follows the read rules of the data bus
+      CMD_MRR: maint_need = rank_any_mask[maint_req.rank] & rank_rd_mask[maint_req.rank];
+      CMD_MRW, CMD_MPC, CMD_PDE: ;
+      CMD_PDX: begin
+        maint_ok   = rank_q[maint_req.rank].power_down;
+        maint_need = rank_exit_mask[maint_req.rank];
+      end
+      CMD_SRX: begin
+        maint_ok   = rank_q[maint_req.rank].self_refresh;
+        maint_need = rank_exit_mask[maint_req.rank];
+      end
+      CMD_NOP, CMD_ACT, CMD_RD, CMD_WR, CMD_PRE, CMD_PRESB: maint_ok = 1'b0;
+      default: maint_ok = 1'b0;
+    endcase
+  end
+
+  logic [TE_NUM_REQ-1:0] legal_kind;
+
+  always_comb begin
+    legal_kind[TE_REQ_CAS] = legal[TE_REQ_CAS] && cas_kind && cas_open;
+    legal_kind[TE_REQ_ACT] = legal[TE_REQ_ACT] && (act_req.cmd == CMD_ACT) && !act_open;
+    legal_kind[TE_REQ_PRE] = legal[TE_REQ_PRE] && (pre_req.cmd == CMD_PRE) && pre_open;
+    legal_kind[TE_REQ_MAINT] = legal[TE_REQ_MAINT] && maint_ok;
+
+    need[TE_REQ_CAS] = bank_cas_mask[req_bank[TE_REQ_CAS]] & rank_any_mask[cas_req.rank];
+    if (cas_req.cmd == CMD_WR) begin
+      need[TE_REQ_CAS] &= group_wr_mask[req_group[TE_REQ_CAS]] & rank_wr_mask[cas_req.rank];
+    end else begin
+      need[TE_REQ_CAS] &= group_rd_mask[req_group[TE_REQ_CAS]] & rank_rd_mask[cas_req.rank];
+    end
+    need[TE_REQ_ACT] = bank_act_mask[req_bank[TE_REQ_ACT]] & group_act_mask[req_group[TE_REQ_ACT]] &
+                       rank_act_mask[act_req.rank] & rank_any_mask[act_req.rank] &
+                       rank_faw_mask[act_req.rank];
+    need[TE_REQ_PRE] = bank_pre_mask[req_bank[TE_REQ_PRE]] & rank_any_mask[pre_req.rank];
+    need[TE_REQ_MAINT] = maint_need;
+  end
+
+  // pairwise terms
+  logic                                          act_after_cas_bank;
+  logic                                          pre_after_cas_bank;
+  logic                                          pre_after_act_bank;
+  logic        [TE_REQ_MAINT-1:0]                maint_veto;
+  logic        [TE_REQ_MAINT-1:0]                maint_bound;
+  qs_te_mask_t [TE_REQ_MAINT-1:0][NUM_SLOTS-1:0] maint_bound_mask;
+
+  always_comb begin
+    logic refresh_kind;
+    act_after_cas_bank = req_bank[TE_REQ_ACT] == req_bank[TE_REQ_CAS];
+    pre_after_cas_bank = req_bank[TE_REQ_PRE] == req_bank[TE_REQ_CAS];
+    pre_after_act_bank = req_bank[TE_REQ_PRE] == req_bank[TE_REQ_ACT];
+    refresh_kind = maint_req.cmd inside {CMD_REFAB, CMD_RFMAB, CMD_SRE, CMD_REFSB, CMD_RFMSB};
+    maint_bound_mask = '0;
+    for (int unsigned j = 0; j < TE_REQ_MAINT; j++) begin
+      qs_cmd_e prev;
+      logic same_rank;
+      logic [TE_T_W-1:0] gap;
+      prev = sch_te_req[j].cmd;
+      same_rank = sch_te_req[j].rank == maint_req.rank;
+      maint_veto[j] = same_rank && refresh_kind &&
+                      ((prev == CMD_ACT) || (prev == CMD_PRE) ||
+                       ((prev inside {CMD_RD, CMD_WR}) && sch_te_req[j].ap));
+      maint_bound[j] = (same_rank && (maint_req.cmd == CMD_PREAB) &&
+                        (prev inside {CMD_ACT, CMD_RD, CMD_WR})) ||
+                       ((maint_req.cmd == CMD_MRR) && (prev inside {CMD_RD, CMD_WR}));
+      if (maint_req.cmd == CMD_MRR) begin
+        if (prev == CMD_RD) gap = same_rank ? t_ccd_s : t_burst_rank;
+        else gap = same_rank ? t_wtr_s : t_wtr_rank;
+      end else begin
+        if (prev == CMD_ACT) gap = t_ras;
+        else if (prev == CMD_RD) gap = t_rtp;
+        else gap = t_wr_rec;
+      end
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        maint_bound_mask[j][s] = te_slot_mask(gap + TE_T_W'(s));
+      end
+    end
+  end
+
+  // placement
+  logic        [TE_NUM_REQ-1:0] placed;
+  qs_te_mask_t [TE_NUM_REQ-1:0] placed_onehot;
+
+  qs_te_place u_place (
+      .spill_q           (spill_q),
+      .legal             (legal_kind),
+      .two_slot          (two_slot),
+      .need              (need),
+      .act_after_cas_bank(act_after_cas_bank),
+      .pre_after_cas_bank(pre_after_cas_bank),
+      .pre_after_act_bank(pre_after_act_bank),
+      .maint_veto        (maint_veto),
+      .maint_bound       (maint_bound),
+      .maint_bound_mask  (maint_bound_mask),
+      .placed            (placed),
+      .placed_onehot     (placed_onehot),
+      .spill_d           (spill_d)
+  );
+
+  assign te_sch_placed = placed;
+
+  // values the placed commands write, moved to the next cycle
+  logic [TE_NUM_REQ-1:0][TE_T_W-1:0] at;
+  logic [TE_T_W-1:0] cas_close;
+  logic [TE_T_W-1:0] maint_bank_gap;
+  qs_te_bank_upd_t bank_upd;
+
+  always_comb begin
+    for (int unsigned k = 0; k < TE_NUM_REQ; k++) at[k] = TE_T_W'(te_encode(placed_onehot[k]));
+
+    cas_close = TE_T_W'(bank_q[req_bank[TE_REQ_CAS]].pre);
+    if (cas_req.cmd == CMD_RD) cas_close = te_max(cas_close, at[TE_REQ_CAS] + t_rtp);
+    else cas_close = te_max(cas_close, at[TE_REQ_CAS] + t_wr_rec);
+
+    if (maint_req.cmd == CMD_PREAB) maint_bank_gap = t_rp;
+    else if (maint_req.cmd == CMD_REFSB) maint_bank_gap = t_rfcsb;
+    else maint_bank_gap = t_rfmsb;
+
+    bank_upd.act_row = act_req.row;
+    bank_upd.act_cas = TE_SHORT_W'(te_next_cycle(at[TE_REQ_ACT] + t_rcd));
+    bank_upd.act_pre = TE_MID_W'(te_next_cycle(at[TE_REQ_ACT] + t_ras));
+    bank_upd.act_act = te_next_cycle(at[TE_REQ_ACT] + t_rc);
+    bank_upd.act_closed = te_next_cycle(te_max(at[TE_REQ_ACT] + t_rc, at[TE_REQ_MAINT] + t_rp));
+    bank_upd.cas_pre = TE_MID_W'(te_next_cycle(cas_close));
+    bank_upd.cas_act = te_next_cycle(cas_close + t_rp);
+    bank_upd.pre_act = te_next_cycle(at[TE_REQ_PRE] + t_rp);
+    bank_upd.maint_act = te_next_cycle(at[TE_REQ_MAINT] + maint_bank_gap);
+  end
+
+  // banks
+  logic maint_preab;
+  logic maint_refsb;
+
+  assign maint_preab = placed[TE_REQ_MAINT] && (maint_req.cmd == CMD_PREAB);
+  assign maint_refsb = placed[TE_REQ_MAINT] && (maint_req.cmd inside {CMD_REFSB, CMD_RFMSB});
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    localparam logic [RANK_W-1:0] RANK = RANK_W'(b / BANKS_PER_RANK);
+    localparam logic [BA_W-1:0] BA = BA_W'(b % NUM_BA);
+    localparam logic [BANK_W-1:0] BANK = BANK_W'(b);
+
+    qs_te_bank_hit_t hit;
+
+    always_comb begin
+      hit.act = placed[TE_REQ_ACT] && (req_bank[TE_REQ_ACT] == BANK);
+      hit.cas = placed[TE_REQ_CAS] && (req_bank[TE_REQ_CAS] == BANK);
+      hit.cas_ap = cas_req.ap;
+      hit.pre = placed[TE_REQ_PRE] && (req_bank[TE_REQ_PRE] == BANK);
+      hit.preab = maint_preab && (maint_req.rank == RANK);
+      hit.refsb = maint_refsb && (maint_req.rank == RANK) && (maint_req.ba == BA);
+    end
+
+    qs_te_bank u_bank (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .hit   (hit),
+        .upd   (bank_upd),
+        .bank_q(bank_q[b]),
+        .idle_d(bank_idle_d[b])
+    );
+
+    assign te_cq_bank_open[b] = bank_q[b].open;
+    assign te_cq_open_row[b]  = bank_q[b].row;
+  end
+
+  // bank groups
+  always_comb begin
+    logic [TE_T_W-1:0] act_term;
+    logic [TE_T_W-1:0] rd_term;
+    logic [TE_T_W-1:0] wr_term;
+
+    act_term = te_next_cycle(at[TE_REQ_ACT] + t_rrd_l);
+    if (cas_req.cmd == CMD_RD) rd_term = te_next_cycle(at[TE_REQ_CAS] + t_ccd_l);
+    else rd_term = te_next_cycle(at[TE_REQ_CAS] + t_wtr_l);
+    wr_term = te_next_cycle(at[TE_REQ_CAS] + t_ccd_l_wr);
+
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      logic act_hit;
+      logic cas_hit;
+      act_hit = placed[TE_REQ_ACT] && (req_group[TE_REQ_ACT] == GROUP_W'(g));
+      cas_hit = placed[TE_REQ_CAS] && (req_group[TE_REQ_CAS] == GROUP_W'(g));
+      group_d[g].act =
+          TE_SHORT_W'(te_max(te_next_cycle(TE_T_W'(group_q[g].act)), act_hit ? act_term : '0));
+      group_d[g].rd =
+          TE_MID_W'(te_max(te_next_cycle(TE_T_W'(group_q[g].rd)), cas_hit ? rd_term : '0));
+      group_d[g].wr = TE_SHORT_W'(te_max(te_next_cycle(TE_T_W'(group_q[g].wr)),
+                                         (cas_hit && cas_req.cmd == CMD_WR) ? wr_term : '0));
+    end
+  end
+
+  // ranks
+  localparam logic [TE_T_W-1:0] ACT_TO_SB = 2;
+
+  logic [TE_T_W-1:0] maint_any_gap;
+  logic              maint_any_hit;
+
+  always_comb begin
+    maint_any_hit = 1'b1;
+    maint_any_gap = '0;
+    case (maint_req.cmd)
+      CMD_REFAB: maint_any_gap = t_rfc;
+      CMD_RFMAB: maint_any_gap = t_rfmab;
+      CMD_MRW: maint_any_gap = t_mrd;
+      CMD_MRR: maint_any_gap = t_mrr;
+      CMD_MPC: maint_any_gap = (maint_req.mpc_op == MPC_ZQCAL_LATCH) ? t_zqlat : TE_T_W'(1);
+      CMD_PDX: maint_any_gap = t_xp;
+      CMD_SRX: maint_any_gap = t_xs;
+      CMD_NOP, CMD_ACT, CMD_RD, CMD_WR, CMD_PRE, CMD_PREAB, CMD_REFSB, CMD_RFMSB, CMD_PDE, CMD_SRE,
+          CMD_PRESB:
+      maint_any_hit = 1'b0;
+      default: maint_any_hit = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    logic [    TE_T_W-1:0] rrd_term;
+    logic [    TE_T_W-1:0] sb_after_act;
+    logic [    TE_T_W-1:0] refsbrd_term;
+    logic [TE_SHORT_W-1:0] faw_term;
+    logic [    TE_T_W-1:0] any_term;
+    logic [TE_SHORT_W-1:0] exit_term;
+    logic [    TE_T_W-1:0] rd_same;
+    logic [    TE_T_W-1:0] wr_same;
+    logic [    TE_T_W-1:0] rd_other;
+    logic [    TE_T_W-1:0] wr_other;
+    logic [    TE_T_W-1:0] mrr_rd_same;
+    logic [    TE_T_W-1:0] mrr_wr_same;
+    logic [    TE_T_W-1:0] mrr_rd_other;
+    logic [    TE_T_W-1:0] mrr_wr_other;
+    logic                  mrr_hit;
+
+    rrd_term = te_next_cycle(at[TE_REQ_ACT] + t_rrd_s);
+    sb_after_act = te_next_cycle(at[TE_REQ_ACT] + ACT_TO_SB);
+    faw_term = TE_SHORT_W'(te_next_cycle(at[TE_REQ_ACT] + t_faw));
+    refsbrd_term = te_next_cycle(at[TE_REQ_MAINT] + t_refsbrd);
+    any_term = te_next_cycle(at[TE_REQ_MAINT] + maint_any_gap);
+    exit_term = TE_SHORT_W'(te_next_cycle(at[TE_REQ_MAINT] + t_pd));
+    if (cas_req.cmd == CMD_RD) begin
+      rd_same  = te_next_cycle(at[TE_REQ_CAS] + t_ccd_s);
+      wr_same  = te_next_cycle(at[TE_REQ_CAS] + t_rtw);
+      rd_other = te_next_cycle(at[TE_REQ_CAS] + t_burst_rank);
+      wr_other = te_next_cycle(at[TE_REQ_CAS] + t_rtw_rank);
+    end else begin
+      rd_same  = te_next_cycle(at[TE_REQ_CAS] + t_wtr_s);
+      wr_same  = te_next_cycle(at[TE_REQ_CAS] + t_ccd_s);
+      rd_other = te_next_cycle(at[TE_REQ_CAS] + t_wtr_rank);
+      wr_other = te_next_cycle(at[TE_REQ_CAS] + t_burst_rank);
+    end
+
+    mrr_hit = placed[TE_REQ_MAINT] && (maint_req.cmd == CMD_MRR);
+    mrr_rd_same = te_next_cycle(at[TE_REQ_MAINT] + t_ccd_s);
+    mrr_wr_same = te_next_cycle(at[TE_REQ_MAINT] + t_rtw);
+    mrr_rd_other = te_next_cycle(at[TE_REQ_MAINT] + t_burst_rank);
+    mrr_wr_other = te_next_cycle(at[TE_REQ_MAINT] + t_rtw_rank);
+
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      logic act_hit;
+      logic cas_hit;
+      logic cas_same;
+      logic maint_hit;
+      logic [TE_T_W-1:0] act_next;
+      logic [TE_T_W-1:0] sb_next;
+      logic [TE_T_W-1:0] rd_next;
+      logic [TE_T_W-1:0] wr_next;
+      logic [TE_T_W-1:0] any_next;
+
+      act_hit   = placed[TE_REQ_ACT] && (act_req.rank == RANK_W'(r));
+      cas_hit   = placed[TE_REQ_CAS];
+      cas_same  = cas_req.rank == RANK_W'(r);
+      maint_hit = placed[TE_REQ_MAINT] && (maint_req.rank == RANK_W'(r));
+
+      act_next  = te_next_cycle(TE_T_W'(rank_q[r].act));
+      sb_next   = te_next_cycle(TE_T_W'(rank_q[r].sb));
+      if (act_hit) begin
+        act_next = te_max(act_next, rrd_term);
+        sb_next  = te_max(sb_next, sb_after_act);
+      end
+      if (maint_hit && maint_req.cmd inside {CMD_REFSB, CMD_RFMSB}) begin
+        act_next = te_max(act_next, refsbrd_term);
+        sb_next  = te_max(sb_next, refsbrd_term);
+      end
+
+      rd_next = te_next_cycle(TE_T_W'(rank_q[r].rd));
+      wr_next = te_next_cycle(TE_T_W'(rank_q[r].wr));
+      if (cas_hit && cas_same) begin
+        rd_next = te_max(rd_next, rd_same);
+        wr_next = te_max(wr_next, wr_same);
+      end else if (cas_hit) begin
+        rd_next = te_max(rd_next, rd_other);
+        wr_next = te_max(wr_next, wr_other);
+      end
+      if (mrr_hit && maint_req.rank == RANK_W'(r)) begin
+        rd_next = te_max(rd_next, mrr_rd_same);
+        wr_next = te_max(wr_next, mrr_wr_same);
+      end else if (mrr_hit) begin
+        rd_next = te_max(rd_next, mrr_rd_other);
+        wr_next = te_max(wr_next, mrr_wr_other);
+      end
+
+      any_next = te_next_cycle(rank_q[r].any);
+      if (maint_hit && maint_any_hit) any_next = te_max(any_next, any_term);
+
+      rank_d[r].act = TE_SHORT_W'(act_next);
+      rank_d[r].sb  = TE_SHORT_W'(sb_next);
+      rank_d[r].rd  = TE_MID_W'(rd_next);
+      rank_d[r].wr  = TE_MID_W'(wr_next);
+      rank_d[r].any = any_next;
+
+      for (int unsigned i = 0; i < FAW_DEPTH; i++) begin
+        rank_d[r].faw[i] = TE_SHORT_W'(te_next_cycle(TE_T_W'(rank_q[r].faw[i])));
+      end
+      if (act_hit) begin
+        for (int unsigned i = FAW_DEPTH - 1; i >= 1; i--) rank_d[r].faw[i] = rank_d[r].faw[i-1];
+        rank_d[r].faw[0] = faw_term;
+      end
+
+      rank_d[r].power_down = rank_q[r].power_down;
+      rank_d[r].self_refresh = rank_q[r].self_refresh;
+      rank_d[r].exit = TE_SHORT_W'(te_next_cycle(TE_T_W'(rank_q[r].exit)));
+      if (maint_hit) begin
+        case (maint_req.cmd)
           CMD_PDE: begin
-            rank_w[r].power_down = 1'b1;
-            rank_w[r].exit_rdy   = at + t_pd;
+            rank_d[r].power_down = 1'b1;
+            rank_d[r].exit = exit_term;
           end
           CMD_SRE: begin
-            rank_w[r].self_refresh = 1'b1;
-            rank_w[r].exit_rdy = at + t_pd;
+            rank_d[r].self_refresh = 1'b1;
+            rank_d[r].exit = exit_term;
           end
-          CMD_PDX: begin
-            rank_w[r].power_down = 1'b0;
-            rank_w[r].any_rdy = tmax(rank_w[r].any_rdy, at + t_xp);
-          end
-          CMD_SRX: begin
-            rank_w[r].self_refresh = 1'b0;
-            rank_w[r].any_rdy = tmax(rank_w[r].any_rdy, at + t_xs);
-          end
-          CMD_NOP, CMD_PRESB: ;
+          CMD_PDX: rank_d[r].power_down = 1'b0;
+          CMD_SRX: rank_d[r].self_refresh = 1'b0;
+          CMD_NOP, CMD_ACT, CMD_RD, CMD_WR, CMD_PRE, CMD_PREAB, CMD_REFAB, CMD_REFSB, CMD_RFMAB,
+              CMD_RFMSB, CMD_MRW, CMD_MRR, CMD_MPC, CMD_PRESB:
+          ;
           default: ;
         endcase
       end
     end
+  end
 
-    // move to the next cycle
-    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-      bank_d[b] = bank_w[b];
-      bank_d[b].act_rdy = next_cycle(bank_w[b].act_rdy);
-      bank_d[b].cas_rdy = next_cycle(bank_w[b].cas_rdy);
-      bank_d[b].pre_rdy = next_cycle(bank_w[b].pre_rdy);
-      if (bank_d[b].open || bank_d[b].act_rdy != '0) all_idle_d = 1'b0;
+  // placed records and the idle flag
+  qs_dfi_cmd_t [NUM_SLOTS-1:0] slots_d;
+  logic                        all_idle_d;
+
+  always_comb begin
+    slots_d = '0;
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      for (int unsigned k = 0; k < TE_NUM_REQ; k++) begin
+        if (placed_onehot[k][s]) slots_d[s] |= sch_te_req[k];
+      end
     end
-    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      group_d[g].act_rdy = next_cycle(group_w[g].act_rdy);
-      group_d[g].rd_rdy  = next_cycle(group_w[g].rd_rdy);
-      group_d[g].wr_rdy  = next_cycle(group_w[g].wr_rdy);
-    end
+    all_idle_d = &bank_idle_d;
     for (int unsigned r = 0; r < NUM_RANKS; r++) begin
-      rank_d[r] = rank_w[r];
-      rank_d[r].act_rdy = next_cycle(rank_w[r].act_rdy);
-      rank_d[r].rd_rdy = next_cycle(rank_w[r].rd_rdy);
-      rank_d[r].wr_rdy = next_cycle(rank_w[r].wr_rdy);
-      rank_d[r].any_rdy = next_cycle(rank_w[r].any_rdy);
-      rank_d[r].sb_rdy = next_cycle(rank_w[r].sb_rdy);
-      rank_d[r].exit_rdy = next_cycle(rank_w[r].exit_rdy);
-      for (int unsigned i = 0; i < FAW_DEPTH; i++) rank_d[r].faw[i] = next_cycle(rank_w[r].faw[i]);
-      if (rank_d[r].any_rdy != '0) all_idle_d = 1'b0;
+      if (rank_d[r].any != '0) all_idle_d = 1'b0;
     end
   end
 
-  // state registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned b = 0; b < NUM_BANKS; b++) bank_q[b] <= '0;
-      for (int unsigned g = 0; g < NUM_GROUPS; g++) group_q[g] <= '0;
-      for (int unsigned r = 0; r < NUM_RANKS; r++) rank_q[r] <= '0;
+      group_q <= '0;
+      rank_q <= '0;
       spill_q <= 1'b0;
       te_phy_slots <= '0;
       te_all_idle <= 1'b1;
     end else begin
-      for (int unsigned b = 0; b < NUM_BANKS; b++) bank_q[b] <= bank_d[b];
-      for (int unsigned g = 0; g < NUM_GROUPS; g++) group_q[g] <= group_d[g];
-      for (int unsigned r = 0; r < NUM_RANKS; r++) rank_q[r] <= rank_d[r];
+      group_q <= group_d;
+      rank_q <= rank_d;
       spill_q <= spill_d;
       te_phy_slots <= slots_d;
       te_all_idle <= all_idle_d;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-      te_cq_bank_open[b] = bank_q[b].open;
-      te_cq_open_row[b]  = bank_q[b].row;
     end
   end
 

@@ -81,6 +81,37 @@ module qs_timing_engine_chk
     assert property (@(posedge clk) disable iff (!rst_n) count_kind(te_phy_slots, k) <= 1);
   end
 
+  // each position carries its own kind, and the decoded bank update relies on one command per bank
+  function automatic logic kind_fits(int unsigned k, qs_cmd_e cmd);
+    case (k)
+      TE_REQ_CAS: return cmd inside {CMD_RD, CMD_WR};
+      TE_REQ_ACT: return cmd == CMD_ACT;
+      TE_REQ_PRE: return cmd == CMD_PRE;
+      default: return !(cmd inside {CMD_NOP, CMD_ACT, CMD_RD, CMD_WR, CMD_PRE, CMD_PRESB});
+    endcase
+  endfunction
+
+  function automatic logic same_bank(qs_dfi_cmd_t a, qs_dfi_cmd_t b);
+    return (a.rank == b.rank) && (a.bg == b.bg) && (a.ba == b.ba);
+  endfunction
+
+  for (genvar k = 0; k < TE_NUM_REQ; k++) begin : g_pick
+    a_pick_kind :
+    assert property (@(posedge clk) disable iff (!rst_n) req_valid[k] |-> kind_fits(
+        k, sch_te_req[k].cmd
+    ));
+  end
+
+  for (genvar k = 1; k < TE_REQ_MAINT; k++) begin : g_bank_once
+    for (genvar j = 0; j < k; j++) begin : g_before
+      a_one_per_bank :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(te_sch_placed[j] && te_sch_placed[k] && same_bank(
+          sch_te_req[j], sch_te_req[k]
+      )));
+    end
+  end
+
   a_no_overlap :
   assert property (@(posedge clk) disable iff (!rst_n) !slots_overlap(te_phy_slots));
 

@@ -1,10 +1,17 @@
 module tb_te_ref
   import qs_pkg::*;
+  import qs_sch_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input qs_cfg_t                     cfg,
-    input qs_dfi_cmd_t [NUM_SLOTS-1:0] slots
+    input logic                         clk,
+    input logic                         rst_n,
+    input qs_cfg_t                      cfg,
+    input qs_dfi_cmd_t [TE_NUM_REQ-1:0] req,
+    input logic        [TE_NUM_REQ-1:0] placed,
+    input logic        [ NUM_BANKS-1:0] act_rdy,
+    input logic        [ NUM_BANKS-1:0] rd_rdy,
+    input logic        [ NUM_BANKS-1:0] wr_rdy,
+    input logic        [ NUM_BANKS-1:0] pre_rdy,
+    input qs_dfi_cmd_t [ NUM_SLOTS-1:0] slots
 );
 
   localparam longint NEVER = -1000000;
@@ -38,6 +45,20 @@ module tb_te_ref
   int count_cmd[qs_cmd_e];
   int errors;
 
+  // expected placement of the picks seen in the previous cycle
+  qs_dfi_cmd_t expect_slots[NUM_SLOTS];
+  bit expect_valid;
+
+  // cases the random stimulus must reach
+  int count_spill;
+  int count_group_pair;
+  int count_bank_veto;
+  int count_refresh_veto;
+  int count_preab_bound;
+  int count_mrr_bound;
+  int count_sleep_refused;
+  int count_hint_cycles;
+
   function automatic void clear();
     for (int b = 0; b < NUM_BANKS; b++) begin
       bank[b] = '{0, 0, NEVER, NEVER, NEVER, NEVER, NEVER};
@@ -58,6 +79,7 @@ module tb_te_ref
       rank_sr[r] = 0;
     end
     spill = 0;
+    expect_valid = 0;
   endfunction
 
   function automatic void fail(string what, qs_dfi_cmd_t c, longint t);
@@ -84,6 +106,20 @@ module tb_te_ref
     need(!bank[b].open, "bank not precharged", c, t);
     need(t >= bank[b].closed_at + longint'(cfg.timing.rp), "tRP", c, t);
     need(t >= bank[b].busy_until, "bank refreshing", c, t);
+  endfunction
+
+  // a burst read from the rank, by RD or MRR, against the bursts before it
+  function automatic void check_read_bus(qs_dfi_cmd_t c, longint t);
+    int r;
+    int o;
+    r = c.rank;
+    o = 1 - r;
+    need(t >= rank_rd[r] + longint'(cfg.timing.ccd_s), "tCCD_S", c, t);
+    need(t >= rank_wr[r] + longint'(cfg.timing.cwl) + 8 + longint'(cfg.timing.wtr_s), "tWTR_S", c, t);
+    need(t >= rank_rd[o] + 8 + longint'(cfg.timing.rtrs), "rank to rank RD-RD", c, t);
+    need(t >= rank_wr[o] + 8, "bus WR-RD other rank", c, t);
+    need(t + longint'(cfg.timing.cl) >= rank_wr[o] + longint'(cfg.timing.cwl) + 8 + longint'(cfg.timing.rtrs),
+         "rank to rank WR-RD", c, t);
   endfunction
 
   function automatic void apply(qs_dfi_cmd_t c, longint t);
@@ -127,12 +163,7 @@ module tb_te_ref
         if (c.cmd == CMD_RD) begin
           need(t >= bg_rd[r][g] + longint'(cfg.timing.ccd_l), "tCCD_L", c, t);
           need(t >= bg_wr[r][g] + longint'(cfg.timing.cwl) + 8 + longint'(cfg.timing.wtr_l), "tWTR_L", c, t);
-          need(t >= rank_rd[r] + longint'(cfg.timing.ccd_s), "tCCD_S", c, t);
-          need(t >= rank_wr[r] + longint'(cfg.timing.cwl) + 8 + longint'(cfg.timing.wtr_s), "tWTR_S", c, t);
-          need(t >= rank_rd[o] + 8 + longint'(cfg.timing.rtrs), "rank to rank RD-RD", c, t);
-          need(t >= rank_wr[o] + 8, "bus WR-RD other rank", c, t);
-          need(t + longint'(cfg.timing.cl) >= rank_wr[o] + longint'(cfg.timing.cwl) + 8 + longint'(cfg.timing.rtrs),
-               "rank to rank WR-RD", c, t);
+          check_read_bus(c, t);
         end else begin
           need(t >= bg_wr[r][g] + longint'(cfg.timing.ccd_l_wr), "tCCD_L_WR", c, t);
           need(t >= rank_wr[r] + longint'(cfg.timing.ccd_s), "tCCD_S_WR", c, t);
@@ -149,15 +180,10 @@ module tb_te_ref
           bg_wr[r][g] = t;
           rank_wr[r] = t;
         end
+        // the internal precharge waits for every earlier access of the row, not only this one
         if (c.ap) begin
-          longint pre_at;
-          pre_at = bank[b].act + longint'(cfg.timing.ras);
-          if (c.cmd == CMD_RD && t + longint'(cfg.timing.rtp) > pre_at) pre_at = t + longint'(cfg.timing.rtp);
-          if (c.cmd == CMD_WR && t + longint'(cfg.timing.cwl) + 8 + longint'(cfg.timing.wr) > pre_at) begin
-            pre_at = t + longint'(cfg.timing.cwl) + 8 + longint'(cfg.timing.wr);
-          end
           bank[b].open = 0;
-          bank[b].closed_at = pre_at;
+          bank[b].closed_at = bank_pre_ready(b);
         end
       end
       CMD_PRE: begin
@@ -195,7 +221,11 @@ module tb_te_ref
         rank_sb[r] = t;
       end
       CMD_MRW: rank_block[r] = t + longint'(cfg.timing.mrd);
-      CMD_MRR: rank_block[r] = t + longint'(cfg.timing.mrr);
+      CMD_MRR: begin
+        check_read_bus(c, t);
+        rank_block[r] = t + longint'(cfg.timing.mrr);
+        rank_rd[r] = t;
+      end
       CMD_MPC: if (c.mpc_op == MPC_ZQCAL_LATCH) rank_block[r] = t + longint'(cfg.timing.zqlat);
       CMD_PDE: begin
         rank_pd[r] = 1;
@@ -246,6 +276,268 @@ module tb_te_ref
       if (s[i].valid) apply(s[i], cycle * 8 + i);
     end
     spill = s[NUM_SLOTS-1].valid && is_two(s[NUM_SLOTS-1].cmd);
+    if (spill) count_spill++;
+  endfunction
+
+
+  function automatic longint lmax(longint a, longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic int bank_of(qs_dfi_cmd_t c);
+    return c.rank * BANKS_PER_RANK + c.bg * NUM_BA + c.ba;
+  endfunction
+
+  function automatic longint wr_end();
+    return longint'(cfg.timing.cwl) + 8;
+  endfunction
+
+  // earliest ACT to a bank by its own history (tRC, tRP, refresh of the bank)
+  function automatic longint bank_act_ready(int b);
+    longint e;
+    e = lmax(bank[b].act + longint'(cfg.timing.rc), bank[b].closed_at + longint'(cfg.timing.rp));
+    return lmax(e, bank[b].busy_until);
+  endfunction
+
+  function automatic longint bank_pre_ready(int b);
+    longint e;
+    e = lmax(bank[b].act + longint'(cfg.timing.ras), bank[b].rd + longint'(cfg.timing.rtp));
+    return lmax(e, bank[b].wr + wr_end() + longint'(cfg.timing.wr));
+  endfunction
+
+  // earliest burst read from a rank by the data bus rules
+  function automatic longint read_bus_ready(int r);
+    longint e;
+    int o;
+    o = 1 - r;
+    e = lmax(rank_rd[r] + longint'(cfg.timing.ccd_s), rank_wr[r] + wr_end() + longint'(cfg.timing.wtr_s));
+    e = lmax(e, rank_rd[o] + 8 + longint'(cfg.timing.rtrs));
+    return lmax(e, rank_wr[o] + lmax(8, wr_end() + longint'(cfg.timing.rtrs) - longint'(cfg.timing.cl)));
+  endfunction
+
+  // earliest slot time of a command by the history of earlier cycles
+  function automatic longint earliest(qs_dfi_cmd_t c);
+    int r;
+    int g;
+    int b;
+    int o;
+    longint e;
+    r = c.rank;
+    g = c.bg;
+    b = bank_of(c);
+    o = 1 - r;
+    e = rank_block[r];
+    case (c.cmd)
+      CMD_ACT: begin
+        e = lmax(e, bank_act_ready(b));
+        e = lmax(e, bg_act[r][g] + longint'(cfg.timing.rrd_l));
+        e = lmax(e, rank_act[r][0] + longint'(cfg.timing.rrd_s));
+        e = lmax(e, rank_act[r][3] + longint'(cfg.timing.faw));
+        e = lmax(e, rank_sb[r] + longint'(cfg.timing.refsbrd));
+      end
+      CMD_RD: begin
+        e = lmax(e, bank[b].act + longint'(cfg.timing.rcd));
+        e = lmax(e, bg_rd[r][g] + longint'(cfg.timing.ccd_l));
+        e = lmax(e, bg_wr[r][g] + wr_end() + longint'(cfg.timing.wtr_l));
+        e = lmax(e, read_bus_ready(r));
+      end
+      CMD_WR: begin
+        e = lmax(e, bank[b].act + longint'(cfg.timing.rcd));
+        e = lmax(e, bg_wr[r][g] + longint'(cfg.timing.ccd_l_wr));
+        e = lmax(e, rank_wr[r] + longint'(cfg.timing.ccd_s));
+        e = lmax(e, rank_rd[r] + longint'(cfg.timing.rtw));
+        e = lmax(e, rank_rd[o] + longint'(cfg.timing.rtw) + longint'(cfg.timing.rtrs));
+        e = lmax(e, rank_wr[o] + 8 + longint'(cfg.timing.rtrs));
+      end
+      CMD_PRE: e = lmax(e, bank_pre_ready(b));
+      CMD_PREAB: begin
+        for (int i = 0; i < BANKS_PER_RANK; i++) begin
+          if (bank[r*BANKS_PER_RANK+i].open) e = lmax(e, bank_pre_ready(r * BANKS_PER_RANK + i));
+        end
+      end
+      CMD_REFAB, CMD_RFMAB, CMD_SRE: begin
+        for (int i = 0; i < BANKS_PER_RANK; i++) e = lmax(e, bank_act_ready(r * BANKS_PER_RANK + i));
+      end
+      CMD_REFSB, CMD_RFMSB: begin
+        e = lmax(e, rank_sb[r] + longint'(cfg.timing.refsbrd));
+        for (int i = 0; i < NUM_BG; i++) e = lmax(e, bank_act_ready(r * BANKS_PER_RANK + i * NUM_BA + c.ba));
+      end
+      CMD_MRR: e = lmax(e, read_bus_ready(r));
+      CMD_PDX, CMD_SRX: e = rank_sleep[r] + longint'(cfg.timing.pd);
+      default: ;
+    endcase
+    return e;
+  endfunction
+
+  // the command kind each pick position carries
+  function automatic bit kind_fits(int k, qs_cmd_e cmd);
+    case (k)
+      TE_REQ_CAS: return cmd inside {CMD_RD, CMD_WR};
+      TE_REQ_ACT: return cmd == CMD_ACT;
+      TE_REQ_PRE: return cmd == CMD_PRE;
+      default:
+      return cmd inside {CMD_PREAB, CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB, CMD_MRW, CMD_MRR,
+                         CMD_MPC, CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX};
+    endcase
+  endfunction
+
+  // bank and power state allow the command
+  function automatic bit state_allows(qs_dfi_cmd_t c);
+    int r;
+    int b;
+    bit ok;
+    r = c.rank;
+    b = bank_of(c);
+    if (r != 0 && !cfg.rank2) return 0;
+    if (rank_pd[r] && c.cmd != CMD_PDX) return 0;
+    if (rank_sr[r] && c.cmd != CMD_SRX) return 0;
+    ok = 1;
+    case (c.cmd)
+      CMD_ACT: ok = !bank[b].open;
+      CMD_RD, CMD_WR: ok = bank[b].open && bank[b].row == c.row;
+      CMD_PRE: ok = bank[b].open;
+      CMD_REFAB, CMD_RFMAB, CMD_SRE: begin
+        for (int i = 0; i < BANKS_PER_RANK; i++) if (bank[r*BANKS_PER_RANK+i].open) ok = 0;
+      end
+      CMD_REFSB, CMD_RFMSB: begin
+        for (int i = 0; i < NUM_BG; i++) if (bank[r*BANKS_PER_RANK+i*NUM_BA+c.ba].open) ok = 0;
+      end
+      CMD_PDX: ok = rank_pd[r];
+      CMD_SRX: ok = rank_sr[r];
+      default: ;
+    endcase
+    return ok;
+  endfunction
+
+  // place the picks in order, each at its earliest free slot, as the design description states
+  function automatic void predict(qs_dfi_cmd_t p[TE_NUM_REQ], longint base, output bit ok[TE_NUM_REQ],
+                                  output int at[TE_NUM_REQ]);
+    bit busy[NUM_SLOTS+1];
+    foreach (busy[s]) busy[s] = 0;
+    busy[0] = spill;
+    for (int k = 0; k < TE_NUM_REQ; k++) begin
+      bit legal;
+      bit two;
+      int first;
+      longint e;
+      ok[k] = 0;
+      at[k] = -1;
+      legal = p[k].valid && kind_fits(k, p[k].cmd) && state_allows(p[k]);
+      if (p[k].valid && !state_allows(p[k]) && (rank_pd[p[k].rank] || rank_sr[p[k].rank])) count_sleep_refused++;
+      e = earliest(p[k]);
+      two = is_two(p[k].cmd);
+      first = 0;
+      for (int j = 0; j < k; j++) begin
+        if (!ok[j]) continue;
+        if (k != TE_REQ_MAINT && bank_of(p[j]) == bank_of(p[k])) begin
+          legal = 0;
+          count_bank_veto++;
+        end
+        if (k != TE_REQ_MAINT && p[j].rank == p[k].rank && p[j].bg == p[k].bg) count_group_pair++;
+        if (k == TE_REQ_MAINT && p[j].rank == p[k].rank) begin
+          if (p[k].cmd inside {CMD_REFAB, CMD_RFMAB, CMD_SRE, CMD_REFSB, CMD_RFMSB} &&
+              (p[j].cmd inside {CMD_ACT, CMD_PRE} || (p[j].cmd inside {CMD_RD, CMD_WR} && p[j].ap))) begin
+            legal = 0;
+            count_refresh_veto++;
+          end
+        end
+        if (k == TE_REQ_MAINT && p[k].cmd == CMD_MRR && p[j].cmd inside {CMD_RD, CMD_WR}) begin
+          longint gap;
+          bit same;
+          same = p[j].rank == p[k].rank;
+          if (p[j].cmd == CMD_RD) gap = same ? longint'(cfg.timing.ccd_s) : 8 + longint'(cfg.timing.rtrs);
+          else if (same) gap = wr_end() + longint'(cfg.timing.wtr_s);
+          else gap = lmax(8, wr_end() + longint'(cfg.timing.rtrs) - longint'(cfg.timing.cl));
+          e = lmax(e, base + at[j] + gap);
+          count_mrr_bound++;
+        end
+        if (k == TE_REQ_MAINT && p[j].rank == p[k].rank) begin
+          if (p[k].cmd == CMD_PREAB) begin
+            longint gap;
+            gap = 0;
+            if (p[j].cmd == CMD_ACT) gap = longint'(cfg.timing.ras);
+            if (p[j].cmd == CMD_RD) gap = longint'(cfg.timing.rtp);
+            if (p[j].cmd == CMD_WR) gap = wr_end() + longint'(cfg.timing.wr);
+            if (p[j].cmd inside {CMD_ACT, CMD_RD, CMD_WR}) begin
+              e = lmax(e, base + at[j] + gap);
+              count_preab_bound++;
+            end
+          end
+        end
+      end
+      if (k == TE_REQ_MAINT) begin
+        for (int s = 0; s < NUM_SLOTS; s++) if (busy[s]) first = s + 1;
+      end
+      if (!legal) continue;
+      for (int s = first; s < NUM_SLOTS; s++) begin
+        if (base + s >= e && !busy[s] && !(two && busy[s+1])) begin
+          ok[k] = 1;
+          at[k] = s;
+          busy[s] = 1;
+          if (two) busy[s+1] = 1;
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // hints for the next cycle from the history seen so far
+  function automatic void check_hints(longint base);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      qs_dfi_cmd_t c;
+      bit awake;
+      bit want[4];
+      bit got[4];
+      string names[4] = '{"act", "rd", "wr", "pre"};
+      qs_cmd_e kinds[4] = '{CMD_ACT, CMD_RD, CMD_WR, CMD_PRE};
+      c = '0;
+      c.rank = RANK_W'(b / BANKS_PER_RANK);
+      c.bg = BG_W'((b / NUM_BA) % NUM_BG);
+      c.ba = BA_W'(b % NUM_BA);
+      awake = !rank_pd[c.rank] && !rank_sr[c.rank];
+      got = '{act_rdy[b], rd_rdy[b], wr_rdy[b], pre_rdy[b]};
+      for (int i = 0; i < 4; i++) begin
+        c.cmd = kinds[i];
+        want[i] = awake && earliest(c) <= base + longint'(2 * NUM_SLOTS - 1);
+        if (want[i] != got[i]) begin
+          errors++;
+          $display("TE-REF ERROR cycle %0d: %s hint of bank %0d is %0d, expected %0d", cycle, names[i], b,
+                   got[i], want[i]);
+        end
+      end
+    end
+    count_hint_cycles++;
+  endfunction
+
+  // the picks of this cycle against what the model places
+  function automatic void check_picks(longint base);
+    qs_dfi_cmd_t p[TE_NUM_REQ];
+    bit ok[TE_NUM_REQ];
+    int at[TE_NUM_REQ];
+    for (int k = 0; k < TE_NUM_REQ; k++) p[k] = req[k];
+    predict(p, base, ok, at);
+    for (int k = 0; k < TE_NUM_REQ; k++) begin
+      if (ok[k] != placed[k]) begin
+        errors++;
+        $display("TE-REF ERROR cycle %0d: pick %0d (%s r%0d bg%0d ba%0d) placed %0d, expected %0d", cycle, k,
+                 p[k].cmd.name(), p[k].rank, p[k].bg, p[k].ba, placed[k], ok[k]);
+      end
+    end
+    foreach (expect_slots[s]) expect_slots[s] = '0;
+    for (int k = 0; k < TE_NUM_REQ; k++) if (ok[k]) expect_slots[at[k]] = p[k];
+    expect_valid = 1;
+  endfunction
+
+  function automatic void check_expected(qs_dfi_cmd_t [NUM_SLOTS-1:0] s);
+    if (!expect_valid) return;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      if (s[i] != expect_slots[i]) begin
+        errors++;
+        $display("TE-REF ERROR cycle %0d slot %0d: %s on the slot, %s expected", cycle, i,
+                 s[i].valid ? s[i].cmd.name() : "nothing",
+                 expect_slots[i].valid ? expect_slots[i].cmd.name() : "nothing");
+      end
+    end
   endfunction
 
   function automatic bit bank_open(int b);
@@ -259,14 +551,26 @@ module tb_te_ref
   initial begin
     errors = 0;
     cycle = 0;
+    count_spill = 0;
+    count_group_pair = 0;
+    count_bank_veto = 0;
+    count_refresh_veto = 0;
+    count_preab_bound = 0;
+    count_mrr_bound = 0;
+    count_sleep_refused = 0;
+    count_hint_cycles = 0;
     clear();
   end
 
+  // the slots seen now were placed in the previous cycle, so picks of this cycle land in the next
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clear();
     end else begin
+      check_expected(slots);
       check_cycle(slots);
+      check_hints((cycle + 1) * 8);
+      check_picks((cycle + 1) * 8);
       cycle++;
     end
   end

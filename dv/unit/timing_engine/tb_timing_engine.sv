@@ -38,10 +38,16 @@ module tb_timing_engine;
   );
 
   tb_te_ref u_ref (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .slots(slots)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg    (cfg),
+      .req    (req),
+      .placed (placed),
+      .act_rdy(act_rdy),
+      .rd_rdy (rd_rdy),
+      .wr_rdy (wr_rdy),
+      .pre_rdy(pre_rdy),
+      .slots  (slots)
   );
 
   initial clk = 1'b0;
@@ -64,6 +70,8 @@ module tb_timing_engine;
   int seed;
   int cycle;
   bit running;
+  int maint_pct;
+  int group_pct;
 
   function automatic int pct();
     return $urandom_range(99, 0);
@@ -92,6 +100,18 @@ module tb_timing_engine;
     return start;
   endfunction
 
+  // a bank of the given group in the wanted state, else any bank in that state
+  function automatic int pick_bank_in_group(bit want_open, int group);
+    int start;
+    start = $urandom_range(NUM_BA - 1, 0);
+    for (int i = 0; i < NUM_BA; i++) begin
+      int b;
+      b = group * NUM_BA + (start + i) % NUM_BA;
+      if (shadow_open[b] == want_open) return b;
+    end
+    return pick_bank(want_open);
+  endfunction
+
   function automatic bit in_phase(int b);
     if (b / BANKS_PER_RANK != phase_rank) return 0;
     if (phase_cmd inside {CMD_REFSB, CMD_RFMSB}) return (b % NUM_BA) == phase_ba;
@@ -114,8 +134,10 @@ module tb_timing_engine;
   task automatic drive();
     qs_dfi_cmd_t c;
     int b;
+    int cas_group;
     req = '0;
     if (!running) return;
+    cas_group = -1;
 
     // cas to an open row, now and then to a wrong row
     if (pct() < 70) begin
@@ -129,21 +151,27 @@ module tb_timing_engine;
         junk++;
       end
       req[TE_REQ_CAS] = c;
+      cas_group = b / NUM_BA;
     end
 
+    // the act and pre picks often share the cas pick's bank group, now and then its bank
     if (pct() < 40) begin
-      b = pick_bank(0);
+      if (cas_group >= 0 && pct() < 3) b = cas_group * NUM_BA + int'(req[TE_REQ_CAS].ba);
+      else if (cas_group >= 0 && pct() < group_pct) b = pick_bank_in_group(0, cas_group);
+      else b = pick_bank(0);
       c = cmd_at(CMD_ACT, b);
       c.row = ROW_W'($urandom_range(7, 0));
       if (!(phase_on && in_phase(b))) req[TE_REQ_ACT] = c;
     end
 
     if (pct() < 25) begin
-      b = pick_bank(pct() < 95);
+      if (req[TE_REQ_ACT].valid && pct() < 3) b = pick_bank_in_group(1, (b / NUM_BA));
+      else if (cas_group >= 0 && pct() < group_pct) b = pick_bank_in_group(pct() < 95, cas_group);
+      else b = pick_bank(pct() < 95);
       req[TE_REQ_PRE] = cmd_at(CMD_PRE, b);
     end
 
-    if (pct() < 2) begin
+    if (pct() < maint_pct) begin
       qs_cmd_e kinds[13] = '{CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB, CMD_PREAB, CMD_MRW,
                              CMD_MRR, CMD_MPC, CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX, CMD_PREAB};
       b = $urandom_range(NUM_BANKS - 1, 0);
@@ -157,7 +185,7 @@ module tb_timing_engine;
     if (!phase_on && pct() < 1) begin
       qs_cmd_e kinds[5] = '{CMD_REFAB, CMD_RFMAB, CMD_SRE, CMD_REFSB, CMD_RFMSB};
       phase_on = 1;
-      phase_rank = $urandom_range(NUM_RANKS - 1, 0);
+      phase_rank = cfg.rank2 ? $urandom_range(NUM_RANKS - 1, 0) : 0;
       phase_ba = $urandom_range(NUM_BA - 1, 0);
       phase_cmd = kinds[$urandom_range(4, 0)];
       phase_wait = 0;
@@ -242,8 +270,11 @@ module tb_timing_engine;
     end
   endtask
 
-  task automatic run_set(string name, qs_timing_cfg_t timing, qs_ref_mode_e mode, int cycles);
+  task automatic run_set(string name, qs_timing_cfg_t timing, qs_ref_mode_e mode, int cycles,
+                         int maint_rate, int group_rate);
     int start_placed[TE_NUM_REQ];
+    maint_pct = maint_rate;
+    group_pct = group_rate;
     cfg.timing = timing;
     cfg.rh.ref_mode = mode;
     rst_n = 1'b0;
@@ -291,6 +322,9 @@ module tb_timing_engine;
   always @(posedge clk) begin
     if (u_ref.errors != 0) $fatal(1, "timing checker found %0d violations", u_ref.errors);
   end
+
+  qs_cmd_e all_kinds[16] = '{CMD_ACT, CMD_RD, CMD_WR, CMD_PRE, CMD_PREAB, CMD_REFAB, CMD_REFSB, CMD_RFMAB,
+                             CMD_RFMSB, CMD_MRW, CMD_MRR, CMD_MPC, CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX};
 
   initial begin
     qs_timing_cfg_t perf;
@@ -346,13 +380,29 @@ module tb_timing_engine;
     wide.ccd_s = 12;
     wide.rrd_s = 14;
 
-    run_set("performance", perf, REF_1X_AB, CYCLES_PER_SET);
-    run_set("small-rtp", short_set, REF_2X_SB, CYCLES_PER_SET);
-    run_set("ccd_l-8", ccd8, REF_2X_AB, CYCLES_PER_SET);
-    run_set("rc-2-cycles", rc2, REF_1X_AB, CYCLES_PER_SET);
-    run_set("stretched", wide, REF_2X_SB, CYCLES_PER_SET);
+    run_set("performance", perf, REF_1X_AB, CYCLES_PER_SET, 2, 20);
+    run_set("small-rtp", short_set, REF_2X_SB, CYCLES_PER_SET, 2, 20);
+    run_set("ccd_l-8", ccd8, REF_2X_AB, CYCLES_PER_SET, 2, 50);
+    run_set("rc-2-cycles", rc2, REF_1X_AB, CYCLES_PER_SET, 2, 20);
+    run_set("stretched", wide, REF_2X_SB, CYCLES_PER_SET, 2, 20);
+    run_set("maintenance", rc2, REF_2X_SB, CYCLES_PER_SET, 25, 50);
+    cfg.rank2 = 1'b0;
+    run_set("one-rank", short_set, REF_1X_AB, CYCLES_PER_SET / 2, 10, 50);
 
     $display("commands: %p", u_ref.count_cmd);
+    $display("cases: spill %0d group pair %0d bank veto %0d refresh veto %0d preab bound %0d mrr bound %0d",
+             u_ref.count_spill, u_ref.count_group_pair, u_ref.count_bank_veto, u_ref.count_refresh_veto,
+             u_ref.count_preab_bound, u_ref.count_mrr_bound);
+    $display("cases: sleep refused %0d", u_ref.count_sleep_refused);
+    foreach (all_kinds[i]) begin
+      if (!u_ref.count_cmd.exists(all_kinds[i])) $fatal(1, "%s never placed", all_kinds[i].name());
+    end
+    if (u_ref.count_spill == 0 || u_ref.count_group_pair == 0 || u_ref.count_bank_veto == 0 ||
+        u_ref.count_refresh_veto == 0 || u_ref.count_preab_bound == 0 || u_ref.count_mrr_bound == 0 ||
+        u_ref.count_sleep_refused == 0) begin
+      $fatal(1, "a placement case was never reached");
+    end
+    if (u_ref.count_hint_cycles < CYCLES_PER_SET) $fatal(1, "hints were hardly checked");
     $display("TEST PASSED");
     $finish;
   end
