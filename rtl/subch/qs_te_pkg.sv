@@ -11,8 +11,7 @@ package qs_te_pkg;
   localparam int unsigned TE_SHORT_W = 9;
   localparam int unsigned TE_MID_W = 10;
 
-  // readiness horizon of the hints, the last slot of the next cycle
-  localparam logic [TE_T_W-1:0] TE_HINT_LIMIT = TE_T_W'(2 * NUM_SLOTS - 1);
+  localparam logic [TE_T_W-SLOT_W-1:0] TE_CYCLE_ONE = 1;
 
   typedef logic [NUM_SLOTS-1:0] qs_te_mask_t;
 
@@ -69,19 +68,34 @@ package qs_te_pkg;
     return (a > b) ? a : b;
   endfunction
 
+  // the counters split into whole cycles (high part) and a slot (low part)
   function automatic logic [TE_T_W-1:0] te_next_cycle(logic [TE_T_W-1:0] value);
-    return (value > TE_T_W'(NUM_SLOTS)) ? value - TE_T_W'(NUM_SLOTS) : '0;
+    logic [TE_T_W-SLOT_W-1:0] cycles;
+    cycles = value[TE_T_W-1:SLOT_W];
+    if (cycles == '0 || (cycles == TE_CYCLE_ONE && value[SLOT_W-1:0] == '0)) return '0;
+    return {cycles - TE_CYCLE_ONE, value[SLOT_W-1:0]};
   endfunction
 
   // slots of this cycle at or after the value
   function automatic qs_te_mask_t te_slot_mask(logic [TE_T_W-1:0] value);
     qs_te_mask_t mask;
-    for (int unsigned s = 0; s < NUM_SLOTS; s++) mask[s] = (value <= TE_T_W'(s));
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      mask[s] = (value[TE_T_W-1:SLOT_W] == '0) && (value[SLOT_W-1:0] <= SLOT_W'(s));
+    end
     return mask;
   endfunction
 
   function automatic logic te_hint(logic [TE_T_W-1:0] value);
-    return value <= TE_HINT_LIMIT;
+    return (value >> (SLOT_W + 1)) == '0;
+  endfunction
+
+  // slots of this cycle at least gap after slot first
+  function automatic qs_te_mask_t te_gap_mask(logic [TE_T_W-1:0] gap, int unsigned first);
+    qs_te_mask_t mask;
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      mask[s] = (s >= first) && (gap[TE_T_W-1:SLOT_W] == '0) && (gap[SLOT_W-1:0] <= SLOT_W'(s - first));
+    end
+    return mask;
   endfunction
 
   function automatic logic te_two_slot(qs_cmd_e cmd);

@@ -351,7 +351,7 @@ module qs_timing_engine
         else gap = t_wr_rec;
       end
       for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-        maint_bound_mask[j][s] = te_slot_mask(gap + TE_T_W'(s));
+        maint_bound_mask[j][s] = te_gap_mask(gap, s);
       end
     end
   end
