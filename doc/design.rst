@@ -432,18 +432,79 @@ Not built: ``rh_sch_act_block`` is always low, the RFM fields of the service rec
 Timing engine
 -------------
 
-The timing engine keeps, in flops, the state of each bank (open, row, earliest ACT, CAS and PRE), each bank group (earliest ACT, RD, WR) and each rank (power-down and self-refresh flags, earliest ACT, RD, WR, any command, same-bank refresh and exit, and the last four tFAW windows), plus a spill flag. Each counter holds the earliest legal CK slot counted from slot 0 of the current cycle. Counters are 13 bits wide, programmed values are in nCK, and every counter falls by eight each cycle, saturating at zero.
+The timing engine keeps one register set per bank, per bank group and per rank, plus a spill flag. Each counter holds the earliest legal CK slot for its commands, counted from slot 0 of the current cycle. Programmed values are in nCK, and every counter falls by eight each cycle, saturating at zero. A counter is only as wide as the largest value it can be given, which is a slot (at most 7) plus the programmed values that feed it.
+
+.. list-table:: Registers
+   :header-rows: 1
+   :widths: 14 22 8 56
+
+   * - Scope
+     - Field
+     - Bits
+     - Holds
+   * - Bank (64)
+     - ``open``, ``row``
+     - 1, 18
+     - bank open and its row
+   * - Bank
+     - ``act``
+     - 13
+     - earliest ACT (tRC, tRP after PRE, PREab or auto-precharge, tRFCsb, tRFMsb)
+   * - Bank
+     - ``cas``
+     - 9
+     - earliest RD or WR (tRCD)
+   * - Bank
+     - ``pre``
+     - 10
+     - earliest PRE (tRAS, tRTP, write recovery)
+   * - Group (16)
+     - ``act``, ``rd``, ``wr``
+     - 9, 10, 9
+     - tRRD_L, then tCCD_L and tWTR_L for RD, tCCD_L_WR for WR
+   * - Rank (2)
+     - ``power_down``, ``self_refresh``
+     - 1, 1
+     - rank asleep
+   * - Rank
+     - ``act``, ``sb``
+     - 9, 9
+     - tRRD_S and tREFSBRD for ACT, tREFSBRD between same-bank refreshes
+   * - Rank
+     - ``rd``, ``wr``
+     - 10, 10
+     - data bus rules for RD and WR, including those from the other rank
+   * - Rank
+     - ``any``
+     - 13
+     - any command (tRFC, tRFMab, tMRD, tMRR, tZQLAT, tXP, tXS)
+   * - Rank
+     - ``exit``, ``faw``
+     - 9, 4 x 9
+     - earliest PDX or SRX (tPD), tFAW after each of the last four ACTs
+
+Slot masks
+~~~~~~~~~~
+
+Before the picks arrive, every counter is turned into an 8-bit slot mask, with bit s set when the counter is at most s, and into a hint bit, set when the counter is at most 15. The earliest slot of a command is the maximum of the counters that bound it, so its legal slots are the AND of their masks. Whole-rank bounds are also formed from the registers alone:
+
+* PREab: the rank ``any`` mask and the ``pre`` mask of every open bank of the rank.
+* REFab, RFMab and SRE: the ``any`` mask and the ``act`` mask of every bank of the rank, with every bank closed.
+* REFsb and RFMsb: the ``any`` and ``sb`` masks and the ``act`` masks of the eight banks of the index, with those banks closed.
 
 Placement
 ~~~~~~~~~
 
-The picks of a cycle are placed in request order: CAS, ACT, PRE, then maintenance. Each pick takes the earliest free slot at or after its constraint, and a two-slot command (ACT, RD, WR, MRW, MRR) also needs the following slot. A two-slot command placed in slot 7 reserves slot 0 of the next cycle. Maintenance is placed after the last slot already taken in the cycle. Only the slot occupancy chains from one pick to the next, because the picks of one cycle never share a bank. The pairwise rules that remain are checked directly:
+Each request position carries its own kind: RD or WR in position 0, ACT in 1, PRE in 2 and a maintenance command in 3. A command in another position is refused. The picks are placed in that order. Each pick selects its own masks by bank, group and rank index and takes the earliest free slot that all of them allow. A two-slot command (ACT, RD, WR, MRW, MRR) also needs the following slot, and one placed in slot 7 reserves slot 0 of the next cycle. Maintenance is placed after the last slot already taken in the cycle. Only the slot occupancy and the placed flags chain from one pick to the next. The rules between picks of one cycle are decoded from their addresses:
 
-* a second pick to a bank that already has one in the cycle is not placed,
-* a PREab after an ACT, RD or WR to its rank in the same cycle waits tRAS, tRTP or write recovery from that command,
-* a refresh, RFM or SRE after an ACT, PRE or auto-precharge CAS to its rank in the same cycle is not placed.
+* A second pick to a bank that already has one in the cycle is not placed.
+* A PREab after an ACT, RD or WR to its rank in the same cycle waits tRAS, tRTP or write recovery from that command.
+* An MRR after a RD or WR in the same cycle waits as a RD would: tCCD_S or CWL + 8 + tWTR_S in the same rank, 8 + tRTRS or the rank-to-rank write gap in the other rank.
+* A refresh, RFM or SRE after an ACT, PRE or auto-precharge CAS to its rank in the same cycle is not placed.
 
 A pick is also refused when its rank is absent or asleep, or when the bank state forbids it: an ACT to an open bank, a CAS to a bank that is not open on the pick's row, a PRE to a closed bank, or a refresh, RFM or SRE to a rank or bank index that has an open bank. A refused pick costs the slot, never a violation.
+
+An MRR returns a burst on the data bus, so it is bounded by the rank's ``rd`` mask and updates the ``rd`` and ``wr`` counters of both ranks as a RD does.
 
 Constraint updates
 ~~~~~~~~~~~~~~~~~~
@@ -470,15 +531,21 @@ Write data ends CWL + 8 nCK after a WR, and the write-related constraints count 
      - Rank blocked for tRFC (tRFC1 in 1x mode, tRFC2 in the 2x modes) or tRFMab.
    * - REFsb, RFMsb
      - Banks of the index blocked for tRFCsb or tRFMsb, rank ACT and next same-bank refresh after tREFSBRD.
-   * - MRW, MRR, MPC
-     - Rank blocked for tMRD, tMRR, or tZQLAT after a ZQ latch (one slot otherwise).
+   * - MRW, MPC
+     - Rank blocked for tMRD, or tZQLAT after a ZQ latch (one slot otherwise).
+   * - MRR
+     - Rank blocked for tMRR, and the data bus counters of both ranks updated as for a RD.
    * - PDE, SRE, PDX, SRX
      - Rank asleep with exit after tPD, then any command after tXP or tXS.
+
+Every register computes its own next value from a decode of the placed picks that address it, so no array is written through a variable index. A bank (``qs_te_bank``) sees at most one of the CAS, ACT and PRE picks, because of the rule above, and at most one maintenance command after it. Its ``act`` counter takes the maximum of its own count and the one term those commands give. The only bank with two terms is one that receives an ACT and then a PREab in the same cycle, and that term is formed once for the whole engine. The group and rank counters take the maximum of their own count and the few placed commands of their group or rank. Each term (a placed slot plus a programmed value, moved to the next cycle) is formed once and shared by every register that may take it. The precharge point of a CAS is the larger of its bank's ``pre`` count and the CAS slot plus tRTP or write recovery.
+
+The path from ``sch_te_req`` through the mask selection and the four placements to ``te_sch_placed`` and to the registers is the issue loop of the scheduler and timing engine. Everything that depends only on registers (masks, hints, whole-rank bounds, the gap tables of the same-cycle rules) is computed in parallel with the scheduler's stage two.
 
 Outputs
 ~~~~~~~
 
-The per-bank hints ``te_sch_*_rdy`` are set when the command is legal at some slot of the next cycle and the rank is awake, because stage one of the scheduler uses them one cycle ahead. The placed records go out registered as ``te_phy_slots``. The bank table and ``te_all_idle`` (every bank closed and no rank or bank timer running) are registered with the state.
+The per-bank hints ``te_sch_*_rdy`` are set when the command is legal by history at some slot of the next cycle and the rank is awake, because stage one of the scheduler uses them one cycle ahead. A hint is the AND of the hint bits of the counters that bound the command. The placed records go out registered as ``te_phy_slots``. The bank table and ``te_all_idle`` (every bank closed and no rank or bank timer running) are registered with the state.
 
 The PHY read latency setting is not used here, because read data is matched by its valid phases.
 

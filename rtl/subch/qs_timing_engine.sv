@@ -468,8 +468,6 @@ module qs_timing_engine
   end
 
   // ranks
-  localparam logic [TE_T_W-1:0] ACT_TO_SB = 2;
-
   logic [TE_T_W-1:0] maint_any_gap;
   logic              maint_any_hit;
 
@@ -493,7 +491,6 @@ module qs_timing_engine
 
   always_comb begin
     logic [    TE_T_W-1:0] rrd_term;
-    logic [    TE_T_W-1:0] sb_after_act;
     logic [    TE_T_W-1:0] refsbrd_term;
     logic [TE_SHORT_W-1:0] faw_term;
     logic [    TE_T_W-1:0] any_term;
@@ -509,7 +506,6 @@ module qs_timing_engine
     logic                  mrr_hit;
 
     rrd_term = te_next_cycle(at[TE_REQ_ACT] + t_rrd_s);
-    sb_after_act = te_next_cycle(at[TE_REQ_ACT] + ACT_TO_SB);
     faw_term = TE_SHORT_W'(te_next_cycle(at[TE_REQ_ACT] + t_faw));
     refsbrd_term = te_next_cycle(at[TE_REQ_MAINT] + t_refsbrd);
     any_term = te_next_cycle(at[TE_REQ_MAINT] + maint_any_gap);
@@ -550,10 +546,7 @@ module qs_timing_engine
 
       act_next  = te_next_cycle(TE_T_W'(rank_q[r].act));
       sb_next   = te_next_cycle(TE_T_W'(rank_q[r].sb));
-      if (act_hit) begin
-        act_next = te_max(act_next, rrd_term);
-        sb_next  = te_max(sb_next, sb_after_act);
-      end
+      if (act_hit) act_next = te_max(act_next, rrd_term);
       if (maint_hit && maint_req.cmd inside {CMD_REFSB, CMD_RFMSB}) begin
         act_next = te_max(act_next, refsbrd_term);
         sb_next  = te_max(sb_next, refsbrd_term);
