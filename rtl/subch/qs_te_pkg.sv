@@ -38,6 +38,7 @@ package qs_te_pkg;
     logic [TE_T_W-1:0]                    any;
     logic [TE_SHORT_W-1:0]                sb;
     logic [TE_SHORT_W-1:0]                exit;
+    logic [TE_MID_W-1:0]                  pde;
     logic [FAW_DEPTH-1:0][TE_SHORT_W-1:0] faw;
   } qs_te_rank_t;
 
@@ -74,6 +75,21 @@ package qs_te_pkg;
     cycles = value[TE_T_W-1:SLOT_W];
     if (cycles == '0 || (cycles == TE_CYCLE_ONE && value[SLOT_W-1:0] == '0)) return '0;
     return {cycles - TE_CYCLE_ONE, value[SLOT_W-1:0]};
+  endfunction
+
+  // slot plus gap moved to the next cycle. The carry out of the slot part only picks between
+  // cycle counts of the gap, so the slot reaches the result through a 3-bit add and a mux.
+  function automatic logic [TE_T_W-1:0] te_after(logic [SLOT_W-1:0] slot, logic [TE_T_W-1:0] gap);
+    logic [SLOT_W:0] low;
+    logic [TE_T_W-SLOT_W-1:0] cycles;
+    low = {1'b0, slot} + {1'b0, gap[SLOT_W-1:0]};
+    cycles = gap[TE_T_W-1:SLOT_W];
+    if (low[SLOT_W]) begin
+      if (cycles == '0 && low[SLOT_W-1:0] == '0) return '0;
+      return {cycles, low[SLOT_W-1:0]};
+    end
+    if (cycles == '0 || (cycles == TE_CYCLE_ONE && low[SLOT_W-1:0] == '0)) return '0;
+    return {cycles - TE_CYCLE_ONE, low[SLOT_W-1:0]};
   endfunction
 
   // slots of this cycle at or after the value

@@ -14,6 +14,7 @@ module qs_te_place
     input logic                                          act_after_cas_bank,
     input logic                                          pre_after_cas_bank,
     input logic                                          pre_after_act_bank,
+    input logic        [TE_REQ_MAINT-1:0]                maint_after,
     input logic        [TE_REQ_MAINT-1:0]                maint_veto,
     input logic        [TE_REQ_MAINT-1:0]                maint_bound,
     input qs_te_mask_t [TE_REQ_MAINT-1:0][NUM_SLOTS-1:0] maint_bound_mask,
@@ -48,12 +49,20 @@ module qs_te_place
         ok &= !(placed[TE_REQ_ACT] && pre_after_act_bank);
       end
 
-      // maintenance goes after every busy slot and after its same-rank bounds
+      // maintenance goes after the picks of its rank and after its same-cycle bounds
       if (k == TE_REQ_MAINT) begin
+        qs_te_mask_t taken;
         logic above;
+        taken = '0;
+        for (int unsigned j = 0; j < TE_REQ_MAINT; j++) begin
+          if (maint_after[j]) begin
+            taken |= placed_onehot[j];
+            if (two_slot[j]) taken |= placed_onehot[j] << 1;
+          end
+        end
         above = 1'b0;
         for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-          above |= busy[s];
+          above |= taken[s];
           if (above) cand[s] = 1'b0;
         end
         for (int unsigned j = 0; j < TE_REQ_MAINT; j++) begin

@@ -58,6 +58,8 @@ module qs_timing_engine
   logic [TE_T_W-1:0] t_xs;
   logic [TE_T_W-1:0] t_pd;
   logic [TE_T_W-1:0] t_wr_end;
+  logic [TE_T_W-1:0] t_rd_pde;
+  logic [TE_T_W-1:0] t_wr_pde;
 
   always_comb begin
     t_rcd = TE_T_W'(cfg.timing.rcd);
@@ -96,6 +98,8 @@ module qs_timing_engine
     t_xp = TE_T_W'(cfg.timing.xp);
     t_xs = TE_T_W'(cfg.timing.xs);
     t_pd = TE_T_W'(cfg.timing.pd);
+    t_rd_pde = TE_T_W'(cfg.timing.cl) + TE_T_W'(NUM_SLOTS + 1);
+    t_wr_pde = t_wr_rec + TE_T_W'(1);
   end
 
   // state
@@ -126,6 +130,7 @@ module qs_timing_engine
   qs_te_mask_t  [ NUM_RANKS-1:0] rank_wr_mask;
   qs_te_mask_t  [ NUM_RANKS-1:0] rank_any_mask;
   qs_te_mask_t  [ NUM_RANKS-1:0] rank_exit_mask;
+  qs_te_mask_t  [ NUM_RANKS-1:0] rank_pde_mask;
   qs_te_mask_t  [ NUM_RANKS-1:0] rank_faw_mask;
   logic         [ NUM_RANKS-1:0] rank_act_hint;
   logic         [ NUM_RANKS-1:0] rank_rd_hint;
@@ -157,6 +162,7 @@ module qs_timing_engine
       rank_wr_mask[r]   = te_slot_mask(TE_T_W'(rank_q[r].wr));
       rank_any_mask[r]  = te_slot_mask(rank_q[r].any);
       rank_exit_mask[r] = te_slot_mask(TE_T_W'(rank_q[r].exit));
+      rank_pde_mask[r] = te_slot_mask(TE_T_W'(rank_q[r].pde));
       rank_faw_mask[r]  = te_slot_mask(TE_T_W'(rank_q[r].faw[FAW_DEPTH-1]));
       rank_act_hint[r]  = te_hint(TE_T_W'(rank_q[r].act));
       rank_rd_hint[r]   = te_hint(TE_T_W'(rank_q[r].rd));
@@ -280,7 +286,9 @@ module qs_timing_engine
       end
       // the mode register read returns a burst, so it follows the read rules of the data bus
       CMD_MRR: maint_need = rank_any_mask[maint_req.rank] & rank_rd_mask[maint_req.rank];
-      CMD_MRW, CMD_MPC, CMD_PDE: ;
+      // power-down entry waits for read data and write recovery of the rank
+      CMD_PDE: maint_need = rank_any_mask[maint_req.rank] & rank_pde_mask[maint_req.rank];
+      CMD_MRW, CMD_MPC: ;
       CMD_PDX: begin
         maint_ok   = rank_q[maint_req.rank].power_down;
         maint_need = rank_exit_mask[maint_req.rank];
@@ -319,6 +327,7 @@ module qs_timing_engine
   logic                                          act_after_cas_bank;
   logic                                          pre_after_cas_bank;
   logic                                          pre_after_act_bank;
+  logic        [TE_REQ_MAINT-1:0]                maint_after;
   logic        [TE_REQ_MAINT-1:0]                maint_veto;
   logic        [TE_REQ_MAINT-1:0]                maint_bound;
   qs_te_mask_t [TE_REQ_MAINT-1:0][NUM_SLOTS-1:0] maint_bound_mask;
@@ -336,15 +345,20 @@ module qs_timing_engine
       logic [TE_T_W-1:0] gap;
       prev = sch_te_req[j].cmd;
       same_rank = sch_te_req[j].rank == maint_req.rank;
+      // a same-bank refresh has no rule against the other picks of its rank
+      maint_after[j] = same_rank && !(maint_req.cmd inside {CMD_REFSB, CMD_RFMSB});
       maint_veto[j] = same_rank && refresh_kind &&
                       ((prev == CMD_ACT) || (prev == CMD_PRE) ||
                        ((prev inside {CMD_RD, CMD_WR}) && sch_te_req[j].ap));
       maint_bound[j] = (same_rank && (maint_req.cmd == CMD_PREAB) &&
                         (prev inside {CMD_ACT, CMD_RD, CMD_WR})) ||
+                       (same_rank && (maint_req.cmd == CMD_PDE) && (prev inside {CMD_RD, CMD_WR})) ||
                        ((maint_req.cmd == CMD_MRR) && (prev inside {CMD_RD, CMD_WR}));
       if (maint_req.cmd == CMD_MRR) begin
         if (prev == CMD_RD) gap = same_rank ? t_ccd_s : t_burst_rank;
         else gap = same_rank ? t_wtr_s : t_wtr_rank;
+      end else if (maint_req.cmd == CMD_PDE) begin
+        gap = (prev == CMD_RD) ? t_rd_pde : t_wr_pde;
       end else begin
         if (prev == CMD_ACT) gap = t_ras;
         else if (prev == CMD_RD) gap = t_rtp;
@@ -368,6 +382,7 @@ module qs_timing_engine
       .act_after_cas_bank(act_after_cas_bank),
       .pre_after_cas_bank(pre_after_cas_bank),
       .pre_after_act_bank(pre_after_act_bank),
+      .maint_after       (maint_after),
       .maint_veto        (maint_veto),
       .maint_bound       (maint_bound),
       .maint_bound_mask  (maint_bound_mask),
@@ -379,31 +394,35 @@ module qs_timing_engine
   assign te_sch_placed = placed;
 
   // values the placed commands write, moved to the next cycle
-  logic [TE_NUM_REQ-1:0][TE_T_W-1:0] at;
-  logic [TE_T_W-1:0] cas_close;
-  logic [TE_T_W-1:0] maint_bank_gap;
-  qs_te_bank_upd_t bank_upd;
+  logic            [TE_NUM_REQ-1:0][SLOT_W-1:0] slot;
+  logic            [    TE_T_W-1:0]             cas_gap;
+  logic            [    TE_T_W-1:0]             cas_bank_pre;
+  logic            [    TE_T_W-1:0]             maint_bank_gap;
+  qs_te_bank_upd_t                              bank_upd;
 
   always_comb begin
-    for (int unsigned k = 0; k < TE_NUM_REQ; k++) at[k] = TE_T_W'(te_encode(placed_onehot[k]));
+    for (int unsigned k = 0; k < TE_NUM_REQ; k++) slot[k] = te_encode(placed_onehot[k]);
 
-    cas_close = TE_T_W'(bank_q[req_bank[TE_REQ_CAS]].pre);
-    if (cas_req.cmd == CMD_RD) cas_close = te_max(cas_close, at[TE_REQ_CAS] + t_rtp);
-    else cas_close = te_max(cas_close, at[TE_REQ_CAS] + t_wr_rec);
+    cas_gap = (cas_req.cmd == CMD_RD) ? t_rtp : t_wr_rec;
+    cas_bank_pre = TE_T_W'(bank_q[req_bank[TE_REQ_CAS]].pre);
 
     if (maint_req.cmd == CMD_PREAB) maint_bank_gap = t_rp;
     else if (maint_req.cmd == CMD_REFSB) maint_bank_gap = t_rfcsb;
     else maint_bank_gap = t_rfmsb;
 
     bank_upd.act_row = act_req.row;
-    bank_upd.act_cas = TE_SHORT_W'(te_next_cycle(at[TE_REQ_ACT] + t_rcd));
-    bank_upd.act_pre = TE_MID_W'(te_next_cycle(at[TE_REQ_ACT] + t_ras));
-    bank_upd.act_act = te_next_cycle(at[TE_REQ_ACT] + t_rc);
-    bank_upd.act_closed = te_next_cycle(te_max(at[TE_REQ_ACT] + t_rc, at[TE_REQ_MAINT] + t_rp));
-    bank_upd.cas_pre = TE_MID_W'(te_next_cycle(cas_close));
-    bank_upd.cas_act = te_next_cycle(cas_close + t_rp);
-    bank_upd.pre_act = te_next_cycle(at[TE_REQ_PRE] + t_rp);
-    bank_upd.maint_act = te_next_cycle(at[TE_REQ_MAINT] + maint_bank_gap);
+    bank_upd.act_cas = TE_SHORT_W'(te_after(slot[TE_REQ_ACT], t_rcd));
+    bank_upd.act_pre = TE_MID_W'(te_after(slot[TE_REQ_ACT], t_ras));
+    bank_upd.act_act = te_after(slot[TE_REQ_ACT], t_rc);
+    bank_upd.act_closed =
+        te_max(te_after(slot[TE_REQ_ACT], t_rc), te_after(slot[TE_REQ_MAINT], t_rp));
+    // the cas closes its row at the later of the bank's pre count and its own gap
+    bank_upd.cas_pre =
+        TE_MID_W'(te_max(te_next_cycle(cas_bank_pre), te_after(slot[TE_REQ_CAS], cas_gap)));
+    bank_upd.cas_act =
+        te_max(te_next_cycle(cas_bank_pre + t_rp), te_after(slot[TE_REQ_CAS], cas_gap + t_rp));
+    bank_upd.pre_act = te_after(slot[TE_REQ_PRE], t_rp);
+    bank_upd.maint_act = te_after(slot[TE_REQ_MAINT], maint_bank_gap);
   end
 
   // banks
@@ -448,10 +467,10 @@ module qs_timing_engine
     logic [TE_T_W-1:0] rd_term;
     logic [TE_T_W-1:0] wr_term;
 
-    act_term = te_next_cycle(at[TE_REQ_ACT] + t_rrd_l);
-    if (cas_req.cmd == CMD_RD) rd_term = te_next_cycle(at[TE_REQ_CAS] + t_ccd_l);
-    else rd_term = te_next_cycle(at[TE_REQ_CAS] + t_wtr_l);
-    wr_term = te_next_cycle(at[TE_REQ_CAS] + t_ccd_l_wr);
+    act_term = te_after(slot[TE_REQ_ACT], t_rrd_l);
+    if (cas_req.cmd == CMD_RD) rd_term = te_after(slot[TE_REQ_CAS], t_ccd_l);
+    else rd_term = te_after(slot[TE_REQ_CAS], t_wtr_l);
+    wr_term = te_after(slot[TE_REQ_CAS], t_ccd_l_wr);
 
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       logic act_hit;
@@ -504,29 +523,34 @@ module qs_timing_engine
     logic [    TE_T_W-1:0] mrr_rd_other;
     logic [    TE_T_W-1:0] mrr_wr_other;
     logic                  mrr_hit;
+    logic [    TE_T_W-1:0] cas_pde;
+    logic [    TE_T_W-1:0] mrr_pde;
 
-    rrd_term = te_next_cycle(at[TE_REQ_ACT] + t_rrd_s);
-    faw_term = TE_SHORT_W'(te_next_cycle(at[TE_REQ_ACT] + t_faw));
-    refsbrd_term = te_next_cycle(at[TE_REQ_MAINT] + t_refsbrd);
-    any_term = te_next_cycle(at[TE_REQ_MAINT] + maint_any_gap);
-    exit_term = TE_SHORT_W'(te_next_cycle(at[TE_REQ_MAINT] + t_pd));
+    rrd_term = te_after(slot[TE_REQ_ACT], t_rrd_s);
+    faw_term = TE_SHORT_W'(te_after(slot[TE_REQ_ACT], t_faw));
+    refsbrd_term = te_after(slot[TE_REQ_MAINT], t_refsbrd);
+    any_term = te_after(slot[TE_REQ_MAINT], maint_any_gap);
+    exit_term = TE_SHORT_W'(te_after(slot[TE_REQ_MAINT], t_pd));
     if (cas_req.cmd == CMD_RD) begin
-      rd_same  = te_next_cycle(at[TE_REQ_CAS] + t_ccd_s);
-      wr_same  = te_next_cycle(at[TE_REQ_CAS] + t_rtw);
-      rd_other = te_next_cycle(at[TE_REQ_CAS] + t_burst_rank);
-      wr_other = te_next_cycle(at[TE_REQ_CAS] + t_rtw_rank);
+      rd_same  = te_after(slot[TE_REQ_CAS], t_ccd_s);
+      wr_same  = te_after(slot[TE_REQ_CAS], t_rtw);
+      rd_other = te_after(slot[TE_REQ_CAS], t_burst_rank);
+      wr_other = te_after(slot[TE_REQ_CAS], t_rtw_rank);
     end else begin
-      rd_same  = te_next_cycle(at[TE_REQ_CAS] + t_wtr_s);
-      wr_same  = te_next_cycle(at[TE_REQ_CAS] + t_ccd_s);
-      rd_other = te_next_cycle(at[TE_REQ_CAS] + t_wtr_rank);
-      wr_other = te_next_cycle(at[TE_REQ_CAS] + t_burst_rank);
+      rd_same  = te_after(slot[TE_REQ_CAS], t_wtr_s);
+      wr_same  = te_after(slot[TE_REQ_CAS], t_ccd_s);
+      rd_other = te_after(slot[TE_REQ_CAS], t_wtr_rank);
+      wr_other = te_after(slot[TE_REQ_CAS], t_burst_rank);
     end
 
+    cas_pde = te_after(slot[TE_REQ_CAS], (cas_req.cmd == CMD_RD) ? t_rd_pde : t_wr_pde);
+    mrr_pde = te_after(slot[TE_REQ_MAINT], t_rd_pde);
+
     mrr_hit = placed[TE_REQ_MAINT] && (maint_req.cmd == CMD_MRR);
-    mrr_rd_same = te_next_cycle(at[TE_REQ_MAINT] + t_ccd_s);
-    mrr_wr_same = te_next_cycle(at[TE_REQ_MAINT] + t_rtw);
-    mrr_rd_other = te_next_cycle(at[TE_REQ_MAINT] + t_burst_rank);
-    mrr_wr_other = te_next_cycle(at[TE_REQ_MAINT] + t_rtw_rank);
+    mrr_rd_same = te_after(slot[TE_REQ_MAINT], t_ccd_s);
+    mrr_wr_same = te_after(slot[TE_REQ_MAINT], t_rtw);
+    mrr_rd_other = te_after(slot[TE_REQ_MAINT], t_burst_rank);
+    mrr_wr_other = te_after(slot[TE_REQ_MAINT], t_rtw_rank);
 
     for (int unsigned r = 0; r < NUM_RANKS; r++) begin
       logic act_hit;
@@ -538,6 +562,7 @@ module qs_timing_engine
       logic [TE_T_W-1:0] rd_next;
       logic [TE_T_W-1:0] wr_next;
       logic [TE_T_W-1:0] any_next;
+      logic [TE_T_W-1:0] pde_next;
 
       act_hit   = placed[TE_REQ_ACT] && (act_req.rank == RANK_W'(r));
       cas_hit   = placed[TE_REQ_CAS];
@@ -568,6 +593,11 @@ module qs_timing_engine
         rd_next = te_max(rd_next, mrr_rd_other);
         wr_next = te_max(wr_next, mrr_wr_other);
       end
+
+      pde_next = te_next_cycle(TE_T_W'(rank_q[r].pde));
+      if (cas_hit && cas_same) pde_next = te_max(pde_next, cas_pde);
+      if (mrr_hit && maint_req.rank == RANK_W'(r)) pde_next = te_max(pde_next, mrr_pde);
+      rank_d[r].pde = TE_MID_W'(pde_next);
 
       any_next = te_next_cycle(rank_q[r].any);
       if (maint_hit && maint_any_hit) any_next = te_max(any_next, any_term);

@@ -37,6 +37,7 @@ module tb_te_ref
   longint rank_sb[NUM_RANKS];
   longint rank_block[NUM_RANKS];
   longint rank_sleep[NUM_RANKS];
+  longint rank_pde[NUM_RANKS];
   bit     rank_pd[NUM_RANKS];
   bit     rank_sr[NUM_RANKS];
   longint cycle;
@@ -56,6 +57,8 @@ module tb_te_ref
   int count_refresh_veto;
   int count_preab_bound;
   int count_mrr_bound;
+  int count_maint_early;
+  int count_pde_bound;
   int count_sleep_refused;
   int count_hint_cycles;
 
@@ -75,6 +78,7 @@ module tb_te_ref
       rank_sb[r] = NEVER;
       rank_block[r] = NEVER;
       rank_sleep[r] = NEVER;
+      rank_pde[r] = NEVER;
       rank_pd[r] = 0;
       rank_sr[r] = 0;
     end
@@ -106,6 +110,15 @@ module tb_te_ref
     need(!bank[b].open, "bank not precharged", c, t);
     need(t >= bank[b].closed_at + longint'(cfg.timing.rp), "tRP", c, t);
     need(t >= bank[b].busy_until, "bank refreshing", c, t);
+  endfunction
+
+  // power-down entry after the read burst has been returned, or after write recovery
+  function automatic longint read_to_pde();
+    return longint'(cfg.timing.cl) + 8 + 1;
+  endfunction
+
+  function automatic longint write_to_pde();
+    return longint'(cfg.timing.cwl) + 8 + longint'(cfg.timing.wr) + 1;
   endfunction
 
   // a burst read from the rank, by RD or MRR, against the bursts before it
@@ -175,10 +188,12 @@ module tb_te_ref
           bank[b].rd = t;
           bg_rd[r][g] = t;
           rank_rd[r] = t;
+          rank_pde[r] = lmax(rank_pde[r], t + read_to_pde());
         end else begin
           bank[b].wr = t;
           bg_wr[r][g] = t;
           rank_wr[r] = t;
+          rank_pde[r] = lmax(rank_pde[r], t + write_to_pde());
         end
         // the internal precharge waits for every earlier access of the row, not only this one
         if (c.ap) begin
@@ -225,9 +240,11 @@ module tb_te_ref
         check_read_bus(c, t);
         rank_block[r] = t + longint'(cfg.timing.mrr);
         rank_rd[r] = t;
+        rank_pde[r] = lmax(rank_pde[r], t + read_to_pde());
       end
       CMD_MPC: if (c.mpc_op == MPC_ZQCAL_LATCH) rank_block[r] = t + longint'(cfg.timing.zqlat);
       CMD_PDE: begin
+        need(t >= rank_pde[r], "power-down entry before read data or write recovery ends", c, t);
         rank_pd[r] = 1;
         rank_sleep[r] = t;
       end
@@ -363,6 +380,7 @@ module tb_te_ref
         for (int i = 0; i < NUM_BG; i++) e = lmax(e, bank_act_ready(r * BANKS_PER_RANK + i * NUM_BA + c.ba));
       end
       CMD_MRR: e = lmax(e, read_bus_ready(r));
+      CMD_PDE: e = lmax(e, rank_pde[r]);
       CMD_PDX, CMD_SRX: e = rank_sleep[r] + longint'(cfg.timing.pd);
       default: ;
     endcase
@@ -451,6 +469,11 @@ module tb_te_ref
           e = lmax(e, base + at[j] + gap);
           count_mrr_bound++;
         end
+        if (k == TE_REQ_MAINT && p[k].cmd == CMD_PDE && p[j].rank == p[k].rank &&
+            p[j].cmd inside {CMD_RD, CMD_WR}) begin
+          e = lmax(e, base + at[j] + ((p[j].cmd == CMD_RD) ? read_to_pde() : write_to_pde()));
+          count_pde_bound++;
+        end
         if (k == TE_REQ_MAINT && p[j].rank == p[k].rank) begin
           if (p[k].cmd == CMD_PREAB) begin
             longint gap;
@@ -465,8 +488,13 @@ module tb_te_ref
           end
         end
       end
-      if (k == TE_REQ_MAINT) begin
-        for (int s = 0; s < NUM_SLOTS; s++) if (busy[s]) first = s + 1;
+      // maintenance follows the picks of its own rank, except a same-bank refresh
+      if (k == TE_REQ_MAINT && !(p[k].cmd inside {CMD_REFSB, CMD_RFMSB})) begin
+        for (int j = 0; j < k; j++) begin
+          if (ok[j] && p[j].rank == p[k].rank && at[j] + (is_two(p[j].cmd) ? 2 : 1) > first) begin
+            first = at[j] + (is_two(p[j].cmd) ? 2 : 1);
+          end
+        end
       end
       if (!legal) continue;
       for (int s = first; s < NUM_SLOTS; s++) begin
@@ -475,6 +503,9 @@ module tb_te_ref
           at[k] = s;
           busy[s] = 1;
           if (two) busy[s+1] = 1;
+          if (k == TE_REQ_MAINT) begin
+            for (int j = 0; j < k; j++) if (ok[j] && at[j] > s) count_maint_early++;
+          end
           break;
         end
       end
@@ -557,6 +588,8 @@ module tb_te_ref
     count_refresh_veto = 0;
     count_preab_bound = 0;
     count_mrr_bound = 0;
+    count_maint_early = 0;
+    count_pde_bound = 0;
     count_sleep_refused = 0;
     count_hint_cycles = 0;
     clear();

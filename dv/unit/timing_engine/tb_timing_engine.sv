@@ -393,13 +393,14 @@ module tb_timing_engine;
     $display("cases: spill %0d group pair %0d bank veto %0d refresh veto %0d preab bound %0d mrr bound %0d",
              u_ref.count_spill, u_ref.count_group_pair, u_ref.count_bank_veto, u_ref.count_refresh_veto,
              u_ref.count_preab_bound, u_ref.count_mrr_bound);
-    $display("cases: sleep refused %0d", u_ref.count_sleep_refused);
+    $display("cases: sleep refused %0d maintenance ahead of an earlier pick %0d pde bound %0d",
+             u_ref.count_sleep_refused, u_ref.count_maint_early, u_ref.count_pde_bound);
     foreach (all_kinds[i]) begin
       if (!u_ref.count_cmd.exists(all_kinds[i])) $fatal(1, "%s never placed", all_kinds[i].name());
     end
     if (u_ref.count_spill == 0 || u_ref.count_group_pair == 0 || u_ref.count_bank_veto == 0 ||
         u_ref.count_refresh_veto == 0 || u_ref.count_preab_bound == 0 || u_ref.count_mrr_bound == 0 ||
-        u_ref.count_sleep_refused == 0) begin
+        u_ref.count_sleep_refused == 0 || u_ref.count_maint_early == 0 || u_ref.count_pde_bound == 0) begin
       $fatal(1, "a placement case was never reached");
     end
     if (u_ref.count_hint_cycles < CYCLES_PER_SET) $fatal(1, "hints were hardly checked");
