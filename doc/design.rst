@@ -482,6 +482,10 @@ The timing engine keeps one register set per bank, per bank group and per rank, 
      - ``exit``, ``faw``
      - 9, 4 x 9
      - earliest PDX or SRX (tPD), tFAW after each of the last four ACTs
+   * - Rank
+     - ``pde``
+     - 10
+     - earliest PDE (CL + 9 after RD or MRR, CWL + 9 + tWR after WR)
 
 Slot masks
 ~~~~~~~~~~
@@ -495,16 +499,17 @@ Before the picks arrive, every counter is turned into an 8-bit slot mask, with b
 Placement
 ~~~~~~~~~
 
-Each request position carries its own kind: RD or WR in position 0, ACT in 1, PRE in 2 and a maintenance command in 3. A command in another position is refused. The picks are placed in that order. Each pick selects its own masks by bank, group and rank index and takes the earliest free slot that all of them allow. A two-slot command (ACT, RD, WR, MRW, MRR) also needs the following slot, and one placed in slot 7 reserves slot 0 of the next cycle. Maintenance is placed after the last slot already taken in the cycle. Only the slot occupancy and the placed flags chain from one pick to the next. The rules between picks of one cycle are decoded from their addresses:
+Each request position carries its own kind: RD or WR in position 0, ACT in 1, PRE in 2 and a maintenance command in 3. A command in another position is refused. The picks are placed in that order. Each pick selects its own masks by bank, group and rank index and takes the earliest free slot that all of them allow. A two-slot command (ACT, RD, WR, MRW, MRR) also needs the following slot, and one placed in slot 7 reserves slot 0 of the next cycle. Maintenance is placed after the last slot taken by a pick of its own rank in the cycle, so a stream to the other rank cannot hold it off. REFsb and RFMsb may take any free slot, because they have no rule against a CAS to another bank index. Only the slot occupancy and the placed flags chain from one pick to the next. The rules between picks of one cycle are decoded from their addresses:
 
 * A second pick to a bank that already has one in the cycle is not placed.
 * A PREab after an ACT, RD or WR to its rank in the same cycle waits tRAS, tRTP or write recovery from that command.
 * An MRR after a RD or WR in the same cycle waits as a RD would: tCCD_S or CWL + 8 + tWTR_S in the same rank, 8 + tRTRS or the rank-to-rank write gap in the other rank.
+* A PDE after a RD or WR to its rank in the same cycle waits CL + 9 or CWL + 9 + tWR from that command.
 * A refresh, RFM or SRE after an ACT, PRE or auto-precharge CAS to its rank in the same cycle is not placed.
 
 A pick is also refused when its rank is absent or asleep, or when the bank state forbids it: an ACT to an open bank, a CAS to a bank that is not open on the pick's row, a PRE to a closed bank, or a refresh, RFM or SRE to a rank or bank index that has an open bank. A refused pick costs the slot, never a violation.
 
-An MRR returns a burst on the data bus, so it is bounded by the rank's ``rd`` mask and updates the ``rd`` and ``wr`` counters of both ranks as a RD does.
+An MRR returns a burst on the data bus, so it is bounded by the rank's ``rd`` mask and updates the ``rd`` and ``wr`` counters of both ranks as a RD does. A PDE is bounded by the rank's ``pde`` counter, so the rank does not power down while read data is returned or before write recovery ends.
 
 Constraint updates
 ~~~~~~~~~~~~~~~~~~
@@ -520,9 +525,9 @@ Write data ends CWL + 8 nCK after a WR, and the write-related constraints count 
    * - ACT
      - Bank open on the row. CAS after tRCD, PRE after tRAS, next ACT after tRC. Group ACT after tRRD_L, rank ACT after tRRD_S, tFAW window shifted.
    * - RD
-     - Bank PRE after tRTP. Group RD after tCCD_L. Same rank RD after tCCD_S and WR after tRTW. Other rank RD after 8 + tRTRS and WR after tRTW + tRTRS.
+     - Bank PRE after tRTP. Group RD after tCCD_L. Same rank RD after tCCD_S, WR after tRTW and PDE after CL + 9. Other rank RD after 8 + tRTRS and WR after tRTW + tRTRS.
    * - WR
-     - Bank PRE after CWL + 8 + tWR. Group RD after CWL + 8 + tWTR_L and WR after tCCD_L_WR. Same rank RD after CWL + 8 + tWTR_S and WR after tCCD_S. Other rank WR after 8 + tRTRS, and RD after CWL + 8 + tRTRS − CL, but not less than 8.
+     - Bank PRE after CWL + 8 + tWR. Group RD after CWL + 8 + tWTR_L and WR after tCCD_L_WR. Same rank RD after CWL + 8 + tWTR_S, WR after tCCD_S and PDE after CWL + 9 + tWR. Other rank WR after 8 + tRTRS, and RD after CWL + 8 + tRTRS − CL, but not less than 8.
    * - CAS with AP
      - Bank closed, ACT after the PRE point plus tRP.
    * - PRE, PREab
@@ -534,7 +539,7 @@ Write data ends CWL + 8 nCK after a WR, and the write-related constraints count 
    * - MRW, MPC
      - Rank blocked for tMRD, or tZQLAT after a ZQ latch (one slot otherwise).
    * - MRR
-     - Rank blocked for tMRR, and the data bus counters of both ranks updated as for a RD.
+     - Rank blocked for tMRR, and the data bus and PDE counters updated as for a RD.
    * - PDE, SRE, PDX, SRX
      - Rank asleep with exit after tPD, then any command after tXP or tXS.
 
