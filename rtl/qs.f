@@ -22,6 +22,7 @@ rtl/subch/qs_sch_pick.sv
 rtl/subch/qs_scheduler.sv
 rtl/subch/qs_te_place.sv
 rtl/subch/qs_te_bank.sv
+rtl/subch/qs_te_group.sv
 rtl/subch/qs_timing_engine.sv
 rtl/subch/qs_refresh_rh.sv
 rtl/subch/qs_init_power.sv

@@ -55,6 +55,19 @@ package qs_te_pkg;
     logic [TE_T_W-1:0]     maint_act;
   } qs_te_bank_upd_t;
 
+  // group values of the next cycle, taken when a placed pick is in the group
+  typedef struct packed {
+    logic [TE_T_W-1:0] act;
+    logic [TE_T_W-1:0] rd;
+    logic [TE_T_W-1:0] wr;
+  } qs_te_group_upd_t;
+
+  typedef struct packed {
+    logic act;
+    logic cas;
+    logic cas_wr;
+  } qs_te_group_hit_t;
+
   // commands of one bank in one cycle, decoded from the placed picks
   typedef struct packed {
     logic act;

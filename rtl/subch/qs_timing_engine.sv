@@ -99,14 +99,13 @@ module qs_timing_engine
     t_xs = TE_T_W'(cfg.timing.xs);
     t_pd = TE_T_W'(cfg.timing.pd);
     t_rd_pde = TE_T_W'(cfg.timing.cl) + TE_T_W'(NUM_SLOTS + 1);
-    t_wr_pde = t_wr_rec + TE_T_W'(1);
+    t_wr_pde = t_wr_rec + TE_T_W'(1'b1);
   end
 
   // state
   qs_te_bank_t  [ NUM_BANKS-1:0] bank_q;
   logic         [ NUM_BANKS-1:0] bank_idle_d;
   qs_te_group_t [NUM_GROUPS-1:0] group_q;
-  qs_te_group_t [NUM_GROUPS-1:0] group_d;
   qs_te_rank_t  [ NUM_RANKS-1:0] rank_q;
   qs_te_rank_t  [ NUM_RANKS-1:0] rank_d;
   logic                          spill_q;
@@ -432,57 +431,56 @@ module qs_timing_engine
   assign maint_preab = placed[TE_REQ_MAINT] && (maint_req.cmd == CMD_PREAB);
   assign maint_refsb = placed[TE_REQ_MAINT] && (maint_req.cmd inside {CMD_REFSB, CMD_RFMSB});
 
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    localparam logic [RANK_W-1:0] RANK = RANK_W'(b / BANKS_PER_RANK);
-    localparam logic [BA_W-1:0] BA = BA_W'(b % NUM_BA);
-    localparam logic [BANK_W-1:0] BANK = BANK_W'(b);
+  qs_te_group_upd_t group_upd;
 
-    qs_te_bank_hit_t hit;
-
-    always_comb begin
-      hit.act = placed[TE_REQ_ACT] && (req_bank[TE_REQ_ACT] == BANK);
-      hit.cas = placed[TE_REQ_CAS] && (req_bank[TE_REQ_CAS] == BANK);
-      hit.cas_ap = cas_req.ap;
-      hit.pre = placed[TE_REQ_PRE] && (req_bank[TE_REQ_PRE] == BANK);
-      hit.preab = maint_preab && (maint_req.rank == RANK);
-      hit.refsb = maint_refsb && (maint_req.rank == RANK) && (maint_req.ba == BA);
-    end
-
-    qs_te_bank u_bank (
-        .clk   (clk),
-        .rst_n (rst_n),
-        .hit   (hit),
-        .upd   (bank_upd),
-        .bank_q(bank_q[b]),
-        .idle_d(bank_idle_d[b])
-    );
-
-    assign te_cq_bank_open[b] = bank_q[b].open;
-    assign te_cq_open_row[b]  = bank_q[b].row;
+  always_comb begin
+    group_upd.act = te_after(slot[TE_REQ_ACT], t_rrd_l);
+    if (cas_req.cmd == CMD_RD) group_upd.rd = te_after(slot[TE_REQ_CAS], t_ccd_l);
+    else group_upd.rd = te_after(slot[TE_REQ_CAS], t_wtr_l);
+    group_upd.wr = te_after(slot[TE_REQ_CAS], t_ccd_l_wr);
   end
 
-  // bank groups
+  // one module per bank group, so synthesis maps the bank logic once
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+    localparam logic [GROUP_W-1:0] GROUP = GROUP_W'(g);
+    localparam logic [RANK_W-1:0] RANK = RANK_W'(g / NUM_BG);
+
+    qs_te_bank_hit_t  [NUM_BA-1:0] bank_hit;
+    qs_te_group_hit_t              group_hit;
+
+    always_comb begin
+      for (int unsigned a = 0; a < NUM_BA; a++) begin
+        logic [BANK_W-1:0] bank;
+        bank = {GROUP, BA_W'(a)};
+        bank_hit[a].act = placed[TE_REQ_ACT] && (req_bank[TE_REQ_ACT] == bank);
+        bank_hit[a].cas = placed[TE_REQ_CAS] && (req_bank[TE_REQ_CAS] == bank);
+        bank_hit[a].cas_ap = cas_req.ap;
+        bank_hit[a].pre = placed[TE_REQ_PRE] && (req_bank[TE_REQ_PRE] == bank);
+        bank_hit[a].preab = maint_preab && (maint_req.rank == RANK);
+        bank_hit[a].refsb = maint_refsb && (maint_req.rank == RANK) && (maint_req.ba == BA_W'(a));
+      end
+      group_hit.act = placed[TE_REQ_ACT] && (req_group[TE_REQ_ACT] == GROUP);
+      group_hit.cas = placed[TE_REQ_CAS] && (req_group[TE_REQ_CAS] == GROUP);
+      group_hit.cas_wr = cas_req.cmd == CMD_WR;
+    end
+
+    qs_te_group u_group (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .bank_hit   (bank_hit),
+        .bank_upd   (bank_upd),
+        .group_hit  (group_hit),
+        .group_upd  (group_upd),
+        .bank_q     (bank_q[g*NUM_BA+:NUM_BA]),
+        .bank_idle_d(bank_idle_d[g*NUM_BA+:NUM_BA]),
+        .group_q    (group_q[g])
+    );
+  end
+
   always_comb begin
-    logic [TE_T_W-1:0] act_term;
-    logic [TE_T_W-1:0] rd_term;
-    logic [TE_T_W-1:0] wr_term;
-
-    act_term = te_after(slot[TE_REQ_ACT], t_rrd_l);
-    if (cas_req.cmd == CMD_RD) rd_term = te_after(slot[TE_REQ_CAS], t_ccd_l);
-    else rd_term = te_after(slot[TE_REQ_CAS], t_wtr_l);
-    wr_term = te_after(slot[TE_REQ_CAS], t_ccd_l_wr);
-
-    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      logic act_hit;
-      logic cas_hit;
-      act_hit = placed[TE_REQ_ACT] && (req_group[TE_REQ_ACT] == GROUP_W'(g));
-      cas_hit = placed[TE_REQ_CAS] && (req_group[TE_REQ_CAS] == GROUP_W'(g));
-      group_d[g].act =
-          TE_SHORT_W'(te_max(te_next_cycle(TE_T_W'(group_q[g].act)), act_hit ? act_term : '0));
-      group_d[g].rd =
-          TE_MID_W'(te_max(te_next_cycle(TE_T_W'(group_q[g].rd)), cas_hit ? rd_term : '0));
-      group_d[g].wr = TE_SHORT_W'(te_max(te_next_cycle(TE_T_W'(group_q[g].wr)),
-                                         (cas_hit && cas_req.cmd == CMD_WR) ? wr_term : '0));
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      te_cq_bank_open[b] = bank_q[b].open;
+      te_cq_open_row[b]  = bank_q[b].row;
     end
   end
 
@@ -659,13 +657,11 @@ module qs_timing_engine
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_q <= '0;
       rank_q <= '0;
       spill_q <= 1'b0;
       te_phy_slots <= '0;
       te_all_idle <= 1'b1;
     end else begin
-      group_q <= group_d;
       rank_q <= rank_d;
       spill_q <= spill_d;
       te_phy_slots <= slots_d;
