@@ -543,7 +543,7 @@ Write data ends CWL + 8 nCK after a WR, and the write-related constraints count 
    * - PDE, SRE, PDX, SRX
      - Rank asleep with exit after tPD, then any command after tXP or tXS.
 
-Every register computes its own next value from a decode of the placed picks that address it, so no array is written through a variable index. A bank (``qs_te_bank``) sees at most one of the CAS, ACT and PRE picks, because of the rule above, and at most one maintenance command after it. Its ``act`` counter takes the maximum of its own count and the one term those commands give. The only bank with two terms is one that receives an ACT and then a PREab in the same cycle, and that term is formed once for the whole engine. The group and rank counters take the maximum of their own count and the few placed commands of their group or rank. Each term (a placed slot plus a programmed value, moved to the next cycle) is formed once and shared by every register that may take it. The precharge point of a CAS is the larger of its bank's ``pre`` count and the CAS slot plus tRTP or write recovery.
+Every register computes its own next value from a decode of the placed picks that address it, so no array is written through a variable index. A bank (``qs_te_bank``) sees at most one of the CAS, ACT and PRE picks, because of the rule above, and at most one maintenance command after it. Its ``act`` counter takes the maximum of its own count and the one term those commands give. The only bank with two terms is one that receives an ACT and then a PREab in the same cycle, and that term is formed once for the whole engine. The group and rank counters take the maximum of their own count and the few placed commands of their group or rank. The four banks of a bank group and the group counters sit in one ``qs_te_group`` instance, which synthesis keeps as its own block. Each term (a placed slot plus a programmed value, moved to the next cycle) is formed once and shared by every register that may take it. The precharge point of a CAS is the larger of its bank's ``pre`` count and the CAS slot plus tRTP or write recovery.
 
 The path from ``sch_te_req`` through the mask selection and the four placements to ``te_sch_placed`` and to the registers is the issue loop of the scheduler and timing engine. Everything that depends only on registers (masks, hints, whole-rank bounds, the gap tables of the same-cycle rules) is computed in parallel with the scheduler's stage two.
 
