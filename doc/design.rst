@@ -552,7 +552,7 @@ The path from ``sch_te_req`` through the mask selection and the four placements 
 Outputs
 ~~~~~~~
 
-The per-bank hints ``te_sch_*_rdy`` are set when the command is legal by history at some slot of the next cycle and the rank is awake, because stage one of the scheduler uses them one cycle ahead. A hint is the AND of the hint bits of the counters that bound the command. The placed records go out registered as ``te_phy_slots``. The bank table is registered with the state, and ``te_all_idle`` (every bank closed, and every bank ``act`` and rank ``any`` counter at zero) is formed from those registers alone.
+The per-bank hints ``te_sch_*_rdy`` are set when the command is legal by history at some slot of the next cycle and the rank is awake, because stage one of the scheduler uses them one cycle ahead. A hint is the AND of the hint bits of the counters that bound the command. The placed records go out registered as ``te_phy_slots``. The bank table is registered with the state, and ``te_all_idle`` (every bank closed and no rank or bank ACT timer running) is formed from those registers alone.
 
 The PHY read latency setting is not used here, because read data is matched by its valid phases.
 
