@@ -543,16 +543,14 @@ Write data ends CWL + 8 nCK after a WR, and the write-related constraints count 
    * - PDE, SRE, PDX, SRX
      - Rank asleep with exit after tPD, then any command after tXP or tXS.
 
-Every register computes its own next value from a decode of the placed picks that address it, so no array is written through a variable index. A bank (``qs_te_bank``) sees at most one of the CAS, ACT and PRE picks, because of the rule above, and at most one maintenance command after it. An ACT, a same-bank refresh, or an ACT followed by a PREab writes the bank's ``act`` counter directly, because the counter is already at or before the slot of the command. A CAS with auto-precharge takes the value formed once for the CAS bank, which is the larger of that bank's ``act`` count, its ``pre`` count plus tRP and the CAS slot plus tRTP or write recovery plus tRP. A PRE or a PREab keeps the larger of the bank's own count and the slot plus tRP. The four banks of a bank group and the group counters sit in one ``qs_te_group`` instance, which synthesis keeps as its own block. The group and rank counters take the larger of their own count and the one or two placed commands of their group or rank.
-
-Where a counter is compared with a placed slot plus a gap, the gap is subtracted from the counter before the slot is known, so only a 3-bit compare and a 3-bit add wait for the placement. The cycle part of the slot plus gap comes from the gap, selected by the carry out of the slot part.
+Every register computes its own next value from a decode of the placed picks that address it, so no array is written through a variable index. A bank (``qs_te_bank``) sees at most one of the CAS, ACT and PRE picks, because of the rule above, and at most one maintenance command after it. Its ``act`` counter takes the maximum of its own count and the one term those commands give. The only bank with two terms is one that receives an ACT and then a PREab in the same cycle, and that term is formed once for the whole engine. The group and rank counters take the maximum of their own count and the few placed commands of their group or rank. The four banks of a bank group and the group counters sit in one ``qs_te_group`` instance, which synthesis keeps as its own block. Each term (a placed slot plus a programmed value, moved to the next cycle) is formed once and shared by every register that may take it. The precharge point of a CAS is the larger of its bank's ``pre`` count and the CAS slot plus tRTP or write recovery.
 
 The path from ``sch_te_req`` through the mask selection and the four placements to ``te_sch_placed`` and to the registers is the issue loop of the scheduler and timing engine. Everything that depends only on registers (masks, hints, whole-rank bounds, the gap tables of the same-cycle rules) is computed in parallel with the scheduler's stage two.
 
 Outputs
 ~~~~~~~
 
-The per-bank hints ``te_sch_*_rdy`` are set when the command is legal by history at some slot of the next cycle and the rank is awake, because stage one of the scheduler uses them one cycle ahead. A hint is the AND of the hint bits of the counters that bound the command. The placed records go out registered as ``te_phy_slots``. The bank table is registered with the state, and ``te_all_idle`` (every bank closed and no rank or bank ACT timer running) is formed from those registers alone.
+The per-bank hints ``te_sch_*_rdy`` are set when the command is legal by history at some slot of the next cycle and the rank is awake, because stage one of the scheduler uses them one cycle ahead. A hint is the AND of the hint bits of the counters that bound the command. The placed records go out registered as ``te_phy_slots``. The bank table and ``te_all_idle`` (every bank closed and no rank or bank timer running) are registered with the state.
 
 The PHY read latency setting is not used here, because read data is matched by its valid phases.
 
