@@ -10,6 +10,7 @@ module qs_te_group
     input  qs_te_group_hit_t              group_hit,
     input  qs_te_group_upd_t              group_upd,
     output qs_te_bank_t      [NUM_BA-1:0] bank_q,
+    output logic             [NUM_BA-1:0] bank_idle_d,
     output qs_te_group_t                  group_q
 );
 
@@ -21,24 +22,22 @@ module qs_te_group
         .rst_n (rst_n),
         .hit   (bank_hit[a]),
         .upd   (bank_upd),
-        .bank_q(bank_q[a])
+        .bank_q(bank_q[a]),
+        .idle_d(bank_idle_d[a])
     );
   end
 
   always_comb begin
-    group_d.act = TE_SHORT_W'(te_next_cycle(TE_T_W'(group_q.act)));
-    group_d.rd  = TE_MID_W'(te_next_cycle(TE_T_W'(group_q.rd)));
-    group_d.wr  = TE_SHORT_W'(te_next_cycle(TE_T_W'(group_q.wr)));
-    if (group_hit.act) begin
-      group_d.act =
-          TE_SHORT_W'(te_max_after(TE_T_W'(group_q.act), group_upd.act_slot, group_upd.act));
-    end
-    if (group_hit.cas) begin
-      group_d.rd = TE_MID_W'(te_max_after(TE_T_W'(group_q.rd), group_upd.cas_slot, group_upd.rd));
-    end
-    if (group_hit.cas && group_hit.cas_wr) begin
-      group_d.wr = TE_SHORT_W'(te_max_after(TE_T_W'(group_q.wr), group_upd.cas_slot, group_upd.wr));
-    end
+    logic [TE_T_W-1:0] act_term;
+    logic [TE_T_W-1:0] rd_term;
+    logic [TE_T_W-1:0] wr_term;
+
+    act_term = group_hit.act ? group_upd.act : '0;
+    rd_term = group_hit.cas ? group_upd.rd : '0;
+    wr_term = (group_hit.cas && group_hit.cas_wr) ? group_upd.wr : '0;
+    group_d.act = TE_SHORT_W'(te_max(te_next_cycle(TE_T_W'(group_q.act)), act_term));
+    group_d.rd = TE_MID_W'(te_max(te_next_cycle(TE_T_W'(group_q.rd)), rd_term));
+    group_d.wr = TE_SHORT_W'(te_max(te_next_cycle(TE_T_W'(group_q.wr)), wr_term));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -51,16 +51,12 @@ package qs_te_pkg;
     logic [TE_T_W-1:0]     act_closed;
     logic [TE_MID_W-1:0]   cas_pre;
     logic [TE_T_W-1:0]     cas_act;
-    logic [SLOT_W-1:0]     pre_slot;
-    logic [SLOT_W-1:0]     maint_slot;
-    logic [TE_T_W-1:0]     rp;
+    logic [TE_T_W-1:0]     pre_act;
     logic [TE_T_W-1:0]     maint_act;
   } qs_te_bank_upd_t;
 
-  // gaps and slots the placed picks give the group counters
+  // group values of the next cycle, taken when a placed pick is in the group
   typedef struct packed {
-    logic [SLOT_W-1:0] act_slot;
-    logic [SLOT_W-1:0] cas_slot;
     logic [TE_T_W-1:0] act;
     logic [TE_T_W-1:0] rd;
     logic [TE_T_W-1:0] wr;
@@ -107,19 +103,6 @@ package qs_te_pkg;
     end
     if (cycles == '0 || (cycles == TE_CYCLE_ONE && low[SLOT_W-1:0] == '0)) return '0;
     return {cycles - TE_CYCLE_ONE, low[SLOT_W-1:0]};
-  endfunction
-
-  // the later of a count and a placed slot plus gap, moved to the next cycle. The count is
-  // compared with the gap taken off, so only a 3-bit compare waits for the slot.
-  function automatic logic [TE_T_W-1:0] te_max_after(
-      logic [TE_T_W-1:0] value, logic [SLOT_W-1:0] slot, logic [TE_T_W-1:0] gap);
-    logic [TE_T_W:0] lead;
-    logic later;
-    lead = {1'b0, value} - {1'b0, gap};
-    if (lead[TE_T_W]) later = 1'b0;
-    else if (lead[TE_T_W-1:SLOT_W] != '0) later = 1'b1;
-    else later = lead[SLOT_W-1:0] > slot;
-    return later ? te_next_cycle(value) : te_after(slot, gap);
   endfunction
 
   // slots of this cycle at or after the value

@@ -104,6 +104,7 @@ module qs_timing_engine
 
   // state
   qs_te_bank_t  [ NUM_BANKS-1:0] bank_q;
+  logic         [ NUM_BANKS-1:0] bank_idle_d;
   qs_te_group_t [NUM_GROUPS-1:0] group_q;
   qs_te_rank_t  [ NUM_RANKS-1:0] rank_q;
   qs_te_rank_t  [ NUM_RANKS-1:0] rank_d;
@@ -240,17 +241,6 @@ module qs_timing_engine
     end
   end
 
-  // bank-indexed reads are AND-OR over a one-hot decode, which keeps the index fanout low
-  logic [TE_REQ_MAINT-1:0][NUM_BANKS-1:0] req_bank_onehot;
-
-  always_comb begin
-    for (int unsigned k = 0; k < TE_REQ_MAINT; k++) begin
-      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        req_bank_onehot[k][b] = req_bank[k] == BANK_W'(b);
-      end
-    end
-  end
-
   // the placement reads only the address and kind of each pick
   /* verilator lint_off UNUSEDSIGNAL */
   qs_dfi_cmd_t cas_req;
@@ -277,9 +267,9 @@ module qs_timing_engine
       cas_row_hit[b] = bank_q[b].open && (bank_q[b].row == cas_req.row);
     end
     cas_kind   = (cas_req.cmd == CMD_RD) || (cas_req.cmd == CMD_WR);
-    cas_open   = |(cas_row_hit & req_bank_onehot[TE_REQ_CAS]);
-    act_open   = |(te_cq_bank_open & req_bank_onehot[TE_REQ_ACT]);
-    pre_open   = |(te_cq_bank_open & req_bank_onehot[TE_REQ_PRE]);
+    cas_open   = cas_row_hit[req_bank[TE_REQ_CAS]];
+    act_open   = bank_q[req_bank[TE_REQ_ACT]].open;
+    pre_open   = bank_q[req_bank[TE_REQ_PRE]].open;
 
     maint_ok   = 1'b1;
     maint_need = rank_any_mask[maint_req.rank];
@@ -319,25 +309,16 @@ module qs_timing_engine
     legal_kind[TE_REQ_PRE] = legal[TE_REQ_PRE] && (pre_req.cmd == CMD_PRE) && pre_open;
     legal_kind[TE_REQ_MAINT] = legal[TE_REQ_MAINT] && maint_ok;
 
-    need[TE_REQ_CAS] = '0;
-    need[TE_REQ_ACT] = '0;
-    need[TE_REQ_PRE] = '0;
-    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-      if (req_bank_onehot[TE_REQ_CAS][b]) need[TE_REQ_CAS] |= bank_cas_mask[b];
-      if (req_bank_onehot[TE_REQ_ACT][b]) need[TE_REQ_ACT] |= bank_act_mask[b];
-      if (req_bank_onehot[TE_REQ_PRE][b]) need[TE_REQ_PRE] |= bank_pre_mask[b];
-    end
-
-    need[TE_REQ_CAS] &= rank_any_mask[cas_req.rank];
+    need[TE_REQ_CAS] = bank_cas_mask[req_bank[TE_REQ_CAS]] & rank_any_mask[cas_req.rank];
     if (cas_req.cmd == CMD_WR) begin
       need[TE_REQ_CAS] &= group_wr_mask[req_group[TE_REQ_CAS]] & rank_wr_mask[cas_req.rank];
     end else begin
       need[TE_REQ_CAS] &= group_rd_mask[req_group[TE_REQ_CAS]] & rank_rd_mask[cas_req.rank];
     end
-    need[TE_REQ_ACT] &= group_act_mask[req_group[TE_REQ_ACT]] &
+    need[TE_REQ_ACT] = bank_act_mask[req_bank[TE_REQ_ACT]] & group_act_mask[req_group[TE_REQ_ACT]] &
                        rank_act_mask[act_req.rank] & rank_any_mask[act_req.rank] &
                        rank_faw_mask[act_req.rank];
-    need[TE_REQ_PRE] &= rank_any_mask[pre_req.rank];
+    need[TE_REQ_PRE] = bank_pre_mask[req_bank[TE_REQ_PRE]] & rank_any_mask[pre_req.rank];
     need[TE_REQ_MAINT] = maint_need;
   end
 
@@ -415,49 +396,31 @@ module qs_timing_engine
   logic            [TE_NUM_REQ-1:0][SLOT_W-1:0] slot;
   logic            [    TE_T_W-1:0]             cas_gap;
   logic            [    TE_T_W-1:0]             cas_bank_pre;
-  logic            [    TE_T_W-1:0]             cas_bank_act;
   logic            [    TE_T_W-1:0]             maint_bank_gap;
-  logic            [      TE_T_W:0]             rc_lead;
-  logic            [      SLOT_W:0]             maint_lag;
   qs_te_bank_upd_t                              bank_upd;
 
   always_comb begin
     for (int unsigned k = 0; k < TE_NUM_REQ; k++) slot[k] = te_encode(placed_onehot[k]);
 
     cas_gap = (cas_req.cmd == CMD_RD) ? t_rtp : t_wr_rec;
-    cas_bank_pre = '0;
-    cas_bank_act = '0;
-    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-      if (req_bank_onehot[TE_REQ_CAS][b]) begin
-        cas_bank_pre |= TE_T_W'(bank_q[b].pre);
-        cas_bank_act |= bank_q[b].act;
-      end
-    end
+    cas_bank_pre = TE_T_W'(bank_q[req_bank[TE_REQ_CAS]].pre);
 
     if (maint_req.cmd == CMD_PREAB) maint_bank_gap = t_rp;
     else if (maint_req.cmd == CMD_REFSB) maint_bank_gap = t_rfcsb;
     else maint_bank_gap = t_rfmsb;
 
-    // an ACT then a PREab to one bank keeps the later of tRC and tRP, decided on the slot gap
-    rc_lead = {1'b0, t_rc} - {1'b0, t_rp};
-    maint_lag = {1'b0, slot[TE_REQ_MAINT]} - {1'b0, slot[TE_REQ_ACT]};
-
     bank_upd.act_row = act_req.row;
     bank_upd.act_cas = TE_SHORT_W'(te_after(slot[TE_REQ_ACT], t_rcd));
     bank_upd.act_pre = TE_MID_W'(te_after(slot[TE_REQ_ACT], t_ras));
     bank_upd.act_act = te_after(slot[TE_REQ_ACT], t_rc);
-    if ($signed(rc_lead) > $signed({{(TE_T_W - SLOT_W) {maint_lag[SLOT_W]}}, maint_lag})) begin
-      bank_upd.act_closed = te_after(slot[TE_REQ_ACT], t_rc);
-    end else begin
-      bank_upd.act_closed = te_after(slot[TE_REQ_MAINT], t_rp);
-    end
+    bank_upd.act_closed =
+        te_max(te_after(slot[TE_REQ_ACT], t_rc), te_after(slot[TE_REQ_MAINT], t_rp));
     // the cas closes its row at the later of the bank's pre count and its own gap
-    bank_upd.cas_pre = TE_MID_W'(te_max_after(cas_bank_pre, slot[TE_REQ_CAS], cas_gap));
+    bank_upd.cas_pre =
+        TE_MID_W'(te_max(te_next_cycle(cas_bank_pre), te_after(slot[TE_REQ_CAS], cas_gap)));
     bank_upd.cas_act =
-        te_max_after(te_max(cas_bank_act, cas_bank_pre + t_rp), slot[TE_REQ_CAS], cas_gap + t_rp);
-    bank_upd.pre_slot = slot[TE_REQ_PRE];
-    bank_upd.maint_slot = slot[TE_REQ_MAINT];
-    bank_upd.rp = t_rp;
+        te_max(te_next_cycle(cas_bank_pre + t_rp), te_after(slot[TE_REQ_CAS], cas_gap + t_rp));
+    bank_upd.pre_act = te_after(slot[TE_REQ_PRE], t_rp);
     bank_upd.maint_act = te_after(slot[TE_REQ_MAINT], maint_bank_gap);
   end
 
@@ -471,11 +434,10 @@ module qs_timing_engine
   qs_te_group_upd_t group_upd;
 
   always_comb begin
-    group_upd.act_slot = slot[TE_REQ_ACT];
-    group_upd.cas_slot = slot[TE_REQ_CAS];
-    group_upd.act = t_rrd_l;
-    group_upd.rd = (cas_req.cmd == CMD_RD) ? t_ccd_l : t_wtr_l;
-    group_upd.wr = t_ccd_l_wr;
+    group_upd.act = te_after(slot[TE_REQ_ACT], t_rrd_l);
+    if (cas_req.cmd == CMD_RD) group_upd.rd = te_after(slot[TE_REQ_CAS], t_ccd_l);
+    else group_upd.rd = te_after(slot[TE_REQ_CAS], t_wtr_l);
+    group_upd.wr = te_after(slot[TE_REQ_CAS], t_ccd_l_wr);
   end
 
   // one module per bank group, so synthesis maps the bank logic once
@@ -490,10 +452,10 @@ module qs_timing_engine
       for (int unsigned a = 0; a < NUM_BA; a++) begin
         logic [BANK_W-1:0] bank;
         bank = {GROUP, BA_W'(a)};
-        bank_hit[a].act = placed[TE_REQ_ACT] && req_bank_onehot[TE_REQ_ACT][bank];
-        bank_hit[a].cas = placed[TE_REQ_CAS] && req_bank_onehot[TE_REQ_CAS][bank];
+        bank_hit[a].act = placed[TE_REQ_ACT] && (req_bank[TE_REQ_ACT] == bank);
+        bank_hit[a].cas = placed[TE_REQ_CAS] && (req_bank[TE_REQ_CAS] == bank);
         bank_hit[a].cas_ap = cas_req.ap;
-        bank_hit[a].pre = placed[TE_REQ_PRE] && req_bank_onehot[TE_REQ_PRE][bank];
+        bank_hit[a].pre = placed[TE_REQ_PRE] && (req_bank[TE_REQ_PRE] == bank);
         bank_hit[a].preab = maint_preab && (maint_req.rank == RANK);
         bank_hit[a].refsb = maint_refsb && (maint_req.rank == RANK) && (maint_req.ba == BA_W'(a));
       end
@@ -503,14 +465,15 @@ module qs_timing_engine
     end
 
     qs_te_group u_group (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .bank_hit (bank_hit),
-        .bank_upd (bank_upd),
-        .group_hit(group_hit),
-        .group_upd(group_upd),
-        .bank_q   (bank_q[g*NUM_BA+:NUM_BA]),
-        .group_q  (group_q[g])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .bank_hit   (bank_hit),
+        .bank_upd   (bank_upd),
+        .group_hit  (group_hit),
+        .group_upd  (group_upd),
+        .bank_q     (bank_q[g*NUM_BA+:NUM_BA]),
+        .bank_idle_d(bank_idle_d[g*NUM_BA+:NUM_BA]),
+        .group_q    (group_q[g])
     );
   end
 
@@ -544,43 +507,56 @@ module qs_timing_engine
   end
 
   always_comb begin
+    logic [    TE_T_W-1:0] rrd_term;
+    logic [    TE_T_W-1:0] refsbrd_term;
     logic [TE_SHORT_W-1:0] faw_term;
+    logic [    TE_T_W-1:0] any_term;
     logic [TE_SHORT_W-1:0] exit_term;
     logic [    TE_T_W-1:0] rd_same;
     logic [    TE_T_W-1:0] wr_same;
     logic [    TE_T_W-1:0] rd_other;
     logic [    TE_T_W-1:0] wr_other;
+    logic [    TE_T_W-1:0] mrr_rd_same;
+    logic [    TE_T_W-1:0] mrr_wr_same;
+    logic [    TE_T_W-1:0] mrr_rd_other;
+    logic [    TE_T_W-1:0] mrr_wr_other;
     logic                  mrr_hit;
-    logic                  refsb_hit;
     logic [    TE_T_W-1:0] cas_pde;
+    logic [    TE_T_W-1:0] mrr_pde;
 
-    faw_term  = TE_SHORT_W'(te_after(slot[TE_REQ_ACT], t_faw));
+    rrd_term = te_after(slot[TE_REQ_ACT], t_rrd_s);
+    faw_term = TE_SHORT_W'(te_after(slot[TE_REQ_ACT], t_faw));
+    refsbrd_term = te_after(slot[TE_REQ_MAINT], t_refsbrd);
+    any_term = te_after(slot[TE_REQ_MAINT], maint_any_gap);
     exit_term = TE_SHORT_W'(te_after(slot[TE_REQ_MAINT], t_pd));
     if (cas_req.cmd == CMD_RD) begin
-      rd_same  = t_ccd_s;
-      wr_same  = t_rtw;
-      rd_other = t_burst_rank;
-      wr_other = t_rtw_rank;
-      cas_pde  = t_rd_pde;
+      rd_same  = te_after(slot[TE_REQ_CAS], t_ccd_s);
+      wr_same  = te_after(slot[TE_REQ_CAS], t_rtw);
+      rd_other = te_after(slot[TE_REQ_CAS], t_burst_rank);
+      wr_other = te_after(slot[TE_REQ_CAS], t_rtw_rank);
     end else begin
-      rd_same  = t_wtr_s;
-      wr_same  = t_ccd_s;
-      rd_other = t_wtr_rank;
-      wr_other = t_burst_rank;
-      cas_pde  = t_wr_pde;
+      rd_same  = te_after(slot[TE_REQ_CAS], t_wtr_s);
+      wr_same  = te_after(slot[TE_REQ_CAS], t_ccd_s);
+      rd_other = te_after(slot[TE_REQ_CAS], t_wtr_rank);
+      wr_other = te_after(slot[TE_REQ_CAS], t_burst_rank);
     end
-    mrr_hit   = placed[TE_REQ_MAINT] && (maint_req.cmd == CMD_MRR);
-    refsb_hit = placed[TE_REQ_MAINT] && (maint_req.cmd inside {CMD_REFSB, CMD_RFMSB});
 
-    // a same-rank ACT and same-bank refresh never share a cycle, a CAS and an MRR can
+    cas_pde = te_after(slot[TE_REQ_CAS], (cas_req.cmd == CMD_RD) ? t_rd_pde : t_wr_pde);
+    mrr_pde = te_after(slot[TE_REQ_MAINT], t_rd_pde);
+
+    mrr_hit = placed[TE_REQ_MAINT] && (maint_req.cmd == CMD_MRR);
+    mrr_rd_same = te_after(slot[TE_REQ_MAINT], t_ccd_s);
+    mrr_wr_same = te_after(slot[TE_REQ_MAINT], t_rtw);
+    mrr_rd_other = te_after(slot[TE_REQ_MAINT], t_burst_rank);
+    mrr_wr_other = te_after(slot[TE_REQ_MAINT], t_rtw_rank);
+
     for (int unsigned r = 0; r < NUM_RANKS; r++) begin
       logic act_hit;
       logic cas_hit;
       logic cas_same;
       logic maint_hit;
-      logic mrr_same;
-      logic [TE_SHORT_W-1:0] act_next;
-      logic [TE_SHORT_W-1:0] sb_next;
+      logic [TE_T_W-1:0] act_next;
+      logic [TE_T_W-1:0] sb_next;
       logic [TE_T_W-1:0] rd_next;
       logic [TE_T_W-1:0] wr_next;
       logic [TE_T_W-1:0] any_next;
@@ -590,47 +566,44 @@ module qs_timing_engine
       cas_hit   = placed[TE_REQ_CAS];
       cas_same  = cas_req.rank == RANK_W'(r);
       maint_hit = placed[TE_REQ_MAINT] && (maint_req.rank == RANK_W'(r));
-      mrr_same  = maint_req.rank == RANK_W'(r);
 
-      act_next  = TE_SHORT_W'(te_next_cycle(TE_T_W'(rank_q[r].act)));
-      sb_next   = TE_SHORT_W'(te_next_cycle(TE_T_W'(rank_q[r].sb)));
-      if (act_hit) begin
-        act_next = TE_SHORT_W'(te_max_after(TE_T_W'(rank_q[r].act), slot[TE_REQ_ACT], t_rrd_s));
-      end else if (refsb_hit && maint_hit) begin
-        act_next = TE_SHORT_W'(te_max_after(TE_T_W'(rank_q[r].act), slot[TE_REQ_MAINT], t_refsbrd));
-      end
-      if (refsb_hit && maint_hit) begin
-        sb_next = TE_SHORT_W'(te_max_after(TE_T_W'(rank_q[r].sb), slot[TE_REQ_MAINT], t_refsbrd));
+      act_next  = te_next_cycle(TE_T_W'(rank_q[r].act));
+      sb_next   = te_next_cycle(TE_T_W'(rank_q[r].sb));
+      if (act_hit) act_next = te_max(act_next, rrd_term);
+      if (maint_hit && maint_req.cmd inside {CMD_REFSB, CMD_RFMSB}) begin
+        act_next = te_max(act_next, refsbrd_term);
+        sb_next  = te_max(sb_next, refsbrd_term);
       end
 
-      rd_next  = te_next_cycle(TE_T_W'(rank_q[r].rd));
-      wr_next  = te_next_cycle(TE_T_W'(rank_q[r].wr));
-      pde_next = te_next_cycle(TE_T_W'(rank_q[r].pde));
-      if (cas_hit) begin
-        rd_next =
-            te_max_after(TE_T_W'(rank_q[r].rd), slot[TE_REQ_CAS], cas_same ? rd_same : rd_other);
-        wr_next =
-            te_max_after(TE_T_W'(rank_q[r].wr), slot[TE_REQ_CAS], cas_same ? wr_same : wr_other);
-      end
+      rd_next = te_next_cycle(TE_T_W'(rank_q[r].rd));
+      wr_next = te_next_cycle(TE_T_W'(rank_q[r].wr));
       if (cas_hit && cas_same) begin
-        pde_next = te_max_after(TE_T_W'(rank_q[r].pde), slot[TE_REQ_CAS], cas_pde);
+        rd_next = te_max(rd_next, rd_same);
+        wr_next = te_max(wr_next, wr_same);
+      end else if (cas_hit) begin
+        rd_next = te_max(rd_next, rd_other);
+        wr_next = te_max(wr_next, wr_other);
       end
-      if (mrr_hit) begin
-        rd_next = te_max(rd_next, te_after(slot[TE_REQ_MAINT], mrr_same ? t_ccd_s : t_burst_rank));
-        wr_next = te_max(wr_next, te_after(slot[TE_REQ_MAINT], mrr_same ? t_rtw : t_rtw_rank));
+      if (mrr_hit && maint_req.rank == RANK_W'(r)) begin
+        rd_next = te_max(rd_next, mrr_rd_same);
+        wr_next = te_max(wr_next, mrr_wr_same);
+      end else if (mrr_hit) begin
+        rd_next = te_max(rd_next, mrr_rd_other);
+        wr_next = te_max(wr_next, mrr_wr_other);
       end
-      if (mrr_hit && mrr_same) pde_next = te_max(pde_next, te_after(slot[TE_REQ_MAINT], t_rd_pde));
+
+      pde_next = te_next_cycle(TE_T_W'(rank_q[r].pde));
+      if (cas_hit && cas_same) pde_next = te_max(pde_next, cas_pde);
+      if (mrr_hit && maint_req.rank == RANK_W'(r)) pde_next = te_max(pde_next, mrr_pde);
+      rank_d[r].pde = TE_MID_W'(pde_next);
 
       any_next = te_next_cycle(rank_q[r].any);
-      if (maint_hit && maint_any_hit) begin
-        any_next = te_max_after(rank_q[r].any, slot[TE_REQ_MAINT], maint_any_gap);
-      end
+      if (maint_hit && maint_any_hit) any_next = te_max(any_next, any_term);
 
-      rank_d[r].act = act_next;
-      rank_d[r].sb  = sb_next;
+      rank_d[r].act = TE_SHORT_W'(act_next);
+      rank_d[r].sb  = TE_SHORT_W'(sb_next);
       rank_d[r].rd  = TE_MID_W'(rd_next);
       rank_d[r].wr  = TE_MID_W'(wr_next);
-      rank_d[r].pde = TE_MID_W'(pde_next);
       rank_d[r].any = any_next;
 
       for (int unsigned i = 0; i < FAW_DEPTH; i++) begin
@@ -665,8 +638,9 @@ module qs_timing_engine
     end
   end
 
-  // placed records
+  // placed records and the idle flag
   qs_dfi_cmd_t [NUM_SLOTS-1:0] slots_d;
+  logic                        all_idle_d;
 
   always_comb begin
     slots_d = '0;
@@ -675,16 +649,9 @@ module qs_timing_engine
         if (placed_onehot[k][s]) slots_d[s] |= sch_te_req[k];
       end
     end
-  end
-
-  // the idle flag is formed from the registers, which hold the state after the last placement
-  always_comb begin
-    te_all_idle = 1'b1;
-    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-      if (bank_q[b].open || bank_q[b].act != '0) te_all_idle = 1'b0;
-    end
+    all_idle_d = &bank_idle_d;
     for (int unsigned r = 0; r < NUM_RANKS; r++) begin
-      if (rank_q[r].any != '0) te_all_idle = 1'b0;
+      if (rank_d[r].any != '0) all_idle_d = 1'b0;
     end
   end
 
@@ -693,10 +660,12 @@ module qs_timing_engine
       rank_q <= '0;
       spill_q <= 1'b0;
       te_phy_slots <= '0;
+      te_all_idle <= 1'b1;
     end else begin
       rank_q <= rank_d;
       spill_q <= spill_d;
       te_phy_slots <= slots_d;
+      te_all_idle <= all_idle_d;
     end
   end
 
