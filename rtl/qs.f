@@ -2,6 +2,7 @@ rtl/pkg/qs_pkg.sv
 rtl/host/qs_host_pkg.sv
 rtl/subch/qs_sch_pkg.sv
 rtl/qos/qs_qos_pkg.sv
+rtl/subch/qs_te_pkg.sv
 rtl/ecc/qs_ecc_tables_pkg.sv
 rtl/ecc/qs_ecc_pkg.sv
 rtl/ras/qs_ras_pkg.sv
@@ -26,6 +27,9 @@ rtl/regs/qs_regs.sv
 rtl/subch/qs_cmd_queue.sv
 rtl/subch/qs_sch_pick.sv
 rtl/subch/qs_scheduler.sv
+rtl/subch/qs_te_place.sv
+rtl/subch/qs_te_bank.sv
+rtl/subch/qs_te_group.sv
 rtl/subch/qs_timing_engine.sv
 rtl/subch/qs_rh_raa.sv
 rtl/subch/qs_rh_tracker.sv
