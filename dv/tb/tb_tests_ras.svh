@@ -178,9 +178,10 @@
     ras_stop = 1;
     wait_all_idle();
 
-    for (int s = 0; s < NUM_SC; s++) begin
+    for (int s = 0; s < NUM_SC; s++)
       $display("METRIC util_ecc_%s sc%0d before %0.3f unmarked %0.3f marked %0.3f ratio %0.3f target 0.50", tag, s,
                util_before[s], util_unmarked[s], util_after[s], util_after[s] / util_before[s]);
+    for (int s = 0; s < NUM_SC; s++) begin
       if (util_after[s] <= 0.5 * util_before[s])
         tb_fail($sformatf("utilization with a mark, sc%0d", s), $sformatf("more than half of %0.3f", util_before[s]),
                 $sformatf("%0.3f", util_after[s]));
@@ -241,8 +242,9 @@
         for (int k = 0; k < extra; k++) corrupt_symbol(line, others[k], nonzero_byte());
         if (extra == 5) ref_model.add_fault(line, tb_cycle());
 
-        $display("erasure plus %0d: line 0x%09h, marked device %0d, %s", extra, line, marked,
-                 (n % 2 == 1) ? "further errors in one device" : "further errors spread");
+        if (n % 2 == 1) $display("erasure plus %0d: line 0x%09h, marked device %0d, further errors in one device", extra,
+                                 line, marked);
+        else $display("erasure plus %0d: line 0x%09h, marked device %0d, further errors spread", extra, line, marked);
         read_line(port, line, r);
         port = (port + 1) % 4;
         if (extra <= 4 && r.groups[0].resp != RESP_OKAY)
