@@ -198,6 +198,32 @@ The bounds used by these tests follow from the code, not from the design:
 * The first read after self-refresh exit may take tXS plus tRFC1, each rounded up to cycles, plus the median idle latency of a closed-bank read measured in the same test, plus 24 cycles for the exit decision and command placement. With the performance set that is 240 cycles plus the idle latency.
 * A periodic ZQCAL start may come up to 300 cycles late, which covers a REFab in progress (tRFC1 is 107 cycles) and the closing of open banks after their last access.
 
+Each test was run once on seed 1 on the design as it stands. Only ecc_two_device_rate passes, and the others are listed in ``known_failures.txt``, because write-back, patrol scrub, automatic marking, erasure decoding with further errors and the power states are not built yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ecc_two_device_rate
+     - pass, 1600 of 1600 lines detected, none intact or miscorrected, against a bound of 1.5e-9
+   * - ecc_device_fail_midburst
+     - utilization 0.627 and 0.629 healthy, 0.129 and 0.161 with the failed device unmarked, 0.126 and 0.138 with it marked (sc0 and sc1), below half of the healthy figure
+   * - ecc_device_fail_automark
+     - no automatic mark within 40,000 cycles
+   * - ecc_erasure_plus4
+     - erasure alone corrected, erasure plus one further error answered SLVERR with RUSER
+   * - ras_stuck_cell_no_mark
+     - no mark from the stuck cell and DEV_CNT 2000 after 2000 reads, then no automatic mark of the failed second device
+   * - ras_patrol_scrub
+     - no scrub reads
+   * - ras_writeback_poison
+     - no write-back
+   * - pwr_sr_writes_pending
+     - 38 writes answered and 8 issued at SR_REQ, then no self-refresh entry
+   * - pwr_sr_idle, pwr_pd_bursty, pwr_zq_interval, pwr_reset_in_states
+     - no SRE, PDE or periodic ZQCAL start
+
 Some properties are not checked. Completion of a patrol-scrub sweep (SCRUB_STATUS.SWEEPS advancing) needs 2^28 scrub reads in the smallest configuration, which is far beyond the time of a test, so only its value before a sweep can finish is checked. The register map does not say whether SCRUB_INTERVAL counts per subchannel or for the controller, and ras_patrol_scrub reads it for the controller. RUSER is not checked in ecc_two_device_rate, because its lines are kept outside the reference model so that a miscorrection is counted instead of stopping the test. ecc_erasure_plus4 checks RUSER instead. The power rules of :doc:`interface` are not written yet, so the power tests check what :doc:`registers` describes (PWR_PD, PWR_SR, PWR_ZQ, CTRL.SR_REQ, STATUS.SR_ACTIVE, PWR_STATUS and interrupt causes 8 and 9) together with the JEDEC exit and calibration times.
 
 Cover points
