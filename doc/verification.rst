@@ -171,7 +171,7 @@ These tests live in ``tb_tests_ras.svh``. Faults are placed with the device mode
    * - ecc_erasure_plus4
      - One device of a rank is marked. Lines with all eight symbols of the marked device in error and zero to five further symbol errors, spread over the other devices or in one of them, six lines per count. Up to four further errors return OKAY and the data. Five give SLVERR with RUSER, interrupt cause 1 and an uncorrectable entry in ERR_LAST_INFO. The other rank, unmarked, still corrects a whole bad device.
    * - ecc_two_device_rate
-     - 1600 lines, outside the reference model, each with every symbol of two random devices in error and no mark. Reads are counted as detected (SLVERR), intact (OKAY, data equal) and miscorrected (OKAY, data wrong). None may be intact, and the miscorrected fraction must not exceed the bound below.
+     - 1600 lines, outside the reference model, each with every symbol of two random devices in error and no mark. Reads are counted as detected (SLVERR), intact (OKAY, data equal) and miscorrected (OKAY, data wrong). The lines are kept out of the reference model, so that a miscorrection is counted instead of stopping the test, and every SLVERR beat on the ports must carry RUSER. None may be intact, and the miscorrected fraction must not exceed the bound below.
    * - ras_stuck_cell_no_mark
      - AUTO_MARK with MARK_THRESHOLD 8 and MARK_ROWS 2, write-back off. One stuck bit in one line is read 2000 times. No MARK register becomes valid, cause 2 stays clear, and DEV_CNT of the device reaches at least 2000. Then a second device of the rank fails, 256 lines over 32 rows are read, and that device must be marked. Every line, the stuck one included, reads back correctly afterwards.
    * - ras_patrol_scrub
@@ -224,7 +224,7 @@ Each test was run once on seed 1 on the design as it stands. Only ecc_two_device
    * - pwr_sr_idle, pwr_pd_bursty, pwr_zq_interval, pwr_reset_in_states
      - no SRE, PDE or periodic ZQCAL start
 
-Some properties are not checked. Completion of a patrol-scrub sweep (SCRUB_STATUS.SWEEPS advancing) needs 2^28 scrub reads in the smallest configuration, which is far beyond the time of a test, so only its value before a sweep can finish is checked. The register map does not say whether SCRUB_INTERVAL counts per subchannel or for the controller, and ras_patrol_scrub reads it for the controller. RUSER is not checked in ecc_two_device_rate, because its lines are kept outside the reference model so that a miscorrection is counted instead of stopping the test. ecc_erasure_plus4 checks RUSER instead. The power rules of :doc:`interface` are not written yet, so the power tests check what :doc:`registers` describes (PWR_PD, PWR_SR, PWR_ZQ, CTRL.SR_REQ, STATUS.SR_ACTIVE, PWR_STATUS and interrupt causes 8 and 9) together with the JEDEC exit and calibration times.
+Some properties are not checked. Completion of a patrol-scrub sweep (SCRUB_STATUS.SWEEPS advancing) needs 2^28 scrub reads in the smallest configuration, which is far beyond the time of a test, so only its value before a sweep can finish is checked. The register map does not say whether SCRUB_INTERVAL counts per subchannel or for the controller, and ras_patrol_scrub reads it for the controller. The power rules of :doc:`interface` are not written yet, so the power tests check what :doc:`registers` describes (PWR_PD, PWR_SR, PWR_ZQ, CTRL.SR_REQ, STATUS.SR_ACTIVE, PWR_STATUS and interrupt causes 8 and 9) together with the JEDEC exit and calibration times.
 
 Cover points
 ------------

@@ -178,15 +178,6 @@
     ras_stop = 1;
     wait_all_idle();
 
-    for (int s = 0; s < NUM_SC; s++)
-      $display("METRIC util_ecc_%s sc%0d before %0.3f unmarked %0.3f marked %0.3f ratio %0.3f target 0.50", tag, s,
-               util_before[s], util_unmarked[s], util_after[s], util_after[s] / util_before[s]);
-    for (int s = 0; s < NUM_SC; s++) begin
-      if (util_after[s] <= 0.5 * util_before[s])
-        tb_fail($sformatf("utilization with a mark, sc%0d", s), $sformatf("more than half of %0.3f", util_before[s]),
-                $sformatf("%0.3f", util_after[s]));
-    end
-
     // every line once more, after the traffic
     foreach (ras_pool[i]) begin
       tb_axi_txn r;
@@ -195,6 +186,15 @@
       while (masters[i % 4].queued() >= 4) @(posedge clk);
     end
     wait_all_idle();
+
+    for (int s = 0; s < NUM_SC; s++)
+      $display("METRIC util_ecc_%s sc%0d before %0.3f unmarked %0.3f marked %0.3f ratio %0.3f target 0.50", tag, s,
+               util_before[s], util_unmarked[s], util_after[s], util_after[s] / util_before[s]);
+    for (int s = 0; s < NUM_SC; s++) begin
+      if (util_after[s] <= 0.5 * util_before[s])
+        tb_fail($sformatf("utilization with a mark, sc%0d", s), $sformatf("more than half of %0.3f", util_before[s]),
+                $sformatf("%0.3f", util_after[s]));
+    end
     u_cov.hit(u_cov.SCN_ECC_CORRECTED);
   endtask
 
@@ -286,12 +286,21 @@
     localparam int LINES = 1600;
     tb_axi_txn reads[$];
     bit [511:0] sent[$];
-    int detected = 0, miscorrected = 0, corrected = 0, bad_resp = 0;
+    int detected = 0, miscorrected = 0, corrected = 0, bad_resp = 0, no_user = 0;
+    bit watch_r = 1;
     real bound = miscorrection_bound();
     real rate;
     cfg.ras_cfg = 32'h0000_0400;
     bring_up();
     set_outstanding(8, 8);
+
+    // the lines are outside the reference model, so RUSER is watched on the ports
+    fork
+      while (watch_r) begin
+        @(posedge clk);
+        for (int p = 0; p < NUM_PORTS; p++) if (rvalid[p] && rready[p] && rresp[p] == RESP_SLVERR && !ruser[p]) no_user++;
+      end
+    join_none
 
     for (int i = 0; i < LINES; i++) begin
       bit [33:0] line = random_line(1'(i), 1'(i / 2), 65536);
@@ -312,6 +321,8 @@
       sent.push_back(data);
     end
     wait_all_idle(200000);
+    watch_r = 0;
+    if (no_user != 0) tb_fail("two-device errors", "RUSER set on every SLVERR beat", $sformatf("%0d beats without it", no_user));
 
     foreach (reads[i]) begin
       tb_line_acc g = reads[i].groups[0];
@@ -321,7 +332,6 @@
       else bad_resp++;
     end
     rate = real'(miscorrected) / real'(LINES);
-    // RUSER of lines outside the reference model is not checked here, ecc_erasure_plus4 checks it
     $display("METRIC ecc_two_device_rate lines %0d detected %0d corrected %0d miscorrected %0d other %0d", LINES,
              detected, corrected, miscorrected, bad_resp);
     $display("METRIC ecc_two_device_rate miscorrection %0.6f bound %0.3e", rate, bound);
