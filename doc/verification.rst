@@ -224,7 +224,7 @@ Each test was run once on seed 1 on the design as it stands. Only ecc_two_device
    * - pwr_sr_idle, pwr_pd_bursty, pwr_zq_interval, pwr_reset_in_states
      - no SRE, PDE or periodic ZQCAL start
 
-Some properties are not checked. Completion of a patrol-scrub sweep (SCRUB_STATUS.SWEEPS advancing) needs 2^28 scrub reads in the smallest configuration, which is far beyond the time of a test, so only its value before a sweep can finish is checked. The register map does not say whether SCRUB_INTERVAL counts per subchannel or for the controller, and ras_patrol_scrub reads it for the controller. The power rules of :doc:`interface` are not written yet, so the power tests check what :doc:`registers` describes (PWR_PD, PWR_SR, PWR_ZQ, CTRL.SR_REQ, STATUS.SR_ACTIVE, PWR_STATUS and interrupt causes 8 and 9) together with the JEDEC exit and calibration times.
+Some properties are not checked. Completion of a patrol-scrub sweep (SCRUB_STATUS.SWEEPS advancing) needs 2^28 scrub reads in the smallest configuration, which is far beyond the time of a test, so only its value before a sweep can finish is checked. The register map does not say whether SCRUB_INTERVAL counts per subchannel or for the controller, and ras_patrol_scrub reads it for the controller. It does not say which ranks CTRL.SR_REQ puts into self-refresh either, and the self-refresh tests expect every configured rank of both subchannels. The power rules of :doc:`interface` are not written yet, so the power tests check what :doc:`registers` describes (PWR_PD, PWR_SR, PWR_ZQ, CTRL.SR_REQ, STATUS.SR_ACTIVE, PWR_STATUS and interrupt causes 8 and 9) together with the JEDEC exit and calibration times.
 
 Cover points
 ------------
