@@ -101,7 +101,7 @@
     end
   endfunction
 
-  // The largest RAA thresholds that JEDEC allows (RAAIMT 80, RAAMMT six times that). Tests that saturate
+  // the largest RAA thresholds that JEDEC allows (RAAIMT 80, RAAMMT six times that). Tests that saturate
   // random rows use them, so their ECC and power figures do not depend on RFM, which row-hammer tests cover.
   function automatic void wide_raa();
     cfg.raaimt = 10'd80;
@@ -269,8 +269,8 @@
     end
   endtask
 
-  // Received words within distance 8 of some codeword make up at most
-  // sum(i = 0..8) C(80, i) 255^i / 256^16 of all words, about 1.6e-9. A two-device error leaves the
+  // received words within distance 8 of some codeword make up at most
+  // sum(i = 0..8) C(80, i) 255^i / 256^16 of all words, about 1.5e-9. A two-device error leaves the
   // syndrome close to uniform, so that fraction bounds the miscorrection rate of a bounded-distance decoder.
   function automatic real miscorrection_bound();
     real sum = 0.0;
@@ -441,7 +441,7 @@
     wide_raa();
     bring_up();
 
-    // The scrub order is not specified, so rows 0 and 1 of every bank carry a one-bit error. Stored
+    // the scrub order is not specified, so rows 0 and 1 of every bank carry a one-bit error. Stored
     // contents start as zero, which is a codeword.
     for (int s = 0; s < NUM_SC; s++)
       for (int bg = 0; bg < 8; bg++)
@@ -515,7 +515,7 @@
     if (scrubbed == 0)
       tb_fail("scrub write-back", "the scrub reads at least one seeded line in rows 0 and 1", "none of them read");
 
-    // Sweep completion is not observable here, because the smallest configuration holds 2^28 lines. SWEEPS
+    // sweep completion is not observable here, because the smallest configuration holds 2^28 lines. SWEEPS
     // must still read zero.
     apb_drv.read_ok(ADDR_SCRUB_STATUS, v);
     check_reg("SCRUB_STATUS.SWEEPS before a sweep can complete", v, 32'h0, 32'hFFFF);
