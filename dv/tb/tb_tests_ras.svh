@@ -101,7 +101,7 @@
     end
   endfunction
 
-  // The largest RAA thresholds that JEDEC allows (RAAIMT 80, RAAMMT six times that). Tests that saturate
+  // the largest RAA thresholds that JEDEC allows (RAAIMT 80, RAAMMT six times that). Tests that saturate
   // random rows use them, so their ECC and power figures do not depend on RFM, which row-hammer tests cover.
   function automatic void wide_raa();
     cfg.raaimt = 10'd80;
@@ -178,14 +178,6 @@
     ras_stop = 1;
     wait_all_idle();
 
-    for (int s = 0; s < NUM_SC; s++) begin
-      $display("METRIC util_ecc_%s sc%0d before %0.3f unmarked %0.3f marked %0.3f ratio %0.3f target 0.50", tag, s,
-               util_before[s], util_unmarked[s], util_after[s], util_after[s] / util_before[s]);
-      if (util_after[s] <= 0.5 * util_before[s])
-        tb_fail($sformatf("utilization with a mark, sc%0d", s), $sformatf("more than half of %0.3f", util_before[s]),
-                $sformatf("%0.3f", util_after[s]));
-    end
-
     // every line once more, after the traffic
     foreach (ras_pool[i]) begin
       tb_axi_txn r;
@@ -194,6 +186,15 @@
       while (masters[i % 4].queued() >= 4) @(posedge clk);
     end
     wait_all_idle();
+
+    for (int s = 0; s < NUM_SC; s++)
+      $display("METRIC util_ecc_%s sc%0d before %0.3f unmarked %0.3f marked %0.3f ratio %0.3f target 0.50", tag, s,
+               util_before[s], util_unmarked[s], util_after[s], util_after[s] / util_before[s]);
+    for (int s = 0; s < NUM_SC; s++) begin
+      if (util_after[s] <= 0.5 * util_before[s])
+        tb_fail($sformatf("utilization with a mark, sc%0d", s), $sformatf("more than half of %0.3f", util_before[s]),
+                $sformatf("%0.3f", util_after[s]));
+    end
     u_cov.hit(u_cov.SCN_ECC_CORRECTED);
   endtask
 
@@ -241,8 +242,9 @@
         for (int k = 0; k < extra; k++) corrupt_symbol(line, others[k], nonzero_byte());
         if (extra == 5) ref_model.add_fault(line, tb_cycle());
 
-        $display("erasure plus %0d: line 0x%09h, marked device %0d, %s", extra, line, marked,
-                 (n % 2 == 1) ? "further errors in one device" : "further errors spread");
+        if (n % 2 == 1) $display("erasure plus %0d: line 0x%09h, marked device %0d, further errors in one device", extra,
+                                 line, marked);
+        else $display("erasure plus %0d: line 0x%09h, marked device %0d, further errors spread", extra, line, marked);
         read_line(port, line, r);
         port = (port + 1) % 4;
         if (extra <= 4 && r.groups[0].resp != RESP_OKAY)
@@ -267,8 +269,8 @@
     end
   endtask
 
-  // Received words within distance 8 of some codeword make up at most
-  // sum(i = 0..8) C(80, i) 255^i / 256^16 of all words, about 1.6e-9. A two-device error leaves the
+  // received words within distance 8 of some codeword make up at most
+  // sum(i = 0..8) C(80, i) 255^i / 256^16 of all words, about 1.5e-9. A two-device error leaves the
   // syndrome close to uniform, so that fraction bounds the miscorrection rate of a bounded-distance decoder.
   function automatic real miscorrection_bound();
     real sum = 0.0;
@@ -284,12 +286,21 @@
     localparam int LINES = 1600;
     tb_axi_txn reads[$];
     bit [511:0] sent[$];
-    int detected = 0, miscorrected = 0, corrected = 0, bad_resp = 0;
+    int detected = 0, miscorrected = 0, corrected = 0, bad_resp = 0, no_user = 0;
+    bit watch_r = 1;
     real bound = miscorrection_bound();
     real rate;
     cfg.ras_cfg = 32'h0000_0400;
     bring_up();
     set_outstanding(8, 8);
+
+    // the lines are outside the reference model, so RUSER is watched on the ports
+    fork
+      while (watch_r) begin
+        @(posedge clk);
+        for (int p = 0; p < NUM_PORTS; p++) if (rvalid[p] && rready[p] && rresp[p] == RESP_SLVERR && !ruser[p]) no_user++;
+      end
+    join_none
 
     for (int i = 0; i < LINES; i++) begin
       bit [33:0] line = random_line(1'(i), 1'(i / 2), 65536);
@@ -310,6 +321,8 @@
       sent.push_back(data);
     end
     wait_all_idle(200000);
+    watch_r = 0;
+    if (no_user != 0) tb_fail("two-device errors", "RUSER set on every SLVERR beat", $sformatf("%0d beats without it", no_user));
 
     foreach (reads[i]) begin
       tb_line_acc g = reads[i].groups[0];
@@ -319,7 +332,6 @@
       else bad_resp++;
     end
     rate = real'(miscorrected) / real'(LINES);
-    // RUSER of lines outside the reference model is not checked here, ecc_erasure_plus4 checks it
     $display("METRIC ecc_two_device_rate lines %0d detected %0d corrected %0d miscorrected %0d other %0d", LINES,
              detected, corrected, miscorrected, bad_resp);
     $display("METRIC ecc_two_device_rate miscorrection %0.6f bound %0.3e", rate, bound);
@@ -429,7 +441,7 @@
     wide_raa();
     bring_up();
 
-    // The scrub order is not specified, so rows 0 and 1 of every bank carry a one-bit error. Stored
+    // the scrub order is not specified, so rows 0 and 1 of every bank carry a one-bit error. Stored
     // contents start as zero, which is a codeword.
     for (int s = 0; s < NUM_SC; s++)
       for (int bg = 0; bg < 8; bg++)
@@ -503,7 +515,7 @@
     if (scrubbed == 0)
       tb_fail("scrub write-back", "the scrub reads at least one seeded line in rows 0 and 1", "none of them read");
 
-    // Sweep completion is not observable here, because the smallest configuration holds 2^28 lines. SWEEPS
+    // sweep completion is not observable here, because the smallest configuration holds 2^28 lines. SWEEPS
     // must still read zero.
     apb_drv.read_ok(ADDR_SCRUB_STATUS, v);
     check_reg("SCRUB_STATUS.SWEEPS before a sweep can complete", v, 32'h0, 32'hFFFF);
