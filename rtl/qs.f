@@ -28,6 +28,7 @@ rtl/ecc/qs_ecc_syn.sv
 rtl/ecc/qs_ecc_bm.sv
 rtl/ecc/qs_ecc_chien.sv
 rtl/ecc/qs_ecc_dec.sv
+rtl/ecc/qs_ecc_erase.sv
 rtl/ecc/qs_ecc_wr.sv
 rtl/ecc/qs_ecc_rd.sv
 rtl/ecc/qs_ecc.sv

@@ -7,6 +7,12 @@ coefficient of x^(79-i), message symbols first. The tables are computed here
 from that definition alone, and the ECC unit testbench checks the encoder and
 syndrome built from them against the galois vectors.
 
+Device d holds codeword elements 8d to 8d+7, the powers x^(79-8d-j). Scaling
+S_k by alpha^(-k(72-8d)) moves a device-d error pattern onto the powers x^7 to
+x^0, so the erasure tables are one per-device scaling row and two matrices
+shared by every device: the erased symbols from the scaled S_1..S_8, and the
+scaled S_9..S_16 that those symbols imply.
+
 Usage: scripts/gen_ecc_tables.py [output.sv]
 """
 
@@ -17,6 +23,8 @@ N = 80
 K = 64
 NROOTS = N - K
 POISON_SYMBOL = 0xFF
+NUM_DEV = 10
+SYMS_PER_DEV = 8
 
 EXP = [0] * 512
 LOG = [0] * 256
@@ -109,6 +117,96 @@ def poison_syndrome():
     return symbols_to_int(syndromes([0] * K + [POISON_SYMBOL] * NROOTS))
 
 
+def gf_pow(a, e):
+    result = 1
+    for _ in range(e % 255):
+        result = gf_mul(result, a)
+    return result
+
+
+def erase_scale(device):
+    """alpha^(-k(72-8d)) for k = 1..16."""
+    base = N - SYMS_PER_DEV * (device + 1)
+    return [EXP[(-k * base) % 255] for k in range(1, NROOTS + 1)]
+
+
+def gf2_invert(rows, size):
+    """Inverse of a GF(2) matrix given as row bit masks."""
+    work = [(rows[i], 1 << i) for i in range(size)]
+    for col in range(size):
+        pivot = next(r for r in range(col, size) if (work[r][0] >> col) & 1)
+        work[col], work[pivot] = work[pivot], work[col]
+        for r in range(size):
+            if r != col and (work[r][0] >> col) & 1:
+                work[r] = (work[r][0] ^ work[col][0], work[r][1] ^ work[col][1])
+    return [work[i][1] for i in range(size)]
+
+
+def gf2_apply(rows, vector):
+    return sum(((bin(row & vector).count("1") & 1) << i) for i, row in enumerate(rows))
+
+
+def erase_matrices():
+    """Rows over the scaled S_1..S_8 bits: erased symbol bits, then implied S_9..S_16 bits."""
+    width = 8 * SYMS_PER_DEV
+    low = [0] * width
+    high = [0] * width
+    for bit in range(width):
+        symbol, offset = divmod(bit, 8)
+        value = 1 << offset
+        for k in range(1, NROOTS + 1):
+            term = gf_mul(value, EXP[(k * (SYMS_PER_DEV - 1 - symbol)) % 255])
+            for b in range(8):
+                if (term >> b) & 1:
+                    if k <= NROOTS // 2:
+                        low[8 * (k - 1) + b] |= 1 << bit
+                    else:
+                        high[8 * (k - 1 - NROOTS // 2) + b] |= 1 << bit
+    value_rows = gf2_invert(low, width)
+    implied_rows = []
+    for out in range(width):
+        row = 0
+        for col in range(width):
+            if (high[out] >> col) & 1:
+                row ^= value_rows[col]
+        implied_rows.append(row)
+    return value_rows, implied_rows
+
+
+def erase_locator(device):
+    """Coefficients of prod(1 + alpha^p x) over the device's powers, ascending."""
+    poly = [1]
+    for j in range(SYMS_PER_DEV):
+        root = EXP[(N - 1 - SYMS_PER_DEV * device - j) % 255]
+        shifted = [0] + [gf_mul(c, root) for c in poly]
+        poly = [a ^ b for a, b in zip(poly + [0], shifted)]
+    return poly
+
+
+def erase_residual(syndrome, device, value_rows, implied_rows):
+    scale = erase_scale(device)
+    symbols = [(syndrome >> (8 * k)) & 0xFF for k in range(NROOTS)]
+    scaled = symbols_to_int([gf_mul(s, c) for s, c in zip(symbols, scale)])
+    low = scaled & ((1 << 64) - 1)
+    return (scaled >> 64) ^ gf2_apply(implied_rows, low)
+
+
+def check_erase_tables(value_rows, implied_rows):
+    for device in range(NUM_DEV):
+        pattern = [0] * N
+        for j in range(SYMS_PER_DEV):
+            pattern[SYMS_PER_DEV * device + j] = EXP[(7 * j + 3 * device) % 255]
+        syn = symbols_to_int(syndromes(pattern))
+        scale = erase_scale(device)
+        symbols = [(syn >> (8 * k)) & 0xFF for k in range(NROOTS)]
+        scaled = symbols_to_int([gf_mul(s, c) for s, c in zip(symbols, scale)])
+        values = gf2_apply(value_rows, scaled & ((1 << 64) - 1))
+        expected = symbols_to_int(pattern[SYMS_PER_DEV * device:SYMS_PER_DEV * (device + 1)])
+        assert values == expected, f"erasure values wrong for device {device}"
+        assert erase_residual(syn, device, value_rows, implied_rows) == 0
+        assert erase_residual(poison_syndrome(), device, value_rows, implied_rows) != 0
+
+
 def packed(name, width, rows, row_width):
     digits = (row_width + 3) // 4
     lines = [f"  localparam logic [{width}-1:0][{row_width}-1:0] {name} = {{"]
@@ -123,8 +221,15 @@ def main():
     out_path = sys.argv[1] if len(sys.argv) > 1 else "rtl/ecc/qs_ecc_tables_pkg.sv"
     exp_rows = [EXP[i] for i in range(256)]
     inv_rows = [gf_inv(i) for i in range(256)]
+    value_rows, implied_rows = erase_matrices()
+    check_erase_tables(value_rows, implied_rows)
+    scale_rows = [symbols_to_int(erase_scale(d)) for d in range(NUM_DEV)]
+    locator_rows = [symbols_to_int(erase_locator(d)) for d in range(NUM_DEV)]
+    poison_rows = [
+        erase_residual(poison_syndrome(), d, value_rows, implied_rows) for d in range(NUM_DEV)
+    ]
     text = [
-        "// Generated by scripts/gen_ecc_tables.py. Do not edit.",
+        "// generated by scripts/gen_ecc_tables.py, do not edit",
         "package qs_ecc_tables_pkg;",
         "",
         "  // check bit 8k+b is the parity of the message bits set in row 8k+b",
@@ -144,6 +249,21 @@ def main():
         "  // recognised exactly and never corrected",
         f"  localparam logic [{8 * NROOTS}-1:0] ECC_POISON_CHECK = {{{NROOTS}{{8'h{POISON_SYMBOL:02x}}}}};",
         f"  localparam logic [{8 * NROOTS}-1:0] ECC_POISON_SYN = {8 * NROOTS}'h{poison_syndrome():032x};",
+        "",
+        "  // per-device factor alpha^(-k(72-8d)) of S_k, for k = 1..16",
+        packed("ECC_ERASE_SCALE", NUM_DEV, scale_rows, 8 * NROOTS),
+        "",
+        "  // erased symbol bit 8j+b from the scaled S_1..S_8",
+        packed("ECC_ERASE_VALUE_MASK", 64, value_rows, 64),
+        "",
+        "  // scaled S_9..S_16 implied by the erased symbols, from the scaled S_1..S_8",
+        packed("ECC_ERASE_IMPLIED_MASK", 64, implied_rows, 64),
+        "",
+        "  // erasure locator of each device, coefficients of x^0 to x^8",
+        packed("ECC_ERASE_LOCATOR", NUM_DEV, locator_rows, 8 * (SYMS_PER_DEV + 1)),
+        "",
+        "  // residual that a poisoned line leaves once the device's symbols are erased",
+        packed("ECC_ERASE_POISON_RES", NUM_DEV, poison_rows, 64),
         "",
         "endpackage",
         "",

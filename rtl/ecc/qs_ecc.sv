@@ -7,12 +7,12 @@ module qs_ecc
     input qs_mark_t [NUM_RANKS-1:0] ras_sc_mark,
 
     // write side: tag at WR issue, write-buffer fetch, encoded burst to the phy interface
-    input  logic                          cq_ecc_wr_tag_valid,
-    input  qs_wr_tag_t                    cq_ecc_wr_tag,
-    output qs_wbuf_ref_t                  ecc_wbuf_rd,
-    input  qs_wbuf_data_t [NUM_PORTS-1:0] hp_sc_wbuf_data,
-    output logic                          ecc_phy_wr_valid,
-    output logic          [     CW_W-1:0] ecc_phy_wr_burst,
+    input  logic                     cq_ecc_wr_tag_valid,
+    input  qs_wr_tag_t               cq_ecc_wr_tag,
+    output qs_wbuf_ref_t             ecc_wbuf_rd,
+    input  qs_wbuf_data_t            hp_ecc_wbuf_data,
+    output logic                     ecc_phy_wr_valid,
+    output logic          [CW_W-1:0] ecc_phy_wr_burst,
 
     // read side: burst from the phy interface with its tag
     input logic                  phy_ecc_rd_valid,
@@ -46,14 +46,11 @@ module qs_ecc
   logic wr_idle;
   logic rd_idle;
 
-  // only the ecc mode is taken from the configuration. device marks feed the erasure
-  // stage, which is not built
+  // only the ecc mode is taken from the configuration
   /* verilator lint_off UNUSEDSIGNAL */
-  qs_mark_t [NUM_RANKS-1:0] unused_mark;
   qs_cfg_t unused_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_mark = ras_sc_mark;
-  assign unused_cfg  = cfg;
+  assign unused_cfg = cfg;
 
   qs_ecc_wr u_wr (
       .clk                (clk),
@@ -61,7 +58,7 @@ module qs_ecc
       .cq_ecc_wr_tag_valid(cq_ecc_wr_tag_valid),
       .cq_ecc_wr_tag      (cq_ecc_wr_tag),
       .ecc_wbuf_rd        (ecc_wbuf_rd),
-      .hp_sc_wbuf_data    (hp_sc_wbuf_data),
+      .hp_ecc_wbuf_data   (hp_ecc_wbuf_data),
       .ecc_phy_wr_valid   (ecc_phy_wr_valid),
       .ecc_phy_wr_burst   (ecc_phy_wr_burst),
       .merge_wr_en        (merge_wr_en),
@@ -75,6 +72,7 @@ module qs_ecc
       .clk                 (clk),
       .rst_n               (rst_n),
       .ecc_mode            (cfg.ecc_mode),
+      .ras_sc_mark         (ras_sc_mark),
       .phy_ecc_rd_valid    (phy_ecc_rd_valid),
       .phy_ecc_rd_burst    (phy_ecc_rd_burst),
       .phy_ecc_rd_tag      (phy_ecc_rd_tag),
@@ -83,7 +81,7 @@ module qs_ecc
       .ecc_cq_merge_done   (ecc_cq_merge_done),
       .cq_ecc_fwd          (cq_ecc_fwd),
       .ecc_cq_fwd_ready    (ecc_cq_fwd_ready),
-      .hp_sc_wbuf_data     (hp_sc_wbuf_data),
+      .hp_ecc_wbuf_line    (hp_ecc_wbuf_data.data),
       .sc_rr_data          (sc_rr_data),
       .sc_rr_status        (sc_rr_status),
       .sc_ras_event        (sc_ras_event),

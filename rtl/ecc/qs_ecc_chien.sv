@@ -8,12 +8,13 @@ module qs_ecc_chien
     input logic clk,
     input logic rst_n,
 
-    input  logic                  in_valid,
-    output logic                  in_ready,
-    input  qs_sym_t [    ECC_T:0] in_lambda,
-    input  logic    [        4:0] in_length,
-    input  logic    [CHECK_W-1:0] in_syndrome,
-    input  logic    [   ID_W-1:0] in_id,
+    input  logic                    in_valid,
+    output logic                    in_ready,
+    input  qs_sym_t [LOC_TERMS-1:0] in_lambda,
+    input  logic    [    LEN_W-1:0] in_length,
+    input  logic                    in_erase,
+    input  logic    [  CHECK_W-1:0] in_syndrome,
+    input  logic    [     ID_W-1:0] in_id,
 
     output logic            out_valid,
     input  logic            out_ready,
@@ -27,6 +28,8 @@ module qs_ecc_chien
   localparam int unsigned GROUPS = CW_SYMS / LANES;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
   localparam int unsigned COUNT_W = $clog2(CW_SYMS + 1);
+  localparam int unsigned DEG = LOC_TERMS - 1;
+  localparam int unsigned DEG_W = $clog2(LOC_TERMS);
 
   typedef enum logic [2:0] {
     CH_IDLE,
@@ -43,11 +46,12 @@ module qs_ecc_chien
 
   chien_state_e state_q;
   logic [GROUP_W-1:0] group_q;
-  qs_sym_t [ECC_T:0] lambda_q;
-  qs_sym_t [ECC_T:0] lambda_term_q;
-  qs_sym_t [ECC_T-1:0] omega_term_q;
-  logic [3:0] degree_q;
-  logic [4:0] length_q;
+  qs_sym_t [DEG:0] lambda_q;
+  qs_sym_t [DEG:0] lambda_term_q;
+  qs_sym_t [DEG-1:0] omega_term_q;
+  logic [DEG_W-1:0] degree_q;
+  logic [LEN_W-1:0] length_q;
+  logic [LEN_W-1:0] limit_q;
   logic [CHECK_W-1:0] syndrome_q;
   logic [ID_W-1:0] id_q;
 
@@ -62,8 +66,8 @@ module qs_ecc_chien
 
   logic load;
   logic searching;
-  logic [3:0] degree_in;
-  qs_sym_t [ECC_T-1:0] omega;
+  logic [DEG_W-1:0] degree_in;
+  qs_sym_t [DEG-1:0] omega;
   qs_sym_t [LANES-1:0] lane_even;
   qs_sym_t [LANES-1:0] lane_odd;
   qs_sym_t [LANES-1:0] lane_numerator;
@@ -78,14 +82,14 @@ module qs_ecc_chien
 
   always_comb begin
     degree_in = '0;
-    for (int unsigned i = 1; i <= ECC_T; i++) begin
-      if (in_lambda[i] != '0) degree_in = 4'(i);
+    for (int unsigned i = 1; i <= DEG; i++) begin
+      if (in_lambda[i] != '0) degree_in = DEG_W'(i);
     end
   end
 
-  // evaluator, omega(x) = s(x) lambda(x) mod x^8
+  // evaluator, omega(x) = s(x) lambda(x) mod x^12
   always_comb begin
-    for (int unsigned k = 0; k < ECC_T; k++) begin
+    for (int unsigned k = 0; k < DEG; k++) begin
       omega[k] = '0;
       for (int unsigned i = 0; i <= k; i++) begin
         omega[k] = omega[k] ^ qs_gf_mul(lambda_q[i], syndrome_q[SYM_W*(k-i)+:SYM_W]);
@@ -99,14 +103,14 @@ module qs_ecc_chien
       lane_even[lane] = lambda_q[0];
       lane_odd[lane] = '0;
       lane_numerator[lane] = '0;
-      for (int unsigned k = 1; k <= ECC_T; k++) begin
+      for (int unsigned k = 1; k <= DEG; k++) begin
         if (k % 2 == 0) begin
           lane_even[lane] = lane_even[lane] ^ qs_gf_mul(lambda_term_q[k], alpha_inv_pow(k * lane));
         end else begin
           lane_odd[lane] = lane_odd[lane] ^ qs_gf_mul(lambda_term_q[k], alpha_inv_pow(k * lane));
         end
       end
-      for (int unsigned k = 0; k < ECC_T; k++) begin
+      for (int unsigned k = 0; k < DEG; k++) begin
         lane_numerator[lane] = lane_numerator[lane] ^
             qs_gf_mul(omega_term_q[k], alpha_inv_pow((k + 1) * lane));
       end
@@ -152,17 +156,18 @@ module qs_ecc_chien
       lambda_term_q <= in_lambda;
       degree_q <= degree_in;
       length_q <= in_length;
+      limit_q <= in_erase ? LEN_W'(SYMS_PER_DEV + ERASE_T) : LEN_W'(ECC_T);
       syndrome_q <= in_syndrome;
       id_q <= in_id;
     end else if (searching) begin
-      for (int unsigned k = 1; k <= ECC_T; k++) begin
+      for (int unsigned k = 1; k <= DEG; k++) begin
         lambda_term_q[k] <= qs_gf_mul(lambda_term_q[k], alpha_inv_pow(LANES * k));
       end
     end
     if (state_q == CH_OMEGA) begin
       omega_term_q <= omega;
     end else if (searching) begin
-      for (int unsigned k = 0; k < ECC_T; k++) begin
+      for (int unsigned k = 0; k < DEG; k++) begin
         omega_term_q[k] <= qs_gf_mul(omega_term_q[k], alpha_inv_pow(LANES * (k + 1)));
       end
     end
@@ -193,7 +198,7 @@ module qs_ecc_chien
       repeated_q <= repeated_q || lane_repeated;
     end
     if (state_q == CH_DRAIN && !search_valid_q) begin
-      fail_q <= (length_q > 5'(ECC_T)) || (5'(degree_q) != length_q) || (degree_q == '0)
+      fail_q <= (length_q > limit_q) || (LEN_W'(degree_q) != length_q) || (degree_q == '0)
           || (lambda_q[0] == '0) || (roots_q != COUNT_W'(degree_q)) || repeated_q;
     end
   end

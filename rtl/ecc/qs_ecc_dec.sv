@@ -7,10 +7,11 @@ module qs_ecc_dec
     input logic clk,
     input logic rst_n,
 
-    input  logic               in_valid,
-    output logic               in_ready,
-    input  logic [CHECK_W-1:0] in_syndrome,
-    input  logic [   ID_W-1:0] in_id,
+    input  logic                   in_valid,
+    output logic                   in_ready,
+    input  logic     [CHECK_W-1:0] in_syndrome,
+    input  qs_mark_t               in_erase,
+    input  logic     [   ID_W-1:0] in_id,
 
     output logic            out_valid,
     input  logic            out_ready,
@@ -23,8 +24,9 @@ module qs_ecc_dec
 
   logic bm_chien_valid;
   logic bm_chien_ready;
-  qs_sym_t [ECC_T:0] bm_chien_lambda;
-  logic [4:0] bm_chien_length;
+  qs_sym_t [LOC_TERMS-1:0] bm_chien_lambda;
+  logic [LEN_W-1:0] bm_chien_length;
+  logic bm_chien_erase;
   logic [CHECK_W-1:0] bm_chien_syndrome;
   logic [ID_W-1:0] bm_chien_id;
 
@@ -36,11 +38,13 @@ module qs_ecc_dec
       .in_valid    (in_valid),
       .in_ready    (in_ready),
       .in_syndrome (in_syndrome),
+      .in_erase    (in_erase),
       .in_id       (in_id),
       .out_valid   (bm_chien_valid),
       .out_ready   (bm_chien_ready),
       .out_lambda  (bm_chien_lambda),
       .out_length  (bm_chien_length),
+      .out_erase   (bm_chien_erase),
       .out_syndrome(bm_chien_syndrome),
       .out_id      (bm_chien_id)
   );
@@ -54,6 +58,7 @@ module qs_ecc_dec
       .in_ready   (bm_chien_ready),
       .in_lambda  (bm_chien_lambda),
       .in_length  (bm_chien_length),
+      .in_erase   (bm_chien_erase),
       .in_syndrome(bm_chien_syndrome),
       .in_id      (bm_chien_id),
       .out_valid  (out_valid),

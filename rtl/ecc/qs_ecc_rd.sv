@@ -3,9 +3,10 @@ module qs_ecc_rd
   import qs_ecc_pkg::*;
   import qs_ecc_tables_pkg::*;
 (
-    input logic         clk,
-    input logic         rst_n,
-    input qs_ecc_mode_e ecc_mode,
+    input logic                         clk,
+    input logic                         rst_n,
+    input qs_ecc_mode_e                 ecc_mode,
+    input qs_mark_t     [NUM_RANKS-1:0] ras_sc_mark,
 
     input logic                  phy_ecc_rd_valid,
     input logic       [CW_W-1:0] phy_ecc_rd_burst,
@@ -16,9 +17,9 @@ module qs_ecc_rd
 
     output qs_merge_done_t ecc_cq_merge_done,
 
-    input  qs_fwd_t                       cq_ecc_fwd,
-    output logic                          ecc_cq_fwd_ready,
-    input  qs_wbuf_data_t [NUM_PORTS-1:0] hp_sc_wbuf_data,
+    input  qs_fwd_t              cq_ecc_fwd,
+    output logic                 ecc_cq_fwd_ready,
+    input  logic    [LINE_W-1:0] hp_ecc_wbuf_line,
 
     output qs_ret_data_t   sc_rr_data,
     output qs_ret_status_t sc_rr_status,
@@ -34,7 +35,8 @@ module qs_ecc_rd
 );
 
   localparam int unsigned TAG_W = $bits(qs_rd_tag_t);
-  localparam int unsigned DEC_ID_W = CBUF_IDX_W + TAG_W;
+  localparam int unsigned MARK_W = $bits(qs_mark_t);
+  localparam int unsigned DEC_ID_W = CBUF_IDX_W + MARK_W + TAG_W;
   localparam int unsigned CREDIT_W = CBUF_IDX_W + 1;
   localparam int unsigned FWD_DEPTH = 4;
   localparam int unsigned FWD_CNT_W = $clog2(FWD_DEPTH + 1);
@@ -49,26 +51,43 @@ module qs_ecc_rd
 
   // arrival stage
   logic in_use;
-  logic in_data_busy;
-  logic [LINE_W-1:0] in_line;
   logic [CHECK_W-1:0] in_syndrome;
 
-  // syndrome stage
+  // erasure stage output, the line that enters the verdict stage
+  logic ev_valid;
+  qs_rd_tag_t ev_tag;
+  logic [CW_W-1:0] ev_burst;
+  logic [LINE_W-1:0] ev_line;
+  logic [CHECK_W-1:0] ev_syndrome;
+  qs_mark_t ev_mark;
+  logic ev_erase_ok;
+  logic ev_erase_poison;
+  logic [DEV_SYM_CNT_W-1:0] ev_erase_syms;
+  logic ev_data_busy;
+  logic erase_busy;
+
+  // verdict stage
   logic s1_valid_q;
   qs_rd_tag_t s1_tag_q;
   logic [CW_W-1:0] s1_burst_q;
   logic [CHECK_W-1:0] s1_syndrome_q;
+  qs_mark_t s1_mark_q;
+  logic s1_erase_ok_q;
+  logic s1_erase_poison_q;
+  logic [DEV_SYM_CNT_W-1:0] s1_erase_syms_q;
   logic s1_zero;
   logic s1_poison;
+  logic s1_fixed;
   logic s1_decode;
   logic s1_release;
   logic s1_merge_poison;
+  logic [NUM_DEV-1:0][DEV_SYM_CNT_W-1:0] s1_dev_syms;
 
   // correction buffer
   logic [CBUF_DEPTH-1:0] cbuf_free_q;
   logic [CBUF_IDX_W-1:0] cbuf_alloc_slot;
   logic [CW_W-1:0] cbuf_rd_data;
-  logic [CHECK_W+TAG_W-1:0] syn_rd_data;
+  logic [MARK_W+CHECK_W+TAG_W-1:0] syn_rd_data;
   logic slot_fifo_valid;
   logic [CBUF_IDX_W-1:0] slot_fifo_head;
 
@@ -96,13 +115,16 @@ module qs_ecc_rd
   logic [CBUF_IDX_W-1:0] fix_slot_q;
   qs_rd_tag_t fix_tag_q;
   logic fix_move;
+  qs_mark_t fix_mark_q;
   logic [NUM_DEV-1:0][DEV_SYM_CNT_W-1:0] fix_dev_syms;
+  logic fix_beyond_mark;
   logic res_valid_q;
   logic [CW_W-1:0] res_burst_q;
   logic res_fail_q;
   logic [CBUF_IDX_W-1:0] res_slot_q;
   qs_rd_tag_t res_tag_q;
   logic [NUM_DEV-1:0][DEV_SYM_CNT_W-1:0] res_dev_syms_q;
+  logic res_beyond_mark_q;
   logic [LINE_W-1:0] res_line;
   logic fire;
 
@@ -142,33 +164,66 @@ module qs_ecc_rd
 
   // arrival
   assign in_use = phy_ecc_rd_valid && (phy_ecc_rd_tag.dst != DST_MRR);
-  assign in_data_busy = in_use && (phy_ecc_rd_tag.dst inside {DST_ROB, DST_MERGE});
-  assign in_line = qs_ecc_burst_to_line(phy_ecc_rd_burst);
 
   qs_ecc_syn u_syn (
       .burst   (phy_ecc_rd_burst),
       .syndrome(in_syndrome)
   );
 
+  qs_ecc_erase u_erase (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ecc_mode        (ecc_mode),
+      .ras_sc_mark     (ras_sc_mark),
+      .in_valid        (in_use),
+      .in_tag          (phy_ecc_rd_tag),
+      .in_burst        (phy_ecc_rd_burst),
+      .in_syndrome     (in_syndrome),
+      .out_valid       (ev_valid),
+      .out_tag         (ev_tag),
+      .out_burst       (ev_burst),
+      .out_line        (ev_line),
+      .out_syndrome    (ev_syndrome),
+      .out_mark        (ev_mark),
+      .out_erase_ok    (ev_erase_ok),
+      .out_erase_poison(ev_erase_poison),
+      .out_erase_syms  (ev_erase_syms),
+      .busy            (erase_busy)
+  );
+
+  assign ev_data_busy = ev_valid && (ev_tag.dst inside {DST_ROB, DST_MERGE});
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) s1_valid_q <= 1'b0;
-    else s1_valid_q <= in_use;
+    else s1_valid_q <= ev_valid;
   end
 
   always_ff @(posedge clk) begin
-    if (in_use) begin
-      s1_tag_q <= phy_ecc_rd_tag;
-      s1_burst_q <= phy_ecc_rd_burst;
-      s1_syndrome_q <= in_syndrome;
+    if (ev_valid) begin
+      s1_tag_q <= ev_tag;
+      s1_burst_q <= ev_burst;
+      s1_syndrome_q <= ev_syndrome;
+      s1_mark_q <= ev_mark;
+      s1_erase_ok_q <= ev_erase_ok;
+      s1_erase_poison_q <= ev_erase_poison;
+      s1_erase_syms_q <= ev_erase_syms;
     end
   end
 
-  // syndrome verdict
+  // syndrome verdict, a line whose residual is zero once the marked device is erased
+  // needs no decoder
   assign s1_zero = (s1_syndrome_q == '0);
-  assign s1_poison = (s1_syndrome_q == ECC_POISON_SYN);
-  assign s1_decode = s1_valid_q && (ecc_mode == ECC_CORRECT) && !s1_zero && !s1_poison;
+  assign s1_poison = (s1_syndrome_q == ECC_POISON_SYN) || s1_erase_poison_q;
+  assign s1_fixed = s1_erase_ok_q && !s1_zero;
+  assign s1_decode = s1_valid_q && (ecc_mode == ECC_CORRECT) && !s1_zero && !s1_poison && !s1_fixed;
   assign s1_release = s1_valid_q && !s1_decode;
-  assign s1_merge_poison = (ecc_mode != ECC_OFF) && !s1_zero;
+  assign s1_merge_poison = (ecc_mode != ECC_OFF) && !s1_zero && !s1_fixed;
+
+  always_comb begin
+    for (int unsigned d = 0; d < NUM_DEV; d++) begin
+      s1_dev_syms[d] = (s1_fixed && s1_mark_q.dev == DEV_W'(d)) ? s1_erase_syms_q : '0;
+    end
+  end
 
   // lowest free correction-buffer slot
   always_comb begin
@@ -201,12 +256,12 @@ module qs_ecc_rd
 
   qs_ram_1r1w #(
       .DEPTH(CBUF_DEPTH),
-      .WIDTH(CHECK_W + TAG_W)
+      .WIDTH(MARK_W + CHECK_W + TAG_W)
   ) u_syn_ram (
       .clk    (clk),
       .wr_en  (s1_decode),
       .wr_addr(cbuf_alloc_slot),
-      .wr_data({s1_syndrome_q, s1_tag_q}),
+      .wr_data({s1_mark_q, s1_syndrome_q, s1_tag_q}),
       .rd_en  (feed_read),
       .rd_addr(slot_fifo_head),
       .rd_data(syn_rd_data)
@@ -249,7 +304,8 @@ module qs_ecc_rd
       .in_valid   (feed_valid_q),
       .in_ready   (dec_in_ready),
       .in_syndrome(syn_rd_data[TAG_W+:CHECK_W]),
-      .in_id      ({feed_slot_q, syn_rd_data[TAG_W-1:0]}),
+      .in_erase   (syn_rd_data[TAG_W+CHECK_W+:MARK_W]),
+      .in_id      ({feed_slot_q, syn_rd_data[TAG_W+CHECK_W+:MARK_W], syn_rd_data[TAG_W-1:0]}),
       .out_valid  (dec_out_valid),
       .out_ready  (dec_out_ready),
       .out_error  (dec_out_error),
@@ -280,16 +336,22 @@ module qs_ecc_rd
       fix_fail_q  <= dec_out_fail;
       fix_slot_q  <= dec_out_id[DEC_ID_W-1-:CBUF_IDX_W];
       fix_tag_q   <= dec_out_id[TAG_W-1:0];
+      fix_mark_q  <= dec_out_id[TAG_W+:MARK_W];
     end
   end
 
+  // corrected symbols per device, and whether any lie outside the marked device
   always_comb begin
+    fix_beyond_mark = 1'b0;
     for (int unsigned d = 0; d < NUM_DEV; d++) begin
       fix_dev_syms[d] = '0;
       for (int unsigned j = 0; j < SYMS_PER_DEV; j++) begin
         if (!fix_fail_q && fix_error_q[SYM_W*(SYMS_PER_DEV*d+j)+:SYM_W] != '0) begin
           fix_dev_syms[d] = fix_dev_syms[d] + 1'b1;
         end
+      end
+      if (fix_dev_syms[d] != '0 && !(fix_mark_q.valid && fix_mark_q.dev == DEV_W'(d))) begin
+        fix_beyond_mark = 1'b1;
       end
     end
   end
@@ -301,13 +363,14 @@ module qs_ecc_rd
       res_slot_q <= fix_slot_q;
       res_tag_q <= fix_tag_q;
       res_dev_syms_q <= fix_dev_syms;
+      res_beyond_mark_q <= fix_beyond_mark;
     end
   end
 
   assign res_line = qs_ecc_burst_to_line(res_burst_q);
 
-  // a decoded line leaves in a cycle with no line in the arrival or syndrome stage
-  assign fire = res_valid_q && !in_use && !s1_valid_q;
+  // a decoded line leaves in a cycle with no line entering or in the verdict stage
+  assign fire = res_valid_q && !ev_valid && !s1_valid_q;
 
   // forwards, the write-buffer data arrives two cycles after the grant
   always_ff @(posedge clk or negedge rst_n) begin
@@ -322,7 +385,7 @@ module qs_ecc_rd
 
   assign fwd_push_entry.port = fwd_s2_q.port;
   assign fwd_push_entry.slot = fwd_s2_q.rob_slot;
-  assign fwd_push_entry.data = hp_sc_wbuf_data[fwd_s2_q.port].data;
+  assign fwd_push_entry.data = hp_ecc_wbuf_line;
 
   qs_fifo #(
       .DEPTH(FWD_DEPTH),
@@ -339,7 +402,7 @@ module qs_ecc_rd
       .count     (fwd_count)
   );
 
-  assign fwd_pop = fwd_fifo_valid && !in_data_busy && !fire;
+  assign fwd_pop = fwd_fifo_valid && !ev_data_busy && !fire;
   // forwards are refused until the first cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) fwd_active_q <= 1'b0;
@@ -372,12 +435,12 @@ module qs_ecc_rd
     merge_wr_en_next = 1'b0;
     merge_wr_slot_next = res_tag_q.slot[MERGE_IDX_W-1:0];
     merge_wr_line_next = res_line;
-    if (in_use && phy_ecc_rd_tag.dst == DST_ROB) begin
+    if (ev_valid && ev_tag.dst == DST_ROB) begin
       rr_data_next.valid = 1'b1;
-      rr_data_next.port  = phy_ecc_rd_tag.src[PORT_W-1:0];
-      rr_data_next.slot  = phy_ecc_rd_tag.slot;
+      rr_data_next.port  = ev_tag.src[PORT_W-1:0];
+      rr_data_next.slot  = ev_tag.slot;
       rr_data_next.done  = (ecc_mode == ECC_OFF);
-      rr_data_next.data  = in_line;
+      rr_data_next.data  = ev_line;
     end else if (fire && res_tag_q.dst == DST_ROB && !res_fail_q) begin
       rr_data_next.valid = 1'b1;
       rr_data_next.port  = res_tag_q.src[PORT_W-1:0];
@@ -389,10 +452,10 @@ module qs_ecc_rd
       rr_data_next.slot  = fwd_head.slot;
       rr_data_next.data  = fwd_head.data;
     end
-    if (in_use && phy_ecc_rd_tag.dst == DST_MERGE) begin
+    if (ev_valid && ev_tag.dst == DST_MERGE) begin
       merge_wr_en_next   = 1'b1;
-      merge_wr_slot_next = phy_ecc_rd_tag.slot[MERGE_IDX_W-1:0];
-      merge_wr_line_next = in_line;
+      merge_wr_slot_next = ev_tag.slot[MERGE_IDX_W-1:0];
+      merge_wr_line_next = ev_line;
     end else if (fire && res_tag_q.dst == DST_MERGE) begin
       merge_wr_en_next = 1'b1;
     end
@@ -406,16 +469,17 @@ module qs_ecc_rd
     if (s1_valid_q) begin
       rr_status_next.port = s1_tag_q.src[PORT_W-1:0];
       rr_status_next.slot = s1_tag_q.slot;
-      rr_status_next.status = s1_zero ? LST_OK : (s1_poison ? LST_POISON : LST_ERR);
+      rr_status_next.status = (s1_zero || s1_fixed) ? LST_OK : (s1_poison ? LST_POISON : LST_ERR);
       rr_status_next.valid = (ecc_mode != ECC_OFF) && !s1_decode && (s1_tag_q.dst == DST_ROB);
       merge_done_next.valid = !s1_decode && (s1_tag_q.dst == DST_MERGE);
       merge_done_next.wq_idx = s1_tag_q.wq_idx;
       merge_done_next.poison = s1_merge_poison;
       event_next.valid = (ecc_mode != ECC_OFF) && !s1_decode && !s1_zero;
-      event_next.kind = s1_poison ? EV_POISON : EV_DETECTED;
+      event_next.kind = s1_poison ? EV_POISON : (s1_fixed ? EV_CORRECTED : EV_DETECTED);
       event_next.dst = s1_tag_q.dst;
       event_next.src = s1_tag_q.src;
       event_next.addr = s1_tag_q.addr;
+      event_next.dev_syms = s1_dev_syms;
     end else if (fire) begin
       rr_status_next.valid = res_fail_q && (res_tag_q.dst == DST_ROB);
       rr_status_next.port = res_tag_q.src[PORT_W-1:0];
@@ -430,6 +494,7 @@ module qs_ecc_rd
       event_next.src = res_tag_q.src;
       event_next.addr = res_tag_q.addr;
       event_next.dev_syms = res_dev_syms_q;
+      event_next.beyond_mark = res_beyond_mark_q;
     end
   end
 
@@ -452,7 +517,7 @@ module qs_ecc_rd
   always_ff @(posedge clk) begin
     if (rr_data_next.valid) rr_data_q <= rr_data_next;
     if (merge_wr_en_next) begin
-      merge_wr_dram_q   <= in_use;
+      merge_wr_dram_q   <= ev_valid;
       merge_wr_poison_q <= res_fail_q;
       merge_wr_slot_q   <= merge_wr_slot_next;
       merge_wr_line_q   <= merge_wr_line_next;
@@ -473,7 +538,7 @@ module qs_ecc_rd
   assign merge_wr_line = merge_wr_line_q;
   assign merge_wr_poison = merge_wr_dram_q ? s1_merge_poison : merge_wr_poison_q;
 
-  assign idle = (credits_q == CREDITS_ALL) && !s1_valid_q && !feed_valid_q && !slot_fifo_valid
+  assign idle = (credits_q == CREDITS_ALL) && !erase_busy && !s1_valid_q && !feed_valid_q && !slot_fifo_valid
       && dec_idle && !fix_valid_q && !res_valid_q
       && !fwd_s1_q.valid && !fwd_s2_q.valid && !fwd_fifo_valid
       && !rr_data_valid_q && !rr_status_q.valid && !event_q.valid

@@ -6,12 +6,12 @@ module qs_ecc_wr
     input logic clk,
     input logic rst_n,
 
-    input  logic                          cq_ecc_wr_tag_valid,
-    input  qs_wr_tag_t                    cq_ecc_wr_tag,
-    output qs_wbuf_ref_t                  ecc_wbuf_rd,
-    input  qs_wbuf_data_t [NUM_PORTS-1:0] hp_sc_wbuf_data,
-    output logic                          ecc_phy_wr_valid,
-    output logic          [     CW_W-1:0] ecc_phy_wr_burst,
+    input  logic                     cq_ecc_wr_tag_valid,
+    input  qs_wr_tag_t               cq_ecc_wr_tag,
+    output qs_wbuf_ref_t             ecc_wbuf_rd,
+    input  qs_wbuf_data_t            hp_ecc_wbuf_data,
+    output logic                     ecc_phy_wr_valid,
+    output logic          [CW_W-1:0] ecc_phy_wr_burst,
 
     // merge-buffer fill from the read side
     input logic                   merge_wr_en,
@@ -25,7 +25,6 @@ module qs_ecc_wr
   typedef struct packed {
     logic                   from_host;
     logic                   use_merge;
-    logic [PORT_W-1:0]      port;
     logic [MERGE_IDX_W-1:0] merge_slot;
   } wr_ctl_t;
 
@@ -34,9 +33,9 @@ module qs_ecc_wr
   logic wr_valid_s3_q;
   wr_ctl_t wr_ctl_s1_q;
   logic [WBUF_SLOT_W-1:0] wbuf_slot_s1_q;
+  logic [PORT_W-1:0] port_s1_q;
   wr_ctl_t wr_ctl_s0;
   wr_ctl_t wr_ctl_s2_q;
-  logic [PORT_W-1:0] port_s3_q;
   logic from_host_s3_q;
   logic use_merge_s3_q;
   logic poison_s3_q;
@@ -61,7 +60,6 @@ module qs_ecc_wr
   // a full write ignores the merge buffer
   assign wr_ctl_s0.from_host = cq_ecc_wr_tag.from_host;
   assign wr_ctl_s0.use_merge = cq_ecc_wr_tag.rmw && !cq_ecc_wr_tag.full;
-  assign wr_ctl_s0.port = cq_ecc_wr_tag.port;
   assign wr_ctl_s0.merge_slot = cq_ecc_wr_tag.merge_slot;
 
   // tag pipeline
@@ -83,10 +81,10 @@ module qs_ecc_wr
     if (cq_ecc_wr_tag_valid) begin
       wr_ctl_s1_q <= wr_ctl_s0;
       wbuf_slot_s1_q <= cq_ecc_wr_tag.wbuf_slot;
+      port_s1_q <= cq_ecc_wr_tag.port;
     end
     if (wr_valid_s1_q) wr_ctl_s2_q <= wr_ctl_s1_q;
     if (wr_valid_s2_q) begin
-      port_s3_q <= wr_ctl_s2_q.port;
       from_host_s3_q <= wr_ctl_s2_q.from_host;
       use_merge_s3_q <= wr_ctl_s2_q.use_merge;
       poison_s3_q <= wr_ctl_s2_q.use_merge && merge_poison_q[wr_ctl_s2_q.merge_slot];
@@ -95,7 +93,7 @@ module qs_ecc_wr
 
   // write-buffer fetch, data returns two cycles later
   assign ecc_wbuf_rd.valid = wr_valid_s1_q && wr_ctl_s1_q.from_host;
-  assign ecc_wbuf_rd.port  = wr_ctl_s1_q.port;
+  assign ecc_wbuf_rd.port  = port_s1_q;
   assign ecc_wbuf_rd.slot  = wbuf_slot_s1_q;
 
 
@@ -119,7 +117,7 @@ module qs_ecc_wr
   end
 
   // merge by strobe
-  assign host_s3 = hp_sc_wbuf_data[port_s3_q];
+  assign host_s3 = hp_ecc_wbuf_data;
 
   always_comb begin
     if (!use_merge_s3_q) new_bytes_s3 = '1;

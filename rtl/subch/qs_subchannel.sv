@@ -104,7 +104,6 @@ module qs_subchannel
   // writer and not the reorder-buffer port, so the data is selected here
   logic [WBUF_RD_LAT-1:0][PORT_W-1:0] wbuf_port_q;
   qs_wbuf_data_t wbuf_data_sel;
-  qs_wbuf_data_t [NUM_PORTS-1:0] ecc_wbuf_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,10 +117,6 @@ module qs_subchannel
   end
 
   assign wbuf_data_sel = hp_sc_wbuf_data[wbuf_port_q[WBUF_RD_LAT-1]];
-
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_wbuf_data
-    assign ecc_wbuf_data[port] = wbuf_data_sel;
-  end
 
   always_comb begin
     cq_ecc_fwd_granted = cq_ecc_fwd;
@@ -252,7 +247,7 @@ module qs_subchannel
       .cq_ecc_wr_tag_valid (cq_ecc_wr_tag_valid),
       .cq_ecc_wr_tag       (cq_ecc_wr_tag),
       .ecc_wbuf_rd         (ecc_wbuf_rd),
-      .hp_sc_wbuf_data     (ecc_wbuf_data),
+      .hp_ecc_wbuf_data    (wbuf_data_sel),
       .ecc_phy_wr_valid    (ecc_phy_wr_valid),
       .ecc_phy_wr_burst    (ecc_phy_wr_burst),
       .phy_ecc_rd_valid    (phy_ecc_rd_valid),

@@ -12,7 +12,6 @@ module qs_ecc_chk
     input logic wr_tag_from_host,
     input logic wbuf_rd_valid,
     input logic phy_wr_valid,
-    input logic phy_rd_valid,
     input logic rd_credit_ok,
     input logic rd_issue,
     input logic merge_done_valid,
@@ -31,6 +30,13 @@ module qs_ecc_chk
     input logic                   fwd_push,
     input logic                   fwd_fifo_ready,
     input logic                   fire,
+    input logic                   line_enter,
+    input logic                   arrive,
+    input logic                   any_mark,
+    input logic                   long_path,
+    input logic                   erase_e1,
+    input logic                   erase_e2,
+    input logic                   erase_apply,
     input logic                   merge_wr_en,
     input logic [MERGE_IDX_W-1:0] merge_wr_slot,
     input logic                   merge_rd_en,
@@ -82,7 +88,24 @@ module qs_ecc_chk
 
   // decoded lines leave in cycles free of dram data
   a_fire_free_cycle :
-  assert property (fire |-> !phy_rd_valid);
+  assert property (fire |-> !line_enter);
+
+  // erasure stage: every line passes it while a mark is set, a line leaves it or
+  // bypasses it but never both in one cycle, and nothing is lost inside it
+  a_mark_long :
+  assert property (any_mark |-> long_path);
+  a_bypass_empty :
+  assert property (arrive && !long_path |-> !erase_e1 && !erase_e2);
+  a_erase_in_order :
+  assert property (arrive && long_path |=> erase_e1);
+  a_erase_through :
+  assert property (erase_e1 |=> erase_e2);
+  a_erase_leave :
+  assert property (erase_e2 |-> line_enter);
+  a_bypass_now :
+  assert property (arrive && !long_path |-> line_enter);
+  a_apply_marked :
+  assert property (erase_apply |-> any_mark || $past(any_mark, 2) || $past(any_mark, 1));
 
   // write pipeline: fetch one cycle and burst four cycles after the tag
   a_wbuf_fetch :

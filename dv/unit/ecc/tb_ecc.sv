@@ -41,6 +41,7 @@ module tb_ecc;
   logic dec_in_valid;
   logic dec_in_ready;
   logic [CHECK_W-1:0] dec_in_syndrome;
+  qs_mark_t dec_in_erase;
   logic [DEC_ID_W-1:0] dec_in_id;
   logic dec_out_valid;
   logic dec_out_ready;
@@ -57,6 +58,7 @@ module tb_ecc;
       .in_valid   (dec_in_valid),
       .in_ready   (dec_in_ready),
       .in_syndrome(dec_in_syndrome),
+      .in_erase   (dec_in_erase),
       .in_id      (dec_in_id),
       .out_valid  (dec_out_valid),
       .out_ready  (dec_out_ready),
@@ -73,7 +75,7 @@ module tb_ecc;
   logic wr_tag_valid;
   qs_wr_tag_t wr_tag;
   qs_wbuf_ref_t wbuf_rd;
-  qs_wbuf_data_t [NUM_PORTS-1:0] wbuf_data;
+  qs_wbuf_data_t wbuf_data;
   logic phy_wr_valid;
   logic [CW_W-1:0] phy_wr_burst;
   logic rd_valid;
@@ -97,7 +99,7 @@ module tb_ecc;
       .cq_ecc_wr_tag_valid (wr_tag_valid),
       .cq_ecc_wr_tag       (wr_tag),
       .ecc_wbuf_rd         (wbuf_rd),
-      .hp_sc_wbuf_data     (wbuf_data),
+      .hp_ecc_wbuf_data    (wbuf_data),
       .ecc_phy_wr_valid    (phy_wr_valid),
       .ecc_phy_wr_burst    (phy_wr_burst),
       .phy_ecc_rd_valid    (rd_valid),
@@ -534,13 +536,10 @@ module tb_ecc;
       end
     end
 
-    // write-buffer data two cycles after the request
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      wbuf_data[p].strb <= LINE_STRB_W'({$urandom, $urandom});
-      wbuf_data[p].data <= '1;
-    end
-    if (wbuf_req_q[1].valid)
-      wbuf_data[wbuf_req_q[1].port] <= wbuf_mem[wbuf_req_q[1].port][wbuf_req_q[1].slot];
+    // write-buffer data of the port that was read, two cycles after the request
+    wbuf_data.strb <= LINE_STRB_W'({$urandom, $urandom});
+    wbuf_data.data <= '1;
+    if (wbuf_req_q[1].valid) wbuf_data <= wbuf_mem[wbuf_req_q[1].port][wbuf_req_q[1].slot];
     wbuf_req_q[1] = wbuf_req_q[0];
     wbuf_req_q[0] = fetch;
   endtask
@@ -853,6 +852,7 @@ module tb_ecc;
     dec_in_valid = 1'b0;
     dec_out_ready = 1'b0;
     dec_in_syndrome = '0;
+    dec_in_erase = '0;
     dec_in_id = '0;
     cfg = '0;
     marks = '0;
