@@ -362,11 +362,30 @@ A burst has ten x4 devices. Device d (0 to 7) drives DQ[4d+3:4d], and devices 8 
      - data returned uncorrected with SLVERR, error logged
    * - correct
      - check symbols written
-     - up to eight symbol errors corrected and returned OKAY, corrected symbols counted per device; otherwise SLVERR with RUSER set
+     - up to eight symbol errors corrected, or with a mark on the line's rank the marked device plus up to four further symbol errors, returned OKAY, corrected symbols counted per device; otherwise SLVERR with RUSER set
 
-Device marks are set per subchannel and rank, one device each, by software through the MARK registers. A device that is marked automatically must have shown corrected errors on at least the programmed number of distinct lines, because a single stuck cell read repeatedly would otherwise mark a healthy device. Only software moves or clears a mark.
+Device marks
+~~~~~~~~~~~~
 
-A poisoned line carries a fixed pattern added to its check symbols. Its syndrome is recognised exactly, and a read answers SLVERR with RUSER set. A partial write over a line whose old data is uncorrectable or poisoned is written poisoned.
+Device marks are set per subchannel and rank, one device each, by software through the MARK registers or by the RAS manager. A device that is marked automatically must have shown corrected errors on at least the programmed number of distinct lines, because a single stuck cell read repeatedly would otherwise mark a healthy device. Only software moves or clears a mark.
+
+In correct mode a line read from a rank with a marked device is decoded with that device's eight symbols erased. The line is corrected whatever the marked device returned, provided that the errors in the other nine devices affect at most four symbols. With more than four such symbols the line is uncorrectable, even where the same errors would have been corrected without the mark. In detect mode and with ECC off a mark does not change the result of a read.
+
+While any device of a subchannel is marked, every line read on that subchannel reaches the read return two cycles later than without a mark, whether or not its own rank is marked and in every ECC mode. Lines keep their order and each is written once into the reorder buffer. After the last mark of a subchannel is cleared, the two cycles are still added until a two-cycle interval passes in which no line of that subchannel completes on the DFI, so a continuous stream of reads keeps the added latency until it pauses.
+
+A line is decoded with the marks in force in the cycle after its last read-data phase on the DFI. A write to a MARK register is in force from the second cycle after its APB access phase. A line whose last read-data phase falls in the cycle after the access phase or later is therefore decoded with the new mark, and every earlier line with the old one. No line is decoded with part of a change.
+
+Error reports
+~~~~~~~~~~~~~
+
+Every read with a nonzero syndrome, including patrol-scrub reads and the reads of read-modify-writes, is reported to the RAS manager with the kind of error, the requester, the DRAM address and, for a corrected line, the number of corrected symbols in each device. The report also says whether any corrected symbol lies outside the marked device of the line's rank (beyond the mark). Without a mark on the rank this is set for every corrected line. With a mark it is clear when only the marked device was corrected, because rewriting the line cannot repair a failed device. Scrub reads are decoded and reported like host reads but return no data.
+
+Poison
+~~~~~~
+
+A poisoned line carries a fixed pattern added to its check symbols. Its syndrome is recognised exactly, also when a marked device of its rank returns errors, and a read answers SLVERR with RUSER set. A read whose line is uncorrectable answers the same way.
+
+A host write with any strobe clear, and a corrected-error write-back from the RAS manager (a write with every strobe clear), first read the old line. If the old line is uncorrectable or poisoned, or in detect mode has a nonzero syndrome, the merged line is written poisoned, so every later read of it answers SLVERR with RUSER set until a full-line write replaces it. A write-back therefore never turns an uncorrectable line into a clean one. A full-line write always writes a clean line.
 
 Quality of service
 ------------------
@@ -387,7 +406,7 @@ Errors
      - corrected data returned OKAY, logged and counted
    * - uncorrectable or poisoned read
      - SLVERR with RUSER set, logged, interrupt cause
-   * - partial write over uncorrectable data
+   * - partial write or write-back over uncorrectable or poisoned data
      - line written poisoned, logged
    * - APB access to an unmapped address, or to a quiescent-only register while running
      - PSLVERR, no effect

@@ -72,6 +72,7 @@ module tb_ecc;
   // full datapath under test
   qs_cfg_t cfg;
   qs_mark_t [NUM_RANKS-1:0] marks;
+  qs_mark_t [NUM_RANKS-1:0] marks_next;
   logic wr_tag_valid;
   qs_wr_tag_t wr_tag;
   qs_wbuf_ref_t wbuf_rd;
@@ -121,7 +122,8 @@ module tb_ecc;
     LINE_CLEAN,
     LINE_CORRECTABLE,
     LINE_UNCORRECTABLE,
-    LINE_POISON
+    LINE_POISON,
+    LINE_DEAD_DEVICE
   } line_kind_e;
 
   typedef struct {
@@ -137,6 +139,20 @@ module tb_ecc;
     bit                                  seen_event;
     bit                                  seen_merge;
     longint unsigned                     data_cycle;
+    // outcome predicted by the model when the line arrives
+    int                                  mark_dev;
+    bit                                  long_path;
+    longint unsigned                     arrive_cycle;
+    bit [511:0]                          exp_first;
+    bit                                  exp_decode;
+    bit [511:0]                          exp_final;
+    qs_line_status_e                     exp_status;
+    bit                                  exp_event;
+    qs_ecc_event_e                       exp_kind;
+    bit [NUM_DEV-1:0][DEV_SYM_CNT_W-1:0] exp_dev_syms;
+    bit                                  exp_beyond;
+    bit                                  exp_merge_poison;
+    bit [511:0]                          exp_merge_line;
   } rd_rec_t;
 
   typedef struct {
@@ -160,6 +176,7 @@ module tb_ecc;
   bit [511:0] merge_line[MERGE_DEPTH];
   bit merge_poison[MERGE_DEPTH];
   bit merge_known[MERGE_DEPTH];
+  rd_rec_t merge_src[MERGE_DEPTH];
   int merge_busy[MERGE_DEPTH];
   qs_wbuf_data_t wbuf_mem[NUM_PORTS][WBUF_DEPTH];
   qs_wbuf_ref_t wbuf_req_q[2];
@@ -182,6 +199,22 @@ module tb_ecc;
   int rd_latency;
   qs_ecc_mode_e mode;
   int errors_seen;
+  int rob_writes;
+  int marked_fast;
+  int marked_decoded;
+  int merges_poisoned;
+  int writes_back_poisoned;
+  int writes_partial_poisoned;
+
+  // device failures and marks
+  int dead_dev[NUM_RANKS];
+  int mix_dead;
+  int mark_rate;
+  int mark_changes;
+  int mark_changes_busy;
+  int lines_long;
+  int lines_short;
+  bit long_hist[2];
   int writes_full;
   int writes_partial;
   int writes_back;
@@ -235,7 +268,24 @@ module tb_ecc;
     rec.tag.addr = id_addr(ROW_W'(id));
     roll = $urandom % 100;
     word = burst_to_word(rec.burst);
-    if (roll < mix_correctable) begin
+    if (dead_dev[rec.tag.addr.rank] >= 0 && ($urandom % 100) < mix_dead) begin
+      int further;
+      int positions[$];
+      int dead;
+      rec.kind = LINE_DEAD_DEVICE;
+      dead = dead_dev[rec.tag.addr.rank];
+      for (int j = 0; j < 8; j++) word[8*dead+j] = sym_t'($urandom);
+      roll = $urandom % 100;
+      further = (roll < 40) ? 0 : (roll < 90) ? 1 + $urandom % 4 : 5 + $urandom % 2;
+      while (positions.size() < further) begin
+        int p;
+        p = $urandom % N;
+        if (p / 8 != dead && !(p inside {positions})) positions.push_back(p);
+      end
+      foreach (positions[i]) word[positions[i]] ^= sym_t'(1 + $urandom % 255);
+      if (($urandom % 100) < 5) word = poison_word(word);
+      rec.burst = word_to_burst(word);
+    end else if (roll < mix_correctable) begin
       int positions[$];
       rec.kind = LINE_CORRECTABLE;
       count = 1 + $urandom % T;
@@ -271,29 +321,90 @@ module tb_ecc;
   endfunction
 
   function automatic bit line_has_error(rd_rec_t rec);
-    return rec.kind != LINE_CLEAN && mode != ECC_OFF;
+    return rec.exp_event;
   endfunction
 
-  function automatic qs_line_status_e final_status(rd_rec_t rec);
-    if (mode == ECC_OFF) return LST_OK;
-    case (rec.kind)
-      LINE_CLEAN: return LST_OK;
-      LINE_POISON: return LST_POISON;
-      LINE_CORRECTABLE: return (mode == ECC_CORRECT) ? LST_OK : LST_ERR;
-      default: return (mode == ECC_CORRECT) ? LST_POISON : LST_ERR;
-    endcase
+  function automatic bit [NUM_DEV-1:0][DEV_SYM_CNT_W-1:0] symbols_changed(word_t a, word_t b);
+    bit [NUM_DEV-1:0][DEV_SYM_CNT_W-1:0] count;
+    count = '0;
+    for (int i = 0; i < N; i++) if (a[i] != b[i]) count[i/8] = count[i/8] + 1;
+    return count;
   endfunction
 
-  function automatic qs_ecc_event_e expected_event(rd_rec_t rec);
-    if (rec.kind == LINE_POISON) return EV_POISON;
-    if (mode == ECC_DETECT) return EV_DETECTED;
-    return (rec.kind == LINE_CORRECTABLE) ? EV_CORRECTED : EV_UNCORR;
-  endfunction
+  // the model's outcome for a line, with the mark of its rank at arrival
+  task automatic predict(int id, int dev);
+    word_t word;
+    word_t filled;
+    word_t corrected;
+    word_t scratch;
+    int roots;
+    bit ok;
+    rd_rec_t rec;
+    rec = recs[id];
+    word = burst_to_word(rec.burst);
+    rec.mark_dev = dev;
+    rec.exp_first = burst_to_line(rec.burst);
+    rec.exp_decode = 0;
+    rec.exp_final = rec.exp_first;
+    rec.exp_status = LST_OK;
+    rec.exp_event = 0;
+    rec.exp_kind = EV_CORRECTED;
+    rec.exp_dev_syms = '0;
+    rec.exp_beyond = 0;
+    rec.exp_merge_poison = 0;
+    if (mode == ECC_CORRECT && dev >= 0) begin
+      ok = erase_fill(word, dev, filled);
+      rec.exp_first = burst_to_line(word_to_burst(filled));
+      rec.exp_final = rec.exp_first;
+    end
+    if (mode == ECC_OFF || syndrome_zero(syndromes(word))) begin
+      // clean, or not checked
+    end else if (syndrome_zero(syndromes(poison_word(word)))) begin
+      rec.exp_status = LST_POISON;
+      rec.exp_event = 1;
+      rec.exp_kind = EV_POISON;
+      rec.exp_merge_poison = 1;
+    end else if (mode == ECC_DETECT) begin
+      rec.exp_status = LST_ERR;
+      rec.exp_event = 1;
+      rec.exp_kind = EV_DETECTED;
+      rec.exp_merge_poison = 1;
+    end else if (dev >= 0 && erase_fill(word, dev, filled)) begin
+      rec.exp_event = 1;
+      rec.exp_dev_syms = symbols_changed(word, filled);
+    end else if (dev >= 0 && erase_fill(poison_word(word), dev, scratch)) begin
+      rec.exp_status = LST_POISON;
+      rec.exp_event = 1;
+      rec.exp_kind = EV_POISON;
+      rec.exp_merge_poison = 1;
+    end else begin
+      rec.exp_decode = 1;
+      rec.exp_event  = 1;
+      if (decode_marked(word, dev, corrected, roots)) begin
+        rec.exp_final = burst_to_line(word_to_burst(corrected));
+        rec.exp_dev_syms = symbols_changed(word, corrected);
+        for (int d = 0; d < NUM_DEV; d++) begin
+          if (d != dev && rec.exp_dev_syms[d] != 0) rec.exp_beyond = 1;
+        end
+      end else begin
+        rec.exp_status = LST_POISON;
+        rec.exp_kind = EV_UNCORR;
+        rec.exp_merge_poison = 1;
+      end
+    end
+    rec.exp_merge_line = (rec.exp_decode && rec.exp_status != LST_OK) ? burst_to_line(rec.burst) :
+        rec.exp_final;
 
-  function automatic bit merge_poisoned(rd_rec_t rec);
-    if (mode == ECC_OFF || rec.kind == LINE_CLEAN) return 0;
-    return !(mode == ECC_CORRECT && rec.kind == LINE_CORRECTABLE);
-  endfunction
+    // the model agrees with the injected pattern where the pattern decides the outcome
+    if (mode == ECC_CORRECT && dev < 0) begin
+      if (rec.kind == LINE_CORRECTABLE && (rec.exp_status != LST_OK || rec.exp_final != rec.line
+          || rec.exp_dev_syms != rec.dev_syms))
+        $fatal(1, "line %0d: model does not correct an injected correctable pattern", id);
+      if (rec.kind == LINE_POISON && rec.exp_kind != EV_POISON)
+        $fatal(1, "line %0d: model does not see poison", id);
+    end
+    recs[id] = rec;
+  endtask
 
   function automatic bit rec_complete(rd_rec_t rec);
     bit done;
@@ -323,6 +434,7 @@ module tb_ecc;
       int fid;
       id  = rob_owner[rr_data.port][rr_data.slot];
       fid = fwd_owner[rr_data.port][rr_data.slot];
+      rob_writes++;
       if (fid >= 0) begin
         if (!rr_data.done || rr_data.status != LST_OK || rr_data.data != fwd_line[fid])
           $fatal(1, "forward to port %0d slot %0d returned wrongly", rr_data.port, rr_data.slot);
@@ -333,12 +445,22 @@ module tb_ecc;
         $fatal(1, "return data for port %0d slot %0d with no read in flight", rr_data.port,
                rr_data.slot);
       end else if (!recs[id].seen_data) begin
+        longint unsigned due;
+        due = recs[id].arrive_cycle + (recs[id].long_path ? 3 : 1);
+        if (cycle != due)
+          $fatal(
+              1,
+              "line %0d: written in cycle %0d, expected %0d (%s path)",
+              id,
+              cycle,
+              due,
+              recs[id].long_path ? "erasure" : "bypass"
+          );
         recs[id].seen_data  = 1;
         recs[id].data_cycle = cycle;
-        if (rr_data.data != burst_to_line(recs[id].burst))
-          $fatal(1, "line %0d: raw data differs", id);
+        if (rr_data.data != recs[id].exp_first) $fatal(1, "line %0d: first data differs", id);
         if (rr_data.status != LST_OK)
-          $fatal(1, "line %0d: raw data with status %0d", id, rr_data.status);
+          $fatal(1, "line %0d: first data with status %0d", id, rr_data.status);
         if (mode == ECC_OFF) begin
           if (!rr_data.done) $fatal(1, "line %0d: ecc off but data not done", id);
           recs[id].seen_final = 1;
@@ -347,9 +469,9 @@ module tb_ecc;
         end
       end else begin
         if (recs[id].seen_final) $fatal(1, "line %0d: second final result", id);
-        if (!(mode == ECC_CORRECT && recs[id].kind == LINE_CORRECTABLE))
+        if (!recs[id].exp_decode || recs[id].exp_status != LST_OK)
           $fatal(1, "line %0d: unexpected corrected data", id);
-        if (!rr_data.done || rr_data.status != LST_OK || rr_data.data != recs[id].line)
+        if (!rr_data.done || rr_data.status != LST_OK || rr_data.data != recs[id].exp_final)
           $fatal(1, "line %0d: corrected data wrong", id);
         recs[id].seen_final = 1;
       end
@@ -365,12 +487,10 @@ module tb_ecc;
         );
       if (!recs[id].seen_data || recs[id].seen_final)
         $fatal(1, "line %0d: status out of order", id);
-      if (rr_status.status != final_status(recs[id]))
-        $fatal(
-            1, "line %0d: status %0d, expected %0d", id, rr_status.status, final_status(recs[id])
-        );
-      if (rr_status.status == LST_OK && cycle != recs[id].data_cycle + 1)
-        $fatal(1, "line %0d: clean status late", id);
+      if (rr_status.status != recs[id].exp_status)
+        $fatal(1, "line %0d: status %0d, expected %0d", id, rr_status.status, recs[id].exp_status);
+      if (!recs[id].exp_decode && cycle != recs[id].data_cycle + 1)
+        $fatal(1, "line %0d: status of an undecoded line late", id);
       recs[id].seen_final = 1;
       if (rec_complete(recs[id])) retire(id);
     end
@@ -382,11 +502,11 @@ module tb_ecc;
       if (id < 0)
         $fatal(1, "merge done for queue entry %0d with no read in flight", merge_done.wq_idx);
       if (recs[id].seen_merge) $fatal(1, "line %0d: second merge done", id);
-      if (merge_done.poison != merge_poisoned(recs[id]))
+      if (merge_done.poison != recs[id].exp_merge_poison)
         $fatal(1, "line %0d: merge poison %0b", id, merge_done.poison);
       slot = recs[id].tag.slot[MERGE_IDX_W-1:0];
-      merge_line[slot] = (merge_done.poison || mode == ECC_OFF) ? burst_to_line(recs[id].burst) :
-          recs[id].line;
+      merge_line[slot] = recs[id].exp_merge_line;
+      merge_src[slot] = recs[id];
       merge_poison[slot] = merge_done.poison;
       merge_known[slot] = 1;
       recs[id].seen_merge = 1;
@@ -397,21 +517,46 @@ module tb_ecc;
       int id;
       id = row_id(ras_event.addr.row);
       if (!recs.exists(id)) $fatal(1, "event for unknown line %0d", id);
-      if (!line_has_error(recs[id]) || recs[id].seen_event)
-        $fatal(1, "line %0d: unexpected event", id);
-      if (ras_event.kind != expected_event(recs[id]))
-        $fatal(1, "line %0d: event kind %0d", id, ras_event.kind);
+      if (!recs[id].exp_event || recs[id].seen_event) $fatal(1, "line %0d: unexpected event", id);
+      if (ras_event.kind != recs[id].exp_kind)
+        $fatal(1, "line %0d: event kind %0d, expected %0d", id, ras_event.kind, recs[id].exp_kind);
       if (ras_event.dst != recs[id].dst || ras_event.src != recs[id].tag.src || ras_event.addr != recs[id].tag.addr)
         $fatal(1, "line %0d: event fields wrong", id);
-      if (ras_event.kind == EV_CORRECTED && ras_event.dev_syms != recs[id].dev_syms)
-        $fatal(1, "line %0d: corrected symbols per device wrong", id);
+      if (ras_event.dev_syms != recs[id].exp_dev_syms)
+        $fatal(
+            1,
+            "line %0d: corrected symbols per device %h, expected %h",
+            id,
+            ras_event.dev_syms,
+            recs[id].exp_dev_syms
+        );
+      if (ras_event.beyond_mark != recs[id].exp_beyond)
+        $fatal(
+            1,
+            "line %0d: beyond_mark %0b, expected %0b",
+            id,
+            ras_event.beyond_mark,
+            recs[id].exp_beyond
+        );
       errors_seen++;
+      if (recs[id].mark_dev >= 0 && ras_event.kind == EV_CORRECTED) begin
+        if (recs[id].exp_decode) marked_decoded++;
+        else marked_fast++;
+      end
+      if (recs[id].exp_merge_poison && recs[id].dst == DST_MERGE) merges_poisoned++;
       recs[id].seen_event = 1;
       if (rec_complete(recs[id])) retire(id);
     end
 
     if (phy_wr_valid) begin
       if (wr_expects.size() == 0 || wr_expects[0].due != cycle) $fatal(1, "unexpected write burst");
+      if (phy_wr_burst != wr_expects[0].burst) begin
+        rd_rec_t src;
+        src = merge_src[wr_expects[0].tag.merge_slot];
+        $display("merge source: kind %0d mark %0d decode %0b status %0d event %0d long %0b",
+                 src.kind, src.mark_dev, src.exp_decode, src.exp_status, src.exp_kind,
+                 src.long_path);
+      end
       if (phy_wr_burst != wr_expects[0].burst)
         $fatal(
             1,
@@ -468,15 +613,43 @@ module tb_ecc;
       end
     end
 
-    // read data from dram
+    // marks change at random, toward the rank's failed device or cleared
+    if (allow_new && mark_rate > 0 && ($urandom % 1000) < mark_rate) begin
+      int rank;
+      rank = $urandom % NUM_RANKS;
+      if (marks_next[rank].valid || dead_dev[rank] < 0) marks_next[rank] = '0;
+      else marks_next[rank] = '{valid: 1'b1, dev: DEV_W'(dead_dev[rank])};
+      if (long_hist[0] || long_hist[1]) mark_changes_busy++;
+      mark_changes++;
+    end
+    marks <= marks_next;
+
+    // read data from dram, with the path the erasure stage must give it
     rd_valid <= 1'b0;
-    if (arrivals.size() != 0 && arrivals[0].due == cycle) begin
-      arrival_t head;
-      head = arrivals.pop_front();
-      rd_valid <= 1'b1;
-      rd_burst <= recs[head.id].burst;
-      rd_tag   <= recs[head.id].tag;
-      if (recs[head.id].dst == DST_SCRUB && !line_has_error(recs[head.id])) retire(head.id);
+    begin
+      bit any_mark;
+      bit arrived_long;
+      any_mark = 0;
+      arrived_long = 0;
+      foreach (marks_next[r]) if (marks_next[r].valid) any_mark = 1;
+      if (arrivals.size() != 0 && arrivals[0].due == cycle) begin
+        arrival_t head;
+        qs_mark_t mark;
+        head = arrivals.pop_front();
+        rd_valid <= 1'b1;
+        rd_burst <= recs[head.id].burst;
+        rd_tag   <= recs[head.id].tag;
+        mark = marks_next[recs[head.id].tag.addr.rank];
+        predict(head.id, mark.valid ? int'(mark.dev) : -1);
+        recs[head.id].arrive_cycle = cycle;
+        recs[head.id].long_path = any_mark || long_hist[0] || long_hist[1];
+        arrived_long = recs[head.id].long_path;
+        if (arrived_long) lines_long++;
+        else lines_short++;
+        if (recs[head.id].dst == DST_SCRUB && !line_has_error(recs[head.id])) retire(head.id);
+      end
+      long_hist[1] = long_hist[0];
+      long_hist[0] = arrived_long;
     end
 
     // write tags
@@ -512,7 +685,11 @@ module tb_ecc;
       if (tag.full) writes_full++;
       else if (tag.from_host) writes_partial++;
       else writes_back++;
-      if (!tag.full && merge_poison[tag.merge_slot]) writes_poisoned++;
+      if (!tag.full && merge_poison[tag.merge_slot]) begin
+        writes_poisoned++;
+        if (tag.from_host) writes_partial_poisoned++;
+        else writes_back_poisoned++;
+      end
     end
 
     // forwards, only when the write side does not fetch in this cycle
@@ -559,6 +736,8 @@ module tb_ecc;
     wbuf_req_q[0] = '0;
     wbuf_req_q[1] = '0;
     issue_pending = 0;
+    long_hist[0]  = 0;
+    long_hist[1]  = 0;
   endtask
 
   task automatic datapath_idle_inputs();
@@ -622,6 +801,8 @@ module tb_ecc;
     word_t sent;
     word_t received;
     int    weight;
+    int    erase_dev;
+    bit    must_correct;
     bit    expect_flag;
     bit    check_exact;
     word_t expected;
@@ -652,6 +833,9 @@ module tb_ecc;
       dec_in_valid <= (sent_count < pending.size());
       if (sent_count < pending.size()) begin
         dec_in_syndrome <= pack_syndrome(syndromes(pending[sent_count].received));
+        dec_in_erase <= (pending[sent_count].erase_dev >= 0) ?
+        '{valid: 1'b1, dev: DEV_W'(pending[sent_count].erase_dev)}
+        : '0;
         dec_in_id <= DEC_ID_W'(sent_count);
       end
       dec_out_ready <= random_ready ? ($urandom % 4 != 0) : 1'b1;
@@ -666,7 +850,7 @@ module tb_ecc;
         result = hex_to_word(word_to_hex(job.received) ^ dec_out_error);
         if (dec_out_fail) begin
           dec_flagged++;
-          if (job.weight <= T)
+          if (job.must_correct)
             $fatal(
                 1,
                 "%s: job %0d with %0d errors flagged uncorrectable",
@@ -705,6 +889,8 @@ module tb_ecc;
     job.sent = random_codeword();
     job.received = job.sent;
     job.weight = weight;
+    job.erase_dev = -1;
+    job.must_correct = (weight <= T);
     job.expect_flag = 0;
     job.check_exact = 0;
     if (devices) begin
@@ -794,6 +980,8 @@ module tb_ecc;
       job.sent = hex_to_word(sent);
       job.received = hex_to_word(received);
       job.weight = weight;
+      job.erase_dev = -1;
+      job.must_correct = (weight <= T);
       job.expect_flag = flagged;
       job.check_exact = 1;
       job.expected = hex_to_word(decoded);
@@ -831,15 +1019,140 @@ module tb_ecc;
     $display("random 9 to 32 errors: %0d flagged of %0d", dec_flagged, trials);
   endtask
 
+  // every symbol of two devices random, with the first of them marked or not
+  function automatic dec_job_t two_device_job(bit marked);
+    dec_job_t job;
+    int first;
+    int second;
+    job.sent = random_codeword();
+    job.received = job.sent;
+    job.weight = 16;
+    job.must_correct = 0;
+    job.expect_flag = 0;
+    job.check_exact = 0;
+    first = $urandom % 10;
+    do second = $urandom % 10; while (second == first);
+    for (int j = 0; j < 8; j++) begin
+      job.received[8*first+j]  = sym_t'($urandom);
+      job.received[8*second+j] = sym_t'($urandom);
+    end
+    job.erase_dev = marked ? first : -1;
+    return job;
+  endfunction
+
   task automatic check_two_device(int trials);
     int cycles;
+    string name;
+    for (int marked = 0; marked < 2; marked++) begin
+      name = marked ? "marked" : "unmarked";
+      dec_miscorrected = 0;
+      dec_flagged = 0;
+      for (int i = 0; i < trials; i++) dec_jobs.push_back(two_device_job(marked != 0));
+      run_decoder({"two devices ", name}, 0, cycles);
+      $display("two-device errors, %s: %0d flagged of %0d in %0d cycles", name, dec_flagged,
+               trials, cycles);
+      $display("METRIC miscorrection_two_device_%s %0d/%0d", name, dec_miscorrected, trials);
+    end
+  endtask
+
+  // galois erasure vectors: model first, then the rtl decoder
+  task automatic check_erase_vectors();
+    int fd;
+    int count;
+    int cycles;
+    int flagged_count;
+    string line;
+    int dev;
+    int garbage;
+    int further;
+    bit flagged;
+    bit [639:0] sent;
+    bit [639:0] received;
+    bit [639:0] decoded;
+    bit [NUM_DEV-1:0] devices_seen;
+    fd = $fopen({vec_dir, "/ecc_erase.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/ecc_erase.txt", vec_dir);
+    count = 0;
+    flagged_count = 0;
+    devices_seen = '0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      dec_job_t job;
+      word_t model;
+      word_t filled;
+      int roots;
+      bit ok;
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(
+              line, "%h %h %h %h %h %h %h", dev, garbage, further, sent, received, flagged, decoded
+          ) != 7)
+        continue;
+      job.sent = hex_to_word(sent);
+      job.received = hex_to_word(received);
+      job.weight = 8 + further;
+      job.erase_dev = dev;
+      job.must_correct = (further <= 4);
+      job.expect_flag = flagged;
+      job.check_exact = 1;
+      job.expected = hex_to_word(decoded);
+      ok = decode_marked(job.received, dev, model, roots);
+      if (flagged && ok) $fatal(1, "model corrects erasure vector %0d that is flagged", count);
+      if (!flagged && (!ok || model != job.expected))
+        $fatal(1, "model differs on erasure vector %0d", count);
+      if (further == 0 && (!erase_fill(job.received, dev, filled) || filled != job.sent))
+        $fatal(1, "model erasure fill wrong on vector %0d", count);
+      if (further != 0 && erase_fill(job.received, dev, filled))
+        $fatal(1, "model erasure fill passes vector %0d with further errors", count);
+      syn_burst = word_to_burst(job.received);
+      #1;
+      if (syn_syndrome != pack_syndrome(syndromes(job.received)))
+        $fatal(1, "syndrome differs on erasure vector %0d", count);
+      devices_seen[dev] = 1;
+      flagged_count += flagged;
+      dec_jobs.push_back(job);
+      count++;
+    end
+    $fclose(fd);
+    if (count == 0 || devices_seen != '1) $fatal(1, "erasure vectors missing");
+    run_decoder("erasure vectors", 1, cycles);
+    $display("erasure vectors: %0d checked, %0d flagged, every device", count, flagged_count);
+  endtask
+
+  // marked device garbage plus up to four further errors must always correct
+  task automatic check_random_erasures(int trials);
+    int cycles;
     dec_miscorrected = 0;
-    dec_flagged = 0;
-    for (int i = 0; i < trials; i++) dec_jobs.push_back(random_job(16, 1));
-    run_decoder("two devices", 0, cycles);
-    $display("two-device decoding took %0d cycles", cycles);
-    $display("two-device errors: %0d flagged of %0d", dec_flagged, trials);
-    $display("MISCORRECTION_RATE %0d %0d", dec_miscorrected, trials);
+    for (int i = 0; i < trials; i++) begin
+      dec_job_t job;
+      int dev;
+      int further;
+      int positions[$];
+      job.sent = random_codeword();
+      job.received = job.sent;
+      dev = $urandom % 10;
+      further = $urandom % 5;
+      for (int j = 0; j < 8; j++) job.received[8*dev+j] = sym_t'($urandom);
+      while (positions.size() < further) begin
+        int p;
+        p = $urandom % N;
+        if (p / 8 != dev && !(p inside {positions})) positions.push_back(p);
+      end
+      foreach (positions[k]) job.received[positions[k]] ^= sym_t'(1 + $urandom % 255);
+      job.weight = 8 + further;
+      job.erase_dev = dev;
+      job.must_correct = 1;
+      job.expect_flag = 0;
+      job.check_exact = 1;
+      job.expected = job.sent;
+      dec_jobs.push_back(job);
+    end
+    run_decoder("random erasures", 0, cycles);
+    if (cycles > 20 * trials + 40)
+      $fatal(1, "decoder took %0d cycles for %0d marked lines", cycles, trials);
+    $display("random marked device plus 0 to 4 errors: %0d corrected, %0d cycles per line", trials,
+             cycles / trials);
+    $display("METRIC decoder_cycles_per_marked_line %0d", cycles / trials);
   endtask
 
   initial begin
@@ -856,6 +1169,21 @@ module tb_ecc;
     dec_in_id = '0;
     cfg = '0;
     marks = '0;
+    marks_next = '0;
+    dead_dev[0] = -1;
+    dead_dev[1] = -1;
+    mix_dead = 0;
+    mark_rate = 0;
+    mark_changes = 0;
+    mark_changes_busy = 0;
+    lines_long = 0;
+    lines_short = 0;
+    rob_writes = 0;
+    marked_fast = 0;
+    marked_decoded = 0;
+    merges_poisoned = 0;
+    writes_back_poisoned = 0;
+    writes_partial_poisoned = 0;
     datapath_idle_inputs();
     foreach (wbuf_mem[p, w]) begin
       for (int i = 0; i < 16; i++) wbuf_mem[p][w].data[32*i+:32] = $urandom;
@@ -876,6 +1204,8 @@ module tb_ecc;
     check_codeword_vectors();
     check_decode_vectors();
     check_random_decodes(2000);
+    check_erase_vectors();
+    check_random_erasures(2000);
     check_two_device(4000);
 
     // full-rate clean reads, 27 cycles from pick to data as at the largest phy read latency
@@ -894,6 +1224,7 @@ module tb_ecc;
     run_traffic("clean full rate", 2000, -1);
     if (picks < 1900)
       $fatal(1, "read issue throttled with clean lines: %0d picks in 2000 cycles", picks);
+    if (lines_long != 0) $fatal(1, "%0d lines took the erasure stage with no mark", lines_long);
 
     // mixed errors, writes and forwards
     mix_correctable = 15;
@@ -919,6 +1250,55 @@ module tb_ecc;
     run_traffic("correction backlog", 3000, -1);
     if (picks > 3000 / 15) $fatal(1, "backlog did not throttle read issue: %0d picks", picks);
 
+    // a failed device on each rank, marked
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      dead_dev[r]   = $urandom % NUM_DEV;
+      marks_next[r] = '{valid: 1'b1, dev: DEV_W'(dead_dev[r])};
+    end
+    mix_dead = 40;
+    mix_correctable = 10;
+    mix_uncorrectable = 3;
+    mix_poison = 3;
+    rd_rate = 70;
+    wr_rate = 30;
+    fwd_rate = 20;
+    run_traffic("marked devices", 6000, -1);
+    run_traffic("marked devices with reset", 3000, 1200);
+    if (marked_fast == 0 || marked_decoded == 0)
+      $fatal(1, "marked lines not covered: %0d fast, %0d decoded", marked_fast, marked_decoded);
+
+    // marks set and cleared under a full-rate stream of lines
+    lines_long = 0;
+    lines_short = 0;
+    rob_writes = 0;
+    mark_rate = 15;
+    rd_rate = 100;
+    wr_rate = 5;
+    fwd_rate = 5;
+    rd_latency = 20;
+    mix_dead = 6;
+    mix_correctable = 1;
+    mix_uncorrectable = 0;
+    mix_poison = 1;
+    picks = 0;
+    run_traffic("mark switch", 8000, -1);
+    $display(
+        "mark switch: %0d reads, %0d return writes, %0d mark changes (%0d with lines in the erasure stage), %0d lines through it and %0d past it",
+        picks, rob_writes, mark_changes, mark_changes_busy, lines_long, lines_short);
+    $display("METRIC mark_switch_changes %0d", mark_changes);
+    if (mark_changes_busy == 0 || lines_short == 0 || lines_long == 0 || picks < 6000)
+      $fatal(1, "mark switch not covered");
+    mark_rate = 0;
+
+    // the same with the first rank marked
+    marks_next[0] = '{valid: 1'b1, dev: DEV_W'(dead_dev[0])};
+    marks_next[1] = '0;
+    rd_rate = 70;
+    wr_rate = 30;
+    mix_correctable = 15;
+    mix_uncorrectable = 5;
+    mix_poison = 5;
+
     mode = ECC_DETECT;
     cfg.ecc_mode = mode;
     mix_correctable = 15;
@@ -930,10 +1310,19 @@ module tb_ecc;
     mode = ECC_OFF;
     cfg.ecc_mode = mode;
     run_traffic("ecc off", 3000, -1);
+    marks_next  = '0;
+    dead_dev[0] = -1;
+    dead_dev[1] = -1;
+    run_traffic("ecc off, no mark", 1000, -1);
     $display("datapath: %0d lines and forwards checked, %0d error events", lines_done, errors_seen);
-    $display("writes: %0d full, %0d partial, %0d write-back, %0d poisoned", writes_full,
-             writes_partial, writes_back, writes_poisoned);
-    if (writes_partial == 0 || writes_back == 0 || writes_poisoned == 0)
+    $display(
+        "writes: %0d full, %0d partial, %0d write-back, %0d poisoned (%0d partial, %0d write-back), %0d poisoned merges",
+        writes_full, writes_partial, writes_back, writes_poisoned, writes_partial_poisoned,
+        writes_back_poisoned, merges_poisoned);
+    $display("marked lines: %0d corrected by the erasure stage, %0d by the decoder", marked_fast,
+             marked_decoded);
+    if (writes_partial == 0 || writes_back == 0 || writes_partial_poisoned == 0
+        || writes_back_poisoned == 0)
       $fatal(1, "write kinds not covered");
 
     $display("TEST PASSED");

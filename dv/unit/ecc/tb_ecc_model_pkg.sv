@@ -82,30 +82,43 @@ package tb_ecc_model_pkg;
     return 1;
   endfunction
 
-  // berlekamp-massey with inverses, chien over the 80 positions, forney
-  function automatic bit decode(input word_t received, output word_t corrected, output int errors);
+  // erasure locator of a device, prod(1 + alpha^p x) over its eight powers, ascending
+  function automatic void erase_locator(int dev, output sym_t gamma[NROOTS+1]);
+    foreach (gamma[i]) gamma[i] = 0;
+    gamma[0] = 1;
+    for (int j = 0; j < 8; j++) begin
+      sym_t root;
+      root = alpha_pow(N - 1 - (8 * dev + j));
+      for (int i = NROOTS; i > 0; i--) gamma[i] ^= mul(root, gamma[i-1]);
+    end
+  endfunction
+
+  // berlekamp-massey with inverses, started from the erasure locator when a device is
+  // marked (dev >= 0), chien over the 80 positions, forney
+  function automatic bit decode_marked(input word_t received, input int dev,
+                                       output word_t corrected, output int roots);
     syn_t s;
     sym_t c[NROOTS+1];
     sym_t b[NROOTS+1];
     sym_t tmp[NROOTS+1];
     sym_t omega[NROOTS];
+    int erasures;
     int length;
     int shift;
     sym_t b_disc;
     corrected = received;
-    errors = 0;
+    roots = 0;
     s = syndromes(received);
     if (syndrome_zero(s)) return 1;
-    foreach (c[i]) begin
-      c[i] = 0;
-      b[i] = 0;
-    end
-    c[0]   = 1;
-    b[0]   = 1;
-    length = 0;
-    shift  = 1;
+    erasures = (dev >= 0) ? 8 : 0;
+    foreach (c[i]) c[i] = 0;
+    c[0] = 1;
+    if (dev >= 0) erase_locator(dev, c);
+    b = c;
+    length = erasures;
+    shift = 1;
     b_disc = 1;
-    for (int n = 0; n < NROOTS; n++) begin
+    for (int n = erasures; n < NROOTS; n++) begin
       sym_t d;
       sym_t coef;
       d = s[n];
@@ -116,8 +129,8 @@ package tb_ecc_model_pkg;
         coef = mul(d, inv(b_disc));
         tmp  = c;
         for (int i = 0; i + shift <= NROOTS; i++) c[i+shift] ^= mul(coef, b[i]);
-        if (2 * length <= n) begin
-          length = n + 1 - length;
+        if (2 * length <= n + erasures) begin
+          length = n + 1 + erasures - length;
           b = tmp;
           b_disc = d;
           shift = 1;
@@ -126,7 +139,7 @@ package tb_ecc_model_pkg;
         end
       end
     end
-    if (length > T) return 0;
+    if (length > erasures + (NROOTS - erasures) / 2) return 0;
     for (int i = length + 1; i <= NROOTS; i++) if (c[i] != 0) return 0;
     if (c[length] == 0) return 0;
     for (int k = 0; k < NROOTS; k++) begin
@@ -146,16 +159,58 @@ package tb_ecc_model_pkg;
         for (int i = 1; i <= length; i += 2) deriv ^= mul(c[i], alpha_pow(-p * (i - 1)));
         num = 0;
         for (int k = 0; k < NROOTS; k++) num ^= mul(omega[k], alpha_pow(-p * k));
-        if (deriv == 0) return 0;
+        if (deriv == 0) begin
+          corrected = received;
+          return 0;
+        end
         corrected[N-1-p] ^= mul(num, inv(deriv));
-        errors++;
+        roots++;
       end
     end
-    if (errors != length) begin
+    if (roots != length) begin
       corrected = received;
       return 0;
     end
     return 1;
+  endfunction
+
+  function automatic bit decode(input word_t received, output word_t corrected, output int errors);
+    return decode_marked(received, -1, corrected, errors);
+  endfunction
+
+  // the marked device's symbols solved from S1..S8 alone, then 1 when every syndrome of
+  // the filled word is zero
+  function automatic bit erase_fill(input word_t received, input int dev, output word_t filled);
+    syn_t s;
+    sym_t gamma[NROOTS+1];
+    sym_t omega[8];
+    filled = received;
+    s = syndromes(received);
+    erase_locator(dev, gamma);
+    for (int k = 0; k < 8; k++) begin
+      omega[k] = 0;
+      for (int i = 0; i <= k; i++) omega[k] ^= mul(gamma[i], s[k-i]);
+    end
+    for (int j = 0; j < 8; j++) begin
+      int   p;
+      sym_t x;
+      sym_t deriv;
+      sym_t num;
+      p = N - 1 - (8 * dev + j);
+      x = alpha_pow(-p);
+      deriv = 0;
+      for (int i = 1; i <= 8; i += 2) deriv ^= mul(gamma[i], alpha_pow(-p * (i - 1)));
+      num = 0;
+      for (int k = 0; k < 8; k++) num ^= mul(omega[k], alpha_pow(-p * k));
+      filled[8*dev+j] ^= mul(num, inv(deriv));
+    end
+    return syndrome_zero(syndromes(filled));
+  endfunction
+
+  // poison inverts every check symbol
+  function automatic word_t poison_word(word_t word);
+    for (int i = K; i < N; i++) word[i] = ~word[i];
+    return word;
   endfunction
 
   // wiring between a burst, a line and a codeword
