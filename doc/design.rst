@@ -524,23 +524,52 @@ A full write takes all bytes from the write buffer and ignores the merge buffer.
 Read path
 ~~~~~~~~~
 
-A burst from the PHY interface arrives with its tag in cycle A. The syndrome is computed from the raw burst in A and registered with it.
+A burst from the PHY interface arrives with its tag in cycle A. The syndrome is computed from the raw burst in A. While no mark is set on the subchannel, the line goes straight to the verdict stage, which is registered in A+1.
 
 * A+1: a line for the reorder buffer is written there unchecked (``done`` low, or high when ECC is off). A line for the merge buffer is written there. The syndrome is judged zero, poison or other.
 * A+2: the status of a line that needs no decoding goes to the reorder buffer (OK, or POISON, or ERR for a nonzero syndrome in detect mode), ``ecc_cq_merge_done`` goes to the queue, and an event for a nonzero syndrome goes to the RAS manager.
 
 MRR bursts go to the init unit and bypass ECC. Scrub lines produce an event only.
 
+Erasure stage
+~~~~~~~~~~~~~
+
+``qs_ecc_erase`` sits between the syndrome and the verdict stage. While any mark of the subchannel is valid, every line passes its two registered stages, e1 and e2, so the verdict moves from A+1 to A+3 and the status from A+2 to A+4. A line uses the mark of its own rank as it stands in cycle A. A line of an unmarked rank passes unchanged.
+
+* e1: the syndromes S1 to S16 are multiplied by the marked device's factors alpha^(-k(72-8d)) from ``ECC_ERASE_SCALE``. A device-d error pattern then has the syndromes of the same pattern on device 9.
+* e2: two shared 64 x 64 GF(2) matrices give the eight erased symbols from the scaled S1 to S8 (``ECC_ERASE_VALUE_MASK``) and the scaled S9 to S16 they imply (``ECC_ERASE_IMPLIED_MASK``). The difference is the residual. In correct mode the erased symbols are XORed into the marked device's nibbles, and the corrected line is the one written into the reorder or merge buffer.
+
+Factoring the per-device map into a scaling and shared matrices costs 16 GF multipliers and about 4,000 XOR inputs, where ten full per-device maps would need ten times the XOR trees and a wide select.
+
+.. list-table:: Verdict of a line with a mark (correct mode)
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Condition
+     - Result
+   * - syndrome zero
+     - clean, status OK
+   * - syndrome equals ``ECC_POISON_SYN``
+     - POISON status, event POISON
+   * - residual zero
+     - corrected by the erasure stage, status OK, event CORRECTED with the marked device's symbols counted and ``beyond_mark`` clear
+   * - residual equals the device's ``ECC_ERASE_POISON_RES``
+     - poisoned line whose marked device also fails, POISON status, event POISON
+   * - otherwise
+     - correction buffer and decoder with the device's eight erasures
+
+The path switch cannot reorder lines. A line bypasses the stage only when no mark is valid and neither e1 nor e2 holds a line, so a bypassing line never meets a line leaving e2 at the verdict stage. Setting a mark under traffic leaves two cycles without a line entering the verdict stage, and clearing it keeps lines on the long path until the stage has drained in a gap of the read stream. A decoded line or a forward uses those free cycles.
+
 Decoder and correction buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In correct mode a line with a nonzero syndrome other than the poison syndrome is written into the correction buffer at its lowest free slot. The burst goes into a 32 x 640 RAM, the syndrome and tag into a 32 x 176 RAM, and the slot number into a decode-order FIFO. The decoder takes one line at a time.
+In correct mode a line that the verdict stage cannot close (a nonzero syndrome that is neither poison nor cleared by the erasure stage) is written into the correction buffer at its lowest free slot. The burst goes into a 32 x 640 RAM, the mark, syndrome and tag into a 32 x 181 RAM, and the slot number into a decode-order FIFO. The decoder takes one line at a time.
 
-* ``qs_ecc_bm`` runs inversionless Berlekamp-Massey, one of 16 rounds per cycle.
-* ``qs_ecc_chien`` computes the evaluator, then tests eight positions per cycle over ten groups and applies Forney at each root. It overlaps with the next Berlekamp-Massey run.
-* The line fails when the locator degree differs from the BM length or from the number of roots found, when the length exceeds eight, when the locator is degenerate, or when a repeated root is found.
+* ``qs_ecc_bm`` runs inversionless Berlekamp-Massey, one round per cycle. Without a mark it starts from the locator 1 at round 0 and length 0 and runs 16 rounds. With a mark the locator and its shadow start as the device's erasure locator (``ECC_ERASE_LOCATOR``) at round 8 and length 8, and the last eight rounds add up to four error positions. The locator has 13 terms.
+* ``qs_ecc_chien`` computes the evaluator (12 terms), then tests eight positions per cycle over ten groups and applies Forney at each root. It overlaps with the next Berlekamp-Massey run.
+* The line fails when the length exceeds eight (twelve with a mark), when the locator degree differs from the length or from the number of roots found, when the locator is degenerate, or when a repeated root is found.
 
-The result stage reads the buffered burst, XORs the error pattern and counts corrected symbols per device. The corrected line leaves in a cycle with no line in the arrival or syndrome stage, so DRAM data does not wait. A corrected line overwrites its raw copy in the reorder buffer with ``done`` set, a failed line gets POISON status, and a merge line is written corrected into the merge buffer with its poison flag. The decoder completes one line about every 18 cycles, and a corrected line leaves about 35 cycles after its arrival. Both figures are estimated from the state machines, not measured.
+The result stage reads the buffered burst, XORs the error pattern, counts corrected symbols per device and sets ``beyond_mark`` when a corrected symbol lies outside the marked device, or anywhere when the line had no mark. The corrected line leaves in a cycle in which no line enters or sits in the verdict stage, so DRAM data does not wait. A corrected line overwrites its first copy in the reorder buffer with ``done`` set, a failed line gets POISON status, and a merge line is written corrected into the merge buffer with its poison flag. The unit testbench measures 18 cycles per line without a mark and 15 with one.
 
 Credits
 ~~~~~~~
@@ -550,7 +579,7 @@ The read path holds one credit per correction-buffer slot. A credit is taken for
 Poison and modes
 ~~~~~~~~~~~~~~~~
 
-Poison is the check pattern ``ECC_POISON_CHECK`` added to the check symbols. A poisoned line has the constant syndrome ``ECC_POISON_SYN``, which the read path compares against.
+Poison is the check pattern ``ECC_POISON_CHECK`` added to the check symbols. A poisoned line has the constant syndrome ``ECC_POISON_SYN``, which the verdict stage compares against, and with a mark also the constant residual of its device.
 
 .. list-table::
    :header-rows: 1
@@ -559,7 +588,7 @@ Poison is the check pattern ``ECC_POISON_CHECK`` added to the check symbols. A p
    * - Mode
      - Nonzero syndrome
      - Poison syndrome
-     - Old line of an RMW
+     - Old line of an RMW or write-back
    * - Off
      - Data returned OK, no event
      - Data returned OK, no event
@@ -569,16 +598,18 @@ Poison is the check pattern ``ECC_POISON_CHECK`` added to the check symbols. A p
      - POISON status, event POISON
      - Poisoned when the syndrome is nonzero
    * - Correct
-     - Decoded. Corrected data, event CORRECTED, or POISON status and event UNCORR
+     - Corrected by the erasure stage or decoded. Corrected data, event CORRECTED, or POISON status and event UNCORR
      - POISON status, event POISON
-     - Poisoned when the syndrome is poison or decoding fails
+     - Poisoned when the line is poisoned or decoding fails
+
+A write-back is a write tag with ``rmw`` set and ``from_host`` clear, so the write path takes no new bytes and re-encodes the old line, adding the poison pattern when the merge buffer's flag for the slot is set. The flag is written with the line, from the verdict stage or from the decoder result.
 
 Forwarded lines
 ~~~~~~~~~~~~~~~
 
 A forwarded line arrives from the write buffer two cycles after its grant and waits in a four-entry FIFO. It is written into the reorder buffer, complete and OK, in a cycle in which no DRAM line for the reorder or merge buffer arrives and no decoded line leaves.
 
-Not built: the erasure stage, so device marks are not used by ECC, and the decoder corrects up to eight symbol errors only. ``ecc_mode`` is the only configuration field read.
+``ecc_mode`` is the only configuration field read. The write-buffer line arrives on one input (``hp_ecc_wbuf_data``), already selected in ``qs_subchannel`` by the port that was read, for write fetches and forwards alike.
 
 Read return
 -----------
@@ -720,10 +751,10 @@ Every RAM goes through ``qs_ram_1r1w`` (one write port, one registered read port
      - 2
      - 32 x 640
      - 10
-   * - Correction buffer, syndromes and tags
+   * - Correction buffer, marks, syndromes and tags
      - ``qs_ecc_rd``
      - 2
-     - 32 x 176
+     - 32 x 181
      - 3
    * - Write burst queue
      - ``qs_phy_if``
@@ -803,7 +834,7 @@ The figures below are counted from the register stages in the RTL with an idle c
      - rr
      - First R beat valid.
 
-An idle read to an open row skips the ACT and the tRCD wait. Its RD is placed in cycle 6 and is on the DFI in cycle 8, and the first R beat is valid in cycle 21 for an RD in slot 0. The controller adds 13 cycles to the DRAM time: four from AR to insert, four from insert to the first command on the DFI, and five from the last read data phase to the first R beat. With ECC off the read return completes a cycle earlier, so the last figure is four.
+An idle read to an open row skips the ACT and the tRCD wait. Its RD is placed in cycle 6 and is on the DFI in cycle 8, and the first R beat is valid in cycle 21 for an RD in slot 0. The controller adds 13 cycles to the DRAM time: four from AR to insert, four from insert to the first command on the DFI, and five from the last read data phase to the first R beat. With ECC off the read return completes a cycle earlier, so the last figure is four. While a device of the subchannel is marked, the erasure stage adds two cycles to every read, so the last figure is seven.
 
 .. list-table:: Idle write, AW to B
    :header-rows: 1
@@ -857,7 +888,7 @@ Each checker is a module in ``rtl/sva``, bound into its unit by a separate bind 
    * - ``qs_refresh_rh_chk``
      - Refresh credit within the postpone and pull-in limits, REFab only to a present rank, request held until acknowledged and dropped after, outputs of the parts not built stay quiet.
    * - ``qs_ecc_chk``
-     - Control outputs known, credit bounds and RD issue only with credit, correction-buffer and forward FIFO room, decoded lines only in cycles free of DRAM data, write pipeline timing (fetch one cycle and burst four cycles after the tag), no merge fill and read on one slot in one cycle.
+     - Control outputs known, credit bounds and RD issue only with credit, correction-buffer and forward FIFO room, decoded lines only in cycles free of DRAM data, every line through the erasure stage while a mark is set, a bypass only with the stage empty and in the same cycle, no line lost in the stage, write pipeline timing (fetch one cycle and burst four cycles after the tag), no merge fill and read on one slot in one cycle.
    * - ``qs_read_return_chk``
      - Allocation and R payloads held, nonzero beat counts, completions address held incomplete lines, output FIFO room, no R while idle, round-robin bound on an eligible line.
    * - ``qs_phy_if_chk``

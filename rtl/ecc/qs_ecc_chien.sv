@@ -66,6 +66,7 @@ module qs_ecc_chien
 
   logic load;
   logic searching;
+  logic omega_load;
   logic [DEG_W-1:0] degree_in;
   qs_sym_t [DEG-1:0] omega;
   qs_sym_t [LANES-1:0] lane_even;
@@ -78,6 +79,7 @@ module qs_ecc_chien
   assign in_ready = (state_q == CH_IDLE);
   assign load = in_valid && in_ready;
   assign searching = (state_q == CH_SEARCH);
+  assign omega_load = (state_q == CH_OMEGA);
   assign out_valid = (state_q == CH_DONE);
 
   always_comb begin
@@ -164,7 +166,7 @@ module qs_ecc_chien
         lambda_term_q[k] <= qs_gf_mul(lambda_term_q[k], alpha_inv_pow(LANES * k));
       end
     end
-    if (state_q == CH_OMEGA) begin
+    if (omega_load) begin
       omega_term_q <= omega;
     end else if (searching) begin
       for (int unsigned k = 0; k < DEG; k++) begin

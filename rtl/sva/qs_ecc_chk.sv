@@ -105,7 +105,7 @@ module qs_ecc_chk
   a_bypass_now :
   assert property (arrive && !long_path |-> line_enter);
   a_apply_marked :
-  assert property (erase_apply |-> any_mark || $past(any_mark, 2) || $past(any_mark, 1));
+  assert property (erase_apply |-> $past(any_mark, 2));
 
   // write pipeline: fetch one cycle and burst four cycles after the tag
   a_wbuf_fetch :
