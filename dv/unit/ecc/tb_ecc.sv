@@ -209,6 +209,7 @@ module tb_ecc;
   // device failures and marks
   int dead_dev[NUM_RANKS];
   int mix_dead;
+  int mix_further;
   int mark_rate;
   int mark_changes;
   int mark_changes_busy;
@@ -276,7 +277,8 @@ module tb_ecc;
       dead = dead_dev[rec.tag.addr.rank];
       for (int j = 0; j < 8; j++) word[8*dead+j] = sym_t'($urandom);
       roll = $urandom % 100;
-      further = (roll < 40) ? 0 : (roll < 90) ? 1 + $urandom % 4 : 5 + $urandom % 2;
+      further = (roll >= mix_further) ? 0 : (roll < mix_further * 5 / 6) ? 1 + $urandom % 4 :
+          5 + $urandom % 2;
       while (positions.size() < further) begin
         int p;
         p = $urandom % N;
@@ -1173,6 +1175,7 @@ module tb_ecc;
     dead_dev[0] = -1;
     dead_dev[1] = -1;
     mix_dead = 0;
+    mix_further = 60;
     mark_rate = 0;
     mark_changes = 0;
     mark_changes_busy = 0;
@@ -1266,6 +1269,22 @@ module tb_ecc;
     run_traffic("marked devices with reset", 3000, 1200);
     if (marked_fast == 0 || marked_decoded == 0)
       $fatal(1, "marked lines not covered: %0d fast, %0d decoded", marked_fast, marked_decoded);
+
+    // full-rate reads with both ranks marked, failed devices but no further errors
+    mix_dead = 50;
+    mix_further = 0;
+    mix_correctable = 0;
+    mix_uncorrectable = 0;
+    mix_poison = 0;
+    rd_rate = 100;
+    wr_rate = 0;
+    fwd_rate = 0;
+    if (!$value$plusargs("clean_latency=%d", rd_latency)) rd_latency = 27;
+    picks = 0;
+    run_traffic("marked full rate", 2000, -1);
+    if (picks < 1900)
+      $fatal(1, "read issue throttled with marked devices: %0d picks in 2000 cycles", picks);
+    mix_further = 60;
 
     // marks set and cleared under a full-rate stream of lines
     lines_long = 0;
