@@ -383,7 +383,7 @@ Every read with a nonzero syndrome, including patrol-scrub reads and the reads o
 Poison
 ~~~~~~
 
-A poisoned line carries a fixed pattern added to its check symbols. Its syndrome is recognised exactly, also when a marked device of its rank returns errors, and a read answers SLVERR with RUSER set. A read whose line is uncorrectable answers the same way.
+A poisoned line carries a fixed pattern added to its check symbols. Its syndrome is recognised exactly, in correct mode also when the marked device of its rank returns errors, and a read answers SLVERR with RUSER set. A read whose line is uncorrectable answers the same way.
 
 A host write with any strobe clear, and a corrected-error write-back from the RAS manager (a write with every strobe clear), first read the old line. If the old line is uncorrectable or poisoned, or in detect mode has a nonzero syndrome, the merged line is written poisoned, so every later read of it answers SLVERR with RUSER set until a full-line write replaces it. A write-back therefore never turns an uncorrectable line into a clean one. A full-line write always writes a clean line.
 
