@@ -375,39 +375,73 @@ Not built: write-back and scrub requests do not arrive, because the RAS manager 
 Scheduler
 ---------
 
-The scheduler picks, each cycle, at most one CAS (RD or WR, with or without auto-precharge), one ACT, one PRE and one maintenance command, in two stages.
+The scheduler picks, each cycle, at most one CAS (RD or WR, with or without auto-precharge), one ACT, one PRE and one maintenance command. Stage one (``qs_scheduler``) chooses a winner of each kind per bank group from the registered queue summary and registers it. Stage two, the maintenance choice and the timing engine form ``qs_issue_loop``, which picks among the registered group winners and places the picks in the same cycle. ``qs_issue_loop`` registers what it placed (``il_sch_issue``), and both stages mask it in the next cycle.
 
 Stage one
 ~~~~~~~~~
 
-Stage one reads the registered queue summary and is registered at its output. An entry is eligible for a CAS or an ACT when it is valid, has ``cas_ok``, matches the current batch direction, and is not masked. Read-table entries follow the batch unless a write waits on them, RMW reads go at any time, and writes go during a drain or when a read waits on them. An entry is masked when it issued its CAS in the previous cycle, when its bank received a command in the previous cycle, or when its bank is being closed for maintenance.
+Stage one sees both tables as 160 entries, reads first (index 0 to 95) and writes after (96 to 159). An entry takes part when it is valid, has ``cas_ok``, matches the batch direction, and is not the entry whose CAS was placed in the previous cycle. Read-table entries follow the batch unless a write waits on them (``rd_dep``), RMW reads go at any time, and writes go during a drain or when a read waits on them (``wr_dep``).
 
-* A CAS candidate is a row hit on an open bank whose timing engine hint for RD or WR is set. A bank at its hit cap stops taking hits while a miss waits for it.
-* An ACT candidate is a miss on a closed bank whose ACT hint is set.
-* A PRE candidate is an open bank whose PRE hint is set and that has a waiting miss and either no waiting hit or a capped hit streak, or that is being closed for maintenance.
+The per-bank conditions are formed once per bank and looked up by each entry. The timing engine hints tell whether a command to the bank can be placed in the next cycle. A bank is blocked for one cycle when it received a command in the previous cycle or when maintenance asked to close it.
 
-For each of the 16 bank groups (two ranks of eight), a binary-tree max pick (``qs_sch_pick``) over all 160 entries chooses the CAS winner and the ACT winner by the key urgent, class, under the hit cap, age. The PRE winner of a group is chosen among its four banks, forced closes first, then banks with an urgent miss. The page policy sets auto-precharge on the CAS winner: always when closed, never when open, and when adaptive only if no other queued entry hits the same bank and row. An RMW RD never carries auto-precharge.
+* A hit on a bank is a CAS candidate when the bank is open, its RD or WR hint is set, and the bank is neither blocked nor at its hit cap with a PRE pending for it.
+* A miss on a closed bank is a miss candidate when its ACT hint is set, the bank is not blocked and the refresh unit does not block ACTs to it.
+* A miss on an open bank is a miss candidate when its PRE hint is set, the bank is not blocked, the row has served a CAS since its ACT (or the group has no CAS winner), and the group's CAS winner is not on that bank unless the bank is at its hit cap.
+
+For each of the 16 bank groups (two ranks of eight), two binary trees (``qs_sch_pick``) over the 160 entries choose the CAS winner and the miss winner by a two-bit key. A tree carries the index, the bank and a few flags of its winner, and a tie goes to the higher index.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Entry
+     - Key
+   * - Escalated (``urgent``)
+     - 1 and then 1 when its index is below the group's last served entry, else 0
+   * - Not escalated
+     - 0 and then 1 for class HIGH, else 0
+
+The command queue fills the highest free index first, so among entries of equal key the higher index is the older one while the queue has no refilled gap. Escalated entries are served in descending index order from the entry that last received a CAS in the group, wrapping at the bottom. An entry that has escalated is therefore served within one pass over its group's escalated entries, whatever the refills.
+
+The miss winner is an ACT winner when its bank is closed and a PRE winner when its bank is open. A bank that maintenance asks to close, that is open and whose PRE hint is set takes the PRE winner's place with the forced flag. The bank of a miss winner on an open row is registered, and in the next cycle a capped streak on that bank stops taking hits.
+
+The page policy sets auto-precharge on the CAS winner: always when closed and never when open. When adaptive, it is set when the winner is the only CAS candidate of its group in that cycle. An RMW RD never carries auto-precharge. The CAS winner's row is taken from the timing engine's bank table, so the timing engine's row check fails if the bank changed rows between the stages.
 
 Stage two
 ~~~~~~~~~
 
-Stage two picks among the 16 registered group winners of each kind in the same cycle as placement. No queue command is picked while ``ip_run`` is low, except a PRE that closes a bank for maintenance.
+Stage two picks among the 16 registered winners of each kind. No queue command is picked while ``ip_run`` is low, except a PRE that closes a bank for maintenance.
 
-* A CAS winner is dropped when its bank changed or is being closed, when it is the entry or the bank group of the previous cycle's CAS, when it is an RD and the ECC credit is not available, or when it does not match the batch direction. The key is urgent, then same rank or rank switch allowed, then the entry key, then a round-robin bit for groups above the last CAS group.
-* An ACT winner is dropped when its bank changed or is blocked, or when it is in the bank group of the previous cycle's ACT. The key is the entry key, then round robin.
-* A PRE winner is dropped when its bank changed. A forced PRE is only issued while its close is still requested. The key is forced, then urgent.
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - Kind
+     - Dropped when
+     - Key, highest first
+   * - CAS
+     - its bank received a command in the previous cycle or is being closed, it is the entry or the bank group of the previous cycle's CAS, it is an RD without an ECC credit, or it does not match the batch direction and no dependency lets it cross
+     - escalated, same rank or rank switch allowed, class HIGH, group above the last CAS group
+   * - ACT
+     - its bank received a command in the previous cycle or its ACTs are blocked, or it is in the bank group of the previous cycle's ACT
+     - escalated, class HIGH, group above the last ACT group
+   * - PRE
+     - its bank received a command in the previous cycle, or it is forced and the close is no longer requested
+     - forced, escalated miss
 
 The rank switch counter counts consecutive CASes that change rank. At the programmed limit the CAS key prefers the current rank. A limit of zero leaves switching free, and a hit cap of zero leaves streaks unlimited.
+
+A command placed in cycle t is seen by the queue summary from cycle t + 2. Stage two in cycle t + 1 masks the entry and banks of cycle t against the winners registered in cycle t, and stage one in cycle t + 1 masks them against the summary it reads. The mask costs no CAS bandwidth to a bank group, because tCCD_L already holds its next CAS to slot 7 of the next cycle or later.
 
 Maintenance
 ~~~~~~~~~~~
 
-The init unit's request wins unless an urgent refresh waits. A refresh request is taken when it is urgent, or when no queued entry targets its banks. A request is ignored in the cycle its acknowledge is visible, because the requester still shows it then. While an all-bank or same-bank refresh, RFM or SRE is selected, its target banks are closed to CAS and ACT. If any target bank is open, an all-bank command is replaced by a PREab from the scheduler, and same-bank commands wait for the forced PREs. The maintenance command is sent when its banks are closed, and the acknowledge is registered.
+The init unit's request wins unless an urgent refresh waits. A refresh request is taken when it is urgent, or when no queued entry targets its rank and bank index (stage one registers one work bit per rank and bank index). A request is ignored in the cycle its acknowledge is visible, because the requester still shows it then. While an all-bank or same-bank refresh, RFM or SRE is selected, its target banks are closed to CAS and ACT in stage two at once and in stage one from the next cycle, and their open rows get forced PREs. If any target bank is open, an all-bank command is replaced by a PREab from the scheduler, and same-bank commands wait for the forced PREs. A refresh that falls due in a row-hit streak therefore ends the streak after the CAS already placed. The maintenance command is sent when its banks are closed, and the acknowledge is registered.
 
 Write batching
 ~~~~~~~~~~~~~~
 
-The write occupancy counts write entries that do not wait for older reads, less the WRs of the last two cycles that the summary does not show yet.
+The write occupancy counts write entries that do not wait for older reads, less the WRs placed in the last two cycles that the summary does not show yet. A pending read is a read-table entry that needs its RD and is not BLOCKED.
 
 .. list-table::
    :header-rows: 1
@@ -425,9 +459,13 @@ The write occupancy counts write entries that do not wait for older reads, less 
 Issue results
 ~~~~~~~~~~~~~
 
-The timing engine returns ``te_sch_placed`` combinationally. The scheduler registers the CAS issue and bank events for the queue, the RD issue for the ECC credit, the ACT event for the refresh unit, the maintenance acknowledges and the service record. Hit counters per bank count CASes since the bank's last ACT.
+The timing engine returns ``te_sch_placed`` combinationally. ``qs_issue_loop`` registers the CAS issue and bank events for the queue, the RD issue for the ECC credit, the ACT event for the refresh unit, the maintenance acknowledges and the placement record for stage one. Hit counters per bank count CASes since the bank's last ACT.
 
-Not built: ``rh_sch_act_block`` is always low, the RFM fields of the service record are zero, and high-class ACTs are not exempt from a pending refresh.
+``qs_scheduler`` registers the service record for admission one cycle after the placement record, so two cycles after placement. A WR placed outside a drain for an entry with ``wr_dep`` bills the data-bus turnaround to the port of the BLOCKED read of the same line (the lowest such read index). The bill is ``ceil((rtw + 8 + wtr_l) / 8) - 1`` controller cycles, saturated at 15, with the programmed ``rtw`` and ``wtr_l`` in nCK and the BL16 burst of 8 nCK. The last term removes the write's own cycle, which is billed to the writer as its CAS.
+
+``sch_rh_hi_work`` has one bit per bank, set when a valid entry of class HIGH targets the bank. Stage one gathers it over eight cycles, 20 entries a cycle, and updates the output every eight cycles, so it lags the queue by up to 16 cycles.
+
+Not built: ``rh_sch_act_block`` is always low, the RFM fields of the service record are zero, and high-class ACTs are not exempt from a pending refresh. Equal-key order among non-escalated entries is index order, which is age order only while the command queue has no refilled gap below an older entry.
 
 Timing engine
 -------------

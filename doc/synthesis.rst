@@ -16,7 +16,7 @@ The build folder must be outside the repository, because the flow writes its res
 
 The cell count is the number of instances in the synthesized netlist, macros included. WNS and TNS are setup figures at the slow corner (WC) in picoseconds. The run fails, and prints no summary, when synthesis fails, when a figure cannot be read, or when the unit has no constrained path. ``synth_timing.rpt`` in the unit folder also contains the three worst endpoints and the worst hold slack at the fast corner (BC), and ``reports/asap7/<unit>/base/synth_paths.rpt`` contains the 20 worst endpoints and the five worst paths in full.
 
-The sources are ``rtl/qs.f`` followed by ``syn/syn.f``. The second list names the synthesis-only wrapper ``syn/qs_issue_loop_syn.sv``. A file listed in both is read once.
+The sources are ``rtl/qs.f`` followed by ``syn/syn.f``, the list of synthesis-only sources, which is empty at present. A file listed in both is read once.
 
 Constraints
 -----------
@@ -39,7 +39,7 @@ Constraints
    * - Hold corner
      - BC (FF libraries and ``fakeregfile_64x64``)
 
-The quarter-period budget assumes that unit outputs are registered. The issue loop between the scheduler and the timing engine is the exception, so the loop ports of ``qs_scheduler`` and ``qs_timing_engine`` are not meaningful when either is timed alone. The loop is timed inside ``qs_issue_loop_syn``, which connects the two units and brings every other port out. ``rst_n`` is released by the synchronizer in the top level, and its tree is unbuffered before placement, so it is not timed here.
+The quarter-period budget assumes that unit outputs are registered. The issue loop is the exception. It lies inside ``qs_issue_loop``, which holds the scheduler's second stage, the maintenance choice and ``qs_timing_engine``, so the loop is timed by synthesizing that module (``make synth UNIT=qs_issue_loop``). Its ports to ``qs_scheduler`` are registered on both sides. For ``qs_issue_loop`` the summary is followed by a ``LOOP`` line, the worst path through the picks handed to the timing engine (nets ``sch_te_req``), with its start, end, arrival and slack. The loop budget is 2.5 ns of arrival. When ``qs_timing_engine`` is synthesized alone, its request ports carry the quarter-period input delay and its ``te_sch_placed`` output the output delay, which stand for the two halves of the loop. ``rst_n`` is released by the synchronizer in the top level, and its tree is unbuffered before placement, so it is not timed here.
 
 Results
 -------

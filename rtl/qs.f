@@ -20,6 +20,7 @@ rtl/subch/qs_cmd_queue.sv
 rtl/subch/qs_sch_pick.sv
 rtl/subch/qs_scheduler.sv
 rtl/subch/qs_timing_engine.sv
+rtl/subch/qs_issue_loop.sv
 rtl/subch/qs_refresh_rh.sv
 rtl/subch/qs_init_power.sv
 rtl/subch/qs_phy_if.sv

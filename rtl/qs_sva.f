@@ -20,5 +20,7 @@ rtl/sva/qs_scheduler_chk.sv
 rtl/sva/qs_scheduler_bind.sv
 rtl/sva/qs_timing_engine_chk.sv
 rtl/sva/qs_timing_engine_bind.sv
+rtl/sva/qs_issue_loop_chk.sv
+rtl/sva/qs_issue_loop_bind.sv
 rtl/sva/qs_cmd_queue_chk.sv
 rtl/sva/qs_cmd_queue_bind.sv

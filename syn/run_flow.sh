@@ -20,7 +20,7 @@ export UNIT=$unit
 export UNIT_FILES=$files
 export NUM_CORES=${NUM_CORES:-4}
 export WORK_HOME=$PWD
-if [[ $unit == qs_issue_loop_syn ]]; then
+if [[ $unit == qs_issue_loop ]]; then
   export QS_LOOP_NETS='sch_te_req*'
 fi
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk")

@@ -1,2 +1,1 @@
 # synthesis-only sources read after rtl/qs.f
-syn/qs_issue_loop_syn.sv

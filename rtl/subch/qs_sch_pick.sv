@@ -1,55 +1,57 @@
-module qs_sch_pick
-  import qs_pkg::*;
-#(
+module qs_sch_pick #(
     parameter int unsigned N = 16,
-    parameter int unsigned KEY_W = 8,
+    parameter int unsigned KEY_W = 2,
+    parameter int unsigned PAY_W = 1,
     parameter int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
 ) (
     input  logic [    N-1:0]            valid,
     input  logic [    N-1:0][KEY_W-1:0] key,
+    input  logic [    N-1:0][PAY_W-1:0] payload,
     output logic                        found,
-    output logic [IDX_W-1:0]            idx
+    output logic                        multi,
+    output logic [KEY_W-1:0]            best_key,
+    output logic [IDX_W-1:0]            idx,
+    output logic [PAY_W-1:0]            best_payload
 );
 
   localparam int unsigned LEAVES = 1 << IDX_W;
 
-  logic [LEAVES-1:0]            leaf_valid;
-  logic [LEAVES-1:0][KEY_W-1:0] leaf_key;
+  typedef struct packed {
+    logic             valid;
+    logic             multi;
+    logic [KEY_W-1:0] key;
+    logic [IDX_W-1:0] idx;
+    logic [PAY_W-1:0] payload;
+  } node_t;
 
-  for (genvar i = 0; i < LEAVES; i++) begin : g_leaf
-    if (i < N) begin : g_used
-      assign leaf_valid[i] = valid[i];
-      assign leaf_key[i]   = key[i];
-    end else begin : g_pad
-      assign leaf_valid[i] = 1'b0;
-      assign leaf_key[i]   = '0;
-    end
-  end
-
-  // binary tree, the lower index wins a tie
+  // binary tree, the higher index wins a tie
   always_comb begin
-    logic [2*LEAVES-1:1]            node_valid;
-    logic [2*LEAVES-1:1][KEY_W-1:0] node_key;
-    logic [2*LEAVES-1:1][IDX_W-1:0] node_idx;
+    node_t node[2*LEAVES];
 
+    node[0] = '0;
     for (int unsigned i = 0; i < LEAVES; i++) begin
-      node_valid[LEAVES+i] = leaf_valid[i];
-      node_key[LEAVES+i]   = leaf_key[i];
-      node_idx[LEAVES+i]   = IDX_W'(i);
-    end
-    for (int unsigned i = LEAVES - 1; i >= 1; i--) begin
-      if (node_valid[2*i+1] && (!node_valid[2*i] || node_key[2*i+1] > node_key[2*i])) begin
-        node_valid[i] = 1'b1;
-        node_key[i]   = node_key[2*i+1];
-        node_idx[i]   = node_idx[2*i+1];
-      end else begin
-        node_valid[i] = node_valid[2*i];
-        node_key[i]   = node_key[2*i];
-        node_idx[i]   = node_idx[2*i];
+      node[LEAVES+i] = '0;
+      if (i < N) begin
+        node[LEAVES+i].valid = valid[i];
+        node[LEAVES+i].key = key[i];
+        node[LEAVES+i].idx = IDX_W'(i);
+        node[LEAVES+i].payload = payload[i];
       end
     end
-    found = node_valid[1];
-    idx   = node_idx[1];
+    for (int unsigned i = LEAVES - 1; i >= 1; i--) begin
+      if (node[2*i+1].valid && (!node[2*i].valid || node[2*i+1].key >= node[2*i].key)) begin
+        node[i] = node[2*i+1];
+      end else begin
+        node[i] = node[2*i];
+      end
+      node[i].multi = node[2*i].multi || node[2*i+1].multi || (node[2*i].valid && node[2*i+1].valid);
+    end
+
+    found = node[1].valid;
+    multi = node[1].multi;
+    best_key = node[1].key;
+    idx = node[1].idx;
+    best_payload = node[1].payload;
   end
 
 endmodule

@@ -11,4 +11,53 @@ package qs_sch_pkg;
   // constraint counters in ck slots, wide enough for tRFC plus a cycle
   localparam int unsigned TE_T_W = 13;
 
+  // both queues seen as one, reads first
+  localparam int unsigned NUM_ENT = RQ_DEPTH + WQ_DEPTH;
+  localparam int unsigned ENT_W = $clog2(NUM_ENT);
+  localparam int unsigned NUM_BANK_GROUPS = NUM_RANKS * NUM_BG;
+  localparam int unsigned BANK_GROUP_W = RANK_W + BG_W;
+  localparam int unsigned HIT_W = 6;
+
+  // entry priority: escalated, then high class
+  localparam int unsigned PRIO_W = 2;
+
+  // stage one winners, one of each kind per bank group
+  typedef struct packed {
+    logic              valid;
+    logic [PRIO_W-1:0] prio;
+    logic [ENT_W-1:0]  entry;
+    logic [BA_W-1:0]   ba;
+    logic              is_rd;
+    logic              any_batch;
+    logic              ap;
+    logic [ROW_W-1:0]  row;
+  } qs_sch_cas_win_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [PRIO_W-1:0] prio;
+    logic [ENT_W-1:0]  entry;
+    logic [BA_W-1:0]   ba;
+  } qs_sch_act_win_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic              forced;
+    logic              urgent;
+    logic [BA_W-1:0]   ba;
+  } qs_sch_pre_win_t;
+
+  // what the issue loop placed in the previous cycle
+  typedef struct packed {
+    logic                  cas_valid;
+    logic [ENT_W-1:0]      cas_entry;
+    logic                  cas_rd;
+    logic [BANK_W-1:0]     cas_bank;
+    logic                  act_valid;
+    logic [ENT_W-1:0]      act_entry;
+    logic [BANK_W-1:0]     act_bank;
+    logic [NUM_BANKS-1:0]  changed;
+    logic [NUM_BANKS-1:0]  close;
+  } qs_sch_issue_t;
+
 endpackage

@@ -155,55 +155,76 @@ module qs_subchannel
       .cq_empty           (cq_empty)
   );
 
-  qs_dfi_cmd_t [TE_NUM_REQ-1:0] sch_te_req;
-  logic [TE_NUM_REQ-1:0] te_sch_placed;
   logic [NUM_BANKS-1:0] te_sch_act_rdy;
   logic [NUM_BANKS-1:0] te_sch_rd_rdy;
   logic [NUM_BANKS-1:0] te_sch_wr_rdy;
   logic [NUM_BANKS-1:0] te_sch_pre_rdy;
+  qs_sch_cas_win_t [NUM_BANK_GROUPS-1:0] sch_il_cas_win;
+  qs_sch_act_win_t [NUM_BANK_GROUPS-1:0] sch_il_act_win;
+  qs_sch_pre_win_t [NUM_BANK_GROUPS-1:0] sch_il_pre_win;
+  logic sch_il_drain;
+  logic [NUM_RANKS-1:0][NUM_BA-1:0] sch_il_work;
+  qs_sch_issue_t il_sch_issue;
+  // consumed by the refresh unit for its same-bank refresh choice
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_BANKS-1:0] sch_rh_hi_work;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   qs_scheduler u_scheduler (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg),
+      .cq_sch_rd_entry (cq_sch_rd_entry),
+      .cq_sch_wr_entry (cq_sch_wr_entry),
+      .rh_sch_act_block(rh_sch_act_block),
+      .te_sch_act_rdy  (te_sch_act_rdy),
+      .te_sch_rd_rdy   (te_sch_rd_rdy),
+      .te_sch_wr_rdy   (te_sch_wr_rdy),
+      .te_sch_pre_rdy  (te_sch_pre_rdy),
+      .te_cq_bank_open (te_cq_bank_open),
+      .te_cq_open_row  (te_cq_open_row),
+      .sch_il_cas_win  (sch_il_cas_win),
+      .sch_il_act_win  (sch_il_act_win),
+      .sch_il_pre_win  (sch_il_pre_win),
+      .sch_il_drain    (sch_il_drain),
+      .sch_il_work     (sch_il_work),
+      .il_sch_issue    (il_sch_issue),
+      .sch_rh_hi_work  (sch_rh_hi_work),
+      .sch_qa_service  (sch_qa_service)
+  );
+
+  // stage two and the timing engine, the one path that crosses units combinationally
+  qs_issue_loop u_issue_loop (
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg                 (cfg),
       .cq_sch_rd_entry     (cq_sch_rd_entry),
       .cq_sch_wr_entry     (cq_sch_wr_entry),
       .ecc_sch_rd_credit_ok(ecc_sch_rd_credit_ok),
+      .sch_il_cas_win      (sch_il_cas_win),
+      .sch_il_act_win      (sch_il_act_win),
+      .sch_il_pre_win      (sch_il_pre_win),
+      .sch_il_drain        (sch_il_drain),
+      .sch_il_work         (sch_il_work),
+      .il_sch_issue        (il_sch_issue),
       .rh_sch_maint        (rh_sch_maint),
       .rh_sch_act_block    (rh_sch_act_block),
       .sch_rh_maint_ack    (sch_rh_maint_ack),
       .ip_sch_maint        (ip_sch_maint),
       .ip_run              (ip_run),
       .sch_ip_maint_ack    (sch_ip_maint_ack),
-      .sch_te_req          (sch_te_req),
-      .te_sch_placed       (te_sch_placed),
       .te_sch_act_rdy      (te_sch_act_rdy),
       .te_sch_rd_rdy       (te_sch_rd_rdy),
       .te_sch_wr_rdy       (te_sch_wr_rdy),
       .te_sch_pre_rdy      (te_sch_pre_rdy),
-      .te_cq_bank_open     (te_cq_bank_open),
       .sch_cq_cas          (sch_cq_cas),
       .sch_cq_bank_evt     (sch_cq_bank_evt),
       .sch_ecc_rd_issue    (sch_ecc_rd_issue),
       .sch_rh_act          (sch_rh_act),
-      .sch_qa_service      (sch_qa_service)
-  );
-
-  // the issue loop crosses into the timing engine combinationally
-  qs_timing_engine u_timing_engine (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg            (cfg),
-      .sch_te_req     (sch_te_req),
-      .te_sch_placed  (te_sch_placed),
-      .te_sch_act_rdy (te_sch_act_rdy),
-      .te_sch_rd_rdy  (te_sch_rd_rdy),
-      .te_sch_wr_rdy  (te_sch_wr_rdy),
-      .te_sch_pre_rdy (te_sch_pre_rdy),
-      .te_phy_slots   (te_phy_slots),
-      .te_cq_bank_open(te_cq_bank_open),
-      .te_cq_open_row (te_cq_open_row),
-      .te_all_idle    (te_all_idle)
+      .te_phy_slots        (te_phy_slots),
+      .te_cq_bank_open     (te_cq_bank_open),
+      .te_cq_open_row      (te_cq_open_row),
+      .te_all_idle         (te_all_idle)
   );
 
   qs_refresh_rh u_refresh_rh (

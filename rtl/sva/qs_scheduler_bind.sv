@@ -1,14 +1,10 @@
 bind qs_scheduler qs_scheduler_chk u_qs_scheduler_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .sch_te_req      (sch_te_req),
-    .te_sch_placed   (te_sch_placed),
-    .ip_run          (ip_run),
-    .rh_sch_maint    (rh_sch_maint),
-    .sch_cq_cas      (sch_cq_cas),
-    .sch_cq_bank_evt (sch_cq_bank_evt),
-    .sch_ecc_rd_issue(sch_ecc_rd_issue),
-    .sch_rh_act      (sch_rh_act),
-    .sch_rh_maint_ack(sch_rh_maint_ack),
-    .sch_ip_maint_ack(sch_ip_maint_ack)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ent            (ent),
+    .sch_il_cas_win (sch_il_cas_win),
+    .sch_il_act_win (sch_il_act_win),
+    .sch_il_pre_win (sch_il_pre_win),
+    .te_cq_bank_open(te_cq_bank_open),
+    .sch_qa_service (sch_qa_service)
 );

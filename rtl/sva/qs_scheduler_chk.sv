@@ -5,93 +5,56 @@ module qs_scheduler_chk
     input logic clk,
     input logic rst_n,
 
-    input qs_dfi_cmd_t   [  TE_NUM_REQ-1:0] sch_te_req,
-    input logic          [  TE_NUM_REQ-1:0] te_sch_placed,
-    input logic                             ip_run,
-    input qs_maint_req_t                    rh_sch_maint,
-    input qs_cas_issue_t                    sch_cq_cas,
-    input qs_bank_evt_t  [NUM_BANK_EVT-1:0] sch_cq_bank_evt,
-    input logic                             sch_ecc_rd_issue,
-    input qs_act_evt_t                      sch_rh_act,
-    input logic                             sch_rh_maint_ack,
-    input logic                             sch_ip_maint_ack
+    input qs_cq_entry_t    [   NUM_ENT-1:0] ent,
+    input qs_sch_cas_win_t [NUM_BANK_GROUPS-1:0] sch_il_cas_win,
+    input qs_sch_act_win_t [NUM_BANK_GROUPS-1:0] sch_il_act_win,
+    input qs_sch_pre_win_t [NUM_BANK_GROUPS-1:0] sch_il_pre_win,
+    input logic            [ NUM_BANKS-1:0] te_cq_bank_open,
+    input qs_service_t                      sch_qa_service
 );
 
   // the properties sample rst_n on clk while the design uses it as an asynchronous reset
   // verilator lint_off SYNCASYNCNET
 
-  // each request position carries its own kind
-  a_cas_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sch_te_req[TE_REQ_CAS].valid |-> sch_te_req[TE_REQ_CAS].cmd inside {CMD_RD, CMD_WR});
+  qs_cq_entry_t [NUM_ENT-1:0] ent_q;
+  logic [NUM_BANKS-1:0] open_q;
 
-  a_act_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sch_te_req[TE_REQ_ACT].valid |-> sch_te_req[TE_REQ_ACT].cmd == CMD_ACT);
+  always_ff @(posedge clk) begin
+    ent_q  <= ent;
+    open_q <= te_cq_bank_open;
+  end
 
-  a_pre_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sch_te_req[TE_REQ_PRE].valid |-> sch_te_req[TE_REQ_PRE].cmd == CMD_PRE);
+  for (genvar g = 0; g < NUM_BANK_GROUPS; g++) begin : g_group
+    localparam logic [BANK_GROUP_W-1:0] GROUP_ID = BANK_GROUP_W'(unsigned'(g));
 
-  // queue work stops while the init unit holds the run
-  a_no_queue_work_when_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !ip_run |-> !sch_te_req[TE_REQ_CAS].valid && !sch_te_req[TE_REQ_ACT].valid);
+    // a cas winner was a waiting row hit of its own group and bank
+    a_cas_win_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sch_il_cas_win[g].valid |->
+        ent_q[sch_il_cas_win[g].entry].valid && ent_q[sch_il_cas_win[g].entry].cas_ok &&
+        ent_q[sch_il_cas_win[g].entry].row_hit &&
+        {ent_q[sch_il_cas_win[g].entry].addr.rank, ent_q[sch_il_cas_win[g].entry].addr.bg} == GROUP_ID &&
+        ent_q[sch_il_cas_win[g].entry].addr.ba == sch_il_cas_win[g].ba &&
+        ent_q[sch_il_cas_win[g].entry].addr.row == sch_il_cas_win[g].row);
 
-  // an urgent refresh blocks new activates to its rank
-  a_urgent_ref_blocks_act :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rh_sch_maint.valid && !sch_rh_maint_ack && rh_sch_maint.urgent &&
-    rh_sch_maint.cmd inside {CMD_REFAB, CMD_RFMAB} && ip_run &&
-    sch_te_req[TE_REQ_ACT].valid |-> sch_te_req[TE_REQ_ACT].rank != rh_sch_maint.rank);
+    // an act winner was a waiting miss to a closed bank of its group
+    a_act_win_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sch_il_act_win[g].valid |->
+        ent_q[sch_il_act_win[g].entry].valid && ent_q[sch_il_act_win[g].entry].cas_ok &&
+        !ent_q[sch_il_act_win[g].entry].row_hit &&
+        {ent_q[sch_il_act_win[g].entry].addr.rank, ent_q[sch_il_act_win[g].entry].addr.bg} == GROUP_ID &&
+        ent_q[sch_il_act_win[g].entry].addr.ba == sch_il_act_win[g].ba &&
+        !open_q[{GROUP_ID, sch_il_act_win[g].ba}]);
 
-  // and new column commands to it, so its open rows can close
-  a_urgent_ref_blocks_cas :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rh_sch_maint.valid && !sch_rh_maint_ack && rh_sch_maint.urgent &&
-    rh_sch_maint.cmd inside {CMD_REFAB, CMD_RFMAB} && ip_run &&
-    sch_te_req[TE_REQ_CAS].valid |-> sch_te_req[TE_REQ_CAS].rank != rh_sch_maint.rank);
+    // a precharge winner names an open bank
+    a_pre_win_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sch_il_pre_win[g].valid |-> open_q[{GROUP_ID, sch_il_pre_win[g].ba}]);
+  end
 
-  // an entry's cas is never issued twice in a row
-  a_cas_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sch_cq_cas.valid |=> !(sch_cq_cas.valid && sch_cq_cas.idx == $past(
-      sch_cq_cas.idx
-  ) && sch_cq_cas.is_write_q == $past(
-      sch_cq_cas.is_write_q
-  ) && sch_cq_cas.is_rd == $past(
-      sch_cq_cas.is_rd
-  )));
-
-  a_rd_issue_matches_cas :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sch_ecc_rd_issue == (sch_cq_cas.valid && sch_cq_cas.is_rd));
-
-  a_act_event_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sch_rh_act.valid == sch_cq_bank_evt[0].valid);
-
-  a_auto_precharge_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sch_cq_bank_evt[2].valid == (sch_cq_cas.valid && sch_cq_cas.ap));
-
-  a_rmw_read_keeps_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sch_cq_cas.valid && sch_cq_cas.is_write_q && sch_cq_cas.is_rd |-> !sch_cq_cas.ap);
-
-  // acks are single pulses, one requester at a time
-  a_rh_ack_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_rh_maint_ack |=> !sch_rh_maint_ack);
-
-  a_ip_ack_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_ip_maint_ack |=> !sch_ip_maint_ack);
-
-  a_one_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) !(sch_rh_maint_ack && sch_ip_maint_ack));
-
-  // placed picks are requests
-  a_placed_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    te_sch_placed[TE_REQ_MAINT] |-> sch_te_req[TE_REQ_MAINT].valid);
+  // the refresh unit fills the rfm fields, never the scheduler
+  a_no_rfm_billing :
+  assert property (@(posedge clk) disable iff (!rst_n) !sch_qa_service.rfm_valid);
 
 endmodule

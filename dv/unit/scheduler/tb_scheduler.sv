@@ -19,8 +19,6 @@ module tb_scheduler;
   qs_maint_req_t ip_maint;
   logic ip_run;
   logic ip_ack;
-  qs_dfi_cmd_t [TE_NUM_REQ-1:0] te_req;
-  logic [TE_NUM_REQ-1:0] te_placed;
   logic [NUM_BANKS-1:0] act_rdy;
   logic [NUM_BANKS-1:0] rd_rdy;
   logic [NUM_BANKS-1:0] wr_rdy;
@@ -35,47 +33,68 @@ module tb_scheduler;
   qs_act_evt_t rh_act;
   qs_service_t service;
 
+  qs_sch_cas_win_t [NUM_BANK_GROUPS-1:0] cas_win;
+  qs_sch_act_win_t [NUM_BANK_GROUPS-1:0] act_win;
+  qs_sch_pre_win_t [NUM_BANK_GROUPS-1:0] pre_win;
+  logic drain;
+  logic [NUM_RANKS-1:0][NUM_BA-1:0] work;
+  qs_sch_issue_t issue;
+  logic [NUM_BANKS-1:0] hi_work;
+
   qs_scheduler u_sch (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg),
+      .cq_sch_rd_entry (rd_entry),
+      .cq_sch_wr_entry (wr_entry),
+      .rh_sch_act_block(rh_act_block),
+      .te_sch_act_rdy  (act_rdy),
+      .te_sch_rd_rdy   (rd_rdy),
+      .te_sch_wr_rdy   (wr_rdy),
+      .te_sch_pre_rdy  (pre_rdy),
+      .te_cq_bank_open (bank_open),
+      .te_cq_open_row  (open_row),
+      .sch_il_cas_win  (cas_win),
+      .sch_il_act_win  (act_win),
+      .sch_il_pre_win  (pre_win),
+      .sch_il_drain    (drain),
+      .sch_il_work     (work),
+      .il_sch_issue    (issue),
+      .sch_rh_hi_work  (hi_work),
+      .sch_qa_service  (service)
+  );
+
+  qs_issue_loop u_loop (
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg                 (cfg),
       .cq_sch_rd_entry     (rd_entry),
       .cq_sch_wr_entry     (wr_entry),
       .ecc_sch_rd_credit_ok(credit_ok),
+      .sch_il_cas_win      (cas_win),
+      .sch_il_act_win      (act_win),
+      .sch_il_pre_win      (pre_win),
+      .sch_il_drain        (drain),
+      .sch_il_work         (work),
+      .il_sch_issue        (issue),
       .rh_sch_maint        (rh_maint),
       .rh_sch_act_block    (rh_act_block),
       .sch_rh_maint_ack    (rh_ack),
       .ip_sch_maint        (ip_maint),
       .ip_run              (ip_run),
       .sch_ip_maint_ack    (ip_ack),
-      .sch_te_req          (te_req),
-      .te_sch_placed       (te_placed),
       .te_sch_act_rdy      (act_rdy),
       .te_sch_rd_rdy       (rd_rdy),
       .te_sch_wr_rdy       (wr_rdy),
       .te_sch_pre_rdy      (pre_rdy),
-      .te_cq_bank_open     (bank_open),
       .sch_cq_cas          (cas),
       .sch_cq_bank_evt     (bank_evt),
       .sch_ecc_rd_issue    (rd_issue),
       .sch_rh_act          (rh_act),
-      .sch_qa_service      (service)
-  );
-
-  qs_timing_engine u_te (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg            (cfg),
-      .sch_te_req     (te_req),
-      .te_sch_placed  (te_placed),
-      .te_sch_act_rdy (act_rdy),
-      .te_sch_rd_rdy  (rd_rdy),
-      .te_sch_wr_rdy  (wr_rdy),
-      .te_sch_pre_rdy (pre_rdy),
-      .te_phy_slots   (slots),
-      .te_cq_bank_open(bank_open),
-      .te_cq_open_row (open_row),
-      .te_all_idle    (all_idle)
+      .te_phy_slots        (slots),
+      .te_cq_bank_open     (bank_open),
+      .te_cq_open_row      (open_row),
+      .te_all_idle         (all_idle)
   );
 
   tb_te_ref u_ref (
@@ -125,6 +144,11 @@ module tb_scheduler;
   longint last_rd_cycle;
   int acts_on_rank[NUM_RANKS];
   bit credit_random;
+  bit credit_hold;
+  int cas_order[$];
+  int turn_events;
+  int turn_src_seen;
+  int turn_cycles_seen;
   bit [NUM_BANKS-1:0] watch_banks;
   int watch_acts;
 
@@ -166,15 +190,16 @@ module tb_scheduler;
     e.row = row;
     e.col = $urandom_range(127, 0);
     e.born = cycle;
+    // the command queue fills the highest free entry first
     if (!is_write) begin
-      for (int i = 0; i < RQ_DEPTH; i++) begin
+      for (int i = RQ_DEPTH - 1; i >= 0; i--) begin
         if (!rq[i].valid && rq[i].free_at <= cycle) begin
           rq[i] = e;
           return i;
         end
       end
     end else begin
-      for (int i = 0; i < WQ_DEPTH; i++) begin
+      for (int i = WQ_DEPTH - 1; i >= 0; i--) begin
         if (!wq[i].valid && wq[i].free_at <= cycle) begin
           wq[i] = e;
           return i;
@@ -286,7 +311,13 @@ module tb_scheduler;
     end
     for (int i = 0; i < RQ_DEPTH; i++) rd_entry[i] <= summary(rq[i], 0);
     for (int i = 0; i < WQ_DEPTH; i++) wr_entry[i] <= summary(wq[i], 1);
-    credit_ok <= !credit_random || ($urandom_range(99, 0) < 95);
+    credit_ok <= !credit_hold && (!credit_random || ($urandom_range(99, 0) < 95));
+    if (rst_n && cas.valid) cas_order.push_back(cas.is_write_q ? RQ_DEPTH + int'(cas.idx) : int'(cas.idx));
+    if (rst_n && service.turn_valid) begin
+      turn_events++;
+      turn_src_seen = int'(service.turn_src);
+      turn_cycles_seen = int'(service.turn_cycles);
+    end
   end
 
   // maintenance requesters follow the one-cycle ack rule
@@ -683,6 +714,196 @@ module tb_scheduler;
     wait_empty("idle refresh", 2000);
   endtask
 
+
+  // wait until every listed read is a row hit, with read issue held back
+  task automatic wait_hits(int idx[$], string name);
+    int n;
+    bit all_hit;
+    n = 0;
+    do begin
+      @(negedge clk);
+      all_hit = 1;
+      foreach (idx[k]) begin
+        entry_t e;
+        e = rq[idx[k]];
+        if (!bank_open[e.rank*NUM_BG*NUM_BA+e.bg*NUM_BA+e.ba]) all_hit = 0;
+      end
+      if (++n > 500) $fatal(1, "%s: rows never opened", name);
+    end while (!all_hit);
+    repeat (4) @(negedge clk);
+  endtask
+
+  // order of the first cas among the listed reads of one bank group
+  task automatic expect_first(int idx[$], int first, string name);
+    int n;
+    cas_order.delete();
+    credit_hold = 0;
+    n = 0;
+    while (cas_order.size() == 0) begin
+      @(negedge clk);
+      if (++n > 500) $fatal(1, "%s: no cas issued", name);
+    end
+    if (cas_order[0] != first) $fatal(1, "%s: entry %0d issued first, expected %0d", name, cas_order[0], first);
+  endtask
+
+  // among equal priority the oldest goes first, then escalation, then class
+  task automatic test_pick_order();
+    int a;
+    int b;
+    int c;
+    int hits[$];
+    reset_all(tb_perf_timing());
+    cfg.sched.page_policy = PAGE_OPEN;
+    credit_random = 0;
+
+    // equal class, one bank group, the older first
+    credit_hold = 1;
+    a = insert(0, 0, 2, 1, 40);
+    @(negedge clk);
+    b = insert(0, 0, 2, 1, 40);
+    @(negedge clk);
+    c = insert(0, 0, 2, 1, 40);
+    hits = '{a, b, c};
+    wait_hits(hits, "age order");
+    expect_first(hits, a, "age order");
+    wait_empty("age order", 2000);
+
+    // a high-class read overtakes older normal ones
+    credit_hold = 1;
+    a = insert(0, 0, 5, 2, 41);
+    @(negedge clk);
+    b = insert(0, 0, 5, 2, 41);
+    @(negedge clk);
+    c = insert(0, 0, 5, 2, 41, 0, CLS_HIGH);
+    hits = '{a, b, c};
+    wait_hits(hits, "class order");
+    expect_first(hits, c, "class order");
+    wait_empty("class order", 2000);
+
+    // an escalated low-class read overtakes a high-class one
+    credit_hold = 1;
+    a = insert(0, 0, 6, 0, 42, 0, CLS_HIGH);
+    @(negedge clk);
+    b = insert(0, 0, 6, 0, 42, 0, CLS_LOW);
+    rq[b].urgent = 1;
+    hits = '{a, b};
+    wait_hits(hits, "escalation order");
+    expect_first(hits, b, "escalation order");
+    wait_empty("escalation order", 2000);
+    credit_random = 1;
+    $display("pick order: age, class and escalation order held");
+  endtask
+
+  // a write let out of its batch for a waiting read bills the turnaround to the reader
+  task automatic test_turn_billing();
+    int w;
+    int r;
+    int n;
+    int expect_cycles;
+    reset_all(tb_perf_timing());
+    cfg.sched.page_policy = PAGE_OPEN;
+    credit_random = 0;
+    // reads keep the batch on the read side
+    for (int i = 0; i < 8; i++) void'(insert(0, 1, i, 0, 3));
+    w = insert(1, 0, 4, 2, 77, 0, CLS_NORMAL, 1);
+    r = insert(0, 0, 4, 2, 77);
+    rq[r].rd_blocked = 1;
+    rq[r].cas_ok = 0;
+    rq[r].col = wq[w].col;
+    rq[r].src = (wq[w].src + 1) % NUM_PORTS;
+    turn_events = 0;
+    n = 0;
+    while (wq[w].valid) begin
+      @(negedge clk);
+      while (rq_count() < 9) void'(insert(0, 1, $urandom_range(NUM_BG - 1, 0), 0, 3));
+      if (++n > 2000) $fatal(1, "turnaround: write with a waiting read not issued");
+    end
+    repeat (4) @(negedge clk);
+    // the model of the bill: tRTW, the burst and tWTR_L in nCK, whole cycles, less the write's own
+    expect_cycles = (int'(cfg.timing.rtw) + int'(cfg.timing.wtr_l) + BURST_BEATS / 2 + NUM_SLOTS - 1) / NUM_SLOTS - 1;
+    if (expect_cycles > 15) expect_cycles = 15;
+    if (turn_events != 1) $fatal(1, "turnaround: %0d bills, expected one", turn_events);
+    if (turn_src_seen != rq[r].src) $fatal(1, "turnaround: billed to %0d, the waiting read is from %0d", turn_src_seen,
+                                           rq[r].src);
+    if (turn_cycles_seen != expect_cycles) $fatal(1, "turnaround: %0d cycles billed, expected %0d",
+                                                  turn_cycles_seen, expect_cycles);
+    rq[r].rd_blocked = 0;
+    rq[r].cas_ok = 1;
+    wait_empty("turnaround", 4000);
+
+    // the same write inside a drain is not billed
+    turn_events = 0;
+    for (int i = 0; i < 60; i++) void'(insert(1, 1, i % NUM_BG, 1, 5));
+    w = insert(1, 0, 3, 2, 78, 0, CLS_NORMAL, 1);
+    r = insert(0, 0, 3, 2, 78);
+    rq[r].rd_blocked = 1;
+    rq[r].cas_ok = 0;
+    rq[r].col = wq[w].col;
+    n = 0;
+    while (wq[w].valid) begin
+      @(negedge clk);
+      if (++n > 4000) $fatal(1, "turnaround: write in a drain not issued");
+    end
+    repeat (4) @(negedge clk);
+    if (turn_events != 0) $fatal(1, "turnaround: a write inside a drain was billed");
+    rq[r].rd_blocked = 0;
+    rq[r].cas_ok = 1;
+    wait_empty("turnaround drain", 6000);
+    credit_random = 1;
+    $display("turnaround billing: %0d cycles to the waiting reader", turn_cycles_seen);
+  endtask
+
+  // high-class work per bank reaches the refresh hint within two sweeps
+  task automatic test_hi_work_hint();
+    reset_all(tb_perf_timing());
+    credit_hold = 1;
+    credit_random = 0;
+    void'(insert(0, 1, 6, 3, 90, 0, CLS_HIGH));
+    void'(insert(0, 1, 6, 2, 91, 0, CLS_NORMAL));
+    repeat (20) @(negedge clk);
+    if (hi_work != (NUM_BANKS'(1) << (NUM_BG * NUM_BA + 6 * NUM_BA + 3)))
+      $fatal(1, "hint: high-class work %h, expected bank r1 bg6 ba3 only", hi_work);
+    credit_hold = 0;
+    wait_empty("hint", 2000);
+    repeat (20) @(negedge clk);
+    if (hi_work != '0) $fatal(1, "hint: high-class work %h left after the queue emptied", hi_work);
+    credit_random = 1;
+
+  endtask
+
+  // escalated misses to one bank, refilled at once, are served in turn
+  task automatic test_urgent_turns();
+    int bound;
+    reset_all(tb_perf_timing());
+    cfg.sched.page_policy = PAGE_CLOSED;
+    credit_random = 0;
+    for (int i = 0; i < 16; i++) begin
+      int k;
+      k = insert(0, 0, 1, 2, 100 + i);
+      rq[k].urgent = 1;
+    end
+    max_wait = 0;
+    repeat (4000) begin
+      @(negedge clk);
+      while (rq_count() < 16) begin
+        int k;
+        k = insert(0, 0, 1, 2, 100 + $urandom_range(63, 0));
+        rq[k].urgent = 1;
+      end
+    end
+    // one pass over sixteen entries at one tRC each, twice for the pass in progress
+    bound = 2 * 16 * ((int'(cfg.timing.rc) + NUM_SLOTS - 1) / NUM_SLOTS + 2);
+    for (int i = 0; i < RQ_DEPTH; i++) begin
+      if (rq[i].valid && int'(cycle - rq[i].born) > bound)
+        $fatal(1, "urgent turns: entry %0d waiting %0d cycles, bound %0d", i, cycle - rq[i].born, bound);
+    end
+    if (max_wait > bound) $fatal(1, "urgent turns: an entry waited %0d cycles, bound %0d", max_wait, bound);
+    for (int i = 0; i < RQ_DEPTH; i++) rq[i].urgent = 0;
+    wait_empty("urgent turns", 4000);
+    credit_random = 1;
+    $display("urgent turns: longest wait %0d cycles against %0d", max_wait, bound);
+  endtask
+
   initial begin
     qs_timing_cfg_t short_set;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -707,6 +928,8 @@ module tb_scheduler;
     ip_run = 1'b0;
     rst_n = 1'b0;
     credit_random = 1;
+    credit_hold = 0;
+    turn_events = 0;
     watch_banks = '0;
     watch_acts = 0;
 
@@ -725,6 +948,10 @@ module tb_scheduler;
     test_refsb_urgent();
     test_adaptive_race();
     test_idle_refresh();
+    test_pick_order();
+    test_turn_billing();
+    test_hi_work_hint();
+    test_urgent_turns();
     test_random(6000);
 
     $display("TEST PASSED");
