@@ -384,9 +384,9 @@ Stage one sees both tables as 160 entries, reads first (index 0 to 95) and write
 
 The per-bank conditions are formed once per bank and looked up by each entry. The timing engine hints tell whether a command to the bank can be placed in the next cycle. A bank is blocked for one cycle when it received a command in the previous cycle or when maintenance asked to close it.
 
-* A hit on a bank is a CAS candidate when the bank is open, its RD or WR hint is set, and the bank is neither blocked nor at its hit cap with a PRE pending for it.
+* A hit on a bank is a CAS candidate when the bank is open, its RD or WR hint is set, and the bank is not blocked. A streak also stops when the group's miss winner of the previous cycle wanted the bank and the bank is at its hit cap or that miss is escalated.
 * A miss on a closed bank is a miss candidate when its ACT hint is set, the bank is not blocked and the refresh unit does not block ACTs to it.
-* A miss on an open bank is a miss candidate when its PRE hint is set, the bank is not blocked, the row has served a CAS since its ACT (or the group has no CAS winner), and the group's CAS winner is not on that bank unless the bank is at its hit cap.
+* A miss on an open bank is a miss candidate when the bank is not blocked, the row has served a CAS since its ACT (or the group has no CAS winner), and either its PRE hint is set and the group's CAS winner is on another bank, or the bank is at its hit cap. An escalated miss is also a candidate when the row has served a CAS since its ACT. The PRE itself is offered only once the PRE hint is set.
 
 For each of the 16 bank groups (two ranks of eight), two binary trees (``qs_sch_pick``) over the 160 entries choose the CAS winner and the miss winner by a two-bit key. A tree carries the index, the bank and a few flags of its winner, and a tie goes to the higher index.
 
@@ -443,6 +443,8 @@ Write batching
 
 The write occupancy counts write entries that do not wait for older reads, less the WRs placed in the last two cycles that the summary does not show yet. A pending read is a read-table entry that needs its RD and is not BLOCKED.
 
+A stream of CASes in the batch direction leaves the data bus no gap to turn around, so a dependency could wait behind it without bound. While a write with ``wr_dep`` is a row hit outside a drain, every RD is held back, and while a read with ``rd_dep`` is a row hit in a drain, every WR is held back, until the dependency has issued.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 80
@@ -454,14 +456,14 @@ The write occupancy counts write entries that do not wait for older reads, less 
    * - End a drain
      - Occupancy reaches zero, or reads are pending and occupancy is at or below ``wq_low``.
    * - Cut a drain
-     - A high-class read is pending, the queue is not full and at least ``min_batch`` WRs were issued in the drain.
+     - A high-class or escalated read is pending, the queue is not full and at least ``min_batch`` WRs were issued in the drain.
 
 Issue results
 ~~~~~~~~~~~~~
 
 The timing engine returns ``te_sch_placed`` combinationally. ``qs_issue_loop`` registers the CAS issue and bank events for the queue, the RD issue for the ECC credit, the ACT event for the refresh unit, the maintenance acknowledges and the placement record for stage one. Hit counters per bank count CASes since the bank's last ACT.
 
-``qs_scheduler`` registers the service record for admission one cycle after the placement record, so two cycles after placement. A WR placed outside a drain for an entry with ``wr_dep`` bills the data-bus turnaround to the port of the BLOCKED read of the same line (the lowest such read index). The bill is ``ceil((rtw + 8 + wtr_l) / 8) - 1`` controller cycles, saturated at 15, with the programmed ``rtw`` and ``wtr_l`` in nCK and the BL16 burst of 8 nCK. The last term removes the write's own cycle, which is billed to the writer as its CAS.
+``qs_scheduler`` registers the service record for admission one cycle after the placement record, so two cycles after placement. A WR placed outside a drain for an entry with ``wr_dep`` bills the data-bus turnaround to the port of the BLOCKED read of the same line (the lowest such read index). The bill is ``ceil((rtw + cwl + wtr_s - 8) / 8)`` controller cycles, saturated at 15, with the programmed values in nCK and the BL16 burst of 8 nCK. It counts the idle data bus before the write burst (tRTW + CWL - CL - 8) and after it up to the next read burst of the same rank (tWTR_S + CL). This is the cost when the reads that follow are to the same rank. When the next read goes to the other rank less is lost, and the bill is an upper bound. The matching read is found by line address, so when two writes to one line each have a BLOCKED read, the first write's bill can go to the port of the second read. Exact billing needs the waiting read's port in the write entry's summary.
 
 ``sch_rh_hi_work`` has one bit per bank, set when a valid entry of class HIGH targets the bank. Stage one gathers it over eight cycles, 20 entries a cycle, and updates the output every eight cycles, so it lags the queue by up to 16 cycles.
 

@@ -52,10 +52,10 @@ module qs_issue_loop
 );
 
   localparam int unsigned SWITCH_W = 4;
-  // urgent, rank preference, high class, round robin
-  localparam int unsigned CAS_KEY_W = 4;
-  // urgent, high class, round robin
-  localparam int unsigned ACT_KEY_W = PRIO_W + 1;
+  // urgent, rank switch allowed, high class, age tier, same rank, round robin
+  localparam int unsigned CAS_KEY_W = 5 + TIER_W;
+  // urgent, high class, age tier, round robin
+  localparam int unsigned ACT_KEY_W = PRIO_W + TIER_W + 1;
   // forced close, urgent miss
   localparam int unsigned PRE_KEY_W = 2;
 
@@ -71,6 +71,8 @@ module qs_issue_loop
   logic [BANK_GROUP_W-1:0] last_cas_group_q;
   logic [BANK_GROUP_W-1:0] last_act_group_q;
   logic [SWITCH_W-1:0] switch_count_q;
+  logic [1:0] maint_refused_q;
+  logic maint_yield;
 
   assign il_sch_issue = issue_q;
 
@@ -168,6 +170,11 @@ module qs_issue_loop
   logic [NUM_BANK_GROUPS-1:0][PRE_KEY_W-1:0] pre_key;
   logic switch_ok;
 
+  // the timing engine places maintenance after the cycle's other picks, so a stream whose CAS
+  // sits in the last slots would keep it out for ever; after two refusals the queue commands
+  // stand aside for one cycle
+  assign maint_yield = maint_cmd.valid && (maint_refused_q == 2'd2);
+
   always_comb begin
     switch_ok = (cfg.sched.rank_switch_limit == '0) || (switch_count_q < cfg.sched.rank_switch_limit);
     for (int unsigned g = 0; g < NUM_BANK_GROUPS; g++) begin
@@ -186,21 +193,26 @@ module qs_issue_loop
       cas_masked = issue_q.changed[win_cas_bank] || close_mask[win_cas_bank] ||
                    (issue_q.cas_valid && (issue_q.cas_entry == sch_il_cas_win[g].entry ||
                                           issue_q.cas_bank[BANK_W-1:BA_W] == BANK_GROUP_W'(g)));
-      cas_cand[g] = sch_il_cas_win[g].valid && ip_run && !cas_masked &&
+      cas_cand[g] = sch_il_cas_win[g].valid && ip_run && !cas_masked && !maint_yield &&
                     (!sch_il_cas_win[g].is_rd || ecc_sch_rd_credit_ok) &&
                     (sch_il_cas_win[g].any_batch || (sch_il_cas_win[g].is_rd != sch_il_drain));
+      // staying on the rank saves the rank-to-rank gap, but only among equal age tiers
       cas_key[g] = {
         sch_il_cas_win[g].prio[1],
         switch_ok || (rank == last_cas_rank_q),
         sch_il_cas_win[g].prio[0],
+        sch_il_cas_win[g].tier,
+        rank == last_cas_rank_q,
         BANK_GROUP_W'(g) > last_cas_group_q
       };
 
-      act_cand[g] = sch_il_act_win[g].valid && ip_run && !issue_q.changed[win_act_bank] && !act_block[win_act_bank] &&
+      act_cand[g] = sch_il_act_win[g].valid && ip_run && !maint_yield &&
+                    !issue_q.changed[win_act_bank] && !act_block[win_act_bank] &&
                     !(issue_q.act_valid && issue_q.act_bank[BANK_W-1:BA_W] == BANK_GROUP_W'(g));
-      act_key[g] = {sch_il_act_win[g].prio, BANK_GROUP_W'(g) > last_act_group_q};
+      act_key[g] = {sch_il_act_win[g].prio, sch_il_act_win[g].tier, BANK_GROUP_W'(g) > last_act_group_q};
 
-      pre_cand[g] = sch_il_pre_win[g].valid && !issue_q.changed[win_pre_bank] && (ip_run || close_mask[win_pre_bank]) &&
+      pre_cand[g] = sch_il_pre_win[g].valid && !maint_yield && !issue_q.changed[win_pre_bank] &&
+                    (ip_run || close_mask[win_pre_bank]) &&
                     (!sch_il_pre_win[g].forced || close_mask[win_pre_bank]);
       pre_key[g] = {close_mask[win_pre_bank], sch_il_pre_win[g].urgent};
     end
@@ -375,6 +387,16 @@ module qs_issue_loop
       issue_q <= '0;
     end else begin
       issue_q <= issue_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_refused_q <= '0;
+    end else if (!maint_cmd.valid || maint_done || maint_yield) begin
+      maint_refused_q <= '0;
+    end else begin
+      maint_refused_q <= maint_refused_q + 1'b1;
     end
   end
 

@@ -18,13 +18,15 @@ package qs_sch_pkg;
   localparam int unsigned BANK_GROUP_W = RANK_W + BG_W;
   localparam int unsigned HIT_W = 6;
 
-  // entry priority: escalated, then high class
+  // entry priority: escalated, then high class, and a two-bit age tier
   localparam int unsigned PRIO_W = 2;
+  localparam int unsigned TIER_W = 2;
 
   // stage one winners, one of each kind per bank group
   typedef struct packed {
     logic              valid;
     logic [PRIO_W-1:0] prio;
+    logic [TIER_W-1:0] tier;
     logic [ENT_W-1:0]  entry;
     logic [BA_W-1:0]   ba;
     logic              is_rd;
@@ -36,6 +38,7 @@ package qs_sch_pkg;
   typedef struct packed {
     logic              valid;
     logic [PRIO_W-1:0] prio;
+    logic [TIER_W-1:0] tier;
     logic [ENT_W-1:0]  entry;
     logic [BA_W-1:0]   ba;
   } qs_sch_act_win_t;

@@ -36,8 +36,7 @@ module qs_scheduler
 );
 
   localparam int unsigned BATCH_W = 6;
-  // escalated, then turn or class, then a two-bit age tier
-  localparam int unsigned TIER_W = 2;
+  // escalated, then turn or class, then the age tier
   localparam int unsigned GROUP_KEY_W = 2 + TIER_W;
   localparam logic [AGE_W-1:0] TIER1_AGE = AGE_W'(16);
   localparam logic [AGE_W-1:0] TIER2_AGE = AGE_W'(64);
@@ -76,6 +75,7 @@ module qs_scheduler
   logic hold_wr_q;
   logic [NUM_BANKS-1:0][HIT_W-1:0] hits_q;
   logic [NUM_BANKS-1:0] pre_want_q;
+  logic [NUM_BANKS-1:0] pre_urgent_q;
   logic [NUM_BANK_GROUPS-1:0][ENT_W-1:0] last_served_q;
   qs_sch_cas_win_t [NUM_BANK_GROUPS-1:0] cas_win_q;
   qs_sch_act_win_t [NUM_BANK_GROUPS-1:0] act_win_q;
@@ -86,32 +86,39 @@ module qs_scheduler
   logic [NUM_BANKS-1:0] bank_rd_ok;
   logic [NUM_BANKS-1:0] bank_wr_ok;
   logic [NUM_BANKS-1:0] bank_miss_ok;
+  logic [NUM_BANKS-1:0] bank_miss_urgent_ok;
 
   always_comb begin
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
       logic blocked;
       logic [BANK_GROUP_W-1:0] group;
       logic cas_here;
+      logic pre_base;
       logic pre_ok;
+      logic act_ok;
+      logic streak_end;
 
       group = BANK_GROUP_W'(b >> BA_W);
       blocked = issue.changed[b] || issue.close[b];
       bank_capped[b] = (cfg.sched.hit_cap != '0) && (hits_q[b] >= cfg.sched.hit_cap);
 
-      // a capped streak stops taking hits once a miss wants the bank
-      bank_rd_ok[b] = te_cq_bank_open[b] && te_sch_rd_rdy[b] && !blocked &&
-                      !(bank_capped[b] && pre_want_q[b]);
-      bank_wr_ok[b] = te_cq_bank_open[b] && te_sch_wr_rdy[b] && !blocked &&
-                      !(bank_capped[b] && pre_want_q[b]);
+      // a capped streak, or any streak an escalated miss waits behind, stops taking hits
+      // once the miss wants the bank
+      streak_end = pre_want_q[b] && (bank_capped[b] || pre_urgent_q[b]);
+      bank_rd_ok[b] = te_cq_bank_open[b] && te_sch_rd_rdy[b] && !blocked && !streak_end;
+      bank_wr_ok[b] = te_cq_bank_open[b] && te_sch_wr_rdy[b] && !blocked && !streak_end;
 
       // an open row closes for a miss once it has served a hit and no better hit waits on it.
       // A capped row takes the miss before its PRE hint is set, because its streak only stops
       // once a miss wants the bank and the hint waits for tRTP after the streak.
       cas_here = cas_win_q[group].valid && (cas_win_q[group].ba == BA_W'(b));
-      pre_ok = ((hits_q[b] != '0) || !cas_win_q[group].valid) &&
-               (bank_capped[b] || (te_sch_pre_rdy[b] && !cas_here));
-      bank_miss_ok[b] = !blocked &&
-                        (te_cq_bank_open[b] ? pre_ok : (te_sch_act_rdy[b] && !rh_sch_act_block[b]));
+      pre_base = !blocked && te_cq_bank_open[b] && ((hits_q[b] != '0) || !cas_win_q[group].valid);
+      pre_ok = pre_base && (bank_capped[b] || (te_sch_pre_rdy[b] && !cas_here));
+      act_ok = !blocked && !te_cq_bank_open[b] && te_sch_act_rdy[b] && !rh_sch_act_block[b];
+      bank_miss_ok[b] = act_ok || pre_ok;
+      // an escalated miss may close a row early, but only one that has served its own ACT
+      bank_miss_urgent_ok[b] = act_ok || pre_ok ||
+                               (!blocked && te_cq_bank_open[b] && (hits_q[b] != '0));
     end
   end
 
@@ -152,7 +159,8 @@ module qs_scheduler
       base = ent[e].valid && ent[e].cas_ok && dir_ok && !masked;
 
       ent_cas[e] = base && ent[e].row_hit && (is_rd ? bank_rd_ok[bank] : bank_wr_ok[bank]);
-      ent_miss[e] = base && !ent[e].row_hit && bank_miss_ok[bank];
+      ent_miss[e] = base && !ent[e].row_hit &&
+                    (ent[e].urgent ? bank_miss_urgent_ok[bank] : bank_miss_ok[bank]);
       ent_group[e] = bank[BANK_W-1:BA_W];
       ent_urgent[e] = ent[e].urgent;
       ent_high[e] = (ent[e].cls == CLS_HIGH);
@@ -177,6 +185,7 @@ module qs_scheduler
   qs_sch_act_win_t act_win_d[NUM_BANK_GROUPS];
   qs_sch_pre_win_t pre_win_d[NUM_BANK_GROUPS];
   logic [NUM_BA-1:0] pre_want_d[NUM_BANK_GROUPS];
+  logic pre_urgent_d[NUM_BANK_GROUPS];
 
   for (genvar g = 0; g < NUM_BANK_GROUPS; g++) begin : g_group
     localparam logic [BANK_GROUP_W-1:0] GROUP_ID = BANK_GROUP_W'(unsigned'(g));
@@ -263,6 +272,7 @@ module qs_scheduler
       cas_win_d[g] = '{
           valid: cas_found,
           prio: {cas_prio[GROUP_KEY_W-1], cas_pay.high},
+          tier: cas_prio[TIER_W-1:0],
           entry: cas_idx,
           ba: cas_pay.ba,
           is_rd: cas_pay.is_rd,
@@ -273,7 +283,9 @@ module qs_scheduler
 
       miss_bank = {GROUP_ID, miss_ba};
       miss_open = te_cq_bank_open[miss_bank];
-      act_win_d[g] = '{valid: miss_found && !miss_open, prio: {miss_prio[GROUP_KEY_W-1], miss_pay.high}, entry: miss_idx, ba: miss_ba};
+      act_win_d[g] = '{valid: miss_found && !miss_open, prio: {miss_prio[GROUP_KEY_W-1], miss_pay.high},
+          tier: miss_prio[TIER_W-1:0],
+          entry: miss_idx, ba: miss_ba};
 
       // banks a refresh needs closed go first, then the miss winner's open row
       pre_win_d[g] = '0;
@@ -291,6 +303,7 @@ module qs_scheduler
       for (int unsigned a = 0; a < NUM_BA; a++) begin
         pre_want_d[g][a] = miss_found && miss_open && (miss_ba == BA_W'(a));
       end
+      pre_urgent_d[g] = miss_prio[GROUP_KEY_W-1];
     end
   end
 
@@ -300,12 +313,14 @@ module qs_scheduler
       act_win_q  <= '0;
       pre_win_q  <= '0;
       pre_want_q <= '0;
+      pre_urgent_q <= '0;
     end else begin
       for (int unsigned g = 0; g < NUM_BANK_GROUPS; g++) begin
         cas_win_q[g] <= cas_win_d[g];
         act_win_q[g] <= act_win_d[g];
         pre_win_q[g] <= pre_win_d[g];
         pre_want_q[g*NUM_BA+:NUM_BA] <= pre_want_d[g];
+        pre_urgent_q[g*NUM_BA+:NUM_BA] <= {NUM_BA{pre_urgent_d[g]}};
       end
     end
   end
@@ -363,7 +378,7 @@ module qs_scheduler
       if (e < RQ_DEPTH) begin
         if (ent[e].valid && ent[e].need_rd && !ent[e].rd_blocked) begin
           rd_pending = 1'b1;
-          if (ent[e].cls == CLS_HIGH) hi_rd_pending = 1'b1;
+          if (ent[e].cls == CLS_HIGH || ent[e].urgent) hi_rd_pending = 1'b1;
         end
       end else if (ent[e].valid && !ent[e].rd_blocked) begin
         wocc = wocc + 1'b1;
@@ -502,10 +517,11 @@ module qs_scheduler
       end
     end
 
-    // read-to-write gap, the write burst and write-to-read gap, less the write's own cycle
-    turn_nck = TURN_SUM_W'(cfg.timing.rtw) + TURN_SUM_W'(cfg.timing.wtr_l) +
-               TURN_SUM_W'(BURST_BEATS / 2) + TURN_SUM_W'(NUM_SLOTS - 1);
-    turn_nck = (turn_nck >> SLOT_W) - 1'b1;
+    // bus idle before the write burst (tRTW + CWL - CL - BL/2) and after it up to the next
+    // read burst of the rank (tWTR_S + CL), in whole cycles
+    turn_nck = TURN_SUM_W'(cfg.timing.rtw) + TURN_SUM_W'(cfg.timing.cwl) + TURN_SUM_W'(cfg.timing.wtr_s) +
+               TURN_SUM_W'(NUM_SLOTS - 1) - TURN_SUM_W'(BURST_BEATS / 2);
+    turn_nck = (turn_nck >= TURN_SUM_W'(NUM_SLOTS - 1)) ? turn_nck >> SLOT_W : '0;
     turn_cycles = (turn_nck > TURN_MAX) ? '1 : TURN_COST_W'(turn_nck);
   end
 

@@ -819,8 +819,10 @@ module tb_scheduler;
       if (++n > 2000) $fatal(1, "turnaround: write with a waiting read not issued");
     end
     repeat (4) @(negedge clk);
-    // the model of the bill: tRTW, the burst and tWTR_L in nCK, whole cycles, less the write's own
-    expect_cycles = (int'(cfg.timing.rtw) + int'(cfg.timing.wtr_l) + BURST_BEATS / 2 + NUM_SLOTS - 1) / NUM_SLOTS - 1;
+    // the model of the bill: idle bus before the write burst (tRTW + CWL - CL - BL/2) and after
+    // it until the next read burst of the rank (tWTR_S + CL), whole cycles
+    expect_cycles = (int'(cfg.timing.rtw) + int'(cfg.timing.cwl) - int'(cfg.timing.cl) - BURST_BEATS / 2 +
+                     int'(cfg.timing.wtr_s) + int'(cfg.timing.cl) + NUM_SLOTS - 1) / NUM_SLOTS;
     if (expect_cycles > 15) expect_cycles = 15;
     if (turn_events != 1) $fatal(1, "turnaround: %0d bills, expected one", turn_events);
     if (turn_src_seen != rq[r].src) $fatal(1, "turnaround: billed to %0d, the waiting read is from %0d", turn_src_seen,
@@ -904,6 +906,55 @@ module tb_scheduler;
     $display("urgent turns: longest wait %0d cycles against %0d", max_wait, bound);
   endtask
 
+  // an escalated read cuts a drain that a write flood keeps above the low mark
+  task automatic test_flood_cut();
+    int r;
+    int n;
+    reset_all(tb_perf_timing());
+    cfg.sched.page_policy = PAGE_OPEN;
+    credit_random = 0;
+    for (int i = 0; i < 56; i++) void'(insert(1, i % 2, i % NUM_BG, i % NUM_BA, 200 + i));
+    repeat (20) @(negedge clk);
+    r = insert(0, 0, 2, 3, 300, 0, CLS_NORMAL);
+    rq[r].urgent = 1;
+    n = 0;
+    while (rq[r].valid) begin
+      @(negedge clk);
+      while (wq_count() < 56) void'(insert(1, $urandom_range(1, 0), $urandom_range(NUM_BG - 1, 0),
+                                           $urandom_range(NUM_BA - 1, 0), 200 + $urandom_range(31, 0)));
+      if (++n > 400) $fatal(1, "flood: escalated read waited %0d cycles in a drain", n);
+    end
+    rq[r].urgent = 0;
+    wait_empty("flood", 8000);
+    credit_random = 1;
+    $display("flood: escalated read served after %0d cycles of drain", n);
+  endtask
+
+  // with the hit cap off, an escalated miss still closes another port's streak
+  task automatic test_uncapped_urgent_miss();
+    int miss;
+    int n;
+    reset_all(tb_perf_timing());
+    cfg.sched.page_policy = PAGE_OPEN;
+    cfg.sched.hit_cap = 0;
+    keep_reads(0, 4, 1, 50, 8);
+    repeat (30) begin
+      @(negedge clk);
+      keep_reads(0, 4, 1, 50, 8);
+    end
+    miss = insert(0, 0, 4, 1, 51);
+    rq[miss].urgent = 1;
+    n = 0;
+    while (rq[miss].valid) begin
+      @(negedge clk);
+      keep_reads(0, 4, 1, 50, 8);
+      if (++n > 200) $fatal(1, "uncapped: the escalated miss waited %0d cycles behind the streak", n);
+    end
+    $display("uncapped: escalated miss served after %0d cycles of streak", n);
+    cfg.sched.hit_cap = 16;
+    wait_empty("uncapped", 4000);
+  endtask
+
   initial begin
     qs_timing_cfg_t short_set;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -952,6 +1003,8 @@ module tb_scheduler;
     test_turn_billing();
     test_hi_work_hint();
     test_urgent_turns();
+    test_flood_cut();
+    test_uncapped_urgent_miss();
     test_random(6000);
 
     $display("TEST PASSED");
