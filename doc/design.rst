@@ -421,15 +421,17 @@ Stage two picks among the 16 registered winners of each kind. No queue command i
      - Key, highest first
    * - CAS
      - its bank received a command in the previous cycle or is being closed, it is the entry or the bank group of the previous cycle's CAS, it is an RD without an ECC credit, or it does not match the batch direction and no dependency lets it cross
-     - escalated, same rank or rank switch allowed, class HIGH, group above the last CAS group
+     - escalated, same rank or rank switch allowed, class HIGH, age tier, same rank, group above the last CAS group
    * - ACT
      - its bank received a command in the previous cycle or its ACTs are blocked, or it is in the bank group of the previous cycle's ACT
-     - escalated, class HIGH, group above the last ACT group
+     - escalated, class HIGH, age tier, group above the last ACT group
    * - PRE
      - its bank received a command in the previous cycle, or it is forced and the close is no longer requested
      - forced, escalated miss
 
-The rank switch counter counts consecutive CASes that change rank. At the programmed limit the CAS key prefers the current rank. A limit of zero leaves switching free, and a hit cap of zero leaves streaks unlimited.
+The age tier of a winner is 0 to 3 for an age below 16, 64 and 256 cycles and above. Among winners of equal class and tier the CAS stays on the rank of the previous CAS, because every rank switch costs the rank-to-rank gap on the data bus, and the tier bounds how long the other rank waits. The rank switch counter counts consecutive CASes that change rank. At the programmed limit the CAS key prefers the current rank above class. A limit of zero leaves switching free, and a hit cap of zero leaves streaks unlimited.
+
+The timing engine places the maintenance command after the cycle's other picks. When the selected maintenance command has been refused in two consecutive cycles, stage two offers no CAS, ACT or PRE in the next cycle, so a stream whose CASes sit in the last slots cannot hold a refresh back.
 
 A command placed in cycle t is seen by the queue summary from cycle t + 2. Stage two in cycle t + 1 masks the entry and banks of cycle t against the winners registered in cycle t, and stage one in cycle t + 1 masks them against the summary it reads. The mask costs no CAS bandwidth to a bank group, because tCCD_L already holds its next CAS to slot 7 of the next cycle or later.
 

@@ -171,9 +171,9 @@ module qs_issue_loop
   logic switch_ok;
 
   // the timing engine places maintenance after the cycle's other picks, so a stream whose CAS
-  // sits in the last slots would keep it out for ever; after two refusals the queue commands
-  // stand aside for one cycle
-  assign maint_yield = maint_cmd.valid && (maint_refused_q == 2'd2);
+  // sits in the last slots would keep it out for ever; after two refusals of an urgent refresh
+  // or an init command the queue commands stand aside for one cycle
+  assign maint_yield = maint_cmd.valid && (maint_refused_q == 2'd2) && (sel_ip || sel_maint.urgent);
 
   always_comb begin
     switch_ok = (cfg.sched.rank_switch_limit == '0) || (switch_count_q < cfg.sched.rank_switch_limit);

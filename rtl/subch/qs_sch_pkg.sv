@@ -18,9 +18,9 @@ package qs_sch_pkg;
   localparam int unsigned BANK_GROUP_W = RANK_W + BG_W;
   localparam int unsigned HIT_W = 6;
 
-  // entry priority: escalated, then high class, and a two-bit age tier
+  // entry priority: escalated, then high class, and a logarithmic age tier
   localparam int unsigned PRIO_W = 2;
-  localparam int unsigned TIER_W = 2;
+  localparam int unsigned TIER_W = 3;
 
   // stage one winners, one of each kind per bank group
   typedef struct packed {

@@ -38,9 +38,8 @@ module qs_scheduler
   localparam int unsigned BATCH_W = 6;
   // escalated, then turn or class, then the age tier
   localparam int unsigned GROUP_KEY_W = 2 + TIER_W;
-  localparam logic [AGE_W-1:0] TIER1_AGE = AGE_W'(16);
-  localparam logic [AGE_W-1:0] TIER2_AGE = AGE_W'(64);
-  localparam logic [AGE_W-1:0] TIER3_AGE = AGE_W'(256);
+  localparam logic [AGE_W-1:0] TIER_BASE = AGE_W'(4);
+
   localparam int unsigned HI_PHASES = 8;
   localparam int unsigned HI_PHASE_W = $clog2(HI_PHASES);
   localparam int unsigned HI_SLICE = NUM_ENT / HI_PHASES;
@@ -164,10 +163,11 @@ module qs_scheduler
       ent_group[e] = bank[BANK_W-1:BA_W];
       ent_urgent[e] = ent[e].urgent;
       ent_high[e] = (ent[e].cls == CLS_HIGH);
-      if (ent[e].age >= TIER3_AGE) ent_tier[e] = 2'd3;
-      else if (ent[e].age >= TIER2_AGE) ent_tier[e] = 2'd2;
-      else if (ent[e].age >= TIER1_AGE) ent_tier[e] = 2'd1;
-      else ent_tier[e] = 2'd0;
+      // one tier per doubling of the age from 8 cycles up
+      ent_tier[e] = '0;
+      for (int unsigned t = 1; t < (1 << TIER_W); t++) begin
+        if (ent[e].age >= (TIER_BASE << t)) ent_tier[e] = TIER_W'(t);
+      end
       miss_pay = '{ba: ent[e].addr.ba, high: ent_high[e]};
       ent_miss_pay[e] = miss_pay;
       pay = '{
