@@ -388,7 +388,7 @@ The per-bank conditions are formed once per bank and looked up by each entry. Th
 * A miss on a closed bank is a miss candidate when its ACT hint is set, the bank is not blocked and the refresh unit does not block ACTs to it.
 * A miss on an open bank is a miss candidate when the bank is not blocked, the row has served a CAS since its ACT (or the group has no CAS winner), and either its PRE hint is set and the group's CAS winner is on another bank, or the bank is at its hit cap. An escalated miss is also a candidate when the row has served a CAS since its ACT. The PRE itself is offered only once the PRE hint is set.
 
-For each of the 16 bank groups (two ranks of eight), two binary trees (``qs_sch_pick``) over the 160 entries choose the CAS winner and the miss winner by a two-bit key. A tree carries the index, the bank and a few flags of its winner, and a tie goes to the higher index.
+For each of the 16 bank groups (two ranks of eight), two binary trees (``qs_sch_pick``) over the 160 entries choose the CAS winner and the miss winner by a five-bit key. A tree carries the index, the bank and a few flags of its winner, and a tie goes to the higher index. The last three key bits are the age tier, which counts the doublings of the entry's age from 8 cycles (0 below 8 cycles, 7 from 512 cycles).
 
 .. list-table::
    :header-rows: 1
@@ -397,11 +397,11 @@ For each of the 16 bank groups (two ranks of eight), two binary trees (``qs_sch_
    * - Entry
      - Key
    * - Escalated (``urgent``)
-     - 1 and then 1 when its index is below the group's last served entry, else 0
+     - 1, then 1 when its index is below the group's last served entry, then the age tier
    * - Not escalated
-     - 0 and then 1 for class HIGH, else 0
+     - 0, then 1 for class HIGH, then the age tier
 
-The command queue fills the highest free index first, so among entries of equal key the higher index is the older one while the queue has no refilled gap. Escalated entries are served in descending index order from the entry that last received a CAS in the group, wrapping at the bottom. An entry that has escalated is therefore served within one pass over its group's escalated entries, whatever the refills.
+The command queue fills the highest free index first, so among entries of equal key the higher index is the older one while the queue has no refilled gap. Otherwise the order inside one tier is not the age order. Escalated entries are served in descending index order from the entry that last received a CAS in the group, wrapping at the bottom. An entry that has escalated is therefore served within one pass over its group's escalated entries, whatever the refills.
 
 The miss winner is an ACT winner when its bank is closed and a PRE winner when its bank is open. A bank that maintenance asks to close, that is open and whose PRE hint is set takes the PRE winner's place with the forced flag. The bank of a miss winner on an open row is registered, and in the next cycle a capped streak on that bank stops taking hits.
 
@@ -429,7 +429,7 @@ Stage two picks among the 16 registered winners of each kind. No queue command i
      - its bank received a command in the previous cycle, or it is forced and the close is no longer requested
      - forced, escalated miss
 
-The age tier of a winner is 0 to 3 for an age below 16, 64 and 256 cycles and above. Among winners of equal class and tier the CAS stays on the rank of the previous CAS, because every rank switch costs the rank-to-rank gap on the data bus, and the tier bounds how long the other rank waits. The rank switch counter counts consecutive CASes that change rank. At the programmed limit the CAS key prefers the current rank above class. A limit of zero leaves switching free, and a hit cap of zero leaves streaks unlimited.
+Among winners of equal class and tier the CAS stays on the rank of the previous CAS, because every rank switch costs the rank-to-rank gap on the data bus, and the tier bounds how long the other rank waits. The rank switch counter counts consecutive CASes that change rank. At the programmed limit the CAS key prefers the current rank above class. A limit of zero leaves switching free, and a hit cap of zero leaves streaks unlimited.
 
 The timing engine places the maintenance command after the cycle's other picks. When the selected maintenance command has been refused in two consecutive cycles, stage two offers no CAS, ACT or PRE in the next cycle, so a stream whose CASes sit in the last slots cannot hold a refresh back.
 
@@ -469,7 +469,7 @@ The timing engine returns ``te_sch_placed`` combinationally. ``qs_issue_loop`` r
 
 ``sch_rh_hi_work`` has one bit per bank, set when a valid entry of class HIGH targets the bank. Stage one gathers it over eight cycles, 20 entries a cycle, and updates the output every eight cycles, so it lags the queue by up to 16 cycles.
 
-Not built: ``rh_sch_act_block`` is always low, the RFM fields of the service record are zero, and high-class ACTs are not exempt from a pending refresh. Equal-key order among non-escalated entries is index order, which is age order only while the command queue has no refilled gap below an older entry.
+Not built: ``rh_sch_act_block`` is always low, the RFM fields of the service record are zero, and high-class ACTs are not exempt from a pending refresh. Age order is exact only between tiers, as described under Stage one.
 
 Timing engine
 -------------
