@@ -873,28 +873,29 @@ module tb_scheduler;
 
   endtask
 
-  // escalated misses to one bank, refilled at once, are served in turn
+  // escalated misses to one bank, refilled at once, are served in turn. With 64 entries a
+  // pass outlasts the saturated age, so only the turn order bounds the wait.
   task automatic test_urgent_turns();
     int bound;
     reset_all(tb_perf_timing());
     cfg.sched.page_policy = PAGE_CLOSED;
     credit_random = 0;
-    for (int i = 0; i < 16; i++) begin
+    for (int i = 0; i < 64; i++) begin
       int k;
       k = insert(0, 0, 1, 2, 100 + i);
       rq[k].urgent = 1;
     end
     max_wait = 0;
-    repeat (4000) begin
+    repeat (9000) begin
       @(negedge clk);
-      while (rq_count() < 16) begin
+      while (rq_count() < 64) begin
         int k;
         k = insert(0, 0, 1, 2, 100 + $urandom_range(63, 0));
         rq[k].urgent = 1;
       end
     end
-    // one pass over sixteen entries at one tRC each, twice for the pass in progress
-    bound = 2 * 16 * ((int'(cfg.timing.rc) + NUM_SLOTS - 1) / NUM_SLOTS + 2);
+    // one pass over the entries at one tRC each, twice for the pass in progress
+    bound = 2 * 64 * ((int'(cfg.timing.rc) + NUM_SLOTS - 1) / NUM_SLOTS + 2);
     for (int i = 0; i < RQ_DEPTH; i++) begin
       if (rq[i].valid && int'(cycle - rq[i].born) > bound)
         $fatal(1, "urgent turns: entry %0d waiting %0d cycles, bound %0d", i, cycle - rq[i].born, bound);
