@@ -34,6 +34,7 @@ rtl/subch/qs_timing_engine.sv
 rtl/subch/qs_rh_raa.sv
 rtl/subch/qs_rh_tracker.sv
 rtl/subch/qs_rh_bill.sv
+rtl/subch/qs_issue_loop.sv
 rtl/subch/qs_refresh_rh.sv
 rtl/subch/qs_init_power.sv
 rtl/subch/qs_phy_if.sv
