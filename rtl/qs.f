@@ -1,6 +1,7 @@
 rtl/pkg/qs_pkg.sv
 rtl/host/qs_host_pkg.sv
 rtl/subch/qs_sch_pkg.sv
+rtl/subch/qs_ip_pkg.sv
 rtl/ecc/qs_ecc_tables_pkg.sv
 rtl/ecc/qs_ecc_pkg.sv
 rtl/common/qs_reset_sync.sv
@@ -24,6 +25,7 @@ rtl/subch/qs_rh_raa.sv
 rtl/subch/qs_rh_tracker.sv
 rtl/subch/qs_rh_bill.sv
 rtl/subch/qs_refresh_rh.sv
+rtl/subch/qs_ip_rank.sv
 rtl/subch/qs_init_power.sv
 rtl/subch/qs_phy_if.sv
 rtl/ecc/qs_ecc_enc.sv

@@ -1,11 +1,15 @@
 module qs_init_power
   import qs_pkg::*;
+  import qs_ip_pkg::*;
 #(
     parameter int unsigned SC_ID = 0
 ) (
     input logic clk,
     input logic rst_n,
+    // the bundle goes to every unit whole, only some fields are read here
+    /* verilator lint_off UNUSEDSIGNAL */
     input qs_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // dfi init handshake
     output logic dfi_reset_n,
@@ -19,20 +23,30 @@ module qs_init_power
     output logic          ip_qa_hold,
 
     // queue and bank state for power decisions
-    input logic cq_empty,
-    input logic te_all_idle,
+    input logic                 cq_empty,
+    input logic [NUM_RANKS-1:0] cq_rank_busy,
+    input logic                 te_all_idle,
+
+    // refresh requests seen before the power gate, and the refresh hold
+    input  qs_maint_req_t                 rh_ip_maint,
+    output logic          [NUM_RANKS-1:0] ip_rh_rank_asleep,
+    output logic          [NUM_BANKS-1:0] ip_sch_act_block,
 
     // software mode-register mailbox
-    input  qs_mr_req_t reg_sc_mr_req,
-    output qs_mr_rsp_t sc_reg_mr_rsp,
-    input  logic                 phy_ip_mrr_valid,
-    input  logic [MR_DATA_W-1:0] phy_ip_mrr_data,
+    input  qs_mr_req_t                 reg_sc_mr_req,
+    output qs_mr_rsp_t                 sc_reg_mr_rsp,
+    input  logic                       phy_ip_mrr_valid,
+    input  logic       [MR_DATA_W-1:0] phy_ip_mrr_data,
 
-    output logic ip_init_done,
-    output logic ip_sr_active
+    output logic                          ip_init_done,
+    output logic                          ip_sr_active,
+    output qs_pwr_state_e [NUM_RANKS-1:0] ip_rank_pwr,
+    output logic                          ip_sr_entry_pulse,
+    output logic                          ip_sr_exit_pulse
 );
 
   localparam int unsigned WAIT_W = 16;
+  localparam int unsigned IDLE_W = 24;
   localparam logic [WAIT_W:0] ZQ_ROUND_UP = (WAIT_W + 1)'(3'd7);
 
   typedef enum logic [3:0] {
@@ -74,6 +88,27 @@ module qs_init_power
   qs_mr_rsp_t rsp_q;
   logic unused_inputs;
 
+  logic [NUM_RANKS-1:0] rank_present;
+  logic [NUM_RANKS-1:0] rank_req_valid;
+  qs_ip_level_e [NUM_RANKS-1:0] rank_req_level;
+  qs_cmd_e [NUM_RANKS-1:0] rank_req_cmd;
+  logic [NUM_RANKS-1:0][7:0] rank_req_mpc_op;
+  logic [NUM_RANKS-1:0] rank_ack;
+  logic [NUM_RANKS-1:0] rank_awake;
+  logic [NUM_RANKS-1:0] rank_hold;
+  logic [NUM_RANKS-1:0] rank_asleep;
+  logic [NUM_RANKS-1:0] rank_act_block;
+  logic [NUM_RANKS-1:0] refresh_wanted;
+  logic [NUM_RANKS-1:0] mailbox_wanted;
+  logic mailbox_ready;
+  logic run_pick_valid;
+  logic run_pick_mailbox;
+  logic [RANK_W-1:0] run_pick_rank;
+  logic maint_from_mailbox_q;
+  logic sr_entry_pulse_q;
+  logic sr_exit_pulse_q;
+  logic hold_q;
+
   // mr table entries beyond the table depth are not sent
   assign mr_count = (cfg.init.mr_count > (MR_TABLE_IDX_W + 1)'(MR_TABLE_DEPTH))
       ? (MR_TABLE_IDX_W + 1)'(MR_TABLE_DEPTH) : cfg.init.mr_count;
@@ -84,6 +119,72 @@ module qs_init_power
   assign zq_cycles = WAIT_W'(zq_round >> 3);
 
   assign maint_ack = maint_q.valid && sch_ip_maint_ack;
+
+  // per-rank power and zq
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
+    assign rank_present[r] = (r == 0) || cfg.rank2;
+    assign refresh_wanted[r] = rh_ip_maint.valid && (rh_ip_maint.rank == RANK_W'(unsigned'(r)));
+    assign mailbox_wanted[r] = mb_pending_q && !mb_issued_q &&
+                               (mb_req_q.rank == RANK_W'(unsigned'(r)));
+    assign rank_ack[r] = maint_ack && !maint_from_mailbox_q && (state_q == IP_RUN) &&
+                         (maint_q.rank == RANK_W'(unsigned'(r)));
+
+    qs_ip_rank #(
+        .IDLE_W   (IDLE_W),
+        .ZQ_WAIT_W(WAIT_W)
+    ) u_rank (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .run               (run_q),
+        .present           (rank_present[r]),
+        .pd_idle           (cfg.pwr.pd_idle),
+        .sr_idle           (cfg.pwr.sr_idle),
+        .sr_req            (cfg.pwr.sr_req),
+        .zq_interval       (cfg.pwr.zq_interval),
+        .zq_cycles         (zq_cycles),
+        .rank_busy         (cq_rank_busy[r]),
+        .refresh_wanted    (refresh_wanted[r]),
+        .mailbox_wanted    (mailbox_wanted[r]),
+        .ip_rank_req_valid (rank_req_valid[r]),
+        .ip_rank_req_level (rank_req_level[r]),
+        .ip_rank_req_cmd   (rank_req_cmd[r]),
+        .ip_rank_req_mpc_op(rank_req_mpc_op[r]),
+        .ack_valid         (rank_ack[r]),
+        .ack_cmd           (maint_q.cmd),
+        .ack_mpc_op        (maint_q.mpc_op),
+        .ip_rank_awake     (rank_awake[r]),
+        .ip_rank_hold      (rank_hold[r]),
+        .ip_rank_asleep    (rank_asleep[r]),
+        .ip_rank_act_block (rank_act_block[r]),
+        .ip_rank_pwr       (ip_rank_pwr[r])
+    );
+  end
+
+  // run-time request choice, highest level first, then the lower rank
+  // a mailbox command waits while its rank sleeps, so it never holds the
+  // request slot that the rank's exit needs
+  assign mailbox_ready = mb_pending_q && !mb_issued_q && rank_awake[mb_req_q.rank];
+
+  always_comb begin
+    qs_ip_level_e best;
+    best = LVL_IP_NONE;
+    run_pick_valid = 1'b0;
+    run_pick_mailbox = 1'b0;
+    run_pick_rank = '0;
+    if (mailbox_ready) begin
+      best = LVL_IP_MAILBOX;
+      run_pick_valid = 1'b1;
+      run_pick_mailbox = 1'b1;
+    end
+    for (int r = NUM_RANKS - 1; r >= 0; r--) begin
+      if (rank_req_valid[r] && (rank_req_level[r] >= best)) begin
+        best = rank_req_level[r];
+        run_pick_valid = 1'b1;
+        run_pick_mailbox = 1'b0;
+        run_pick_rank = RANK_W'(unsigned'(r));
+      end
+    end
+  end
 
   // next maintenance request
   always_comb begin
@@ -110,11 +211,17 @@ module qs_init_power
         maint_next.mpc_op = MPC_ZQCAL_LATCH;
       end
       IP_RUN: begin
-        maint_load = mb_pending_q && !mb_issued_q;
-        maint_next.cmd = mb_req_q.is_read ? CMD_MRR : CMD_MRW;
-        maint_next.rank = mb_req_q.rank;
-        maint_next.mr_addr = mb_req_q.addr;
-        maint_next.mr_data = mb_req_q.is_read ? '0 : mb_req_q.data;
+        maint_load = run_pick_valid;
+        if (run_pick_mailbox) begin
+          maint_next.cmd = mb_req_q.is_read ? CMD_MRR : CMD_MRW;
+          maint_next.rank = mb_req_q.rank;
+          maint_next.mr_addr = mb_req_q.addr;
+          maint_next.mr_data = mb_req_q.is_read ? '0 : mb_req_q.data;
+        end else begin
+          maint_next.cmd = rank_req_cmd[run_pick_rank];
+          maint_next.rank = run_pick_rank;
+          maint_next.mpc_op = rank_req_mpc_op[run_pick_rank];
+        end
       end
       IP_IDLE, IP_RESET, IP_INIT_START, IP_CKE_WAIT, IP_ZQ_WAIT: maint_load = 1'b0;
       default: maint_load = 1'b0;
@@ -124,27 +231,30 @@ module qs_init_power
   // power-up sequence
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q          <= IP_IDLE;
-      wait_q           <= '0;
-      mr_index_q       <= '0;
-      rank_q           <= '0;
-      maint_q          <= '0;
-      dfi_reset_n_q    <= 1'b0;
-      dfi_init_start_q <= 1'b0;
-      run_q            <= 1'b0;
-      init_done_q      <= 1'b0;
+      state_q              <= IP_IDLE;
+      wait_q               <= '0;
+      mr_index_q           <= '0;
+      rank_q               <= '0;
+      maint_q              <= '0;
+      maint_from_mailbox_q <= 1'b0;
+      dfi_reset_n_q        <= 1'b0;
+      dfi_init_start_q     <= 1'b0;
+      run_q                <= 1'b0;
+      init_done_q          <= 1'b0;
     end else if (!cfg.start) begin
-      state_q          <= IP_IDLE;
-      maint_q          <= '0;
-      dfi_reset_n_q    <= 1'b0;
-      dfi_init_start_q <= 1'b0;
-      run_q            <= 1'b0;
-      init_done_q      <= 1'b0;
+      state_q              <= IP_IDLE;
+      maint_q              <= '0;
+      maint_from_mailbox_q <= 1'b0;
+      dfi_reset_n_q        <= 1'b0;
+      dfi_init_start_q     <= 1'b0;
+      run_q                <= 1'b0;
+      init_done_q          <= 1'b0;
     end else begin
       if (maint_ack) begin
         maint_q.valid <= 1'b0;
       end else if (!maint_q.valid && maint_load) begin
-        maint_q <= maint_next;
+        maint_q              <= maint_next;
+        maint_from_mailbox_q <= (state_q == IP_RUN) && run_pick_mailbox;
       end
 
       case (state_q)
@@ -210,7 +320,7 @@ module qs_init_power
             end
           end
         end
-        IP_RUN: state_q <= IP_RUN;
+        IP_RUN:  state_q <= IP_RUN;
         default: state_q <= IP_IDLE;
       endcase
     end
@@ -241,7 +351,7 @@ module qs_init_power
         mb_issued_q    <= 1'b0;
         mb_wait_data_q <= 1'b0;
       end else if (state_q == IP_RUN) begin
-        if (maint_load && !maint_q.valid) mb_issued_q <= 1'b1;
+        if (maint_load && run_pick_mailbox && !maint_q.valid) mb_issued_q <= 1'b1;
         if (mb_issued_q && maint_ack) begin
           mb_pending_q <= 1'b0;
           mb_issued_q  <= 1'b0;
@@ -261,10 +371,34 @@ module qs_init_power
     end
   end
 
-  // power-down and self-refresh are not implemented yet
-  assign unused_inputs = cq_empty ^ te_all_idle ^ (^cfg) ^ mb_req_q.valid ^ mb_req_q.sc;
-  assign ip_qa_hold = 1'b0;
-  assign ip_sr_active = 1'b0;
+  // power status and hold
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sr_entry_pulse_q <= 1'b0;
+      sr_exit_pulse_q  <= 1'b0;
+      hold_q           <= 1'b0;
+    end else begin
+      sr_entry_pulse_q <= (rank_ack != '0) && (maint_q.cmd == CMD_SRE);
+      sr_exit_pulse_q  <= (rank_ack != '0) && (maint_q.cmd == CMD_SRX);
+      hold_q           <= run_q && (rank_hold != '0);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      ip_sch_act_block[b] = rank_act_block[RANK_W'(b>>(BG_W+BA_W))];
+    end
+  end
+
+  // bank state and the queue total are not needed by the power decisions
+  assign unused_inputs = cq_empty ^ te_all_idle ^ mb_req_q.valid ^ mb_req_q.sc ^
+      (^rh_ip_maint.cmd) ^ rh_ip_maint.urgent ^ (^rh_ip_maint.bg) ^ (^rh_ip_maint.ba) ^
+      (^rh_ip_maint.mr_addr) ^ (^rh_ip_maint.mr_data) ^ (^rh_ip_maint.mpc_op);
+  assign ip_qa_hold = hold_q;
+  assign ip_sr_active = (rank_asleep != '0);
+  assign ip_rh_rank_asleep = rank_asleep;
+  assign ip_sr_entry_pulse = sr_entry_pulse_q;
+  assign ip_sr_exit_pulse = sr_exit_pulse_q;
 
   assign dfi_reset_n = dfi_reset_n_q;
   assign dfi_init_start = dfi_init_start_q;

@@ -8,6 +8,7 @@ module qs_refresh_rh
     input qs_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic ip_rh_run,
+    input logic [NUM_RANKS-1:0] ip_rh_rank_asleep,
 
     input logic        [NUM_RANKS-1:0] cq_rank_busy,
     input logic        [NUM_BANKS-1:0] sch_rh_hi_work,
@@ -165,7 +166,8 @@ module qs_refresh_rh
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
     logic stagger;
 
-    assign rank_present[r] = (r == 0) || cfg.rank2;
+    // a rank in self-refresh neither counts intervals nor asks for refresh or rfm
+    assign rank_present[r] = ((r == 0) || cfg.rank2) && !ip_rh_rank_asleep[r];
     assign stagger = (r == 1) && late_half;
 
     for (genvar i = 0; i < NUM_BA; i++) begin : g_index
@@ -201,7 +203,7 @@ module qs_refresh_rh
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           credit_q[r][i] <= '0;
-        end else if (!ip_rh_run) begin
+        end else if (!ip_rh_run || ip_rh_rank_asleep[r]) begin
           credit_q[r][i] <= '0;
         end else if (tick && !issued) begin
           if (credit != CREDIT_MAX) credit_q[r][i] <= unsigned'(credit + CREDIT_ONE);
@@ -334,7 +336,8 @@ module qs_refresh_rh
   logic withdraw;
   logic load;
 
-  assign withdraw = req_q.valid && !req_q.urgent && !sch_rh_maint_ack && (best_level > req_level_q);
+  assign withdraw = req_q.valid && !sch_rh_maint_ack &&
+      ((!req_q.urgent && (best_level > req_level_q)) || ip_rh_rank_asleep[req_q.rank]);
   assign load = !req_q.valid && !sch_rh_maint_ack && !withdrawn_q && (best_level != LVL_NONE);
 
   always_ff @(posedge clk or negedge rst_n) begin

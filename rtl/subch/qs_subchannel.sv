@@ -92,6 +92,13 @@ module qs_subchannel
   logic                              ip_qa_hold;
   logic                              ip_init_done;
   logic                              ip_sr_active;
+  qs_pwr_state_e  [NUM_RANKS-1:0]    ip_rank_pwr;
+  logic                              ip_sr_entry_pulse;
+  logic                              ip_sr_exit_pulse;
+  logic           [NUM_RANKS-1:0]    ip_rh_rank_asleep;
+  logic           [NUM_BANKS-1:0]    ip_sch_act_block;
+  qs_maint_req_t                     rh_sch_maint_gated;
+  logic           [NUM_BANKS-1:0]    sch_act_block;
   logic                              rh_refab_pulse;
   logic                              rh_refsb_pulse;
   logic                              rh_rfm_pulse;
@@ -174,8 +181,8 @@ module qs_subchannel
       .cq_sch_rd_entry     (cq_sch_rd_entry),
       .cq_sch_wr_entry     (cq_sch_wr_entry),
       .ecc_sch_rd_credit_ok(ecc_sch_rd_credit_ok),
-      .rh_sch_maint        (rh_sch_maint),
-      .rh_sch_act_block    (rh_sch_act_block),
+      .rh_sch_maint        (rh_sch_maint_gated),
+      .rh_sch_act_block    (sch_act_block),
       .sch_rh_maint_ack    (sch_rh_maint_ack),
       .ip_sch_maint        (ip_sch_maint),
       .ip_run              (ip_run),
@@ -219,6 +226,7 @@ module qs_subchannel
       .rst_n           (rst_n),
       .cfg             (cfg),
       .ip_rh_run       (ip_run),
+      .ip_rh_rank_asleep(ip_rh_rank_asleep),
       .cq_rank_busy    (cq_rank_busy),
       .sch_rh_hi_work  (sch_rh_hi_work),
       .sch_rh_act      (sch_rh_act),
@@ -245,14 +253,33 @@ module qs_subchannel
       .ip_run           (ip_run),
       .ip_qa_hold       (ip_qa_hold),
       .cq_empty         (cq_empty),
+      .cq_rank_busy     (cq_rank_busy),
       .te_all_idle      (te_all_idle),
+      .rh_ip_maint      (rh_sch_maint),
+      .ip_rh_rank_asleep(ip_rh_rank_asleep),
+      .ip_sch_act_block (ip_sch_act_block),
       .reg_sc_mr_req    (reg_sc_mr_req),
       .sc_reg_mr_rsp    (sc_reg_mr_rsp),
       .phy_ip_mrr_valid (phy_ip_mrr_valid),
       .phy_ip_mrr_data  (phy_ip_mrr_data),
       .ip_init_done     (ip_init_done),
-      .ip_sr_active     (ip_sr_active)
+      .ip_sr_active     (ip_sr_active),
+      .ip_rank_pwr      (ip_rank_pwr),
+      .ip_sr_entry_pulse(ip_sr_entry_pulse),
+      .ip_sr_exit_pulse (ip_sr_exit_pulse)
   );
+
+  // power gate on refresh
+  // a refresh for a powered-down rank is kept from the scheduler until the
+  // rank's PDX has issued, because an urgent refresh wins maintenance
+  // selection and the timing engine would veto it forever
+  always_comb begin
+    rh_sch_maint_gated = rh_sch_maint;
+    if (ip_rank_pwr[rh_sch_maint.rank] != PWR_ACTIVE) rh_sch_maint_gated.valid = 1'b0;
+  end
+
+  // no act to a rank between SRX and its refresh
+  assign sch_act_block = rh_sch_act_block | ip_sch_act_block;
 
   qs_ecc u_ecc (
       .clk                 (clk),
@@ -317,6 +344,9 @@ module qs_subchannel
     sc_reg_status.init_done = ip_init_done;
     sc_reg_status.quiescent = cq_empty && te_all_idle && phy_idle && ecc_idle;
     sc_reg_status.sr_active = ip_sr_active;
+    sc_reg_status.rank_pwr = ip_rank_pwr;
+    sc_reg_status.sr_entry_pulse = ip_sr_entry_pulse;
+    sc_reg_status.sr_exit_pulse = ip_sr_exit_pulse;
     sc_reg_status.refab_pulse = rh_refab_pulse;
     sc_reg_status.refsb_pulse = rh_refsb_pulse;
     sc_reg_status.rfm_pulse = rh_rfm_pulse;

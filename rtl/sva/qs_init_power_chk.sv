@@ -16,6 +16,11 @@ module qs_init_power_chk
     input logic ip_init_done,
     input logic ip_qa_hold,
     input logic ip_sr_active,
+    input qs_pwr_state_e [NUM_RANKS-1:0] ip_rank_pwr,
+    input logic [NUM_RANKS-1:0] ip_rh_rank_asleep,
+    input logic [NUM_BANKS-1:0] ip_sch_act_block,
+    input logic ip_sr_entry_pulse,
+    input logic ip_sr_exit_pulse,
     input logic mr_rsp_done
 );
 
@@ -44,9 +49,41 @@ module qs_init_power_chk
     else $error("ip_run and ip_init_done differ");
   a_run_needs_start: assert property (@(posedge clk) disable iff (!rst_n) ip_run |-> $past(start))
     else $error("ip_run while stopped");
-  a_no_power_states: assert property (@(posedge clk) disable iff (!rst_n)
-      !ip_qa_hold && !ip_sr_active)
-    else $error("power-down or self-refresh output set");
+
+  // power states
+  a_hold_needs_run: assert property (@(posedge clk) disable iff (!rst_n)
+      ip_qa_hold |-> $past(ip_run))
+    else $error("admission hold outside run");
+  a_sr_active_is_any_asleep: assert property (@(posedge clk) disable iff (!rst_n)
+      ip_sr_active == (ip_rh_rank_asleep != '0))
+    else $error("sr_active disagrees with the ranks in self-refresh");
+  a_entry_pulse: assert property (@(posedge clk) disable iff (!rst_n)
+      ip_sr_entry_pulse |=> !ip_sr_entry_pulse)
+    else $error("self-refresh entry pulse longer than one cycle");
+  a_exit_pulse: assert property (@(posedge clk) disable iff (!rst_n)
+      ip_sr_exit_pulse |=> !ip_sr_exit_pulse)
+    else $error("self-refresh exit pulse longer than one cycle");
+
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
+    a_asleep_is_sr: assert property (@(posedge clk) disable iff (!rst_n)
+        ip_rh_rank_asleep[r] == (ip_rank_pwr[r] == PWR_SELF_REFRESH))
+      else $error("refresh hold disagrees with rank %0d power state", r);
+    a_sr_blocks_act: assert property (@(posedge clk) disable iff (!rst_n)
+        ip_rh_rank_asleep[r] |->
+        ip_sch_act_block[r*NUM_BG*NUM_BA+:NUM_BG*NUM_BA] == '1)
+      else $error("acts to rank %0d not blocked in self-refresh", r);
+    a_pd_only_pdx: assert property (@(posedge clk) disable iff (!rst_n)
+        ip_sch_maint.valid && (ip_sch_maint.rank == RANK_W'(r)) &&
+        (ip_rank_pwr[r] == PWR_DOWN) |-> ip_sch_maint.cmd == CMD_PDX)
+      else $error("command other than PDX for powered-down rank %0d", r);
+    a_sr_only_srx: assert property (@(posedge clk) disable iff (!rst_n)
+        ip_sch_maint.valid && (ip_sch_maint.rank == RANK_W'(r)) &&
+        (ip_rank_pwr[r] == PWR_SELF_REFRESH) |-> ip_sch_maint.cmd == CMD_SRX)
+      else $error("command other than SRX for rank %0d in self-refresh", r);
+    a_stop_wakes: assert property (@(posedge clk) disable iff (!rst_n)
+        !ip_run |=> ip_rank_pwr[r] == PWR_ACTIVE)
+      else $error("rank %0d in a power state while stopped", r);
+  end
   a_rsp_pulse: assert property (@(posedge clk) disable iff (!rst_n)
       mr_rsp_done |=> !mr_rsp_done)
     else $error("mailbox response longer than one cycle");

@@ -29,6 +29,13 @@ module tb_init_power;
   logic [MR_DATA_W-1:0] phy_ip_mrr_data;
   logic ip_init_done;
   logic ip_sr_active;
+  logic [NUM_RANKS-1:0] cq_rank_busy;
+  qs_maint_req_t rh_ip_maint;
+  logic [NUM_RANKS-1:0] ip_rh_rank_asleep;
+  logic [NUM_BANKS-1:0] ip_sch_act_block;
+  qs_pwr_state_e [NUM_RANKS-1:0] ip_rank_pwr;
+  logic ip_sr_entry_pulse;
+  logic ip_sr_exit_pulse;
 
   qs_init_power #(
       .SC_ID(SC_ID)
@@ -44,13 +51,20 @@ module tb_init_power;
       .ip_run           (ip_run),
       .ip_qa_hold       (ip_qa_hold),
       .cq_empty         (cq_empty),
+      .cq_rank_busy     (cq_rank_busy),
       .te_all_idle      (te_all_idle),
+      .rh_ip_maint      (rh_ip_maint),
+      .ip_rh_rank_asleep(ip_rh_rank_asleep),
+      .ip_sch_act_block (ip_sch_act_block),
       .reg_sc_mr_req    (reg_sc_mr_req),
       .sc_reg_mr_rsp    (sc_reg_mr_rsp),
       .phy_ip_mrr_valid (phy_ip_mrr_valid),
       .phy_ip_mrr_data  (phy_ip_mrr_data),
       .ip_init_done     (ip_init_done),
-      .ip_sr_active     (ip_sr_active)
+      .ip_sr_active     (ip_sr_active),
+      .ip_rank_pwr      (ip_rank_pwr),
+      .ip_sr_entry_pulse(ip_sr_entry_pulse),
+      .ip_sr_exit_pulse (ip_sr_exit_pulse)
   );
 
   initial clk = 1'b0;
@@ -359,6 +373,8 @@ module tb_init_power;
     rst_n = 1'b0;
     cfg = '0;
     cq_empty = 1'b1;
+    cq_rank_busy = '0;
+    rh_ip_maint = '0;
     te_all_idle = 1'b1;
     reg_sc_mr_req = '0;
     phy_ip_mrr_data = '0;

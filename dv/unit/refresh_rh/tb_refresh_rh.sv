@@ -46,6 +46,7 @@ module tb_refresh_rh;
       .rst_n           (rst_n),
       .cfg             (cfg),
       .ip_rh_run       (ip_rh_run),
+      .ip_rh_rank_asleep('0),
       .cq_rank_busy    (cq_rank_busy),
       .sch_rh_hi_work  (sch_rh_hi_work),
       .sch_rh_act      (sch_rh_act),
