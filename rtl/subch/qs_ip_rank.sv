@@ -83,7 +83,8 @@ module qs_ip_rank
   assign sr_reached = (sr_idle != '0) && (idle_q >= sr_idle);
   assign sr_want = present && (sr_req || sr_reached);
   assign zq_busy = zq_wait_q || zq_latch_q;
-  assign pd_wake = rank_busy || refresh_wanted || mailbox_wanted || zq_due_q || sr_want;
+  assign pd_wake = rank_busy || refresh_wanted || mailbox_wanted || (zq_due_q && (zq_interval != '0)) ||
+      sr_want;
   assign sr_exit = !sr_req && (soft_q || rank_busy || mailbox_wanted);
   assign drain_done = (settle_q == '0) && !rank_busy && !zq_busy;
 
@@ -175,7 +176,7 @@ module qs_ip_rank
     end else begin
       zq_timer_q <= (zq_tick || (zq_interval == '0)) ? '0 : zq_timer_q + 1'b1;
       if (zq_tick) zq_due_q <= 1'b1;
-      else if (ack_zq_start) zq_due_q <= 1'b0;
+      else if (ack_zq_start || (zq_interval == '0)) zq_due_q <= 1'b0;
 
       if (ack_zq_start) begin
         zq_wait_q  <= 1'b1;
@@ -236,7 +237,7 @@ module qs_ip_rank
           ip_rank_req_level  = LVL_IP_ZQ_LATCH;
           ip_rank_req_cmd    = CMD_MPC;
           ip_rank_req_mpc_op = MPC_ZQCAL_LATCH;
-        end else if (zq_due_q && !zq_busy) begin
+        end else if (zq_due_q && !zq_busy && (zq_interval != '0)) begin
           ip_rank_req_valid  = 1'b1;
           ip_rank_req_level  = LVL_IP_ENTRY;
           ip_rank_req_cmd    = CMD_MPC;

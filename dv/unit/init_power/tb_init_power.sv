@@ -136,7 +136,6 @@ module tb_init_power;
       mrr_armed <= 1'b0;
       phy_ip_mrr_valid <= 1'b0;
     end else begin
-      if (ip_qa_hold || ip_sr_active) $fatal(1, "power outputs driven");
       if (dfi_init_start && !dfi_reset_n) $fatal(1, "init start while in reset");
 
       if (cfg.start && !dfi_reset_n && !seen_reset_high && start_cycle == 0) start_cycle = cycle;
@@ -365,6 +364,466 @@ module tb_init_power;
       $fatal(1, "outputs not back to reset state after a stop");
   endtask
 
+  // power model, kept from the picks and acknowledgements
+  typedef enum logic [1:0] {
+    M_ACTIVE,
+    M_PD,
+    M_SR,
+    M_SR_REFRESH
+  } m_state_e;
+
+  localparam int unsigned SETTLE_MIN = 4;
+  localparam int unsigned WAKE_BOUND = 300;
+
+  m_state_e m_state[NUM_RANKS];
+  int unsigned idle_run[NUM_RANKS];
+  logic busy_prev[NUM_RANKS];
+  logic rh_prev[NUM_RANKS];
+  logic zq_open[NUM_RANKS];
+  int unsigned zq_start_ack[NUM_RANKS];
+  int unsigned zq_start_cycles[NUM_RANKS][$];
+  int unsigned wake_wait[NUM_RANKS];
+  int unsigned hold_run;
+  int unsigned pde_count;
+  int unsigned sre_count;
+  int unsigned srx_count;
+  int unsigned entry_pulses;
+  int unsigned exit_pulses;
+  logic exp_entry_pulse;
+  logic exp_exit_pulse;
+  logic run_prev;
+
+  function automatic qs_pwr_state_e m_status(m_state_e s);
+    case (s)
+      M_PD: return PWR_DOWN;
+      M_SR: return PWR_SELF_REFRESH;
+      default: return PWR_ACTIVE;
+    endcase
+  endfunction
+
+  function automatic int unsigned zq_wait_cycles();
+    return (int'(cfg.timing.zqcal) + 7) / 8;
+  endfunction
+
+  task automatic model_reset();
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      m_state[r] = M_ACTIVE;
+      idle_run[r] = 0;
+      busy_prev[r] = 1'b0;
+      rh_prev[r] = 1'b0;
+      zq_open[r] = 1'b0;
+      wake_wait[r] = 0;
+    end
+    hold_run = 0;
+    exp_entry_pulse = 1'b0;
+    exp_exit_pulse = 1'b0;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n || !ip_run) begin
+      if (rst_n && !run_prev && !ip_run) begin
+        for (int r = 0; r < NUM_RANKS; r++)
+          if (ip_rank_pwr[r] != PWR_ACTIVE) $fatal(1, "rank %0d in a power state while stopped", r);
+        if (ip_qa_hold || ip_sr_active || ip_sr_entry_pulse || ip_sr_exit_pulse)
+          $fatal(1, "power outputs set while stopped");
+      end
+      model_reset();
+    end else begin
+      logic new_req;
+      int r;
+
+      // status against the model
+      for (int k = 0; k < NUM_RANKS; k++) begin
+        if (ip_rank_pwr[k] != m_status(m_state[k]))
+          $fatal(1, "rank %0d status %s, model %s", k, ip_rank_pwr[k].name(), m_state[k].name());
+        if (ip_rh_rank_asleep[k] != (m_state[k] == M_SR))
+          $fatal(1, "rank %0d refresh hold %b in model state %s", k, ip_rh_rank_asleep[k],
+                 m_state[k].name());
+        for (int b = k * NUM_BG * NUM_BA; b < (k + 1) * NUM_BG * NUM_BA; b++) begin
+          if (ip_sch_act_block[b] != (m_state[k] inside {M_SR, M_SR_REFRESH}))
+            $fatal(1, "bank %0d act block %b in model state %s", b, ip_sch_act_block[b],
+                   m_state[k].name());
+        end
+      end
+      if (ip_sr_active != (m_state[0] == M_SR || m_state[1] == M_SR))
+        $fatal(1, "sr_active %b against the model", ip_sr_active);
+      if (ip_sr_entry_pulse != exp_entry_pulse) $fatal(1, "entry pulse %b, expected %b", ip_sr_entry_pulse, exp_entry_pulse);
+      if (ip_sr_exit_pulse != exp_exit_pulse) $fatal(1, "exit pulse %b, expected %b", ip_sr_exit_pulse, exp_exit_pulse);
+      if (ip_sr_entry_pulse) entry_pulses++;
+      if (ip_sr_exit_pulse) exit_pulses++;
+      exp_entry_pulse = 1'b0;
+      exp_exit_pulse = 1'b0;
+
+      // rules for a new request
+      new_req = ip_sch_maint.valid && (!maint_prev.valid || ack_prev);
+      r = int'(ip_sch_maint.rank);
+      if (new_req) begin
+        case (m_state[r])
+          M_PD: if (ip_sch_maint.cmd != CMD_PDX) $fatal(1, "%s to powered-down rank %0d", ip_sch_maint.cmd.name(), r);
+          M_SR: if (ip_sch_maint.cmd != CMD_SRX) $fatal(1, "%s to rank %0d in self-refresh", ip_sch_maint.cmd.name(), r);
+          M_SR_REFRESH:
+          if (ip_sch_maint.cmd != CMD_REFAB) $fatal(1, "%s before the refresh after SRX, rank %0d", ip_sch_maint.cmd.name(), r);
+          default:
+          if (ip_sch_maint.cmd inside {CMD_PDX, CMD_SRX, CMD_REFAB})
+            $fatal(1, "%s to active rank %0d", ip_sch_maint.cmd.name(), r);
+        endcase
+        case (ip_sch_maint.cmd)
+          CMD_PDE: begin
+            if (cfg.pwr.pd_idle == 0 || idle_run[r] < cfg.pwr.pd_idle)
+              $fatal(1, "PDE to rank %0d after %0d idle cycles, PD_IDLE %0d", r, idle_run[r], cfg.pwr.pd_idle);
+            if (zq_open[r]) $fatal(1, "PDE to rank %0d between ZQ start and latch", r);
+            if (rh_prev[r]) $fatal(1, "PDE to rank %0d with a refresh request pending", r);
+            if (cfg.pwr.sr_req) $fatal(1, "PDE to rank %0d while SR_REQ is set", r);
+          end
+          CMD_SRE: begin
+            if (hold_run < SETTLE_MIN) $fatal(1, "SRE to rank %0d after %0d held cycles", r, hold_run);
+            if (busy_prev[r]) $fatal(1, "SRE to rank %0d with work queued", r);
+            if (zq_open[r]) $fatal(1, "SRE to rank %0d between ZQ start and latch", r);
+            if (!cfg.pwr.sr_req && cfg.pwr.sr_idle == 0) $fatal(1, "SRE to rank %0d without a cause", r);
+          end
+          CMD_SRX: if (cfg.pwr.sr_req) $fatal(1, "SRX to rank %0d while SR_REQ is set", r);
+          CMD_MPC: begin
+            if (ip_sch_maint.mpc_op == MPC_ZQCAL_START) begin
+              if (zq_open[r]) $fatal(1, "second ZQ start to rank %0d", r);
+              if (cfg.pwr.zq_interval == 0) $fatal(1, "periodic ZQ to rank %0d while disabled", r);
+            end else if (ip_sch_maint.mpc_op == MPC_ZQCAL_LATCH) begin
+              if (!zq_open[r]) $fatal(1, "ZQ latch to rank %0d without a start", r);
+              if (cycle - zq_start_ack[r] < zq_wait_cycles())
+                $fatal(1, "ZQ latch to rank %0d %0d cycles after start, tZQCAL %0d", r,
+                       cycle - zq_start_ack[r], zq_wait_cycles());
+            end
+          end
+          default: ;
+        endcase
+      end
+
+      // acknowledgements move the model
+      if (sch_ip_maint_ack && ip_sch_maint.valid) begin
+        case (ip_sch_maint.cmd)
+          CMD_PDE: begin
+            m_state[r] = M_PD;
+            pde_count++;
+          end
+          CMD_PDX: m_state[r] = M_ACTIVE;
+          CMD_SRE: begin
+            m_state[r] = M_SR;
+            exp_entry_pulse = 1'b1;
+            sre_count++;
+          end
+          CMD_SRX: begin
+            m_state[r] = M_SR_REFRESH;
+            exp_exit_pulse = 1'b1;
+            srx_count++;
+          end
+          CMD_REFAB: m_state[r] = M_ACTIVE;
+          CMD_MPC: begin
+            if (ip_sch_maint.mpc_op == MPC_ZQCAL_START) begin
+              zq_open[r] = 1'b1;
+              zq_start_ack[r] = cycle;
+              zq_start_cycles[r].push_back(cycle);
+            end else begin
+              zq_open[r] = 1'b0;
+            end
+          end
+          default: ;
+        endcase
+      end
+
+      // a powered-down rank with work or a refresh request wakes within the bound
+      for (int k = 0; k < NUM_RANKS; k++) begin
+        if (m_state[k] == M_PD && (cq_rank_busy[k] || rh_ip_maint.valid && rh_ip_maint.rank == k))
+          wake_wait[k]++;
+        else wake_wait[k] = 0;
+        if (wake_wait[k] > WAKE_BOUND) $fatal(1, "powered-down rank %0d did not wake", k);
+      end
+
+      hold_run = ip_qa_hold ? hold_run + 1 : 0;
+      for (int k = 0; k < NUM_RANKS; k++) begin
+        idle_run[k] = cq_rank_busy[k] ? 0 : idle_run[k] + 1;
+        busy_prev[k] = cq_rank_busy[k];
+        rh_prev[k] = rh_ip_maint.valid && rh_ip_maint.rank == k;
+      end
+    end
+    run_prev = ip_run;
+  end
+
+  function automatic int unsigned ranks_present();
+    return cfg.rank2 ? 2 : 1;
+  endfunction
+
+  task automatic wait_state(int r, m_state_e s, int unsigned bound, string what);
+    int unsigned n;
+    n = 0;
+    while (m_state[r] != s) begin
+      @(posedge clk);
+      n++;
+      if (n > bound) $fatal(1, "rank %0d not %s after %0d cycles (%s)", r, s.name(), bound, what);
+    end
+  endtask
+
+  task automatic power_clear();
+    @(negedge clk);
+    cfg.pwr = '0;
+    cq_rank_busy = '0;
+    rh_ip_maint = '0;
+  endtask
+
+  // every rank back to active with everything disabled
+  task automatic power_quiet();
+    power_clear();
+    for (int r = 0; r < ranks_present(); r++) begin
+      if (m_state[r] != M_ACTIVE) begin
+        @(negedge clk);
+        cq_rank_busy[r] = 1'b1;
+        wait_state(r, M_ACTIVE, WAKE_BOUND, "quiet");
+        @(negedge clk);
+        cq_rank_busy[r] = 1'b0;
+      end
+    end
+    for (int r = 0; r < ranks_present(); r++) begin
+      int unsigned n;
+      n = 0;
+      while (zq_open[r]) begin
+        @(posedge clk);
+        if (++n > zq_wait_cycles() + WAKE_BOUND) $fatal(1, "ZQ latch missing on rank %0d", r);
+      end
+    end
+    repeat (40) @(posedge clk);
+  endtask
+
+  // periodic zq against the model's due points
+  task automatic scenario_zq();
+    int unsigned interval;
+    int unsigned begin_cycle;
+    int unsigned periods;
+    interval = zq_wait_cycles() + $urandom_range(600, 100);
+    periods = 5;
+    for (int r = 0; r < NUM_RANKS; r++) zq_start_cycles[r].delete();
+    @(negedge clk);
+    cfg.pwr.zq_interval = 24'(interval);
+    begin_cycle = cycle;
+    repeat (periods * interval + 2) begin
+      @(negedge clk);
+      for (int r = 0; r < NUM_RANKS; r++) if ($urandom_range(9, 0) == 0) cq_rank_busy[r] = !cq_rank_busy[r];
+    end
+    for (int r = 0; r < ranks_present(); r++) begin
+      if (zq_start_cycles[r].size() < periods - 1 || zq_start_cycles[r].size() > periods)
+        $fatal(1, "rank %0d: %0d ZQ starts in %0d intervals", r, zq_start_cycles[r].size(), periods);
+      foreach (zq_start_cycles[r][k]) begin
+        int unsigned due;
+        due = begin_cycle + (k + 1) * interval;
+        if (zq_start_cycles[r][k] < due || zq_start_cycles[r][k] > due + WAKE_BOUND)
+          $fatal(1, "rank %0d ZQ start %0d at cycle %0d, due at %0d", r, k, zq_start_cycles[r][k], due);
+      end
+    end
+    if (!cfg.rank2 && zq_start_cycles[1].size() != 0) $fatal(1, "ZQ to an absent rank");
+    power_quiet();
+  endtask
+
+  // software request with writes still queued
+  task automatic scenario_sr_request();
+    int unsigned entries;
+    int unsigned exits;
+    entries = entry_pulses;
+    exits = exit_pulses;
+    @(negedge clk);
+    for (int r = 0; r < ranks_present(); r++) cq_rank_busy[r] = 1'b1;
+    cfg.pwr.sr_req = 1'b1;
+    repeat (4) @(posedge clk);
+    #1;
+    if (!ip_qa_hold) $fatal(1, "no admission hold after SR_REQ");
+    repeat ($urandom_range(200, 20)) @(posedge clk);
+    for (int r = 0; r < ranks_present(); r++) begin
+      if (m_state[r] != M_ACTIVE) $fatal(1, "rank %0d left active with work queued", r);
+      @(negedge clk);
+      cq_rank_busy[r] = 1'b0;
+      wait_state(r, M_SR, WAKE_BOUND, "SR_REQ after drain");
+      repeat ($urandom_range(30, 0)) @(posedge clk);
+    end
+    repeat (3) @(posedge clk);
+    #1;
+    if (ip_qa_hold) $fatal(1, "admission hold after every rank entered self-refresh");
+    if (entry_pulses - entries != ranks_present()) $fatal(1, "%0d entry pulses", entry_pulses - entries);
+
+    // work and refresh requests do not wake a rank held by SR_REQ
+    @(negedge clk);
+    cq_rank_busy[0] = 1'b1;
+    rh_ip_maint = '0;
+    rh_ip_maint.valid = 1'b1;
+    rh_ip_maint.cmd = CMD_REFAB;
+    repeat ($urandom_range(300, 50)) @(posedge clk);
+    for (int r = 0; r < ranks_present(); r++)
+      if (m_state[r] != M_SR) $fatal(1, "rank %0d left self-refresh with SR_REQ set", r);
+    @(negedge clk);
+    rh_ip_maint = '0;
+    cfg.pwr.sr_req = 1'b0;
+    for (int r = 0; r < ranks_present(); r++) wait_state(r, M_ACTIVE, WAKE_BOUND, "SR_REQ clear");
+    repeat (3) @(posedge clk);
+    if (exit_pulses - exits != ranks_present()) $fatal(1, "%0d exit pulses", exit_pulses - exits);
+    power_quiet();
+  endtask
+
+  // idle timer entry, exit on work
+  task automatic scenario_sr_idle();
+    int unsigned idle;
+    idle = $urandom_range(300, 20);
+    @(negedge clk);
+    cfg.pwr.sr_idle = 24'(idle);
+    for (int r = 0; r < ranks_present(); r++) wait_state(r, M_SR, idle + WAKE_BOUND, "SR_IDLE");
+
+    // work wakes only its own rank
+    @(negedge clk);
+    cq_rank_busy[0] = 1'b1;
+    wait_state(0, M_ACTIVE, WAKE_BOUND, "work after idle entry");
+    repeat ($urandom_range(100, 10)) @(posedge clk);
+    if (cfg.rank2 && m_state[1] != M_SR) $fatal(1, "rank 1 woke for rank 0 work");
+
+    // work that arrives while the hold is up is drained before SRE
+    @(negedge clk);
+    cq_rank_busy[0] = 1'b0;
+    while (!ip_qa_hold) @(posedge clk);
+    @(negedge clk);
+    cq_rank_busy[0] = 1'b1;
+    repeat ($urandom_range(40, 1)) @(posedge clk);
+    if (m_state[0] == M_SR) $fatal(1, "rank 0 entered self-refresh with work queued");
+    @(negedge clk);
+    cq_rank_busy[0] = 1'b0;
+    wait_state(0, M_SR, WAKE_BOUND, "SR_IDLE after late work");
+
+    @(negedge clk);
+    cfg.pwr.sr_idle = '0;
+    if (cfg.rank2) begin
+      cq_rank_busy[1] = 1'b1;
+      wait_state(1, M_ACTIVE, WAKE_BOUND, "work on rank 1");
+    end
+    power_quiet();
+  endtask
+
+  // bursty work with power-down
+  task automatic scenario_pd();
+    int unsigned pdes;
+    pdes = pde_count;
+    @(negedge clk);
+    cfg.pwr.pd_idle = 16'($urandom_range(60, 1));
+    repeat (4000) begin
+      @(negedge clk);
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (cq_rank_busy[r] ? $urandom_range(19, 0) == 0 : $urandom_range(199, 0) == 0)
+          cq_rank_busy[r] = !cq_rank_busy[r];
+      end
+    end
+    if (pde_count == pdes) $fatal(1, "no power-down entry in bursty traffic");
+    power_quiet();
+  endtask
+
+  // refresh request and mailbox command for a powered-down rank
+  task automatic scenario_pd_refresh();
+    @(negedge clk);
+    cfg.pwr.pd_idle = 16'($urandom_range(40, 1));
+    for (int k = 0; k < 3; k++) begin
+      int r;
+      r = $urandom_range(ranks_present() - 1, 0);
+      wait_state(r, M_PD, 100 + WAKE_BOUND, "PD_IDLE");
+      repeat ($urandom_range(50, 0)) @(posedge clk);
+      @(negedge clk);
+      rh_ip_maint = '0;
+      rh_ip_maint.valid = 1'b1;
+      rh_ip_maint.cmd = CMD_REFAB;
+      rh_ip_maint.rank = RANK_W'(r);
+      wait_state(r, M_ACTIVE, WAKE_BOUND, "refresh request");
+      repeat ($urandom_range(20, 1)) @(posedge clk);
+      @(negedge clk);
+      rh_ip_maint = '0;
+    end
+
+    // mailbox command wakes the rank first
+    begin
+      qs_mr_req_t req;
+      int unsigned picks_before;
+      int unsigned rsp_before;
+      int unsigned n;
+      wait_state(0, M_PD, 100 + WAKE_BOUND, "PD_IDLE before mailbox");
+      picks_before = picked.size();
+      rsp_before = rsp_count;
+      req = '0;
+      req.valid = 1'b1;
+      req.sc = 1'(SC_ID);
+      req.addr = 8'h11;
+      req.data = 8'h22;
+      @(negedge clk);
+      reg_sc_mr_req = req;
+      @(negedge clk);
+      reg_sc_mr_req = '0;
+      n = 0;
+      while (rsp_count == rsp_before) begin
+        @(posedge clk);
+        if (++n > WAKE_BOUND) $fatal(1, "mailbox command to a powered-down rank not answered");
+      end
+      // the rank's own picks are PDX then the MRW, other ranks may interleave
+      begin
+        tb_cmd_t own[$];
+        for (int i = picks_before; i < picked.size(); i++) if (picked[i].rank == 0) own.push_back(picked[i]);
+        if (own.size() != 2 || own[0].cmd != CMD_PDX || own[1].cmd != CMD_MRW || own[1].addr != 8'h11)
+          $fatal(1, "mailbox to a powered-down rank picked %p", own);
+      end
+    end
+    power_quiet();
+  endtask
+
+  // reset or stop in each power state, then power-up reruns
+  task automatic scenario_reset(int unsigned which);
+    case (which % 4)
+      0: begin
+        @(negedge clk);
+        cfg.pwr.pd_idle = 16'($urandom_range(40, 1));
+        wait_state(0, M_PD, 100 + WAKE_BOUND, "PD before reset");
+      end
+      1: begin
+        @(negedge clk);
+        cfg.pwr.sr_idle = 24'($urandom_range(40, 1));
+        wait_state(0, M_SR, 100 + WAKE_BOUND, "SR before reset");
+      end
+      2: begin
+        @(negedge clk);
+        cq_rank_busy[0] = 1'b1;
+        cfg.pwr.sr_req = 1'b1;
+        repeat ($urandom_range(40, 5)) @(posedge clk);
+        if (!ip_qa_hold) $fatal(1, "no hold during SR entry");
+      end
+      default: begin
+        @(negedge clk);
+        cfg.timing.zqcal = 16'(3000);
+        cfg.pwr.zq_interval = 24'($urandom_range(60, 10));
+        while (!zq_open[0]) @(posedge clk);
+        repeat ($urandom_range(100, 1)) @(posedge clk);
+      end
+    endcase
+    stop_controller(1'($urandom_range(1, 0)));
+    @(posedge clk);
+    #1;
+    for (int r = 0; r < NUM_RANKS; r++) if (ip_rank_pwr[r] != PWR_ACTIVE) $fatal(1, "rank %0d power state kept over a stop", r);
+    if (ip_qa_hold || ip_sr_active || ip_rh_rank_asleep != '0 || ip_sch_act_block != '0)
+      $fatal(1, "power outputs kept over a stop");
+    power_clear();
+    monitor_clear();
+    @(negedge clk);
+    cfg.start = 1'b1;
+    wait_cycles_until_done();
+    repeat (4) @(posedge clk);
+    check_sequence();
+  endtask
+
+  task automatic power_scenario(int unsigned iter);
+    case (iter % 6)
+      0: scenario_zq();
+      1: scenario_sr_request();
+      2: scenario_sr_idle();
+      3: scenario_pd();
+      4: scenario_pd_refresh();
+      default: scenario_reset(iter / 6 + $urandom_range(3, 0));
+    endcase
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -394,7 +853,14 @@ module tb_init_power;
     picked.delete();
     pick_cycle.delete();
 
-    for (int iter = 0; iter < 12; iter++) begin
+    model_reset();
+    run_prev = 1'b0;
+    entry_pulses = 0;
+    exit_pulses = 0;
+    pde_count = 0;
+    sre_count = 0;
+    srx_count = 0;
+    for (int iter = 0; iter < 18; iter++) begin
       @(negedge clk);
       randomize_cfg(iter < 2);
       monitor_clear();
@@ -442,9 +908,13 @@ module tb_init_power;
       for (int m = 0; m < 20; m++) begin
         mailbox_command(1'($urandom_range(1, 0)), $urandom_range(9, 0) == 0, 1'b0);
       end
+      power_scenario(iter);
       stop_controller(1'($urandom_range(1, 0)));
     end
 
+    $display("power: %0d PDE, %0d SRE, %0d SRX, %0d entry and %0d exit pulses", pde_count, sre_count,
+             srx_count, entry_pulses, exit_pulses);
+    if (pde_count == 0 || sre_count == 0 || srx_count == 0) $fatal(1, "power scenarios did not run");
     $display("TEST PASSED");
     $finish;
   end
