@@ -53,10 +53,10 @@ Units
      - 2
      - Encoder, syndrome, decoder, merge buffer, correction buffer
    * - Init and power
-     - ``qs_init_power``
+     - ``qs_init_power`` (``qs_ip_rank``)
      - ip
      - 2
-     - Power-up sequence, mode-register mailbox
+     - Power-up sequence, mode-register mailbox, periodic ZQ, power-down and self-refresh
    * - PHY interface
      - ``qs_phy_if``
      - phy
@@ -231,7 +231,23 @@ Inside a subchannel the units exchange the following.
    * - ``ip_sch_maint``, ``sch_ip_maint_ack``, ``ip_run``
      - ip
      - sch
-     - Init and mailbox commands, and permission to serve the queues.
+     - Init, power, ZQ and mailbox commands, and permission to serve the queues.
+   * - ``ip_sch_act_block``
+     - ip
+     - sch
+     - Banks of ranks in self-refresh or waiting for the refresh after SRX, ORed into the refresh unit's ACT block.
+   * - ``ip_rh_rank_asleep``
+     - ip
+     - rh
+     - Ranks in self-refresh. Their interval counting and requests stop and their credits are held at zero.
+   * - ``rh_sch_maint`` (ungated), ``cq_rank_busy``
+     - rh, cq
+     - ip
+     - Refresh wanted and queued work per rank, the wake and idle inputs of the power logic.
+   * - ``ip_qa_hold``
+     - ip
+     - qa
+     - Admission hold during self-refresh entry (``sc_qa_hold``).
 
 Host port
 ---------
@@ -758,7 +774,29 @@ The init unit starts when ``cfg.start`` rises and returns to idle when it falls.
 
 The init requests are urgent maintenance commands held until acknowledged. In RUN the software mailbox sends one MRW or MRR at a time. An MRW completes at its acknowledge, and an MRR completes when its data returns from the PHY interface. A mailbox command still open when ``cfg.start`` falls completes with data zero, so the busy flag cannot hang.
 
-Not built: periodic ZQ, power-down, self-refresh and the admission hold. ``ip_qa_hold`` and ``ip_sr_active`` are tied low. The timing engine already tracks PDE, PDX, SRE and SRX.
+After power-up each rank has a ``qs_ip_rank`` instance that holds its power state, idle count, ZQ timer and ZQ wait counter, and offers at most one wanted command with a priority level. The top of the unit picks the highest level among the ranks and the mailbox, lower rank first, and loads it into the single request register, which is held until acknowledged. Every rank state change happens at the acknowledge of the command that causes it, whatever the rank's state is then, because a loaded request cannot be withdrawn and its cause may have gone. The power states follow :doc:`interface`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Rank state
+     - Wanted command
+   * - ACTIVE
+     - ZQCAL latch, ZQCAL start, or PDE once the idle count reaches PD_IDLE. A self-refresh cause moves the rank to SR_DRAIN.
+   * - SR_DRAIN
+     - Raises the admission hold and loads a settle counter of six cycles. SRE once the counter is zero, the rank has no queued work and no ZQ is in progress.
+   * - PD
+     - PDX when work, a refresh request, a mailbox command, an owed ZQ or a self-refresh cause appears.
+   * - SR
+     - SRX when the exit rule holds. Asserts ``ip_rh_rank_asleep`` and the rank's ACT block.
+   * - SR_REFRESH
+     - REFab, with the ACT block still set. Its acknowledge returns the rank to ACTIVE.
+
+The refresh unit treats a rank in self-refresh as absent (no intervals, refresh or RFM requests) and clears its credits, and it withdraws a loaded request for a rank that falls asleep, even an urgent one. The subchannel hides a refresh request for a powered-down rank from the scheduler, because an urgent refresh wins maintenance selection and the timing engine would veto it for as long as the rank stays down. The power logic still sees the ungated request and sends PDX, after which the refresh goes through.
+
+The hold uses one settle counter instead of a handshake with admission. Six cycles cover the path from ``ip_qa_hold`` through admission to ``cq_rank_busy`` with margin, and a request that slips through is drained like any other before SRE.
+
 
 Registers
 ---------
@@ -959,7 +997,7 @@ Each checker is a module in ``rtl/sva``, bound into its unit by a separate bind 
    * - ``qs_phy_if_chk``
      - One WR, RD and MRR per cycle with its second slot empty, RD tag in the cycle of its RD, room in the target FIFO, burst RAM, prefetch FIFO and tag FIFO, each write burst on time and ahead of its target, no overlap between head and tail phases, a tag for every completed burst.
    * - ``qs_init_power_chk``
-     - Init handshake out of reset, no command in reset, maintenance request held until acknowledged, run only after start and only with init done, no power state entered, single response pulses.
+     - Init handshake out of reset, no command in reset, maintenance request held until acknowledged, run only after start and only with init done, single response pulses, hold only while running, self-refresh status consistent with the refresh hold and the ACT block, only PDX or SRX requested for a sleeping rank, every rank active after a stop, single entry and exit pulses.
    * - ``qs_regs_chk``
      - APB protocol from the master, ready in each access and error only in the access phase, start and running consistent with the check, quiescent-only writes refused while running, mailbox and mark pulses.
    * - ``qs_ras_chk``

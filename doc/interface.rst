@@ -368,6 +368,8 @@ The controller keeps every credit between -PULLIN_MAX and POSTPONE_MAX (REF_CFG)
 
 The controller's own interval timer starts when power-up of the subchannel has ended, which is after every rank's ZQCAL latch and less than one interval later. Its count of intervals is therefore never ahead of the credit defined above.
 
+A rank in self-refresh breaks this count. Its credit is held at zero from the SRE and restarts from zero at the SRX, as described under Power states.
+
 Postponement, pull-in and urgency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -545,3 +547,90 @@ Start-up
 --------
 
 Software programs the DRAM configuration, timing, address map and MR table while CTRL.START is clear, then sets START. When the start-time checks pass, STATUS.RUNNING is set and power-up runs on both subchannels. STATUS.INIT_DONE reports its end. AXI requests may be issued at any time after reset and are served once power-up has finished.
+
+Power states
+~~~~~~~~~~~~
+
+Each rank of each subchannel is active, powered down or in self-refresh. Every rank is active when power-up ends. Power-state and ZQ calibration commands are maintenance commands, sent one at a time per subchannel, and a rank in power-down or self-refresh receives no command but the exit of its state (PDX or SRX). tPD, tXP, tXS and tZQLAT are applied as timing rules.
+
+A rank is idle in a cycle when no request for it is in the subchannel's command queue or being inserted into it. The idle count of a rank is the number of consecutive idle cycles. It restarts at zero in a cycle with queued work, keeps counting while the rank is powered down, and is held at zero from the start of self-refresh entry until the refresh that follows SRX.
+
+.. list-table:: Power settings
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+     - 0
+   * - PWR_ZQ.ZQ_INTERVAL
+     - cycles between periodic ZQ calibrations of each rank
+     - no periodic calibration
+   * - PWR_PD.PD_IDLE
+     - idle count at which a rank enters power-down
+     - no power-down
+   * - PWR_SR.SR_IDLE
+     - idle count at which a rank enters self-refresh
+     - no idle self-refresh
+   * - CTRL.SR_REQ
+     - every configured rank of both subchannels enters self-refresh and stays there while the bit is set
+     - no requested self-refresh
+
+Periodic ZQ calibration
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Each rank has a ZQ timer that is held at zero while ZQ_INTERVAL is 0 and otherwise counts controller cycles from the end of power-up or from the cycle in which ZQ_INTERVAL became nonzero. Each time it reaches ZQ_INTERVAL it restarts and the rank owes one calibration. A rank never owes more than one. An owed calibration is sent as MPC ZQCAL start and, at least tZQCAL later, MPC ZQCAL latch, both to that rank only. Requests to every rank, this one included, continue between the two commands. A powered-down rank that owes a calibration is woken with PDX first. A rank in self-refresh keeps the calibration owed and receives it after its exit. Clearing ZQ_INTERVAL cancels an owed calibration whose start has not been requested, and a started calibration always ends with its latch. No PDE or SRE is sent to a rank between its ZQCAL start and latch.
+
+Power-down
+^^^^^^^^^^
+
+PDE is sent to an active rank whose idle count has reached PD_IDLE, when none of the following holds for it: a ZQ calibration owed or in progress, a refresh or RFM requested by the refresh unit, a mailbox command waiting for it, or a self-refresh cause. Banks are not closed first, so the rank may enter power-down with rows open.
+
+PDX is sent to a powered-down rank as soon as any of those conditions holds or a request for it is queued. A request for a powered-down rank is admitted normally and waits in the queue until PDX and tXP have passed. A refresh requested for a powered-down rank reaches the scheduler only after its PDX. A PDE that has been requested is sent even if work for the rank arrives before it is placed, and PDX then follows, no earlier than tPD after the PDE. Because the idle count keeps running through power-down, a rank woken only for a refresh or a ZQ calibration returns to power-down once that command has been sent.
+
+Self-refresh entry
+^^^^^^^^^^^^^^^^^^
+
+A rank enters self-refresh when CTRL.SR_REQ is set or when its idle count reaches SR_IDLE. A powered-down rank is woken with PDX first. Entry takes these steps:
+
+#. Admission hold. From the second cycle after the entry decision, admission accepts no new request of any port or of the patrol scrub for the subchannel, whatever its rank. Requests wait at admission, and AXI flow control applies as for any full admission path.
+#. Drain. After at least four held cycles, the controller waits until no request for the rank is in the queue. Queued reads and writes to the rank, including writes waiting for a drain batch, are served in the usual way, and requests to the other rank continue.
+#. Close. SRE needs closed banks, so the scheduler sends PREab to the rank if any bank is open.
+#. SRE is sent, and the rank is in self-refresh from then on.
+
+The admission hold ends at most two cycles after the SRE has been acknowledged, unless another rank of the subchannel is still in entry. If CTRL.SR_REQ is cleared during entry before SRE has been requested, entry is abandoned and the rank stays active. A requested SRE is always sent, and the rank then exits at once if it has no cause to stay.
+
+While a rank is in self-refresh, new requests for it are admitted and wait in the queue. A mailbox command for it waits until the rank has exited and its refresh has been sent.
+
+Self-refresh exit
+^^^^^^^^^^^^^^^^^
+
+A rank entered by CTRL.SR_REQ stays in self-refresh until SR_REQ is cleared, whatever work arrives. A rank entered by its idle timer leaves self-refresh when a request for it is queued or a mailbox command targets it, provided SR_REQ is clear. Setting SR_REQ while a rank is in idle self-refresh makes it stay until SR_REQ is cleared.
+
+Exit is SRX, then a REFab to the rank after tXS, sent before any other command to that rank. No ACT reaches the rank between its SRE and that REFab. The queued requests are served after it.
+
+The DRAM refreshes itself in self-refresh, so the refresh unit neither requests refresh or RFM for the rank nor counts intervals for it from the SRE until the SRX. The rank's refresh credit is zero during that time and restarts from zero at the SRX. The REFab sent after SRX is not subtracted from the credit, and interval boundaries after SRX follow the controller's interval timer, which keeps running during self-refresh, so the first boundary can come less than one interval after SRX.
+
+Status and interrupts
+^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - PWR_STATUS, per subchannel and rank
+     - 1 from the PDE to the PDX, 2 from the SRE to the SRX, 0 otherwise (including between SRX and its REFab)
+   * - STATUS.SR_ACTIVE
+     - 1 while any rank of either subchannel is in self-refresh
+   * - interrupt cause 8
+     - set when a rank of either subchannel enters self-refresh
+   * - interrupt cause 9
+     - set when a rank of either subchannel leaves self-refresh
+
+PWR_STATUS, SR_ACTIVE and the interrupt causes follow the DFI command within four controller cycles.
+
+Priority and reset
+^^^^^^^^^^^^^^^^^^
+
+Within a subchannel the power logic sends exits (PDX, SRX and the REFab after SRX) first, then ZQCAL latches, then SRE and ZQCAL starts, then the mailbox command, then PDE, and the lower rank first among equals. In the scheduler its request wins over a refresh or RFM that is not urgent and waits behind an urgent one, which can delay an SRX or PDX by the time that refresh takes.
+
+Reset, or CTRL.START cleared, in any power state or during self-refresh entry returns every rank to active in PWR_STATUS, ends the admission hold, clears SR_ACTIVE and every idle count, ZQ timer and owed calibration, and power-up reruns when START is set again.
