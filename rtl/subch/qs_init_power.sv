@@ -104,7 +104,7 @@ module qs_init_power
   logic run_pick_valid;
   logic run_pick_mailbox;
   logic [RANK_W-1:0] run_pick_rank;
-  logic maint_from_mailbox_q;
+  logic maint_mailbox_q;
   logic sr_entry_pulse_q;
   logic sr_exit_pulse_q;
   logic hold_q;
@@ -126,7 +126,7 @@ module qs_init_power
     assign refresh_wanted[r] = rh_ip_maint.valid && (rh_ip_maint.rank == RANK_W'(unsigned'(r)));
     assign mailbox_wanted[r] = mb_pending_q && !mb_issued_q &&
                                (mb_req_q.rank == RANK_W'(unsigned'(r)));
-    assign rank_ack[r] = maint_ack && !maint_from_mailbox_q && (state_q == IP_RUN) &&
+    assign rank_ack[r] = maint_ack && !maint_mailbox_q && (state_q == IP_RUN) &&
                          (maint_q.rank == RANK_W'(unsigned'(r)));
 
     qs_ip_rank #(
@@ -231,30 +231,30 @@ module qs_init_power
   // power-up sequence
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q              <= IP_IDLE;
-      wait_q               <= '0;
-      mr_index_q           <= '0;
-      rank_q               <= '0;
-      maint_q              <= '0;
-      maint_from_mailbox_q <= 1'b0;
-      dfi_reset_n_q        <= 1'b0;
-      dfi_init_start_q     <= 1'b0;
-      run_q                <= 1'b0;
-      init_done_q          <= 1'b0;
+      state_q          <= IP_IDLE;
+      wait_q           <= '0;
+      mr_index_q       <= '0;
+      rank_q           <= '0;
+      maint_q          <= '0;
+      maint_mailbox_q  <= 1'b0;
+      dfi_reset_n_q    <= 1'b0;
+      dfi_init_start_q <= 1'b0;
+      run_q            <= 1'b0;
+      init_done_q      <= 1'b0;
     end else if (!cfg.start) begin
-      state_q              <= IP_IDLE;
-      maint_q              <= '0;
-      maint_from_mailbox_q <= 1'b0;
-      dfi_reset_n_q        <= 1'b0;
-      dfi_init_start_q     <= 1'b0;
-      run_q                <= 1'b0;
-      init_done_q          <= 1'b0;
+      state_q          <= IP_IDLE;
+      maint_q          <= '0;
+      maint_mailbox_q  <= 1'b0;
+      dfi_reset_n_q    <= 1'b0;
+      dfi_init_start_q <= 1'b0;
+      run_q            <= 1'b0;
+      init_done_q      <= 1'b0;
     end else begin
       if (maint_ack) begin
         maint_q.valid <= 1'b0;
       end else if (!maint_q.valid && maint_load) begin
-        maint_q              <= maint_next;
-        maint_from_mailbox_q <= (state_q == IP_RUN) && run_pick_mailbox;
+        maint_q         <= maint_next;
+        maint_mailbox_q <= (state_q == IP_RUN) && run_pick_mailbox;
       end
 
       case (state_q)
