@@ -577,7 +577,7 @@ A rank is idle in a cycle when no request for it is in the subchannel's command 
 Periodic ZQ calibration
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-Each rank has a ZQ timer that is held at zero while ZQ_INTERVAL is 0 and otherwise counts controller cycles from the end of power-up or from the cycle in which ZQ_INTERVAL became nonzero. Each time it reaches ZQ_INTERVAL it restarts and the rank owes one calibration. A rank never owes more than one. An owed calibration is sent as MPC ZQCAL start and, at least tZQCAL later, MPC ZQCAL latch, both to that rank only. Requests to every rank, this one included, continue between the two commands. A powered-down rank that owes a calibration is woken with PDX first. A rank in self-refresh keeps the calibration owed and receives it after its exit. Clearing ZQ_INTERVAL cancels an owed calibration whose start has not been requested, and a started calibration always ends with its latch. No PDE or SRE is sent to a rank between its ZQCAL start and latch.
+Each rank has a ZQ timer that is held at zero while ZQ_INTERVAL is 0. Otherwise it counts controller cycles from the end of power-up, from the cycle in which ZQ_INTERVAL became nonzero, or from the acknowledge of the rank's last periodic ZQCAL start, whichever is latest. When it reaches ZQ_INTERVAL the rank owes one calibration, so two periodic starts to a rank are always at least ZQ_INTERVAL cycles apart. A rank never owes more than one. An owed calibration is sent as MPC ZQCAL start and, at least tZQCAL later, MPC ZQCAL latch, both to that rank only. Requests to every rank, this one included, continue between the two commands. A powered-down rank that owes a calibration is woken with PDX first. A rank in self-refresh keeps the calibration owed and receives it after its exit. Clearing ZQ_INTERVAL cancels an owed calibration whose start has not been requested, and a started calibration always ends with its latch. No PDE or SRE is sent to a rank between its ZQCAL start and latch.
 
 Power-down
 ^^^^^^^^^^

@@ -174,7 +174,8 @@ module qs_ip_rank
       zq_latch_q <= 1'b0;
       zq_count_q <= '0;
     end else begin
-      zq_timer_q <= (zq_tick || (zq_interval == '0)) ? '0 : zq_timer_q + 1'b1;
+      // the interval runs from each start, so starts are never closer than ZQ_INTERVAL
+      zq_timer_q <= (zq_tick || ack_zq_start || (zq_interval == '0)) ? '0 : zq_timer_q + 1'b1;
       if (zq_tick) zq_due_q <= 1'b1;
       else if (ack_zq_start || (zq_interval == '0)) zq_due_q <= 1'b0;
 

@@ -607,11 +607,11 @@ module tb_init_power;
       for (int r = 0; r < NUM_RANKS; r++) if ($urandom_range(9, 0) == 0) cq_rank_busy[r] = !cq_rank_busy[r];
     end
     for (int r = 0; r < ranks_present(); r++) begin
-      if (zq_start_cycles[r].size() < periods - 1 || zq_start_cycles[r].size() > periods)
+      if (zq_start_cycles[r].size() < periods - 2 || zq_start_cycles[r].size() > periods)
         $fatal(1, "rank %0d: %0d ZQ starts in %0d intervals", r, zq_start_cycles[r].size(), periods);
       foreach (zq_start_cycles[r][k]) begin
         int unsigned due;
-        due = begin_cycle + (k + 1) * interval;
+        due = ((k == 0) ? begin_cycle : zq_start_cycles[r][k-1]) + interval;
         if (zq_start_cycles[r][k] < due || zq_start_cycles[r][k] > due + WAKE_BOUND)
           $fatal(1, "rank %0d ZQ start %0d at cycle %0d, due at %0d", r, k, zq_start_cycles[r][k], due);
       end
