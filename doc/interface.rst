@@ -368,7 +368,7 @@ The controller keeps every credit between -PULLIN_MAX and POSTPONE_MAX (REF_CFG)
 
 The controller's own interval timer starts when power-up of the subchannel has ended, which is after every rank's ZQCAL latch and less than one interval later. Its count of intervals is therefore never ahead of the credit defined above.
 
-A rank in self-refresh breaks this count. Its credit is held at zero from the SRE and restarts from zero at the SRX, as described under Power states.
+Self-refresh changes this definition for the rank concerned. Its credit is held at zero from the SRE and counts again from zero after the SRX, as given under Power states.
 
 Postponement, pull-in and urgency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
