@@ -3,6 +3,7 @@ rtl/host/qs_host_pkg.sv
 rtl/subch/qs_sch_pkg.sv
 rtl/qos/qs_qos_pkg.sv
 rtl/subch/qs_te_pkg.sv
+rtl/subch/qs_ip_pkg.sv
 rtl/ecc/qs_ecc_tables_pkg.sv
 rtl/ecc/qs_ecc_pkg.sv
 rtl/ras/qs_ras_pkg.sv
@@ -36,6 +37,7 @@ rtl/subch/qs_rh_tracker.sv
 rtl/subch/qs_rh_bill.sv
 rtl/subch/qs_issue_loop.sv
 rtl/subch/qs_refresh_rh.sv
+rtl/subch/qs_ip_rank.sv
 rtl/subch/qs_init_power.sv
 rtl/subch/qs_phy_if.sv
 rtl/ecc/qs_ecc_enc.sv
