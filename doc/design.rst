@@ -368,7 +368,7 @@ The command queue holds a 96-entry read table and a 64-entry write table in flop
 Insert
 ~~~~~~
 
-An insert takes the lowest free index of its table and compares its line address with every valid entry of both tables in the same cycle. A write entry whose WR is applied in that cycle is treated as gone.
+An insert takes the highest free index of its table and compares its line address with every valid entry of both tables in the same cycle. A write entry whose WR is applied in that cycle is treated as gone.
 
 * A read whose youngest older write to the line is a full write enters FWD. Scrub reads do not forward, because they carry no reorder-buffer slot.
 * A read whose youngest older write is partial, or a scrub read behind any write, enters BLOCKED on that write.
@@ -392,7 +392,7 @@ The summary of each entry is registered. It is the state of the entry after this
    * - ``valid``
      - Entry held. A read in FWD is not shown.
    * - ``cas_ok``
-     - Read in NEED_RD. For a write, no older write to the line is pending, the write was not inserted this cycle, and either it is in NEED_RD with two free merge slots, or in NEED_WR with no linked read and room for two records in the release FIFO.
+     - Read in NEED_RD. For a write, no older write to the line is pending, the write was not inserted this cycle, and either it is in NEED_RD with three free merge slots, or in NEED_WR with no linked read and room for three records in the release FIFO. The margin of three covers the CASes of the two cycles that the summary has not yet seen.
    * - ``need_rd``
      - Write in NEED_RD. Driven low for read entries.
    * - ``row_hit``
