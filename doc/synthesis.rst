@@ -44,135 +44,104 @@ The quarter-period budget assumes that unit outputs are registered. The issue lo
 Results
 -------
 
-Every figure below was measured with ``make synth UNIT=<unit>`` on the sources in the tree at the time. Cells include the ``fakeregfile_64x64`` macros, whose count is given separately. WNS and TNS are setup figures at the WC corner.
+Every figure below was measured with ``make synth UNIT=<unit>`` on the sources of the unit at the time. Cells include the ``fakeregfile_64x64`` macros, whose count is given separately. WNS and TNS are setup figures at the WC corner before placement. The budgets of the plan are at most 80,000 cells for ``qs_scheduler`` and at most 40,000 cells for ``qs_timing_engine`` per subchannel, each synthesizing within 30 minutes, with the issue loop under 2.5 ns.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Make target
      - Cells
      - Macros
      - WNS (ps)
      - TNS (ps)
-     - Corner
+     - Worst path
    * - qs_host_port
-     - ``make synth UNIT=qs_host_port``
      - 21589
      - 18
      - 1371.0
      - 0.0
-     - WC
+     - ``u_wbuf/beat_q[5]`` to ``hp_reg_idle``
    * - qs_qos_admit
-     - ``make synth UNIT=qs_qos_admit``
-     - 5758
+     - 19038
      - 0
-     - 588.8
+     - 335.7
      - 0.0
-     - WC
+     - ``sc_qa_hold[0]`` to a subchannel 1 ready, through the throttle logic shared by both subchannels
+   * - qs_cmd_queue
+     - 151285
+     - 0
+     - 721.8
+     - 0.0
+     - ``sch_cq_cas[1]`` to ``cq_phy_rd_tag[10]``, an input-to-output path
+   * - qs_scheduler
+     - 208722
+     - 0
+     - 2.1
+     - 0.0
+     - ``cfg[648]`` to ``sch_il_pre_win[21]``. Measured on an earlier version of the rebuilt stage one with a two-bit key. The version in the tree did not finish synthesis in 40 minutes.
+   * - qs_timing_engine
+     - 55018
+     - 0
+     - -1125.8
+     - not recorded
+     - an input through the index decode (fanout 92), the mask muxes, the four placements, a 13-bit compare and a broadcast to 64 banks (fanout 71) to ``te_all_idle``, arriving at 3871 ps
+   * - qs_refresh_rh
+     - 29444
+     - 3
+     - 294.7
+     - 0.0
+     - ``sch_rh_maint_ack`` to the billing sum register
+   * - qs_init_power
+     - 2836
+     - 0
+     - 1205.4
+     - 0.0
+     - ``cfg[296]`` to ``ip_sch_maint[30]``
+   * - qs_ecc_dec
+     - 33806
+     - 0
+     - 1647.6
+     - 0.0
+     - not recorded
+   * - qs_ecc_rd
+     - 93497
+     - 13
+     - 1266.3
+     - 0.0
+     - not recorded
+   * - qs_ecc
+     - 111319
+     - 21
+     - 1309.0
+     - 0.0
+     - ``ras_sc_mark[6]`` to the read enable of a correction-buffer macro
    * - qs_read_return
-     - ``make synth UNIT=qs_read_return``
      - 44733
      - 16
      - 1012.7
      - 0.0
-     - WC
+     - ``sc_rr_data[517]`` to ``ram_bypass_q``
    * - qs_phy_if
-     - ``make synth UNIT=qs_phy_if``
      - 64465
      - 10
      - 1153.8
      - 0.0
-     - WC
-   * - qs_refresh_rh
-     - ``make synth UNIT=qs_refresh_rh``
-     - 661
+     - ``te_phy_slots[119]`` to ``u_wr_target_fifo/storage_q[45][10]``
+   * - qs_ras
+     - 73250
      - 0
-     - 1646.5
+     - 858.5
      - 0.0
-     - WC
-   * - qs_init_power
-     - ``make synth UNIT=qs_init_power``
-     - 1078
-     - 0
-     - 1741.5
-     - 0.0
-     - WC
+     - ``cfg[387]`` to a marking count register
    * - qs_regs
-     - ``make synth UNIT=qs_regs``
-     - 14991
+     - 17567
      - 0
-     - 1240.2
+     - 715.3
      - 0.0
-     - WC
-   * - qs_cmd_queue
-     - ``make synth UNIT=qs_cmd_queue``
-     - 134926
-     - 0
-     - 709.8
-     - 0.0
-     - WC
+     - ``paddr[5]`` to ``prdata[2]``, the decode of a transfer whose setup phase fell in reset
 
-Worst paths
------------
+``qs_timing_engine`` misses both its budgets after two attempts. The figure above is the first attempt, whose RTL is in the tree. A second attempt that took the wide compares off the slot path and read bank state through a one-hot decode gave 68,723 cells and -1775.6 ps and was reverted. ``qs_scheduler`` misses its area budget by a factor of about 2.6. Its 32 pick trees over 160 entries take about 126,000 cells, and the rest about 82,500. A second attempt on the version in the tree did not finish in 40 minutes, in the final ABC step. ``qs_issue_loop`` did not finish synthesis in 40 minutes, still in generic synthesis, so the issue loop delay is not measured. From the timing engine's own paths the placements end about 1.4 ns after the picks arrive and the state registers more than 2.5 ns after.
 
-.. list-table::
-   :header-rows: 1
+The worst paths of ``qs_cmd_queue`` and ``qs_regs`` run from an input port to an output port without a register, so each uses the input and the output budget in one cycle. ``qs_cmd_queue``, ``qs_scheduler``, ``qs_timing_engine``, ``qs_ecc_rd``, ``qs_ecc``, ``qs_phy_if`` and ``qs_ras`` are past the 40,000 cells that one layout run can take.
 
-   * - Unit
-     - Start
-     - End
-     - Slack (ps)
-   * - qs_host_port
-     - ``u_wbuf/beat_q[5]``
-     - ``hp_reg_idle``
-     - 1371.0
-   * - qs_qos_admit
-     - ``cfg[461]``
-     - ``hp_qa_wr_ready[1]``
-     - 588.8
-   * - qs_read_return
-     - ``sc_rr_data[517]``
-     - ``ram_bypass_q``
-     - 1012.7
-   * - qs_phy_if
-     - ``te_phy_slots[119]``
-     - ``u_wr_target_fifo/storage_q[45][10]``
-     - 1153.8
-   * - qs_refresh_rh
-     - ``cfg[566]``
-     - ``rh_sch_maint[35]``
-     - 1646.5
-   * - qs_init_power
-     - ``cfg[651]``
-     - ``wait_q[12]``
-     - 1741.5
-   * - qs_regs
-     - ``sc_reg_status[0]``
-     - ``evt_cnt_q[191]``
-     - 1240.2
-   * - qs_cmd_queue
-     - ``sch_cq_cas[1]``
-     - ``cq_phy_rd_tag[18]``
-     - 709.8
-
-The worst paths of ``qs_qos_admit`` and ``qs_cmd_queue`` run from an input port to an output port without a register (configuration to the ready outputs, and the scheduler's CAS issue to the RD tag for the PHY interface), so each uses the input and the output budget in one cycle. Both meet timing under these budgets, but the neighbouring unit must also keep its side of such a path within a quarter of the period. ``qs_cmd_queue`` is far past the 40,000 cells that one layout run can take.
-
-Before placement the hold check at BC fails by 30 ps on ``qs_host_port``, ``qs_read_return`` and ``qs_phy_if``. In each case a port drives a macro address or data pin (hold time 50 ps) through no logic, with only the 20 ps minimum input delay in front of it. The figure is given for completeness, because hold is repaired after clock tree synthesis.
-
-Units not measured
-------------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Reason
-   * - qs_timing_engine
-     - Synthesis did not finish. Technology mapping in ABC ran for more than 20 minutes on about 424,000 generic gates and was stopped so that the other units could be measured.
-   * - qs_scheduler
-     - Synthesis did not finish. It was stopped after 10 minutes, still in the generic optimization passes before technology mapping, so that the figures could be recorded.
-   * - qs_issue_loop_syn
-     - Not run, because it contains the timing engine and the scheduler. The issue loop delay is therefore not measured.
-   * - qs_ecc
-     - Not run, for lack of time after the units above.
+Before placement the hold check at BC fails by about 30 ps on ``qs_host_port``, ``qs_read_return``, ``qs_phy_if`` and ``qs_refresh_rh``, and by 2 ps on ``qs_ecc``. In each case a port drives a macro pin through little or no logic, with only the 20 ps minimum input delay in front of it. The figure is given for completeness, because hold is repaired after clock tree synthesis.
