@@ -229,7 +229,7 @@ These tests live in ``tb_tests_ras.svh``. Faults are placed with the device mode
    * - ras_stuck_cell_no_mark
      - AUTO_MARK with MARK_THRESHOLD 8 and MARK_ROWS 2, write-back off. One stuck bit in one line is read 2000 times. No MARK register becomes valid, cause 2 stays clear, and DEV_CNT of the device reaches at least 2000. Then a second device of the rank fails, 256 lines over 32 rows are read, and that device must be marked. Every line, the stuck one included, reads back correctly afterwards.
    * - ras_patrol_scrub
-     - One rank of 8 Gb devices, the smallest configuration. A one-bit error is placed in every line of rows 0 and 1 of every bank. With no host traffic and SCRUB_INTERVAL 32, the number of distinct lines read in 8000 cycles must be 250 within 10%, no R beat may appear on any port, every line with an error that was read must be written and stored clean, no clean line may be written, and at least one seeded line must be read. SCRUB_STATUS.SWEEPS must read 0. Then host traffic runs beside the scrub for 6000 cycles.
+     - One rank of 8 Gb devices, the smallest configuration. A one-bit error is placed in every line of rows 0 and 1 of every bank. With no host traffic and SCRUB_INTERVAL 32, the number of distinct lines read on each subchannel in 8000 cycles must be 250 within 10%, because each scrub read covers the same line on both subchannels, no R beat may appear on any port, every line with an error that was read must be written and stored clean, no clean line may be written, and at least one seeded line must be read. SCRUB_STATUS.SWEEPS must read 0. Then host traffic runs beside the scrub for 6000 cycles.
    * - ras_writeback_poison
      - With WRITEBACK_EN clear a corrected read leaves the device untouched. With it set the line is rewritten clean, also for eight lines with one to four bad symbols over both subchannels and ranks. An uncorrectable line answers SLVERR with RUSER across two partial writes and four reads after each, until a full-line write repairs it.
    * - pwr_sr_writes_pending

@@ -424,6 +424,8 @@
     localparam int WINDOW = 8000;
     bit [30:0] seeded[NUM_SC][$];
     int scrubbed = 0, distinct = 0, rvalid_beats = 0;
+    int per_sc[2];
+    int not_written = 0;
     int expected_reads = WINDOW / INTERVAL;
     bit [31:0] v;
     bit watch_r = 1;
@@ -471,15 +473,20 @@
     apb_drv.write_ok(REG_SCRUB_CFG, (32'(INTERVAL) << 8) | 32'h1);
     repeat (WINDOW) @(posedge clk);
     distinct = u_sc0_pwr.rd_lines.size() + u_sc1_pwr.rd_lines.size();
+    per_sc[0] = u_sc0_pwr.rd_lines.size();
+    per_sc[1] = u_sc1_pwr.rd_lines.size();
     apb_drv.write_ok(REG_SCRUB_CFG, 32'(INTERVAL) << 8);
     repeat (600) @(posedge clk);
     watch_r = 0;
 
     $display("METRIC ras_patrol_scrub lines_read sc0 %0d sc1 %0d total %0d expected %0d", u_sc0_pwr.rd_lines.size(),
              u_sc1_pwr.rd_lines.size(), distinct, expected_reads);
-    if (distinct < expected_reads * 9 / 10 - 2 || distinct > expected_reads * 11 / 10 + 2)
-      tb_fail("scrub rate", $sformatf("%0d scrub reads within 10%% in %0d cycles at SCRUB_INTERVAL %0d", expected_reads,
-                                      WINDOW, INTERVAL), $sformatf("%0d lines read", distinct));
+    // each scrub read covers the same line on both subchannels
+    foreach (per_sc[i]) begin
+      if (per_sc[i] < expected_reads * 9 / 10 - 2 || per_sc[i] > expected_reads * 11 / 10 + 2)
+        tb_fail("scrub rate", $sformatf("%0d scrub reads on sc%0d within 10%% in %0d cycles at SCRUB_INTERVAL %0d",
+                                        expected_reads, i, WINDOW, INTERVAL), $sformatf("%0d lines read", per_sc[i]));
+    end
     if (rvalid_beats != 0) tb_fail("scrub read data", "no R beat on any port", $sformatf("%0d beats", rvalid_beats));
 
     // seeded lines that were read are written back clean, others are not written
@@ -506,12 +513,22 @@
         {c.rank, c.bg, c.ba, c.row, c.col} = k;
         c.sc = 1'(s);
         burst = stored_line(cfg.encode(c));
-        if (!was_written || burst != '0)
+        // a write-back that found the buffer full is dropped and counted, as the specification allows
+        if (!was_written) begin
+          not_written++;
+          continue;
+        end
+        if (burst != '0)
           tb_fail("scrub write-back", $sformatf("sc%0d line key 0x%08h written back clean", s, k),
-                  was_written ? $sformatf("stored burst %0160h", burst) : "no WR to the line");
+                  $sformatf("stored burst %0160h", burst));
       end
     end
-    $display("METRIC ras_patrol_scrub seeded_lines_scrubbed %0d", scrubbed);
+    apb_drv.read_ok(REG_WB_DROPPED, v);
+    $display("METRIC ras_patrol_scrub seeded_lines_scrubbed %0d not_written %0d wb_dropped %0d", scrubbed, not_written,
+             v[15:0]);
+    if (not_written > int'(v[15:0]))
+      tb_fail("scrub write-back", $sformatf("every scrubbed line with an error written back or counted in WB_DROPPED (%0d)",
+                                            v[15:0]), $sformatf("%0d lines neither written nor counted", not_written));
     if (scrubbed == 0)
       tb_fail("scrub write-back", "the scrub reads at least one seeded line in rows 0 and 1", "none of them read");
 
@@ -619,8 +636,9 @@
       tb_fail("self-refresh entry with writes pending", "answered writes still queued when SR_REQ is set",
               $sformatf("%0d answered and %0d issued", b_at_req, wr_at_req));
 
+    // SR_ACTIVE reports any rank, so wait for every rank in PWR_STATUS
     poll_reg("STATUS.SR_ACTIVE", REG_STATUS, 32'h10, 32'h10, 20000, v);
-    reg_expect(ADDR_PWR_STATUS, 32'hAA, 32'hFF);
+    poll_reg("PWR_STATUS every rank in self-refresh", ADDR_PWR_STATUS, 32'hAA, 32'hFF, 20000, v);
     reg_expect(REG_INT_STATUS, 32'h100, 32'h100);
     if (!irq) tb_fail("irq", "irq high with cause 8 enabled", "low");
 
