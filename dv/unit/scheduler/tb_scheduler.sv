@@ -97,11 +97,18 @@ module tb_scheduler;
       .te_all_idle         (all_idle)
   );
 
+  // the reference sees the picks and hints inside the issue loop
   tb_te_ref u_ref (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .slots(slots)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg    (cfg),
+      .req    (u_loop.u_timing_engine.sch_te_req),
+      .placed (u_loop.u_timing_engine.te_sch_placed),
+      .act_rdy(u_loop.u_timing_engine.te_sch_act_rdy),
+      .rd_rdy (u_loop.u_timing_engine.te_sch_rd_rdy),
+      .wr_rdy (u_loop.u_timing_engine.te_sch_wr_rdy),
+      .pre_rdy(u_loop.u_timing_engine.te_sch_pre_rdy),
+      .slots  (slots)
   );
 
   initial clk = 1'b0;
