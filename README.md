@@ -4,14 +4,15 @@ Quickstep-DDRC is a DDR5 RDIMM memory controller for one channel of two 40-bit s
 
 ```
  AXI4 p0..p3 --> qs_host_port x4 --> qs_qos_admit --> qs_subchannel x2 --> DFI sc0, sc1
-                 (address map,       (reserved       (command queue, scheduler,
-                  write buffers,      entries,        timing engine, refresh,
-                  B ordering)         one insert      ECC, init, PHY interface)
-                                      per cycle)
+                 (address map,       (share and      (command queue, scheduler,
+                  write buffers,      hammer          issue loop, refresh and
+                  B ordering)         buckets,        row hammer, ECC, init and
+                                      classes,        power, PHY interface)
+                                      reserves)
  AXI4 R  <------ qs_read_return x4 <---------- return stream, one per subchannel
- APB4 ---------> qs_regs --> configuration     qs_ras <-- error events
+ APB4 ---------> qs_regs --> configuration     qs_ras <--> error events, scrub,
+                                                           write-backs, marks
 ```
-
 The specification is doc/interface.rst, with the register map in doc/registers.rst and the C register header in sw/qs_ddrc_regs.h. doc/design.rst describes the microarchitecture, doc/verification.rst the testbench and test plan, doc/ordering_models.rst the Murphi models of the ordering protocol, doc/synthesis.rst the synthesis flow and doc/design_review.rst the review of the plan.
 
 ## Features
@@ -19,15 +20,15 @@ The specification is doc/interface.rst, with the register map in doc/registers.r
 | Area | Built |
 |---|---|
 | Host ports | four AXI4 slaves (512-bit data, 40-bit address, ID width a parameter), INCR, WRAP and FIXED bursts, narrow and unaligned beats merged per line, exclusive access answered OKAY, DECERR beyond the configured capacity, B in AW order, run-time address map with split column and row-parity XOR hashing, write buffers of 64 lines per port and subchannel |
-| Admission | one insert per cycle per subchannel, reserved read and write entries per port and for the RAS manager, round-robin among eligible requesters, HOLD |
-| Command queue | 96 read and 64 write entries per subchannel, address-conflict detection on every insert, forwarding from full-line writes, read-modify-write for partial writes through a 16-line merge buffer, writes never merged, row hits kept by bank broadcasts, age escalation |
-| Scheduler and timing engine | two-stage FR-FCFS pick with a row-hit cap, bank-group rotation, read/write batching with watermarks, open, closed and adaptive page policy, one CAS, ACT, PRE and maintenance command per cycle placed by the timing engine against every programmed constraint of doc/interface.rst |
-| Refresh | REFab per rank with postponement and pull-in inside the programmed limits, urgency a full tREFI before the limit |
-| ECC | RS(80,64) over GF(2^8) as galois builds it, one-stage encoder, syndrome in parallel with the reorder-buffer write, iterative decoder (Berlekamp-Massey, Chien, Forney) correcting up to eight symbols, 32-entry correction buffer with RD credits, poison, modes off, detect and correct |
+| QoS and admission | one insert per cycle per subchannel, reserved read and write entries per port and for the RAS manager, share buckets per port and for the patrol scrub shared among active ports only, three classes plus scrub with in-profile ports first, age escalation at admission and in the queues, hammer buckets with throttling, billing of bursts, ACTs, RFM time and forced turnarounds, HOLD |
+| Command queue | 96 read and 64 write entries per subchannel, address-conflict detection on every insert, forwarding from full-line writes, read-modify-write for partial writes and RAS write-backs through a 16-line merge buffer, writes never merged, row hits kept by bank broadcasts, 16-bit entry ages |
+| Scheduler and timing engine | two-stage FR-FCFS pick (a best hit and a best miss per bank group, then stage two in ``qs_issue_loop``) with a row-hit cap, escalated entries served in turn, bank-group rotation, rank-switch limit, read/write batching with watermarks and minimum batch, open, closed and adaptive page policy, one CAS, ACT, PRE and maintenance command per cycle placed by a decoded timing engine against every programmed constraint of doc/interface.rst |
+| Refresh and row hammer | REFab in the 1x and 2x modes and REFsb in the 2x mode, postponement and pull-in within the programmed limits, rank stagger, RAA counters with RFMab or RFMsb, space-saving row trackers (four entries per bank in a RAM), ACT blocking at RAAMMT and at the row threshold, RFM billing to the port with the most ACTs to the covered banks |
+| ECC | RS(80,64) over GF(2^8) as galois builds it, one-stage encoder, zero-syndrome fast path, erasure stage for a marked device (two added cycles while a mark is set), iterative decoder (Berlekamp-Massey with erasures, Chien, Forney) correcting up to eight symbols, or a marked device plus four symbols, 32-entry correction buffer with RD credits, poison, modes off, detect and correct |
+| RAS | error log (first and last), corrected-symbol counters per subchannel, rank and device, automatic marking over distinct lines and rows with decay and the one-mark rule, software marks, patrol scrub as its own class, demand and scrub write-back with a dropped count, interrupt causes |
 | Read return | per-port reorder buffer in two banks, per-ID order, RRESP and RUSER poison per beat |
-| RAS | error log (first and last), corrected-symbol counters per subchannel, rank and device, interrupt causes, software device marks |
-| Init | power-up with dfi_reset_n, dfi_init_start and dfi_init_complete, MR table writes, ZQ calibration, MR mailbox |
-| Registers | APB4 register block with PSLVERR on unmapped addresses and on quiescent-only registers while running, start-time configuration checks, interrupt status and enable |
+| Init and power | power-up with dfi_reset_n, dfi_init_start and dfi_init_complete, MR table writes, ZQ calibration at start and at a programmed interval, power-down by idle time, self-refresh by request or idle timer with write drain, MR mailbox, per-rank power state and self-refresh interrupts |
+| Registers | APB4 register block with PSLVERR on unmapped addresses and on quiescent-only registers while running, start-time configuration checks, billing and admission status, interrupt status and enable |
 
 ## Running
 
@@ -41,70 +42,86 @@ The specification is doc/interface.rst, with the register map in doc/registers.r
 | `make model` | the Murphi ordering models (outside CI, needs the Debian package rumur) |
 | `make synth UNIT=<module> BUILD=<folder>` | the stock OpenROAD flow's synthesis of one unit on ASAP7 with pre-placement timing (outside CI) |
 
-.ci/run installs the packages it needs and runs `make -k -j4 ci`. Verilator 5.052, slang and Yosys with read_slang come with the machine image and must be on PATH. The ECC vectors in dv/tests/cases were generated by scripts/gen_ecc_vectors.py with galois, which the build does not need. The XOR tables of rtl/ecc/qs_ecc_tables_pkg.sv were generated by scripts/gen_ecc_tables.py.
+.ci/run installs the packages it needs and runs `make -k -j4 ci`. Verilator 5.052, slang and Yosys with read_slang come with the machine image and must be on PATH. The ECC vectors in dv/tests/cases (ecc_codewords.txt, ecc_decode.txt and the erasure vectors ecc_erase.txt) were generated by scripts/gen_ecc_vectors.py with galois, which the build does not need. The XOR and erasure tables of rtl/ecc/qs_ecc_tables_pkg.sv were generated by scripts/gen_ecc_tables.py. `make test` runs four simulations at a time, which TEST_JOBS changes.
 
 A top-level test that fails on the design as it stands is listed with its short case in dv/tests/known_failures.txt. It still runs in `make test`, is reported as a known failure and does not fail CI.
 
 ## Measured results
 
+Top-level figures come from `make test-top` on seed 1 with the performance timing set, refresh on and two ranks of 16 Gb devices, unit figures from `make test-unit`.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Data-bus utilization, four ports streaming sequential reads, performance timing set, refresh on, two ranks of 16 Gb | 90% per subchannel | 89.7% (sc0), 89.5% (sc1), missed | `make test-top`, test perf_seq_read seed 1 |
-| Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 80.1% (sc0 and sc1) | `make test-top`, test perf_rand_read seed 1 |
-| Utilization at the largest supported PHY read latency (16 cycles) | 90% | 88.1%, missed | `make test-top`, test max_phy_rdlat seed 1 |
-| Bandwidth shares with weights 4:2:1:1, hammer isolation, high-priority read latency | requirements' figures | not measured, share buckets and classes not built | none |
-| Miscorrection on random two-device errors | reported | 0 of 4000 lines | `make test-unit UNITS=ecc` |
-| Decoder throughput | one line per 20 cycles | 18 cycles per line | `make test-unit UNITS=ecc` |
-| CAS per cycle, row hits over eight bank groups of one rank | 1 | 0.998 | `make test-unit UNITS=scheduler` |
+| Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 93.5% (sc0 and sc1) | `make test-top`, perf_seq_read |
+| The same in the 2x REFsb mode | 90% per subchannel | 95.8% (sc0), 96.0% (sc1) | `make test-top`, perf_seq_read_refsb |
+| Utilization at the largest supported PHY read latency (16 cycles) | 90% | 93.3% (sc0), 93.6% (sc1) | `make test-top`, max_phy_rdlat |
+| Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 83.9% (sc0), 84.1% (sc1) | `make test-top`, perf_rand_read |
+| Delivered bandwidth with weights 4:2:1:1, all ports saturating with reads | within 5% of each share | 0.413, 0.272, 0.161, 0.154 against 0.5, 0.25, 0.125, 0.125, missed | `make test-top`, qos_share_read |
+| The same with writes | within 5% of each share | 0.504, 0.240, 0.132, 0.124, missed for port 2 | `make test-top`, qos_share_write |
+| The same with a mix | within 5% of each share | 0.508, 0.233, 0.134, 0.125, missed for ports 1 and 2 | `make test-top`, qos_share_mix |
+| Other ports' share while one port hammers one bank | at least 90% | 96.4% and more of their bursts before the hammering | `make test-top`, qos_hammer_isolation |
+| High-priority 99th-percentile read latency, other ports saturating, 2x REFsb | at most three times idle (81 cycles) | 102 cycles against an idle median of 27, missed | `make test-top`, qos_hi_latency |
+| The same in REFab mode | reported | 105 cycles against 27 | `make test-top`, qos_hi_latency |
+| Rows past the activation threshold, four ports hammering one bank | none | none, at most 33 ACTs to a row against 64 | `make test-top`, rh_four_port_hammer |
+| RFM time billed to a bystander making occasional ACTs to the hammered bank | near zero | 0 cycles, against 1284 for the hammerer | `make test-top`, rh_billing_bystander |
+| Utilization after a device fails mid-burst and is marked | more than half of the healthy figure | 94.5% (sc0) and 94.1% (sc1) of it, all data correct | `make test-top`, ecc_device_fail_midburst |
+| Miscorrection on random two-device errors | reported | 0 of 1600 lines at the top level, 0 of 4000 at unit level, 1 to 2 of 4000 with one of the two devices marked | `make test-top`, ecc_two_device_rate, and `make test-unit UNITS=ecc` |
+| Decoder throughput | one line per 20 cycles | 18 cycles per line, 15 with a mark | `make test-unit UNITS=ecc` |
 | AR handshake to line request at the admission FIFO head, idle | at most 4 cycles | 3 cycles | `make test-unit UNITS=host_port` |
 | Completed line to first R beat, idle | at most 4 cycles from DFI read data | 2 cycles in the reorder buffer | `make test-unit UNITS=read_return` |
-| Planted faults killed | 30 of 30, at most two waived | 30 of 30, none waived | `make mutants` |
 
-Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>`:
+Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>`. doc/synthesis.rst gives macros, worst paths and the conditions of each run.
 
 | Unit | Cells | WNS (ps) |
 |---|---|---|
 | qs_host_port | 21589 | +1371.0 |
-| qs_cmd_queue | 134926 | +709.8 |
-| qs_qos_admit | 5758 | +588.8 |
+| qs_qos_admit | 19038 | +335.7 |
+| qs_cmd_queue | 151285 | +721.8 |
+| qs_scheduler | 208722 (budget 80,000), an earlier version of stage one | +2.1 |
+| qs_timing_engine | 55018 (budget 40,000) | -1125.8 |
+| qs_issue_loop | did not finish in 40 minutes | not measured |
+| qs_refresh_rh | 29444 | +294.7 |
+| qs_init_power | 2836 | +1205.4 |
+| qs_ecc | 111319 | +1309.0 |
+| qs_ecc_rd | 93497 | +1266.3 |
+| qs_ecc_dec | 33806 | +1647.6 |
 | qs_read_return | 44733 | +1012.7 |
 | qs_phy_if | 64465 | +1153.8 |
-| qs_refresh_rh | 661 | +1646.5 |
-| qs_init_power | 1078 | +1741.5 |
-| qs_regs | 14991 | +1240.2 |
+| qs_ras | 73250 | +858.5 |
+| qs_regs | 17567 | +715.3 |
 
 ## Known issues
 
-Failing tests (dv/tests/known_failures.txt has the short cases):
+Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 
-- adaptive_hit_before_rda: the device model flags an ACT to a bank whose RAA count reached RAAMMT, because RAA counting and RFM are not built.
-- perf_seq_read: utilization target missed (below).
-- max_phy_rdlat: utilization target missed (below).
+- qos_share_read, qos_share_write, qos_share_mix and qos_idle_return: the 4:2:1:1 shares are not held within 5% (figures above).
+- qos_hammer_isolation: the other ports keep their shares, but an RFMab covers the whole rank, so its time is billed to the streaming port with the most ACTs in the rank and not to the hammering port.
+- qos_hi_latency: the high-priority latency target is missed (figures above).
+- ref_streak_refsb: the device model flags a refresh postponed past its limit in the 2x REFsb mode with a stress timing set of tREFI2 1000 nCK. Refresh postponement is a correctness invariant, so this is a known correctness failure under that set.
+- ras_patrol_scrub: 66 of 500 scrubbed lines with a corrected error were neither written back nor counted as dropped when the test checked, 600 cycles after the scrub stopped. Write-backs may be lost.
+- pwr_sr_idle: the device model carries the refresh credit across self-refresh, while doc/interface.rst (Power states) restarts it at zero at SRX. The model has not been aligned with the specification.
+- pwr_reset_in_states: a line written in the first cycle after a reset in power-down reads back with other data. The cause is not found.
 
-Missed targets:
+Missed budgets, after two attempts each:
 
-- Sequential-read utilization is 89.7% and 89.5% against 90% (`make test-top`, perf_seq_read).
-- Utilization at the largest supported PHY read latency is 88.1% against 90% (`make test-top`, max_phy_rdlat).
+- qs_timing_engine: 55,018 cells and WNS -1125.8 ps against 40,000 cells and WNS of at least zero (`make synth UNIT=qs_timing_engine`).
+- qs_scheduler: 208,722 cells against 80,000, measured on an earlier version of the rebuilt stage one. The version in the tree did not finish synthesis in 40 minutes (`make synth UNIT=qs_scheduler`).
+- qs_issue_loop did not finish synthesis in 40 minutes, so the 2.5 ns issue loop is not measured (`make synth UNIT=qs_issue_loop`).
+- The idle read overhead counted from the RTL is 13 cycles against the planned 12 (doc/design.rst).
 
-Features not built yet:
-
-- Share and hammer buckets, classes and escalation at admission, throttling and service billing. Admission is round-robin within the reserves, so the 4:2:1:1 share, hammer isolation and high-priority latency targets are neither met nor measured.
-- 2x refresh modes issue REFab at tREFI2. REFsb, RAA counters, RFM, the row trackers and ACT and RFM billing are not built, so a row-hammer pattern can take a bank past RAAMMT (test adaptive_hit_before_rda fails on the device model's RAA check).
-- Erasure decoding: device marks are stored and read back but do not change decoding, so a failed device is not corrected as chipkill requires. Patrol scrub, write-back of corrected lines, automatic marking and the dropped write-back count are not built.
-- Power-down, self-refresh (CTRL.SR_REQ and PWR_* have no effect) and periodic ZQ calibration.
-- Coverage, formal and place-and-route targets are not set up. No gate-level simulation has been run, and the fakeregfile macros have no simulation model yet.
+Not built yet: coverage, formal and place-and-route targets, a gate-level X check, and a simulation model of the fakeregfile macros.
 
 Weaknesses found and left:
 
-- Synthesis of qs_timing_engine (about 424,000 generic gates) and qs_scheduler did not finish, so the 2.5 ns issue loop is not measured. qs_cmd_queue (135k cells) and qs_phy_if (64k cells) are past the 40,000-cell layout size and need reduced sizes for place and route.
-- Hold slack at the fast corner is about -30 ps before clock-tree synthesis where a port drives a RAM macro pin directly (host port, read return, PHY interface).
-- qs_qos_admit has a combinational path from the configuration to its ready outputs, and qs_cmd_queue drives its read and write tags combinationally from the registered CAS record, as the write-data timing requires.
-- The idle read overhead counted from the RTL is 13 cycles against the planned 12 (doc/design.rst).
-- The entry age saturates at 1023 cycles, so SCHED1.ESC_AGE above 1023 never escalates.
-- Under the open page policy, STATUS.QUIESCENT waits until refresh closes idle banks, up to one tREFI.
-- An APB transfer whose setup phase fell in reset is answered from a combinational decode in its access phase.
-- `make elab` takes about 8 to 10 minutes and 8.4 GB, most of the 17 minutes that `make -k -j4 ci` took on eight cores.
+- Age order among queue entries of one priority tier is index order, which is age order only while the command queue has no refilled gap below an older entry. Escalated entries are served in turn, which bounds every wait.
+- The turnaround bill goes to the port of the read found by line address, so with two writes to one line it can go to the wrong port. The waiting read's port is not in the write entry's summary.
+- In self-refresh entry the admission hold stops every rank of the subchannel, and a refresh credit restarted at zero at SRX may forgive refreshes postponed before SRE.
+- CAS-to-PDE gaps beyond read data and write recovery, and ACT and PRE minimums before PDE, are not enforced by the timing engine.
+- A planted fault in the timing engine (row 39) survives and is waived with its reason in dv/mutants/waivers.txt.
+- qs_cmd_queue, qs_scheduler, qs_timing_engine, qs_ecc, qs_ecc_rd, qs_phy_if and qs_ras are past the 40,000-cell layout size.
+- Hold slack at the fast corner is about -30 ps before clock-tree synthesis where a port drives a RAM macro pin directly.
+- qs_cmd_queue drives its read and write tags combinationally from the registered CAS record, and qs_regs answers an APB transfer whose setup phase fell in reset from a combinational decode.
 - Simulation applies an asynchronous reset held from time zero only at the first clock edge, so the reset checks skip that edge.
-- STATUS.QUIESCENT took 440 to 540 cycles after HOLD even with nothing queued, and the specification gives no bound for it.
-- The reference model cannot represent two writes to one line in flight at once, so the random traffic never issues them, and cross-port write-after-write order is checked only for writes that do not overlap.
-- The Murphi pipeline model takes about 100 s on eight cores, and its deadlock check relies on rumur's stuttering detection because the liveness check did not finish in five minutes.
+- STATUS.QUIESCENT can wait up to one tREFI for refresh to close idle banks under the open page policy, and the specification gives no bound for it.
+- The reference model cannot represent two writes to one line in flight at once, so the random traffic never issues them.
+- The Murphi pipeline model's deadlock check relies on rumur's stuttering detection because the liveness check did not finish in five minutes.
