@@ -26,12 +26,12 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The issue loop (counter compare, 64-bank rotating pick, slot placement, counter reload) was about 3.2 ns against 2.78 ns and crossed two unit boundaries.
      - high
      - Stage one picks a winner per bank group with eligibility computed a cycle ahead, stage two picks among 16, and the loop is the one allowed boundary crossing, budgeted at 2.5 ns.
-     - not measured: ``make synth`` of the scheduler and the timing engine did not finish
+     - ``make synth`` of the timing engine (55,018 cells, WNS -1125.8 ps) and of the scheduler (208,722 cells on an earlier version). ``qs_issue_loop`` did not finish synthesis in 40 minutes, so the loop is not measured. See L3 and L6 below.
    * - 4
      - A row-tracker estimate at the threshold only requested an RFM, so with RAAMMT above the threshold the row was activated again before the RFM issued.
      - high
      - A request level below the threshold requests the RFM. At the threshold, ACTs to the covered banks are blocked until the RFM issues, and a bank takes no ACT while its previous ACT's tracker update is in flight.
-     - not built yet
+     - the refresh unit test of the tracker pipeline, top tests rh_four_port_hammer (performance set) and rh_four_port_hammer_fast (tRC of 16 nCK)
    * - 5
      - A younger full-line write replaced an older one in place in the cycle the older entry was selected for WR, so the younger write's data was lost after its B response.
      - high
@@ -41,27 +41,27 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The high-priority 99th-percentile read latency exceeded three times idle even in REFsb mode, because reads meeting a refreshing bank index waited the close-out time plus tRFCsb.
      - high
      - Urgency is raised ahead of the limit, REFsb picks a bank index without queued high-class work, and the PHY latency of the performance configuration is stated.
-     - not built yet
+     - top test qos_hi_latency, which still misses the target (102 cycles against 81 in REFsb mode)
    * - 7
      - After a device was marked, every line of that rank needed a second reorder-buffer write, which the one-write-per-cycle return stream could not give.
      - medium
      - While any mark is set on a subchannel, every line passes the erasure stage with the same two added cycles and is written once.
-     - not built yet
+     - the ECC unit test of mark switches under a line stream, top test ecc_device_fail_midburst (94% of the healthy utilization with the mark)
    * - 8
      - Sixteen correction-buffer credits, each held about 12 cycles plus the PHY read latency, capped RD issue below one per cycle.
      - medium
      - 32 entries, and a credit is released when the syndrome is known to be zero.
-     - top tests perf_seq_read and max_phy_rdlat (both below the 90% target), the ECC unit test of credits at 27 to 30 cycles from pick to data
+     - top tests perf_seq_read and max_phy_rdlat (93.5% and 93.3%), the ECC unit test of credits at 27 to 30 cycles from pick to data
    * - 9
      - A port making one ordinary ACT to a row could inherit a space-saving estimate near the threshold and be billed for the hammerer's RFM.
      - medium
      - Every RFM is billed to the port with the most ACTs to the covered banks since their last RFM.
-     - not built yet
+     - top test rh_billing_bystander (the bystander is billed no RFM time). Top test qos_hammer_isolation shows that an RFMab covering the whole rank is billed to the streaming port with the most ACTs in the rank, not to the hammering port.
    * - 10
      - With a dead device marked, a stuck bit in a second device of the same rank crossed the threshold and took the only mark.
      - medium
      - Once a rank has a mark, later crossings only log and interrupt. Only software moves or clears a mark.
-     - not built yet
+     - the RAS unit test of a second device crossing on a marked rank, top test ras_stuck_cell_no_mark
    * - 11
      - A read waiting on a queued partial write could wait until escalation, because the write queue sat below its watermark and the blocked read counted as pending.
      - low
@@ -75,8 +75,8 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - R1
      - One stuck cell read in a loop reaches the mark threshold and gets a healthy device marked. A later failure of another device then leaves every line of the rank uncorrectable.
      - medium
-     - Automatic marking will count an error once per distinct line and require errors in a programmed number of distinct rows, with decaying counts. Automatic marking is not built yet, so the rule stands in the specification for that work.
-     - not built yet
+     - Automatic marking counts an error once per line among the four most recent lines of its device, requires errors on at least MARK_ROWS (at least two) distinct rows, and halves its counts every DECAY_INTERVAL.
+     - the RAS unit test of a stuck cell reported 4,000 times, top test ras_stuck_cell_no_mark
    * - R2
      - A write drain waits for older reads to its lines, while the drain holds those reads back, so write occupancy never falls to the low watermark and the subchannel stops.
      - high
@@ -90,15 +90,100 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - R4
      - A port idle for a long time returns with the highest bucket level and takes far more than its share until the levels meet.
      - medium
-     - Share buckets are not built yet. The rule to be built is that tokens for each unit of service are shared only among ports with requests waiting or queued.
-     - not built yet
+     - Tokens for each unit of service are shared only among ports with requests waiting at admission or queued.
+     - the admission unit test of a port idle for 360,000 cycles, top test qos_idle_return (which fails on the shares measured before the return)
    * - R5
      - A tenant forces unbilled bus turnarounds with partial writes followed by reads of the same lines.
      - medium
-     - Billing is not built yet. The rule to be built is that the turnaround cycles lost to a write issued outside a drain are billed to the port whose read forced it.
-     - not built yet
+     - The turnaround cycles lost to a write issued outside a drain are billed to the port of the read that waits on it, found by line address.
+     - the scheduler unit test of the turnaround bill. No top-level test yet.
    * - R6
      - Resetting the RAA counter to zero on each RFM lets the DRAM's count run past RAAMMT when RFMs are delayed.
      - high
-     - An RFM lowers the RAA count by RAAIMT, floored at zero, and RFMs are requested while the count stays at or above RAAIMT. The device model uses the same rule. RAA counting is not built yet in the controller.
-     - device model only
+     - An RFM lowers the RAA count by RAAIMT, floored at zero, and RFMs are requested while the count stays at or above RAAIMT. The controller and the device model use the same rule.
+     - the refresh unit test of the RAA arithmetic, top test rh_rfm_under_load (the device model compares its count after each RFM with an independent count)
+
+Review of the rebuilt issue loop
+--------------------------------
+
+The rebuilt scheduler stage one, stage two in ``qs_issue_loop`` and the decoded timing-engine update went to one reviewer who had no part in them, with the requirements, the plan and the two descriptions. The reviewer worked the cases below cycle by cycle with the performance timing set and built small synthesis models for the timing cases. Cases that showed no fault were same-cycle picks to one bank group (CAS and ACT, CAS and PRE to one bank, an ACT spilling from slot 7), masking in the cycle after an issue, the legality of REFab, PREab, REFsb and RFM during a hit streak, the rank-level maximum of several commands, write-to-read and read-to-write across ranks, PREab after a same-cycle CAS, and REFab with every bank precharged for tRP.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - Age order was index order within a priority tier. Once every entry of one bank was escalated (96 row misses to one bank at 17.5 cycles each, ESC_AGE 1023), entries refilled at high indexes kept winning and indexes 0 to 36 were never served.
+     - high
+     - Among escalated entries of a bank group, an entry below the group's last served index goes first, so escalated entries are served in turn. Order among other entries of one age tier is still index order.
+     - the scheduler unit test's escalated-turn case (an entry waited 8,987 cycles against a bound of 2,560 with the rule removed)
+   * - L2
+     - A pick cannot see the CASes placed in the two cycles before it, so three RMW reads in three cycles could find two free merge slots, and three WRs could find room for two release records.
+     - high
+     - The command queue keeps a margin of three merge slots and release records, as its code already did. The description was corrected.
+     - the command-queue unit test's merge-slot cases
+   * - L3
+     - The issue loop as described is about 60 logic levels, about 5 ns against the 2.5 ns budget.
+     - high
+     - The timing engine turns every counter into a slot mask before the picks arrive and places on a 9-bit busy vector, and stage two masks from registered data. The loop still misses its budget.
+     - ``make synth UNIT=qs_timing_engine`` (WNS -1125.8 ps); ``qs_issue_loop`` synthesis did not finish in 40 minutes
+   * - L4
+     - An MRR's data burst was not in the data-bus counters, so a RD to one rank in slot 0 and an MRR to the other in slot 2 returned overlapping bursts.
+     - high
+     - An MRR follows the read rules of the data bus and updates the read and write counters of both ranks.
+     - the timing-engine unit test (the old engine fails it at seed 1, cycle 2240)
+   * - L5
+     - Maintenance was placed after the highest busy slot, so a stream of CASes to the other rank in slots 6 and 7 kept an urgent REFab out indefinitely and refresh was postponed past its limit.
+     - high
+     - Maintenance waits only behind picks of its own rank, REFsb and RFMsb may take any free slot, and after two refusals of urgent maintenance stage two offers no CAS, ACT or PRE for one cycle.
+     - the timing-engine unit test (about 100 early placements a seed), top test max_phy_rdlat
+   * - L6
+     - Stage one as described is several times its area budget (32 trees over 160 entries and 32 payload muxes).
+     - high
+     - Payload is muxed once per kind after stage two and the key is five bits. The scheduler is still far over its budget.
+     - ``make synth UNIT=qs_scheduler``, 208,722 cells against 80,000
+   * - L7
+     - A port writing one line per cycle held the write queue above the low watermark, and escalated reads of normal or low class waited without bound.
+     - high
+     - An escalated read cuts a drain after the minimum batch, as a high-class read does.
+     - the scheduler unit test's write-flood case
+   * - L8
+     - The hit and miss summaries were undefined, and read as any waiting hit a drain of writes to bank b with read hits waiting on its row left the bank with no PRE and no write.
+     - high
+     - Candidates are taken in the current batch direction, and while a dependency is a row hit, commands in the batch direction are held back.
+     - the scheduler unit test's dependency-hold case, top test raw_during_drain
+   * - L9
+     - With a hit cap of zero, an escalated miss waited without bound behind another port's row hits.
+     - medium
+     - An escalated miss ends a row-hit streak whatever the hit cap.
+     - the scheduler unit test's hit-cap-zero case
+   * - L10
+     - Power-down entry was checked only against the rank's command counter, so PDE could follow a WR by 16 nCK while its data was still on the bus.
+     - medium
+     - A per-rank counter holds PDE until CL + 9 after a RD or MRR and CWL + 9 + tWR after a WR.
+     - the timing-engine unit test's PDE cases
+   * - L11
+     - The turnaround bill was a fixed 11 cycles, against about 7.5 lost on one rank.
+     - low
+     - The bill is the idle data bus before and after the write burst when the next read is to the same rank, an upper bound otherwise.
+     - the scheduler unit test's billing case
+   * - L12
+     - The turnaround bill goes to the read found by line address, so with two writes to one line it can go to the wrong port.
+     - low
+     - None yet. The waiting read's port is not in the write entry's summary.
+     - not covered
+   * - L13
+     - A registered priority could rank a refilled entry with the previous occupant's class for one cycle.
+     - low
+     - The key is formed from the current summary.
+     - the scheduler unit test's order cases
+   * - L14
+     - The high-class hint is 64 bits where refresh needs eight (rank and bank index).
+     - low
+     - Kept per bank and gathered over eight cycles, so it costs little and lags the queue by up to 16 cycles.
+     - the scheduler unit test's hint case

@@ -252,33 +252,7 @@ The bounds used by these tests follow from the code, not from the design:
 * The first read after self-refresh exit may take tXS plus tRFC1, each rounded up to cycles, plus the median idle latency of a closed-bank read measured in the same test, plus 24 cycles for the exit decision and command placement. With the performance set that is 240 cycles plus the idle latency.
 * A periodic ZQCAL start may come up to 300 cycles late, which covers a REFab in progress (tRFC1 is 107 cycles) and the closing of open banks after their last access.
 
-Each test was run once on seed 1 on the design as it stands. Only ecc_two_device_rate passes, and the others are listed in ``known_failures.txt``, because write-back, patrol scrub, automatic marking, erasure decoding with further errors and the power states are not built yet.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Result
-   * - ecc_two_device_rate
-     - pass, 1600 of 1600 lines detected, none intact or miscorrected, against a bound of 1.5e-9
-   * - ecc_device_fail_midburst
-     - utilization 0.627 and 0.629 healthy, 0.129 and 0.161 with the failed device unmarked, 0.126 and 0.138 with it marked (sc0 and sc1), below half of the healthy figure
-   * - ecc_device_fail_automark
-     - no automatic mark within 40,000 cycles
-   * - ecc_erasure_plus4
-     - erasure alone corrected, erasure plus one further error answered SLVERR with RUSER
-   * - ras_stuck_cell_no_mark
-     - no mark from the stuck cell and DEV_CNT 2000 after 2000 reads, then no automatic mark of the failed second device
-   * - ras_patrol_scrub
-     - no scrub reads
-   * - ras_writeback_poison
-     - no write-back
-   * - pwr_sr_writes_pending
-     - 38 writes answered and 8 issued at SR_REQ, then no self-refresh entry
-   * - pwr_sr_idle, pwr_pd_bursty, pwr_zq_interval, pwr_reset_in_states
-     - no SRE, PDE or periodic ZQCAL start
-
-Some properties are not checked. Completion of a patrol-scrub sweep (SCRUB_STATUS.SWEEPS advancing) needs 2^28 scrub reads in the smallest configuration, which is far beyond the time of a test, so only its value before a sweep can finish is checked. The register map does not say whether SCRUB_INTERVAL counts per subchannel or for the controller, and ras_patrol_scrub reads it for the controller. It does not say which ranks CTRL.SR_REQ puts into self-refresh either, and the self-refresh tests expect every configured rank of both subchannels. The power rules of :doc:`interface` are not written yet, so the power tests check what :doc:`registers` describes (PWR_PD, PWR_SR, PWR_ZQ, CTRL.SR_REQ, STATUS.SR_ACTIVE, PWR_STATUS and interrupt causes 8 and 9) together with the JEDEC exit and calibration times.
+Some properties are not checked. Completion of a patrol-scrub sweep (SCRUB_STATUS.SWEEPS advancing) needs 2^28 scrub reads in the smallest configuration, which is far beyond the time of a test, so only its value before a sweep can finish is checked. A scrub read covers the same line on both subchannels, as :doc:`interface` (RAS) states, so ras_patrol_scrub counts the lines of each subchannel against the rate. The self-refresh tests expect every configured rank of both subchannels in self-refresh after CTRL.SR_REQ and poll PWR_STATUS for it, because STATUS.SR_ACTIVE reports any rank.
 
 Cover points
 ------------
@@ -325,23 +299,25 @@ Every line of ``top_tests.txt`` was run once with the binary and flags of ``make
    * - Result
      - Tests
    * - pass
-     - smoke, rand_rw, narrow_wrap_fixed, partial_writes, decerr, ecc_correct, ecc_uncorr, reset_idle, reset_mid_traffic, reset_first_cycle, apb_regs, raw_during_drain, refresh_in_hit_streak, b2b_bank_hits, waw_two_ports_drain, partial_write_then_read, perf_rand_read (utilization 0.801 on both subchannels), ref_never_late_refab
-   * - no RFM is issued, so an ACT passes RAAMMT or a row passes ROW_THRESHOLD, flagged by the device model
-     - adaptive_hit_before_rda, rh_four_port_hammer, rh_four_port_hammer_fast, rh_rfm_under_load, rh_billing_bystander
-   * - no RFM while one port hammers, with the RAA count short of RAAMMT
-     - qos_hammer_isolation (ports 0 to 2 kept at least 103% of their reference bursts)
-   * - shares not regulated, every port near 0.25 at weights 4:2:1:1
-     - qos_share_read, qos_share_mix
-   * - refresh postponed past POSTPONE_MAX under saturating 1 KB streams in the 1x mode, flagged by the DFI monitor
-     - qos_share_write, qos_idle_return
-   * - no REFsb in the 2x REFsb mode, only REFab, and refresh postponed past POSTPONE_MAX in that mode
-     - perf_seq_read_refsb, ref_streak_refsb, ref_never_late_refsb
+     - smoke, rand_rw, narrow_wrap_fixed, partial_writes, decerr, ecc_correct, ecc_uncorr, reset_idle, reset_mid_traffic, reset_first_cycle, apb_regs, raw_during_drain, refresh_in_hit_streak, b2b_bank_hits, adaptive_hit_before_rda, waw_two_ports_drain, max_phy_rdlat (0.933 and 0.936), partial_write_then_read, perf_seq_read (0.935 on both subchannels), perf_rand_read (0.839 and 0.841), perf_seq_read_refsb (0.958 and 0.960), rh_four_port_hammer, rh_four_port_hammer_fast, rh_rfm_under_load, rh_billing_bystander, ref_never_late_refsb, ref_never_late_refab, ecc_device_fail_midburst, ecc_device_fail_automark, ecc_erasure_plus4, ecc_two_device_rate, ras_stuck_cell_no_mark, ras_writeback_poison, pwr_sr_writes_pending, pwr_pd_bursty, pwr_zq_interval
+   * - shares outside 5% of the configured share at weights 4:2:1:1
+     - qos_share_read, qos_share_write, qos_share_mix, qos_idle_return
+   * - RFM time billed to a streaming port, because an RFMab covers the whole rank
+     - qos_hammer_isolation (the other ports keep 96.4% and more of their reference bursts)
    * - target missed
-     - perf_seq_read (0.897 and 0.895), max_phy_rdlat (0.881 on both subchannels), qos_hi_latency (p99 126 cycles against 81 in the REFsb mode, 99 cycles reported in the REFab mode, idle median 27)
+     - qos_hi_latency (p99 102 cycles against 81 in the REFsb mode, 105 cycles reported in the REFab mode, idle median 27)
+   * - refresh postponed past POSTPONE_MAX in the REFsb mode with the stress set, flagged by the device model
+     - ref_streak_refsb
+   * - scrubbed lines with a corrected error neither written back nor counted as dropped
+     - ras_patrol_scrub
+   * - device model and specification disagree on the refresh credit across self-refresh
+     - pwr_sr_idle
+   * - wrong data after a reset in power-down, cause not found
+     - pwr_reset_in_states
 
-Coverage has not been collected yet. The reference model cannot represent two writes to one line in flight at once, so the generator never issues them, and cross-port write-after-write ordering is checked only for writes whose windows do not overlap. Because the design issues no RFM yet, the comparison of RAA counts across RFMs has compared no entry, and the billing checks of rh_billing_bystander and qos_hammer_isolation have not been reached with RFM time to bill.
+Coverage has not been collected yet. The reference model cannot represent two writes to one line in flight at once, so the generator never issues them, and cross-port write-after-write ordering is checked only for writes whose windows do not overlap.
 
-The limits of the checks that pass or are reached on this design were tightened once in a scratch copy to confirm that they fire: POSTPONE_MAX and PULLIN_MAX of the device model (ref_never_late_refab), the 90% isolation floor (qos_hammer_isolation), the refresh count in the streak (ref_streak_refsb) and the ACT_BILL sum (rh_billing_bystander, run with the device model's row-hammer and refresh checks off so that it reaches the end, where the four ACT_BILL counts added up to the 4201 ACTs seen on the DFI).
+The limits of the checks that pass or are reached on this design were tightened once in a scratch copy to confirm that they fire: POSTPONE_MAX and PULLIN_MAX of the device model (ref_never_late_refab), the 90% isolation floor (qos_hammer_isolation), the refresh count in the streak (ref_streak_refsb), the ACT_BILL sum (rh_billing_bystander), the miscorrection bound, the RUSER watch, DEV_CNT, the no-mark check and the write-back-disabled check, and every illegal command sequence of the power checker.
 
 Planned cases
 -------------

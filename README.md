@@ -13,6 +13,7 @@ Quickstep-DDRC is a DDR5 RDIMM memory controller for one channel of two 40-bit s
  APB4 ---------> qs_regs --> configuration     qs_ras <--> error events, scrub,
                                                            write-backs, marks
 ```
+
 The specification is doc/interface.rst, with the register map in doc/registers.rst and the C register header in sw/qs_ddrc_regs.h. doc/design.rst describes the microarchitecture, doc/verification.rst the testbench and test plan, doc/ordering_models.rst the Murphi models of the ordering protocol, doc/synthesis.rst the synthesis flow and doc/design_review.rst the review of the plan.
 
 ## Features
