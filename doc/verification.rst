@@ -322,6 +322,6 @@ The limits of the checks that pass or are reached on this design were tightened 
 Planned cases
 -------------
 
-These cases come from a review of the plan and wait for features that are not built yet:
+This case comes from a review of the plan and has no top-level test yet:
 
-* a port that writes one byte of a line and reads it back in a loop is billed for the turnarounds it forces, and the other ports keep their shares,
+* a port that writes one byte of a line and reads it back in a loop is billed for the turnarounds it forces, and the other ports keep their shares.
