@@ -26,7 +26,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The issue loop (counter compare, 64-bank rotating pick, slot placement, counter reload) was about 3.2 ns against 2.78 ns and crossed two unit boundaries.
      - high
      - Stage one picks a winner per bank group with eligibility computed a cycle ahead, stage two picks among 16, and the loop is the one allowed boundary crossing, budgeted at 2.5 ns.
-     - ``make synth`` of the timing engine (55,018 cells, WNS -1125.8 ps) and of the scheduler (208,722 cells on an earlier version). ``qs_issue_loop`` did not finish synthesis in 40 minutes, so the loop is not measured. See L3 and L6 below.
+     - ``make synth`` of the timing engine (55,018 cells, WNS -1125.8 ps) and of the scheduler (208,722 cells on an earlier version). ``make synth UNIT=qs_issue_loop`` measures the loop at 6198 ps against 2.5 ns, missed. See L3 and L6 below.
    * - 4
      - A row-tracker estimate at the threshold only requested an RFM, so with RAAMMT above the threshold the row was activated again before the RFM issued.
      - high
@@ -131,7 +131,7 @@ The rebuilt scheduler stage one, stage two in ``qs_issue_loop`` and the decoded 
      - The issue loop as described is about 60 logic levels, about 5 ns against the 2.5 ns budget.
      - high
      - The timing engine turns every counter into a slot mask before the picks arrive and places on a 9-bit busy vector, and stage two masks from registered data. The loop still misses its budget.
-     - ``make synth UNIT=qs_timing_engine`` (WNS -1125.8 ps); ``qs_issue_loop`` synthesis did not finish in 40 minutes
+     - ``make synth UNIT=qs_issue_loop``: the loop arrives at 6198 ps, WNS -3591.8 ps, so the budget is missed. ``make synth UNIT=qs_timing_engine``: WNS -1125.8 ps
    * - L4
      - An MRR's data burst was not in the data-bus counters, so a RD to one rank in slot 0 and an MRR to the other in slot 2 returned overlapping bursts.
      - high

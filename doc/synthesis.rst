@@ -85,6 +85,12 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - -1125.8
      - not recorded
      - an input through the index decode (fanout 92), the mask muxes, the four placements, a 13-bit compare and a broadcast to 64 banks (fanout 71) to ``te_all_idle``, arriving at 3871 ps
+   * - qs_issue_loop
+     - 69666
+     - 0
+     - -3591.8
+     - -9631025.1
+     - ``rh_sch_maint[36]`` (the maintenance choice) through stage two and the placements to ``u_timing_engine/te_all_idle``, arriving at 6337 ps. The loop line reports 6198 ps through the picks.
    * - qs_refresh_rh
      - 29444
      - 3
@@ -140,7 +146,7 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``paddr[5]`` to ``prdata[2]``, the decode of a transfer whose setup phase fell in reset
 
-``qs_timing_engine`` misses both its budgets after two attempts. The figure above is the first attempt, whose RTL is in the tree. A second attempt that took the wide compares off the slot path and read bank state through a one-hot decode gave 68,723 cells and -1775.6 ps and was reverted. ``qs_scheduler`` misses its area budget by a factor of about 2.6. Its 32 pick trees over 160 entries take about 126,000 cells, and the rest about 82,500. A second attempt on the version in the tree did not finish in 40 minutes, in the final ABC step. ``qs_issue_loop`` did not finish synthesis in 40 minutes, still in generic synthesis, so the issue loop delay is not measured. From the timing engine's own paths the placements end about 1.4 ns after the picks arrive and the state registers more than 2.5 ns after.
+``qs_timing_engine`` misses both its budgets after two attempts. The figure above is the first attempt, whose RTL is in the tree. A second attempt that took the wide compares off the slot path and read bank state through a one-hot decode gave 68,723 cells and -1775.6 ps and was reverted. ``qs_scheduler`` misses its area budget by a factor of about 2.6. Its 32 pick trees over 160 entries take about 126,000 cells, and the rest about 82,500. A second attempt on the version in the tree did not finish in 40 minutes, in the final ABC step. ``qs_issue_loop`` did not finish synthesis in 40 minutes at the first attempt. The second attempt, with the timing engine in the tree, finished in about 14 minutes and gives the loop: the worst path through the picks handed to the timing engine arrives at 6198 ps against the 2.5 ns budget, starting at the refresh unit's maintenance request and ending at the timing engine's state registers. The loop budget is therefore missed by a factor of about 2.5.
 
 The worst paths of ``qs_cmd_queue`` and ``qs_regs`` run from an input port to an output port without a register, so each uses the input and the output budget in one cycle. ``qs_cmd_queue``, ``qs_scheduler``, ``qs_timing_engine``, ``qs_ecc_rd``, ``qs_ecc``, ``qs_phy_if`` and ``qs_ras`` are past the 40,000 cells that one layout run can take.
 

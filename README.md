@@ -80,7 +80,7 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_cmd_queue | 151285 | +721.8 |
 | qs_scheduler | 208722 (budget 80,000), an earlier version of stage one | +2.1 |
 | qs_timing_engine | 55018 (budget 40,000) | -1125.8 |
-| qs_issue_loop | did not finish in 40 minutes | not measured |
+| qs_issue_loop | 69666, loop path 6198 ps against 2.5 ns | -3591.8 |
 | qs_refresh_rh | 29444 | +294.7 |
 | qs_init_power | 2836 | +1205.4 |
 | qs_ecc | 111319 | +1309.0 |
@@ -107,7 +107,7 @@ Missed budgets, after two attempts each:
 
 - qs_timing_engine: 55,018 cells and WNS -1125.8 ps against 40,000 cells and WNS of at least zero (`make synth UNIT=qs_timing_engine`).
 - qs_scheduler: 208,722 cells against 80,000, measured on an earlier version of the rebuilt stage one. The version in the tree did not finish synthesis in 40 minutes (`make synth UNIT=qs_scheduler`).
-- qs_issue_loop did not finish synthesis in 40 minutes, so the 2.5 ns issue loop is not measured (`make synth UNIT=qs_issue_loop`).
+- The issue loop takes 6198 ps from the maintenance request through stage two and the placements to the timing engine's state, against 2.5 ns, and qs_issue_loop has WNS -3591.8 ps (`make synth UNIT=qs_issue_loop`, second attempt; the first did not finish in 40 minutes).
 - The idle read overhead counted from the RTL is 13 cycles against the planned 12 (doc/design.rst).
 
 Not built yet: coverage, formal and place-and-route targets, a gate-level X check, and a simulation model of the fakeregfile macros.
