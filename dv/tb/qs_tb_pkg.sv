@@ -283,9 +283,12 @@ package qs_tb_pkg;
 
     // refresh credit
     longint refresh_origin[NUM_RANKS];
-    longint refresh_sr_time[NUM_RANKS];
     longint refresh_done[NUM_RANKS][NUM_BA];
     bit refresh_over[NUM_RANKS];
+    bit refresh_after_srx[NUM_RANKS];
+
+    // worst credit of the rank at each SRE and refreshes it received, read by the tests
+    longint sre_credit[NUM_RANKS][$];
 
     // contents and faults
     tb_burst_t memory[burst_key_t];
@@ -447,8 +450,9 @@ package qs_tb_pkg;
         rank_self_refresh[r] = 1'b0;
         for (int a = 0; a < 256; a++) mode_reg[r][a] = '0;
         refresh_origin[r] = NEVER;
-        refresh_sr_time[r] = 0;
         refresh_over[r] = 1'b0;
+        refresh_after_srx[r] = 1'b0;
+        sre_credit[r].delete();
       end
       memory.delete();
       flip_mask.delete();
@@ -569,10 +573,11 @@ package qs_tb_pkg;
       return (cfg.ref_mode == REF_1X_AB) ? longint'(cfg.timing.refi1) : longint'(cfg.timing.refi2);
     endfunction
 
+    // interval boundaries stay on the grid of the rank's ZQCAL latch, self-refresh included
     function longint intervals_at(int r, longint t);
       longint elapsed;
       if (refresh_interval() == 0) return 0;
-      elapsed = (rank_self_refresh[r] ? rank_sre[r].ck : t) - refresh_origin[r] - refresh_sr_time[r];
+      elapsed = t - refresh_origin[r];
       if (elapsed < 0) return 0;
       return elapsed / refresh_interval();
     endfunction
@@ -584,7 +589,9 @@ package qs_tb_pkg;
       return (c.cmd == CMD_REFAB) || (c.cmd == CMD_REFSB && int'(c.ba) == i);
     endfunction
 
+    // the credit is held at zero from SRE to SRX, and SRX sets refresh_done so that it restarts at zero
     function longint refresh_credit(int r, int i, longint t);
+      if (rank_self_refresh[r]) return 0;
       return intervals_at(r, t) - refresh_done[r][i];
     endfunction
 
@@ -889,8 +896,11 @@ package qs_tb_pkg;
             need_gap(check_timing, "tRFCsb", c, t, rank_refsb[r][c.ba], longint'(cfg.timing.rfcsb));
           end
 
-          // refresh credit never falls below -PULLIN_MAX, one cycle of slack at the edge
-          if (refresh_origin[r] != NEVER) begin
+          // refresh credit never falls below -PULLIN_MAX, one cycle of slack at the edge. The REFab
+          // that follows SRX does not count.
+          if (c.cmd == CMD_REFAB && refresh_after_srx[r]) begin
+            refresh_after_srx[r] = 1'b0;
+          end else if (refresh_origin[r] != NEVER) begin
             pulled_in = 1'b0;
             for (int i = 0; i < int'(num_ba()); i++) begin
               if (!refresh_covers(c, i)) continue;
@@ -997,16 +1007,25 @@ package qs_tb_pkg;
           rank_pdx[r] = self;
         end
 
+        // SRE only with no refresh owed, counted with the slack of the upper bound
         CMD_SRE: begin
           check_rank_rules(c, t, r, all_ba);
           need_precharged(c, t, r, all_ba);
+          if (refresh_origin[r] != NEVER && !rank_self_refresh[r]) begin
+            credit = worst_credit(r, 8 * (t / 8) - 1);
+            sre_credit[r].push_back(credit);
+            if (check_refresh && credit > 0) flag("sre_with_postponed", c, t, rank_refab[r]);
+          end
           rank_self_refresh[r] = 1'b1;
           rank_sre[r] = self;
         end
 
         CMD_SRX: begin
           check_rank_rules(c, t, r, all_ba);
-          if (rank_self_refresh[r]) refresh_sr_time[r] += t - rank_sre[r].ck;
+          if (rank_self_refresh[r]) begin
+            for (int i = 0; i < NUM_BA; i++) refresh_done[r][i] = intervals_at(r, t);
+            refresh_after_srx[r] = 1'b1;
+          end
           rank_self_refresh[r] = 1'b0;
           rank_srx[r] = self;
         end
@@ -1021,6 +1040,8 @@ package qs_tb_pkg;
         flag("bank_state", c, t, no_event());
         return;
       end
+      if (check_refresh && refresh_after_srx[c.rank] && c.cmd != CMD_REFAB)
+        flag("srx_refresh", c, t, rank_srx[c.rank]);
       case (c.cmd)
         CMD_ACT: do_act(c, t);
         CMD_RD, CMD_WR: do_cas(c, t);

@@ -41,8 +41,14 @@ module tb_power_checker
   longint idle_before_pde[NUM_RANKS][$];
   longint idle_before_sre[NUM_RANKS][$];
   int unsigned refresh_after_pdx[NUM_RANKS];
+  int unsigned refresh_count[NUM_RANKS];
+  int unsigned refresh_before_sre[NUM_RANKS][$];
+  longint mr_ck[$];
+  int mr_rank[$];
+  longint cas_count[NUM_RANKS];
   int unsigned rd_lines[line_key_t];
   int unsigned wr_lines[line_key_t];
+  longint rd_first_ck[line_key_t];
   longint rd_total;
 
   // open row per bank, for the line of each CAS
@@ -59,9 +65,15 @@ module tb_power_checker
       idle_before_pde[r].delete();
       idle_before_sre[r].delete();
       refresh_after_pdx[r] = 0;
+      refresh_count[r] = 0;
+      refresh_before_sre[r].delete();
+      cas_count[r] = 0;
     end
+    mr_ck.delete();
+    mr_rank.delete();
     rd_lines.delete();
     wr_lines.delete();
+    rd_first_ck.delete();
     rd_total = 0;
   endfunction
 
@@ -138,6 +150,7 @@ module tb_power_checker
         state[r] = PWR_SELF_REFRESH;
         last_sre[r] = t;
         sre_ck[r].push_back(t);
+        refresh_before_sre[r].push_back(refresh_count[r]);
         idle_before_sre[r].push_back((last_cas[r] == NEVER) ? -1 : t - last_cas[r]);
       end
       CMD_SRX: begin
@@ -148,6 +161,7 @@ module tb_power_checker
       end
       CMD_REFAB, CMD_REFSB: begin
         refresh_owed[r] = 1'b0;
+        refresh_count[r]++;
         if (last_cmd[r] != NEVER && last_cmd[r] == last_pdx[r]) refresh_after_pdx[r]++;
       end
       CMD_ACT: begin
@@ -159,14 +173,22 @@ module tb_power_checker
       CMD_RD, CMD_WR: begin
         line_key_t key = key_of(r, int'(c.bg), int'(c.ba), int'(bank_row[r][c.bg][c.ba]), int'(c.col));
         last_cas[r] = t;
+        cas_count[r]++;
         if (kind == CMD_RD) begin
           rd_total++;
           if (rd_lines.exists(key)) rd_lines[key]++;
-          else rd_lines[key] = 1;
+          else begin
+            rd_lines[key] = 1;
+            rd_first_ck[key] = t;
+          end
         end else begin
           if (wr_lines.exists(key)) wr_lines[key]++;
           else wr_lines[key] = 1;
         end
+      end
+      CMD_MRW, CMD_MRR: begin
+        mr_ck.push_back(t);
+        mr_rank.push_back(r);
       end
       CMD_MPC: begin
         if (c.mpc_op == MPC_ZQCAL_START) begin

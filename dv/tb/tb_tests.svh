@@ -1656,11 +1656,16 @@
       "ras_stuck_cell_no_mark": test_ras_stuck_cell_no_mark();
       "ras_patrol_scrub": test_ras_patrol_scrub();
       "ras_writeback_poison": test_ras_writeback_poison();
+      "ras_dead_plus_stuck": test_ras_dead_plus_stuck();
+      "ras_poison_writeback": test_ras_poison_writeback();
+      "ras_scrub_load": test_ras_scrub_load();
       "pwr_sr_writes_pending": test_pwr_sr_writes_pending();
       "pwr_sr_idle": test_pwr_sr_idle();
       "pwr_pd_bursty": test_pwr_pd_bursty();
       "pwr_zq_interval": test_pwr_zq_interval();
       "pwr_reset_in_states": test_pwr_reset_in_states();
+      "pwr_sr_postponed": test_pwr_sr_postponed();
+      "pwr_mr_under_traffic": test_pwr_mr_under_traffic();
       default: tb_fail("test name", "a known test", name);
     endcase
   endtask

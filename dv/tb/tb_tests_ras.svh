@@ -426,6 +426,7 @@
     int scrubbed = 0, distinct = 0, rvalid_beats = 0;
     int per_sc[2];
     int not_written = 0;
+    longint stop_ck, oldest_unwritten = 0;
     int expected_reads = WINDOW / INTERVAL;
     bit [31:0] v;
     bit watch_r = 1;
@@ -476,6 +477,7 @@
     per_sc[0] = u_sc0_pwr.rd_lines.size();
     per_sc[1] = u_sc1_pwr.rd_lines.size();
     apb_drv.write_ok(REG_SCRUB_CFG, 32'(INTERVAL) << 8);
+    stop_ck = 8 * u_sc0_pwr.cycle;
     repeat (600) @(posedge clk);
     watch_r = 0;
 
@@ -515,7 +517,9 @@
         burst = stored_line(cfg.encode(c));
         // a write-back that found the buffer full is dropped and counted, as the specification allows
         if (!was_written) begin
+          longint first_rd = (s == 0) ? u_sc0_pwr.rd_first_ck[k] : u_sc1_pwr.rd_first_ck[k];
           not_written++;
+          if (stop_ck - first_rd > oldest_unwritten) oldest_unwritten = stop_ck - first_rd;
           continue;
         end
         if (burst != '0)
@@ -526,6 +530,7 @@
     apb_drv.read_ok(REG_WB_DROPPED, v);
     $display("METRIC ras_patrol_scrub seeded_lines_scrubbed %0d not_written %0d wb_dropped %0d", scrubbed, not_written,
              v[15:0]);
+    $display("METRIC ras_patrol_scrub oldest_unwritten_read %0d cycles before the stop", oldest_unwritten / 8);
     if (not_written > int'(v[15:0]))
       tb_fail("scrub write-back", $sformatf("every scrubbed line with an error written back or counted in WB_DROPPED (%0d)",
                                             v[15:0]), $sformatf("%0d lines neither written nor counted", not_written));
@@ -606,329 +611,238 @@
     u_cov.hit(u_cov.SCN_POISON_REPAIRED);
   endtask
 
-  // power tests
-
-  task automatic test_pwr_sr_writes_pending();
-    localparam int WRITES = 64;
-    tb_axi_txn w[$];
-    bit [31:0] v;
-    longint wr_at_req, b_at_req, wr_before, offset;
-    int landed = 0;
-
-    bring_up();
-    // the monitor counts self-refresh time as owed refresh, the device model does not
-    refresh_check_on = 1'b0;
-    apb_drv.write_ok(REG_INT_ENABLE, 32'h300);
-    set_outstanding(16, 8);
-    wr_before = cmd_total(CMD_WR);
-    for (int i = 0; i < WRITES; i++) begin
-      tb_axi_txn t;
-      bit [33:0] l = coord_line(1'(i), 1'(i / 2), 3'(i / 4), 2'(i / 32), 18'(300 + i), 7'(i));
-      write_line(i % 4, l, '1, t, 0);
-      w.push_back(t);
-    end
-    while (sb[0].b_count + sb[1].b_count + sb[2].b_count + sb[3].b_count < WRITES / 2) @(posedge clk);
-    apb_drv.write_ok(REG_CTRL, CTRL_START | CTRL_SR_REQ);
-    b_at_req = sb[0].b_count + sb[1].b_count + sb[2].b_count + sb[3].b_count;
-    wr_at_req = cmd_total(CMD_WR) - wr_before;
-    $display("METRIC pwr_sr_writes_pending answered %0d issued %0d at SR_REQ", b_at_req, wr_at_req);
-    if (wr_at_req >= b_at_req)
-      tb_fail("self-refresh entry with writes pending", "answered writes still queued when SR_REQ is set",
-              $sformatf("%0d answered and %0d issued", b_at_req, wr_at_req));
-
-    // SR_ACTIVE reports any rank, so wait for every rank in PWR_STATUS
-    poll_reg("STATUS.SR_ACTIVE", REG_STATUS, 32'h10, 32'h10, 20000, v);
-    poll_reg("PWR_STATUS every rank in self-refresh", ADDR_PWR_STATUS, 32'hAA, 32'hFF, 20000, v);
-    reg_expect(REG_INT_STATUS, 32'h100, 32'h100);
-    if (!irq) tb_fail("irq", "irq high with cause 8 enabled", "low");
-
-    // writes answered before the rank's SRE are in the device
-    offset = tb_cycle() - u_sc0_pwr.cycle;
-    foreach (w[i]) begin
-      tb_coord_t c = cfg.decode(w[i].lines[0].line);
-      longint sre[$];
-      if (c.sc == 1'b0) sre = u_sc0_pwr.sre_ck[c.rank];
-      else sre = u_sc1_pwr.sre_ck[c.rank];
-      if (sre.size() == 0)
-        tb_fail("self-refresh entry", $sformatf("SRE to sc%0d rank %0d", c.sc, c.rank), "none");
-      if (w[i].t_resp == 0 || w[i].t_resp - offset > sre[0] / 8) continue;
-      landed++;
-      if (stored_line(w[i].lines[0].line) != tb_rs_code::line_to_burst(w[i].lines[0].data))
-        tb_fail("write drain before SRE", $sformatf("line 0x%09h in the device before SRE", w[i].lines[0].line),
-                "old contents");
-    end
-    $display("METRIC pwr_sr_writes_pending drained_before_sre %0d", landed);
-
-    apb_drv.write_ok(REG_INT_STATUS, 32'h100);
-    repeat (2000) @(posedge clk);
-    reg_expect(ADDR_PWR_STATUS, 32'hAA, 32'hFF);
-
-    apb_drv.write_ok(REG_CTRL, CTRL_START);
-    poll_reg("STATUS.SR_ACTIVE clear", REG_STATUS, 32'h0, 32'h10, 5000, v);
-    reg_expect(REG_INT_STATUS, 32'h200, 32'h300);
-    for (int r = 0; r < 2; r++)
-      if (u_sc0_pwr.srx_ck[r].size() == 0 || u_sc1_pwr.srx_ck[r].size() == 0)
-        tb_fail("self-refresh exit", $sformatf("SRX to rank %0d of both subchannels", r), "missing");
-    foreach (w[i]) wait_done(w[i]);
-    foreach (w[i]) begin
-      tb_axi_txn r;
-      read_line(i % 4, w[i].lines[0].line, r, 0);
-    end
-    wait_all_idle();
-    reg_expect(ADDR_PWR_STATUS, 32'h0, 32'hFF);
-  endtask
-
-  task automatic test_pwr_sr_idle();
-    localparam int SR_IDLE = 1500;
-    bit [33:0] lines[4];
-    int idle_lat[$];
-    int p50, p99, worst, latency, bound;
+  // a dead device takes the rank's mark, then stuck bits in a second device of the rank cross the marking
+  // condition. The mark stays on the dead device, and every read stays correct.
+  task automatic test_ras_dead_plus_stuck();
+    localparam int STUCK_LINES = 32;
+    bit sc = 1'($urandom());
+    bit rank = 1'($urandom());
+    int dead = $urandom_range(9);
+    int stuck = (dead + 1 + $urandom_range(8)) % 10;
+    bit [33:0] region[$];
+    bit [33:0] stuck_lines[$];
     bit [31:0] v;
 
+    cfg.ras_cfg = 32'h0003_0010;
     bring_up();
-    refresh_check_on = 1'b0;
-    for (int i = 0; i < 4; i++) begin
-      lines[i] = coord_line(1'(i), 1'(i / 2), 3'(i), 2'd1, 18'(600 + i), 7'(i));
-      preload_line(lines[i], random_line_data());
-    end
-
-    // idle latency of a closed-bank read, with gaps shorter than SR_IDLE
-    apb_drv.write_ok(REG_PWR_SR, 32'(SR_IDLE));
-    apb_drv.write_ok(REG_INT_ENABLE, 32'h300);
-    for (int i = 0; i < 5; i++) begin
-      tb_axi_txn r;
-      bit [33:0] l = coord_line(1'b0, 1'b0, 3'(i), 2'd2, 18'(700 + i), 7'(i));
+    apb_drv.write_ok(ADDR_RAS_MARK, 32'h1000_0002);
+    apb_drv.write_ok(REG_INT_ENABLE, 32'hC);
+    for (int i = 0; i < 256; i++) begin
+      bit [33:0] l = coord_line(sc, rank, 3'($urandom()), 2'($urandom()), 18'(300 + i % 32), 7'($urandom()));
+      if (locks.is_ready(l)) continue;
       preload_line(l, random_line_data());
-      read_line(0, l, r);
-      idle_lat.push_back(sb[0].latency[$]);
-      repeat (300) @(posedge clk);
+      region.push_back(l);
     end
-    latency_stats(idle_lat, p50, p99, worst);
-    if (u_sc0_pwr.sre_ck[0].size() != 0)
-      tb_fail("self-refresh idle timer", "no SRE to sc0 rank 0 while its gaps stay below SR_IDLE", "SRE seen");
+    set_outstanding(8, 8);
 
-    // every rank idles into self-refresh
-    repeat (SR_IDLE + 1000) @(posedge clk);
-    for (int s = 0; s < 2; s++)
-      for (int r = 0; r < 2; r++) begin
-        longint idle[$];
-        if (s == 0) idle = u_sc0_pwr.idle_before_sre[r];
-        else idle = u_sc1_pwr.idle_before_sre[r];
-        if (idle.size() == 0)
-          tb_fail("self-refresh idle timer", $sformatf("SRE to sc%0d rank %0d within %0d cycles of idle", s, r,
-                                                        SR_IDLE + 1000), "none");
-        if (idle[0] >= 0 && idle[0] < 8 * longint'(SR_IDLE) - 8)
-          tb_fail("self-refresh idle timer", $sformatf("SRE at least %0d nCK after the last CAS", 8 * SR_IDLE),
-                  $sformatf("%0d nCK", idle[0]));
+    // the dead device is marked automatically
+    if (sc == 1'b0) u_sc0_dram.fail_device(rank, dead, 0);
+    else u_sc1_dram.fail_device(rank, dead, 0);
+    foreach (region[i]) begin
+      tb_axi_txn r;
+      while (masters[i % 4].queued() >= 4) @(posedge clk);
+      read_line(i % 4, region[i], r, 0);
+    end
+    wait_all_idle(200000);
+    poll_reg("mark of the dead device", mark_addr(sc, rank), 32'h1, 32'h1, 20000, v);
+    check_reg("MARK device after the failure", v, {24'd0, 4'(dead), 4'h1}, 32'hF1);
+    reg_expect(REG_INT_STATUS, 32'h4, 32'hC);
+    apb_drv.write_ok(REG_INT_STATUS, 32'h3FF);
+
+    // one stuck bit of the second device in each of 32 lines over eight rows
+    foreach (region[i]) begin
+      tb_coord_t c = cfg.decode(region[i]);
+      int bit_index;
+      logic [639:0] burst;
+      if (stuck_lines.size() == STUCK_LINES || (c.row % 4) != 0) continue;
+      burst = stored_line(region[i]);
+      bit_index = tb_rs_code::symbol_bit(8 * stuck + $urandom_range(7), $urandom_range(7));
+      inject_stuck(region[i], bit_index, ~burst[bit_index]);
+      stuck_lines.push_back(region[i]);
+    end
+
+    // each stuck line read four times, then every line of the region once more
+    for (int round = 0; round < 4; round++)
+      foreach (stuck_lines[i]) begin
+        tb_axi_txn r;
+        while (masters[i % 4].queued() >= 4) @(posedge clk);
+        read_line(i % 4, stuck_lines[i], r, 0);
       end
-    reg_expect(ADDR_PWR_STATUS, 32'hAA, 32'hFF);
-    reg_expect(REG_INT_STATUS, 32'h100, 32'h100);
-
-    // work for one rank brings only that rank out
-    begin
+    foreach (region[i]) begin
       tb_axi_txn r;
-      read_line(1, lines[0], r);
-      latency = sb[1].latency[$];
+      while (masters[i % 4].queued() >= 4) @(posedge clk);
+      read_line(i % 4, region[i], r, 0);
     end
-    apb_drv.read_ok(ADDR_PWR_STATUS, v);
-    for (int s = 0; s < 2; s++)
-      for (int rk = 0; rk < 2; rk++)
-        if (!(s == 0 && rk == 0) && rank_state(v, 1'(s), 1'(rk)) != 2)
-          tb_fail("self-refresh exit", $sformatf("sc%0d rank %0d still in self-refresh", s, rk),
-                  $sformatf("PWR_STATUS 0x%02h", v[7:0]));
+    wait_all_idle(200000);
+    repeat (200) @(posedge clk);
 
-    // tXS and a refresh, then an idle read, plus 24 cycles for the exit decision and command placement
-    bound = (int'(cfg.timing.xs) + 7) / 8 + (int'(cfg.timing.rfc1) + 7) / 8 + p50 + 24;
-    $display("METRIC pwr_sr_idle first_read_latency %0d bound %0d idle_p50 %0d cycles", latency, bound, p50);
-    if (latency > bound)
-      tb_fail("first read after self-refresh", $sformatf("latency at most %0d cycles", bound),
-              $sformatf("%0d cycles", latency));
-    reg_expect(REG_INT_STATUS, 32'h200, 32'h200);
-
-    // the rest wake on their own work
-    for (int i = 1; i < 4; i++) begin
-      tb_axi_txn r;
-      read_line(i, lines[i], r);
-    end
-    apb_drv.write_ok(REG_PWR_SR, 32'h0);
+    apb_drv.read_ok(dev_cnt_addr(sc, rank, stuck), v);
+    $display("METRIC ras_dead_plus_stuck sc%0d rank %0d dead %0d stuck %0d stuck_lines %0d dev_cnt %0d", sc, rank, dead,
+             stuck, stuck_lines.size(), v[15:0]);
+    if (stuck_lines.size() < STUCK_LINES)
+      tb_fail("stuck lines placed", $sformatf("%0d", STUCK_LINES), $sformatf("%0d", stuck_lines.size()));
+    if (v[15:0] < 16'(STUCK_LINES))
+      tb_fail("DEV_CNT of the stuck device", $sformatf("at least %0d corrected symbols", STUCK_LINES),
+              $sformatf("%0d", v[15:0]));
+    reg_expect(REG_INT_STATUS, 32'h8, 32'hC);
+    reg_expect(mark_addr(sc, rank), {24'd0, 4'(dead), 4'h1}, 32'hF1);
+    reg_expect(mark_addr(~sc, rank), 32'h0, 32'h1);
+    reg_expect(mark_addr(sc, ~rank), 32'h0, 32'h1);
   endtask
 
-  task automatic test_pwr_pd_bursty();
-    localparam int PD_IDLE = 40;
-    bit seen_pd[4];
-    int gaps = 0;
+  // a write-back that finds its line uncorrectable writes it poisoned
+  task automatic test_ras_poison_writeback();
+    tb_axi_txn r;
+    bit [33:0] line = coord_line(1'b0, 1'b1, 3'd4, 2'd2, 18'd3210, 7'd77);
+    tb_coord_t c = cfg.decode(line);
+    bit [30:0] key = checker_key(c);
+    int first = $urandom_range(79);
+    int others[$];
+    logic [639:0] uncorrectable;
     bit [31:0] v;
+    longint t0;
 
-    wide_raa();
+    cfg.ras_cfg = 32'h0002_0400;
     bring_up();
-    apb_drv.write_ok(REG_PWR_PD, 32'(PD_IDLE));
-    build_pool(512, 64);
-    set_outstanding(8, 8);
-    for (int round = 0; round < 10; round++) begin
-      int gap = (round == 3 || round == 7) ? 1800 : $urandom_range(200, 700);
-      longint t0;
-      start_pool_traffic(30);
-      repeat ($urandom_range(200, 600)) @(posedge clk);
-      ras_stop = 1;
-      wait_all_idle();
-      gaps++;
-      t0 = tb_cycle();
-      while (tb_cycle() - t0 < gap) begin
-        apb_drv.read_ok(ADDR_PWR_STATUS, v);
-        for (int i = 0; i < 4; i++) if (v[2*i+:2] == 2'd1) seen_pd[i] = 1;
-        repeat (20) @(posedge clk);
-      end
-    end
+    preload_line(line, random_line_data());
+    corrupt_symbol(line, first, nonzero_byte());
+    u_sc0_pwr.clear_history();
 
-    for (int s = 0; s < 2; s++)
-      for (int r = 0; r < 2; r++) begin
-        longint idle[$];
-        int pde_count, pdx_count, after_pdx;
-        if (s == 0) begin
-          idle = u_sc0_pwr.idle_before_pde[r];
-          pdx_count = u_sc0_pwr.pdx_ck[r].size();
-          after_pdx = u_sc0_pwr.refresh_after_pdx[r];
-        end else begin
-          idle = u_sc1_pwr.idle_before_pde[r];
-          pdx_count = u_sc1_pwr.pdx_ck[r].size();
-          after_pdx = u_sc1_pwr.refresh_after_pdx[r];
-        end
-        pde_count = idle.size();
-        $display("METRIC pwr_pd_bursty sc%0d rank %0d PDE %0d PDX %0d refresh_after_PDX %0d gaps %0d", s, r,
-                 pde_count, pdx_count, after_pdx, gaps);
-        if (pde_count < gaps)
-          tb_fail("power-down entry", $sformatf("a PDE to sc%0d rank %0d in each of %0d idle gaps", s, r, gaps),
-                  $sformatf("%0d PDE", pde_count));
-        foreach (idle[i])
-          if (idle[i] >= 0 && idle[i] < 8 * PD_IDLE - 8)
-            tb_fail("power-down idle timer", $sformatf("PDE at least %0d nCK after the last CAS", 8 * PD_IDLE),
-                    $sformatf("%0d nCK", idle[i]));
-        if (!seen_pd[2*s+r])
-          tb_fail("PWR_STATUS", $sformatf("power-down reported for sc%0d rank %0d in an idle gap", s, r), "never");
-      end
-    apb_drv.write_ok(REG_PWR_PD, 32'h0);
+    // the demand read is corrected. Once its RD has taken the data, ten more symbols fail, so the
+    // write-back's own read finds the line uncorrectable.
+    read_line(0, line, r, 0);
+    t0 = tb_cycle();
+    while (!u_sc0_pwr.rd_lines.exists(key)) begin
+      @(posedge clk);
+      if (tb_cycle() - t0 > 2000) tb_fail("demand read", "RD of the line within 2000 cycles", "none");
+    end
+    @(negedge clk);
+    for (int s = 0; s < 80; s++) if (s != first) others.push_back(s);
+    others.shuffle();
+    for (int k = 0; k < 10; k++) corrupt_symbol(line, others[k], nonzero_byte());
+    ref_model.add_fault(line, tb_cycle());
+    uncorrectable = stored_line(line);
+    wait_done(r);
+    if (r.groups[0].resp != RESP_OKAY)
+      tb_fail("demand read before the failure", "OKAY", $sformatf("RRESP %0d", r.groups[0].resp));
+
+    t0 = tb_cycle();
+    while (!u_sc0_pwr.wr_lines.exists(key)) begin
+      @(posedge clk);
+      if (tb_cycle() - t0 > 5000) tb_fail("write-back", "WR of the corrected line within 5000 cycles", "none");
+    end
+    repeat (50) @(posedge clk);
+    if (stored_line(line) == uncorrectable) tb_fail("write-back", "the line rewritten", "old contents");
+    reg_expect(REG_WB_DROPPED, 32'h0, 32'hFFFF);
+
+    // a read of the rewritten line reports a poisoned line, not an uncorrectable one
+    apb_drv.write_ok(REG_INT_STATUS, 32'h3FF);
+    read_line(2, line, r);
+    if (r.groups[0].resp != RESP_SLVERR)
+      tb_fail("read after the write-back", "SLVERR with RUSER", $sformatf("RRESP %0d", r.groups[0].resp));
+    reg_expect(REG_INT_STATUS, 32'h80, 32'h82);
+    apb_drv.read_ok(REG_ERR_LAST_INFO, v);
+    check_reg("ERR_LAST_INFO after the read", v, {21'd0, 3'd2, 4'd0, 1'b0, 2'd2, 1'b1}, 32'h70F);
   endtask
 
-  task automatic test_pwr_zq_interval();
-    localparam int INTERVAL = 3000;
-    localparam int SLACK = 300;
-    localparam int RUN = 4 * INTERVAL + 1500;
-    longint t_start;
+  // scrub rate under saturating host reads, then a flood of corrected reads against a four-line
+  // write-back buffer
+  task automatic test_ras_scrub_load();
+    localparam int INTERVAL = 64;
+    localparam int WINDOW = 12000;
+    localparam int FLOOD = 3000;
+    int per_sc[2];
+    int expected_reads = WINDOW / INTERVAL;
+    bit [31:0] v;
+    int seeded = 0, written = 0, not_written = 0;
+    bit seeded_key[2][bit [30:0]];
+    bit [511:0] data;
+    bit bad;
 
+    max_cycles = 200000;
+    cfg.ras_cfg = 32'h0002_0400;
     wide_raa();
     bring_up();
-    build_pool(1024, 256);
-    set_outstanding(8, 8);
-    apb_drv.write_ok(ADDR_PWR_ZQ, 32'(INTERVAL));
-    t_start = 8 * u_sc0_pwr.cycle;
-    start_pool_traffic(25);
-    repeat (RUN) @(posedge clk);
+
+    // host lines avoid row 0 of rank 0, which is all the scrub reads in the window
+    ras_pool.delete();
+    while (ras_pool.size() < 2048) begin
+      bit [33:0] l = random_line(1'($urandom()), 1'($urandom()), 1024);
+      tb_coord_t c = cfg.decode(l);
+      if (c.row < 16 || locks.is_ready(l)) continue;
+      preload_line(l, random_line_data());
+      ras_pool.push_back(l);
+    end
+    set_outstanding(16, 16);
+    start_pool_traffic(0);
+    repeat (2000) @(posedge clk);
+    u_sc0_pwr.clear_history();
+    u_sc1_pwr.clear_history();
+    apb_drv.write_ok(REG_SCRUB_CFG, (32'(INTERVAL) << 8) | 32'h1);
+    repeat (WINDOW) @(posedge clk);
+    apb_drv.write_ok(REG_SCRUB_CFG, 32'(INTERVAL) << 8);
+    for (int s = 0; s < 2; s++) begin
+      per_sc[s] = 0;
+      if (s == 0) begin
+        foreach (u_sc0_pwr.rd_lines[k]) if (k[30] == 1'b0 && k[24:7] == '0) per_sc[s]++;
+      end else begin
+        foreach (u_sc1_pwr.rd_lines[k]) if (k[30] == 1'b0 && k[24:7] == '0) per_sc[s]++;
+      end
+    end
+    $display("METRIC ras_scrub_load scrub_lines sc0 %0d sc1 %0d expected %0d", per_sc[0], per_sc[1], expected_reads);
+    foreach (per_sc[i])
+      if (per_sc[i] < expected_reads * 9 / 10 - 2 || per_sc[i] > expected_reads * 11 / 10 + 2)
+        tb_fail("scrub rate under load", $sformatf("%0d scrub reads on sc%0d within 10%% in %0d cycles", expected_reads,
+                                                   i, WINDOW), $sformatf("%0d lines of row 0 read", per_sc[i]));
     ras_stop = 1;
     wait_all_idle();
 
-    // start to start within [INTERVAL - 1, INTERVAL + SLACK] cycles, the slack covering a refresh in progress
-    // and the closing of open banks
-    for (int s = 0; s < 2; s++)
-      for (int r = 0; r < 2; r++) begin
-        longint starts[$];
-        longint latches[$];
-        longint prev = -1;
-        int periodic = 0;
-        if (s == 0) begin
-          starts = u_sc0_pwr.zq_start_ck[r];
-          latches = u_sc0_pwr.zq_latch_ck[r];
-        end else begin
-          starts = u_sc1_pwr.zq_start_ck[r];
-          latches = u_sc1_pwr.zq_latch_ck[r];
-        end
-        foreach (starts[i]) begin
-          if (starts[i] < t_start) begin
-            prev = starts[i];
-            continue;
-          end
-          if (prev >= 0 && periodic > 0 &&
-              (starts[i] - prev < 8 * longint'(INTERVAL - 1) || starts[i] - prev > 8 * longint'(INTERVAL + SLACK)))
-            tb_fail("ZQ interval", $sformatf("sc%0d rank %0d ZQCAL start %0d to %0d nCK after the previous", s, r,
-                                             8 * (INTERVAL - 1), 8 * (INTERVAL + SLACK)),
-                    $sformatf("%0d nCK", starts[i] - prev));
-          if (latches.size() > i && (latches[i] < starts[i] || (i + 1 < starts.size() && latches[i] > starts[i+1])))
-            tb_fail("ZQ latch", $sformatf("sc%0d rank %0d one ZQCAL latch between starts", s, r),
-                    $sformatf("start at nCK %0d, latch at nCK %0d", starts[i], latches[i]));
-          if (latches.size() <= i && i + 1 < starts.size())
-            tb_fail("ZQ latch", $sformatf("sc%0d rank %0d ZQCAL latch after the start at nCK %0d", s, r, starts[i]),
-                    "missing");
-          prev = starts[i];
-          periodic++;
-        end
-        $display("METRIC pwr_zq_interval sc%0d rank %0d periodic_starts %0d expected_at_least %0d", s, r, periodic,
-                 RUN / (INTERVAL + SLACK));
-        if (periodic < RUN / (INTERVAL + SLACK))
-          tb_fail("ZQ interval", $sformatf("at least %0d ZQCAL starts to sc%0d rank %0d in %0d cycles",
-                                           RUN / (INTERVAL + SLACK), s, r, RUN), $sformatf("%0d", periodic));
+    // every pool line carries one bad symbol and is read once, as fast as the ports allow
+    foreach (ras_pool[i]) begin
+      tb_coord_t c = cfg.decode(ras_pool[i]);
+      corrupt_symbol(ras_pool[i], $urandom_range(79), nonzero_byte());
+      seeded_key[c.sc][checker_key(c)] = 1;
+    end
+    u_sc0_pwr.clear_history();
+    u_sc1_pwr.clear_history();
+    apb_drv.write_ok(REG_INT_STATUS, 32'h3FF);
+    foreach (ras_pool[i]) begin
+      tb_axi_txn r;
+      while (masters[i % 4].queued() >= 8) @(posedge clk);
+      read_line(i % 4, ras_pool[i], r, 0);
+    end
+    wait_all_idle();
+    repeat (FLOOD) @(posedge clk);
+
+    for (int s = 0; s < 2; s++) begin
+      bit [30:0] keys[$];
+      if (s == 0) foreach (u_sc0_pwr.wr_lines[k]) keys.push_back(k);
+      else foreach (u_sc1_pwr.wr_lines[k]) keys.push_back(k);
+      foreach (keys[i])
+        if (!seeded_key[s].exists(keys[i]))
+          tb_fail("write-back under a flood", "WR only to lines with a corrected error",
+                  $sformatf("sc%0d WR to line key 0x%08h", s, keys[i]));
+    end
+    foreach (ras_pool[i]) begin
+      tb_coord_t c = cfg.decode(ras_pool[i]);
+      bit was_written = (c.sc == 1'b0) ? u_sc0_pwr.wr_lines.exists(checker_key(c)) :
+          u_sc1_pwr.wr_lines.exists(checker_key(c));
+      seeded++;
+      if (!was_written) begin
+        not_written++;
+        continue;
       end
-    apb_drv.write_ok(ADDR_PWR_ZQ, 32'h0);
-  endtask
-
-  // reset while the rank is in a power state, with a write offered in the first cycle after it
-  task automatic reset_with_first_access(string label, bit [33:0] line);
-    tb_axi_txn w, r;
-    @(negedge clk);
-    rst_n = 1'b0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      masters[p].enabled = 0;
-      masters[p].flush();
+      written++;
+      void'(ref_model.expected_now(ras_pool[i], data, bad));
+      if (stored_line(ras_pool[i]) != tb_rs_code::line_to_burst(data))
+        tb_fail("write-back under a flood", $sformatf("line 0x%09h written back clean", ras_pool[i]), "other contents");
     end
-    ref_model.clear();
-    locks.clear();
-    apb_drv.idle();
-    repeat (5) @(posedge clk);
-    w = line_txn(1'b1, line, '1, 8'h21);
-    masters[1].send(w);
-    @(negedge clk);
-    rst_n = 1'b1;
-    for (int p = 0; p < NUM_PORTS; p++) masters[p].enabled = 1;
-    fw.bring_up();
-    refresh_check_on = 1'b1;
-    wait_done(w);
-    read_line(2, line, r);
-    $display("METRIC pwr_reset_in_states %s access done at cycle %0d", label, tb_cycle());
-  endtask
-
-  task automatic test_pwr_reset_in_states();
-    bit [31:0] v;
-    bit [33:0] line = coord_line(1'b0, 1'b0, 3'd1, 2'd1, 18'd50, 7'd3);
-    longint t0, b_base, wr_base;
-
-    // power-down
-    bring_up();
-    apb_drv.write_ok(REG_PWR_PD, 32'd20);
-    t0 = tb_cycle();
-    while (u_sc0_pwr.state[0] != PWR_DOWN) begin
-      @(posedge clk);
-      if (tb_cycle() - t0 > 3000) tb_fail("power-down before reset", "sc0 rank 0 in power-down", "still active");
-    end
-    refresh_check_on = 1'b0;
-    reset_with_first_access("power-down", line);
-
-    // self-refresh
-    refresh_check_on = 1'b0;
-    apb_drv.write_ok(REG_CTRL, CTRL_START | CTRL_SR_REQ);
-    poll_reg("STATUS.SR_ACTIVE before reset", REG_STATUS, 32'h10, 32'h10, 20000, v);
-    reset_with_first_access("self-refresh", line);
-
-    // self-refresh entry with writes still draining
-    refresh_check_on = 1'b0;
-    b_base = sb[0].b_count + sb[1].b_count + sb[2].b_count + sb[3].b_count;
-    wr_base = cmd_total(CMD_WR);
-    for (int i = 0; i < 32; i++) begin
-      tb_axi_txn t;
-      write_line(i % 4, coord_line(1'(i), 1'(i / 2), 3'(i / 4), 2'd0, 18'(900 + i), 7'(i)), '1, t, 0);
-    end
-    while (sb[0].b_count + sb[1].b_count + sb[2].b_count + sb[3].b_count < b_base + 8) @(posedge clk);
-    apb_drv.write_ok(REG_CTRL, CTRL_START | CTRL_SR_REQ);
-    repeat (2) @(posedge clk);
-    $display("METRIC pwr_reset_in_states entry answered %0d issued %0d at reset",
-             sb[0].b_count + sb[1].b_count + sb[2].b_count + sb[3].b_count - b_base, cmd_total(CMD_WR) - wr_base);
-    reset_with_first_access("self-refresh entry", line);
-    reg_expect(REG_CTRL, 32'h1, 32'h7);
+    apb_drv.read_ok(REG_WB_DROPPED, v);
+    $display("METRIC ras_scrub_load flood_lines %0d written_back %0d not_written %0d wb_dropped %0d", seeded, written,
+             not_written, v[15:0]);
+    if (v[15:0] == 0) tb_fail("write-back flood", "WB_DROPPED above zero", "0");
+    else reg_expect(REG_INT_STATUS, 32'h10, 32'h10);
+    if (not_written > int'(v[15:0]))
+      tb_fail("write-back under a flood", $sformatf("every corrected line written back or counted in WB_DROPPED (%0d)",
+                                                    v[15:0]), $sformatf("%0d lines neither", not_written));
   endtask

@@ -1,0 +1,525 @@
+  task automatic test_pwr_sr_writes_pending();
+    localparam int WRITES = 64;
+    tb_axi_txn w[$];
+    bit [31:0] v;
+    longint wr_at_req, b_at_req, wr_before, offset;
+    int landed = 0;
+
+    bring_up();
+    // the monitor counts self-refresh time as owed refresh, the device model does not
+    refresh_check_on = 1'b0;
+    apb_drv.write_ok(REG_INT_ENABLE, 32'h300);
+    set_outstanding(16, 8);
+    wr_before = cmd_total(CMD_WR);
+    for (int i = 0; i < WRITES; i++) begin
+      tb_axi_txn t;
+      bit [33:0] l = coord_line(1'(i), 1'(i / 2), 3'(i / 4), 2'(i / 32), 18'(300 + i), 7'(i));
+      write_line(i % 4, l, '1, t, 0);
+      w.push_back(t);
+    end
+    while (sb[0].b_count + sb[1].b_count + sb[2].b_count + sb[3].b_count < WRITES / 2) @(posedge clk);
+    apb_drv.write_ok(REG_CTRL, CTRL_START | CTRL_SR_REQ);
+    b_at_req = sb[0].b_count + sb[1].b_count + sb[2].b_count + sb[3].b_count;
+    wr_at_req = cmd_total(CMD_WR) - wr_before;
+    $display("METRIC pwr_sr_writes_pending answered %0d issued %0d at SR_REQ", b_at_req, wr_at_req);
+    if (wr_at_req >= b_at_req)
+      tb_fail("self-refresh entry with writes pending", "answered writes still queued when SR_REQ is set",
+              $sformatf("%0d answered and %0d issued", b_at_req, wr_at_req));
+
+    // SR_ACTIVE reports any rank, so wait for every rank in PWR_STATUS
+    poll_reg("STATUS.SR_ACTIVE", REG_STATUS, 32'h10, 32'h10, 20000, v);
+    poll_reg("PWR_STATUS every rank in self-refresh", ADDR_PWR_STATUS, 32'hAA, 32'hFF, 20000, v);
+    reg_expect(REG_INT_STATUS, 32'h100, 32'h100);
+    if (!irq) tb_fail("irq", "irq high with cause 8 enabled", "low");
+
+    // writes answered before the rank's SRE are in the device
+    offset = tb_cycle() - u_sc0_pwr.cycle;
+    foreach (w[i]) begin
+      tb_coord_t c = cfg.decode(w[i].lines[0].line);
+      longint sre[$];
+      if (c.sc == 1'b0) sre = u_sc0_pwr.sre_ck[c.rank];
+      else sre = u_sc1_pwr.sre_ck[c.rank];
+      if (sre.size() == 0)
+        tb_fail("self-refresh entry", $sformatf("SRE to sc%0d rank %0d", c.sc, c.rank), "none");
+      if (w[i].t_resp == 0 || w[i].t_resp - offset > sre[0] / 8) continue;
+      landed++;
+      if (stored_line(w[i].lines[0].line) != tb_rs_code::line_to_burst(w[i].lines[0].data))
+        tb_fail("write drain before SRE", $sformatf("line 0x%09h in the device before SRE", w[i].lines[0].line),
+                "old contents");
+    end
+    $display("METRIC pwr_sr_writes_pending drained_before_sre %0d", landed);
+
+    apb_drv.write_ok(REG_INT_STATUS, 32'h100);
+    repeat (2000) @(posedge clk);
+    reg_expect(ADDR_PWR_STATUS, 32'hAA, 32'hFF);
+
+    apb_drv.write_ok(REG_CTRL, CTRL_START);
+    poll_reg("STATUS.SR_ACTIVE clear", REG_STATUS, 32'h0, 32'h10, 5000, v);
+    reg_expect(REG_INT_STATUS, 32'h200, 32'h300);
+    for (int r = 0; r < 2; r++)
+      if (u_sc0_pwr.srx_ck[r].size() == 0 || u_sc1_pwr.srx_ck[r].size() == 0)
+        tb_fail("self-refresh exit", $sformatf("SRX to rank %0d of both subchannels", r), "missing");
+    foreach (w[i]) wait_done(w[i]);
+    foreach (w[i]) begin
+      tb_axi_txn r;
+      read_line(i % 4, w[i].lines[0].line, r, 0);
+    end
+    wait_all_idle();
+    reg_expect(ADDR_PWR_STATUS, 32'h0, 32'hFF);
+  endtask
+
+  task automatic test_pwr_sr_idle();
+    localparam int SR_IDLE = 1500;
+    bit [33:0] lines[4];
+    int idle_lat[$];
+    int p50, p99, worst, latency, bound;
+    bit [31:0] v;
+
+    bring_up();
+    refresh_check_on = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      lines[i] = coord_line(1'(i), 1'(i / 2), 3'(i), 2'd1, 18'(600 + i), 7'(i));
+      preload_line(lines[i], random_line_data());
+    end
+
+    // idle latency of a closed-bank read, with gaps shorter than SR_IDLE
+    apb_drv.write_ok(REG_PWR_SR, 32'(SR_IDLE));
+    apb_drv.write_ok(REG_INT_ENABLE, 32'h300);
+    for (int i = 0; i < 5; i++) begin
+      tb_axi_txn r;
+      bit [33:0] l = coord_line(1'b0, 1'b0, 3'(i), 2'd2, 18'(700 + i), 7'(i));
+      preload_line(l, random_line_data());
+      read_line(0, l, r);
+      idle_lat.push_back(sb[0].latency[$]);
+      repeat (300) @(posedge clk);
+    end
+    latency_stats(idle_lat, p50, p99, worst);
+    if (u_sc0_pwr.sre_ck[0].size() != 0)
+      tb_fail("self-refresh idle timer", "no SRE to sc0 rank 0 while its gaps stay below SR_IDLE", "SRE seen");
+
+    // every rank idles into self-refresh
+    repeat (SR_IDLE + 1000) @(posedge clk);
+    for (int s = 0; s < 2; s++)
+      for (int r = 0; r < 2; r++) begin
+        longint idle[$];
+        if (s == 0) idle = u_sc0_pwr.idle_before_sre[r];
+        else idle = u_sc1_pwr.idle_before_sre[r];
+        if (idle.size() == 0)
+          tb_fail("self-refresh idle timer", $sformatf("SRE to sc%0d rank %0d within %0d cycles of idle", s, r,
+                                                        SR_IDLE + 1000), "none");
+        if (idle[0] >= 0 && idle[0] < 8 * longint'(SR_IDLE) - 8)
+          tb_fail("self-refresh idle timer", $sformatf("SRE at least %0d nCK after the last CAS", 8 * SR_IDLE),
+                  $sformatf("%0d nCK", idle[0]));
+      end
+    reg_expect(ADDR_PWR_STATUS, 32'hAA, 32'hFF);
+    reg_expect(REG_INT_STATUS, 32'h100, 32'h100);
+
+    // work for one rank brings only that rank out
+    begin
+      tb_axi_txn r;
+      read_line(1, lines[0], r);
+      latency = sb[1].latency[$];
+    end
+    apb_drv.read_ok(ADDR_PWR_STATUS, v);
+    for (int s = 0; s < 2; s++)
+      for (int rk = 0; rk < 2; rk++)
+        if (!(s == 0 && rk == 0) && rank_state(v, 1'(s), 1'(rk)) != 2)
+          tb_fail("self-refresh exit", $sformatf("sc%0d rank %0d still in self-refresh", s, rk),
+                  $sformatf("PWR_STATUS 0x%02h", v[7:0]));
+
+    // tXS and a refresh, then an idle read, plus 24 cycles for the exit decision and command placement
+    bound = (int'(cfg.timing.xs) + 7) / 8 + (int'(cfg.timing.rfc1) + 7) / 8 + p50 + 24;
+    $display("METRIC pwr_sr_idle first_read_latency %0d bound %0d idle_p50 %0d cycles", latency, bound, p50);
+    if (latency > bound)
+      tb_fail("first read after self-refresh", $sformatf("latency at most %0d cycles", bound),
+              $sformatf("%0d cycles", latency));
+    reg_expect(REG_INT_STATUS, 32'h200, 32'h200);
+
+    // the rest wake on their own work
+    for (int i = 1; i < 4; i++) begin
+      tb_axi_txn r;
+      read_line(i, lines[i], r);
+    end
+    apb_drv.write_ok(REG_PWR_SR, 32'h0);
+  endtask
+
+  task automatic test_pwr_pd_bursty();
+    localparam int PD_IDLE = 40;
+    bit seen_pd[4];
+    int gaps = 0;
+    bit [31:0] v;
+
+    wide_raa();
+    bring_up();
+    apb_drv.write_ok(REG_PWR_PD, 32'(PD_IDLE));
+    build_pool(512, 64);
+    set_outstanding(8, 8);
+    for (int round = 0; round < 10; round++) begin
+      int gap = (round == 3 || round == 7) ? 1800 : $urandom_range(200, 700);
+      longint t0;
+      start_pool_traffic(30);
+      repeat ($urandom_range(200, 600)) @(posedge clk);
+      ras_stop = 1;
+      wait_all_idle();
+      gaps++;
+      t0 = tb_cycle();
+      while (tb_cycle() - t0 < gap) begin
+        apb_drv.read_ok(ADDR_PWR_STATUS, v);
+        for (int i = 0; i < 4; i++) if (v[2*i+:2] == 2'd1) seen_pd[i] = 1;
+        repeat (20) @(posedge clk);
+      end
+    end
+
+    for (int s = 0; s < 2; s++)
+      for (int r = 0; r < 2; r++) begin
+        longint idle[$];
+        int pde_count, pdx_count, after_pdx;
+        if (s == 0) begin
+          idle = u_sc0_pwr.idle_before_pde[r];
+          pdx_count = u_sc0_pwr.pdx_ck[r].size();
+          after_pdx = u_sc0_pwr.refresh_after_pdx[r];
+        end else begin
+          idle = u_sc1_pwr.idle_before_pde[r];
+          pdx_count = u_sc1_pwr.pdx_ck[r].size();
+          after_pdx = u_sc1_pwr.refresh_after_pdx[r];
+        end
+        pde_count = idle.size();
+        $display("METRIC pwr_pd_bursty sc%0d rank %0d PDE %0d PDX %0d refresh_after_PDX %0d gaps %0d", s, r,
+                 pde_count, pdx_count, after_pdx, gaps);
+        if (pde_count < gaps)
+          tb_fail("power-down entry", $sformatf("a PDE to sc%0d rank %0d in each of %0d idle gaps", s, r, gaps),
+                  $sformatf("%0d PDE", pde_count));
+        foreach (idle[i])
+          if (idle[i] >= 0 && idle[i] < 8 * PD_IDLE - 8)
+            tb_fail("power-down idle timer", $sformatf("PDE at least %0d nCK after the last CAS", 8 * PD_IDLE),
+                    $sformatf("%0d nCK", idle[i]));
+        if (!seen_pd[2*s+r])
+          tb_fail("PWR_STATUS", $sformatf("power-down reported for sc%0d rank %0d in an idle gap", s, r), "never");
+      end
+    apb_drv.write_ok(REG_PWR_PD, 32'h0);
+  endtask
+
+  task automatic test_pwr_zq_interval();
+    localparam int INTERVAL = 3000;
+    localparam int SLACK = 300;
+    localparam int RUN = 4 * INTERVAL + 1500;
+    longint t_start;
+
+    wide_raa();
+    bring_up();
+    build_pool(1024, 256);
+    set_outstanding(8, 8);
+    apb_drv.write_ok(ADDR_PWR_ZQ, 32'(INTERVAL));
+    t_start = 8 * u_sc0_pwr.cycle;
+    start_pool_traffic(25);
+    repeat (RUN) @(posedge clk);
+    ras_stop = 1;
+    wait_all_idle();
+
+    // start to start within [INTERVAL - 1, INTERVAL + SLACK] cycles, the slack covering a refresh in progress
+    // and the closing of open banks
+    for (int s = 0; s < 2; s++)
+      for (int r = 0; r < 2; r++) begin
+        longint starts[$];
+        longint latches[$];
+        longint prev = -1;
+        int periodic = 0;
+        if (s == 0) begin
+          starts = u_sc0_pwr.zq_start_ck[r];
+          latches = u_sc0_pwr.zq_latch_ck[r];
+        end else begin
+          starts = u_sc1_pwr.zq_start_ck[r];
+          latches = u_sc1_pwr.zq_latch_ck[r];
+        end
+        foreach (starts[i]) begin
+          if (starts[i] < t_start) begin
+            prev = starts[i];
+            continue;
+          end
+          if (prev >= 0 && periodic > 0 &&
+              (starts[i] - prev < 8 * longint'(INTERVAL - 1) || starts[i] - prev > 8 * longint'(INTERVAL + SLACK)))
+            tb_fail("ZQ interval", $sformatf("sc%0d rank %0d ZQCAL start %0d to %0d nCK after the previous", s, r,
+                                             8 * (INTERVAL - 1), 8 * (INTERVAL + SLACK)),
+                    $sformatf("%0d nCK", starts[i] - prev));
+          if (latches.size() > i && (latches[i] < starts[i] || (i + 1 < starts.size() && latches[i] > starts[i+1])))
+            tb_fail("ZQ latch", $sformatf("sc%0d rank %0d one ZQCAL latch between starts", s, r),
+                    $sformatf("start at nCK %0d, latch at nCK %0d", starts[i], latches[i]));
+          if (latches.size() <= i && i + 1 < starts.size())
+            tb_fail("ZQ latch", $sformatf("sc%0d rank %0d ZQCAL latch after the start at nCK %0d", s, r, starts[i]),
+                    "missing");
+          prev = starts[i];
+          periodic++;
+        end
+        $display("METRIC pwr_zq_interval sc%0d rank %0d periodic_starts %0d expected_at_least %0d", s, r, periodic,
+                 RUN / (INTERVAL + SLACK));
+        if (periodic < RUN / (INTERVAL + SLACK))
+          tb_fail("ZQ interval", $sformatf("at least %0d ZQCAL starts to sc%0d rank %0d in %0d cycles",
+                                           RUN / (INTERVAL + SLACK), s, r, RUN), $sformatf("%0d", periodic));
+      end
+    apb_drv.write_ok(ADDR_PWR_ZQ, 32'h0);
+  endtask
+
+  // reset while the rank is in a power state, with a write offered in the first cycle after it
+  task automatic reset_with_first_access(string label, bit [33:0] line);
+    tb_axi_txn w, r;
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      masters[p].enabled = 0;
+      masters[p].flush();
+    end
+    ref_model.clear();
+    locks.clear();
+    apb_drv.idle();
+    repeat (5) @(posedge clk);
+    w = line_txn(1'b1, line, '1, 8'h21);
+    masters[1].send(w);
+    @(negedge clk);
+    rst_n = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) masters[p].enabled = 1;
+    fw.bring_up();
+    refresh_check_on = 1'b1;
+    wait_done(w);
+    read_line(2, line, r);
+    $display("METRIC pwr_reset_in_states %s access done at cycle %0d", label, tb_cycle());
+  endtask
+
+  task automatic test_pwr_reset_in_states();
+    bit [31:0] v;
+    // The write offered in the first cycle after reset is mapped with the reset values of the address map,
+    // which place the row at bit 13 with one rank. Row 0 of rank 0 lies at the same coordinates in both maps.
+    bit [33:0] line = coord_line(1'b0, 1'b0, 3'd1, 2'd1, 18'd0, 7'd3);
+    longint t0, b_base, wr_base;
+
+    // power-down
+    bring_up();
+    apb_drv.write_ok(REG_PWR_PD, 32'd20);
+    t0 = tb_cycle();
+    while (u_sc0_pwr.state[0] != PWR_DOWN) begin
+      @(posedge clk);
+      if (tb_cycle() - t0 > 3000) tb_fail("power-down before reset", "sc0 rank 0 in power-down", "still active");
+    end
+    refresh_check_on = 1'b0;
+    reset_with_first_access("power-down", line);
+
+    // self-refresh
+    refresh_check_on = 1'b0;
+    apb_drv.write_ok(REG_CTRL, CTRL_START | CTRL_SR_REQ);
+    poll_reg("STATUS.SR_ACTIVE before reset", REG_STATUS, 32'h10, 32'h10, 20000, v);
+    reset_with_first_access("self-refresh", line);
+
+    // self-refresh entry with writes still draining
+    refresh_check_on = 1'b0;
+    b_base = sb[0].b_count + sb[1].b_count + sb[2].b_count + sb[3].b_count;
+    wr_base = cmd_total(CMD_WR);
+    for (int i = 0; i < 32; i++) begin
+      tb_axi_txn t;
+      write_line(i % 4, coord_line(1'(i), 1'(i / 2), 3'(i / 4), 2'd0, 18'(900 + i), 7'(i)), '1, t, 0);
+    end
+    while (sb[0].b_count + sb[1].b_count + sb[2].b_count + sb[3].b_count < b_base + 8) @(posedge clk);
+    apb_drv.write_ok(REG_CTRL, CTRL_START | CTRL_SR_REQ);
+    repeat (2) @(posedge clk);
+    $display("METRIC pwr_reset_in_states entry answered %0d issued %0d at reset",
+             sb[0].b_count + sb[1].b_count + sb[2].b_count + sb[3].b_count - b_base, cmd_total(CMD_WR) - wr_base);
+    reset_with_first_access("self-refresh entry", line);
+    reg_expect(REG_CTRL, 32'h1, 32'h7);
+  endtask
+
+  function automatic tb_ddr5_device pwr_model(bit sc);
+    return (sc == 1'b0) ? u_sc0_dram.device : u_sc1_dram.device;
+  endfunction
+
+  function automatic int unsigned refreshes_seen(bit sc, bit rank);
+    return (sc == 1'b0) ? u_sc0_pwr.refresh_count[rank] : u_sc1_pwr.refresh_count[rank];
+  endfunction
+
+  // refreshes postponed under load are sent during self-refresh entry, before SRE
+  task automatic test_pwr_sr_postponed();
+    localparam int OWED = 3;
+    longint credit_at_req[2][2];
+    int unsigned refresh_at_req[2][2];
+    int sre_at_req[2][2];
+    bit [31:0] v;
+    longint t0;
+
+    max_cycles = 200000;
+    cfg.timing.refi1 = 3000;
+    cfg.postpone_max = 8;
+    cfg.pullin_max = 1;
+    wide_raa();
+    bring_up();
+    refresh_check_on = 1'b0;
+    build_pool(2048, 1024);
+    set_outstanding(16, 16);
+    start_pool_traffic(20);
+
+    // saturating traffic keeps every rank busy, so refresh is postponed towards POSTPONE_MAX
+    t0 = tb_cycle();
+    while (pwr_model(1'b0).worst_credit(0, 8 * u_sc0_dram.cycle - 1) < OWED) begin
+      @(posedge clk);
+      if (tb_cycle() - t0 > 20000)
+        tb_fail("refresh postponed under load", $sformatf("sc0 rank 0 credit of %0d within 20000 cycles", OWED),
+                $sformatf("credit %0d", pwr_model(1'b0).worst_credit(0, 8 * u_sc0_dram.cycle - 1)));
+    end
+    for (int s = 0; s < 2; s++)
+      for (int r = 0; r < 2; r++) begin
+        credit_at_req[s][r] = pwr_model(1'(s)).worst_credit(r, 8 * ((s == 0) ? u_sc0_dram.cycle : u_sc1_dram.cycle) - 1);
+        refresh_at_req[s][r] = refreshes_seen(1'(s), 1'(r));
+        sre_at_req[s][r] = (s == 0) ? u_sc0_pwr.sre_ck[r].size() : u_sc1_pwr.sre_ck[r].size();
+      end
+    apb_drv.write_ok(REG_CTRL, CTRL_START | CTRL_SR_REQ);
+    ras_stop = 1;
+    poll_reg("PWR_STATUS every rank in self-refresh", ADDR_PWR_STATUS, 32'hAA, 32'hFF, 30000, v);
+
+    for (int s = 0; s < 2; s++)
+      for (int r = 0; r < 2; r++) begin
+        int unsigned before_sre[$];
+        longint at_sre[$];
+        int unsigned sent;
+        if (s == 0) before_sre = u_sc0_pwr.refresh_before_sre[r];
+        else before_sre = u_sc1_pwr.refresh_before_sre[r];
+        at_sre = pwr_model(1'(s)).sre_credit[r];
+        if (before_sre.size() <= sre_at_req[s][r] || at_sre.size() == 0)
+          tb_fail("self-refresh entry", $sformatf("SRE to sc%0d rank %0d after SR_REQ", s, r), "none");
+        sent = before_sre[sre_at_req[s][r]] - refresh_at_req[s][r];
+        $display("METRIC pwr_sr_postponed sc%0d rank %0d credit_at_req %0d refreshes_in_entry %0d credit_at_sre %0d", s,
+                 r, credit_at_req[s][r], sent, at_sre[$]);
+        if (longint'(sent) < credit_at_req[s][r])
+          tb_fail("refreshes owed at SR_REQ", $sformatf("at least %0d refreshes to sc%0d rank %0d before its SRE",
+                                                        credit_at_req[s][r], s, r), $sformatf("%0d", sent));
+        if (at_sre[$] > 0)
+          tb_fail("refresh credit at SRE", $sformatf("sc%0d rank %0d credit of zero or less", s, r),
+                  $sformatf("%0d", at_sre[$]));
+      end
+
+    // exit restarts the credit at zero, then traffic runs for several intervals under the usual limits
+    repeat (1000) @(posedge clk);
+    apb_drv.write_ok(REG_CTRL, CTRL_START);
+    poll_reg("STATUS.SR_ACTIVE clear", REG_STATUS, 32'h0, 32'h10, 5000, v);
+    wait_all_idle();
+    start_pool_traffic(20);
+    repeat (4000) @(posedge clk);
+    ras_stop = 1;
+    wait_all_idle();
+    for (int s = 0; s < 2; s++)
+      $display("METRIC pwr_sr_postponed sc%0d credit max %0d min %0d limit %0d -%0d", s, pwr_model(1'(s)).stat_max_credit,
+               pwr_model(1'(s)).stat_min_credit, cfg.postpone_max, cfg.pullin_max);
+  endtask
+
+  // one mailbox command, waited for through interrupt cause 6
+  task automatic mailbox(bit read, bit sc, bit rank, bit [7:0] addr, bit [7:0] data, output bit [7:0] value);
+    bit [31:0] v;
+    apb_drv.write_ok(REG_INT_STATUS, 32'h40);
+    apb_drv.write_ok(REG_MR_CMD, {1'b1, 12'd0, sc, rank, read, data, addr});
+    poll_reg("mailbox done, cause 6", REG_INT_STATUS, 32'h40, 32'h40, 5000, v);
+    apb_drv.read_ok(REG_MR_STATUS, v);
+    if (v[0]) tb_fail("MR_STATUS after cause 6", "BUSY clear", $sformatf("0x%08h", v));
+    value = v[15:8];
+  endtask
+
+  function automatic bit [7:0] mr_pattern(int s, int r, int addr);
+    return 8'(8'h5A ^ (s << 7) ^ (r << 6) ^ addr);
+  endfunction
+
+  // MRW and MRR to sc0 rank 1 while sc0 rank 0 and sc1 carry saturating traffic
+  task automatic test_pwr_mr_under_traffic();
+    localparam int WINDOW = 3000;
+    localparam int COMMANDS = 24;
+    bit [7:0] value;
+    bit [7:0] written[int];
+    bit [31:0] v;
+    real util_base[NUM_SC], util_mr[NUM_SC];
+    longint cas_base, cas_mr, t_base, t_mr, t0;
+    int mr_before;
+
+    wide_raa();
+    bring_up();
+    ras_pool.delete();
+    while (ras_pool.size() < 2048) begin
+      bit sc = 1'($urandom());
+      bit rank = (sc == 1'b0) ? 1'b0 : 1'($urandom());
+      bit [33:0] l = random_line(sc, rank, 1024);
+      if (locks.is_ready(l)) continue;
+      preload_line(l, random_line_data());
+      ras_pool.push_back(l);
+    end
+
+    // the power-up table, then values that differ by subchannel and rank, placed in the device models
+    foreach (cfg.mr_table[i]) begin
+      mailbox(1'b1, 1'b0, 1'b1, cfg.mr_table[i][7:0], 8'h00, value);
+      check_reg($sformatf("MRR of table register %0d on sc0 rank 1", cfg.mr_table[i][7:0]), 32'(value),
+                32'(cfg.mr_table[i][15:8]));
+    end
+    for (int a = 32; a < 40; a++)
+      for (int s = 0; s < 2; s++)
+        for (int r = 0; r < 2; r++) pwr_model(1'(s)).mode_reg[r][a] = mr_pattern(s, r, a);
+    apb_drv.write_ok(REG_INT_STATUS, 32'h3FF);
+
+    set_outstanding(16, 16);
+    start_pool_traffic(25);
+    repeat (2000) @(posedge clk);
+    cas_base = u_sc0_pwr.cas_count[0];
+    t_base = tb_cycle();
+    window_util(WINDOW, util_base);
+    cas_base = u_sc0_pwr.cas_count[0] - cas_base;
+    t_base = tb_cycle() - t_base;
+
+    // mailbox commands back to back, each read checked against the device model
+    mr_before = u_sc0_pwr.mr_ck.size();
+    cas_mr = u_sc0_pwr.cas_count[0];
+    t0 = tb_cycle();
+    u_sc0_mon.clear_counts();
+    u_sc1_mon.clear_counts();
+    window_on = 1'b1;
+    for (int n = 0; n < COMMANDS; n++) begin
+      int a = 32 + $urandom_range(7);
+      bit [7:0] d = 8'($urandom());
+      if (n % 3 == 0) begin
+        mailbox(1'b0, 1'b0, 1'b1, 8'(a), d, value);
+        if (pwr_model(1'b0).mode_reg[1][a] != d)
+          tb_fail("MRW through the mailbox", $sformatf("MR%0d of sc0 rank 1 = 0x%02h", a, d),
+                  $sformatf("0x%02h", pwr_model(1'b0).mode_reg[1][a]));
+        written[a] = d;
+      end else begin
+        bit [7:0] expected = written.exists(a) ? written[a] : mr_pattern(0, 1, a);
+        mailbox(1'b1, 1'b0, 1'b1, 8'(a), 8'h00, value);
+        if (value != expected)
+          tb_fail("MRR through the mailbox", $sformatf("MR%0d of sc0 rank 1 reads 0x%02h", a, expected),
+                  $sformatf("0x%02h", value));
+      end
+    end
+    window_on = 1'b0;
+    util_mr[0] = u_sc0_mon.utilization();
+    util_mr[1] = u_sc1_mon.utilization();
+    cas_mr = u_sc0_pwr.cas_count[0] - cas_mr;
+    t_mr = tb_cycle() - t0;
+    ras_stop = 1;
+    wait_all_idle();
+
+    $display("METRIC pwr_mr_under_traffic commands %0d cycles %0d sc0_rank0_cas_per_cycle base %0.3f mr %0.3f", COMMANDS,
+             t_mr, real'(cas_base) / real'(t_base), real'(cas_mr) / real'(t_mr));
+    $display("METRIC pwr_mr_under_traffic sc1_util base %0.3f mr %0.3f", util_base[1], util_mr[1]);
+
+    // every mailbox command reached sc0 rank 1 and nothing else
+    if (u_sc0_pwr.mr_ck.size() - mr_before != COMMANDS)
+      tb_fail("mailbox commands on the DFI", $sformatf("%0d MRW and MRR on sc0", COMMANDS),
+              $sformatf("%0d", u_sc0_pwr.mr_ck.size() - mr_before));
+    foreach (u_sc0_pwr.mr_rank[i])
+      if (u_sc0_pwr.mr_rank[i] != 1)
+        tb_fail("mailbox commands on the DFI", "MRW and MRR to rank 1 only", $sformatf("rank %0d", u_sc0_pwr.mr_rank[i]));
+    if (u_sc1_pwr.mr_ck.size() != 0)
+      tb_fail("mailbox commands on the DFI", "none on sc1", $sformatf("%0d", u_sc1_pwr.mr_ck.size()));
+
+    // traffic keeps flowing on the other rank and the other subchannel
+    if (real'(cas_mr) / real'(t_mr) < 0.5 * real'(cas_base) / real'(t_base))
+      tb_fail("sc0 rank 0 traffic during mailbox commands", "at least half of its CAS rate before them",
+              $sformatf("%0.3f against %0.3f per cycle", real'(cas_mr) / real'(t_mr), real'(cas_base) / real'(t_base)));
+    if (util_mr[1] < 0.8 * util_base[1])
+      tb_fail("sc1 utilization during mailbox commands", $sformatf("at least 0.8 of %0.3f", util_base[1]),
+              $sformatf("%0.3f", util_mr[1]));
+
+    // MRR data is not a line, so it raises no ECC event
+    reg_expect(REG_INT_STATUS, 32'h0, 32'h3);
+    apb_drv.read_ok(REG_ERR_FIRST_INFO, v);
+    check_reg("ERR_FIRST_INFO after mailbox reads", v, 32'h0, 32'h1);
+  endtask
