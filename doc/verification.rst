@@ -75,7 +75,9 @@ Device model rules
 
 Beyond the timing rules of :doc:`interface`, the device model keeps the refresh, RAA and row-activation state below and flags any breach as a violation.
 
-The refresh credit is kept per rank and bank index. It is the number of refresh intervals elapsed since the rank's ZQCAL latch, with time in self-refresh left out, minus the refreshes that counted for the index. The interval is tREFI1 in the 1x mode and tREFI2 in the 2x modes. A REFab counts for every bank index of its rank and a REFsb for its own index only, so in the REFab modes every index holds the rank's credit. The credit of every index must stay at or below POSTPONE_MAX, which is checked in every cycle with one controller cycle of slack, and at or above -PULLIN_MAX, which is checked at each refresh. Interface specification, Refresh, gives the rule for the 1x mode only. The model applies the same rule in the 2x REFsb mode until that section states its own, and the rule sits in one function of the model.
+The refresh credit is kept per rank and bank index. It is the number of refresh intervals elapsed since the rank's ZQCAL latch minus the refreshes that counted for the index. The interval is tREFI1 in the 1x mode and tREFI2 in the 2x modes. A REFab counts for every bank index of its rank and a REFsb for its own index only, so in the REFab modes every index holds the rank's credit. The credit of every index must stay at or below POSTPONE_MAX, which is checked in every cycle with one controller cycle of slack, and at or above -PULLIN_MAX, which is checked at each refresh. The rule sits in one function of the model.
+
+Self-refresh changes the credit as Interface specification, Power states, gives it. An SRE is sent only when the credit of every index of the rank is zero or less, so the model flags an SRE with a credit above zero (``sre_with_postponed``), counting interval boundaries up to the end of the previous controller cycle, the same slack as the upper bound. From the SRE to the SRX the credit is held at zero. At the SRX it restarts from zero, and the interval boundaries stay on the grid of the rank's ZQCAL latch, so the first one can come less than an interval later. The REFab that follows SRX does not count, and any other command to the rank between the SRX and that REFab is flagged (``srx_refresh``).
 
 Each REFab refreshes the next rows/8192 rows of every bank of the rank, in row order and wrapping, and each REFsb does the same for bank ba of every group, advancing that bank's own row pointer. The count is rows/8192 in every mode, as the Refresh section states it without naming a mode.
 
@@ -211,7 +213,7 @@ Read latency runs from the AR handshake to the first R beat. In qos_hi_latency t
 ECC, RAS and power tests
 ------------------------
 
-These tests live in ``tb_tests_ras.svh``. Faults are placed with the device model's ``inject_flip``, ``inject_stuck`` and ``fail_device``. ``fail_device_mid_burst`` makes a device return random nibbles from the fifth phase of the next read burst of its rank that the model has yet to return, so the first bad beat falls in the middle of a burst. Unless a test says otherwise, they use the default configuration above.
+The ECC and RAS tests live in ``tb_tests_ras.svh`` and the power tests in ``tb_tests_pwr.svh``. Faults are placed with the device model's ``inject_flip``, ``inject_stuck`` and ``fail_device``. ``fail_device_mid_burst`` makes a device return random nibbles from the fifth phase of the next read burst of its rank that the model has yet to return, so the first bad beat falls in the middle of a burst. Unless a test says otherwise, they use the default configuration above.
 
 .. list-table::
    :header-rows: 1
@@ -232,6 +234,12 @@ These tests live in ``tb_tests_ras.svh``. Faults are placed with the device mode
      - One rank of 8 Gb devices, the smallest configuration. A one-bit error is placed in every line of rows 0 and 1 of every bank. With no host traffic and SCRUB_INTERVAL 32, the number of distinct lines read on each subchannel in 8000 cycles must be 250 within 10%, because each scrub read covers the same line on both subchannels, no R beat may appear on any port, every line with an error that was read must be written and stored clean, no clean line may be written, and at least one seeded line must be read. SCRUB_STATUS.SWEEPS must read 0. Then host traffic runs beside the scrub for 6000 cycles.
    * - ras_writeback_poison
      - With WRITEBACK_EN clear a corrected read leaves the device untouched. With it set the line is rewritten clean, also for eight lines with one to four bad symbols over both subchannels and ranks. An uncorrectable line answers SLVERR with RUSER across two partial writes and four reads after each, until a full-line write repairs it.
+   * - ras_dead_plus_stuck
+     - AUTO_MARK with MARK_THRESHOLD 16 and MARK_ROWS 2, write-back on. One device of a random subchannel and rank fails, and 256 lines over 32 rows of that rank are read until the device is marked, with cause 2. A stuck bit of a second device of the rank is then placed in 32 of those lines over eight rows, each of them is read four times and every line once more. The second device must reach the marking condition (cause 3) with DEV_CNT of at least 32, the mark must stay on the dead device, no other rank may be marked, and every read must return the data written.
+   * - ras_poison_writeback
+     - WRITEBACK_EN set. A line with one bad symbol is read, and once its RD has been issued ten more symbols fail, so the write-back's own read finds the line uncorrectable. The demand read must answer OKAY, a WR to the line must follow within 5000 cycles with WB_DROPPED at zero, and a later read must answer SLVERR with RUSER, raise cause 7 and not cause 1, and log a poisoned line in ERR_LAST_INFO.
+   * - ras_scrub_load
+     - SCRUB_INTERVAL 64 beside saturating reads of four ports over 2048 lines outside row 0 of rank 0. The distinct lines of row 0 read in 12,000 cycles, which are the scrub reads, must be 187 within 10% on each subchannel. Then each of the 2048 lines gets one bad symbol and is read once, eight requests queued per port, with write-back on. Only those lines may be written, each line written must be stored clean, WB_DROPPED must be above zero with cause 4, and 3000 cycles after the last read the lines neither written back nor counted may not exceed WB_DROPPED.
    * - pwr_sr_writes_pending
      - 64 full-line writes over both subchannels and ranks. SR_REQ is set once half of them are answered, and the test requires that some answered writes have not yet been issued. STATUS.SR_ACTIVE must rise within 20,000 cycles with PWR_STATUS 0xAA, cause 8 and ``irq``, and every write answered before its rank's SRE must be in the device. After 2000 cycles in self-refresh SR_REQ is cleared, SR_ACTIVE must fall within 5000 cycles with cause 9, every rank must have had SRX, and every line reads back.
    * - pwr_sr_idle
@@ -242,8 +250,12 @@ These tests live in ``tb_tests_ras.svh``. Faults are placed with the device mode
      - ZQ_INTERVAL of 3000 cycles with traffic on both ranks for 13,500 cycles. Consecutive ZQCAL starts to a rank must be 2999 to 3300 cycles apart, each start is followed by one latch before the next start, and every rank gets at least four periodic starts.
    * - pwr_reset_in_states
      - Reset while subchannel 0 rank 0 is in power-down, while every rank is in self-refresh, and two cycles after SR_REQ with 32 writes still draining. Each time a full-line write is offered in the first cycle after reset, and it must complete and read back after power-up. CTRL must read START only afterwards.
+   * - pwr_sr_postponed
+     - tREFI1 of 3000 nCK, POSTPONE_MAX 8 and PULLIN_MAX 1. Saturating traffic over both subchannels and ranks runs until the device model shows a credit of at least 3 on subchannel 0 rank 0, and SR_REQ is then set. Every rank must reach self-refresh within 30,000 cycles, having received at least as many refreshes between SR_REQ and its SRE as its credit at SR_REQ, and with a credit of zero or less at the SRE. SR_REQ is cleared 1000 cycles later, and traffic runs for 4000 more cycles under the device model's limits.
+   * - pwr_mr_under_traffic
+     - Saturating traffic on subchannel 0 rank 0 and both ranks of subchannel 1. The power-up MR table is read back from subchannel 0 rank 1, then 24 mailbox commands (one MRW to two MRR) go to mode registers 32 to 39 of that rank, whose values in the device models differ by subchannel and rank. Each command must raise cause 6 with MR_STATUS.BUSY clear, each MRW must set the device model's register, and each MRR must return its value in MR_STATUS.DATA. Every MRW and MRR on the DFI must go to subchannel 0 rank 1, and none may raise an ECC event (causes 0 and 1, ERR_FIRST_INFO). Traffic keeps flowing: over the command sequence, subchannel 0 rank 0 keeps at least half of its CAS rate and subchannel 1 at least 0.8 of its utilization, each against 3000 cycles before the commands. The device model checks tMRD, tMRR and the read-data phases of the MRR bursts.
 
-Tests that drive saturating random rows (ecc_device_fail_midburst, ecc_device_fail_automark, ras_patrol_scrub, pwr_pd_bursty, pwr_zq_interval) program RAAIMT 80 and RAAMMT 480, the largest values JEDEC allows, so that their results do not depend on RFM. The device model checks RAA against those values as usual. The self-refresh tests turn the DFI monitor's refresh-credit check off, because it counts time in self-refresh as owed refresh. The device model's own refresh check, which excludes that time, stays on.
+Tests that drive saturating random rows (ecc_device_fail_midburst, ecc_device_fail_automark, ras_patrol_scrub, pwr_pd_bursty, pwr_zq_interval) program RAAIMT 80 and RAAMMT 480, the largest values JEDEC allows, so that their results do not depend on RFM. The device model checks RAA against those values as usual. The self-refresh tests turn the DFI monitor's refresh-credit check off, because it counts time in self-refresh as owed refresh. The device model's own refresh check, which follows the self-refresh rule above, stays on.
 
 The bounds used by these tests follow from the code, not from the design:
 
@@ -251,6 +263,9 @@ The bounds used by these tests follow from the code, not from the design:
 * Without a mark a bounded-distance decoder of eight symbols miscorrects only when the received word falls within eight symbols of another codeword. Those words make up sum(i = 0 to 8) C(80,i)·255^i/256^16 of all words, 1.5e-9. Sixteen symbol errors leave the syndrome close to uniform, so this is the bound on the miscorrected fraction, and in 1600 lines no miscorrection at all is allowed.
 * The first read after self-refresh exit may take tXS plus tRFC1, each rounded up to cycles, plus the median idle latency of a closed-bank read measured in the same test, plus 24 cycles for the exit decision and command placement. With the performance set that is 240 cycles plus the idle latency.
 * A periodic ZQCAL start may come up to 300 cycles late, which covers a REFab in progress (tRFC1 is 107 cycles) and the closing of open banks after their last access.
+* A corrected line's write-back is a write queue entry, which becomes urgent at ESC_AGE (256 cycles by default) and is then served ahead of class and row hits. Scrub and flood tests therefore allow at least twice that, plus the read that found the error, before they call a write-back missing.
+
+:doc:`interface` gives no figure for the traffic that mailbox commands may take from other ranks, so the margins of pwr_mr_under_traffic (half the CAS rate, 0.8 of the utilization) only show that traffic is not stalled.
 
 Some properties are not checked. Completion of a patrol-scrub sweep (SCRUB_STATUS.SWEEPS advancing) needs 2^28 scrub reads in the smallest configuration, which is far beyond the time of a test, so only its value before a sweep can finish is checked. A scrub read covers the same line on both subchannels, as :doc:`interface` (RAS) states, so ras_patrol_scrub counts the lines of each subchannel against the rate. The self-refresh tests expect every configured rank of both subchannels in self-refresh after CTRL.SR_REQ and poll PWR_STATUS for it, because STATUS.SR_ACTIVE reports any rank.
 
@@ -299,7 +314,7 @@ Every line of ``top_tests.txt`` was run once with the binary and flags of ``make
    * - Result
      - Tests
    * - pass
-     - smoke, rand_rw, narrow_wrap_fixed, partial_writes, decerr, ecc_correct, ecc_uncorr, reset_idle, reset_mid_traffic, reset_first_cycle, apb_regs, raw_during_drain, refresh_in_hit_streak, b2b_bank_hits, adaptive_hit_before_rda, waw_two_ports_drain, max_phy_rdlat (0.933 and 0.936), partial_write_then_read, perf_seq_read (0.935 on both subchannels), perf_rand_read (0.839 and 0.841), perf_seq_read_refsb (0.958 and 0.960), rh_four_port_hammer, rh_four_port_hammer_fast, rh_rfm_under_load, rh_billing_bystander, ref_never_late_refsb, ref_never_late_refab, ecc_device_fail_midburst, ecc_device_fail_automark, ecc_erasure_plus4, ecc_two_device_rate, ras_stuck_cell_no_mark, ras_writeback_poison, pwr_sr_writes_pending, pwr_pd_bursty, pwr_zq_interval
+     - smoke, rand_rw, narrow_wrap_fixed, partial_writes, decerr, ecc_correct, ecc_uncorr, reset_idle, reset_mid_traffic, reset_first_cycle, apb_regs, raw_during_drain, refresh_in_hit_streak, b2b_bank_hits, adaptive_hit_before_rda, waw_two_ports_drain, max_phy_rdlat (0.933 and 0.936), partial_write_then_read, perf_seq_read (0.935 on both subchannels), perf_rand_read (0.839 and 0.841), perf_seq_read_refsb (0.958 and 0.960), rh_four_port_hammer, rh_four_port_hammer_fast, rh_rfm_under_load, rh_billing_bystander, ref_never_late_refsb, ref_never_late_refab, ecc_device_fail_midburst, ecc_device_fail_automark, ecc_erasure_plus4, ecc_two_device_rate, ras_stuck_cell_no_mark, ras_writeback_poison, ras_dead_plus_stuck, ras_poison_writeback, ras_scrub_load (185 and 187 scrub reads against 187, 539 write-backs dropped and counted of 2048), pwr_sr_writes_pending, pwr_sr_idle, pwr_pd_bursty, pwr_zq_interval, pwr_reset_in_states, pwr_mr_under_traffic
    * - shares outside 5% of the configured share at weights 4:2:1:1
      - qos_share_read, qos_share_write, qos_share_mix, qos_idle_return
    * - RFM time billed to a streaming port, because an RFMab covers the whole rank
@@ -308,12 +323,10 @@ Every line of ``top_tests.txt`` was run once with the binary and flags of ``make
      - qos_hi_latency (p99 102 cycles against 81 in the REFsb mode, 105 cycles reported in the REFab mode, idle median 27)
    * - refresh postponed past POSTPONE_MAX in the REFsb mode with the stress set, flagged by the device model
      - ref_streak_refsb
-   * - scrubbed lines with a corrected error neither written back nor counted as dropped
+   * - scrubbed lines with a corrected error not written back 600 cycles after the scrub stopped, none counted as dropped (write-backs trail their scrub read by up to 1586 cycles)
      - ras_patrol_scrub
-   * - device model and specification disagree on the refresh credit across self-refresh
-     - pwr_sr_idle
-   * - wrong data after a reset in power-down, cause not found
-     - pwr_reset_in_states
+   * - SRE with refreshes still owed, flagged by the device model
+     - pwr_sr_postponed
 
 Coverage has not been collected yet. The reference model cannot represent two writes to one line in flight at once, so the generator never issues them, and cross-port write-after-write ordering is checked only for writes whose windows do not overlap.
 

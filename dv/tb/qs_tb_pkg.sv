@@ -1014,7 +1014,11 @@ package qs_tb_pkg;
           if (refresh_origin[r] != NEVER && !rank_self_refresh[r]) begin
             credit = worst_credit(r, 8 * (t / 8) - 1);
             sre_credit[r].push_back(credit);
-            if (check_refresh && credit > 0) flag("sre_with_postponed", c, t, rank_refab[r]);
+            if (check_refresh && credit > 0) begin
+              $display("sc%0d rank %0d SRE with credit %0d, %0d intervals since the ZQCAL latch at nCK %0d", sc_id, r,
+                       credit, intervals_at(r, 8 * (t / 8) - 1), refresh_origin[r]);
+              flag("sre_with_postponed", c, t, rank_refab[r]);
+            end
           end
           rank_self_refresh[r] = 1'b1;
           rank_sre[r] = self;

@@ -49,6 +49,7 @@ module tb_power_checker
   int unsigned rd_lines[line_key_t];
   int unsigned wr_lines[line_key_t];
   longint rd_first_ck[line_key_t];
+  longint wr_first_ck[line_key_t];
   longint rd_total;
 
   // open row per bank, for the line of each CAS
@@ -74,6 +75,7 @@ module tb_power_checker
     rd_lines.delete();
     wr_lines.delete();
     rd_first_ck.delete();
+    wr_first_ck.delete();
     rd_total = 0;
   endfunction
 
@@ -183,7 +185,10 @@ module tb_power_checker
           end
         end else begin
           if (wr_lines.exists(key)) wr_lines[key]++;
-          else wr_lines[key] = 1;
+          else begin
+            wr_lines[key] = 1;
+            wr_first_ck[key] = t;
+          end
         end
       end
       CMD_MRW, CMD_MRR: begin

@@ -430,10 +430,12 @@
     bit [31:0] v;
     real util_base[NUM_SC], util_mr[NUM_SC];
     longint cas_base, cas_mr, t_base, t_mr, t0;
-    int mr_before;
+    int mr_before, mr_first, mr_sc1;
 
     wide_raa();
     bring_up();
+    mr_first = u_sc0_pwr.mr_ck.size();
+    mr_sc1 = u_sc1_pwr.mr_ck.size();
     ras_pool.delete();
     while (ras_pool.size() < 2048) begin
       bit sc = 1'($urandom());
@@ -500,15 +502,16 @@
              t_mr, real'(cas_base) / real'(t_base), real'(cas_mr) / real'(t_mr));
     $display("METRIC pwr_mr_under_traffic sc1_util base %0.3f mr %0.3f", util_base[1], util_mr[1]);
 
-    // every mailbox command reached sc0 rank 1 and nothing else
+    // every mailbox command reached sc0 rank 1 and nothing else, after the MR table of power-up
     if (u_sc0_pwr.mr_ck.size() - mr_before != COMMANDS)
       tb_fail("mailbox commands on the DFI", $sformatf("%0d MRW and MRR on sc0", COMMANDS),
               $sformatf("%0d", u_sc0_pwr.mr_ck.size() - mr_before));
     foreach (u_sc0_pwr.mr_rank[i])
-      if (u_sc0_pwr.mr_rank[i] != 1)
-        tb_fail("mailbox commands on the DFI", "MRW and MRR to rank 1 only", $sformatf("rank %0d", u_sc0_pwr.mr_rank[i]));
-    if (u_sc1_pwr.mr_ck.size() != 0)
-      tb_fail("mailbox commands on the DFI", "none on sc1", $sformatf("%0d", u_sc1_pwr.mr_ck.size()));
+      if (i >= mr_first && u_sc0_pwr.mr_rank[i] != 1)
+        tb_fail("mailbox commands on the DFI", "MRW and MRR to rank 1 only",
+                $sformatf("rank %0d at nCK %0d", u_sc0_pwr.mr_rank[i], u_sc0_pwr.mr_ck[i]));
+    if (u_sc1_pwr.mr_ck.size() != mr_sc1)
+      tb_fail("mailbox commands on the DFI", "none on sc1", $sformatf("%0d", u_sc1_pwr.mr_ck.size() - mr_sc1));
 
     // traffic keeps flowing on the other rank and the other subchannel
     if (real'(cas_mr) / real'(t_mr) < 0.5 * real'(cas_base) / real'(t_base))

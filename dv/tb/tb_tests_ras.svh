@@ -426,7 +426,7 @@
     int scrubbed = 0, distinct = 0, rvalid_beats = 0;
     int per_sc[2];
     int not_written = 0;
-    longint stop_ck, oldest_unwritten = 0;
+    longint stop_ck, oldest_unwritten = 0, slowest_writeback = 0;
     int expected_reads = WINDOW / INTERVAL;
     bit [31:0] v;
     bit watch_r = 1;
@@ -522,6 +522,11 @@
           if (stop_ck - first_rd > oldest_unwritten) oldest_unwritten = stop_ck - first_rd;
           continue;
         end
+        begin
+          longint delay = ((s == 0) ? u_sc0_pwr.wr_first_ck[k] - u_sc0_pwr.rd_first_ck[k] :
+                                      u_sc1_pwr.wr_first_ck[k] - u_sc1_pwr.rd_first_ck[k]);
+          if (delay > slowest_writeback) slowest_writeback = delay;
+        end
         if (burst != '0)
           tb_fail("scrub write-back", $sformatf("sc%0d line key 0x%08h written back clean", s, k),
                   $sformatf("stored burst %0160h", burst));
@@ -530,7 +535,8 @@
     apb_drv.read_ok(REG_WB_DROPPED, v);
     $display("METRIC ras_patrol_scrub seeded_lines_scrubbed %0d not_written %0d wb_dropped %0d", scrubbed, not_written,
              v[15:0]);
-    $display("METRIC ras_patrol_scrub oldest_unwritten_read %0d cycles before the stop", oldest_unwritten / 8);
+    $display("METRIC ras_patrol_scrub oldest_unwritten_read %0d cycles before the stop, slowest write-back %0d cycles",
+             oldest_unwritten / 8, slowest_writeback / 8);
     if (not_written > int'(v[15:0]))
       tb_fail("scrub write-back", $sformatf("every scrubbed line with an error written back or counted in WB_DROPPED (%0d)",
                                             v[15:0]), $sformatf("%0d lines neither written nor counted", not_written));
