@@ -239,7 +239,7 @@ The ECC and RAS tests live in ``tb_tests_ras.svh`` and the power tests in ``tb_t
    * - ras_poison_writeback
      - WRITEBACK_EN set. A line with one bad symbol is read, and once its RD has been issued ten more symbols fail, so the write-back's own read finds the line uncorrectable. The demand read must answer OKAY, a WR to the line must follow within 5000 cycles with WB_DROPPED at zero, and a later read must answer SLVERR with RUSER, raise cause 7 and not cause 1, and log a poisoned line in ERR_LAST_INFO.
    * - ras_scrub_load
-     - SCRUB_INTERVAL 64 beside saturating reads of four ports over 2048 lines outside row 0 of rank 0. The distinct lines of row 0 read in 12,000 cycles, which are the scrub reads, must be 187 within 10% on each subchannel. Then each of the 2048 lines gets one bad symbol and is read once, eight requests queued per port, with write-back on. Only those lines may be written, each line written must be stored clean, WB_DROPPED must be above zero with cause 4, and 3000 cycles after the last read the lines neither written back nor counted may not exceed WB_DROPPED.
+     - SCRUB_INTERVAL 64 beside saturating reads of four ports over 2048 lines outside row 0 of rank 0. The distinct lines of row 0 read in 12,000 cycles, which are the scrub reads, must be 187 within 10% on each subchannel. Then each of the 2048 lines gets one bad symbol and is read once, eight requests queued per port, with write-back on. Only those lines may be written, each line written must be stored clean, and 3000 cycles after the last read the lines neither written back nor counted may not exceed WB_DROPPED. The specification does not promise that a flood drops requests, but without a drop the count is not exercised, so WB_DROPPED must be above zero, with cause 4, or the test fails as not having reached its case.
    * - pwr_sr_writes_pending
      - 64 full-line writes over both subchannels and ranks. SR_REQ is set once half of them are answered, and the test requires that some answered writes have not yet been issued. STATUS.SR_ACTIVE must rise within 20,000 cycles with PWR_STATUS 0xAA, cause 8 and ``irq``, and every write answered before its rank's SRE must be in the device. After 2000 cycles in self-refresh SR_REQ is cleared, SR_ACTIVE must fall within 5000 cycles with cause 9, every rank must have had SRX, and every line reads back.
    * - pwr_sr_idle

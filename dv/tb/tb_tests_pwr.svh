@@ -286,7 +286,7 @@
 
   task automatic test_pwr_reset_in_states();
     bit [31:0] v;
-    // The write offered in the first cycle after reset is mapped with the reset values of the address map,
+    // the write offered in the first cycle after reset is mapped with the reset values of the address map,
     // which place the row at bit 13 with one rank. Row 0 of rank 0 lies at the same coordinates in both maps.
     bit [33:0] line = coord_line(1'b0, 1'b0, 3'd1, 2'd1, 18'd0, 7'd3);
     longint t0, b_base, wr_base;
