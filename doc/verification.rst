@@ -330,7 +330,7 @@ Every line of ``top_tests.txt`` was run once with the binary and flags of ``make
 
 Coverage has not been collected yet. The reference model cannot represent two writes to one line in flight at once, so the generator never issues them, and cross-port write-after-write ordering is checked only for writes whose windows do not overlap.
 
-The limits of the checks that pass or are reached on this design were tightened once in a scratch copy to confirm that they fire: POSTPONE_MAX and PULLIN_MAX of the device model (ref_never_late_refab), the 90% isolation floor (qos_hammer_isolation), the refresh count in the streak (ref_streak_refsb), the ACT_BILL sum (rh_billing_bystander), the miscorrection bound, the RUSER watch, DEV_CNT, the no-mark check and the write-back-disabled check, and every illegal command sequence of the power checker. The self-refresh rules of the device model were driven once by a scratch command sequence outside the testbench, which showed each of them firing: an SRE with a credit of one (``sre_with_postponed``), a PREab between SRX and its REFab (``srx_refresh``), a second pulled-in refresh after the uncounted REFab (``refresh_pullin``) and five intervals without refresh after an exit (``refresh_postpone``), while an SRE at credit zero, five intervals in self-refresh and the REFab after SRX raised nothing.
+The limits of the checks that pass or are reached on this design were tightened once in a scratch copy to confirm that they fire: POSTPONE_MAX and PULLIN_MAX of the device model (ref_never_late_refab), the 90% isolation floor (qos_hammer_isolation), the refresh count in the streak (ref_streak_refsb), the ACT_BILL sum (rh_billing_bystander), the miscorrection bound, the RUSER watch, DEV_CNT, the no-mark check and the write-back-disabled check, and every illegal command sequence of the power checker. The self-refresh rules of the device model were driven once by a scratch command sequence outside the testbench, which showed each of them firing: an SRE with a credit of one (``sre_with_postponed``), a PREab between SRX and its REFab (``srx_refresh``), a second pulled-in refresh after the uncounted REFab (``refresh_pullin``) and more than POSTPONE_MAX intervals without refresh after an exit (``refresh_postpone``), while an SRE at credit zero, five intervals in self-refresh and the REFab after SRX raised nothing.
 
 Planned cases
 -------------
