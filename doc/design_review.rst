@@ -96,7 +96,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A tenant forces unbilled bus turnarounds with partial writes followed by reads of the same lines.
      - medium
      - The turnaround cycles lost to a write issued outside a drain are billed to the port of the read that waits on it, found by line address.
-     - the scheduler unit test of the turnaround bill. No top-level test yet.
+     - the scheduler unit test of the turnaround bill, and top test qos_turnaround, which judges the other ports' shares (no register shows the bill itself)
    * - R6
      - Resetting the RAA counter to zero on each RFM lets the DRAM's count run past RAAMMT when RFMs are delayed.
      - high

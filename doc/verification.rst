@@ -159,13 +159,19 @@ Tests
    * - perf_seq_read_refsb
      - perf_seq_read in the 2x REFsb mode, with the same 90% target
    * - qos_share_read, qos_share_write, qos_share_mix
-     - weights 4:2:1:1, four ports saturating with 1 KB bursts of reads, of writes, or of both at random, each port over its own lines. Every port's share is judged.
+     - weights 4:2:1:1, four ports saturating with 1 KB bursts of reads, of writes, or of both at random, each port over its own lines. Every port's share is judged over the window, and the shares of each quarter are reported.
    * - qos_idle_return
-     - weights 4:2:1:1, port 0 idle for 40,000 cycles while the others saturate, then saturating as well. The shares of ports 1 to 3 are judged over the last 12,000 idle cycles, and all four shares over the 12,000 cycles that start at the return.
+     - weights 4:2:1:1, port 3 idle for 40,000 cycles while the others saturate with reads, then saturating as well. The shares of ports 0 to 2 are judged over the last 12,000 idle cycles. From the return, the share of port 3 is judged in each quarter of the next 12,000 cycles, and all four shares over the whole.
    * - qos_hammer_isolation
-     - weights 4:2:1:1 and mixed 1 KB bursts on every port. Port 3 then reads one line of each of eight rows of one bank in turn, so every read is a row miss. Ports 0 to 2 must keep at least 90% of the bursts they received in the same run while port 3 streamed, and RFMs must issue. RH_RAA_DEC is 16. RFM_BILL and ACT_BILL are reported for the hammering window, and the hammerer's RFM_BILL must grow.
+     - weights 4:2:1:1 and mixed 1 KB bursts on every port. Port 3 then reads one line of each of eight rows of one bank in turn, so every read is a row miss. Ports 0 to 2 must keep at least 90% of the bursts they received in the same run while port 3 streamed, and RFMs must issue. RH_RAA_DEC is 16. RFM_BILL and ACT_BILL are reported from the start of the hammering until the ranks are idle, and RFM_BILL_3 and the sum of the RFM_BILL registers must match the billing model below.
    * - qos_hi_latency
      - port 0 in the high class makes random single-line reads, at most four outstanding, while ports 1 to 3 idle and then saturate with mixed bursts. In the 2x REFsb mode the 99th percentile under load must be at most three times the idle median. The same run in the 1x REFab mode is reported only.
+   * - qos_turnaround
+     - weights 4:2:1:1. Port 3 loops on eight lines at once, each a one-byte write followed by a read of the same line, while ports 0 to 2 saturate with reads. The shares of ports 0 to 2 among themselves (4:2:1) are judged, and port 3 must complete at least one loop and cause at least one write-to-read switch of the data bus per 1,000 cycles.
+   * - qos_reserves
+     - port 0, class high at weight 4, floods both queues of both subchannels with 1 KB reads and writes that miss the row. Ports 1 to 3, class normal at weight 1, each write a line and then read one, with short gaps, for 16,000 cycles. Every probe write must reach its B within the bound below.
+   * - qos_runtime_change
+     - weights 4:2:1:1 with four ports saturating with reads, swapped to 1:2:1:4 by two APB writes without a quiesce. After the settling time below, every share is judged against the new weights over 12,000 cycles.
    * - rh_four_port_hammer
      - four ports read two rows each, all in one bank, with ROW_THRESHOLD 64, ROW_REQ_LEVEL 48, RAAIMT 900 and RAAMMT 1000, for 30,000 cycles. The device model's row and RAA checks must hold, the bank must take at least eight times ROW_THRESHOLD + 1 ACTs, and RFMs must issue.
    * - rh_four_port_hammer_fast
@@ -196,15 +202,27 @@ Quality of service measurements
 
 The QoS, row-hammer and refresh tests run with refresh on, two ranks of 16 Gb and the performance timing set unless the table above says otherwise.
 
-A port's delivered bandwidth is the number of data bursts it receives at its AXI port in the window. A read line counts at its first R beat and a written line at the B response of its burst. A port's measured share is its count divided by the sum of the counts of the ports judged, and its configured share is its weight divided by the sum of their weights. A share passes when the measured share m and the configured share s satisfy \|m - s\| <= 0.05 s, so a configured share of 0.125 must measure between 0.11875 and 0.13125. The windows are 12,000 cycles after 3,000 cycles of warm-up, which at full load is about 20,000 bursts, so the smallest share is judged on about 2,500 bursts. The measured shares and the utilization of the window are printed as METRIC lines.
+A port's delivered bandwidth is the number of data bursts that the DRAM transfers for it in the window. The testbench counts them on the DFI: each RD and WR is mapped to its line through the row of the last ACT to its bank and the address map, and each line belongs to one port. Every burst of a window must map to a line of a port. The lines answered at the AXI ports (a read at its first R beat, a write at the B of its burst) are reported beside the count. They are not judged, because B is sent once a line is queued, so the write queue occupancy at the two edges of a window would enter the share.
 
-Interface specification, Quality of service, does not yet say how bandwidth that the DRAM loses to a hammering port's RFMs is shared among the other ports. qos_hammer_isolation therefore judges each other port against the bursts it received in an 8,000-cycle window of the same run, before the hammering began, in which port 3 streamed at the same weight. The hammering window is also 8,000 cycles, after 3,000 cycles of warm-up.
+A port's measured share is its count divided by the sum of the counts of the ports measured together, and its configured share is its weight divided by the sum of their weights. A share passes when the measured share m and the configured share s satisfy \|m - s\| <= 0.05 s, so a configured share of 0.125 must measure between 0.11875 and 0.13125. The windows are 12,000 cycles after 3,000 cycles of warm-up, which at full load is about 20,000 bursts, so the smallest share is judged on about 2,500 bursts. Each window is also reported in four parts of 3,000 cycles. A port whose share is measured must saturate: its master holds ARVALID, AWVALID or WVALID high in at least 98% of the cycles of the window, so that no share is set by the testbench running out of requests. The masters allow 16 bursts of each direction outstanding, more than the reorder buffer and the write buffer of a port can hold.
 
-Read latency runs from the AR handshake to the first R beat. In qos_hi_latency the idle median comes from 300 reads and the 99th percentile under load from 800 reads, after 2,000 cycles of warm-up. The REFab figures come from 200 and 400 reads.
+An idle port that wrongly earned tokens would reach the upper level bound of 32767 within 32767 / (w C) cycles, about 18,000 cycles for weight 1 at two bursts per cycle. qos_idle_return therefore idles port 3 for 40,000 cycles, which shows the largest hoard that the levels can hold.
+
+Interface specification, Quality of service, does not say how bandwidth that the DRAM loses to a hammering port's RFMs is shared among the other ports. qos_hammer_isolation therefore judges each other port against the bursts it received in an 8,000-cycle window of the same run, before the hammering began, in which port 3 streamed at the same weight. The hammering window is also 8,000 cycles, after 3,000 cycles of warm-up.
+
+The billing model of qos_hammer_isolation follows the DFI. It keeps the RAA count of every bank and, for every bank and port, the ACTs since the last RFM that covered the bank. An ACT is certain for a port when its row holds lines of that port only, and possible for each port with lines in the row otherwise. At each RFM the triggering banks are the covered banks at RAAMMT or, when there are none, the covered banks at or above RAAIMT. The RFM is billed to port 3 for certain when the certain count of port 3 over the triggering banks exceeds the largest possible count of every other port, because a tie goes to the lower port. The expected growth of RFM_BILL_3 is the billed time (tRFMab rounded up to cycles, 107 with the performance set) for every such RFM, plus at most that for every RFM the model cannot decide, and an RFM within eight cycles of a register read may fall on either side. Row-tracker requests are not modelled. An estimate never exceeds the ACTs to its bank since the bank's last RFM, and with RAAMMT 96 the hammered bank reaches RAAMMT after about 150 ACTs in this test, far below ROW_REQ_LEVEL (768), so every RFM is triggered by an RAA count. An RFM that finds no covered bank at RAAIMT or above is counted as undecided.
+
+In qos_turnaround the cost of a forced turnaround is billed to the share bucket of port 3, but no register shows a share level or the turnaround cycles billed, so the billing itself is not checked at the top level.
+
+The bound of qos_reserves follows from Interface specification, Quality of service. A probe port holds none of its reserved entries, and the flooding port can take no reserved entry of another source, so the queue of a probe request is never at its depth and the probe is eligible in every cycle. The flood can hold a higher tier, but a probe that waits SCHED1.ESC_AGE cycles is escalated into the top tier, where the requesters take turns and an eligible one is admitted within ten cycles. B is sent once the line is queued, so under the flood a probe write's time from AWVALID to B may exceed the largest time measured with the controller idle (eight writes per probe port) by at most ESC_AGE + 10 cycles, 266 cycles more at the reset ESC_AGE. The specification bounds admission but not the order in which the scheduler serves urgent entries, so a probe read's time to its first R beat is reported and not judged.
+
+The specification gives no time within which shares follow a weight change, so qos_runtime_change uses this bound. The swap keeps W at 8, so a stored level keeps its scale. Right after the change, ports 0 and 3 still receive their old rates, so the level of port 0 falls and that of port 3 rises by 3R per cycle, where R is the service cost per cycle, which is at least the number of bursts per cycle measured over 6,000 cycles before the change. A level lies between -32768 and 32767, so after 32768 / (3R) cycles both levels have crossed every value at which the old order held. The test waits that time, rounded up to whole thousands (7,000 cycles at 1.8 bursts per cycle) and reported in four parts, then judges the new shares over 12,000 cycles.
+
+Read latency runs from the first cycle in which the master holds ARVALID to the first R beat, so a wait at AR counts. The latency from the AR handshake is reported beside it. In qos_hi_latency the idle median comes from 300 reads and the 99th percentile under load from 800 reads, after 2,000 cycles of warm-up, and ports 1 to 3 must saturate while the loaded reads are sampled. The REFab figures come from 200 and 400 reads.
 
 .. code-block:: text
 
-   METRIC share_<test> p<port> <measured share> share <configured share> bursts <count>
+   METRIC share_<test> p<port> <measured share> share <configured share> bursts <count> axi <share at the port> offered <fraction>
    METRIC hammer_isolation p<port> kept <ratio> bursts <count> reference <count> target 0.90
    METRIC lat_hi_refsb p99 <cycles> idle <cycles> ratio <ratio> target 3.00
 
@@ -318,10 +336,3 @@ Every line of ``top_tests.txt`` was run once with the binary and flags of ``make
 Coverage has not been collected yet. The reference model cannot represent two writes to one line in flight at once, so the generator never issues them, and cross-port write-after-write ordering is checked only for writes whose windows do not overlap.
 
 The limits of the checks that pass or are reached on this design were tightened once in a scratch copy to confirm that they fire: POSTPONE_MAX and PULLIN_MAX of the device model (ref_never_late_refab), the 90% isolation floor (qos_hammer_isolation), the refresh count in the streak (ref_streak_refsb), the ACT_BILL sum (rh_billing_bystander), the miscorrection bound, the RUSER watch, DEV_CNT, the no-mark check and the write-back-disabled check, and every illegal command sequence of the power checker.
-
-Planned cases
--------------
-
-This case comes from a review of the plan and has no top-level test yet:
-
-* a port that writes one byte of a line and reads it back in a loop is billed for the turnarounds it forces, and the other ports keep their shares.

@@ -493,6 +493,7 @@ package tb_env_pkg;
     tb_line_acc lines[$];
     tb_line_rec recs[$];
     bit [1:0]   exp_bresp;
+    longint     t_valid;
     longint     t_addr;
     longint     t_resp;
     int         beats_done;
@@ -1058,6 +1059,7 @@ package tb_env_pkg;
         end
         if (enabled && aw_cur == null && aw_q.size() > 0 && wr_out < max_wr_out) begin
           aw_cur = aw_q.pop_front();
+          aw_cur.t_valid = tb_cycle();
           vif.awvalid <= 1'b1;
           vif.awid <= aw_cur.id;
           vif.awaddr <= aw_cur.addr;
@@ -1118,6 +1120,7 @@ package tb_env_pkg;
         end
         if (enabled && ar_cur == null && ar_q.size() > 0 && rd_out < max_rd_out) begin
           ar_cur = ar_q.pop_front();
+          ar_cur.t_valid = tb_cycle();
           vif.arvalid <= 1'b1;
           vif.arid <= ar_cur.id;
           vif.araddr <= ar_cur.addr;

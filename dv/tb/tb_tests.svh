@@ -998,6 +998,7 @@
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_base[p] = stream_base(p);
       preload_region(port_base[p], STREAM_LINES);
+      for (int i = 0; i < STREAM_LINES; i++) own_line(p, port_base[p] + 34'(i));
     end
   endfunction
 
@@ -1008,6 +1009,7 @@
     for (int k = 0; k < rows; k++) begin
       bit [33:0] l = coord_line(sc, rank, bg, ba, 18'(first_row + k * row_step), 7'(k % 128));
       preload_line(l, random_line_data());
+      own_line(port, l);
       port_list[port].push_back(l);
     end
   endfunction
@@ -1067,41 +1069,67 @@
     return sb[port].rd_lines + sb[port].wr_lines;
   endfunction
 
-  // data bursts delivered at each AXI port over a window, reads at their first R beat and writes at B
+  // bursts that the dram transferred for each port over a window, from the dfi census; the lines answered at the
+  // AXI ports (reads at the first R beat, writes at B) are kept beside them for the report
+  longint axi_count[NUM_PORTS];
+  real offered_fraction[NUM_PORTS];
+
   task automatic count_window(int cycles, output longint count[NUM_PORTS]);
-    longint start[NUM_PORTS];
+    longint axi_start[NUM_PORTS];
+    longint dram_start[NUM_PORTS];
+    longint foreign_start;
+    start_service_watch();
     u_sc0_mon.clear_counts();
     u_sc1_mon.clear_counts();
-    for (int p = 0; p < NUM_PORTS; p++) start[p] = port_lines(p);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      axi_start[p] = port_lines(p);
+      dram_start[p] = service_count[p];
+      offered_cycles[p] = 0;
+    end
+    foreign_start = service_foreign;
+    offered_window = 0;
     window_on = 1'b1;
     repeat (cycles) @(posedge clk);
     window_on = 1'b0;
-    for (int p = 0; p < NUM_PORTS; p++) count[p] = port_lines(p) - start[p];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      count[p] = service_count[p] - dram_start[p];
+      axi_count[p] = port_lines(p) - axi_start[p];
+      offered_fraction[p] = (offered_window == 0) ? 0.0 : real'(offered_cycles[p]) / real'(offered_window);
+    end
+    window_foreign = service_foreign - foreign_start;
   endtask
 
-  // a port's share of the bursts delivered to the judged ports must lie within 5% of its weight's share
+  // the measured share of a port in among is its count over the sum of their counts; ports in judged must lie
+  // within 5% of their configured share, and every port in among must have offered requests all window long
   function automatic void judge_shares(string metric, longint count[NUM_PORTS], int weight[NUM_PORTS],
-                                       bit [NUM_PORTS-1:0] judged, bit report_only = 1'b0);
+                                       bit [NUM_PORTS-1:0] among, bit [NUM_PORTS-1:0] judged);
     longint total = 0;
+    longint axi_total = 0;
     int weight_sum = 0;
     $display("METRIC %s utilization sc0 %0.3f sc1 %0.3f", metric, u_sc0_mon.utilization(), u_sc1_mon.utilization());
     for (int p = 0; p < NUM_PORTS; p++)
-      if (judged[p]) begin
+      if (among[p]) begin
         total += count[p];
+        axi_total += axi_count[p];
         weight_sum += weight[p];
       end
     for (int p = 0; p < NUM_PORTS; p++) begin
       real measured;
       real share;
-      if (!judged[p]) continue;
+      real axi_share;
+      if (!among[p]) continue;
       measured = (total == 0) ? 0.0 : real'(count[p]) / real'(total);
+      axi_share = (axi_total == 0) ? 0.0 : real'(axi_count[p]) / real'(axi_total);
       share = real'(weight[p]) / real'(weight_sum);
-      $display("METRIC %s p%0d %0.4f share %0.4f bursts %0d", metric, p, measured, share, count[p]);
-      if (!report_only && (measured - share > 0.05 * share || share - measured > 0.05 * share))
+      $display("METRIC %s p%0d %0.4f share %0.4f bursts %0d axi %0.4f offered %0.3f", metric, p, measured, share,
+               count[p], axi_share, offered_fraction[p]);
+      if (judged[p] && (measured - share > 0.05 * share || share - measured > 0.05 * share))
         note_fail($sformatf("%s p%0d", metric, p), $sformatf("share %0.4f within 5%% (%0.4f to %0.4f)", share,
                                                              0.95 * share, 1.05 * share),
                   $sformatf("%0.4f (%0d of %0d bursts)", measured, count[p], total));
     end
+    check_saturated(metric, among);
+    check_census(metric);
   endfunction
 
   // a register that is not there yet is noted after the test's own checks, not at the read
@@ -1122,12 +1150,57 @@
 
   localparam int SHARE_WARM = 3000;
   localparam int SHARE_WINDOW = 12000;
+  localparam int SHARE_PARTS = 4;
+
+  // the window in four parts, each reported, the whole judged
+  task automatic share_window(string metric, int weight[NUM_PORTS], bit [NUM_PORTS-1:0] among,
+                              bit [NUM_PORTS-1:0] judged_whole, bit [NUM_PORTS-1:0] judged_part,
+                              output longint total[NUM_PORTS]);
+    longint part[NUM_PORTS];
+    longint axi_total[NUM_PORTS];
+    real offered_min[NUM_PORTS];
+    real util[NUM_SC];
+    longint busy[NUM_SC];
+    longint phases[NUM_SC];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      total[p] = 0;
+      axi_total[p] = 0;
+      offered_min[p] = 1.0;
+    end
+    for (int s = 0; s < NUM_SC; s++) begin
+      busy[s] = 0;
+      phases[s] = 0;
+    end
+    for (int k = 0; k < SHARE_PARTS; k++) begin
+      count_window(SHARE_WINDOW / SHARE_PARTS, part);
+      judge_shares($sformatf("%s_part%0d", metric, k), part, weight, among, judged_part);
+      busy[0] += u_sc0_mon.busy_phases;
+      phases[0] += u_sc0_mon.window_phases;
+      busy[1] += u_sc1_mon.busy_phases;
+      phases[1] += u_sc1_mon.window_phases;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        total[p] += part[p];
+        axi_total[p] += axi_count[p];
+        if (offered_fraction[p] < offered_min[p]) offered_min[p] = offered_fraction[p];
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      axi_count[p] = axi_total[p];
+      offered_fraction[p] = offered_min[p];
+    end
+    u_sc0_mon.busy_phases = busy[0];
+    u_sc0_mon.window_phases = phases[0];
+    u_sc1_mon.busy_phases = busy[1];
+    u_sc1_mon.window_phases = phases[1];
+    judge_shares(metric, total, weight, among, judged_whole);
+  endtask
 
   task automatic share_test(string metric, port_mode_e mode);
     int weight[NUM_PORTS] = '{4, 2, 1, 1};
     longint count[NUM_PORTS];
     set_weights(weight);
     bring_up();
+    start_service_watch();
     preload_streams();
     set_outstanding(16, 16);
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1136,9 +1209,8 @@
     end
     start_drivers();
     repeat (SHARE_WARM) @(posedge clk);
-    count_window(SHARE_WINDOW, count);
+    share_window(metric, weight, 4'hF, 4'hF, 4'h0, count);
     stop_drivers();
-    judge_shares(metric, count, weight, 4'hF);
     end_checks();
   endtask
 
@@ -1154,40 +1226,34 @@
     share_test("share_mix", PM_MIX);
   endtask
 
-  // port 0 (weight 4) idles while the others saturate, then saturates too
+  // Port 3 (weight 1) idles while the others saturate, then saturates too. A port that wrongly earned while idle
+  // would reach the upper level bound of 32767 within 32767 / (w * C) cycles, about 18,000 at weight 1 and two
+  // bursts per cycle, so an idle stretch of 40,000 cycles shows the largest hoard the levels can hold.
   localparam int IDLE_CYCLES = 40000;
 
   task automatic test_qos_idle_return();
     int weight[NUM_PORTS] = '{4, 2, 1, 1};
     longint idle_count[NUM_PORTS];
-    longint early[NUM_PORTS];
-    longint late[NUM_PORTS];
     longint total[NUM_PORTS];
     max_cycles = 200000;
     set_weights(weight);
     bring_up();
+    start_service_watch();
     preload_streams();
     set_outstanding(16, 16);
-    port_mode[0] = PM_IDLE;
-    for (int p = 1; p < NUM_PORTS; p++) port_mode[p] = PM_READ;
+    for (int p = 0; p < 3; p++) port_mode[p] = PM_READ;
+    port_mode[3] = PM_IDLE;
     for (int p = 0; p < NUM_PORTS; p++) port_depth[p] = 4;
     start_drivers();
     repeat (IDLE_CYCLES - SHARE_WINDOW) @(posedge clk);
     count_window(SHARE_WINDOW, idle_count);
-    judge_shares("share_idle_before", idle_count, weight, 4'hE);
+    judge_shares("share_idle_before", idle_count, weight, 4'h7, 4'h7);
 
-    port_mode[0] = PM_READ;
+    // from its return the port's share is judged in every part of the window, and all shares over the whole
+    port_mode[3] = PM_READ;
     u_cov.hit(u_cov.SCN_PORT_IDLE_RETURN);
-    count_window(SHARE_WINDOW / 4, early);
-    count_window(SHARE_WINDOW - SHARE_WINDOW / 4, late);
+    share_window("share_idle_return", weight, 4'hF, 4'hF, 4'h8, total);
     stop_drivers();
-    for (int p = 0; p < NUM_PORTS; p++) total[p] = early[p] + late[p];
-    begin
-      longint sum = early[0] + early[1] + early[2] + early[3];
-      $display("METRIC share_idle_return_first_%0d p0 %0.4f share 0.5000 bursts %0d", SHARE_WINDOW / 4,
-               (sum == 0) ? 0.0 : real'(early[0]) / real'(sum), early[0]);
-    end
-    judge_shares("share_idle_return", total, weight, 4'hF);
     end_checks();
   endtask
 
@@ -1202,12 +1268,14 @@
     bit [31:0] act_before[NUM_PORTS], act_after[NUM_PORTS];
     bit ok_before, ok_after;
     longint rfm_cmds;
+    longint t_before, t_after;
 
     // a hammer slowed by the others' row hits still outruns a refresh decrement of 16
     cfg.raa_ref_dec = 10'd16;
     set_weights(weight);
     start_watch();
     bring_up();
+    start_service_watch();
     preload_streams();
     row_list(3, 1'b0, 1'b0, 3'd0, 2'd0, 300, 8, 1);
     set_outstanding(16, 16);
@@ -1218,19 +1286,26 @@
     start_drivers();
     repeat (SHARE_WARM) @(posedge clk);
     count_window(HAMMER_WINDOW, base);
-    judge_shares("share_hammer_reference", base, weight, 4'hF, 1'b1);
+    judge_shares("share_hammer_reference", base, weight, 4'hF, 4'h0);
 
+    t_before = tb_cycle();
+    read_bills(rfm_before, act_before, ok_before);
     port_mode[3] = PM_LIST;
     port_depth[3] = 2;
     masters[3].max_rd_out = 4;
     repeat (SHARE_WARM) @(posedge clk);
-    read_bills(rfm_before, act_before, ok_before);
     rfm_cmds = watch_total(CMD_RFMAB) + watch_total(CMD_RFMSB);
     count_window(HAMMER_WINDOW, hammer);
     rfm_cmds = watch_total(CMD_RFMAB) + watch_total(CMD_RFMSB) - rfm_cmds;
-    read_bills(rfm_after, act_after, ok_after);
+    check_saturated("hammer_isolation", 4'h7);
+    check_census("hammer_isolation");
     u_cov.hit(u_cov.SCN_HAMMER_UNDER_LOAD);
     stop_drivers();
+
+    // RFMs that the rank asks for once it is idle are billed as well, so the bills are read after they settle
+    repeat (400) @(posedge clk);
+    t_after = tb_cycle();
+    read_bills(rfm_after, act_after, ok_after);
 
     $display("METRIC hammer_isolation utilization sc0 %0.3f sc1 %0.3f", u_sc0_mon.utilization(),
              u_sc1_mon.utilization());
@@ -1246,8 +1321,9 @@
     end
     if (ok_before && ok_after) begin
       for (int p = 0; p < NUM_PORTS; p++)
-        $display("METRIC hammer_isolation p%0d rfm_bill %0d act_bill %0d cycles over the window", p,
+        $display("METRIC hammer_isolation p%0d rfm_bill %0d act_bill %0d from the hammer's start until idle", p,
                  rfm_after[p] - rfm_before[p], act_after[p] - act_before[p]);
+      check_bills("hammer_isolation", rfm_before, rfm_after, t_before, t_after);
       if (rfm_cmds > 0 && rfm_after[3] == rfm_before[3])
         note_fail("RFM_BILL_3 of the hammering port", "RFM time billed while RFMs issue",
                   $sformatf("no change over %0d RFM commands", rfm_cmds));
@@ -1259,8 +1335,12 @@
   endtask
 
   // light random reads of a high-class port, against idle and saturated neighbours
+  int light_latency[$];
+
+  // latency runs from the cycle in which ARVALID is first seen to the first R beat, so a wait at AR counts
   task automatic light_reads(int port, int samples);
-    while (sb[port].latency.size() < samples) begin
+    tb_axi_txn sent[$];
+    while (sent.size() < samples) begin
       tb_axi_txn t;
       bit [33:0] l = coord_line(1'($urandom_range(1)), 1'($urandom_range(1)), 3'($urandom_range(7)),
                                 2'($urandom_range(3)), 18'(1024 + $urandom_range(1023)), 7'($urandom_range(127)));
@@ -1268,13 +1348,16 @@
       t = line_txn(1'b0, l, '1, 8'($urandom_range(3)));
       while (masters[port].pending() >= 4) @(posedge clk);
       masters[port].send(t);
+      sent.push_back(t);
       repeat ($urandom_range(30)) @(posedge clk);
     end
     masters[port].wait_idle();
+    foreach (sent[i]) light_latency.push_back(int'(sent[i].groups[0].t_first - sent[i].t_valid - 1));
   endtask
 
   task automatic latency_phase(string label, bit loaded, int samples, output int p50, output int p99);
     int worst;
+    int hs_p50, hs_p99, hs_worst;
     if (loaded) begin
       for (int p = 1; p < NUM_PORTS; p++) begin
         port_mode[p] = PM_MIX;
@@ -1282,13 +1365,26 @@
       end
       start_drivers();
       repeat (2000) @(posedge clk);
+      for (int p = 0; p < NUM_PORTS; p++) offered_cycles[p] = 0;
+      offered_window = 0;
+      window_on = 1'b1;
     end
     sb[0].latency.delete();
+    light_latency.delete();
     light_reads(0, samples);
-    latency_stats(sb[0].latency, p50, p99, worst);
-    if (loaded) stop_drivers();
-    $display("METRIC lat_%s p0 p50 %0d p99 %0d max %0d samples %0d cycles", label, p50, p99, worst,
-             sb[0].latency.size());
+    latency_stats(light_latency, p50, p99, worst);
+    latency_stats(sb[0].latency, hs_p50, hs_p99, hs_worst);
+    if (loaded) begin
+      window_on = 1'b0;
+      for (int p = 1; p < NUM_PORTS; p++)
+        offered_fraction[p] = (offered_window == 0) ? 0.0 : real'(offered_cycles[p]) / real'(offered_window);
+      check_saturated($sformatf("lat_%s", label), 4'hE);
+      stop_drivers();
+    end
+    $display("METRIC lat_%s p0 p50 %0d p99 %0d max %0d samples %0d cycles from ARVALID", label, p50, p99, worst,
+             light_latency.size());
+    $display("METRIC lat_%s p0 p50 %0d p99 %0d max %0d cycles from the AR handshake", label, hs_p50, hs_p99,
+             hs_worst);
   endtask
 
   task automatic test_qos_hi_latency();
@@ -1297,6 +1393,7 @@
     cfg.qos_port[0][5:4] = 2'(CLS_HIGH);
     cfg.ref_mode = REF_2X_SB;
     bring_up();
+    start_service_watch();
     preload_streams();
     set_outstanding(16, 16);
     latency_phase("hi_idle_refsb", 1'b0, 300, idle_p50, idle_p99);
@@ -1641,6 +1738,9 @@
       "qos_idle_return": test_qos_idle_return();
       "qos_hammer_isolation": test_qos_hammer_isolation();
       "qos_hi_latency": test_qos_hi_latency();
+      "qos_turnaround": test_qos_turnaround();
+      "qos_reserves": test_qos_reserves();
+      "qos_runtime_change": test_qos_runtime_change();
       "rh_four_port_hammer": test_rh_four_port_hammer();
       "rh_four_port_hammer_fast": test_rh_four_port_hammer_fast();
       "rh_rfm_under_load": test_rh_rfm_under_load();

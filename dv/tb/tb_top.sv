@@ -516,6 +516,7 @@ module tb_top;
 
   `include "tb_tests.svh"
   `include "tb_tests_ras.svh"
+  `include "tb_tests_qos.svh"
 
   initial begin
     // start high and fall at once, so the asynchronous reset acts before the first clock edge

@@ -1,0 +1,556 @@
+  // dram service per port, counted from the dfi by the owner of each line
+
+  int line_owner[bit [33:0]];
+  bit [NUM_PORTS-1:0] row_owners[bit [24:0]];
+  bit [17:0] open_row[NUM_SC][NUM_BANKS];
+  bit service_running;
+  longint service_count[NUM_PORTS];
+  longint service_foreign;
+  longint window_foreign;
+  longint offered_cycles[NUM_PORTS];
+  longint offered_window;
+
+  // write-to-read switches of the data bus, and the writes of one port, inside the window
+  bit last_cas_write[NUM_SC];
+  longint bus_turns;
+  longint port_writes[NUM_PORTS];
+
+  function automatic bit [24:0] row_key(bit sc, bit rank, bit [2:0] bg, bit [1:0] ba, bit [17:0] row);
+    return {sc, rank, bg, ba, row};
+  endfunction
+
+  function automatic void own_line(int port, bit [33:0] line);
+    tb_coord_t c = cfg.decode(line);
+    bit [24:0] k = row_key(c.sc, c.rank, c.bg, c.ba, c.row);
+    line_owner[line] = port;
+    if (!row_owners.exists(k)) row_owners[k] = '0;
+    row_owners[k][port] = 1'b1;
+  endfunction
+
+  function automatic void service_command(int s, qs_dfi_cmd_t c);
+    int b = bank_index(int'(c.rank), int'(c.bg), int'(c.ba));
+    if (c.cmd == CMD_ACT) begin
+      open_row[s][b] = c.row;
+      bill_act(s, c);
+    end
+    if (c.cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB}) bill_maintenance(s, c);
+    if (c.cmd inside {CMD_RD, CMD_WR}) begin
+      tb_coord_t k;
+      bit [33:0] line;
+      k.sc = 1'(s);
+      k.rank = c.rank;
+      k.bg = c.bg;
+      k.ba = c.ba;
+      k.row = open_row[s][b];
+      k.col = c.col;
+      line = cfg.encode(k);
+      if (act_open[s][b] && line_owner.exists(line)) bill_guess[s][b][line_owner[line]]++;
+      act_open[s][b] = 1'b0;
+      if (window_on) begin
+        if (line_owner.exists(line)) begin
+          service_count[line_owner[line]]++;
+          if (c.cmd == CMD_WR) port_writes[line_owner[line]]++;
+        end else begin
+          service_foreign++;
+        end
+        if (c.cmd == CMD_RD && last_cas_write[s]) bus_turns++;
+      end
+      last_cas_write[s] = (c.cmd == CMD_WR);
+    end
+  endfunction
+
+  task automatic service_watch();
+    forever begin
+      @(posedge clk);
+      if (!rst_n) continue;
+      for (int s = 0; s < NUM_SC; s++)
+        for (int k = 0; k < NUM_SLOTS; k++) if (dfi_cmd[s][k].valid) service_command(s, dfi_cmd[s][k]);
+      if (window_on) begin
+        offered_window++;
+        for (int p = 0; p < NUM_PORTS; p++) if (arvalid[p] || awvalid[p] || wvalid[p]) offered_cycles[p]++;
+      end
+    end
+  endtask
+
+  // started before traffic, so every CAS of a window finds the row of its bank's ACT
+  task automatic start_service_watch();
+    if (service_running) return;
+    service_running = 1'b1;
+    fork
+      service_watch();
+    join_none
+  endtask
+
+  // a saturating port holds ARVALID, AWVALID or WVALID high in nearly every cycle, whatever the controller accepts
+  function automatic void check_saturated(string metric, bit [NUM_PORTS-1:0] ports);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!ports[p]) continue;
+      if (offered_fraction[p] < 0.98)
+        note_fail($sformatf("%s p%0d saturation", metric, p), "a request offered in at least 98% of the cycles",
+                  $sformatf("%0.3f", offered_fraction[p]));
+    end
+  endfunction
+
+  function automatic void check_census(string metric);
+    if (window_foreign != 0)
+      note_fail($sformatf("%s census", metric), "every RD and WR of the window on a line of a known port",
+                $sformatf("%0d bursts on other lines", window_foreign));
+  endfunction
+
+  // RFM billing model: for each bank and port the ACTs since the last RFM that covered the bank, certain where
+  // the ACT's row holds lines of one port only, and possible for every port with lines in the row otherwise
+
+  typedef enum int {
+    BILL_NOBODY,
+    BILL_PORT3,
+    BILL_OTHER,
+    BILL_UNKNOWN
+  } bill_outcome_e;
+
+  typedef struct {
+    longint        cycle;
+    int            sc;
+    bill_outcome_e outcome;
+    int            guess;
+    bit            someone;
+    bit            someone_known;
+  } bill_event_t;
+
+  int unsigned bill_raa[NUM_SC][NUM_BANKS];
+  int unsigned bill_sure[NUM_SC][NUM_BANKS][NUM_PORTS];
+  int unsigned bill_maybe[NUM_SC][NUM_BANKS][NUM_PORTS];
+
+  // estimate for the report only: an ACT is given to the port of the next CAS to its bank
+  int unsigned bill_guess[NUM_SC][NUM_BANKS][NUM_PORTS];
+  bit act_open[NUM_SC][NUM_BANKS];
+  bill_event_t bill_events[$];
+
+  function automatic void bill_act(int s, qs_dfi_cmd_t c);
+    int b = bank_index(int'(c.rank), int'(c.bg), int'(c.ba));
+    bit [24:0] k = row_key(1'(s), c.rank, c.bg, c.ba, c.row);
+    bit [NUM_PORTS-1:0] owners = row_owners.exists(k) ? row_owners[k] : '1;
+    if (bill_raa[s][b] < 1023) bill_raa[s][b]++;
+    act_open[s][b] = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (owners[p]) begin
+        if ($countones(owners) == 1) bill_sure[s][b][p]++;
+        else bill_maybe[s][b][p]++;
+      end
+  endfunction
+
+  // the triggering banks are the covered banks at RAAMMT, or without one those at or above RAAIMT
+  function automatic void bill_maintenance(int s, qs_dfi_cmd_t c);
+    int r = int'(c.rank);
+    bit is_rfm = c.cmd inside {CMD_RFMAB, CMD_RFMSB};
+    bit all_banks = c.cmd inside {CMD_REFAB, CMD_RFMAB};
+    bit covered[NUM_BANKS];
+    bit trigger[NUM_BANKS];
+    bit any_blocking = 0;
+    bit any_trigger = 0;
+    longint low[NUM_PORTS];
+    longint high[NUM_PORTS];
+    bill_event_t e;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      covered[b] = 0;
+      trigger[b] = 0;
+    end
+    for (int g = 0; g < NUM_BG; g++)
+      for (int i = 0; i < NUM_BA; i++)
+        if (all_banks || i == int'(c.ba)) covered[bank_index(r, g, i)] = 1;
+    if (!is_rfm) begin
+      for (int b = 0; b < NUM_BANKS; b++)
+        if (covered[b]) bill_raa[s][b] = (bill_raa[s][b] > cfg.raa_ref_dec) ? bill_raa[s][b] - cfg.raa_ref_dec : 0;
+      return;
+    end
+
+    for (int b = 0; b < NUM_BANKS; b++)
+      if (covered[b] && cfg.raammt != 0 && bill_raa[s][b] >= cfg.raammt) any_blocking = 1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (!covered[b]) continue;
+      if (any_blocking) trigger[b] = (bill_raa[s][b] >= cfg.raammt);
+      else trigger[b] = (cfg.raaimt != 0 && bill_raa[s][b] >= cfg.raaimt);
+      if (trigger[b]) any_trigger = 1;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      low[p] = 0;
+      high[p] = 0;
+      for (int b = 0; b < NUM_BANKS; b++)
+        if (trigger[b]) begin
+          low[p] += bill_sure[s][b][p];
+          high[p] += bill_sure[s][b][p] + bill_maybe[s][b][p];
+        end
+    end
+
+    // a tie goes to the lower port, so port 3 must beat every other port's largest possible count
+    e.cycle = tb_cycle();
+    e.sc = s;
+    e.guess = -1;
+    if (any_trigger) begin
+      longint best = 0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        longint guess = 0;
+        for (int b = 0; b < NUM_BANKS; b++) if (trigger[b]) guess += bill_guess[s][b][p];
+        if (guess > best) begin
+          best = guess;
+          e.guess = p;
+        end
+      end
+    end
+    e.someone = 0;
+    e.someone_known = any_trigger;
+    for (int p = 0; p < NUM_PORTS; p++) if (high[p] > 0) e.someone = 1;
+    if (!any_trigger) e.outcome = BILL_UNKNOWN;
+    else if (!e.someone) e.outcome = BILL_NOBODY;
+    else begin
+      bit port3_wins = (low[3] > 0);
+      bit port3_loses = (high[3] == 0);
+      for (int p = 0; p < 3; p++) begin
+        if (high[p] >= low[3]) port3_wins = 0;
+        if (low[p] >= high[3]) port3_loses = 1;
+      end
+      e.outcome = port3_wins ? BILL_PORT3 : port3_loses ? BILL_OTHER : BILL_UNKNOWN;
+    end
+    bill_events.push_back(e);
+
+    for (int b = 0; b < NUM_BANKS; b++)
+      if (covered[b]) begin
+        bill_raa[s][b] = (bill_raa[s][b] > cfg.raaimt) ? bill_raa[s][b] - cfg.raaimt : 0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          bill_sure[s][b][p] = 0;
+          bill_maybe[s][b][p] = 0;
+          bill_guess[s][b][p] = 0;
+        end
+      end
+  endfunction
+
+  function automatic int unsigned rfm_bill_cycles(bit same_bank);
+    int unsigned nck = same_bank ? int'(cfg.timing.rfmsb) : int'(cfg.timing.rfmab);
+    int unsigned cycles = (nck + 7) / 8;
+    return (cycles > 255) ? 255 : cycles;
+  endfunction
+
+  // RFM_BILL_3 must grow by the billed time of every RFM that the model gives to port 3, and the bills of all
+  // ports together by that of every RFM billed to anyone. Each set of register reads starts at t_start or t_end,
+  // so an RFM from eight cycles before that until the reads are done may be counted on either side.
+  function automatic void check_bills(string metric, bit [31:0] start_bill[NUM_PORTS], bit [31:0] end_bill[NUM_PORTS],
+                                      longint t_start, longint t_end);
+    int unsigned bill = rfm_bill_cycles(cfg.ref_mode == REF_2X_SB);
+    longint port3_low = 0, port3_high = 0;
+    longint sum_low = 0, sum_high = 0;
+    longint port3_seen = longint'(end_bill[3] - start_bill[3]);
+    longint sum_seen = 0;
+    int counted[4] = '{default: 0};
+    int guessed = 0;
+    for (int p = 0; p < NUM_PORTS; p++) sum_seen += longint'(end_bill[p] - start_bill[p]);
+    foreach (bill_events[i]) begin
+      bill_event_t e = bill_events[i];
+      bit at_edge = (e.cycle < t_start + 48) || (e.cycle >= t_end - 8);
+      if (e.cycle < t_start - 8 || e.cycle >= t_end + 48) continue;
+      counted[int'(e.outcome)]++;
+      if (e.guess == 3) guessed++;
+      if (e.outcome == BILL_PORT3 && !at_edge) port3_low += bill;
+      if (e.outcome == BILL_PORT3 || e.outcome == BILL_UNKNOWN) port3_high += bill;
+      if (e.someone && e.someone_known && !at_edge) sum_low += bill;
+      if (e.someone || !e.someone_known) sum_high += bill;
+    end
+    $display("METRIC %s rfm_model port3 %0d other %0d nobody %0d unknown %0d bill %0d cycles", metric,
+             counted[int'(BILL_PORT3)], counted[int'(BILL_OTHER)], counted[int'(BILL_NOBODY)],
+             counted[int'(BILL_UNKNOWN)], bill);
+    $display("METRIC %s rfm_model estimate port3 %0d, giving each ACT to the next CAS to its bank", metric, guessed);
+    $display("METRIC %s rfm_bill_3 %0d expected %0d to %0d, all ports %0d expected %0d to %0d", metric, port3_seen,
+             port3_low, port3_high, sum_seen, sum_low, sum_high);
+    if (port3_seen < port3_low || port3_seen > port3_high)
+      note_fail($sformatf("%s RFM_BILL_3", metric), $sformatf("%0d to %0d cycles, from the ACTs to the triggering banks",
+                                                              port3_low, port3_high), $sformatf("%0d", port3_seen));
+    if (sum_seen < sum_low || sum_seen > sum_high)
+      note_fail($sformatf("%s RFM_BILL sum", metric), $sformatf("%0d to %0d cycles", sum_low, sum_high),
+                $sformatf("%0d", sum_seen));
+  endfunction
+
+  function automatic void report_latency(string metric, int samples[$]);
+    int p50, p99, worst;
+    latency_stats(samples, p50, p99, worst);
+    $display("METRIC %s p50 %0d p99 %0d max %0d samples %0d cycles", metric, p50, p99, worst, samples.size());
+  endfunction
+
+  // forced turnarounds: port 3 loops on a one-byte write and a read of the same line on eight lines at once,
+  // while ports 0 to 2 saturate with reads; their shares among themselves are judged at 4:2:1
+
+  bit turn_stop;
+  longint turn_loops;
+
+  task automatic turnaround_loop(bit [33:0] line);
+    while (!turn_stop) begin
+      tb_axi_txn w, r;
+      write_line(3, line, 64'h1 << $urandom_range(63), w);
+      read_line(3, line, r);
+      turn_loops++;
+    end
+  endtask
+
+  task automatic test_qos_turnaround();
+    int weight[NUM_PORTS] = '{4, 2, 1, 1};
+    longint count[NUM_PORTS];
+    longint loops_before, turns_before, writes_before;
+    longint loops, turns, writes;
+    bit [33:0] lines[$];
+    set_weights(weight);
+    bring_up();
+    start_service_watch();
+    preload_streams();
+    for (int i = 0; i < 8; i++) begin
+      bit [33:0] l = coord_line(1'(i % 2), 1'((i / 2) % 2), 3'(2 * i + 1), 2'(i % 4), 18'(2000 + i), 7'(9 * i));
+      preload_line(l, random_line_data());
+      own_line(3, l);
+      lines.push_back(l);
+    end
+    set_outstanding(16, 16);
+    for (int p = 0; p < 3; p++) begin
+      port_mode[p] = PM_READ;
+      port_depth[p] = 4;
+    end
+    port_mode[3] = PM_IDLE;
+    start_drivers();
+    turn_stop = 0;
+    turn_loops = 0;
+    foreach (lines[i]) begin
+      automatic bit [33:0] l = lines[i];
+      fork
+        turnaround_loop(l);
+      join_none
+    end
+    repeat (SHARE_WARM) @(posedge clk);
+    sb[3].latency.delete();
+    loops_before = turn_loops;
+    turns_before = bus_turns;
+    writes_before = port_writes[3];
+    share_window("share_turnaround", weight, 4'h7, 4'h7, 4'h0, count);
+    loops = turn_loops - loops_before;
+    turns = bus_turns - turns_before;
+    writes = port_writes[3] - writes_before;
+    turn_stop = 1;
+    stop_drivers();
+
+    $display("METRIC share_turnaround p3 loops %0d writes %0d bus_turns %0d bursts %0d", loops, writes, turns,
+             count[3]);
+    report_latency("share_turnaround p3 read", sb[3].latency);
+    $display("METRIC share_turnaround p3 turnaround billing not observable, no register exposes it");
+
+    // a loop that only moved when escalation or a drain released its write would take longer than 1,000 cycles
+    if (loops < SHARE_WINDOW / 1000)
+      note_fail("turnaround loop", $sformatf("at least %0d loops of port 3 in the window", SHARE_WINDOW / 1000),
+                $sformatf("%0d", loops));
+    if (turns < SHARE_WINDOW / 1000)
+      note_fail("turnaround scenario", $sformatf("at least %0d write-to-read switches in the window",
+                                                 SHARE_WINDOW / 1000), $sformatf("%0d", turns));
+    end_checks();
+  endtask
+
+  // Reserves: port 0, class high at weight 4, floods both queues of both subchannels with 1 KB reads and writes to
+  // rows that miss. Ports 1 to 3, class normal at weight 1, write a line and then read one, over and over.
+  //
+  // Bound. A probe port holds none of its reserved entries, and the flood can take no reserved entry of another
+  // source, so the queue of a probe request is never at its depth and the probe is eligible in every cycle. The
+  // flood can hold a higher tier, but a probe that waits ESC_AGE cycles is escalated into the top tier, where the
+  // requesters take turns and an eligible one is admitted within ten cycles. Its B leaves once the line is queued,
+  // so under the flood a probe write's AWVALID-to-B time may exceed the largest time seen with the controller idle
+  // by at most ESC_AGE + 10 cycles. The specification bounds admission and not the order in which the scheduler
+  // serves urgent entries, so a probe read's time to its first R beat is reported and not judged.
+
+  localparam int RESERVE_WARM = 2000;
+  localparam int RESERVE_CYCLES = 16000;
+
+  bit flood_stop;
+  tb_axi_txn flood_writes[$];
+
+  task automatic flood_driver(int port, bit [33:0] bases[$]);
+    int burst = 0;
+    while (!flood_stop) begin
+      tb_axi_txn t;
+      if (masters[port].queued() >= 4) begin
+        @(posedge clk);
+        continue;
+      end
+      t = new();
+      t.is_write = $urandom_range(1);
+      t.id = 8'(burst % 4);
+      t.addr = {bases[$urandom_range(bases.size() - 1)], 6'd0};
+      t.len = 8'd15;
+      t.size = 3'd6;
+      t.burst = BURST_INCR;
+      t.fill(cfg, 0);
+      if (t.is_write ? !locks.can_write(t) : !locks.can_read(t)) begin
+        @(posedge clk);
+        continue;
+      end
+      locks.take(t);
+      masters[port].send(t);
+      if (t.is_write) flood_writes.push_back(t);
+      burst++;
+    end
+  endtask
+
+  int probe_b[NUM_PORTS][$];
+  int probe_r[NUM_PORTS][$];
+  int probe_ar[NUM_PORTS][$];
+
+  task automatic probe(int port, bit [33:0] line, int gap);
+    tb_axi_txn w, r;
+    write_line(port, line, '1, w);
+    probe_b[port].push_back(int'(w.t_resp - w.t_valid - 1));
+    repeat (gap) @(posedge clk);
+    read_line(port, line, r);
+    probe_r[port].push_back(int'(r.groups[0].t_first - r.t_valid - 1));
+    probe_ar[port].push_back(int'(r.t_addr - r.t_valid - 1));
+  endtask
+
+  task automatic probe_loop(int port, bit [33:0] lines[$], longint t_end);
+    while (tb_cycle() < t_end) begin
+      probe(port, lines[$urandom_range(lines.size() - 1)], $urandom_range(10, 60));
+      repeat ($urandom_range(10, 60)) @(posedge clk);
+    end
+  endtask
+
+  task automatic test_qos_reserves();
+    bit [33:0] bases[$];
+    bit [33:0] probes[NUM_PORTS][$];
+    int esc_age = int'(cfg.sched1[31:16]);
+    int idle_b_max = 0;
+    int bound;
+    longint t_end;
+    int flood_b[$];
+    cfg.qos_port[0][3:0] = 4'd4;
+    cfg.qos_port[0][5:4] = 2'(CLS_HIGH);
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      cfg.qos_port[p][3:0] = 4'd1;
+      cfg.qos_port[p][5:4] = 2'(CLS_NORMAL);
+    end
+    bring_up();
+    start_service_watch();
+
+    // a 16-line burst from a base with line bits 0 to 3 clear covers both subchannels and every bank group
+    for (int row = 0; row < 16; row++)
+      for (int rank = 0; rank < 2; rank++)
+        for (int ba = 0; ba < 4; ba++)
+          for (int col = 0; col < 4; col++) begin
+            bit [33:0] b = coord_line(1'b0, 1'(rank), 3'd0, 2'(ba), 18'(3000 + row), 7'(col));
+            preload_region(b, 16);
+            for (int i = 0; i < 16; i++) own_line(0, b + 34'(i));
+            bases.push_back(b);
+          end
+    for (int p = 1; p < NUM_PORTS; p++)
+      for (int k = 0; k < 32; k++) begin
+        bit [33:0] l = coord_line(1'(k % 2), 1'((k / 2) % 2), 3'($urandom_range(7)), 2'($urandom_range(3)),
+                                  18'(5000 + 64 * p + k), 7'($urandom_range(127)));
+        preload_line(l, random_line_data());
+        own_line(p, l);
+        probes[p].push_back(l);
+      end
+
+    // idle reference
+    for (int p = 1; p < NUM_PORTS; p++)
+      for (int k = 0; k < 8; k++) begin
+        probe(p, probes[p][k], 20);
+        repeat (100) @(posedge clk);
+      end
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      foreach (probe_b[p][i]) if (probe_b[p][i] > idle_b_max) idle_b_max = probe_b[p][i];
+      report_latency($sformatf("reserves_idle p%0d write B", p), probe_b[p]);
+      report_latency($sformatf("reserves_idle p%0d read", p), probe_r[p]);
+      probe_b[p].delete();
+      probe_r[p].delete();
+      probe_ar[p].delete();
+    end
+    bound = idle_b_max + esc_age + 10;
+
+    // flood, then probe under it
+    masters[0].max_wr_out = 16;
+    masters[0].max_rd_out = 16;
+    flood_stop = 0;
+    fork
+      flood_driver(0, bases);
+    join_none
+    repeat (RESERVE_WARM) @(posedge clk);
+    t_end = tb_cycle() + RESERVE_CYCLES;
+    for (int p = 0; p < NUM_PORTS; p++) offered_cycles[p] = 0;
+    offered_window = 0;
+    window_on = 1'b1;
+    fork
+      probe_loop(1, probes[1], t_end);
+      probe_loop(2, probes[2], t_end);
+      probe_loop(3, probes[3], t_end);
+    join
+    window_on = 1'b0;
+    offered_fraction[0] = (offered_window == 0) ? 0.0 : real'(offered_cycles[0]) / real'(offered_window);
+    flood_stop = 1;
+    repeat (2) @(posedge clk);
+    wait_all_idle(60000);
+
+    foreach (flood_writes[i])
+      if (flood_writes[i].t_addr > t_end - RESERVE_CYCLES && flood_writes[i].t_resp < t_end)
+        flood_b.push_back(int'(flood_writes[i].t_resp - flood_writes[i].t_valid - 1));
+    report_latency("reserves flood p0 write B", flood_b);
+    $display("METRIC reserves flood p0 offered %0d of %0d cycles", offered_cycles[0], offered_window);
+    $display("METRIC reserves bound %0d = idle write B max %0d + ESC_AGE %0d + 10", bound, idle_b_max, esc_age);
+    check_saturated("reserves flood", 4'h1);
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      int worst = 0;
+      report_latency($sformatf("reserves p%0d write B", p), probe_b[p]);
+      report_latency($sformatf("reserves p%0d read", p), probe_r[p]);
+      report_latency($sformatf("reserves p%0d AR wait", p), probe_ar[p]);
+      foreach (probe_b[p][i]) if (probe_b[p][i] > worst) worst = probe_b[p][i];
+      if (probe_b[p].size() < 20)
+        note_fail($sformatf("reserves p%0d probes", p), "at least 20 probe writes under the flood",
+                  $sformatf("%0d", probe_b[p].size()));
+      if (worst > bound)
+        note_fail($sformatf("reserves p%0d write admission", p), $sformatf("AWVALID to B within %0d cycles", bound),
+                  $sformatf("%0d cycles", worst));
+    end
+    end_checks();
+  endtask
+
+  // Run-time change: weights 4:2:1:1 are swapped to 1:2:1:4 while all four ports saturate with reads. W stays 8,
+  // so stored levels keep their scale. Right after the write, ports 0 and 3 still get their old rates, so the
+  // level of port 0 falls and that of port 3 rises by 3R units per cycle, where R is the service cost per cycle
+  // (at least the bursts per cycle). A level starts within -32768 to 32767, so after 32768 / (3R) cycles both
+  // have crossed every level at which the old order held. The test waits that time, rounded up to whole
+  // thousands, and then judges the new shares over the window of the share tests.
+
+  task automatic test_qos_runtime_change();
+    int weight[NUM_PORTS] = '{4, 2, 1, 1};
+    int swapped[NUM_PORTS] = '{1, 2, 1, 4};
+    longint count[NUM_PORTS];
+    longint total = 0;
+    real rate;
+    int settle;
+    set_weights(weight);
+    bring_up();
+    start_service_watch();
+    preload_streams();
+    set_outstanding(16, 16);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_mode[p] = PM_READ;
+      port_depth[p] = 4;
+    end
+    start_drivers();
+    repeat (SHARE_WARM) @(posedge clk);
+    count_window(SHARE_WINDOW / 2, count);
+    judge_shares("share_change_before", count, weight, 4'hF, 4'h0);
+    for (int p = 0; p < NUM_PORTS; p++) total += count[p];
+    rate = real'(total) / real'(SHARE_WINDOW / 2);
+    settle = 1000 * int'($ceil(32768.0 / (3.0 * rate) / 1000.0));
+    $display("METRIC share_change rate %0.3f bursts per cycle settle %0d cycles", rate, settle);
+    if (rate < 0.5) note_fail("share_change rate", "at least 0.5 bursts per cycle before the change",
+                              $sformatf("%0.3f", rate));
+
+    set_weights(swapped);
+    apb_drv.write_ok(REG_QOS_PORT0 + 12'(4 * 3), cfg.qos_port[3]);
+    apb_drv.write_ok(REG_QOS_PORT0, cfg.qos_port[0]);
+    for (int k = 0; k < 4; k++) begin
+      count_window(settle / 4, count);
+      judge_shares($sformatf("share_change_settle%0d", k), count, swapped, 4'hF, 4'h0);
+    end
+    share_window("share_change_after", swapped, 4'hF, 4'hF, 4'h0, count);
+    stop_drivers();
+    end_checks();
+  endtask
