@@ -210,13 +210,13 @@ An idle port that wrongly earned tokens would reach the upper level bound of 327
 
 Interface specification, Quality of service, does not say how bandwidth that the DRAM loses to a hammering port's RFMs is shared among the other ports. qos_hammer_isolation therefore judges each other port against the bursts it received in an 8,000-cycle window of the same run, before the hammering began, in which port 3 streamed at the same weight. The hammering window is also 8,000 cycles, after 3,000 cycles of warm-up.
 
-The billing model of qos_hammer_isolation follows the DFI. It keeps the RAA count of every bank and, for every bank and port, the ACTs since the last RFM that covered the bank. An ACT is certain for a port when its row holds lines of that port only, and possible for each port with lines in the row otherwise. At each RFM the triggering banks are the covered banks at RAAMMT or, when there are none, the covered banks at or above RAAIMT. The RFM is billed to port 3 for certain when the certain count of port 3 over the triggering banks exceeds the largest possible count of every other port, because a tie goes to the lower port. The expected growth of RFM_BILL_3 is the billed time (tRFMab rounded up to cycles, 107 with the performance set) for every such RFM, plus at most that for every RFM the model cannot decide, and an RFM within eight cycles of a register read may fall on either side. Row-tracker requests are not modelled. An estimate never exceeds the ACTs to its bank since the bank's last RFM, and with RAAMMT 96 the hammered bank reaches RAAMMT after about 150 ACTs in this test, far below ROW_REQ_LEVEL (768), so every RFM is triggered by an RAA count. An RFM that finds no covered bank at RAAIMT or above is counted as undecided.
+The billing model of qos_hammer_isolation follows the DFI and the RFM billing rule of Interface specification, Refresh. It keeps the RAA count of every bank and, for every bank and port, a lower and an upper bound of the billing count. An ACT raises both bounds of a port when its row holds lines of that port only, and the upper bound of each port with lines in the row otherwise. Every REF or RFM covering a bank halves both bounds, as it halves the counts. At each RFM the triggering banks are the covered banks at or above RAAIMT. The RFM is billed to port 3 for certain when the lower bound of port 3, summed over the triggering banks, exceeds the upper bound of every other port, because ties rotate. The expected growth of RFM_BILL_3 is the billed time (tRFMab rounded up to cycles, 107 with the performance set) for every such RFM, plus at most that for every RFM that the model cannot decide, and an RFM close to a register read may fall on either side of it. The sum of the four RFM_BILL registers must grow by the billed time of every RFM whose triggering banks had an ACT. Row-tracker requests are not modelled. An estimate never exceeds the ACTs to its bank since the bank's last RFM, and with RAAMMT 96 the hammered bank reaches RAAMMT after about 150 ACTs in this test, far below ROW_REQ_LEVEL (768), so every RFM is triggered by an RAA count. An RFM that finds no covered bank at RAAIMT or above is counted as undecided.
 
 In qos_turnaround the cost of a forced turnaround is billed to the share bucket of port 3, but no register shows a share level or the turnaround cycles billed, so the billing itself is not checked at the top level.
 
-The bound of qos_reserves follows from Interface specification, Quality of service. A probe port holds none of its reserved entries, and the flooding port can take no reserved entry of another source, so the queue of a probe request is never at its depth and the probe is eligible in every cycle. The flood can hold a higher tier, but a probe that waits SCHED1.ESC_AGE cycles is escalated into the top tier, where the requesters take turns and an eligible one is admitted within ten cycles. B is sent once the line is queued, so under the flood a probe write's time from AWVALID to B may exceed the largest time measured with the controller idle (eight writes per probe port) by at most ESC_AGE + 10 cycles, 266 cycles more at the reset ESC_AGE. The specification bounds admission but not the order in which the scheduler serves urgent entries, so a probe read's time to its first R beat is reported and not judged.
+The bound of qos_reserves follows from Interface specification, Quality of service. A probe port holds none of its reserved entries, and the flooding port can take no reserved entry of another source, so the queue of a probe request is never at its depth and the probe is eligible in every cycle. The flood can hold a higher tier, but a probe that waits SCHED1.ESC_AGE cycles is escalated into the top tier, where the requesters take turns and an eligible one is admitted within ten cycles. B is sent once the line is queued, so under the flood a probe write's time from AWVALID to B may exceed the largest time measured with the controller idle (eight writes per probe port) by at most ESC_AGE + 10 cycles, 266 cycles more at the reset ESC_AGE. The specification bounds admission but not the order in which the scheduler serves urgent entries, so a probe read's time to its first R beat is reported and not judged. A port holds at most 64 read entries per subchannel, the size of its reorder buffer, so the flood fills the write queue up to what the reserves of the other sources leave, but it cannot fill the read queue.
 
-The specification gives no time within which shares follow a weight change, so qos_runtime_change uses this bound. The swap keeps W at 8, so a stored level keeps its scale. Right after the change, ports 0 and 3 still receive their old rates, so the level of port 0 falls and that of port 3 rises by 3R per cycle, where R is the service cost per cycle, which is at least the number of bursts per cycle measured over 6,000 cycles before the change. A level lies between -32768 and 32767, so after 32768 / (3R) cycles both levels have crossed every value at which the old order held. The test waits that time, rounded up to whole thousands (7,000 cycles at 1.8 bursts per cycle) and reported in four parts, then judges the new shares over 12,000 cycles.
+The specification gives no time within which shares follow a weight change, so qos_runtime_change uses this bound. The swap keeps W at 8, so a stored level keeps its scale. Right after the change, ports 0 and 3 still receive their old rates, so the level of port 0 falls and that of port 3 rises by 3R per cycle, where R is the service cost per cycle, which is at least the number of bursts per cycle measured over 6,000 cycles before the change. A level lies between -32768 and 32767, so after 32768 / (3R) cycles both levels have crossed every value at which the old order held. The test waits that time, rounded up to whole thousands (6,000 cycles at the 1.97 bursts per cycle measured with seed 1) and reported in four parts, then judges the new shares over 12,000 cycles.
 
 Read latency runs from the first cycle in which the master holds ARVALID to the first R beat, so a wait at AR counts. The latency from the AR handshake is reported beside it. In qos_hi_latency the idle median comes from 300 reads and the 99th percentile under load from 800 reads, after 2,000 cycles of warm-up, and ports 1 to 3 must saturate while the loaded reads are sampled. The REFab figures come from 200 and 400 reads.
 
@@ -309,7 +309,7 @@ One test can be built with the testbench lint on and run alone with the Makefile
 Current results
 ---------------
 
-Every line of ``top_tests.txt`` was run once with the binary and flags of ``make test-top``, from random initial state with assertions on. Tests that fail are listed in ``known_failures.txt`` with their short cases.
+Every line of ``top_tests.txt`` was run once with the binary and flags of ``make test-top``, from random initial state with assertions on. The QoS tests were run again alone, on seed 1, after their measurement changed, and their rows give those runs. Tests that fail are listed in ``known_failures.txt`` with their short cases.
 
 .. list-table::
    :header-rows: 1
@@ -317,13 +317,13 @@ Every line of ``top_tests.txt`` was run once with the binary and flags of ``make
    * - Result
      - Tests
    * - pass
-     - smoke, rand_rw, narrow_wrap_fixed, partial_writes, decerr, ecc_correct, ecc_uncorr, reset_idle, reset_mid_traffic, reset_first_cycle, apb_regs, raw_during_drain, refresh_in_hit_streak, b2b_bank_hits, adaptive_hit_before_rda, waw_two_ports_drain, max_phy_rdlat (0.933 and 0.936), partial_write_then_read, perf_seq_read (0.935 on both subchannels), perf_rand_read (0.839 and 0.841), perf_seq_read_refsb (0.958 and 0.960), rh_four_port_hammer, rh_four_port_hammer_fast, rh_rfm_under_load, rh_billing_bystander, ref_never_late_refsb, ref_never_late_refab, ecc_device_fail_midburst, ecc_device_fail_automark, ecc_erasure_plus4, ecc_two_device_rate, ras_stuck_cell_no_mark, ras_writeback_poison, pwr_sr_writes_pending, pwr_pd_bursty, pwr_zq_interval
-   * - shares outside 5% of the configured share at weights 4:2:1:1
-     - qos_share_read, qos_share_write, qos_share_mix, qos_idle_return
-   * - RFM time billed to a streaming port, because an RFMab covers the whole rank
-     - qos_hammer_isolation (the other ports keep 96.4% and more of their reference bursts)
+     - smoke, rand_rw, narrow_wrap_fixed, partial_writes, decerr, ecc_correct, ecc_uncorr, reset_idle, reset_mid_traffic, reset_first_cycle, apb_regs, raw_during_drain, refresh_in_hit_streak, b2b_bank_hits, adaptive_hit_before_rda, waw_two_ports_drain, max_phy_rdlat (0.933 and 0.936), partial_write_then_read, perf_seq_read (0.935 on both subchannels), perf_rand_read (0.839 and 0.841), perf_seq_read_refsb (0.958 and 0.960), rh_four_port_hammer, rh_four_port_hammer_fast, rh_rfm_under_load, rh_billing_bystander, ref_never_late_refsb, ref_never_late_refab, ecc_device_fail_midburst, ecc_device_fail_automark, ecc_erasure_plus4, ecc_two_device_rate, ras_stuck_cell_no_mark, ras_writeback_poison, pwr_sr_writes_pending, pwr_pd_bursty, pwr_zq_interval, qos_reserves (probe writes at most 217 cycles from AWVALID to B against 271)
+   * - shares outside 5% of the configured share
+     - qos_share_read, qos_share_write, qos_share_mix, qos_idle_return, qos_turnaround, qos_runtime_change
+   * - RFM time billed to a streaming port, because an RFMab is billed over every bank it covers
+     - qos_hammer_isolation (the other ports keep 95.5% and more of their reference bursts, and the billing model gives all 5 RFMs, 535 cycles, to the hammering port, which is billed none)
    * - target missed
-     - qos_hi_latency (p99 102 cycles against 81 in the REFsb mode, 105 cycles reported in the REFab mode, idle median 27)
+     - qos_hi_latency (p99 96 cycles from ARVALID against 81 in the REFsb mode, 120 cycles reported in the REFab mode, idle median 27)
    * - refresh postponed past POSTPONE_MAX in the REFsb mode with the stress set, flagged by the device model
      - ref_streak_refsb
    * - scrubbed lines with a corrected error neither written back nor counted as dropped

@@ -873,7 +873,10 @@
 
   // every metric is printed before the first failed check stops the test
   function automatic void end_checks();
-    if (fail_check.size() > 0) tb_fail(fail_check[0], fail_expected[0], fail_seen[0]);
+    if (fail_check.size() > 0) begin
+      print_metrics(test_name);
+      tb_fail(fail_check[0], fail_expected[0], fail_seen[0]);
+    end
   endfunction
 
   function automatic tb_ddr5_device dram_model(int s);
@@ -1073,17 +1076,24 @@
   // AXI ports (reads at the first R beat, writes at B) are kept beside them for the report
   longint axi_count[NUM_PORTS];
   real offered_fraction[NUM_PORTS];
+  longint r_beats[NUM_PORTS];
+  longint ar_waits[NUM_PORTS];
+  longint counted_cycles;
 
   task automatic count_window(int cycles, output longint count[NUM_PORTS]);
     longint axi_start[NUM_PORTS];
     longint dram_start[NUM_PORTS];
     longint foreign_start;
+    longint r_start[NUM_PORTS];
+    longint ar_start[NUM_PORTS];
     start_service_watch();
     u_sc0_mon.clear_counts();
     u_sc1_mon.clear_counts();
     for (int p = 0; p < NUM_PORTS; p++) begin
       axi_start[p] = port_lines(p);
       dram_start[p] = service_count[p];
+      r_start[p] = r_beat_cycles[p];
+      ar_start[p] = ar_wait_cycles[p];
       offered_cycles[p] = 0;
     end
     foreign_start = service_foreign;
@@ -1095,7 +1105,10 @@
       count[p] = service_count[p] - dram_start[p];
       axi_count[p] = port_lines(p) - axi_start[p];
       offered_fraction[p] = (offered_window == 0) ? 0.0 : real'(offered_cycles[p]) / real'(offered_window);
+      r_beats[p] = r_beat_cycles[p] - r_start[p];
+      ar_waits[p] = ar_wait_cycles[p] - ar_start[p];
     end
+    counted_cycles = cycles;
     window_foreign = service_foreign - foreign_start;
   endtask
 
@@ -1121,8 +1134,9 @@
       measured = (total == 0) ? 0.0 : real'(count[p]) / real'(total);
       axi_share = (axi_total == 0) ? 0.0 : real'(axi_count[p]) / real'(axi_total);
       share = real'(weight[p]) / real'(weight_sum);
-      $display("METRIC %s p%0d %0.4f share %0.4f bursts %0d axi %0.4f offered %0.3f", metric, p, measured, share,
-               count[p], axi_share, offered_fraction[p]);
+      $display("METRIC %s p%0d %0.4f share %0.4f bursts %0d axi %0.4f offered %0.3f r_busy %0.3f ar_wait %0.3f",
+               metric, p, measured, share, count[p], axi_share, offered_fraction[p],
+               real'(r_beats[p]) / real'(counted_cycles), real'(ar_waits[p]) / real'(counted_cycles));
       if (judged[p] && (measured - share > 0.05 * share || share - measured > 0.05 * share))
         note_fail($sformatf("%s p%0d", metric, p), $sformatf("share %0.4f within 5%% (%0.4f to %0.4f)", share,
                                                              0.95 * share, 1.05 * share),
@@ -1158,6 +1172,8 @@
                               output longint total[NUM_PORTS]);
     longint part[NUM_PORTS];
     longint axi_total[NUM_PORTS];
+    longint r_total[NUM_PORTS];
+    longint ar_total[NUM_PORTS];
     real offered_min[NUM_PORTS];
     real util[NUM_SC];
     longint busy[NUM_SC];
@@ -1165,6 +1181,8 @@
     for (int p = 0; p < NUM_PORTS; p++) begin
       total[p] = 0;
       axi_total[p] = 0;
+      r_total[p] = 0;
+      ar_total[p] = 0;
       offered_min[p] = 1.0;
     end
     for (int s = 0; s < NUM_SC; s++) begin
@@ -1181,13 +1199,18 @@
       for (int p = 0; p < NUM_PORTS; p++) begin
         total[p] += part[p];
         axi_total[p] += axi_count[p];
+        r_total[p] += r_beats[p];
+        ar_total[p] += ar_waits[p];
         if (offered_fraction[p] < offered_min[p]) offered_min[p] = offered_fraction[p];
       end
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       axi_count[p] = axi_total[p];
+      r_beats[p] = r_total[p];
+      ar_waits[p] = ar_total[p];
       offered_fraction[p] = offered_min[p];
     end
+    counted_cycles = SHARE_WINDOW / SHARE_PARTS * SHARE_PARTS;
     u_sc0_mon.busy_phases = busy[0];
     u_sc0_mon.window_phases = phases[0];
     u_sc1_mon.busy_phases = busy[1];
@@ -1226,7 +1249,7 @@
     share_test("share_mix", PM_MIX);
   endtask
 
-  // Port 3 (weight 1) idles while the others saturate, then saturates too. A port that wrongly earned while idle
+  // port 3 (weight 1) idles while the others saturate, then saturates too. A port that wrongly earned while idle
   // would reach the upper level bound of 32767 within 32767 / (w * C) cycles, about 18,000 at weight 1 and two
   // bursts per cycle, so an idle stretch of 40,000 cycles shows the largest hoard the levels can hold.
   localparam int IDLE_CYCLES = 40000;

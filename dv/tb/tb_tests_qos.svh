@@ -9,6 +9,8 @@
   longint window_foreign;
   longint offered_cycles[NUM_PORTS];
   longint offered_window;
+  longint r_beat_cycles[NUM_PORTS];
+  longint ar_wait_cycles[NUM_PORTS];
 
   // write-to-read switches of the data bus, and the writes of one port, inside the window
   bit last_cas_write[NUM_SC];
@@ -67,7 +69,11 @@
         for (int k = 0; k < NUM_SLOTS; k++) if (dfi_cmd[s][k].valid) service_command(s, dfi_cmd[s][k]);
       if (window_on) begin
         offered_window++;
-        for (int p = 0; p < NUM_PORTS; p++) if (arvalid[p] || awvalid[p] || wvalid[p]) offered_cycles[p]++;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (arvalid[p] || awvalid[p] || wvalid[p]) offered_cycles[p]++;
+          if (rvalid[p] && rready[p]) r_beat_cycles[p]++;
+          if (arvalid[p] && !arready[p]) ar_wait_cycles[p]++;
+        end
       end
     end
   endtask
@@ -97,8 +103,9 @@
                 $sformatf("%0d bursts on other lines", window_foreign));
   endfunction
 
-  // RFM billing model: for each bank and port the ACTs since the last RFM that covered the bank, certain where
-  // the ACT's row holds lines of one port only, and possible for every port with lines in the row otherwise
+  // RFM billing model: for each bank and port a lower and an upper bound of the billing count. An ACT adds one to
+  // both bounds of the port when its row holds lines of that port only, and to the upper bound of every port with
+  // lines in the row otherwise. A refresh or an RFM covering the bank halves every count, and so both bounds.
 
   typedef enum int {
     BILL_NOBODY,
@@ -117,8 +124,10 @@
   } bill_event_t;
 
   int unsigned bill_raa[NUM_SC][NUM_BANKS];
-  int unsigned bill_sure[NUM_SC][NUM_BANKS][NUM_PORTS];
-  int unsigned bill_maybe[NUM_SC][NUM_BANKS][NUM_PORTS];
+  localparam int unsigned BILL_COUNT_MAX = 1023;
+
+  int unsigned bill_low[NUM_SC][NUM_BANKS][NUM_PORTS];
+  int unsigned bill_high[NUM_SC][NUM_BANKS][NUM_PORTS];
 
   // estimate for the report only: an ACT is given to the port of the next CAS to its bank
   int unsigned bill_guess[NUM_SC][NUM_BANKS][NUM_PORTS];
@@ -132,20 +141,34 @@
     if (bill_raa[s][b] < 1023) bill_raa[s][b]++;
     act_open[s][b] = 1'b1;
     for (int p = 0; p < NUM_PORTS; p++)
+      if (owners[p] && bill_high[s][b][p] >= BILL_COUNT_MAX) begin
+        bill_halve(s, b);
+        break;
+      end
+    for (int p = 0; p < NUM_PORTS; p++)
       if (owners[p]) begin
-        if ($countones(owners) == 1) bill_sure[s][b][p]++;
-        else bill_maybe[s][b][p]++;
+        bill_high[s][b][p]++;
+        if ($countones(owners) == 1) bill_low[s][b][p]++;
       end
   endfunction
 
-  // the triggering banks are the covered banks at RAAMMT, or without one those at or above RAAIMT
+  // a count about to saturate halves the bank's counts first; the model halves when the upper bound would, so
+  // this bound is only exact while no count comes near saturation
+  function automatic void bill_halve(int s, int b);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bill_low[s][b][p] >>= 1;
+      bill_high[s][b][p] >>= 1;
+      bill_guess[s][b][p] >>= 1;
+    end
+  endfunction
+
+  // the triggering banks are the covered banks with a need, here those at or above RAAIMT
   function automatic void bill_maintenance(int s, qs_dfi_cmd_t c);
     int r = int'(c.rank);
     bit is_rfm = c.cmd inside {CMD_RFMAB, CMD_RFMSB};
     bit all_banks = c.cmd inside {CMD_REFAB, CMD_RFMAB};
     bit covered[NUM_BANKS];
     bit trigger[NUM_BANKS];
-    bit any_blocking = 0;
     bit any_trigger = 0;
     longint low[NUM_PORTS];
     longint high[NUM_PORTS];
@@ -159,16 +182,15 @@
         if (all_banks || i == int'(c.ba)) covered[bank_index(r, g, i)] = 1;
     if (!is_rfm) begin
       for (int b = 0; b < NUM_BANKS; b++)
-        if (covered[b]) bill_raa[s][b] = (bill_raa[s][b] > cfg.raa_ref_dec) ? bill_raa[s][b] - cfg.raa_ref_dec : 0;
+        if (covered[b]) begin
+          bill_raa[s][b] = (bill_raa[s][b] > cfg.raa_ref_dec) ? bill_raa[s][b] - cfg.raa_ref_dec : 0;
+          bill_halve(s, b);
+        end
       return;
     end
 
-    for (int b = 0; b < NUM_BANKS; b++)
-      if (covered[b] && cfg.raammt != 0 && bill_raa[s][b] >= cfg.raammt) any_blocking = 1;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (!covered[b]) continue;
-      if (any_blocking) trigger[b] = (bill_raa[s][b] >= cfg.raammt);
-      else trigger[b] = (cfg.raaimt != 0 && bill_raa[s][b] >= cfg.raaimt);
+      trigger[b] = covered[b] && cfg.raaimt != 0 && bill_raa[s][b] >= cfg.raaimt;
       if (trigger[b]) any_trigger = 1;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -176,12 +198,12 @@
       high[p] = 0;
       for (int b = 0; b < NUM_BANKS; b++)
         if (trigger[b]) begin
-          low[p] += bill_sure[s][b][p];
-          high[p] += bill_sure[s][b][p] + bill_maybe[s][b][p];
+          low[p] += bill_low[s][b][p];
+          high[p] += bill_high[s][b][p];
         end
     end
 
-    // a tie goes to the lower port, so port 3 must beat every other port's largest possible count
+    // ties rotate, so port 3 is certain only when it beats every other port's largest possible count
     e.cycle = tb_cycle();
     e.sc = s;
     e.guess = -1;
@@ -206,7 +228,7 @@
       bit port3_loses = (high[3] == 0);
       for (int p = 0; p < 3; p++) begin
         if (high[p] >= low[3]) port3_wins = 0;
-        if (low[p] >= high[3]) port3_loses = 1;
+        if (low[p] > high[3]) port3_loses = 1;
       end
       e.outcome = port3_wins ? BILL_PORT3 : port3_loses ? BILL_OTHER : BILL_UNKNOWN;
     end
@@ -215,11 +237,7 @@
     for (int b = 0; b < NUM_BANKS; b++)
       if (covered[b]) begin
         bill_raa[s][b] = (bill_raa[s][b] > cfg.raaimt) ? bill_raa[s][b] - cfg.raaimt : 0;
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          bill_sure[s][b][p] = 0;
-          bill_maybe[s][b][p] = 0;
-          bill_guess[s][b][p] = 0;
-        end
+        bill_halve(s, b);
       end
   endfunction
 
@@ -346,10 +364,10 @@
     end_checks();
   endtask
 
-  // Reserves: port 0, class high at weight 4, floods both queues of both subchannels with 1 KB reads and writes to
+  // reserves: port 0, class high at weight 4, floods both queues of both subchannels with 1 KB reads and writes to
   // rows that miss. Ports 1 to 3, class normal at weight 1, write a line and then read one, over and over.
   //
-  // Bound. A probe port holds none of its reserved entries, and the flood can take no reserved entry of another
+  // the bound: a probe port holds none of its reserved entries, and the flood can take no reserved entry of another
   // source, so the queue of a probe request is never at its depth and the probe is eligible in every cycle. The
   // flood can hold a higher tier, but a probe that waits ESC_AGE cycles is escalated into the top tier, where the
   // requesters take turns and an eligible one is admitted within ten cycles. Its B leaves once the line is queued,
@@ -509,7 +527,7 @@
     end_checks();
   endtask
 
-  // Run-time change: weights 4:2:1:1 are swapped to 1:2:1:4 while all four ports saturate with reads. W stays 8,
+  // run-time change: weights 4:2:1:1 are swapped to 1:2:1:4 while all four ports saturate with reads. W stays 8,
   // so stored levels keep their scale. Right after the write, ports 0 and 3 still get their old rates, so the
   // level of port 0 falls and that of port 3 rises by 3R units per cycle, where R is the service cost per cycle
   // (at least the bursts per cycle). A level starts within -32768 to 32767, so after 32768 / (3R) cycles both
