@@ -204,7 +204,7 @@ The QoS, row-hammer and refresh tests run with refresh on, two ranks of 16 Gb an
 
 A port's delivered bandwidth is the number of data bursts that the DRAM transfers for it in the window. The testbench counts them on the DFI: each RD and WR is mapped to its line through the row of the last ACT to its bank and the address map, and each line belongs to one port. Every burst of a window must map to a line of a port. The lines answered at the AXI ports (a read at its first R beat, a write at the B of its burst) are reported beside the count. They are not judged, because B is sent once a line is queued, so the write queue occupancy at the two edges of a window would enter the share.
 
-A port's measured share is its count divided by the sum of the counts of the ports measured together, and its configured share is its weight divided by the sum of their weights. A share passes when the measured share m and the configured share s satisfy \|m - s\| <= 0.05 s, so a configured share of 0.125 must measure between 0.11875 and 0.13125. The windows are 12,000 cycles after 3,000 cycles of warm-up, which at full load is about 20,000 bursts, so the smallest share is judged on about 2,500 bursts. Each window is also reported in four parts of 3,000 cycles. A port whose share is measured must saturate: its master holds ARVALID, AWVALID or WVALID high in at least 98% of the cycles of the window, so that no share is set by the testbench running out of requests. The masters allow 16 bursts of each direction outstanding, more than the reorder buffer and the write buffer of a port can hold.
+A port's measured share is its count divided by the sum of the counts of the ports measured together, and its configured share is its weight divided by the sum of their weights. A share passes when the measured share m and the configured share s satisfy \|m - s\| <= 0.05 s, so a configured share of 0.125 must measure between 0.11875 and 0.13125. The windows are 12,000 cycles after 3,000 cycles of warm-up, which at full load is about 20,000 bursts, so the smallest share is judged on about 2,500 bursts. Each window is also reported in four parts of 3,000 cycles. A port whose share is measured must saturate: its master holds ARVALID, AWVALID or WVALID high in at least 98% of the cycles of the window, so that no share is set by the testbench running out of requests. The masters allow 16 bursts of each direction outstanding, more than the reorder buffer and the write buffer of a port can hold. The fraction of cycles in which a port takes an R beat (r_busy) and in which its ARVALID waits for ARREADY (ar_wait) are reported as well. An ar_wait near 1 means that the port's reads are held by its own reorder buffer.
 
 An idle port that wrongly earned tokens would reach the upper level bound of 32767 within 32767 / (w C) cycles, about 18,000 cycles for weight 1 at two bursts per cycle. qos_idle_return therefore idles port 3 for 40,000 cycles, which shows the largest hoard that the levels can hold.
 
@@ -222,7 +222,7 @@ Read latency runs from the first cycle in which the master holds ARVALID to the 
 
 .. code-block:: text
 
-   METRIC share_<test> p<port> <measured share> share <configured share> bursts <count> axi <share at the port> offered <fraction>
+   METRIC share_<test> p<port> <measured share> share <configured share> bursts <count> axi <share at the port> offered <fraction> r_busy <fraction> ar_wait <fraction>
    METRIC hammer_isolation p<port> kept <ratio> bursts <count> reference <count> target 0.90
    METRIC lat_hi_refsb p99 <cycles> idle <cycles> ratio <ratio> target 3.00
 
