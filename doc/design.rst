@@ -1027,7 +1027,7 @@ A software mark write on ``reg_ras_mark_wr`` in cycle u is on ``ras_sc_mark`` in
 Marking
 ~~~~~~~
 
-Each ``qs_ras_dev`` holds a 16-bit error count, a row count of 0 to 8, four line slots of 30 bits (bank group, bank, row, column) with valid bits and a two-bit insert pointer, and seven row slots of 23 bits whose valid bits are implied by the row count. The lookup compares the line with the four line slots and its row with the valid row slots, and the update writes the line at the pointer and the row at the slot that the row count names. The decay is applied in the same cycle ahead of the lookup, so a device whose count halves to zero looks up empty records. The row record needs only seven slots for a limit of eight rows, because the eighth distinct row is recognised as absent from the seven and needs no slot of its own. Per device this is 307 flops, about 12,300 for the 40 devices, and it makes up most of the unit's area.
+Each ``qs_ras_dev`` holds a 16-bit error count, a row count of 0 to 8, four line slots of 30 bits (bank group, bank, row, column) with valid bits and a two-bit insert pointer, and seven row slots of 23 bits whose valid bits are implied by the row count. The lookup compares the line with the four line slots and its row with the valid row slots, and the update writes the line at the pointer and the row at the slot that the row count names. The decay is applied in the same cycle ahead of the lookup, so a device whose count decays to zero looks up empty records. The row record needs only seven slots for a limit of eight rows, because the eighth distinct row is recognised as absent from the seven and needs no slot of its own. Per device this is 307 flops, about 12,300 for the 40 devices, and it makes up most of the unit's area.
 
 ``qs_ras_mark`` holds the 24-bit decay timer, which counts every cycle while RAS_MARK.DECAY_INTERVAL is nonzero, fires when it reaches DECAY_INTERVAL - 1 (or more, after the interval was lowered) and restarts from zero. It registers the over-limit flags of all devices, so a crossing is the rising edge of a flag, and it resolves the crossings of each rank in device order against the mark register and a software write in the same cycle. While AUTO_MARK is clear every ``qs_ras_dev`` is held cleared and the flags are low.
 

@@ -75,7 +75,7 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - R1
      - One stuck cell read in a loop reaches the mark threshold and gets a healthy device marked. A later failure of another device then leaves every line of the rank uncorrectable.
      - medium
-     - Automatic marking counts an error once per line among the four most recent lines of its device, requires errors on at least MARK_ROWS (at least two) distinct rows, and halves its counts every DECAY_INTERVAL.
+     - Automatic marking counts an error once per line among the four most recent lines of its device, requires errors on at least MARK_ROWS (at least two) distinct rows, and lowers its counts by one every DECAY_INTERVAL.
      - the RAS unit test of a stuck cell reported 4,000 times, top test ras_stuck_cell_no_mark
    * - R2
      - A write drain waits for older reads to its lines, while the drain holds those reads back, so write occupancy never falls to the low watermark and the subchannel stops.

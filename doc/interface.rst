@@ -568,7 +568,7 @@ Each device of each subchannel and rank has an error count E (0 to 65535), a row
 
 R is therefore the number of distinct rows among the errors counted since the records were last emptied, up to 8.
 
-When RAS_MARK.DECAY_INTERVAL is nonzero, the counts decay once every DECAY_INTERVAL cycles. E of every device is halved, rounding down, and a device whose E becomes zero empties both its records and sets R to zero. An error counted in the cycle of a decay is applied after the halving. A DECAY_INTERVAL of zero stops the decay. Errors that arrive at a steady rate hold E near twice the number counted per interval, so a device reaches the threshold only if it shows at least MARK_THRESHOLD / 2 errors on new lines per DECAY_INTERVAL.
+When RAS_MARK.DECAY_INTERVAL is nonzero, the counts decay once every DECAY_INTERVAL cycles. E of every device is decremented by one unless it is zero, and a device whose E is then zero empties both its records and sets R to zero. An error counted in the cycle of a decay is applied after the decrement. A DECAY_INTERVAL of zero stops the decay. E therefore grows only while a device shows more than one error on a new line per DECAY_INTERVAL, and a device that keeps up such a rate reaches any threshold. A failed device errs on every read of its rank, so with the reset DECAY_INTERVAL of 2^20 cycles (2.9 ms at 360 MHz) it is marked under any traffic above one read of the rank per interval, patrol-scrub reads included, while scattered errors of a healthy device decay away.
 
 A device is over its limit while AUTO_MARK is set, E is at least RAS_CFG.MARK_THRESHOLD and R is at least N, where N is RAS_MARK.MARK_ROWS limited to the range 2 to 8 (0 and 1 act as 2, and 9 to 15 act as 8). The device crosses when it goes from under to over its limit, whether through an error or through a change of the settings. A device that stays over its limit does not cross again until decay or a change of the settings has taken it under.
 

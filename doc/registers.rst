@@ -470,7 +470,7 @@ RAS
    * - 0x138
      - RAS_MARK
      - RW
-     - [3:0] MARK_ROWS, distinct rows needed for an automatic mark, [31:8] DECAY_INTERVAL in cycles, 0 disables decay
+     - [3:0] MARK_ROWS, distinct rows needed for an automatic mark, [31:8] DECAY_INTERVAL, cycles between decrements of the marking error counts, 0 disables decay
      - 0x10000002
    * - 0x13C
      - SCRUB_STATUS

@@ -39,9 +39,9 @@ module qs_ras_dev
 
   assign err_row = '{bg: err_line.bg, ba: err_line.ba, row: err_line.row};
 
-  // decay first, so an error in a decay cycle counts against the halved state
+  // decay first, so an error in a decay cycle counts against the lowered state
   assign forget = decay_tick && (count_q[MARK_CNT_W-1:1] == '0);
-  assign count_base = decay_tick ? (count_q >> 1) : count_q;
+  assign count_base = count_q - MARK_CNT_W'(decay_tick && (count_q != '0));
   assign rows_base = forget ? '0 : rows_q;
   assign line_valid_base = forget ? '0 : line_valid_q;
   assign line_ptr_base = forget ? '0 : line_ptr_q;

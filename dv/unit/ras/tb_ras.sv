@@ -401,7 +401,7 @@ module tb_ras;
         continue;
       end
       if (tick) begin
-        m_count[s][r][d] = m_count[s][r][d] / 2;
+        if (m_count[s][r][d] > 0) m_count[s][r][d]--;
         if (m_count[s][r][d] == 0) begin
           m_rows[s][r][d] = 0;
           m_lines[s][r][d].delete();
@@ -746,8 +746,11 @@ module tb_ras;
     if (marks[1][0].valid) fail("mark set again without a new crossing");
   endtask
 
-  // decay halves the counts, so slow errors never mark and fast ones do
+  // decay takes one from the counts per interval, so errors slower than one per interval never
+  // mark, while a failed device that shows three per interval is marked. Halving per interval
+  // would hold that device near six and never reach 16.
   task automatic decay();
+    int sent;
     cfg = base_cfg();
     idle(2);
     cfg.ras.mark_threshold = 16'd4;
@@ -756,15 +759,21 @@ module tb_ras;
     idle(2);
     for (int i = 0; i < 12; i++) begin
       report_event(0, corrected_event(coord(0, i % 8, 0, 300 + i, 0), 1, DST_ROB));
-      idle(180);
+      idle(230);
     end
     expect_mark("slow errors", 0, 0, 1'b0, 0);
     if (marks[0][0].valid) fail("slow errors marked through decay");
-    for (int i = 0; i < 6; i++) begin
-      report_event(0, corrected_event(coord(0, i, 1, 500 + i, 0), 1, DST_ROB));
+
+    cfg.ras.mark_threshold = 16'd16;
+    sent = 0;
+    while (!marks[0][0].valid && sent < 90) begin
+      report_event(0, corrected_event(coord(0, sent % 8, 1, 600 + sent, sent % 128), 1, DST_SCRUB));
+      idle(65);
+      sent++;
     end
-    idle(6);
-    if (!marks[0][0].valid || marks[0][0].dev != 4'd1) fail("fast errors did not mark");
+    if (!marks[0][0].valid || marks[0][0].dev != 4'd1)
+      fail($sformatf("light traffic on a failed device did not mark it after %0d errors", sent));
+    if (sent > 30) fail($sformatf("light traffic marked only after %0d errors", sent));
     write_mark(0, 0, 1'b0, 0);
   endtask
 
