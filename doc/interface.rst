@@ -518,6 +518,11 @@ While any device of a subchannel is marked, every line read on that subchannel r
 
 A line is decoded with the marks in force in the cycle after its last read-data phase on the DFI. A write to a MARK register is in force from the second cycle after its APB access phase. A line whose last read-data phase falls in the cycle after the access phase or later is therefore decoded with the new mark, and every earlier line with the old one. No line is decoded with part of a change.
 
+Correction rate
+~~~~~~~~~~~~~~~
+
+In correct mode a line whose syndrome is nonzero and is neither poison nor cleared by the erasure stage waits for the decoder of its subchannel in one of 32 places. The decoder corrects one line at a time, in 18 cycles without a mark on the line's rank and 15 with one (measured by ``make test-unit UNITS=ecc``), and the corrected line leaves in the next cycle without read data from the DFI. An RD of any kind (host, patrol scrub or the old-data read of a read-modify-write) is issued only while a place is free. A backlog of corrections therefore delays RDs on its subchannel and never loses a line.
+
 Error reports
 ~~~~~~~~~~~~~
 
@@ -599,6 +604,8 @@ While RAS_CFG.WRITEBACK_EN is set, a corrected event of a demand read or a scrub
 A write-back is a write of the line with every strobe clear, issued by the RAS manager. The controller performs it as a read-modify-write in write order with the host writes to the line, so the line is read again, corrected and written with new check symbols, and a host write that reaches the line first is never overwritten with older data. If the line has become uncorrectable by then, it is written poisoned.
 
 Requests wait in a buffer of four lines per subchannel and are offered to admission in request order. A request for a line that is already in the buffer is absorbed into that entry. A request that finds the buffer full is dropped, which increments WB_DROPPED (saturating at 65535) and raises cause 4. An entry that is accepted by admission in the cycle of a request does not make room for it. A dropped request never delays read data.
+
+A request that admission has taken is always carried out, however long it waits. Its old-data read is decoded again, so a line written back after a correction costs the decoder two lines. When such lines arrive on a subchannel faster than one per 36 cycles without a mark, the decoder falls behind, RDs are throttled as described under Correction rate, and the write-backs finish after the backlog. In the meantime they wait in the write queue and are neither dropped nor counted in WB_DROPPED.
 
 Quality of service
 ------------------
