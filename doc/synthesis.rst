@@ -134,9 +134,9 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``te_phy_slots[119]`` to ``u_wr_target_fifo/storage_q[45][10]``
    * - qs_ras
-     - 73250
+     - 74673
      - 0
-     - 858.5
+     - 141.1
      - 0.0
      - ``cfg[387]`` to a marking count register
    * - qs_regs
