@@ -487,6 +487,21 @@ module tb_ras;
     model_irq = irq_next;
   endtask
 
+  // write-backs taken by admission, per subchannel and line, counted from the ports
+  bit acct_on;
+  int acct_taken[NUM_SC][qs_dram_addr_t];
+
+  always @(posedge clk) begin
+    if (rst_n && acct_on) begin
+      for (int s = 0; s < NUM_SC; s++) begin
+        if (qa_wr_valid[s] && qa_wr_ready[s]) begin
+          if (acct_taken[s].exists(qa_wr_req[s].addr)) acct_taken[s][qa_wr_req[s].addr]++;
+          else acct_taken[s][qa_wr_req[s].addr] = 1;
+        end
+      end
+    end
+  end
+
   // stimulus
 
   // inputs for the next cycle, set by the scenarios
@@ -839,6 +854,75 @@ module tb_ras;
     idle(10);
   endtask
 
+  // every corrected scrub read on distinct lines is taken by admission exactly once or counted
+  // as dropped, first at the patrol-scrub pace of one line per 32 cycles on both subchannels,
+  // then as a flood against slow admission
+  task automatic writeback_accounting();
+    qs_dram_addr_t sent[NUM_SC][$];
+    int dropped_before;
+    int taken;
+    int n;
+    cfg = base_cfg();
+    cfg.ras.auto_mark = 1'b0;
+    for (int i = 0; i < 4; i++) write_mark(i[1], i[0], 1'b0, 0);
+    wr_ready_pct = 100;
+    idle(8);
+    dropped_before = int'(wb_dropped);
+    for (int s = 0; s < NUM_SC; s++) acct_taken[s].delete();
+    acct_on = 1'b1;
+    n = 0;
+    for (int i = 0; i < 250; i++) begin
+      qs_dram_addr_t a;
+      a = coord(0, n % 8, (n / 8) % 2, (n / 256) % 2, (n / 16) % 128);
+      n++;
+      for (int s = 0; s < NUM_SC; s++) begin
+        next_event[s] = corrected_event(a, $urandom % NUM_DEV, DST_SCRUB);
+        sent[s].push_back(a);
+      end
+      step();
+      idle(31);
+    end
+    if (int'(wb_dropped) != dropped_before) fail("write-back dropped at the patrol-scrub pace");
+    wr_ready_pct = 3;
+    for (int i = 0; i < 200; i++) begin
+      qs_dram_addr_t a;
+      a = coord(1, n % 8, (n / 8) % 2, 2 + (n / 256) % 2, (n / 16) % 128);
+      n++;
+      for (int s = 0; s < NUM_SC; s++) begin
+        next_event[s] = corrected_event(a, $urandom % NUM_DEV, DST_SCRUB);
+        sent[s].push_back(a);
+      end
+      step();
+      idle(1 + $urandom % 4);
+    end
+    wr_ready_pct = 100;
+    idle(20);
+    acct_on = 1'b0;
+    taken   = 0;
+    for (int s = 0; s < NUM_SC; s++) begin
+      if (qa_wr_valid[s]) fail($sformatf("write-back buffer sc %0d not empty", s));
+      foreach (sent[s][i]) begin
+        if (acct_taken[s].exists(sent[s][i])) begin
+          if (acct_taken[s][sent[s][i]] != 1)
+            fail($sformatf(
+                 "line %p taken %0d times on sc %0d", sent[s][i], acct_taken[s][sent[s][i]], s));
+          acct_taken[s].delete(sent[s][i]);
+          taken++;
+        end
+      end
+      if (acct_taken[s].num() != 0)
+        fail("a write-back was taken for a line that was not corrected");
+    end
+    if (taken + int'(wb_dropped) - dropped_before != sent[0].size() + sent[1].size())
+      fail($sformatf(
+           "%0d corrected scrub reads, %0d write-backs taken, %0d dropped",
+           sent[0].size() + sent[1].size(),
+           taken,
+           int'(wb_dropped) - dropped_before
+           ));
+    if (int'(wb_dropped) == dropped_before) fail("the flood dropped no write-back");
+  endtask
+
   // complete sweeps in address order, at full rate and under back-pressure
   task automatic scrub_sweep(qs_density_e density, bit rank2, int interval, int ready_pct,
                              int sweeps);
@@ -904,6 +988,7 @@ module tb_ras;
     cause_log_seen = 0;
     cause_drop_seen = 0;
     cfg = base_cfg();
+    acct_on = 1'b0;
     events = '0;
     mark_wr = 1'b0;
     mark_sc = 1'b0;
@@ -950,6 +1035,7 @@ module tb_ras;
     software_marks();
     decay();
     writebacks();
+    writeback_accounting();
     scrub_sweep(DENS_8GB, 1'b0, 1, 100, 3);
     scrub_sweep(DENS_16GB, 1'b1, 2, 80, 1);
     scrub_sweep(DENS_64GB, 1'b0, 0, 60, 1);
