@@ -308,7 +308,7 @@ Every line of ``top_tests.txt`` was run once with the binary and flags of ``make
      - qos_hi_latency (p99 102 cycles against 81 in the REFsb mode, 105 cycles reported in the REFab mode, idle median 27)
    * - refresh postponed past POSTPONE_MAX in the REFsb mode with the stress set, flagged by the device model
      - ref_streak_refsb
-   * - scrubbed lines with a corrected error neither written back nor counted as dropped
+   * - write-backs counted 600 cycles after the scrub stops, while they still wait behind a decoder backlog of about 560 cycles
      - ras_patrol_scrub
    * - device model and specification disagree on the refresh credit across self-refresh
      - pwr_sr_idle
