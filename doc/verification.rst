@@ -341,7 +341,7 @@ Every line of ``top_tests.txt`` was run once with the binary and flags of ``make
      - qos_hi_latency (p99 96 cycles from ARVALID against 81 in the REFsb mode, 120 cycles reported in the REFab mode, idle median 27)
    * - refresh postponed past POSTPONE_MAX in the REFsb mode with the stress set, flagged by the device model
      - ref_streak_refsb
-   * - scrubbed lines with a corrected error not written back 600 cycles after the scrub stopped, none counted as dropped (write-backs trail their scrub read by up to 1586 cycles)
+   * - write-backs counted 600 cycles after the scrub stops, while they still wait behind a decoder backlog of about 560 cycles
      - ras_patrol_scrub
    * - SRE with refreshes still owed, flagged by the device model
      - pwr_sr_postponed
