@@ -59,6 +59,7 @@ module qs_qos_admit
   logic [NUM_QUEUES-1:0][SUM_W-1:0] reserve_sum;
   logic [NUM_QUEUES-1:0][Q_CNT_W-1:0] shared_cap_d;
   logic [NUM_QUEUES-1:0][Q_CNT_W-1:0] shared_cap_q;
+  logic [NUM_QUEUES-1:0][Q_CNT_W-1:0] out_cap_q;
   logic [NUM_SC-1:0] sc_quiet;
   logic [NUM_SC-1:0] sc_empty_d;
 
@@ -67,7 +68,7 @@ module qs_qos_admit
   logic [NUM_SC-1:0][NUM_SRC-1:0] src_held;
   logic [NUM_SRC-1:0] src_active_q;
   logic [NUM_SRC-1:0][TIER_W-1:0] bucket_tier_q;
-  logic [NUM_PORTS-1:0] bucket_in_profile_q;
+  logic [NUM_SRC-1:0] bucket_in_profile_q;
   logic [NUM_PORTS-1:0] bucket_throttled_q;
   logic [NUM_SC-1:0][NUM_PORTS-1:0] port_wants;
   logic [NUM_SC-1:0][NUM_PORTS-1:0] port_admitted;
@@ -110,10 +111,12 @@ module qs_qos_admit
       hold_q <= 1'b0;
       reserve_q <= '0;
       shared_cap_q <= '0;
+      out_cap_q <= '0;
     end else begin
       hold_q <= cfg.hold;
       reserve_q <= reserve;
       shared_cap_q <= shared_cap_d;
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) out_cap_q[q] <= shared_cap_d[q] >> 1;
     end
   end
 
@@ -198,13 +201,17 @@ module qs_qos_admit
     // room from registered occupancy
     // retirements of this cycle only free entries, so leaving them out is safe.
     // the total check keeps the queue from overfilling while the reserves are
-    // being reprogrammed
+    // being reprogrammed. a source out of profile takes a shared entry only
+    // while less than half of them are in use, which keeps the queue short
+    // enough for a port limited by its own outstanding lines to reach its share
     always_comb begin
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
         for (int unsigned s = 0; s < NUM_SRC; s++) begin
           open[q][s] = active_q && !sc_qa_hold[sc] && allowed[q][s] && valid[q][s]
               && (total_q[q] < queue_depth[q])
-              && ((occ_q[q][s] < Q_CNT_W'(reserve_q[q][s])) || (shared_q[q] < shared_cap_q[q]));
+              && ((occ_q[q][s] < Q_CNT_W'(reserve_q[q][s]))
+                  || ((shared_q[q] < shared_cap_q[q])
+                      && (bucket_in_profile_q[s] || (shared_q[q] < out_cap_q[q]))));
         end
       end
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -402,6 +409,6 @@ module qs_qos_admit
   end
 
   assign qa_reg_throttled  = bucket_throttled_q;
-  assign qa_reg_in_profile = bucket_in_profile_q;
+  assign qa_reg_in_profile = bucket_in_profile_q[NUM_PORTS-1:0];
 
 endmodule

@@ -18,7 +18,7 @@ module qs_qos_bucket
     input logic [NUM_SRC-1:0] src_active_q,
 
     output logic [  NUM_SRC-1:0][TIER_W-1:0] bucket_tier_q,
-    output logic [NUM_PORTS-1:0]             bucket_in_profile_q,
+    output logic [  NUM_SRC-1:0]             bucket_in_profile_q,
     output logic [NUM_PORTS-1:0]             bucket_throttled_q
 );
 
@@ -257,7 +257,7 @@ module qs_qos_bucket
       bucket_throttled_q <= '0;
     end else begin
       bucket_tier_q <= tier_d;
-      bucket_in_profile_q <= in_profile_d[NUM_PORTS-1:0];
+      bucket_in_profile_q <= in_profile_d;
       bucket_throttled_q <= throttled_d;
     end
   end

@@ -92,9 +92,17 @@ module tb_qos_admit;
   int urgent_percent;
   int hold_percent;
   int second_retire_percent;
+  int line_limit[NUM_SRC];
+  int return_delay;
+  bit serve_oldest;
 
   // tb queue contents, for the service model
   entry_t queued[NUM_SC][$];
+
+  // lines a closed-loop port has presented and not yet had back, and the
+  // cycles at which served lines come back
+  int outstanding[NUM_SC][NUM_SRC];
+  longint returns[NUM_SC][NUM_SRC][$];
   int rfm_count[NUM_SRC];
 
   // model state
@@ -189,13 +197,16 @@ module tb_qos_admit;
     return (sum >= depth[q]) ? 0 : depth[q] - sum;
   endfunction
 
-  // room and hold, before throttling
+  // room and hold, before throttling; a source out of profile may fill only
+  // the first half of the shared entries
   function automatic bit open_at(int sc, int q, int s);
     if (n < 1 || !in_valid(sc, q, s)) return 1'b0;
     if (sc_qa_hold[sc]) return 1'b0;
     if (s != int'(SRC_RAS) && hold_seen) return 1'b0;
     if (total(sc, q) >= depth[q]) return 1'b0;
-    return (occ[sc][q][s] < reserve_seen[q][s]) || (shared_used(sc, q) < shared_size(q));
+    if (occ[sc][q][s] < reserve_seen[q][s]) return 1'b1;
+    if (shared_used(sc, q) >= shared_size(q)) return 1'b0;
+    return in_profile[s] || (shared_used(sc, q) < shared_size(q) / 2);
   endfunction
 
   function automatic bit port_wants(int sc, int p);
@@ -230,6 +241,10 @@ module tb_qos_admit;
     for (int sc = 0; sc < NUM_SC; sc++) begin
       exp_insert_valid[sc] = 1'b0;
       queued[sc].delete();
+      for (int s = 0; s < NUM_SRC; s++) begin
+        outstanding[sc][s] = 0;
+        returns[sc][s].delete();
+      end
       for (int q = 0; q < NUM_QUEUES; q++) begin
         for (int s = 0; s < NUM_SRC; s++) begin
           occ[sc][q][s] = 0;
@@ -569,10 +584,31 @@ module tb_qos_admit;
     entry_t e;
 
     for (int sc = 0; sc < NUM_SC; sc++) begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        while (returns[sc][s].size() != 0 && returns[sc][s][0] <= n) begin
+          void'(returns[sc][s].pop_front());
+          outstanding[sc][s]--;
+        end
+      end
       for (int q = 0; q < NUM_QUEUES; q++) begin
         for (int s = 0; s < NUM_SRC; s++) begin
           if (in_valid(sc, q, s) && !in_ready(sc, q, s)) continue;
-          if ($urandom_range(0, 99) < request_percent[sc][q][s]) begin
+          if (q == 0 && line_limit[s] != 0) begin
+            if (outstanding[sc][s] < line_limit[s]) begin
+              outstanding[sc][s]++;
+              if (s == int'(SRC_RAS)) begin
+                ras_qa_rd_valid[sc] <= 1'b1;
+                ras_qa_rd_req[sc] <= random_req();
+              end else begin
+                hp_qa_rd_valid[s][sc] <= 1'b1;
+                hp_qa_rd_req[s][sc] <= random_req();
+              end
+            end else if (s == int'(SRC_RAS)) begin
+              ras_qa_rd_valid[sc] <= 1'b0;
+            end else begin
+              hp_qa_rd_valid[s][sc] <= 1'b0;
+            end
+          end else if ($urandom_range(0, 99) < request_percent[sc][q][s]) begin
             if (s == int'(SRC_RAS) && q == 0) begin
               ras_qa_rd_valid[sc] <= 1'b1;
               ras_qa_rd_req[sc] <= random_req();
@@ -598,10 +634,11 @@ module tb_qos_admit;
       retire[sc] = '0;
       service[sc] = '0;
       if (queued[sc].size() != 0 && $urandom_range(0, 99) < serve_percent) begin
-        pick = $urandom_range(0, queued[sc].size() - 1);
+        pick = serve_oldest ? 0 : $urandom_range(0, queued[sc].size() - 1);
         e = queued[sc][pick];
         if (e.ready_at <= n) begin
           queued[sc].delete(pick);
+          if (!e.is_write && line_limit[e.src] != 0) returns[sc][e.src].push_back(n + return_delay);
           service[sc].cas_valid = 1'b1;
           service[sc].cas_src = SRC_W'(e.src);
           if ($urandom_range(0, 99) < act_percent[e.src]) begin
@@ -623,6 +660,7 @@ module tb_qos_admit;
         e = queued[sc][0];
         if (e.ready_at <= n && int'(retire[sc].rd_count[e.src]) + int'(retire[sc].wr_count[e.src]) < 2) begin
           void'(queued[sc].pop_front());
+          if (!e.is_write && line_limit[e.src] != 0) returns[sc][e.src].push_back(n + return_delay);
           if (e.is_write) retire[sc].wr_count[e.src] += 2'd1;
           else retire[sc].rd_count[e.src] += 2'd1;
         end
@@ -697,6 +735,9 @@ module tb_qos_admit;
     urgent_percent = 0;
     hold_percent = 0;
     second_retire_percent = 0;
+    for (int s = 0; s < NUM_SRC; s++) line_limit[s] = 0;
+    return_delay = 0;
+    serve_oldest = 1'b0;
   endtask
 
   function automatic qs_cfg_t base_cfg();
@@ -867,6 +908,37 @@ module tb_qos_admit;
     check_shares("shares from the return of an idle port", weights);
   endtask
 
+  // ports that keep a bounded number of lines outstanding, as a reorder buffer
+  // does, served oldest first: the share of a port follows its share of the
+  // queue, so the others must be kept from filling it
+  task automatic test_closed_loop();
+    int weights[NUM_PORTS];
+    qs_cfg_t c;
+    default_knobs();
+    c = base_cfg();
+    weights = '{4, 2, 1, 1};
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      c.qos.port[p].weight = 4'(weights[p]);
+      line_limit[p] = 48;
+    end
+    return_delay = 30;
+    serve_oldest = 1'b1;
+    serve_percent = 90;
+    do_reset(c);
+    repeat (20000) @(negedge clk);
+    clear_measurements();
+    repeat (60000) @(negedge clk);
+    check_shares("closed-loop shares 4:2:1:1", weights);
+
+    // port 0 goes idle, and the others share by 2:1:1
+    line_limit[0] = 0;
+    weights = '{0, 2, 1, 1};
+    repeat (20000) @(negedge clk);
+    clear_measurements();
+    repeat (60000) @(negedge clk);
+    check_shares("closed-loop shares 0:2:1:1", weights);
+  endtask
+
   // classes in profile, and a high-class port that exceeds its share
   task automatic test_classes();
     qs_cfg_t c;
@@ -1014,6 +1086,7 @@ module tb_qos_admit;
     test_random(10, 20000);
     test_shares();
     test_idle_return();
+    test_closed_loop();
     test_classes();
     test_work_conserving();
     test_escalation();
