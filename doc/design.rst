@@ -285,11 +285,11 @@ QoS and admission
 Entry accounting
 ~~~~~~~~~~~~~~~~
 
-Admission keeps, per subchannel, the number of read and write entries held by each of its five sources (four ports and the RAS manager) and the total per queue. The reserves, the shared capacity per queue (the queue depth minus the sum of the reserves) and CTRL.HOLD are registered from the configuration. A requester is open when all of the following hold:
+Admission keeps, per subchannel, the number of read and write entries held by each of its five sources (four ports and the RAS manager) and the total per queue. The reserves, the shared capacity per queue (the queue depth minus the sum of the reserves), a quarter of the shared capacity and CTRL.HOLD are registered from the configuration. A requester is open when all of the following hold:
 
 * the subchannel is not held (``sc_qa_hold``), and for a host port the registered hold is clear,
 * the queue total is below its depth,
-* the source holds fewer entries than its reserve, or the queue's shared use is below the shared capacity.
+* the source holds fewer entries than its reserve, or the queue's shared use is below the shared capacity and, when the source's registered in-profile flag is clear, below a quarter of it.
 
 Retirements arrive one cycle after the command queue retires the entries, so occupancy can read one entry high for a cycle, never low.
 

@@ -682,10 +682,10 @@ A request is eligible when all of these hold:
 
 * the subchannel is not held (``sc_qa_hold``), and for a host port CTRL.HOLD is clear,
 * the target queue holds fewer entries than its depth (96 reads, 64 writes),
-* its source holds fewer entries of that queue than its reserve (QOS_PORTp.RSV_RD and RSV_WR, QOS_RAS.RSV_RD and RSV_WR), or the entries that all sources hold above their reserves are fewer than the queue depth minus the sum of the reserves,
+* its source holds fewer entries of that queue than its reserve (QOS_PORTp.RSV_RD and RSV_WR, QOS_RAS.RSV_RD and RSV_WR), or the entries that all sources hold above their reserves (the shared use) are fewer than the queue depth minus the sum of the reserves (the shared size) and, for a source out of profile, also fewer than a quarter of the shared size rounded down,
 * its port is not throttled, or the throttle rule below admits it.
 
-Whenever a request of a subchannel is eligible, exactly one request is admitted into that subchannel in that cycle, so admission is work-conserving. It is taken from the highest tier that holds an eligible request:
+Whenever a request of a subchannel is eligible, exactly one request is admitted into that subchannel in that cycle, so admission never idles while an eligible request waits. It is taken from the highest tier that holds an eligible request:
 
 .. list-table::
    :header-rows: 1
@@ -708,6 +708,8 @@ Whenever a request of a subchannel is eligible, exactly one request is admitted 
 The step of a source is its level divided by 256 and rounded down (an arithmetic shift right by 8). Out of profile the class has no effect, so a high-class port that exceeds its share competes like any other port. Sources with equal steps share a tier, so sources whose levels are close take turns. Within a tier the requesters take turns in the order host reads 0 to 3, scrub read, host writes 0 to 3, write-back. The first eligible requester after the one admitted last in that subchannel (in any tier) wins, so a requester that stays eligible in the winning tier is admitted within ten cycles.
 
 A reserve guarantees entries, not bandwidth. A source below its reserve is always eligible unless the subchannel or the host ports are held or the port is throttled, so no port can fill a queue.
+
+The quarter limit keeps sources that are out of profile from filling the queue. A host port keeps a bounded number of lines outstanding (its reorder buffer and write buffer), so its bandwidth is roughly its queued lines divided by the time they wait, and a queue filled by other ports would cap it below its share even while it is in profile. With the weights 4:2:1:1, read queues of 96 entries and the reset reserves (shared size 78), ports 1 to 3 out of profile stop taking shared read entries once 19 are in use, and port 0 in profile may take the rest. A source in profile may fill the whole shared size. When every source with a request is out of profile, the queue still holds their reserves plus a quarter of the shared size.
 
 Escalation
 ~~~~~~~~~~
@@ -743,13 +745,13 @@ Admission registers its settings, its service input and its decision state, so e
    * - report of cycle t
      - priced with the weights and ACT_COST of cycle t + 1, shared among the sources active in cycle t, and included in the levels of cycle t + 4
    * - share level of cycle c
-     - in-profile flag, tier and QOS_STATUS.IN_PROFILE of cycle c + 1, with the class of cycle c
+     - in-profile flag (for the tier and the quarter limit), tier and QOS_STATUS.IN_PROFILE of cycle c + 1, with the class of cycle c
    * - hammer level of cycle c + 1
      - H(c) + refill of cycle c - charge of the report of cycle c - 3, clamped with the budget of cycle c
    * - hammer level of cycle c
      - throttled state of cycle c + 1, with the budget of cycle c
    * - ESC_AGE, reserves and CTRL.HOLD of cycle c
-     - admission of cycle c + 1
+     - admission of cycle c + 1, including the shared size and its quarter
    * - THROTTLE_INTERVAL of cycle c
      - the gap that follows an admission in cycle c
 

@@ -116,7 +116,7 @@ module qs_qos_admit
       hold_q <= cfg.hold;
       reserve_q <= reserve;
       shared_cap_q <= shared_cap_d;
-      for (int unsigned q = 0; q < NUM_QUEUES; q++) out_cap_q[q] <= shared_cap_d[q] >> 1;
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) out_cap_q[q] <= shared_cap_d[q] >> 2;
     end
   end
 
@@ -202,8 +202,8 @@ module qs_qos_admit
     // retirements of this cycle only free entries, so leaving them out is safe.
     // the total check keeps the queue from overfilling while the reserves are
     // being reprogrammed. a source out of profile takes a shared entry only
-    // while less than half of them are in use, which keeps the queue short
-    // enough for a port limited by its own outstanding lines to reach its share
+    // while less than a quarter of them are in use. this keeps the queue short,
+    // so a port limited by its own outstanding lines can still reach its share
     always_comb begin
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
         for (int unsigned s = 0; s < NUM_SRC; s++) begin

@@ -143,7 +143,7 @@ module tb_qos_admit;
   longint throttle_falls;
   longint urgent_inserts;
   longint reserve_only_cycles;
-  longint half_limit_refusals;
+  longint limit_refusals;
   longint out_of_profile_cycles[NUM_PORTS];
   longint throttled_cycles[NUM_PORTS];
 
@@ -199,7 +199,7 @@ module tb_qos_admit;
   endfunction
 
   // room and hold, before throttling; a source out of profile may fill only
-  // the first half of the shared entries
+  // the first quarter of the shared entries
   function automatic bit open_at(int sc, int q, int s);
     if (n < 1 || !in_valid(sc, q, s)) return 1'b0;
     if (sc_qa_hold[sc]) return 1'b0;
@@ -207,7 +207,7 @@ module tb_qos_admit;
     if (total(sc, q) >= depth[q]) return 1'b0;
     if (occ[sc][q][s] < reserve_seen[q][s]) return 1'b1;
     if (shared_used(sc, q) >= shared_size(q)) return 1'b0;
-    return in_profile[s] || (shared_used(sc, q) < shared_size(q) / 2);
+    return in_profile[s] || (shared_used(sc, q) < shared_size(q) / 4);
   endfunction
 
   function automatic bit port_wants(int sc, int p);
@@ -433,7 +433,7 @@ module tb_qos_admit;
           if (in_valid(sc, q, s) && !open_at(sc, q, s) && !in_profile[s] && occ[sc][q][s] >= reserve_seen[q][s]
               && shared_used(sc, q) < shared_size(q) && total(sc, q) < depth[q] && n >= 1 && !sc_qa_hold[sc]
               && !(hold_seen && s != int'(SRC_RAS)))
-            half_limit_refusals++;
+            limit_refusals++;
           if (in_ready(sc, q, s)) begin
             if (!in_valid(sc, q, s)) $fatal(1, "cycle %0d sc %0d: ready without valid (q %0d src %0d)", n, sc, q, s);
             if (!el[q][s]) $fatal(1, "cycle %0d sc %0d: q %0d src %0d admitted while not eligible", n, sc, q, s);
@@ -1082,7 +1082,7 @@ module tb_qos_admit;
     throttle_falls = 0;
     urgent_inserts = 0;
     reserve_only_cycles = 0;
-    half_limit_refusals = 0;
+    limit_refusals = 0;
     default_knobs();
     idle_inputs();
     model_reset();
@@ -1103,10 +1103,10 @@ module tb_qos_admit;
     repeat (400) @(negedge clk);
     if (!qa_reg_idle) $fatal(1, "qa_reg_idle low after draining");
 
-    $display("decisions: class %0d, profile %0d, level %0d, escalation %0d; throttle blocks %0d, rises %0d, falls %0d; reserve-only grants %0d; half-limit refusals %0d",
+    $display("decisions: class %0d, profile %0d, level %0d, escalation %0d; throttle blocks %0d, rises %0d, falls %0d; reserve-only grants %0d; quarter-limit refusals %0d",
              decided_by_class, decided_by_profile, decided_by_level, decided_by_escalation, throttle_blocked,
-             throttle_rises, throttle_falls, reserve_only_cycles, half_limit_refusals);
-    if (throttle_blocked == 0 || reserve_only_cycles == 0 || half_limit_refusals == 0) $fatal(1, "stimulus too weak");
+             throttle_rises, throttle_falls, reserve_only_cycles, limit_refusals);
+    if (throttle_blocked == 0 || reserve_only_cycles == 0 || limit_refusals == 0) $fatal(1, "stimulus too weak");
     $display("TEST PASSED");
     $finish;
   end
