@@ -299,13 +299,13 @@ Every line of ``top_tests.txt`` was run once with the binary and flags of ``make
    * - Result
      - Tests
    * - pass
-     - smoke, rand_rw, narrow_wrap_fixed, partial_writes, decerr, ecc_correct, ecc_uncorr, reset_idle, reset_mid_traffic, reset_first_cycle, apb_regs, raw_during_drain, refresh_in_hit_streak, b2b_bank_hits, adaptive_hit_before_rda, waw_two_ports_drain, max_phy_rdlat (0.933 and 0.936), partial_write_then_read, perf_seq_read (0.916 on both subchannels), perf_rand_read (0.821 and 0.837), qos_share_read (0.512, 0.244, 0.121, 0.123), qos_share_write (0.516, 0.238, 0.125, 0.121), perf_seq_read_refsb (0.958 and 0.960), rh_four_port_hammer, rh_four_port_hammer_fast, rh_rfm_under_load, rh_billing_bystander, ref_never_late_refsb, ref_never_late_refab, ecc_device_fail_midburst, ecc_device_fail_automark, ecc_erasure_plus4, ecc_two_device_rate, ras_stuck_cell_no_mark, ras_writeback_poison, pwr_sr_writes_pending, pwr_pd_bursty, pwr_zq_interval
+     - smoke, rand_rw, narrow_wrap_fixed, partial_writes, decerr, ecc_correct, ecc_uncorr, reset_idle, reset_mid_traffic, reset_first_cycle, apb_regs, raw_during_drain, refresh_in_hit_streak, b2b_bank_hits, adaptive_hit_before_rda, waw_two_ports_drain, max_phy_rdlat (0.933 and 0.936), partial_write_then_read, perf_seq_read (0.925 on both subchannels), perf_rand_read (0.825 and 0.834), qos_share_read (0.512, 0.244, 0.121, 0.123), qos_share_write (0.516, 0.238, 0.125, 0.121), perf_seq_read_refsb (0.958 and 0.960), rh_four_port_hammer, rh_four_port_hammer_fast, rh_rfm_under_load, rh_billing_bystander, ref_never_late_refsb, ref_never_late_refab, ecc_device_fail_midburst, ecc_device_fail_automark, ecc_erasure_plus4, ecc_two_device_rate, ras_stuck_cell_no_mark, ras_writeback_poison, pwr_sr_writes_pending, pwr_pd_bursty, pwr_zq_interval
    * - shares of bursts outside 5% of the configured share at weights 4:2:1:1, while the shares of billed cost are within it
-     - qos_share_mix (port 1 at 0.235), qos_idle_return
-   * - RFM time billed to a streaming port, because an RFMab covers the whole rank, and a streaming port below 90% of its reference
-     - qos_hammer_isolation (port 0 keeps 82.5% of its reference bursts, ports 1 and 2 keep 95.1% and 109.2%)
+     - qos_share_mix (port 3 at 0.116), qos_idle_return
+   * - RFM time billed to a streaming port, because an RFMab covers the whole rank
+     - qos_hammer_isolation (the other ports keep 95.7% and more of their reference bursts)
    * - target missed
-     - qos_hi_latency (p99 86 cycles against 81 in the REFsb mode, 56 cycles reported in the REFab mode, idle median 27)
+     - qos_hi_latency (p99 94 cycles against 81 in the REFsb mode, 94 cycles reported in the REFab mode, idle median 27)
    * - refresh postponed past POSTPONE_MAX in the REFsb mode with the stress set, flagged by the device model
      - ref_streak_refsb
    * - scrubbed lines with a corrected error neither written back nor counted as dropped

@@ -180,6 +180,7 @@ module qs_qos_admit
     logic [NUM_QUEUES-1:0][SUM_W-1:0] retire_sum;
     logic [NUM_QUEUES-1:0] insert_shared;
     logic bus_idle_q;
+    logic [NUM_QUEUES-1:0] profile_over;
 
     // requesters
     always_comb begin
@@ -205,14 +206,25 @@ module qs_qos_admit
       else bus_idle_q <= !sc_qa_service[sc].cas_valid;
     end
 
+    // sources in profile holding shared entries
+    always_comb begin
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        profile_over[q] = 1'b0;
+        for (int unsigned s = 0; s < NUM_SRC; s++) begin
+          if (bucket_in_profile_q[s] && (occ_q[q][s] > Q_CNT_W'(reserve_q[q][s])))
+            profile_over[q] = 1'b1;
+        end
+      end
+    end
+
     // room from registered occupancy
     // retirements of this cycle only free entries, so leaving them out is safe.
     // the total check keeps the queue from overfilling while the reserves are
-    // being reprogrammed. a source out of profile takes a shared entry only
-    // while less than a quarter of them are in use, or after a cycle without a
-    // burst. the short queue lets a port limited by its own outstanding lines
-    // reach its share, and the idle cycles keep the data bus fed when the
-    // sources in profile cannot use it
+    // being reprogrammed. while a source in profile holds shared entries, a
+    // source out of profile takes one only below a quarter of them or after a
+    // cycle without a burst. the short queue lets a port limited by its own
+    // outstanding lines reach its share, and the other two cases keep the data
+    // bus fed when the sources in profile cannot use it
     always_comb begin
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
         for (int unsigned s = 0; s < NUM_SRC; s++) begin
@@ -220,7 +232,8 @@ module qs_qos_admit
               && (total_q[q] < queue_depth[q])
               && ((occ_q[q][s] < Q_CNT_W'(reserve_q[q][s]))
                   || ((shared_q[q] < shared_cap_q[q])
-                      && (bucket_in_profile_q[s] || (shared_q[q] < out_cap_q[q]) || bus_idle_q)));
+                      && (bucket_in_profile_q[s] || !profile_over[q] || (shared_q[q] < out_cap_q[q])
+                          || bus_idle_q)));
         end
       end
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin

@@ -198,9 +198,15 @@ module tb_qos_admit;
     return (sum >= depth[q]) ? 0 : depth[q] - sum;
   endfunction
 
-  // room and hold, before throttling; a source out of profile may fill only
-  // the first quarter of the shared entries, unless the subchannel reported no
-  // burst in the previous cycle
+  // a source in profile holds entries above its reserve
+  function automatic bit profile_over(int sc, int q);
+    for (int s = 0; s < NUM_SRC; s++) if (in_profile[s] && occ[sc][q][s] > reserve_seen[q][s]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // room and hold, before throttling; while a source in profile holds shared
+  // entries, a source out of profile may fill only the first quarter of them,
+  // unless the subchannel reported no burst in the previous cycle
   function automatic bit open_at(int sc, int q, int s);
     if (n < 1 || !in_valid(sc, q, s)) return 1'b0;
     if (sc_qa_hold[sc]) return 1'b0;
@@ -208,7 +214,8 @@ module tb_qos_admit;
     if (total(sc, q) >= depth[q]) return 1'b0;
     if (occ[sc][q][s] < reserve_seen[q][s]) return 1'b1;
     if (shared_used(sc, q) >= shared_size(q)) return 1'b0;
-    return in_profile[s] || (shared_used(sc, q) < shared_size(q) / 4) || !service_hist[(n-1)%HIST][sc].cas_valid;
+    return in_profile[s] || !profile_over(sc, q) || (shared_used(sc, q) < shared_size(q) / 4)
+        || !service_hist[(n-1)%HIST][sc].cas_valid;
   endfunction
 
   function automatic bit port_wants(int sc, int p);

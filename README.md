@@ -53,16 +53,16 @@ Top-level figures come from `make test-top` on seed 1 with the performance timin
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 91.6% (sc0 and sc1) | `make test-top`, perf_seq_read |
+| Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 92.5% (sc0 and sc1) | `make test-top`, perf_seq_read |
 | The same in the 2x REFsb mode | 90% per subchannel | 95.8% (sc0), 96.0% (sc1) | `make test-top`, perf_seq_read_refsb |
 | Utilization at the largest supported PHY read latency (16 cycles) | 90% | 93.3% (sc0), 93.6% (sc1) | `make test-top`, max_phy_rdlat |
-| Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 82.1% (sc0), 83.7% (sc1) | `make test-top`, perf_rand_read |
+| Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 82.5% (sc0), 83.4% (sc1) | `make test-top`, perf_rand_read |
 | Delivered bandwidth with weights 4:2:1:1, all ports saturating with reads | within 5% of each share | 0.512, 0.244, 0.121, 0.123 against 0.5, 0.25, 0.125, 0.125 | `make test-top`, qos_share_read |
 | The same with writes | within 5% of each share | 0.516, 0.238, 0.125, 0.121 | `make test-top`, qos_share_write |
-| The same with a mix | within 5% of each share | 0.523, 0.235, 0.124, 0.118, missed for port 1 | `make test-top`, qos_share_mix |
-| Other ports' share while one port hammers one bank | at least 90% | 82.5% (port 0), 95.1% and 109.2% of their bursts before the hammering, missed for port 0 | `make test-top`, qos_hammer_isolation |
-| High-priority 99th-percentile read latency, other ports saturating, 2x REFsb | at most three times idle (81 cycles) | 86 cycles against an idle median of 27, missed | `make test-top`, qos_hi_latency |
-| The same in REFab mode | reported | 56 cycles against 27 | `make test-top`, qos_hi_latency |
+| The same with a mix | within 5% of each share | 0.518, 0.242, 0.125, 0.116, missed for port 3 | `make test-top`, qos_share_mix |
+| Other ports' share while one port hammers one bank | at least 90% | 95.7%, 126.5% and 134.6% of their bursts before the hammering | `make test-top`, qos_hammer_isolation |
+| High-priority 99th-percentile read latency, other ports saturating, 2x REFsb | at most three times idle (81 cycles) | 94 cycles against an idle median of 27, missed | `make test-top`, qos_hi_latency |
+| The same in REFab mode | reported | 94 cycles against 27 | `make test-top`, qos_hi_latency |
 | Rows past the activation threshold, four ports hammering one bank | none | none, at most 33 ACTs to a row against 64 | `make test-top`, rh_four_port_hammer |
 | RFM time billed to a bystander making occasional ACTs to the hammered bank | near zero | 0 cycles, against 1284 for the hammerer | `make test-top`, rh_billing_bystander |
 | Utilization after a device fails mid-burst and is marked | more than half of the healthy figure | 94.5% (sc0) and 94.1% (sc1) of it, all data correct | `make test-top`, ecc_device_fail_midburst |
@@ -96,7 +96,7 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 
 - qos_share_mix and qos_idle_return: the 4:2:1:1 shares are not held within 5% (figures above). Admission holds the shares of billed cost, but ACT_COST is billed at different rates per burst to ports that stream in shared rows, so the shares of bursts differ.
-- qos_hammer_isolation: port 0 keeps 82.5% of its reference bursts while port 3 hammers one bank, and an RFMab covers the whole rank, so its time is billed to the streaming port with the most ACTs in the rank and not to the hammering port.
+- qos_hammer_isolation: the other ports keep their shares, but an RFMab covers the whole rank, so its time is billed to the streaming port with the most ACTs in the rank and not to the hammering port.
 - qos_hi_latency: the high-priority latency target is missed (figures above).
 - ref_streak_refsb: the device model flags a refresh postponed past its limit in the 2x REFsb mode with a stress timing set of tREFI2 1000 nCK. Refresh postponement is a correctness invariant, so this is a known correctness failure under that set.
 - ras_patrol_scrub: 66 of 500 scrubbed lines with a corrected error were neither written back nor counted as dropped when the test checked, 600 cycles after the scrub stopped. Write-backs may be lost.
