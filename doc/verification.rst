@@ -301,7 +301,7 @@ Every line of ``top_tests.txt`` was run once with the binary and flags of ``make
    * - pass
      - smoke, rand_rw, narrow_wrap_fixed, partial_writes, decerr, ecc_correct, ecc_uncorr, reset_idle, reset_mid_traffic, reset_first_cycle, apb_regs, raw_during_drain, refresh_in_hit_streak, b2b_bank_hits, adaptive_hit_before_rda, waw_two_ports_drain, max_phy_rdlat (0.933 and 0.936), partial_write_then_read, perf_seq_read (0.925 on both subchannels), perf_rand_read (0.825 and 0.834), qos_share_read (0.512, 0.244, 0.121, 0.123), qos_share_write (0.516, 0.238, 0.125, 0.121), perf_seq_read_refsb (0.958 and 0.960), rh_four_port_hammer, rh_four_port_hammer_fast, rh_rfm_under_load, rh_billing_bystander, ref_never_late_refsb, ref_never_late_refab, ecc_device_fail_midburst, ecc_device_fail_automark, ecc_erasure_plus4, ecc_two_device_rate, ras_stuck_cell_no_mark, ras_writeback_poison, pwr_sr_writes_pending, pwr_pd_bursty, pwr_zq_interval
    * - shares of bursts outside 5% of the configured share at weights 4:2:1:1, while the shares of billed cost are within it
-     - qos_share_mix (port 3 at 0.116), qos_idle_return
+     - qos_share_mix (port 3 at 0.116), qos_idle_return (port 2 at 0.218 of 0.25 before the return, port 3 at 0.106 from it)
    * - RFM time billed to a streaming port, because an RFMab covers the whole rank
      - qos_hammer_isolation (the other ports keep 95.7% and more of their reference bursts)
    * - target missed

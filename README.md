@@ -60,6 +60,7 @@ Top-level figures come from `make test-top` on seed 1 with the performance timin
 | Delivered bandwidth with weights 4:2:1:1, all ports saturating with reads | within 5% of each share | 0.512, 0.244, 0.121, 0.123 against 0.5, 0.25, 0.125, 0.125 | `make test-top`, qos_share_read |
 | The same with writes | within 5% of each share | 0.516, 0.238, 0.125, 0.121 | `make test-top`, qos_share_write |
 | The same with a mix | within 5% of each share | 0.518, 0.242, 0.125, 0.116, missed for port 3 | `make test-top`, qos_share_mix |
+| Shares from the return of port 0 after 40,000 idle cycles, weights 4:2:1:1 | within 5% of each share | 0.514, 0.257, 0.123, 0.106, missed for port 3 (before the return 0.520, 0.218, 0.262 against 0.5, 0.25, 0.25) | `make test-top`, qos_idle_return |
 | Other ports' share while one port hammers one bank | at least 90% | 95.7%, 126.5% and 134.6% of their bursts before the hammering | `make test-top`, qos_hammer_isolation |
 | High-priority 99th-percentile read latency, other ports saturating, 2x REFsb | at most three times idle (81 cycles) | 94 cycles against an idle median of 27, missed | `make test-top`, qos_hi_latency |
 | The same in REFab mode | reported | 94 cycles against 27 | `make test-top`, qos_hi_latency |
