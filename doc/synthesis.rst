@@ -62,9 +62,9 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``u_wbuf/beat_q[5]`` to ``hp_reg_idle``
    * - qs_qos_admit
-     - 19038
+     - 19652
      - 0
-     - 335.7
+     - 333.1
      - 0.0
      - ``sc_qa_hold[0]`` to a subchannel 1 ready, through the throttle logic shared by both subchannels
    * - qs_cmd_queue

@@ -77,7 +77,7 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | Unit | Cells | WNS (ps) |
 |---|---|---|
 | qs_host_port | 21589 | +1371.0 |
-| qs_qos_admit | 19038 | +335.7 |
+| qs_qos_admit | 19652 | +333.1 |
 | qs_cmd_queue | 151285 | +721.8 |
 | qs_scheduler | 208722 (budget 80,000), an earlier version of stage one | +2.1 |
 | qs_timing_engine | 55018 (budget 40,000) | -1125.8 |
