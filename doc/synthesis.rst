@@ -66,7 +66,7 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0
      - 333.1
      - 0.0
-     - ``sc_qa_hold[0]`` to a subchannel 1 ready, through the throttle logic shared by both subchannels
+     - ``sc_qa_hold[0]`` to ``hp_qa_rd_ready[4]``
    * - qs_cmd_queue
      - 151285
      - 0
