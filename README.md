@@ -53,7 +53,7 @@ Top-level figures come from `make test-top` on seed 1 with the performance timin
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 93.5% (sc0 and sc1) | `make test-top`, perf_seq_read |
+| Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 92.5% (sc0 and sc1) | `make test-top`, perf_seq_read |
 | The same in the 2x REFsb mode | 90% per subchannel | 95.8% (sc0), 96.0% (sc1) | `make test-top`, perf_seq_read_refsb |
 | Utilization at the largest supported PHY read latency (16 cycles) | 90% | 93.3% (sc0), 93.6% (sc1) | `make test-top`, max_phy_rdlat |
 | Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 83.9% (sc0), 84.1% (sc1) | `make test-top`, perf_rand_read |
@@ -81,7 +81,7 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | Unit | Cells | WNS (ps) |
 |---|---|---|
 | qs_host_port | 21589 | +1371.0 |
-| qs_qos_admit | 19038 | +335.7 |
+| qs_qos_admit | 19652 | +333.1 |
 | qs_cmd_queue | 151285 | +721.8 |
 | qs_scheduler | 208722 (budget 80,000), an earlier version of stage one | +2.1 |
 | qs_timing_engine | 55018 (budget 40,000) | -1125.8 |
