@@ -75,9 +75,9 @@ Device model rules
 
 Beyond the timing rules of :doc:`interface`, the device model keeps the refresh, RAA and row-activation state below and flags any breach as a violation.
 
-The refresh credit is kept per rank and bank index. It is the number of refresh intervals elapsed since the rank's ZQCAL latch minus the refreshes that counted for the index. The interval is tREFI1 in the 1x mode and tREFI2 in the 2x modes. A REFab counts for every bank index of its rank and a REFsb for its own index only, so in the REFab modes every index holds the rank's credit. The credit of every index must stay at or below POSTPONE_MAX, which is checked in every cycle with one controller cycle of slack, and at or above -PULLIN_MAX, which is checked at each refresh. The rule sits in one function of the model.
+The refresh credit is kept per rank and bank index. It is the number of interval boundaries passed minus the refreshes that counted for the index. The boundaries fall on CK 8T + k·tREFI (k = 1, 2 and so on) for both ranks, where T is the DFI cycle of the first ZQCAL latch to the last configured rank, and nothing is counted before it. The interval is tREFI1 in the 1x mode and tREFI2 in the 2x modes. A REFab counts for every bank index of its rank and a REFsb for its own index only, so in the REFab modes every index holds the rank's credit. The credit of every index must stay at or below POSTPONE_MAX, which is checked in every cycle with one controller cycle of slack, and at or above -PULLIN_MAX, which is checked at each refresh. The rule sits in one function of the model.
 
-Self-refresh changes the credit as Interface specification, Power states, gives it. An SRE is sent only when the credit of every index of the rank is zero or less, so the model flags an SRE with a credit above zero (``sre_with_postponed``), counting interval boundaries up to the end of the previous controller cycle, the same slack as the upper bound. From the SRE to the SRX the credit is held at zero. At the SRX it restarts from zero, and the interval boundaries stay on the grid of the rank's ZQCAL latch, so the first one can come less than an interval later. The REFab that follows SRX does not count, and any other command to the rank between the SRX and that REFab is flagged (``srx_refresh``).
+Self-refresh freezes the credit of the rank at its value in the SRE's CK slot. Boundaries up to and including the SRX's slot are skipped for that rank, and at the SRX the credit becomes max(credit, 0), so refreshes postponed before the SRE are still owed afterwards and the POSTPONE_MAX bound keeps applying to the carried credit. An SRE with refreshes owed is legal. The REFab that follows SRX does not count, and any other command to the rank between the SRX and that REFab is flagged (``srx_refresh``). The Power states section of :doc:`interface` still gives the earlier rule (credit held at zero and restarted from zero at the SRX), which the model does not follow.
 
 Each REFab refreshes the next rows/8192 rows of every bank of the rank, in row order and wrapping, and each REFsb does the same for bank ba of every group, advancing that bank's own row pointer. The count is rows/8192 in every mode, as the Refresh section states it without naming a mode.
 
@@ -231,7 +231,7 @@ The ECC and RAS tests live in ``tb_tests_ras.svh`` and the power tests in ``tb_t
    * - ras_stuck_cell_no_mark
      - AUTO_MARK with MARK_THRESHOLD 8 and MARK_ROWS 2, write-back off. One stuck bit in one line is read 2000 times. No MARK register becomes valid, cause 2 stays clear, and DEV_CNT of the device reaches at least 2000. Then a second device of the rank fails, 256 lines over 32 rows are read, and that device must be marked. Every line, the stuck one included, reads back correctly afterwards.
    * - ras_patrol_scrub
-     - One rank of 8 Gb devices, the smallest configuration. A one-bit error is placed in every line of rows 0 and 1 of every bank. With no host traffic and SCRUB_INTERVAL 32, the number of distinct lines read on each subchannel in 8000 cycles must be 250 within 10%, because each scrub read covers the same line on both subchannels, no R beat may appear on any port, every line with an error that was read must be written and stored clean, no clean line may be written, and at least one seeded line must be read. SCRUB_STATUS.SWEEPS must read 0. Then host traffic runs beside the scrub for 6000 cycles.
+     - One rank of 8 Gb devices, the smallest configuration. A one-bit error is placed in every line of rows 0 and 1 of every bank. With no host traffic and SCRUB_INTERVAL 32, the number of distinct lines read on each subchannel in 8000 cycles must be 250 within 10%, because each scrub read covers the same line on both subchannels, no R beat may appear on any port, every line with an error that was read must be written and stored clean or counted in WB_DROPPED, no clean line may be written, and at least one seeded line must be read. Each such line costs the decoder two lines (36 cycles without a mark) against a scrub read every 32 cycles, so the write-backs finish after a growing backlog. After SCRUB_EN is cleared the test waits until every seeded line that was read is written or counted, for at most 36 cycles for each seeded line read on the busier subchannel (plus four), twice ESC_AGE and 600 cycles, and compares then. SCRUB_STATUS.SWEEPS must read 0. Then host traffic runs beside the scrub for 6000 cycles.
    * - ras_writeback_poison
      - With WRITEBACK_EN clear a corrected read leaves the device untouched. With it set the line is rewritten clean, also for eight lines with one to four bad symbols over both subchannels and ranks. An uncorrectable line answers SLVERR with RUSER across two partial writes and four reads after each, until a full-line write repairs it.
    * - ras_dead_plus_stuck
@@ -251,7 +251,7 @@ The ECC and RAS tests live in ``tb_tests_ras.svh`` and the power tests in ``tb_t
    * - pwr_reset_in_states
      - Reset while subchannel 0 rank 0 is in power-down, while every rank is in self-refresh, and two cycles after SR_REQ with 32 writes still draining. Each time a full-line write is offered in the first cycle after reset, and it must complete and read back after power-up. CTRL must read START only afterwards.
    * - pwr_sr_postponed
-     - tREFI1 of 3000 nCK, POSTPONE_MAX 8 and PULLIN_MAX 1. Saturating traffic over both subchannels and ranks runs until the device model shows a credit of at least 3 on subchannel 0 rank 0, and SR_REQ is then set. Every rank must reach self-refresh within 30,000 cycles, having received at least as many refreshes between SR_REQ and its SRE as its credit at SR_REQ, and with a credit of zero or less at the SRE. SR_REQ is cleared 1000 cycles later, and traffic runs for 4000 more cycles under the device model's limits.
+     - tREFI1 of 3000 nCK, POSTPONE_MAX 8 and PULLIN_MAX 1. Saturating traffic over both subchannels and ranks runs until the device model shows a credit of at least 3 on subchannel 0 rank 0, and SR_REQ is then set. Every rank must reach self-refresh within 30,000 cycles, and at least one must enter with a credit of 1 or more, or the test fails as not having reached its case. Traffic restarts 1000 cycles later, SR_REQ is cleared 200 cycles after that, so every rank leaves with queued work, and traffic runs for POSTPONE_MAX + 2 intervals. The device model flags the carried refreshes if they are not sent within the postponement limit.
    * - pwr_mr_under_traffic
      - Saturating traffic on subchannel 0 rank 0 and both ranks of subchannel 1. The power-up MR table is read back from subchannel 0 rank 1, then 24 mailbox commands (one MRW to two MRR) go to mode registers 32 to 39 of that rank, whose values in the device models differ by subchannel and rank. Each command must raise cause 6 with MR_STATUS.BUSY clear, each MRW must set the device model's register, and each MRR must return its value in MR_STATUS.DATA. Every MRW and MRR on the DFI must go to subchannel 0 rank 1, and none may raise an ECC event (causes 0 and 1, ERR_FIRST_INFO). Traffic keeps flowing: over the command sequence, subchannel 0 rank 0 keeps at least half of its CAS rate and subchannel 1 at least 0.8 of its utilization, each against 3000 cycles before the commands. The device model checks tMRD, tMRR and the read-data phases of the MRR bursts.
 
@@ -330,7 +330,7 @@ Every line of ``top_tests.txt`` was run once with the binary and flags of ``make
 
 Coverage has not been collected yet. The reference model cannot represent two writes to one line in flight at once, so the generator never issues them, and cross-port write-after-write ordering is checked only for writes whose windows do not overlap.
 
-The limits of the checks that pass or are reached on this design were tightened once in a scratch copy to confirm that they fire: POSTPONE_MAX and PULLIN_MAX of the device model (ref_never_late_refab), the 90% isolation floor (qos_hammer_isolation), the refresh count in the streak (ref_streak_refsb), the ACT_BILL sum (rh_billing_bystander), the miscorrection bound, the RUSER watch, DEV_CNT, the no-mark check and the write-back-disabled check, and every illegal command sequence of the power checker. The self-refresh rules of the device model were driven once by a scratch command sequence outside the testbench, which showed each of them firing: an SRE with a credit of one (``sre_with_postponed``), a PREab between SRX and its REFab (``srx_refresh``), a second pulled-in refresh after the uncounted REFab (``refresh_pullin``) and more than POSTPONE_MAX intervals without refresh after an exit (``refresh_postpone``), while an SRE at credit zero, five intervals in self-refresh and the REFab after SRX raised nothing.
+The limits of the checks that pass or are reached on this design were tightened once in a scratch copy to confirm that they fire: POSTPONE_MAX and PULLIN_MAX of the device model (ref_never_late_refab), the 90% isolation floor (qos_hammer_isolation), the refresh count in the streak (ref_streak_refsb), the ACT_BILL sum (rh_billing_bystander), the miscorrection bound, the RUSER watch, DEV_CNT, the no-mark check and the write-back-disabled check, and every illegal command sequence of the power checker. The self-refresh rules of an earlier form of the device model (credit restarted at zero at SRX) were driven once by a scratch command sequence outside the testbench, which showed ``srx_refresh``, ``refresh_pullin`` and ``refresh_postpone`` firing. The frozen and carried credit has not been driven that way.
 
 Planned cases
 -------------

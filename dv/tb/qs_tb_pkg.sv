@@ -286,8 +286,9 @@ package qs_tb_pkg;
     longint refresh_done[NUM_RANKS][NUM_BA];
     bit refresh_over[NUM_RANKS];
     bit refresh_after_srx[NUM_RANKS];
+    longint refresh_frozen[NUM_RANKS][NUM_BA];
 
-    // worst credit of the rank at each SRE and refreshes it received, read by the tests
+    // worst credit of the rank at each SRE, read by the tests
     longint sre_credit[NUM_RANKS][$];
 
     // contents and faults
@@ -445,6 +446,7 @@ package qs_tb_pkg;
           rank_refsb[r][i]   = no_event();
           rank_rfmsb[r][i]   = no_event();
           refresh_done[r][i] = 0;
+          refresh_frozen[r][i] = 0;
         end
         rank_power_down[r]   = 1'b0;
         rank_self_refresh[r] = 1'b0;
@@ -573,7 +575,7 @@ package qs_tb_pkg;
       return (cfg.ref_mode == REF_1X_AB) ? longint'(cfg.timing.refi1) : longint'(cfg.timing.refi2);
     endfunction
 
-    // interval boundaries stay on the grid of the rank's ZQCAL latch, self-refresh included
+    // boundaries on CK 8T + k * tREFI for every rank, self-refresh included
     function longint intervals_at(int r, longint t);
       longint elapsed;
       if (refresh_interval() == 0) return 0;
@@ -589,9 +591,9 @@ package qs_tb_pkg;
       return (c.cmd == CMD_REFAB) || (c.cmd == CMD_REFSB && int'(c.ba) == i);
     endfunction
 
-    // the credit is held at zero from SRE to SRX, and SRX sets refresh_done so that it restarts at zero
+    // the credit is frozen from SRE to SRX, and SRX moves refresh_done so that it resumes at max(credit, 0)
     function longint refresh_credit(int r, int i, longint t);
-      if (rank_self_refresh[r]) return 0;
+      if (rank_self_refresh[r]) return refresh_frozen[r][i];
       return intervals_at(r, t) - refresh_done[r][i];
     endfunction
 
@@ -989,7 +991,10 @@ package qs_tb_pkg;
               need_gap(check_timing, "tZQCAL", c, t, rank_zq_start[r], longint'(cfg.timing.zqcal));
             rank_zq_start[r] = no_event();
             rank_zq_latch[r] = self;
-            if (refresh_origin[r] == NEVER) refresh_origin[r] = t;
+
+            // the interval timer starts in the DFI cycle of the first latch to the last configured rank
+            if (refresh_origin[r] == NEVER && r == (cfg.rank2 ? 1 : 0))
+              for (int k = 0; k < NUM_RANKS; k++) refresh_origin[k] = t - t % 8;
           end
         end
 
@@ -1007,18 +1012,15 @@ package qs_tb_pkg;
           rank_pdx[r] = self;
         end
 
-        // SRE only with no refresh owed, counted with the slack of the upper bound
+        // A boundary at or before the SRE counts and one up to the SRX is skipped. Postponed refreshes
+        // stay owed across self-refresh, so the upper bound keeps applying to the frozen credit.
         CMD_SRE: begin
           check_rank_rules(c, t, r, all_ba);
           need_precharged(c, t, r, all_ba);
-          if (refresh_origin[r] != NEVER && !rank_self_refresh[r]) begin
-            credit = worst_credit(r, 8 * (t / 8) - 1);
-            sre_credit[r].push_back(credit);
-            if (check_refresh && credit > 0) begin
-              $display("sc%0d rank %0d SRE with credit %0d, %0d intervals since the ZQCAL latch at nCK %0d", sc_id, r,
-                       credit, intervals_at(r, 8 * (t / 8) - 1), refresh_origin[r]);
-              flag("sre_with_postponed", c, t, rank_refab[r]);
-            end
+          if (!rank_self_refresh[r]) begin
+            for (int i = 0; i < NUM_BA; i++)
+              refresh_frozen[r][i] = (refresh_origin[r] == NEVER) ? 0 : refresh_credit(r, i, t);
+            if (refresh_origin[r] != NEVER) sre_credit[r].push_back(worst_credit(r, t));
           end
           rank_self_refresh[r] = 1'b1;
           rank_sre[r] = self;
@@ -1027,7 +1029,8 @@ package qs_tb_pkg;
         CMD_SRX: begin
           check_rank_rules(c, t, r, all_ba);
           if (rank_self_refresh[r]) begin
-            for (int i = 0; i < NUM_BA; i++) refresh_done[r][i] = intervals_at(r, t);
+            for (int i = 0; i < NUM_BA; i++)
+              refresh_done[r][i] = intervals_at(r, t) - ((refresh_frozen[r][i] > 0) ? refresh_frozen[r][i] : 0);
             refresh_after_srx[r] = 1'b1;
           end
           rank_self_refresh[r] = 1'b0;

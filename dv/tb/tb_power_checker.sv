@@ -41,8 +41,6 @@ module tb_power_checker
   longint idle_before_pde[NUM_RANKS][$];
   longint idle_before_sre[NUM_RANKS][$];
   int unsigned refresh_after_pdx[NUM_RANKS];
-  int unsigned refresh_count[NUM_RANKS];
-  int unsigned refresh_before_sre[NUM_RANKS][$];
   longint mr_ck[$];
   int mr_rank[$];
   longint cas_count[NUM_RANKS];
@@ -66,8 +64,6 @@ module tb_power_checker
       idle_before_pde[r].delete();
       idle_before_sre[r].delete();
       refresh_after_pdx[r] = 0;
-      refresh_count[r] = 0;
-      refresh_before_sre[r].delete();
       cas_count[r] = 0;
     end
     mr_ck.delete();
@@ -152,7 +148,6 @@ module tb_power_checker
         state[r] = PWR_SELF_REFRESH;
         last_sre[r] = t;
         sre_ck[r].push_back(t);
-        refresh_before_sre[r].push_back(refresh_count[r]);
         idle_before_sre[r].push_back((last_cas[r] == NEVER) ? -1 : t - last_cas[r]);
       end
       CMD_SRX: begin
@@ -163,7 +158,6 @@ module tb_power_checker
       end
       CMD_REFAB, CMD_REFSB: begin
         refresh_owed[r] = 1'b0;
-        refresh_count[r]++;
         if (last_cmd[r] != NEVER && last_cmd[r] == last_pdx[r]) refresh_after_pdx[r]++;
       end
       CMD_ACT: begin

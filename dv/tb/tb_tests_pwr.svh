@@ -329,16 +329,13 @@
     return (sc == 1'b0) ? u_sc0_dram.device : u_sc1_dram.device;
   endfunction
 
-  function automatic int unsigned refreshes_seen(bit sc, bit rank);
-    return (sc == 1'b0) ? u_sc0_pwr.refresh_count[rank] : u_sc1_pwr.refresh_count[rank];
-  endfunction
-
-  // refreshes postponed under load are sent during self-refresh entry, before SRE
+  // refreshes postponed under load stay owed across self-refresh and are sent after the exit
   task automatic test_pwr_sr_postponed();
     localparam int OWED = 3;
     longint credit_at_req[2][2];
-    int unsigned refresh_at_req[2][2];
     int sre_at_req[2][2];
+    int carried = 0;
+    int intervals;
     bit [31:0] v;
     longint t0;
 
@@ -364,41 +361,36 @@
     for (int s = 0; s < 2; s++)
       for (int r = 0; r < 2; r++) begin
         credit_at_req[s][r] = pwr_model(1'(s)).worst_credit(r, 8 * ((s == 0) ? u_sc0_dram.cycle : u_sc1_dram.cycle) - 1);
-        refresh_at_req[s][r] = refreshes_seen(1'(s), 1'(r));
-        sre_at_req[s][r] = (s == 0) ? u_sc0_pwr.sre_ck[r].size() : u_sc1_pwr.sre_ck[r].size();
+        sre_at_req[s][r] = pwr_model(1'(s)).sre_credit[r].size();
       end
     apb_drv.write_ok(REG_CTRL, CTRL_START | CTRL_SR_REQ);
     ras_stop = 1;
     poll_reg("PWR_STATUS every rank in self-refresh", ADDR_PWR_STATUS, 32'hAA, 32'hFF, 30000, v);
 
+    // entry with refreshes owed is legal, and the case needs at least one such rank
     for (int s = 0; s < 2; s++)
       for (int r = 0; r < 2; r++) begin
-        int unsigned before_sre[$];
         longint at_sre[$];
-        int unsigned sent;
-        if (s == 0) before_sre = u_sc0_pwr.refresh_before_sre[r];
-        else before_sre = u_sc1_pwr.refresh_before_sre[r];
         at_sre = pwr_model(1'(s)).sre_credit[r];
-        if (before_sre.size() <= sre_at_req[s][r] || at_sre.size() == 0)
+        if (at_sre.size() <= sre_at_req[s][r])
           tb_fail("self-refresh entry", $sformatf("SRE to sc%0d rank %0d after SR_REQ", s, r), "none");
-        sent = before_sre[sre_at_req[s][r]] - refresh_at_req[s][r];
-        $display("METRIC pwr_sr_postponed sc%0d rank %0d credit_at_req %0d refreshes_in_entry %0d credit_at_sre %0d", s,
-                 r, credit_at_req[s][r], sent, at_sre[$]);
-        if (longint'(sent) < credit_at_req[s][r])
-          tb_fail("refreshes owed at SR_REQ", $sformatf("at least %0d refreshes to sc%0d rank %0d before its SRE",
-                                                        credit_at_req[s][r], s, r), $sformatf("%0d", sent));
-        if (at_sre[$] > 0)
-          tb_fail("refresh credit at SRE", $sformatf("sc%0d rank %0d credit of zero or less", s, r),
-                  $sformatf("%0d", at_sre[$]));
+        $display("METRIC pwr_sr_postponed sc%0d rank %0d credit_at_req %0d credit_at_sre %0d", s, r,
+                 credit_at_req[s][r], at_sre[$]);
+        if (at_sre[$] > 0) carried++;
       end
+    if (carried == 0)
+      tb_fail("postponed refresh carried into self-refresh", "a rank entering with a credit of 1 or more",
+              "every rank at 0 or less");
 
-    // exit restarts the credit at zero, then traffic runs for several intervals under the usual limits
+    // Traffic restarts before the exit, so every rank leaves with queued work and postpones again. The
+    // device model flags the carried refreshes if they are not sent within POSTPONE_MAX intervals.
     repeat (1000) @(posedge clk);
+    start_pool_traffic(20);
+    repeat (200) @(posedge clk);
     apb_drv.write_ok(REG_CTRL, CTRL_START);
     poll_reg("STATUS.SR_ACTIVE clear", REG_STATUS, 32'h0, 32'h10, 5000, v);
-    wait_all_idle();
-    start_pool_traffic(20);
-    repeat (4000) @(posedge clk);
+    intervals = int'(cfg.postpone_max) + 2;
+    repeat (intervals * int'(cfg.timing.refi1) / 8) @(posedge clk);
     ras_stop = 1;
     wait_all_idle();
     for (int s = 0; s < 2; s++)

@@ -422,6 +422,12 @@
   task automatic test_ras_patrol_scrub();
     localparam int INTERVAL = 32;
     localparam int WINDOW = 8000;
+    localparam int DECODES_PER_LINE = 36;
+    localparam int ESC_AGE_RESET = 256;
+    localparam int READ_SLACK = 600;
+    bit seeded_set[NUM_SC][bit [30:0]];
+    int bound = 0, waited = 0;
+    int read_now[NUM_SC] = '{default: 0};
     bit [30:0] seeded[NUM_SC][$];
     int scrubbed = 0, distinct = 0, rvalid_beats = 0;
     int per_sc[2];
@@ -460,6 +466,7 @@
               c.col = 7'(col);
               inject_flip(cfg.encode(c), tb_rs_code::symbol_bit($urandom_range(79), $urandom_range(7)));
               seeded[s].push_back(checker_key(c));
+              seeded_set[s][checker_key(c)] = 1;
             end
 
     // no host traffic, so every RD on the dfi belongs to the scrub or its write-backs
@@ -478,7 +485,29 @@
     per_sc[1] = u_sc1_pwr.rd_lines.size();
     apb_drv.write_ok(REG_SCRUB_CFG, 32'(INTERVAL) << 8);
     stop_ck = 8 * u_sc0_pwr.cycle;
-    repeat (600) @(posedge clk);
+    foreach (seeded_set[0][k]) if (u_sc0_pwr.rd_lines.exists(k)) read_now[0]++;
+    foreach (seeded_set[1][k]) if (u_sc1_pwr.rd_lines.exists(k)) read_now[1]++;
+
+    // Every admitted write-back is carried out, but each costs the decoder two lines, so at this rate
+    // they finish after the backlog. Wait until every seeded line read is written or counted as dropped,
+    // for at most two decodes of every such line, twice ESC_AGE and the read that found the error.
+    foreach (read_now[s])
+      if (DECODES_PER_LINE * (read_now[s] + 4) > bound) bound = DECODES_PER_LINE * (read_now[s] + 4);
+    bound += 2 * ESC_AGE_RESET + READ_SLACK;
+    forever begin
+      int pending_total = 0;
+      foreach (seeded_set[0][k])
+        if (u_sc0_pwr.rd_lines.exists(k) && !u_sc0_pwr.wr_lines.exists(k)) pending_total++;
+      foreach (seeded_set[1][k])
+        if (u_sc1_pwr.rd_lines.exists(k) && !u_sc1_pwr.wr_lines.exists(k)) pending_total++;
+      apb_drv.read_ok(REG_WB_DROPPED, v);
+      if (pending_total <= int'(v[15:0]) || waited >= bound) break;
+      repeat (16) @(posedge clk);
+      waited = int'(8 * u_sc0_pwr.cycle - stop_ck) / 8;
+    end
+    waited = int'(8 * u_sc0_pwr.cycle - stop_ck) / 8;
+    $display("METRIC ras_patrol_scrub write-backs settled %0d cycles after the stop, bound %0d", waited, bound);
+    repeat (READ_SLACK) @(posedge clk);
     watch_r = 0;
 
     $display("METRIC ras_patrol_scrub lines_read sc0 %0d sc1 %0d total %0d expected %0d", u_sc0_pwr.rd_lines.size(),
@@ -493,15 +522,13 @@
 
     // seeded lines that were read are written back clean, others are not written
     for (int s = 0; s < NUM_SC; s++) begin
-      bit seeded_set[bit [30:0]];
-      foreach (seeded[s][i]) seeded_set[seeded[s][i]] = 1;
       if (s == 0) begin
         foreach (u_sc0_pwr.wr_lines[k])
-          if (!seeded_set.exists(k)) tb_fail("scrub write-back", "WR only to lines with a corrected error",
+          if (!seeded_set[0].exists(k)) tb_fail("scrub write-back", "WR only to lines with a corrected error",
                                              $sformatf("sc0 WR to clean line key 0x%08h", k));
       end else begin
         foreach (u_sc1_pwr.wr_lines[k])
-          if (!seeded_set.exists(k)) tb_fail("scrub write-back", "WR only to lines with a corrected error",
+          if (!seeded_set[1].exists(k)) tb_fail("scrub write-back", "WR only to lines with a corrected error",
                                              $sformatf("sc1 WR to clean line key 0x%08h", k));
       end
       foreach (seeded[s][i]) begin
@@ -515,7 +542,7 @@
         {c.rank, c.bg, c.ba, c.row, c.col} = k;
         c.sc = 1'(s);
         burst = stored_line(cfg.encode(c));
-        // a write-back that found the buffer full is dropped and counted, as the specification allows
+        // a write-back that found the buffer full is dropped and counted
         if (!was_written) begin
           longint first_rd = (s == 0) ? u_sc0_pwr.rd_first_ck[k] : u_sc1_pwr.rd_first_ck[k];
           not_written++;
