@@ -222,9 +222,10 @@ module qs_qos_admit
     // the total check keeps the queue from overfilling while the reserves are
     // being reprogrammed. while a source in profile holds shared entries, a
     // source out of profile takes one only below a quarter of them or after a
-    // cycle without a burst. the short queue lets a port limited by its own
-    // outstanding lines reach its share, and the other two cases keep the data
-    // bus fed when the sources in profile cannot use it
+    // cycle without a burst, unless its request is escalated. the short queue
+    // lets a port limited by its own outstanding lines reach its share, the idle
+    // cases keep the data bus fed when the sources in profile cannot use it, and
+    // the escalation exemption keeps the admission wait bounded by ESC_AGE
     always_comb begin
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
         for (int unsigned s = 0; s < NUM_SRC; s++) begin
@@ -233,7 +234,7 @@ module qs_qos_admit
               && ((occ_q[q][s] < Q_CNT_W'(reserve_q[q][s]))
                   || ((shared_q[q] < shared_cap_q[q])
                       && (bucket_in_profile_q[s] || !profile_over[q] || (shared_q[q] < out_cap_q[q])
-                          || bus_idle_q)));
+                          || bus_idle_q || escalated_q[q][s] || req[q][s].urgent)));
         end
       end
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
