@@ -30,6 +30,7 @@ module qs_refresh_rh_chk
   logic run_prev_q;
   logic ack_prev_q;
   logic rfm_pulse_prev_q;
+  logic rfm_pulse_prev2_q;
 
   // the unit testbench clears this while it drives acts to blocked banks to exercise the bypass
   bit act_block_check;
@@ -39,12 +40,13 @@ module qs_refresh_rh_chk
 
   // previous-cycle copies, kept here because sampled-value functions do not survive formatting
   always_ff @(posedge clk) begin
-    block_prev_q     <= rh_sch_act_block;
-    raa_block_prev_q <= raa_block;
-    maint_prev_q     <= rh_sch_maint;
-    run_prev_q       <= ip_rh_run;
-    ack_prev_q       <= sch_rh_maint_ack;
-    rfm_pulse_prev_q <= rh_rfm_pulse;
+    block_prev_q      <= rh_sch_act_block;
+    raa_block_prev_q  <= raa_block;
+    maint_prev_q      <= rh_sch_maint;
+    run_prev_q        <= ip_rh_run;
+    ack_prev_q        <= sch_rh_maint_ack;
+    rfm_pulse_prev_q  <= rh_rfm_pulse;
+    rfm_pulse_prev2_q <= rfm_pulse_prev_q;
   end
 
   // credit bounds, which hold only if the scheduler serves an urgent refresh within tREFI
@@ -118,7 +120,7 @@ module qs_refresh_rh_chk
   else $error("service fields other than rfm set");
   a_bill_after_rfm :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rh_qa_service.rfm_valid |-> rfm_pulse_prev_q && rh_qa_service.rfm_src < SRC_W'(NUM_SRC) &&
+      rh_qa_service.rfm_valid |-> rfm_pulse_prev2_q && rh_qa_service.rfm_src < SRC_W'(NUM_SRC) &&
       rh_qa_service.rfm_cycles != '0)
   else $error("rfm billed without an rfm");
 

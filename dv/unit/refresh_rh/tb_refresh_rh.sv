@@ -10,7 +10,8 @@ module tb_refresh_rh;
   // figures from the refresh sections of the specification and the design description
   localparam int unsigned TRACKER_K = 4;
   localparam int unsigned TRACKER_LAG = 3;
-  localparam int unsigned BILL_LAG = 2;
+  localparam int unsigned BILL_LAG = 3;
+  localparam int unsigned ACT_COUNT_MAX = 1023;
   localparam int unsigned RAA_MAX = 1023;
   localparam int unsigned EST_MAX = 65535;
   localparam int unsigned COST_MAX = 255;
@@ -42,21 +43,21 @@ module tb_refresh_rh;
   logic rh_rfm_pulse;
 
   qs_refresh_rh u_dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cfg             (cfg),
-      .ip_rh_run       (ip_rh_run),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg),
+      .ip_rh_run        (ip_rh_run),
       .ip_rh_rank_asleep('0),
-      .cq_rank_busy    (cq_rank_busy),
-      .sch_rh_hi_work  (sch_rh_hi_work),
-      .sch_rh_act      (sch_rh_act),
-      .rh_sch_maint    (rh_sch_maint),
-      .sch_rh_maint_ack(sch_rh_maint_ack),
-      .rh_sch_act_block(rh_sch_act_block),
-      .rh_qa_service   (rh_qa_service),
-      .rh_refab_pulse  (rh_refab_pulse),
-      .rh_refsb_pulse  (rh_refsb_pulse),
-      .rh_rfm_pulse    (rh_rfm_pulse)
+      .cq_rank_busy     (cq_rank_busy),
+      .sch_rh_hi_work   (sch_rh_hi_work),
+      .sch_rh_act       (sch_rh_act),
+      .rh_sch_maint     (rh_sch_maint),
+      .sch_rh_maint_ack (sch_rh_maint_ack),
+      .rh_sch_act_block (rh_sch_act_block),
+      .rh_qa_service    (rh_qa_service),
+      .rh_refab_pulse   (rh_refab_pulse),
+      .rh_refsb_pulse   (rh_refsb_pulse),
+      .rh_rfm_pulse     (rh_rfm_pulse)
   );
 
   initial clk = 1'b0;
@@ -141,6 +142,9 @@ module tb_refresh_rh;
   int unsigned rfm_seen;
   int unsigned bills_seen;
   int unsigned unbilled_seen;
+  int unsigned bills_moved;
+  int unsigned bills_tied;
+  int unsigned needs_passed_over;
   int unsigned loads_checked;
   int unsigned withdraws_seen;
   int unsigned blocks_seen;
@@ -193,6 +197,16 @@ module tb_refresh_rh;
     if (rank_of(b) != int'(req.rank)) return 1'b0;
     if (req.cmd == CMD_REFAB || req.cmd == CMD_RFMAB) return 1'b1;
     return index_of(b) == int'(req.ba);
+  endfunction
+
+  // rfm need and block of a bank as the design held them in the cycle being stepped
+  function automatic bit bank_must_prev(int b);
+    return (cfg.rh.raammt != 0 && raa_prev[b] >= int'(cfg.rh.raammt)) || trk_blk_prev[b];
+  endfunction
+
+  function automatic bit bank_need_prev(int b);
+    return bank_must_prev(b) || (cfg.rh.raaimt != 0 && raa_prev[b] >= int'(cfg.rh.raaimt)) ||
+        trk_req_prev[b];
   endfunction
 
   // refresh credit: intervals since run start minus the refreshes that covered the index
@@ -327,7 +341,7 @@ module tb_refresh_rh;
       if (unit_must[u]) any_must = 1'b1;
     end
     rfm_level = any_must ? LVL_RFM_BLOCK : any_need ? LVL_RFM : LVL_NONE;
-    rfm_unit = rfm_next;
+    rfm_unit  = rfm_next;
     for (int step = NUM_RANKS * NUM_BA - 1; step >= 0; step--) begin
       int pos;
       pos = (rfm_next + step) % (NUM_RANKS * NUM_BA);
@@ -398,7 +412,7 @@ module tb_refresh_rh;
     pending_flags.delete();
     pending_bills.delete();
     for (int h = 0; h < 4; h++) begin
-      hist_act[h] = -1;
+      hist_act[h]   = -1;
       hist_clear[h] = '0;
     end
   endtask
@@ -415,14 +429,29 @@ module tb_refresh_rh;
         longint credit;
         credit = model_credit(r, i);
         if (credit > longint'(postpone_max))
-          $fatal(1, "rank %0d index %0d credit %0d above postpone limit %0d", r, i, credit,
-                 postpone_max);
+          $fatal(
+              1,
+              "rank %0d index %0d credit %0d above postpone limit %0d",
+              r,
+              i,
+              credit,
+              postpone_max
+          );
         if (credit < -longint'(pullin_max))
-          $fatal(1, "rank %0d index %0d credit %0d below pull-in limit %0d", r, i, credit,
-                 pullin_max);
+          $fatal(
+              1, "rank %0d index %0d credit %0d below pull-in limit %0d", r, i, credit, pullin_max
+          );
         if (credit != longint'($signed(u_dut.credit_q[r][i])))
-          $fatal(1, "rank %0d index %0d model credit %0d, design %0d", r, i, credit,
-                 $signed(u_dut.credit_q[r][i]));
+          $fatal(
+              1,
+              "rank %0d index %0d model credit %0d, design %0d",
+              r,
+              i,
+              credit,
+              $signed(
+                  u_dut.credit_q[r][i]
+              )
+          );
         if (credit > max_credit[r]) max_credit[r] = credit;
         if (credit < min_credit[r]) min_credit[r] = credit;
       end
@@ -444,11 +473,13 @@ module tb_refresh_rh;
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (trk_req_vis[b] != u_dut.trk_req[b])
-        $fatal(1, "bank %0d tracker request model %0d, design %0d", b, trk_req_vis[b],
-               u_dut.trk_req[b]);
+        $fatal(
+            1, "bank %0d tracker request model %0d, design %0d", b, trk_req_vis[b], u_dut.trk_req[b]
+        );
       if (trk_blk_vis[b] != u_dut.trk_block[b])
-        $fatal(1, "bank %0d tracker block model %0d, design %0d", b, trk_blk_vis[b],
-               u_dut.trk_block[b]);
+        $fatal(
+            1, "bank %0d tracker block model %0d, design %0d", b, trk_blk_vis[b], u_dut.trk_block[b]
+        );
     end
 
     // act block against the state of the previous cycle
@@ -462,24 +493,41 @@ module tb_refresh_rh;
         if (!sb_mode() || index_of(o) == index_of(b)) owed = 1'b1;
       end
       must = owed || (cfg.rh.raammt != 0 && raa_prev[b] >= int'(cfg.rh.raammt));
-      may = must;
+      may  = must;
       if (hist_act[0] == b) must = 1'b1;
       if (hist_act[1] == b && !hist_clear[1][b]) must = 1'b1;
       if (hist_act[2] == b && !hist_clear[2][b] && !hist_clear[1][b]) must = 1'b1;
       for (int h = 0; h < 3; h++) if (hist_act[h] == b) may = 1'b1;
       if (must && !rh_sch_act_block[b]) $fatal(1, "bank %0d not blocked", b);
       if (!may && rh_sch_act_block[b])
-        $fatal(1, "bank %0d blocked without a reason (count %0d, acts %0d %0d %0d, owed %0d)", b,
-               raa_prev[b], hist_act[0], hist_act[1], hist_act[2], owed);
+        $fatal(
+            1,
+            "bank %0d blocked without a reason (count %0d, acts %0d %0d %0d, owed %0d)",
+            b,
+            raa_prev[b],
+            hist_act[0],
+            hist_act[1],
+            hist_act[2],
+            owed
+        );
       if (rh_sch_act_block[b]) blocks_seen++;
     end
 
     // request protocol and choice
     if (req.valid && !maint_prev.valid) begin
       if (req !== choice_req_prev)
-        $fatal(1, "request %0d rank %0d ba %0d urgent %0d, model %0d rank %0d ba %0d urgent %0d",
-               req.cmd, req.rank, req.ba, req.urgent, choice_req_prev.cmd, choice_req_prev.rank,
-               choice_req_prev.ba, choice_req_prev.urgent);
+        $fatal(
+            1,
+            "request %0d rank %0d ba %0d urgent %0d, model %0d rank %0d ba %0d urgent %0d",
+            req.cmd,
+            req.rank,
+            req.ba,
+            req.urgent,
+            choice_req_prev.cmd,
+            choice_req_prev.rank,
+            choice_req_prev.ba,
+            choice_req_prev.urgent
+        );
       req_level = choice_level_prev;
       loads_checked++;
     end else if (maint_prev.valid && !ack_prev && ip_rh_run) begin
@@ -499,9 +547,15 @@ module tb_refresh_rh;
       if (bill.billed) begin
         if (!rh_qa_service.rfm_valid || int'(rh_qa_service.rfm_src) != bill.src ||
             int'(rh_qa_service.rfm_cycles) != bill.cycles)
-          $fatal(1, "rfm billing %0d src %0d cycles %0d, model src %0d cycles %0d",
-                 rh_qa_service.rfm_valid, rh_qa_service.rfm_src, rh_qa_service.rfm_cycles,
-                 bill.src, bill.cycles);
+          $fatal(
+              1,
+              "rfm billing %0d src %0d cycles %0d, model src %0d cycles %0d",
+              rh_qa_service.rfm_valid,
+              rh_qa_service.rfm_src,
+              rh_qa_service.rfm_cycles,
+              bill.src,
+              bill.cycles
+          );
         bills_seen++;
       end else begin
         if (rh_qa_service.rfm_valid) $fatal(1, "rfm with no acts billed");
@@ -526,7 +580,7 @@ module tb_refresh_rh;
       trk_blk_prev[b] = trk_blk_vis[b];
     end
     for (int h = 3; h > 0; h--) begin
-      hist_act[h] = hist_act[h-1];
+      hist_act[h]   = hist_act[h-1];
       hist_clear[h] = hist_clear[h-1];
     end
     hist_act[0] = -1;
@@ -546,19 +600,54 @@ module tb_refresh_rh;
       flag.req = cfg.rh.row_req_level != 0 && est >= int'(cfg.rh.row_req_level);
       flag.blk = cfg.rh.row_threshold != 0 && est >= int'(cfg.rh.row_threshold);
       pending_flags.push_back(flag);
-      if (int'(sch_rh_act.src) < NUM_SRC) act_count[act_bank][sch_rh_act.src]++;
+      if (int'(sch_rh_act.src) < NUM_SRC && act_count[act_bank][sch_rh_act.src] < ACT_COUNT_MAX)
+        act_count[act_bank][sch_rh_act.src]++;
     end
 
-    ack = sch_rh_maint_ack && ip_rh_run;
+    ack   = sch_rh_maint_ack && ip_rh_run;
     acked = maint_prev;
     if (verbose && (ack || (rh_sch_maint.valid && !maint_prev.valid)))
-      $display("%0d ack %0d cmd %0d rank %0d ba %0d | req %0d cmd %0d rank %0d ba %0d urgent %0d | credit r0 %0d %0d %0d %0d r1 %0d %0d %0d %0d",
-               cycle, ack, acked.cmd, acked.rank, acked.ba, rh_sch_maint.valid, rh_sch_maint.cmd,
-               rh_sch_maint.rank, rh_sch_maint.ba, rh_sch_maint.urgent, model_credit(0, 0),
-               model_credit(0, 1), model_credit(0, 2), model_credit(0, 3), model_credit(1, 0),
-               model_credit(1, 1), model_credit(1, 2), model_credit(1, 3));
+      $display(
+          "%0d ack %0d cmd %0d rank %0d ba %0d | req %0d cmd %0d rank %0d ba %0d urgent %0d | credit r0 %0d %0d %0d %0d r1 %0d %0d %0d %0d",
+          cycle,
+          ack,
+          acked.cmd,
+          acked.rank,
+          acked.ba,
+          rh_sch_maint.valid,
+          rh_sch_maint.cmd,
+          rh_sch_maint.rank,
+          rh_sch_maint.ba,
+          rh_sch_maint.urgent,
+          model_credit(
+              0, 0
+          ),
+          model_credit(
+              0, 1
+          ),
+          model_credit(
+              0, 2
+          ),
+          model_credit(
+              0, 3
+          ),
+          model_credit(
+              1, 0
+          ),
+          model_credit(
+              1, 1
+          ),
+          model_credit(
+              1, 2
+          ),
+          model_credit(
+              1, 3
+          )
+      );
     if (verbose && (ack || (rh_sch_maint.valid && !maint_prev.valid)))
-      $display("    design credit %h density %0d mode %0d", u_dut.credit_q, cfg.density, cfg.rh.ref_mode);
+      $display(
+          "    design credit %h density %0d mode %0d", u_dut.credit_q, cfg.density, cfg.rh.ref_mode
+      );
     if (ack) begin
       acks_seen++;
       case (acked.cmd)
@@ -576,21 +665,46 @@ module tb_refresh_rh;
         CMD_RFMAB, CMD_RFMSB: begin
           bill_t bill;
           int sum[NUM_SRC];
+          int cover_sum[NUM_SRC];
+          bit any_must;
           int best;
+          int cover_best;
           rfm_seen++;
-          for (int s = 0; s < NUM_SRC; s++) sum[s] = 0;
+
+          // triggering banks from the flags of the acknowledge cycle, the blocking ones alone if any
+          any_must = 1'b0;
+          for (int b = 0; b < NUM_BANKS; b++)
+          if (covers(acked, b) && bank_must_prev(b)) any_must = 1'b1;
+          for (int s = 0; s < NUM_SRC; s++) begin
+            sum[s] = 0;
+            cover_sum[s] = 0;
+          end
           for (int b = 0; b < NUM_BANKS; b++) begin
             if (!covers(acked, b)) continue;
+            for (int s = 0; s < NUM_SRC; s++) cover_sum[s] += act_count[b][s];
+            if (any_must ? !bank_must_prev(b) : !bank_need_prev(b)) begin
+              if (bank_need_prev(b)) needs_passed_over++;
+              continue;
+            end
             for (int s = 0; s < NUM_SRC; s++) sum[s] += act_count[b][s];
           end
           best = 0;
-          for (int s = 1; s < NUM_SRC; s++) if (sum[s] > sum[best]) best = s;
+          cover_best = 0;
+          for (int s = 1; s < NUM_SRC; s++) begin
+            if (sum[s] > sum[best]) best = s;
+            if (cover_sum[s] > cover_sum[cover_best]) cover_best = s;
+          end
           bill.due = longint'(cycle) + BILL_LAG;
           bill.billed = sum[best] != 0;
           bill.src = best;
           bill.cycles = (int'((acked.cmd == CMD_RFMAB) ? cfg.timing.rfmab : cfg.timing.rfmsb) + 7) / 8;
           if (bill.cycles > COST_MAX) bill.cycles = COST_MAX;
           pending_bills.push_back(bill);
+
+          // how often the covered-bank sum would have billed another source, and ties
+          if (bill.billed && cover_best != best) bills_moved++;
+          if (bill.billed)
+            for (int s = best + 1; s < NUM_SRC; s++) if (sum[s] == sum[best]) bills_tied++;
           rfm_next = (int'(acked.rank) * NUM_BA + ((acked.cmd == CMD_RFMSB) ? int'(acked.ba) : NUM_BA - 1) + 1)
                      % (NUM_RANKS * NUM_BA);
         end
@@ -628,7 +742,7 @@ module tb_refresh_rh;
         model_choice(choice_level, choice_req);
       end else begin
         choice_level = LVL_NONE;
-        choice_req = '0;
+        choice_req   = '0;
       end
       if (ip_rh_run) model_step();
       if (ip_rh_run) run_cycles++;
@@ -644,8 +758,9 @@ module tb_refresh_rh;
         end else if (resp_kind == RESP_ALL || (resp_kind == RESP_REAL && rh_sch_maint.urgent)) begin
           if (pick_delay == 0) ack_next = 1'b1;
           else pick_delay <= pick_delay - 1;
-        end else if (resp_kind == RESP_REAL && !cq_rank_busy[rh_sch_maint.rank] &&
-                     $urandom_range(99, 0) < pullin_chance) begin
+        end else if (resp_kind == RESP_REAL && !cq_rank_busy[rh_sch_maint.rank] && $urandom_range(
+                99, 0
+            ) < pullin_chance) begin
           ack_next = 1'b1;
         end
       end
@@ -661,9 +776,15 @@ module tb_refresh_rh;
         if (ip_rh_run && $urandom_range(99, 0) < act_chance) begin
           int b;
           b = $urandom_range(NUM_BANKS - 1, 0);
-          if (act_bank_mask[b] && rank_present(rank_of(b)) && index_of(b) < num_index() &&
-              !rh_sch_act_block[b] && !(sch_rh_act.valid && int'(qs_bank_index(sch_rh_act.bank)) == b) &&
-              !(ack_next && covers(rh_sch_maint, b))) begin
+          if (act_bank_mask[b] && rank_present(
+                  rank_of(b)
+              ) && index_of(
+                  b
+              ) < num_index() && !rh_sch_act_block[b] && !(sch_rh_act.valid && int'(qs_bank_index(
+                  sch_rh_act.bank
+              )) == b) && !(ack_next && covers(
+                  rh_sch_maint, b
+              ))) begin
             act.valid = 1'b1;
             act.bank.rank = RANK_W'(rank_of(b));
             act.bank.bg = BG_W'((b / NUM_BA) % NUM_BG);
@@ -718,8 +839,8 @@ module tb_refresh_rh;
   endtask
 
   task automatic start_run();
-    $display("%0d run: mode %0d ranks %0d density %0d RAAIMT %0d RAAMMT %0d row levels %0d %0d", cycle,
-             cfg.rh.ref_mode, cfg.rank2 + 1, cfg.density, cfg.rh.raaimt, cfg.rh.raammt,
+    $display("%0d run: mode %0d ranks %0d density %0d RAAIMT %0d RAAMMT %0d row levels %0d %0d",
+             cycle, cfg.rh.ref_mode, cfg.rank2 + 1, cfg.density, cfg.rh.raaimt, cfg.rh.raammt,
              cfg.rh.row_req_level, cfg.rh.row_threshold);
     @(posedge clk);
     model_clear();
@@ -754,8 +875,8 @@ module tb_refresh_rh;
     int unsigned limit;
     if (mode == REF_2X_SB && refi < 4000) refi = 4000 + refi;
     configure(postpone, pullin, refi, rank2, mode);
-    $display("%0d setting postpone %0d pull-in %0d tREFI %0d ranks %0d mode %0d density %0d", cycle,
-             postpone, pullin, refi, rank2 + 1, mode, cfg.density);
+    $display("%0d setting postpone %0d pull-in %0d tREFI %0d ranks %0d mode %0d density %0d",
+             cycle, postpone, pullin, refi, rank2 + 1, mode, cfg.density);
     cfg.rh.raaimt = 10'd0;
     cfg.rh.raammt = 10'd0;
     interval_cycles = (refi + 7) / 8;
@@ -767,7 +888,9 @@ module tb_refresh_rh;
     for (int r = 0; r < (rank2 ? 2 : 1); r++) begin
       for (int i = 0; i < ((mode == REF_2X_SB) ? num_index() : 1); i++) begin
         if (model_credit(r, i) > -longint'(pullin) + 1)
-          $fatal(1, "idle rank %0d index %0d was not pulled in (credit %0d)", r, i, model_credit(r, i));
+          $fatal(
+              1, "idle rank %0d index %0d was not pulled in (credit %0d)", r, i, model_credit(r, i)
+          );
       end
     end
 
@@ -842,7 +965,12 @@ module tb_refresh_rh;
     // hammer one bank up to the block, an act every fifth cycle while the bank is free
     for (int n = 0; n < 2 * int'(cfg.rh.raammt) + 8; n++) begin
       if (!rh_sch_act_block[5]) begin
-        sch_rh_act <= '{valid: 1'b1, bank: '{rank: 1'b0, bg: 3'd1, ba: 2'd1}, row: 18'd77, src: 3'd2};
+        sch_rh_act <= '{
+            valid: 1'b1,
+            bank: '{rank: 1'b0, bg: 3'd1, ba: 2'd1},
+            row: 18'd77,
+            src: 3'd2
+        };
       end
       @(posedge clk);
       sch_rh_act <= '0;
@@ -879,8 +1007,12 @@ module tb_refresh_rh;
     for (int n = 0; n < 5 * int'(cfg.rh.row_threshold); n++) begin
       int unsigned row;
       row = ($urandom_range(3, 0) == 0) ? 1000 + $urandom_range(50, 0) : 10 + n % 5;
-      sch_rh_act <= '{valid: 1'b1, bank: '{rank: 1'b1, bg: 3'd6, ba: 2'd2}, row: 18'(row),
-                      src: SRC_W'(n % NUM_SRC)};
+      sch_rh_act <= '{
+          valid: 1'b1,
+          bank: '{rank: 1'b1, bg: 3'd6, ba: 2'd2},
+          row: 18'(row),
+          src: SRC_W'(n % NUM_SRC)
+      };
       @(posedge clk);
       if ($urandom_range(3, 0) == 0) begin
         sch_rh_act <= '0;
@@ -902,8 +1034,29 @@ module tb_refresh_rh;
     stop_run(0);
   endtask
 
-  // billing: two sources share a bank and the heavier one pays, a tie goes to the lower
-  // source, and the further rfms that the rolling count still asks for bill nobody
+  // one act from the billing task, held back while the bank is blocked
+  task automatic bill_act(int b, int src);
+    if (!rh_sch_act_block[b]) begin
+      sch_rh_act <= '{
+          valid: 1'b1,
+          bank: '{
+              rank: RANK_W'(rank_of(b)),
+              bg: BG_W'((b / NUM_BA) % NUM_BG),
+              ba: BA_W'(index_of(b))
+          },
+          row: 18'(b),
+          src: SRC_W'(src)
+      };
+    end
+    @(posedge clk);
+    sch_rh_act <= '0;
+    repeat (4) @(posedge clk);
+  endtask
+
+  // billing: a streaming source spreads more acts over the covered banks than the hammering
+  // pair puts into the bank that asks for the rfm, and still pays nothing. Rounds 0 and 3 add a
+  // second bank at RAAIMT, rounds 2 and 3 block at RAAMMT, round 1 ties the pair, and the further
+  // rfms that the rolling count still asks for bill nobody.
   task automatic billing_cases(qs_ref_mode_e mode);
     configure(4, 4, 60000, 1'b1, mode);
     cfg.density = DENS_16GB;
@@ -918,23 +1071,38 @@ module tb_refresh_rh;
     for (int round = 0; round < 8; round++) begin
       int heavy;
       int light;
+      int streamer;
+      int rank;
+      int hot;
+      bit tie;
+      bit second;
       heavy = $urandom_range(NUM_SRC - 1, 0);
       light = (heavy + 1 + $urandom_range(NUM_SRC - 2, 0)) % NUM_SRC;
+      streamer = (heavy + 1 + $urandom_range(NUM_SRC - 2, 0)) % NUM_SRC;
+      rank = round / 4;
+      hot = bank_of(rank, round, round % 4);
+      tie = (round % 4 == 1);
+      second = (round % 4 == 0) || (round % 4 == 3);
+      cfg.rh.raammt = (round % 4 >= 2) ? 10'd16 : 10'd0;
+
+      // six acts to each of seven other covered banks, below RAAIMT
+      for (int k = 1; k < 8; k++) begin
+        int b;
+        b = bank_of(rank, (round + k) % NUM_BG, (mode == REF_2X_SB) ? round % 4 : (round + k) % 4);
+        for (int n = 0; n < 6; n++) bill_act(b, streamer);
+        if (k == 1 && second) for (int n = 0; n < 4; n++) bill_act(b, light);
+      end
+
       for (int n = 0; n < 26; n++) begin
-        int src;
-        if (round % 2 == 1) src = (n % 2 == 0) ? heavy : light;
-        else src = (n % 3 == 2) ? light : heavy;
-        sch_rh_act <= '{valid: 1'b1, bank: '{rank: 1'(round / 4), bg: 3'(round), ba: 2'(round % 4)},
-                        row: 18'(round), src: SRC_W'(src)};
-        @(posedge clk);
-        sch_rh_act <= '0;
-        repeat (4) @(posedge clk);
+        if (tie) bill_act(hot, (n % 2 == 0) ? heavy : light);
+        else bill_act(hot, (n % 3 == 2) ? light : heavy);
       end
       resp_kind = RESP_ALL;
       repeat (160) @(posedge clk);
       resp_kind = RESP_HOLD;
       repeat (4) @(posedge clk);
     end
+    cfg.rh.raammt = 10'd0;
     stop_run(0);
   endtask
 
@@ -942,9 +1110,8 @@ module tb_refresh_rh;
   task automatic random_mix(int unsigned cycles);
     qs_ref_mode_e mode;
     mode = qs_ref_mode_e'($urandom_range(2, 0));
-    configure($urandom_range(6, 1), $urandom_range(6, 1),
-              (mode == REF_2X_SB) ? $urandom_range(6000, 4000) : $urandom_range(3000, 600),
-              1'($urandom_range(1, 0)), mode);
+    configure($urandom_range(6, 1), $urandom_range(6, 1), (mode == REF_2X_SB) ? $urandom_range(
+              6000, 4000) : $urandom_range(3000, 600), 1'($urandom_range(1, 0)), mode);
     cfg.rh.raaimt = 10'($urandom_range(24, 2));
     cfg.rh.raammt = cfg.rh.raaimt + 10'($urandom_range(30, 0));
     cfg.rh.raa_ref_dec = 10'($urandom_range(12, 0));
@@ -992,6 +1159,9 @@ module tb_refresh_rh;
     rfm_seen = 0;
     bills_seen = 0;
     unbilled_seen = 0;
+    bills_moved = 0;
+    bills_tied = 0;
+    needs_passed_over = 0;
     loads_checked = 0;
     withdraws_seen = 0;
     blocks_seen = 0;
@@ -1015,7 +1185,8 @@ module tb_refresh_rh;
     for (int i = 0; i < 6; i++) begin
       pullin_chance = $urandom_range(100, 5);
       run_setting($urandom_range(8, 0), $urandom_range(15, 1), $urandom_range(2400, 600),
-                  1'($urandom_range(1, 0)), qs_ref_mode_e'($urandom_range(2, 0)), $urandom_range(1, 0));
+                  1'($urandom_range(1, 0)), qs_ref_mode_e'($urandom_range(2, 0)), $urandom_range(
+                  1, 0));
     end
 
     refsb_choice();
@@ -1031,6 +1202,10 @@ module tb_refresh_rh;
              rfm_seen, bills_seen, unbilled_seen);
     $display("requests checked %0d, withdrawals %0d, blocked bank-cycles %0d", loads_checked,
              withdraws_seen, blocks_seen);
+    $display("bills away from the covered-bank sum %0d, ties %0d, needing banks passed over %0d",
+             bills_moved, bills_tied, needs_passed_over);
+    if (bills_moved == 0 || bills_tied == 0 || needs_passed_over == 0)
+      $fatal(1, "a billing case was never exercised");
     if (refsb_seen == 0 || rfm_seen == 0 || bills_seen == 0 || unbilled_seen == 0 || withdraws_seen == 0)
       $fatal(1, "a feature was never exercised");
     $display("TEST PASSED");
