@@ -757,7 +757,27 @@ The flags of an ACT reported in cycle A are visible from cycle A + 3. ``trk_busy
 Billing
 ~~~~~~~
 
-``qs_rh_bill`` counts ACTs per rank, bank index and source in 12-bit saturating counters, which are the per-bank counts of the specification summed over the eight bank groups. The sums are kept instead of the per-bank counts because every RFM covers whole bank indexes, so the per-bank counts of one index are always cleared together and only their sum is ever read. On an RFM acknowledge the covered counts (with an ACT of the same cycle) are summed per source and registered, and the counts are cleared. In the next cycle the source with the largest sum, the lowest on a tie, is found, and ``rh_qa_service`` carries it with tRFM rounded up to cycles, two cycles after the acknowledge. A zero sum leaves ``rfm_valid`` low. The subchannel merges the RFM fields into the scheduler's service record field by field.
+``qs_rh_bill`` counts ACTs per bank and source in 10-bit saturating counters, 64 by 5 in flops. The bank's five counters share one incrementer, because a bank receives at most one ACT per cycle.
+
+At an RFM acknowledge ``qs_refresh_rh`` forms the triggering mask from the per-bank flags of that cycle: the covered banks at RAAMMT or at ROW_THRESHOLD if there are any, and otherwise the covered banks with any RFM need. The mask and the covered banks of the acknowledged rank are registered (stage 0), so no adder hangs on the acknowledge.
+
+.. list-table:: Billing pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Cycle
+     - Work
+   * - 0
+     - acknowledge
+     - Triggering and covered masks of the rank, and tRFM rounded up to cycles, registered.
+   * - 1
+     - next
+     - Counts of the triggering banks summed per source and bank index over the eight bank groups, registered. The covered counts are cleared, and an ACT reported in this cycle counts after the clear.
+   * - 2
+     - next
+     - The four index sums added per source, and the source with the largest total found, the lowest on a tie. ``rh_qa_service`` is registered.
+
+``rh_qa_service`` carries the bill three cycles after the acknowledge. A zero total leaves ``rfm_valid`` low. Two RFM acknowledges are at least two cycles apart, so the counts are always cleared before the next RFM reads them. The subchannel merges the RFM fields into the scheduler's service record field by field.
 
 ACT block
 ~~~~~~~~~

@@ -448,7 +448,16 @@ A request of the last two kinds is withdrawn when a request of an earlier kind a
 RFM billing
 ~~~~~~~~~~~
 
-Every ACT is billed to the requester whose request caused it (ports 0 to 3, and the RAS manager as source 4). For each bank and requester the controller counts the ACTs since the last RFM that covered the bank. Each RFM, whichever rule asked for it, is billed to the requester with the largest count summed over the banks the RFM covers, and a tie goes to the lowest source number. The billed time is tRFMab or tRFMsb rounded up to whole controller cycles, at most 255. An RFM whose covered banks have had no ACT since their last RFM is billed to no requester, and no RFM time is charged for it. A requester that made a few ACTs to a row whose estimate another requester had raised is therefore not charged for that RFM.
+Every ACT is billed to the requester whose request caused it (ports 0 to 3, and the RAS manager as source 4). For each bank and requester the controller counts the ACTs since the last RFM that covered the bank, saturating at 1023.
+
+An RFM is billed for its triggering banks, the covered banks that asked for it, and not for every bank it covers. They are taken from the state of the covered banks when the RFM is issued:
+
+* if a covered bank has an RAA count at RAAMMT or a tracker at ROW_THRESHOLD, so that the RFM is blocking, the triggering banks are the covered banks in that state,
+* otherwise they are the covered banks with an RAA count at or above RAAIMT or a tracker request.
+
+The RFM is billed to the requester with the largest count summed over its triggering banks, and a tie goes to the lowest source number. The billed time is tRFMab or tRFMsb rounded up to whole controller cycles, at most 255. An RFM whose triggering banks have had no ACT since their last RFM is billed to no requester, and no RFM time is charged for it. This is the case for a further RFM that a count left at or above RAAIMT by the previous RFM asks for before the bank has been activated again. Every RFM clears the counts of all the banks it covers.
+
+A tracker at ROW_THRESHOLD blocks ACTs to every bank the RFM covers, but only its own bank is a triggering bank. A requester that streams over many banks of a rank is therefore not charged for an RFMab that one hammered bank of the rank asks for, and a requester that made a few ACTs to a row whose estimate another requester had raised is charged only if it made the most ACTs to that bank. An ACT placed less than three controller cycles before the RFM is counted, but the estimate it produced may or may not make its bank a triggering bank.
 
 Stop and reset
 ~~~~~~~~~~~~~~
@@ -657,7 +666,7 @@ Service is counted in data-bus cycles. Each subchannel reports the service of a 
      - yes
      - yes
 
-An ACT is billed to the source of the request that caused it. Every RFM is billed to the port with the most ACTs to the covered banks since their last RFM, whichever counter triggered it, so a port that made one ACT to a row whose estimate it inherited is never charged for another port's hammering. The data-bus turnaround lost when a write issues outside a write drain, because a read of the same line waits for it, is billed to the source of that read. Source numbers 5 to 7 are ignored. Source 4 has no hammer bucket, so its ACT and RFM costs reach only its share bucket.
+An ACT is billed to the source of the request that caused it. Every RFM is billed to one source, the one with the most ACTs to the banks that asked for it, as given under RFM billing in the Refresh section. The data-bus turnaround lost when a write issues outside a write drain, because a read of the same line waits for it, is billed to the source of that read. Source numbers 5 to 7 are ignored. Source 4 has no hammer bucket, so its ACT and RFM costs reach only its share bucket.
 
 Let cost(s) be the sum over both subchannels of the costs billed to source s in one cycle, and C the sum of cost(s) over the five sources.
 
