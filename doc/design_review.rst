@@ -55,8 +55,8 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 9
      - A port making one ordinary ACT to a row could inherit a space-saving estimate near the threshold and be billed for the hammerer's RFM.
      - medium
-     - Every RFM is billed to the port with the most ACTs to the covered banks since their last RFM.
-     - top test rh_billing_bystander (the bystander is billed no RFM time). Top test qos_hammer_isolation shows that an RFMab covering the whole rank is billed to the streaming port with the most ACTs in the rank, not to the hammering port.
+     - Every RFM is billed to the port with the most ACTs, since the bank's last RFM, to the banks whose RAA count or tracker asked for it (the blocking banks alone when the RFM is blocking), not to every bank it covers. Billing over every covered bank charged an RFMab to a port streaming over the whole rank instead of the hammering port.
+     - top tests rh_billing_bystander and qos_hammer_isolation, the refresh unit test's billing cases (a streaming source with more ACTs over the covered banks, a second bank at RAAIMT passed over by a blocking RFM, a tie)
    * - 10
      - With a dead device marked, a stuck bit in a second device of the same rank crossed the threshold and took the only mark.
      - medium

@@ -423,18 +423,12 @@ module qs_refresh_rh
   assign rfm_round = ((NCK_LONG_W + 1)'(rfm_nck) + (NCK_LONG_W + 1)'(NCK_PER_CYCLE - 1)) >> 3;
   assign rfm_cycles = (rfm_round > (NCK_LONG_W + 1)'({RFM_COST_W{1'b1}})) ? '1 : RFM_COST_W'(rfm_round);
 
-  // the banks whose own flags asked for the rfm pay for it, the blocking ones alone if any
+  // every covered bank whose own flags ask for an rfm takes part in its bill
   logic [NUM_BANKS-1:0] bank_need;
-  logic [NUM_BANKS-1:0] bank_must;
-  logic [NUM_BANKS-1:0] ack_need;
-  logic [NUM_BANKS-1:0] ack_must;
   logic [NUM_BANKS-1:0] ack_trigger;
 
-  assign bank_need = raa_req | raa_block | trk_req | trk_block;
-  assign bank_must = raa_block | trk_block;
-  assign ack_need = bank_need & ack_banks;
-  assign ack_must = bank_must & ack_banks;
-  assign ack_trigger = (ack_must != '0) ? ack_must : ack_need;
+  assign bank_need   = raa_req | raa_block | trk_req | trk_block;
+  assign ack_trigger = bank_need & ack_banks;
 
   qs_rh_bill u_bill (
       .clk          (clk),
@@ -443,10 +437,11 @@ module qs_refresh_rh
       .act_valid    (sch_rh_act.valid),
       .act_bank     (qs_bank_index(sch_rh_act.bank)),
       .act_src      (sch_rh_act.src),
-      .rfm_valid    (rfm_ack),
-      .rfm_rank     (req_q.rank),
-      .rfm_banks    (ack_banks),
-      .rfm_trigger  (ack_trigger),
+      .ack_valid    (ack),
+      .ack_rfm      (rfm_ack),
+      .ack_rank     (req_q.rank),
+      .ack_banks    (ack_banks),
+      .ack_trigger  (ack_trigger),
       .rfm_cycles   (rfm_cycles),
       .rh_qa_service(rh_qa_service)
   );

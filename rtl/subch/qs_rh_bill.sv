@@ -1,7 +1,7 @@
 module qs_rh_bill
   import qs_pkg::*;
 #(
-    parameter int unsigned ACT_CNT_W = 10
+    parameter int unsigned ACT_CNT_W = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -11,10 +11,11 @@ module qs_rh_bill
     input logic [BANK_W-1:0] act_bank,
     input logic [ SRC_W-1:0] act_src,
 
-    input logic                  rfm_valid,
-    input logic [    RANK_W-1:0] rfm_rank,
-    input logic [ NUM_BANKS-1:0] rfm_banks,
-    input logic [ NUM_BANKS-1:0] rfm_trigger,
+    input logic                  ack_valid,
+    input logic                  ack_rfm,
+    input logic [    RANK_W-1:0] ack_rank,
+    input logic [ NUM_BANKS-1:0] ack_banks,
+    input logic [ NUM_BANKS-1:0] ack_trigger,
     input logic [RFM_COST_W-1:0] rfm_cycles,
 
     output qs_service_t rh_qa_service
@@ -28,6 +29,7 @@ module qs_rh_bill
 
   typedef struct packed {
     logic                  valid;
+    logic                  rfm;
     logic [RANK_W-1:0]     rank;
     logic [RANK_BANKS-1:0] banks;
     logic [RANK_BANKS-1:0] trigger;
@@ -43,25 +45,28 @@ module qs_rh_bill
   src_counts_t [NUM_BANKS-1:0] count_q;
   snap_t s1_q;
   part_t s2_q;
+  logic [SRC_W-1:0] last_src_q;
 
   // stage 0: masks of the acknowledged rank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_q <= '0;
     end else begin
-      s1_q.valid <= rfm_valid && run;
-      if (rfm_valid) begin
-        s1_q.rank    <= rfm_rank;
-        s1_q.banks   <= rfm_banks[rfm_rank*RANK_BANKS+:RANK_BANKS];
-        s1_q.trigger <= rfm_trigger[rfm_rank*RANK_BANKS+:RANK_BANKS];
+      s1_q.valid <= ack_valid && run;
+      if (ack_valid) begin
+        s1_q.rfm     <= ack_rfm;
+        s1_q.rank    <= ack_rank;
+        s1_q.banks   <= ack_banks[ack_rank*RANK_BANKS+:RANK_BANKS];
+        s1_q.trigger <= ack_trigger[ack_rank*RANK_BANKS+:RANK_BANKS];
         s1_q.cycles  <= rfm_cycles;
       end
     end
   end
 
   // act counts per bank and source
-  // the covered counts are cleared one cycle after the acknowledge, once stage 1 has read them,
-  // so an act of that cycle already counts towards the next rfm
+  // a refresh or rfm halves the counts it covers one cycle after its acknowledge, once stage 1
+  // has read them, so an act of that cycle counts after the halving. An act that would
+  // saturate its count halves the bank's five counts first, which keeps their order.
   logic src_known;
   logic [SRC_W-1:0] src_pick;
 
@@ -70,15 +75,17 @@ module qs_rh_bill
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic act_hit;
-    logic clear_hit;
+    logic halve_hit;
+    logic shrink;
     logic [ACT_CNT_W-1:0] picked;
     logic [ACT_CNT_W-1:0] raised;
 
     assign act_hit = act_valid && src_known && (act_bank == BANK_W'(unsigned'(b)));
-    assign clear_hit = s1_q.valid && (s1_q.rank == RANK_W'(b / RANK_BANKS)) &&
+    assign halve_hit = s1_q.valid && (s1_q.rank == RANK_W'(b / RANK_BANKS)) &&
                        s1_q.banks[b % RANK_BANKS];
     assign picked = count_q[b][src_pick];
-    assign raised = (picked == '1) ? picked : picked + 1'b1;
+    assign shrink = halve_hit || (act_hit && picked == '1);
+    assign raised = (shrink ? picked >> 1 : picked) + 1'b1;
 
     for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
       logic src_hit;
@@ -90,10 +97,10 @@ module qs_rh_bill
           count_q[b][s] <= '0;
         end else if (!run) begin
           count_q[b][s] <= '0;
-        end else if (clear_hit) begin
-          count_q[b][s] <= ACT_CNT_W'(src_hit);
         end else if (src_hit) begin
           count_q[b][s] <= raised;
+        end else if (shrink) begin
+          count_q[b][s] <= count_q[b][s] >> 1;
         end
       end
     end
@@ -120,18 +127,19 @@ module qs_rh_bill
     if (!rst_n) begin
       s2_q <= '0;
     end else begin
-      s2_q.valid <= s1_q.valid && run;
-      if (s1_q.valid) begin
+      s2_q.valid <= s1_q.valid && s1_q.rfm && run;
+      if (s1_q.valid && s1_q.rfm) begin
         s2_q.cycles  <= s1_q.cycles;
         s2_q.partial <= index_sum;
       end
     end
   end
 
-  // stage 2: most acts wins, ties go to the lower source, no acts bills nobody
+  // stage 2: most acts wins, a tie goes to the first source after the last one billed
   logic [NUM_SRC-1:0][SUM_W-1:0] total;
-  logic [SRC_W-1:0] best_src;
   logic [SUM_W-1:0] best_sum;
+  logic [NUM_SRC-1:0] tied;
+  logic [SRC_W-1:0] best_src;
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_SRC; s++) begin
@@ -139,25 +147,36 @@ module qs_rh_bill
       for (int unsigned i = 0; i < NUM_BA; i++) total[s] = total[s] + SUM_W'(s2_q.partial[i][s]);
     end
 
-    best_src = '0;
     best_sum = total[0];
     for (int unsigned s = 1; s < NUM_SRC; s++) begin
-      if (total[s] > best_sum) begin
-        best_src = SRC_W'(s);
-        best_sum = total[s];
-      end
+      if (total[s] > best_sum) best_sum = total[s];
+    end
+
+    for (int unsigned s = 0; s < NUM_SRC; s++) tied[s] = (total[s] == best_sum);
+
+    best_src = last_src_q;
+    for (int unsigned step = NUM_SRC; step > 0; step--) begin
+      int unsigned pos;
+      pos = int'(last_src_q) + step;
+      if (pos >= NUM_SRC) pos = pos - NUM_SRC;
+      if (tied[pos]) best_src = SRC_W'(pos);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rh_qa_service <= '0;
+      last_src_q    <= SRC_W'(NUM_SRC - 1);
+    end else if (!run) begin
+      rh_qa_service <= '0;
+      last_src_q    <= SRC_W'(NUM_SRC - 1);
     end else begin
       rh_qa_service <= '0;
-      if (s2_q.valid && best_sum != '0 && run) begin
+      if (s2_q.valid && best_sum != '0) begin
         rh_qa_service.rfm_valid  <= 1'b1;
         rh_qa_service.rfm_src    <= best_src;
         rh_qa_service.rfm_cycles <= s2_q.cycles;
+        last_src_q               <= best_src;
       end
     end
   end

@@ -11,7 +11,7 @@ module tb_refresh_rh;
   localparam int unsigned TRACKER_K = 4;
   localparam int unsigned TRACKER_LAG = 3;
   localparam int unsigned BILL_LAG = 3;
-  localparam int unsigned ACT_COUNT_MAX = 1023;
+  localparam int unsigned ACT_COUNT_MAX = 255;
   localparam int unsigned RAA_MAX = 1023;
   localparam int unsigned EST_MAX = 65535;
   localparam int unsigned COST_MAX = 255;
@@ -143,8 +143,10 @@ module tb_refresh_rh;
   int unsigned bills_seen;
   int unsigned unbilled_seen;
   int unsigned bills_moved;
-  int unsigned bills_tied;
-  int unsigned needs_passed_over;
+  int unsigned ties_rotated;
+  int unsigned count_halvings;
+  int unsigned saturation_halvings;
+  int last_billed;
   int unsigned loads_checked;
   int unsigned withdraws_seen;
   int unsigned blocks_seen;
@@ -199,14 +201,19 @@ module tb_refresh_rh;
     return index_of(b) == int'(req.ba);
   endfunction
 
-  // rfm need and block of a bank as the design held them in the cycle being stepped
-  function automatic bit bank_must_prev(int b);
-    return (cfg.rh.raammt != 0 && raa_prev[b] >= int'(cfg.rh.raammt)) || trk_blk_prev[b];
+  // rfm need of a bank as the design held it in the cycle being stepped
+  function automatic bit bank_need_prev(int b);
+    return (cfg.rh.raammt != 0 && raa_prev[b] >= int'(cfg.rh.raammt)) ||
+        (cfg.rh.raaimt != 0 && raa_prev[b] >= int'(cfg.rh.raaimt)) || trk_req_prev[b] ||
+        trk_blk_prev[b];
   endfunction
 
-  function automatic bit bank_need_prev(int b);
-    return bank_must_prev(b) || (cfg.rh.raaimt != 0 && raa_prev[b] >= int'(cfg.rh.raaimt)) ||
-        trk_req_prev[b];
+  // billing counts of a bank halved, by a refresh, an rfm or a count about to saturate
+  function automatic void halve_counts(int b);
+    for (int s = 0; s < NUM_SRC; s++) begin
+      if (act_count[b][s] != 0) count_halvings++;
+      act_count[b][s] = act_count[b][s] / 2;
+    end
   endfunction
 
   // refresh credit: intervals since run start minus the refreshes that covered the index
@@ -401,6 +408,7 @@ module tb_refresh_rh;
       last_ref_ack[r] = -1_000_000;
     end
     rfm_next = 0;
+    last_billed = NUM_SRC - 1;
     for (int b = 0; b < NUM_BANKS; b++) begin
       raa[b] = 0;
       raa_prev[b] = 0;
@@ -600,8 +608,13 @@ module tb_refresh_rh;
       flag.req = cfg.rh.row_req_level != 0 && est >= int'(cfg.rh.row_req_level);
       flag.blk = cfg.rh.row_threshold != 0 && est >= int'(cfg.rh.row_threshold);
       pending_flags.push_back(flag);
-      if (int'(sch_rh_act.src) < NUM_SRC && act_count[act_bank][sch_rh_act.src] < ACT_COUNT_MAX)
+      if (int'(sch_rh_act.src) < NUM_SRC) begin
+        if (act_count[act_bank][sch_rh_act.src] == ACT_COUNT_MAX) begin
+          halve_counts(act_bank);
+          saturation_halvings++;
+        end
         act_count[act_bank][sch_rh_act.src]++;
+      end
     end
 
     ack   = sch_rh_maint_ack && ip_rh_run;
@@ -666,15 +679,11 @@ module tb_refresh_rh;
           bill_t bill;
           int sum[NUM_SRC];
           int cover_sum[NUM_SRC];
-          bit any_must;
           int best;
           int cover_best;
           rfm_seen++;
 
-          // triggering banks from the flags of the acknowledge cycle, the blocking ones alone if any
-          any_must = 1'b0;
-          for (int b = 0; b < NUM_BANKS; b++)
-          if (covers(acked, b) && bank_must_prev(b)) any_must = 1'b1;
+          // triggering banks from the flags of the acknowledge cycle
           for (int s = 0; s < NUM_SRC; s++) begin
             sum[s] = 0;
             cover_sum[s] = 0;
@@ -682,18 +691,20 @@ module tb_refresh_rh;
           for (int b = 0; b < NUM_BANKS; b++) begin
             if (!covers(acked, b)) continue;
             for (int s = 0; s < NUM_SRC; s++) cover_sum[s] += act_count[b][s];
-            if (any_must ? !bank_must_prev(b) : !bank_need_prev(b)) begin
-              if (bank_need_prev(b)) needs_passed_over++;
-              continue;
-            end
+            if (!bank_need_prev(b)) continue;
             for (int s = 0; s < NUM_SRC; s++) sum[s] += act_count[b][s];
           end
-          best = 0;
-          cover_best = 0;
-          for (int s = 1; s < NUM_SRC; s++) begin
+
+          // largest sum, a tie to the first source after the last one billed
+          best = (last_billed + 1) % NUM_SRC;
+          for (int k = 1; k < NUM_SRC; k++) begin
+            int s;
+            s = (last_billed + 1 + k) % NUM_SRC;
             if (sum[s] > sum[best]) best = s;
-            if (cover_sum[s] > cover_sum[cover_best]) cover_best = s;
           end
+          cover_best = 0;
+          for (int s = 1; s < NUM_SRC; s++)
+          if (cover_sum[s] > cover_sum[cover_best]) cover_best = s;
           bill.due = longint'(cycle) + BILL_LAG;
           bill.billed = sum[best] != 0;
           bill.src = best;
@@ -701,10 +712,12 @@ module tb_refresh_rh;
           if (bill.cycles > COST_MAX) bill.cycles = COST_MAX;
           pending_bills.push_back(bill);
 
-          // how often the covered-bank sum would have billed another source, and ties
+          // how often the covered-bank sum would have billed another source, and rotated ties
           if (bill.billed && cover_best != best) bills_moved++;
-          if (bill.billed)
-            for (int s = best + 1; s < NUM_SRC; s++) if (sum[s] == sum[best]) bills_tied++;
+          if (bill.billed) begin
+            for (int s = 0; s < best; s++) if (sum[s] == sum[best]) ties_rotated++;
+            last_billed = best;
+          end
           rfm_next = (int'(acked.rank) * NUM_BA + ((acked.cmd == CMD_RFMSB) ? int'(acked.ba) : NUM_BA - 1) + 1)
                      % (NUM_RANKS * NUM_BA);
         end
@@ -715,10 +728,10 @@ module tb_refresh_rh;
         if (!covers(acked, b)) continue;
         amount = (acked.cmd inside {CMD_REFAB, CMD_REFSB}) ? cfg.rh.raa_ref_dec : cfg.rh.raaimt;
         raa[b] = (raa[b] > amount) ? raa[b] - amount : 0;
+        halve_counts(b);
         if (acked.cmd inside {CMD_RFMAB, CMD_RFMSB}) begin
           tracker_clear(b);
           hist_clear[0][b] = 1'b1;
-          for (int s = 0; s < NUM_SRC; s++) act_count[b][s] = 0;
         end
       end
     end
@@ -1055,8 +1068,8 @@ module tb_refresh_rh;
 
   // billing: a streaming source spreads more acts over the covered banks than the hammering
   // pair puts into the bank that asks for the rfm, and still pays nothing. Rounds 0 and 3 add a
-  // second bank at RAAIMT, rounds 2 and 3 block at RAAMMT, round 1 ties the pair, and the further
-  // rfms that the rolling count still asks for bill nobody.
+  // second bank at RAAIMT, rounds 2 and 3 block at RAAMMT, rounds 1 and 5 tie the pair, and the
+  // further rfms that the rolling count still asks for bill the halved counts.
   task automatic billing_cases(qs_ref_mode_e mode);
     configure(4, 4, 60000, 1'b1, mode);
     cfg.density = DENS_16GB;
@@ -1102,7 +1115,33 @@ module tb_refresh_rh;
       resp_kind = RESP_HOLD;
       repeat (4) @(posedge clk);
     end
-    cfg.rh.raammt = 10'd0;
+
+    // two sources past the count width in one bank: the counts are halved, not clamped
+    begin
+      int hot;
+      hot = bank_of(1, 5, 2);
+      cfg.rh.raammt = 10'd0;
+      cfg.rh.raaimt = 10'd1000;
+      for (int n = 0; n < 1020; n++) bill_act(hot, (n % 5 < 3) ? 1 : 3);
+      resp_kind = RESP_ALL;
+      repeat (40) @(posedge clk);
+      resp_kind = RESP_HOLD;
+    end
+
+    // the count at RAAIMT asks for an rfm, then RAAIMT is raised before it issues, so no
+    // bank triggers it and nobody is billed
+    begin
+      int hot;
+      hot = bank_of(0, 3, 1);
+      cfg.rh.raaimt = 10'd8;
+      for (int n = 0; n < 9; n++) bill_act(hot, 2);
+      repeat (4) @(posedge clk);
+      cfg.rh.raaimt = 10'd16;
+      resp_kind = RESP_ALL;
+      repeat (40) @(posedge clk);
+      resp_kind = RESP_HOLD;
+    end
+    cfg.rh.raaimt = 10'd0;
     stop_run(0);
   endtask
 
@@ -1160,8 +1199,9 @@ module tb_refresh_rh;
     bills_seen = 0;
     unbilled_seen = 0;
     bills_moved = 0;
-    bills_tied = 0;
-    needs_passed_over = 0;
+    ties_rotated = 0;
+    count_halvings = 0;
+    saturation_halvings = 0;
     loads_checked = 0;
     withdraws_seen = 0;
     blocks_seen = 0;
@@ -1202,9 +1242,10 @@ module tb_refresh_rh;
              rfm_seen, bills_seen, unbilled_seen);
     $display("requests checked %0d, withdrawals %0d, blocked bank-cycles %0d", loads_checked,
              withdraws_seen, blocks_seen);
-    $display("bills away from the covered-bank sum %0d, ties %0d, needing banks passed over %0d",
-             bills_moved, bills_tied, needs_passed_over);
-    if (bills_moved == 0 || bills_tied == 0 || needs_passed_over == 0)
+    $display(
+        "bills away from the covered-bank sum %0d, rotated ties %0d, halvings %0d, at saturation %0d",
+        bills_moved, ties_rotated, count_halvings, saturation_halvings);
+    if (bills_moved == 0 || ties_rotated == 0 || count_halvings == 0 || saturation_halvings == 0)
       $fatal(1, "a billing case was never exercised");
     if (refsb_seen == 0 || rfm_seen == 0 || bills_seen == 0 || unbilled_seen == 0 || withdraws_seen == 0)
       $fatal(1, "a feature was never exercised");
