@@ -703,9 +703,9 @@ Refresh and row hammer
 Credits and refresh choice
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An interval timer advances eight nCK per cycle and ticks once per tREFI (tREFI1 in 1x mode, tREFI2 in both 2x modes). A tREFI of eight nCK or less ticks every cycle. The timer also reports when it is in the second half of the interval.
+An interval timer advances eight nCK per cycle and ticks once per tREFI (tREFI1 in 1x mode, tREFI2 in both 2x modes). A tREFI of eight nCK or less ticks every cycle. The timer also reports when it is in the second half of the interval. It starts at phase zero in the first cycle with ``ip_rh_run`` high. ``qs_init_power`` raises ``ip_run`` on the acknowledge of the last power-up ZQCAL latch, which comes one cycle after its placement, and the PHY interface puts a placed command on the DFI two cycles after placement, so that first cycle is the DFI cycle that carries the latch. A tick in the cycle that contains a boundary is seen in the credit from the next cycle.
 
-The credit is a six-bit signed count per rank and bank index, eight in all. A tick adds one to every present index, and an acknowledged REFab subtracts one from every index of its rank, a REFsb from its own index. Indexes absent with 8 Gb devices and the absent rank stay at zero. Rank 1 adds one to its credit for the urgency and due tests in the second half of the interval, which staggers the ranks by half an interval.
+The credit is a six-bit signed count per rank and bank index, eight in all. A tick adds one to every present index, and an acknowledged REFab subtracts one from every index of its rank, a REFsb from its own index. Indexes absent with 8 Gb devices and the absent rank stay at zero. While ``ip_rh_rank_asleep`` is set for a rank (self-refresh), its credits are held and do not tick, and a negative credit is raised to zero, so the rank leaves self-refresh with max(credit, 0). Rank 1 adds one to its credit for the urgency and due tests in the second half of the interval, which staggers the ranks by half an interval.
 
 Each rank computes a request kind and a bank index from its credits, ``cq_rank_busy`` and the OR of ``sch_rh_hi_work`` over the eight bank groups of each index. The kinds rank as in the specification: urgent refresh, blocking RFM, due REFsb, RFM, pull-in. In REFsb mode the index is found by a rotating find-first over four bits, starting after the rank's last REFsb, on the candidates without high-class work if there are any.
 
@@ -757,9 +757,9 @@ The flags of an ACT reported in cycle A are visible from cycle A + 3. ``trk_busy
 Billing
 ~~~~~~~
 
-``qs_rh_bill`` counts ACTs per bank and source in 10-bit saturating counters, 64 by 5 in flops. The bank's five counters share one incrementer, because a bank receives at most one ACT per cycle.
+``qs_rh_bill`` keeps the billing counts per bank and source, 8 bits each, 64 by 5 in flops. The bank's five counts share one incrementer, because a bank receives at most one ACT per cycle. A bank shrinks (all five counts shifted right by one) when a refresh or RFM covering it is in stage 1 or when its ACT finds the count of its source at 255. The ACT's own count is then the shifted value plus one.
 
-At an RFM acknowledge ``qs_refresh_rh`` forms the triggering mask from the per-bank flags of that cycle: the covered banks at RAAMMT or at ROW_THRESHOLD if there are any, and otherwise the covered banks with any RFM need. The mask and the covered banks of the acknowledged rank are registered (stage 0), so no adder hangs on the acknowledge.
+Every refresh and RFM acknowledge loads stage 0 with the covered banks of its rank, and an RFM also with its triggering mask, which ``qs_refresh_rh`` forms as the covered banks with any RFM need in the acknowledge cycle. Nothing but flops hangs on the acknowledge.
 
 .. list-table:: Billing pipeline
    :header-rows: 1
@@ -769,15 +769,15 @@ At an RFM acknowledge ``qs_refresh_rh`` forms the triggering mask from the per-b
      - Work
    * - 0
      - acknowledge
-     - Triggering and covered masks of the rank, and tRFM rounded up to cycles, registered.
+     - Covered and triggering masks of the rank, and tRFM rounded up to cycles, registered.
    * - 1
      - next
-     - Counts of the triggering banks summed per source and bank index over the eight bank groups, registered. The covered counts are cleared, and an ACT reported in this cycle counts after the clear.
+     - For an RFM, the counts of the triggering banks summed per source and bank index over the eight bank groups, registered. The covered counts are halved, and an ACT reported in this cycle counts after the halving.
    * - 2
      - next
-     - The four index sums added per source, and the source with the largest total found, the lowest on a tie. ``rh_qa_service`` is registered.
+     - The four index sums added per source, the largest total found, and among the sources with that total the first after the last source billed, by a rotating find-first over five bits. ``rh_qa_service`` and the last source billed are registered.
 
-``rh_qa_service`` carries the bill three cycles after the acknowledge. A zero total leaves ``rfm_valid`` low. Two RFM acknowledges are at least two cycles apart, so the counts are always cleared before the next RFM reads them. The subchannel merges the RFM fields into the scheduler's service record field by field.
+``rh_qa_service`` carries the bill three cycles after the acknowledge. A zero total leaves ``rfm_valid`` low and the last source billed unchanged. Two acknowledges are at least two cycles apart, so the halving of one is always done before the next reads the counts. The subchannel merges the RFM fields into the scheduler's service record field by field.
 
 ACT block
 ~~~~~~~~~

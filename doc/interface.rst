@@ -362,13 +362,13 @@ A REFsb with ba = i refreshes bank i of every bank group of the rank.
 Refresh credit
 ~~~~~~~~~~~~~~
 
-The controller keeps a refresh credit per rank and bank index. The credit of rank r and index i is the number of whole intervals elapsed since the rank's ZQCAL latch at power-up, minus the REFab commands that rank r has received, minus the REFsb commands with ba = i that it has received. In the REFab modes every index of a rank therefore has the same credit, which is the rank's credit. In the REFsb mode the credit is counted per bank index against tREFI2, so one REFsb to every index makes one refresh of the rank.
+The controller keeps a refresh credit per rank and bank index. The credit of rank r and index i is the number of interval boundaries passed since power-up ended, minus the REFab commands that rank r has received, minus the REFsb commands with ba = i that it has received. In the REFab modes every index of a rank therefore has the same credit, which is the rank's credit. In the REFsb mode the credit is counted per bank index against tREFI2, so one REFsb to every index makes one refresh of the rank.
+
+Power-up ends with the ZQCAL latch sent to the last configured rank (rank 1 with two ranks, rank 0 otherwise). If T is the DFI cycle that carries that latch, the interval boundaries fall on CK cycles 8T + k * tREFI for k = 1, 2 and so on, for both ranks. The controller's interval timer starts in cycle T, so its count of boundaries is exactly this one. Refresh debt is not counted before power-up ends, because no data is stored in the DRAM before then. Software must program tREFI1 and tREFI2 above 8 nCK.
 
 The controller keeps every credit between -PULLIN_MAX and POSTPONE_MAX (REF_CFG) at every moment, in every mode. The upper bound is checked one controller cycle after each interval boundary. Software must program POSTPONE_MAX + PULLIN_MAX of at least 1, because with both limits at zero the credit cannot stay in range across an interval boundary.
 
-The controller's own interval timer starts when power-up of the subchannel has ended, which is after every rank's ZQCAL latch and less than one interval later. Its count of intervals is therefore never ahead of the credit defined above.
-
-Self-refresh changes this definition for the rank concerned. Its credit is held at zero from the SRE and counts again from zero after the SRX, as given under Power states.
+Self-refresh changes this definition for the rank concerned, as given under Power states.
 
 Postponement, pull-in and urgency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -448,16 +448,19 @@ A request of the last two kinds is withdrawn when a request of an earlier kind a
 RFM billing
 ~~~~~~~~~~~
 
-Every ACT is billed to the requester whose request caused it (ports 0 to 3, and the RAS manager as source 4). For each bank and requester the controller counts the ACTs since the last RFM that covered the bank, saturating at 1023.
+Every ACT is billed to the requester whose request caused it (ports 0 to 3, and the RAS manager as source 4). For each bank and requester the controller keeps an 8-bit billing count, which ages as follows:
 
-An RFM is billed for its triggering banks, the covered banks that asked for it, and not for every bank it covers. They are taken from the state of the covered banks when the RFM is issued:
+* an ACT adds one to the count of its requester, but when that count is already 255, all five counts of the bank are first halved (shifted right by one bit), so their order is kept,
+* every REFab or REFsb that covers the bank halves its five counts, except the REFab sent after an SRX,
+* every RFM that covers the bank halves its five counts, after the RFM has been billed.
 
-* if a covered bank has an RAA count at RAAMMT or a tracker at ROW_THRESHOLD, so that the RFM is blocking, the triggering banks are the covered banks in that state,
-* otherwise they are the covered banks with an RAA count at or above RAAIMT or a tracker request.
+An ACT, refresh or RFM takes effect in command order, so an ACT placed before a refresh or RFM is counted before the halving.
 
-The RFM is billed to the requester with the largest count summed over its triggering banks, and a tie goes to the lowest source number. The billed time is tRFMab or tRFMsb rounded up to whole controller cycles, at most 255. An RFM whose triggering banks have had no ACT since their last RFM is billed to no requester, and no RFM time is charged for it. This is the case for a further RFM that a count left at or above RAAIMT by the previous RFM asks for before the bank has been activated again. Every RFM clears the counts of all the banks it covers.
+Each RFM is billed for its triggering banks. These are the banks it covers that have an RFM need when the RFM is issued: an RAA count at or above RAAIMT, a tracker request, an RAA count at RAAMMT or a tracker at ROW_THRESHOLD. A bank whose ACTs are only blocked by another bank's tracker is not a triggering bank. The need is judged from the ACTs placed at least three controller cycles before the RFM. An ACT to a covered bank placed later, which is possible only when tRAS + tRP is below 24 nCK, is counted in the bill, but may or may not make its bank a triggering bank.
 
-A tracker at ROW_THRESHOLD blocks ACTs to every bank the RFM covers, but only its own bank is a triggering bank. A requester that streams over many banks of a rank is therefore not charged for an RFMab that one hammered bank of the rank asks for, and a requester that made a few ACTs to a row whose estimate another requester had raised is charged only if it made the most ACTs to that bank. An ACT placed less than three controller cycles before the RFM is counted, but the estimate it produced may or may not make its bank a triggering bank.
+The RFM is billed to the requester with the largest count summed over the triggering banks. On a tie it goes to the first of the tied requesters in the order 0, 1, 2, 3, 4, 0 that follows the requester billed last for an RFM on the subchannel, starting after requester 4 when the subchannel starts running. The billed time is tRFMab or tRFMsb rounded up to whole controller cycles, at most 255. An RFM with no triggering bank, or whose triggering banks all have counts of zero, is billed to no requester, and no RFM time is charged for it. An RFM can be left without a triggering bank when RAAIMT, RAAMMT or the RH_ROW levels are raised between its request and its issue.
+
+A requester that streams over many banks of a rank is therefore charged for an RFMab that a hammered bank asks for only if it made the most recent ACTs to that bank, and a requester that made a few ACTs to a row whose estimate another requester had raised is charged only in the same case.
 
 Stop and reset
 ~~~~~~~~~~~~~~
@@ -666,7 +669,7 @@ Service is counted in data-bus cycles. Each subchannel reports the service of a 
      - yes
      - yes
 
-An ACT is billed to the source of the request that caused it. Every RFM is billed to one source, the one with the most ACTs to the banks that asked for it, as given under RFM billing in the Refresh section. The data-bus turnaround lost when a write issues outside a write drain, because a read of the same line waits for it, is billed to the source of that read. Source numbers 5 to 7 are ignored. Source 4 has no hammer bucket, so its ACT and RFM costs reach only its share bucket.
+An ACT is billed to the source of the request that caused it. Every RFM is billed to at most one source, chosen by the rule given under RFM billing in the Refresh section. The data-bus turnaround lost when a write issues outside a write drain, because a read of the same line waits for it, is billed to the source of that read. Source numbers 5 to 7 are ignored. Source 4 has no hammer bucket, so its ACT and RFM costs reach only its share bucket.
 
 Let cost(s) be the sum over both subchannels of the costs billed to source s in one cycle, and C the sum of cost(s) over the five sources.
 

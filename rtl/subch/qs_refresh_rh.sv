@@ -166,7 +166,8 @@ module qs_refresh_rh
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
     logic stagger;
 
-    // a rank in self-refresh neither counts intervals nor asks for refresh or rfm
+    // a rank in self-refresh neither counts intervals nor asks for refresh or rfm, and its credit
+    // is held
     assign rank_present[r] = ((r == 0) || cfg.rank2) && !ip_rh_rank_asleep[r];
     assign stagger = (r == 1) && late_half;
 
@@ -203,8 +204,11 @@ module qs_refresh_rh
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           credit_q[r][i] <= '0;
-        end else if (!ip_rh_run || ip_rh_rank_asleep[r]) begin
+        end else if (!ip_rh_run) begin
           credit_q[r][i] <= '0;
+        end else if (ip_rh_rank_asleep[r]) begin
+          // refreshes postponed before self-refresh stay owed, pulled-in ones are dropped
+          if (credit < 0) credit_q[r][i] <= '0;
         end else if (tick && !issued) begin
           if (credit != CREDIT_MAX) credit_q[r][i] <= unsigned'(credit + CREDIT_ONE);
         end else if (!tick && issued) begin
