@@ -460,7 +460,7 @@ Each RFM is billed for its triggering banks. These are the banks it covers that 
 
 The RFM is billed to the requester with the largest count summed over the triggering banks. On a tie it goes to the first of the tied requesters in the order 0, 1, 2, 3, 4, 0 that follows the requester billed last for an RFM on the subchannel, starting after requester 4 when the subchannel starts running. The billed time is tRFMab or tRFMsb rounded up to whole controller cycles, at most 255. An RFM with no triggering bank, or whose triggering banks all have counts of zero, is billed to no requester, and no RFM time is charged for it. An RFM can be left without a triggering bank when RAAIMT, RAAMMT or the RH_ROW levels are raised between its request and its issue.
 
-A requester that streams over many banks of a rank is therefore charged for an RFMab that a hammered bank asks for only if it made the most recent ACTs to that bank, and a requester that made a few ACTs to a row whose estimate another requester had raised is charged only in the same case.
+A requester that streams over many banks of a rank is therefore charged for an RFMab that one hammered bank asks for only when its own count in that bank is the largest, and the same holds for a requester that made a few ACTs to a row whose estimate another requester had raised.
 
 Stop and reset
 ~~~~~~~~~~~~~~
