@@ -299,14 +299,12 @@ Every line of ``top_tests.txt`` was run once with the binary and flags of ``make
    * - Result
      - Tests
    * - pass
-     - smoke, rand_rw, narrow_wrap_fixed, partial_writes, decerr, ecc_correct, ecc_uncorr, reset_idle, reset_mid_traffic, reset_first_cycle, apb_regs, raw_during_drain, refresh_in_hit_streak, b2b_bank_hits, adaptive_hit_before_rda, waw_two_ports_drain, max_phy_rdlat (0.933 and 0.936), partial_write_then_read, perf_seq_read (0.935 on both subchannels), perf_rand_read (0.839 and 0.841), perf_seq_read_refsb (0.958 and 0.960), rh_four_port_hammer, rh_four_port_hammer_fast, rh_rfm_under_load, rh_billing_bystander, ref_never_late_refsb, ref_never_late_refab, ecc_device_fail_midburst, ecc_device_fail_automark, ecc_erasure_plus4, ecc_two_device_rate, ras_stuck_cell_no_mark, ras_writeback_poison, pwr_sr_writes_pending, pwr_pd_bursty, pwr_zq_interval
+     - smoke, rand_rw, narrow_wrap_fixed, partial_writes, decerr, ecc_correct, ecc_uncorr, reset_idle, reset_mid_traffic, reset_first_cycle, apb_regs, raw_during_drain, refresh_in_hit_streak, b2b_bank_hits, adaptive_hit_before_rda, waw_two_ports_drain, max_phy_rdlat (0.933 and 0.936), partial_write_then_read, perf_seq_read (0.935 on both subchannels), perf_rand_read (0.839 and 0.841), perf_seq_read_refsb (0.958 and 0.960), rh_four_port_hammer, rh_four_port_hammer_fast, rh_rfm_under_load, rh_billing_bystander, qos_hammer_isolation, ref_never_late_refsb, ref_never_late_refab, ecc_device_fail_midburst, ecc_device_fail_automark, ecc_erasure_plus4, ecc_two_device_rate, ras_stuck_cell_no_mark, ras_writeback_poison, pwr_sr_writes_pending, pwr_pd_bursty, pwr_zq_interval
    * - shares outside 5% of the configured share at weights 4:2:1:1
      - qos_share_read, qos_share_write, qos_share_mix, qos_idle_return
-   * - RFM time billed to a streaming port, because an RFMab covers the whole rank
-     - qos_hammer_isolation (the other ports keep 96.4% and more of their reference bursts)
    * - target missed
      - qos_hi_latency (p99 102 cycles against 81 in the REFsb mode, 105 cycles reported in the REFab mode, idle median 27)
-   * - refresh postponed past POSTPONE_MAX in the REFsb mode with the stress set, flagged by the device model
+   * - refresh credit counted by the device model from each rank's own ZQCAL latch, not from the last power-up latch as specified
      - ref_streak_refsb
    * - scrubbed lines with a corrected error neither written back nor counted as dropped
      - ras_patrol_scrub

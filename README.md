@@ -24,7 +24,7 @@ The specification is doc/interface.rst, with the register map in doc/registers.r
 | QoS and admission | one insert per cycle per subchannel, reserved read and write entries per port and for the RAS manager, share buckets per port and for the patrol scrub shared among active ports only, three classes plus scrub with in-profile ports first, age escalation at admission and in the queues, hammer buckets with throttling, billing of bursts, ACTs, RFM time and forced turnarounds, HOLD |
 | Command queue | 96 read and 64 write entries per subchannel, address-conflict detection on every insert, forwarding from full-line writes, read-modify-write for partial writes and RAS write-backs through a 16-line merge buffer, writes never merged, row hits kept by bank broadcasts, 16-bit entry ages |
 | Scheduler and timing engine | two-stage FR-FCFS pick (a best hit and a best miss per bank group, then stage two in ``qs_issue_loop``) with a row-hit cap, escalated entries served in turn, bank-group rotation, rank-switch limit, read/write batching with watermarks and minimum batch, open, closed and adaptive page policy, one CAS, ACT, PRE and maintenance command per cycle placed by a decoded timing engine against every programmed constraint of doc/interface.rst |
-| Refresh and row hammer | REFab in the 1x and 2x modes and REFsb in the 2x mode, postponement and pull-in within the programmed limits, rank stagger, RAA counters with RFMab or RFMsb, space-saving row trackers (four entries per bank in a RAM), ACT blocking at RAAMMT and at the row threshold, RFM billing to the port with the most ACTs to the covered banks |
+| Refresh and row hammer | REFab in the 1x and 2x modes and REFsb in the 2x mode, postponement and pull-in within the programmed limits, rank stagger, RAA counters with RFMab or RFMsb, space-saving row trackers (four entries per bank in a RAM), ACT blocking at RAAMMT and at the row threshold, RFM billing to the port with the largest aged ACT count in the banks that asked for the RFM |
 | ECC | RS(80,64) over GF(2^8) as galois builds it, one-stage encoder, zero-syndrome fast path, erasure stage for a marked device (two added cycles while a mark is set), iterative decoder (Berlekamp-Massey with erasures, Chien, Forney) correcting up to eight symbols, or a marked device plus four symbols, 32-entry correction buffer with RD credits, poison, modes off, detect and correct |
 | RAS | error log (first and last), corrected-symbol counters per subchannel, rank and device, automatic marking over distinct lines and rows with decay and the one-mark rule, software marks, patrol scrub as its own class, demand and scrub write-back with a dropped count, interrupt causes |
 | Read return | per-port reorder buffer in two banks, per-ID order, RRESP and RUSER poison per beat |
@@ -64,7 +64,7 @@ Top-level figures come from `make test-top` on seed 1 with the performance timin
 | High-priority 99th-percentile read latency, other ports saturating, 2x REFsb | at most three times idle (81 cycles) | 102 cycles against an idle median of 27, missed | `make test-top`, qos_hi_latency |
 | The same in REFab mode | reported | 105 cycles against 27 | `make test-top`, qos_hi_latency |
 | Rows past the activation threshold, four ports hammering one bank | none | none, at most 33 ACTs to a row against 64 | `make test-top`, rh_four_port_hammer |
-| RFM time billed to a bystander making occasional ACTs to the hammered bank | near zero | 0 cycles, against 1284 for the hammerer | `make test-top`, rh_billing_bystander |
+| RFM time billed to a bystander making occasional ACTs to the hammered bank | near zero | 0 cycles, against 1391 for the hammerer | `make test-top`, rh_billing_bystander |
 | Utilization after a device fails mid-burst and is marked | more than half of the healthy figure | 94.5% (sc0) and 94.1% (sc1) of it, all data correct | `make test-top`, ecc_device_fail_midburst |
 | Miscorrection on random two-device errors | reported | 0 of 1600 lines at the top level, 0 of 4000 at unit level, 1 to 2 of 4000 with one of the two devices marked | `make test-top`, ecc_two_device_rate, and `make test-unit UNITS=ecc` |
 | Decoder throughput | one line per 20 cycles | 18 cycles per line, 15 with a mark | `make test-unit UNITS=ecc` |
@@ -96,9 +96,8 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 
 - qos_share_read, qos_share_write, qos_share_mix and qos_idle_return: the 4:2:1:1 shares are not held within 5% (figures above).
-- qos_hammer_isolation: the other ports keep their shares, but an RFMab covers the whole rank, so its time is billed to the streaming port with the most ACTs in the rank and not to the hammering port.
 - qos_hi_latency: the high-priority latency target is missed (figures above).
-- ref_streak_refsb: the device model flags a refresh postponed past its limit in the 2x REFsb mode with a stress timing set of tREFI2 1000 nCK. Refresh postponement is a correctness invariant, so this is a known correctness failure under that set.
+- ref_streak_refsb: the device model counts each rank's refresh credit from the rank's own power-up ZQCAL latch, while doc/interface.rst (Refresh credit) counts from the DFI cycle of the last power-up ZQCAL latch, when the controller's interval timer starts. With tREFI2 at 1000 nCK, rank 0's count in the model passes POSTPONE_MAX while rank 1 is still being calibrated, before any refresh can be sent. The model has not been aligned with the specification. With it aligned in a scratch copy, the test passes.
 - ras_patrol_scrub: 66 of 500 scrubbed lines with a corrected error were neither written back nor counted as dropped when the test checked, 600 cycles after the scrub stopped. Write-backs may be lost.
 - pwr_sr_idle: the device model carries the refresh credit across self-refresh, while doc/interface.rst (Power states) restarts it at zero at SRX. The model has not been aligned with the specification.
 - pwr_reset_in_states: a line written in the first cycle after a reset in power-down reads back with other data. The cause is not found.
