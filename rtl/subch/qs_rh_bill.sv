@@ -26,6 +26,7 @@ module qs_rh_bill
   localparam int unsigned SUM_W = INDEX_SUM_W + BA_W;
 
   typedef logic [NUM_SRC-1:0][ACT_CNT_W-1:0] src_counts_t;
+  typedef logic [NUM_RANKS-1:0][RANK_BANKS-1:0] rank_banks_t;
 
   typedef struct packed {
     logic                  valid;
@@ -43,11 +44,16 @@ module qs_rh_bill
   } part_t;
 
   src_counts_t [NUM_BANKS-1:0] count_q;
+  rank_banks_t ack_banks_rank;
+  rank_banks_t ack_trigger_rank;
   snap_t s1_q;
   part_t s2_q;
   logic [SRC_W-1:0] last_src_q;
 
   // stage 0: masks of the acknowledged rank
+  assign ack_banks_rank   = rank_banks_t'(ack_banks);
+  assign ack_trigger_rank = rank_banks_t'(ack_trigger);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_q <= '0;
@@ -56,8 +62,8 @@ module qs_rh_bill
       if (ack_valid) begin
         s1_q.rfm     <= ack_rfm;
         s1_q.rank    <= ack_rank;
-        s1_q.banks   <= ack_banks[ack_rank*RANK_BANKS+:RANK_BANKS];
-        s1_q.trigger <= ack_trigger[ack_rank*RANK_BANKS+:RANK_BANKS];
+        s1_q.banks   <= ack_banks_rank[ack_rank];
+        s1_q.trigger <= ack_trigger_rank[ack_rank];
         s1_q.cycles  <= rfm_cycles;
       end
     end
@@ -156,10 +162,10 @@ module qs_rh_bill
 
     best_src = last_src_q;
     for (int unsigned step = NUM_SRC; step > 0; step--) begin
-      int unsigned pos;
-      pos = int'(last_src_q) + step;
-      if (pos >= NUM_SRC) pos = pos - NUM_SRC;
-      if (tied[pos]) best_src = SRC_W'(pos);
+      logic [SRC_W:0] pos;
+      pos = {1'b0, last_src_q} + (SRC_W + 1)'(step);
+      if (pos >= (SRC_W + 1)'(NUM_SRC)) pos = pos - (SRC_W + 1)'(NUM_SRC);
+      if (tied[SRC_W'(pos)]) best_src = SRC_W'(pos);
     end
   end
 
