@@ -92,9 +92,9 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - -9631025.1
      - ``rh_sch_maint[36]`` (the maintenance choice) through stage two and the placements to ``u_timing_engine/te_all_idle``, arriving at 6337 ps. The loop line reports 6198 ps through the picks.
    * - qs_refresh_rh
-     - 55057
+     - 54859
      - 3
-     - 688.2
+     - 786.6
      - 0.0
      - ``u_bill/s2_q`` (the billing index sums) through the per-source totals, the largest total and the rotating tie pick to ``rh_qa_service``
    * - qs_init_power

@@ -81,7 +81,7 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_scheduler | 208722 (budget 80,000), an earlier version of stage one | +2.1 |
 | qs_timing_engine | 55018 (budget 40,000) | -1125.8 |
 | qs_issue_loop | 69666, loop path 6198 ps against 2.5 ns | -3591.8 |
-| qs_refresh_rh | 55057 | +688.2 |
+| qs_refresh_rh | 54859 | +786.6 |
 | qs_init_power | 2836 | +1205.4 |
 | qs_ecc | 111319 | +1309.0 |
 | qs_ecc_rd | 93497 | +1266.3 |
