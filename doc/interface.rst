@@ -368,7 +368,7 @@ Power-up ends with the ZQCAL latch sent to the last configured rank (rank 1 with
 
 The controller keeps every credit between -PULLIN_MAX and POSTPONE_MAX (REF_CFG) at every moment, in every mode. The upper bound is checked one controller cycle after each interval boundary. Software must program POSTPONE_MAX + PULLIN_MAX of at least 1, because with both limits at zero the credit cannot stay in range across an interval boundary.
 
-Self-refresh changes this definition for the rank concerned, as given under Power states.
+A rank in self-refresh keeps its credits. An interval boundary that falls between its SRE and its SRX is not counted for it, and at the SRX every negative credit of the rank is raised to zero, so refreshes postponed before the SRE are still owed and pulled-in ones are dropped. The REFab sent after the SRX is not subtracted.
 
 Postponement, pull-in and urgency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
