@@ -166,7 +166,8 @@ module qs_refresh_rh
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
     logic stagger;
 
-    // a rank in self-refresh neither counts intervals nor asks for refresh or rfm
+    // a rank in self-refresh neither counts intervals nor asks for refresh or rfm, and its credit
+    // is held
     assign rank_present[r] = ((r == 0) || cfg.rank2) && !ip_rh_rank_asleep[r];
     assign stagger = (r == 1) && late_half;
 
@@ -203,8 +204,11 @@ module qs_refresh_rh
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           credit_q[r][i] <= '0;
-        end else if (!ip_rh_run || ip_rh_rank_asleep[r]) begin
+        end else if (!ip_rh_run) begin
           credit_q[r][i] <= '0;
+        end else if (ip_rh_rank_asleep[r]) begin
+          // refreshes postponed before self-refresh stay owed, pulled-in ones are dropped
+          if (credit < 0) credit_q[r][i] <= '0;
         end else if (tick && !issued) begin
           if (credit != CREDIT_MAX) credit_q[r][i] <= unsigned'(credit + CREDIT_ONE);
         end else if (!tick && issued) begin
@@ -423,18 +427,25 @@ module qs_refresh_rh
   assign rfm_round = ((NCK_LONG_W + 1)'(rfm_nck) + (NCK_LONG_W + 1)'(NCK_PER_CYCLE - 1)) >> 3;
   assign rfm_cycles = (rfm_round > (NCK_LONG_W + 1)'({RFM_COST_W{1'b1}})) ? '1 : RFM_COST_W'(rfm_round);
 
+  // every covered bank whose own flags ask for an rfm takes part in its bill
+  logic [NUM_BANKS-1:0] bank_need;
+  logic [NUM_BANKS-1:0] ack_trigger;
+
+  assign bank_need   = raa_req | raa_block | trk_req | trk_block;
+  assign ack_trigger = bank_need & ack_banks;
+
   qs_rh_bill u_bill (
       .clk          (clk),
       .rst_n        (rst_n),
       .run          (ip_rh_run),
       .act_valid    (sch_rh_act.valid),
-      .act_rank     (sch_rh_act.bank.rank),
-      .act_ba       (sch_rh_act.bank.ba),
+      .act_bank     (qs_bank_index(sch_rh_act.bank)),
       .act_src      (sch_rh_act.src),
-      .rfm_valid    (rfm_ack),
-      .rfm_all_bank (ack_all_bank),
-      .rfm_rank     (req_q.rank),
-      .rfm_ba       (req_q.ba),
+      .ack_valid    (ack),
+      .ack_rfm      (rfm_ack),
+      .ack_rank     (req_q.rank),
+      .ack_banks    (ack_banks),
+      .ack_trigger  (ack_trigger),
       .rfm_cycles   (rfm_cycles),
       .rh_qa_service(rh_qa_service)
   );
