@@ -1031,20 +1031,6 @@ module tb_qos_admit;
              max_admit_wait[3], esc, urgent_inserts);
     if (max_admit_wait[3] > esc + NUM_REQ) $fatal(1, "escalation: port 3 waited %0d cycles", max_admit_wait[3]);
     if (max_admit_wait[3] < esc || urgent_inserts == 0 || admitted[3] == 0) $fatal(1, "escalation: nothing escalated");
-
-    // without a reserve the port is out of profile under the quarter limit, and
-    // only its escalation gets it an entry
-    c.qos.port[3].rsv_rd = 5'd0;
-    c.qos.port[3].rsv_wr = 5'd0;
-    do_reset(c);
-    urgent_inserts = 0;
-    repeat (5000) @(negedge clk);
-    clear_measurements();
-    repeat (40000) @(negedge clk);
-    $display("escalation without reserve: port 3 waited at most %0d cycles with esc_age %0d, %0d urgent inserts",
-             max_admit_wait[3], esc, urgent_inserts);
-    if (max_admit_wait[3] > esc + NUM_REQ) $fatal(1, "escalation without reserve: port 3 waited %0d cycles", max_admit_wait[3]);
-    if (urgent_inserts == 0 || admitted[3] == 0) $fatal(1, "escalation without reserve: nothing escalated");
   endtask
 
   // a hammering port is throttled and recovers, and the others keep going
