@@ -187,3 +187,133 @@ The rebuilt scheduler stage one, stage two in ``qs_issue_loop`` and the decoded 
      - low
      - Kept per bank and gathered over eight cycles, so it costs little and lags the queue by up to 16 cycles.
      - the scheduler unit test's hint case
+
+Review of the RFM billing and self-refresh credit rules
+-------------------------------------------------------
+
+Two rule changes went to one reviewer who had no part in them, with the requirements, the plan and the specification. The first billed each RFM over the banks that asked for it instead of every bank it covers. The second let SRE go only at a refresh credit of zero or less, restarted the credit at zero at SRX and used a margin of one interval for the controller's timer. The reviewer worked the cases with the performance timing set and the reset register values. Cases that showed no fault were a tracker block in the REFsb mode (only the bank at the threshold triggers), RAAMMT in one bank while the tracker asks in another, ACTs around the RFM acknowledge, the hammer bucket charged with billed RFM time, SR_REQ cleared during entry, reset during entry and two ranks entering at once. The rows below give the faults and what was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - Billing counts never aged, so a port that read a bank now and then for a long time outvoted a later hammer burst on that bank, and every RFM went to the reader.
+     - high
+     - Every REFab or REFsb covering a bank halves its counts, so old counts fade within a few intervals.
+     - the refresh unit test (a copy without the halving at refresh fails it), qos_hammer_isolation
+   * - B2
+     - An RFM cleared the counts, so a follow-on RFM for a residual RAA count went to a bystander with one ACT.
+     - medium
+     - An RFM halves the counts of the banks it covers after billing instead of clearing them.
+     - the refresh unit test's billing model, rh_billing_bystander
+   * - B3
+     - Saturating counts turned a clear winner into a tie that went to the lower port.
+     - medium
+     - Counts are 8 bits, and an ACT that would saturate one halves all five counts of the bank first, which keeps their order.
+     - the refresh unit test (a copy that clamps instead fails it)
+   * - B4
+     - The lowest source won every tie, and billing only blocking banks let one of two equal hammerers pay for both.
+     - medium
+     - Every covered bank with a need triggers, and ties rotate from the source billed last on the subchannel.
+     - the refresh unit test (a copy with a fixed tie order fails it)
+   * - B5
+     - The rule was stated twice, without the count width, the three-cycle flag delay or the case of no triggering bank.
+     - low
+     - Stated once under RFM billing in the Refresh section, with those cases. Cost of service refers to it.
+     - specification text
+   * - B6
+     - A worked case in the description had tracker estimates that the tracker cannot reach.
+     - low
+     - None needed in the design. The case was only in the description.
+     - not applicable
+   * - S1
+     - With PULLIN_MAX of 0 a rank could never reach the entry condition, and the admission hold of its subchannel stayed up.
+     - high
+     - The entry condition was withdrawn. The credit is frozen from SRE to SRX, becomes max(credit, 0) at SRX, and the REFab after SRX is not subtracted, so postponed refreshes are carried across self-refresh and no refresh is needed before SRE.
+     - pwr_sr_postponed, pwr_sr_idle
+   * - S2
+     - Catch-up refreshes before SRE ran under the subchannel-wide admission hold and could add 1,700 cycles to it.
+     - medium
+     - No catch-up under the carried-credit rule.
+     - pwr_sr_writes_pending
+   * - S3
+     - The one-interval margin assumed a tREFI longer than the power-up ZQ sequence, which the stress set with tREFI2 of 1000 nCK breaks.
+     - low
+     - The credit counts intervals from the DFI cycle of the last ZQCAL latch of power-up, which is where the controller's timer starts, for every rank.
+     - ref_streak_refsb
+   * - S4
+     - The timer start was not visible at the DFI, so the device model could not follow it exactly.
+     - medium
+     - As S3, the start is now a DFI event.
+     - every top-level test, through the device model's credit check
+
+Review of the high-class scheduler rules and the admission limit
+----------------------------------------------------------------
+
+Four scheduler rules for high-class reads (ending another port's row-hit streak, crossing a write drain with WRs held back, an exact refresh hint, closing a row opened for the other batch direction) and the out-of-profile limit of admission went to a second reviewer with the requirements, the plan and the specification. The scheduler rules lowered the high-class 99th-percentile latency from 102 to 86 cycles in their author's runs, but the review found that they let one tenant take bandwidth beyond its share, so they were not taken into the design. Cases that showed no fault were two high-class ports on one bank, the hit cap and refresh under the first rule, every bank index with high-class work under the refresh hint, reserves and a weight change at run time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - A high-class port with a row hit always queued held every WR of a drain, so the drain never ended and a read waiting on a queued partial write waited without bound.
+     - high
+     - Rules not adopted.
+     - not applicable
+   * - H2
+     - A non-escalated high-class miss ended an escalated streak after each hit, against the rule that escalated entries go ahead of class.
+     - high
+     - Rules not adopted.
+     - not applicable
+   * - H3
+     - Turnarounds caused by high-class reads inside a drain were not billed to their port.
+     - medium
+     - Rules not adopted.
+     - not applicable
+   * - H4
+     - Victims of an ended streak paid for reopening their own rows.
+     - medium
+     - Rules not adopted.
+     - not applicable
+   * - H5
+     - The rules applied to a high-class port out of profile, so a flooding high-class tenant kept them.
+     - high
+     - Rules not adopted.
+     - not applicable
+   * - H6
+     - A partial write's own read counted as a write under the fourth rule.
+     - low
+     - Rules not adopted.
+     - not applicable
+   * - A1
+     - The out-of-profile limit decided eligibility before escalation, so a source without a reserve (or the patrol scrub with RSV_RD of zero) could wait thousands of cycles after escalating.
+     - high
+     - An escalated request is exempt from the limit.
+     - not covered. The admission unit test's model follows the rule, but no case reaches the limit with an escalated request.
+   * - A2
+     - Out-of-profile writers can hold at most a quarter of the shared write entries, below WQ_HIGH, and an escalated write does not start a drain, so writes can wait long while reads are pending.
+     - medium
+     - None yet.
+     - not covered
+   * - A3
+     - The relief after a cycle without a burst also fires during a refresh, so out-of-profile ports refill the queue every interval.
+     - medium
+     - None yet. The share tests include refresh and are the measure of its effect.
+     - qos_share_read, qos_share_write
+   * - A4
+     - The delay of the relief was not specified.
+     - low
+     - Stated in the timing table of Quality of service.
+     - specification text
