@@ -29,6 +29,7 @@ module qs_init_power
 
     // refresh requests seen before the power gate, and the refresh hold
     input  qs_maint_req_t                 rh_ip_maint,
+    input  logic          [NUM_RANKS-1:0] rh_ip_sre_ok,
     output logic          [NUM_RANKS-1:0] ip_rh_rank_asleep,
     output logic          [NUM_BANKS-1:0] ip_sch_act_block,
 
@@ -145,6 +146,7 @@ module qs_init_power
         .rank_busy         (cq_rank_busy[r]),
         .refresh_wanted    (refresh_wanted[r]),
         .mailbox_wanted    (mailbox_wanted[r]),
+        .sre_ok            (rh_ip_sre_ok[r]),
         .ip_rank_req_valid (rank_req_valid[r]),
         .ip_rank_req_level (rank_req_level[r]),
         .ip_rank_req_cmd   (rank_req_cmd[r]),
@@ -402,7 +404,13 @@ module qs_init_power
 
   assign dfi_reset_n = dfi_reset_n_q;
   assign dfi_init_start = dfi_init_start_q;
-  assign ip_sch_maint = maint_q;
+
+  // an interval boundary between loading an SRE and placing it can raise the rank's credit, so the
+  // SRE is kept from the scheduler until the refresh it now owes has been sent
+  always_comb begin
+    ip_sch_maint = maint_q;
+    if ((maint_q.cmd == CMD_SRE) && !rh_ip_sre_ok[maint_q.rank]) ip_sch_maint.valid = 1'b0;
+  end
   assign ip_run = run_q;
   assign ip_init_done = init_done_q;
   assign sc_reg_mr_rsp = rsp_q;

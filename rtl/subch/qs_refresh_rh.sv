@@ -17,6 +17,7 @@ module qs_refresh_rh
     output qs_maint_req_t                 rh_sch_maint,
     input  logic                          sch_rh_maint_ack,
     output logic          [NUM_BANKS-1:0] rh_sch_act_block,
+    output logic          [NUM_RANKS-1:0] rh_ip_sre_ok,
 
     output qs_service_t rh_qa_service,
 
@@ -68,6 +69,7 @@ module qs_refresh_rh
   level_e req_level_q;
   logic withdrawn_q;
   logic [NUM_BANKS-1:0] act_block_q;
+  logic [NUM_RANKS-1:0] sre_ok_q;
   logic refab_pulse_q;
   logic refsb_pulse_q;
   logic rfm_pulse_q;
@@ -162,6 +164,14 @@ module qs_refresh_rh
   logic [NUM_RANKS-1:0][NUM_BA-1:0] idx_late;
   logic [NUM_RANKS-1:0][NUM_BA-1:0] idx_due;
   logic [NUM_RANKS-1:0][NUM_BA-1:0] idx_hi;
+  logic [NUM_RANKS-1:0][NUM_BA-1:0][CREDIT_W-1:0] credit_d;
+  logic [NUM_RANKS-1:0][NUM_BA-1:0] idx_settled;
+  logic signed [CREDIT_W-1:0] sre_level;
+
+  // self-refresh entry level
+  // the interval timer starts at the end of power-up, after the rank's own zq latch, so a credit
+  // counted from that latch can be one above the count kept here; entry at -1 keeps it at or below 0
+  assign sre_level = (cfg.rh.pullin_max != '0) ? -CREDIT_ONE : $signed(CREDIT_W'(0));
 
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
     logic stagger;
@@ -200,17 +210,26 @@ module qs_refresh_rh
                       ((req_q.cmd == CMD_REFAB) || (req_q.ba == BA_W'(unsigned'(i))));
       assign tick = interval_tick && idx_present[r][i];
 
+      always_comb begin
+        credit_d[r][i] = credit_q[r][i];
+        if (!ip_rh_run || ip_rh_rank_asleep[r]) begin
+          credit_d[r][i] = '0;
+        end else if (tick && !issued) begin
+          if (credit != CREDIT_MAX) credit_d[r][i] = unsigned'(credit + CREDIT_ONE);
+        end else if (!tick && issued) begin
+          credit_d[r][i] = unsigned'(credit - CREDIT_ONE);
+        end
+      end
+
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           credit_q[r][i] <= '0;
-        end else if (!ip_rh_run || ip_rh_rank_asleep[r]) begin
-          credit_q[r][i] <= '0;
-        end else if (tick && !issued) begin
-          if (credit != CREDIT_MAX) credit_q[r][i] <= unsigned'(credit + CREDIT_ONE);
-        end else if (!tick && issued) begin
-          credit_q[r][i] <= unsigned'(credit - CREDIT_ONE);
+        end else begin
+          credit_q[r][i] <= credit_d[r][i];
         end
       end
+
+      assign idx_settled[r][i] = !index_present[i] || ($signed(credit_d[r][i]) <= sre_level);
     end
   end
 
@@ -456,6 +475,17 @@ module qs_refresh_rh
     end
   end
 
+  // self-refresh entry permission, from the credit of the next cycle so it is exact at placement
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sre_ok_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+        sre_ok_q[r] <= (idx_settled[r] == '1);
+      end
+    end
+  end
+
   // statistics pulses
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -471,6 +501,7 @@ module qs_refresh_rh
 
   assign rh_sch_maint = req_q;
   assign rh_sch_act_block = act_block_q;
+  assign rh_ip_sre_ok = sre_ok_q;
   assign rh_refab_pulse = refab_pulse_q;
   assign rh_refsb_pulse = refsb_pulse_q;
   assign rh_rfm_pulse = rfm_pulse_q;

@@ -96,6 +96,7 @@ module qs_subchannel
   logic                              ip_sr_entry_pulse;
   logic                              ip_sr_exit_pulse;
   logic           [NUM_RANKS-1:0]    ip_rh_rank_asleep;
+  logic           [NUM_RANKS-1:0]    rh_ip_sre_ok;
   logic           [NUM_BANKS-1:0]    ip_sch_act_block;
   qs_maint_req_t                     rh_sch_maint_gated;
   logic           [NUM_BANKS-1:0]    sch_act_block;
@@ -242,6 +243,7 @@ module qs_subchannel
       .rh_sch_maint    (rh_sch_maint),
       .sch_rh_maint_ack(sch_rh_maint_ack),
       .rh_sch_act_block(rh_sch_act_block),
+      .rh_ip_sre_ok    (rh_ip_sre_ok),
       .rh_qa_service   (rh_qa_service),
       .rh_refab_pulse  (rh_refab_pulse),
       .rh_refsb_pulse  (rh_refsb_pulse),
@@ -265,6 +267,7 @@ module qs_subchannel
       .cq_rank_busy     (cq_rank_busy),
       .te_all_idle      (te_all_idle),
       .rh_ip_maint      (rh_sch_maint),
+      .rh_ip_sre_ok     (rh_ip_sre_ok),
       .ip_rh_rank_asleep(ip_rh_rank_asleep),
       .ip_sch_act_block (ip_sch_act_block),
       .reg_sc_mr_req    (reg_sc_mr_req),

@@ -5,6 +5,8 @@ bind qs_init_power qs_init_power_chk u_init_power_chk (
     .dfi_reset_n     (dfi_reset_n),
     .dfi_init_start  (dfi_init_start),
     .ip_sch_maint    (ip_sch_maint),
+    .maint_held      (maint_q),
+    .rh_ip_sre_ok    (rh_ip_sre_ok),
     .sch_ip_maint_ack(sch_ip_maint_ack),
     .ip_run          (ip_run),
     .ip_init_done    (ip_init_done),

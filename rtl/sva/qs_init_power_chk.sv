@@ -11,6 +11,8 @@ module qs_init_power_chk
     input logic dfi_reset_n,
     input logic dfi_init_start,
     input qs_maint_req_t ip_sch_maint,
+    input qs_maint_req_t maint_held,
+    input logic [NUM_RANKS-1:0] rh_ip_sre_ok,
     input logic sch_ip_maint_ack,
     input logic ip_run,
     input logic ip_init_done,
@@ -38,11 +40,22 @@ module qs_init_power_chk
       sch_ip_maint_ack |-> ip_sch_maint.valid || !$past(start))
     else $error("ack without a request");
   a_hold_until_ack: assert property (@(posedge clk) disable iff (!rst_n)
-      ip_sch_maint.valid && !sch_ip_maint_ack && start |=> !start || $stable(ip_sch_maint))
+      maint_held.valid && !sch_ip_maint_ack && start |=> !start || $stable(maint_held))
     else $error("request changed before its ack");
   a_drop_after_ack: assert property (@(posedge clk) disable iff (!rst_n)
       ip_sch_maint.valid && sch_ip_maint_ack |=> !ip_sch_maint.valid)
     else $error("request held after its ack");
+  a_shown_is_held: assert property (@(posedge clk) disable iff (!rst_n)
+      ip_sch_maint.valid |-> maint_held.valid && (ip_sch_maint == maint_held))
+    else $error("request shown differs from the one held");
+
+  // self-refresh credit rule
+  a_sre_settled: assert property (@(posedge clk) disable iff (!rst_n)
+      ip_sch_maint.valid && (ip_sch_maint.cmd == CMD_SRE) |-> rh_ip_sre_ok[ip_sch_maint.rank])
+    else $error("SRE shown while the rank owes a refresh");
+  a_sre_kept_only: assert property (@(posedge clk) disable iff (!rst_n)
+      maint_held.valid && !ip_sch_maint.valid |-> maint_held.cmd == CMD_SRE)
+    else $error("request other than SRE kept from the scheduler");
 
   // run state
   a_run_is_done: assert property (@(posedge clk) disable iff (!rst_n) ip_run == ip_init_done)

@@ -31,6 +31,8 @@ module tb_init_power;
   logic ip_sr_active;
   logic [NUM_RANKS-1:0] cq_rank_busy;
   qs_maint_req_t rh_ip_maint;
+  logic [NUM_RANKS-1:0] rh_ip_sre_ok;
+  logic sre_ok_jitter;
   logic [NUM_RANKS-1:0] ip_rh_rank_asleep;
   logic [NUM_BANKS-1:0] ip_sch_act_block;
   qs_pwr_state_e [NUM_RANKS-1:0] ip_rank_pwr;
@@ -54,6 +56,7 @@ module tb_init_power;
       .cq_rank_busy     (cq_rank_busy),
       .te_all_idle      (te_all_idle),
       .rh_ip_maint      (rh_ip_maint),
+      .rh_ip_sre_ok     (rh_ip_sre_ok),
       .ip_rh_rank_asleep(ip_rh_rank_asleep),
       .ip_sch_act_block (ip_sch_act_block),
       .reg_sc_mr_req    (reg_sc_mr_req),
@@ -114,6 +117,13 @@ module tb_init_power;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog expired");
   end
 
+  // refresh credit seen by the power logic
+  always @(negedge clk) begin
+    if (sre_ok_jitter) begin
+      for (int r = 0; r < NUM_RANKS; r++) if ($urandom_range(7, 0) == 0) rh_ip_sre_ok[r] = !rh_ip_sre_ok[r];
+    end
+  end
+
   // phy init model
   always @(posedge clk) begin
     if (!dfi_reset_n || !dfi_init_start) begin
@@ -159,9 +169,12 @@ module tb_init_power;
       end
       if (ip_run != ip_init_done) $fatal(1, "ip_run and ip_init_done differ");
 
-      // handshake
-      if (start_prev && maint_prev.valid && !ack_prev && ip_sch_maint != maint_prev)
+      // handshake, where an SRE may be kept back while its rank owes a refresh
+      if (start_prev && maint_prev.valid && !ack_prev && ip_sch_maint != maint_prev &&
+          !(maint_prev.cmd == CMD_SRE && !ip_sch_maint.valid))
         $fatal(1, "request changed before its ack");
+      if (ip_sch_maint.valid && ip_sch_maint.cmd == CMD_SRE && !rh_ip_sre_ok[ip_sch_maint.rank])
+        $fatal(1, "SRE shown for rank %0d while it owes a refresh", ip_sch_maint.rank);
       if (maint_prev.valid && ack_prev && ip_sch_maint.valid)
         $fatal(1, "request still valid the cycle after its ack");
       if (ip_sch_maint.valid && !ip_sch_maint.urgent) $fatal(1, "init request not urgent");
@@ -498,8 +511,10 @@ module tb_init_power;
       end
 
       // acknowledgements move the model
-      if (sch_ip_maint_ack && ip_sch_maint.valid) begin
-        case (ip_sch_maint.cmd)
+      // the ack answers the request shown in the previous cycle, which an SRE may no longer show
+      if (sch_ip_maint_ack && maint_prev.valid) begin
+        r = int'(maint_prev.rank);
+        case (maint_prev.cmd)
           CMD_PDE: begin
             m_state[r] = M_PD;
             pde_count++;
@@ -517,7 +532,7 @@ module tb_init_power;
           end
           CMD_REFAB: m_state[r] = M_ACTIVE;
           CMD_MPC: begin
-            if (ip_sch_maint.mpc_op == MPC_ZQCAL_START) begin
+            if (maint_prev.mpc_op == MPC_ZQCAL_START) begin
               zq_open[r] = 1'b1;
               zq_start_ack[r] = cycle;
               zq_start_cycles[r].push_back(cycle);
@@ -637,6 +652,15 @@ module tb_init_power;
       if (m_state[r] != M_ACTIVE) $fatal(1, "rank %0d left active with work queued", r);
       @(negedge clk);
       cq_rank_busy[r] = 1'b0;
+
+      // the rank still owes refreshes after its drain
+      if ($urandom_range(1, 0) == 1) begin
+        rh_ip_sre_ok[r] = 1'b0;
+        repeat ($urandom_range(150, 20)) @(posedge clk);
+        if (m_state[r] != M_ACTIVE) $fatal(1, "rank %0d entered self-refresh while it owed a refresh", r);
+        @(negedge clk);
+        rh_ip_sre_ok[r] = 1'b1;
+      end
       wait_state(r, M_SR, WAKE_BOUND, "SR_REQ after drain");
       repeat ($urandom_range(30, 0)) @(posedge clk);
     end
@@ -669,7 +693,11 @@ module tb_init_power;
     idle = $urandom_range(300, 20);
     @(negedge clk);
     cfg.pwr.sr_idle = 24'(idle);
+    sre_ok_jitter = 1'b1;
     for (int r = 0; r < ranks_present(); r++) wait_state(r, M_SR, idle + WAKE_BOUND, "SR_IDLE");
+    @(negedge clk);
+    sre_ok_jitter = 1'b0;
+    rh_ip_sre_ok = '1;
 
     // work wakes only its own rank
     @(negedge clk);
@@ -834,6 +862,8 @@ module tb_init_power;
     cq_empty = 1'b1;
     cq_rank_busy = '0;
     rh_ip_maint = '0;
+    rh_ip_sre_ok = '1;
+    sre_ok_jitter = 1'b0;
     te_all_idle = 1'b1;
     reg_sc_mr_req = '0;
     phy_ip_mrr_data = '0;
