@@ -398,7 +398,13 @@ module qs_init_power
       (^rh_ip_maint.mr_addr) ^ (^rh_ip_maint.mr_data) ^ (^rh_ip_maint.mpc_op);
   assign ip_qa_hold = hold_q;
   assign ip_sr_active = (rank_asleep != '0);
-  assign ip_rh_rank_asleep = rank_asleep;
+  // the credit hold ends with the SRX acknowledgement, a cycle before the rank state moves, so no
+  // interval boundary after the SRX is lost
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      ip_rh_rank_asleep[r] = rank_asleep[r] && !(rank_ack[r] && (maint_q.cmd == CMD_SRX));
+    end
+  end
   assign ip_sr_entry_pulse = sr_entry_pulse_q;
   assign ip_sr_exit_pulse = sr_exit_pulse_q;
 

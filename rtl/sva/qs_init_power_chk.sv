@@ -68,7 +68,7 @@ module qs_init_power_chk
       ip_qa_hold |-> $past(ip_run))
     else $error("admission hold outside run");
   a_sr_active_is_any_asleep: assert property (@(posedge clk) disable iff (!rst_n)
-      ip_sr_active == (ip_rh_rank_asleep != '0))
+      ip_sr_active == (ip_rank_pwr[0] == PWR_SELF_REFRESH || ip_rank_pwr[NUM_RANKS-1] == PWR_SELF_REFRESH))
     else $error("sr_active disagrees with the ranks in self-refresh");
   a_entry_pulse: assert property (@(posedge clk) disable iff (!rst_n)
       ip_sr_entry_pulse |=> !ip_sr_entry_pulse)
@@ -79,8 +79,12 @@ module qs_init_power_chk
 
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
     a_asleep_is_sr: assert property (@(posedge clk) disable iff (!rst_n)
-        ip_rh_rank_asleep[r] == (ip_rank_pwr[r] == PWR_SELF_REFRESH))
-      else $error("refresh hold disagrees with rank %0d power state", r);
+        ip_rh_rank_asleep[r] |-> ip_rank_pwr[r] == PWR_SELF_REFRESH)
+      else $error("refresh hold outside self-refresh on rank %0d", r);
+    a_sr_is_asleep: assert property (@(posedge clk) disable iff (!rst_n)
+        (ip_rank_pwr[r] == PWR_SELF_REFRESH) && !ip_rh_rank_asleep[r] |=>
+        ip_rank_pwr[r] == PWR_ACTIVE)
+      else $error("refresh hold released early on rank %0d", r);
     a_sr_blocks_act: assert property (@(posedge clk) disable iff (!rst_n)
         ip_rh_rank_asleep[r] |->
         ip_sch_act_block[r*NUM_BG*NUM_BA+:NUM_BG*NUM_BA] == '1)

@@ -449,7 +449,9 @@ module tb_init_power;
       for (int k = 0; k < NUM_RANKS; k++) begin
         if (ip_rank_pwr[k] != m_status(m_state[k]))
           $fatal(1, "rank %0d status %s, model %s", k, ip_rank_pwr[k].name(), m_state[k].name());
-        if (ip_rh_rank_asleep[k] != (m_state[k] == M_SR))
+        if (ip_rh_rank_asleep[k] != (m_state[k] == M_SR) &&
+            !(m_state[k] == M_SR && sch_ip_maint_ack && maint_prev.valid && maint_prev.cmd == CMD_SRX &&
+              int'(maint_prev.rank) == k))
           $fatal(1, "rank %0d refresh hold %b in model state %s", k, ip_rh_rank_asleep[k],
                  m_state[k].name());
         for (int b = k * NUM_BG * NUM_BA; b < (k + 1) * NUM_BG * NUM_BA; b++) begin
