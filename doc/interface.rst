@@ -368,7 +368,15 @@ The controller keeps every credit between -PULLIN_MAX and POSTPONE_MAX (REF_CFG)
 
 The controller's own interval timer starts when power-up of the subchannel has ended, which is after every rank's ZQCAL latch and less than one interval later. Its count of intervals is therefore never ahead of the credit defined above.
 
-Self-refresh changes this definition for the rank concerned. Its credit is held at zero from the SRE and counts again from zero after the SRX, as given under Power states.
+Self-refresh changes this definition for the rank concerned:
+
+* SRE is sent to a rank only when every credit of the rank is zero or less, so a rank never enters self-refresh with a postponed refresh.
+* From the SRE to the SRX every credit of the rank is held at zero and no interval boundary is counted for it.
+* At the SRX the credits restart from zero, so refreshes pulled in before the SRE are forfeited.
+* The REFab sent after the SRX is not subtracted.
+* After the SRX the boundaries fall at the same points as before the SRE, whole intervals after the rank's ZQCAL latch at power-up, so the first one can come less than one interval after the SRX.
+
+Outside self-refresh the usual bounds apply. The controller's own count can be one boundary behind this definition, as explained above. To meet the first rule it therefore enters self-refresh only when its own count of every credit of the rank is -1 or less, and a rank whose count is 0 receives one pulled-in refresh during entry. With PULLIN_MAX at 0 it enters at a count of 0, and the credit as defined here can then be 1 at the SRE if the SRE falls between a boundary and the controller's count of it. Software that uses self-refresh must therefore program PULLIN_MAX of at least 1.
 
 Postponement, pull-in and urgency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -835,6 +843,30 @@ PDE is sent to an active rank whose idle count has reached PD_IDLE, when none of
 
 PDX is sent to a powered-down rank as soon as any of those conditions holds or a request for it is queued. A request for a powered-down rank is admitted normally and waits in the queue until PDX and tXP have passed. A refresh requested for a powered-down rank reaches the scheduler only after its PDX. A PDE that has been requested is sent even if work for the rank arrives before it is placed, and PDX then follows, no earlier than tPD after the PDE. Because the idle count keeps running through power-down, a rank woken only for a refresh or a ZQ calibration returns to power-down once that command has been sent.
 
+PDE is requested only after the conditions for it have held for three consecutive cycles, and it is placed no earlier than these times after earlier commands to the rank (nCK from the first slot of the earlier command):
+
+.. list-table:: Power-down entry after other commands
+   :header-rows: 1
+
+   * - Earlier command
+     - Earliest PDE
+   * - RD, RDA, MRR
+     - CL + 9
+   * - WR, WRA
+     - CWL + 8 + tWR + 1
+   * - MRW
+     - tMRD
+   * - MPC ZQCAL latch
+     - tZQLAT
+   * - REFab, RFMab
+     - tRFC1 or tRFC2, tRFMab
+   * - PDX, SRX
+     - tXP, tXS
+   * - ACT, PRE, PREab, REFsb, RFMsb
+     - 9
+
+The timing registers hold no entry minimum of their own for the last row, and none is enforced as a counter. Each of those commands is sent only for queued work or for a refresh or RFM request, and PDE waits for the three quiet cycles after the last of these has gone. An ACT or PRE for queued work is always followed by the CAS of that work, which brings the longer RD or WR entry time. A PRE or PREab that closes banks for a refresh or RFM that is then withdrawn is placed at most two cycles after the withdrawal. The 9 nCK are therefore met by construction, and software must not program a DRAM whose entry minimum after ACT, PRE or REF is longer.
+
 Self-refresh entry
 ^^^^^^^^^^^^^^^^^^
 
@@ -842,8 +874,11 @@ A rank enters self-refresh when CTRL.SR_REQ is set or when its idle count reache
 
 #. Admission hold. From the second cycle after the entry decision, admission accepts no new request of any port or of the patrol scrub for the subchannel, whatever its rank. Requests wait at admission, and AXI flow control applies as for any full admission path.
 #. Drain. After at least four held cycles, the controller waits until no request for the rank is in the queue. Queued reads and writes to the rank, including writes waiting for a drain batch, are served in the usual way, and requests to the other rank continue.
+#. Refresh. The refreshes that the rank owes are sent as pulled-in refreshes, until the credit condition for SRE under Refresh credit holds.
 #. Close. SRE needs closed banks, so the scheduler sends PREab to the rank if any bank is open.
 #. SRE is sent, and the rank is in self-refresh from then on.
+
+The credit condition is checked again in the cycle in which SRE is placed. An interval boundary that passes after SRE has been requested therefore delays it until the refresh that the boundary brings has been sent.
 
 The admission hold ends at most two cycles after the SRE has been acknowledged, unless another rank of the subchannel is still in entry. If CTRL.SR_REQ is cleared during entry before SRE has been requested, entry is abandoned and the rank stays active. A requested SRE is always sent, and the rank then exits at once if it has no cause to stay.
 
@@ -856,7 +891,7 @@ A rank entered by CTRL.SR_REQ stays in self-refresh until SR_REQ is cleared, wha
 
 Exit is SRX, then a REFab to the rank after tXS, sent before any other command to that rank. No ACT reaches the rank between its SRE and that REFab. The queued requests are served after it.
 
-The DRAM refreshes itself in self-refresh, so the refresh unit neither requests refresh or RFM for the rank nor counts intervals for it from the SRE until the SRX. The rank's refresh credit is zero during that time and restarts from zero at the SRX. The REFab sent after SRX is not subtracted from the credit, and interval boundaries after SRX follow the controller's interval timer, which keeps running during self-refresh, so the first boundary can come less than one interval after SRX.
+The DRAM refreshes itself in self-refresh, so no refresh or RFM is requested for the rank from the SRE until the SRX. The rank's refresh credit follows the rules under Refresh credit, which hold it at zero in self-refresh, restart it from zero at the SRX and leave the REFab after SRX uncounted.
 
 Status and interrupts
 ^^^^^^^^^^^^^^^^^^^^^

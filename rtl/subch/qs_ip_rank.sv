@@ -4,7 +4,8 @@ module qs_ip_rank
 #(
     parameter int unsigned IDLE_W = 24,
     parameter int unsigned ZQ_WAIT_W = 16,
-    parameter int unsigned SETTLE_CYCLES = 6
+    parameter int unsigned SETTLE_CYCLES = 6,
+    parameter int unsigned PD_QUIET_CYCLES = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -50,11 +51,13 @@ module qs_ip_rank
   } qs_ip_rank_state_e;
 
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
+  localparam int unsigned PD_QUIET_W = $clog2(PD_QUIET_CYCLES + 1);
 
   qs_ip_rank_state_e state_q;
   logic [IDLE_W-1:0] idle_q;
   logic [SETTLE_W-1:0] settle_q;
   logic soft_q;
+  logic [PD_QUIET_W-1:0] pd_quiet_q;
 
   logic [IDLE_W-1:0] zq_timer_q;
   logic zq_due_q;
@@ -63,6 +66,7 @@ module qs_ip_rank
   logic [ZQ_WAIT_W-1:0] zq_count_q;
 
   logic pd_reached;
+  logic pd_allowed;
   logic sr_reached;
   logic sr_want;
   logic zq_busy;
@@ -88,6 +92,7 @@ module qs_ip_rank
       sr_want;
   assign sr_exit = !sr_req && (soft_q || rank_busy || mailbox_wanted);
   assign drain_done = (settle_q == '0) && !rank_busy && !zq_busy;
+  assign pd_allowed = pd_reached && !pd_wake && !zq_busy;
 
   assign ack_pde = ack_valid && (ack_cmd == CMD_PDE);
   assign ack_pdx = ack_valid && (ack_cmd == CMD_PDX);
@@ -155,6 +160,19 @@ module qs_ip_rank
           default: state_q <= RK_ACTIVE;
         endcase
       end
+    end
+  end
+
+  // power-down quiet time
+  // a refresh or rfm that is withdrawn can still have its closing PRE placed two cycles later, so
+  // PDE is asked for only after three quiet cycles to keep it clear of that PRE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pd_quiet_q <= '0;
+    end else if (!run || !present || (state_q != RK_ACTIVE) || !pd_allowed) begin
+      pd_quiet_q <= '0;
+    end else if (pd_quiet_q != PD_QUIET_W'(PD_QUIET_CYCLES)) begin
+      pd_quiet_q <= pd_quiet_q + 1'b1;
     end
   end
 
@@ -244,7 +262,7 @@ module qs_ip_rank
           ip_rank_req_level  = LVL_IP_ENTRY;
           ip_rank_req_cmd    = CMD_MPC;
           ip_rank_req_mpc_op = MPC_ZQCAL_START;
-        end else if (pd_reached && !pd_wake && !zq_busy) begin
+        end else if (pd_allowed && (pd_quiet_q == PD_QUIET_W'(PD_QUIET_CYCLES))) begin
           ip_rank_req_valid = 1'b1;
           ip_rank_req_level = LVL_IP_SLEEP;
           ip_rank_req_cmd   = CMD_PDE;
