@@ -376,7 +376,7 @@ Self-refresh changes this definition for the rank concerned:
 * The REFab sent after the SRX is not subtracted.
 * After the SRX the boundaries fall at the same points as before the SRE, whole intervals after the rank's ZQCAL latch at power-up, so the first one can come less than one interval after the SRX.
 
-Outside self-refresh the usual bounds apply. The controller's own count can be one boundary behind this definition, as explained above. To meet the first rule it therefore enters self-refresh only when its own count of every credit of the rank is -1 or less, and a rank whose count is 0 receives one pulled-in refresh during entry. With PULLIN_MAX at 0 it enters at a count of 0, and the credit as defined here can then be 1 at the SRE if the SRE falls between a boundary and the controller's count of it. Software that uses self-refresh must therefore program PULLIN_MAX of at least 1.
+The bounds -PULLIN_MAX and POSTPONE_MAX hold throughout. The controller's own count can be one boundary behind this definition, as explained above. To meet the first rule it therefore enters self-refresh only when its own count of every credit of the rank is -1 or less, and a rank whose count is 0 receives one pulled-in refresh during entry. With PULLIN_MAX at 0 it enters at a count of 0, and the credit as defined here can then be 1 at the SRE if the SRE falls between a boundary and the controller's count of it. Software that uses self-refresh must therefore program PULLIN_MAX of at least 1.
 
 Postponement, pull-in and urgency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -805,6 +805,8 @@ Start-up
 
 Software programs the DRAM configuration, timing, address map and MR table while CTRL.START is clear, then sets START. When the start-time checks pass, STATUS.RUNNING is set and power-up runs on both subchannels. STATUS.INIT_DONE reports its end. AXI requests may be issued at any time after reset and are served once power-up has finished.
 
+A port applies DRAM_CFG and the address map when it splits a burst into line requests, right after the address handshake, and the line keeps that mapping until it is served. A request accepted before software has programmed these registers, such as one offered in the first cycle after a reset, is therefore mapped with the values they held then (after a reset, their reset values), even though it waits for power-up to be served. Software that needs other values must program them before it issues requests.
+
 Power states
 ~~~~~~~~~~~~
 
@@ -874,7 +876,7 @@ A rank enters self-refresh when CTRL.SR_REQ is set or when its idle count reache
 
 #. Admission hold. From the second cycle after the entry decision, admission accepts no new request of any port or of the patrol scrub for the subchannel, whatever its rank. Requests wait at admission, and AXI flow control applies as for any full admission path.
 #. Drain. After at least four held cycles, the controller waits until no request for the rank is in the queue. Queued reads and writes to the rank, including writes waiting for a drain batch, are served in the usual way, and requests to the other rank continue.
-#. Refresh. The refreshes that the rank owes are sent as pulled-in refreshes, until the credit condition for SRE under Refresh credit holds.
+#. Refresh. The refreshes that the rank owes are sent until the credit condition for SRE under Refresh credit holds.
 #. Close. SRE needs closed banks, so the scheduler sends PREab to the rank if any bank is open.
 #. SRE is sent, and the rank is in self-refresh from then on.
 
@@ -889,7 +891,7 @@ Self-refresh exit
 
 A rank entered by CTRL.SR_REQ stays in self-refresh until SR_REQ is cleared, whatever work arrives. A rank entered by its idle timer leaves self-refresh when a request for it is queued or a mailbox command targets it, provided SR_REQ is clear. Setting SR_REQ while a rank is in idle self-refresh makes it stay until SR_REQ is cleared.
 
-Exit is SRX, then a REFab to the rank after tXS, sent before any other command to that rank. No ACT reaches the rank between its SRE and that REFab. The queued requests are served after it.
+Exit is SRX, then a REFab to the rank after tXS, sent before any other command to that rank. No ACT, refresh or RFM reaches the rank between its SRE and that REFab, even one that is urgent. The queued requests are served after it.
 
 The DRAM refreshes itself in self-refresh, so no refresh or RFM is requested for the rank from the SRE until the SRX. The rank's refresh credit follows the rules under Refresh credit, which hold it at zero in self-refresh, restart it from zero at the SRX and leave the REFab after SRX uncounted.
 

@@ -98,11 +98,11 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sch_rh_maint_ack`` to the billing sum register
    * - qs_init_power
-     - 2836
+     - 2965
      - 0
-     - 1205.4
+     - 1124.4
      - 0.0
-     - ``cfg[296]`` to ``ip_sch_maint[30]``
+     - ``cfg[294]`` to the held maintenance request ``maint_q``
    * - qs_ecc_dec
      - 33806
      - 0

@@ -285,9 +285,12 @@ module qs_subchannel
   // a refresh for a powered-down rank is kept from the scheduler until the
   // rank's PDX has issued, because an urgent refresh wins maintenance
   // selection and the timing engine would veto it forever
+  // between SRX and its REFab the rank's acts are blocked, and its refresh and
+  // rfm wait too, so that the REFab after SRX is the rank's first command
   always_comb begin
     rh_sch_maint_gated = rh_sch_maint;
     if (ip_rank_pwr[rh_sch_maint.rank] != PWR_ACTIVE) rh_sch_maint_gated.valid = 1'b0;
+    if (ip_sch_act_block[{rh_sch_maint.rank, {(BG_W + BA_W) {1'b0}}}]) rh_sch_maint_gated.valid = 1'b0;
   end
 
   // no act to a rank between SRX and its refresh
