@@ -362,21 +362,13 @@ A REFsb with ba = i refreshes bank i of every bank group of the rank.
 Refresh credit
 ~~~~~~~~~~~~~~
 
-The controller keeps a refresh credit per rank and bank index. The credit of rank r and index i is the number of whole intervals elapsed since the rank's ZQCAL latch at power-up, minus the REFab commands that rank r has received, minus the REFsb commands with ba = i that it has received. In the REFab modes every index of a rank therefore has the same credit, which is the rank's credit. In the REFsb mode the credit is counted per bank index against tREFI2, so one REFsb to every index makes one refresh of the rank.
+The controller keeps a refresh credit per rank and bank index. The credit of rank r and index i is the number of interval boundaries passed since power-up ended, minus the REFab commands that rank r has received, minus the REFsb commands with ba = i that it has received. In the REFab modes every index of a rank therefore has the same credit, which is the rank's credit. In the REFsb mode the credit is counted per bank index against tREFI2, so one REFsb to every index makes one refresh of the rank.
+
+Power-up ends with the ZQCAL latch sent to the last configured rank (rank 1 with two ranks, rank 0 otherwise). If T is the DFI cycle that carries that latch, the interval boundaries fall on CK cycles 8T + k * tREFI for k = 1, 2 and so on, for both ranks. The controller's interval timer starts in cycle T, so its count of boundaries is exactly this one. Refresh debt is not counted before power-up ends, because no data is stored in the DRAM before then. Software must program tREFI1 and tREFI2 above 8 nCK.
 
 The controller keeps every credit between -PULLIN_MAX and POSTPONE_MAX (REF_CFG) at every moment, in every mode. The upper bound is checked one controller cycle after each interval boundary. Software must program POSTPONE_MAX + PULLIN_MAX of at least 1, because with both limits at zero the credit cannot stay in range across an interval boundary.
 
-The controller's own interval timer starts when power-up of the subchannel has ended, which is after every rank's ZQCAL latch and less than one interval later. Its count of intervals is therefore never ahead of the credit defined above.
-
-Self-refresh changes this definition for the rank concerned:
-
-* SRE is sent to a rank only when every credit of the rank is zero or less, so a rank never enters self-refresh with a postponed refresh.
-* From the SRE to the SRX every credit of the rank is held at zero and no interval boundary is counted for it.
-* At the SRX the credits restart from zero, so refreshes pulled in before the SRE are forfeited.
-* The REFab sent after the SRX is not subtracted.
-* After the SRX the boundaries fall at the same points as before the SRE, whole intervals after the rank's ZQCAL latch at power-up, so the first one can come less than one interval after the SRX.
-
-The bounds -PULLIN_MAX and POSTPONE_MAX hold throughout. The controller's own count can be one boundary behind this definition, as explained above. To meet the first rule it therefore enters self-refresh only when its own count of every credit of the rank is -1 or less, and a rank whose count is 0 receives one pulled-in refresh during entry. With PULLIN_MAX at 0 it enters at a count of 0, and the credit as defined here can then be 1 at the SRE if the SRE falls between a boundary and the controller's count of it. Software that uses self-refresh must therefore program PULLIN_MAX of at least 1.
+Self-refresh changes this definition for the rank concerned, as given under Power states.
 
 Postponement, pull-in and urgency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -456,7 +448,19 @@ A request of the last two kinds is withdrawn when a request of an earlier kind a
 RFM billing
 ~~~~~~~~~~~
 
-Every ACT is billed to the requester whose request caused it (ports 0 to 3, and the RAS manager as source 4). For each bank and requester the controller counts the ACTs since the last RFM that covered the bank. Each RFM, whichever rule asked for it, is billed to the requester with the largest count summed over the banks the RFM covers, and a tie goes to the lowest source number. The billed time is tRFMab or tRFMsb rounded up to whole controller cycles, at most 255. An RFM whose covered banks have had no ACT since their last RFM is billed to no requester, and no RFM time is charged for it. A requester that made a few ACTs to a row whose estimate another requester had raised is therefore not charged for that RFM.
+Every ACT is billed to the requester whose request caused it (ports 0 to 3, and the RAS manager as source 4). For each bank and requester the controller keeps an 8-bit billing count, which ages as follows:
+
+* an ACT adds one to the count of its requester, but when that count is already 255, all five counts of the bank are first halved (shifted right by one bit), so their order is kept,
+* every REFab or REFsb that covers the bank halves its five counts, except the REFab sent after an SRX,
+* every RFM that covers the bank halves its five counts, after the RFM has been billed.
+
+An ACT, refresh or RFM takes effect in command order, so an ACT placed before a refresh or RFM is counted before the halving.
+
+Each RFM is billed for its triggering banks. These are the banks it covers that have an RFM need when the RFM is issued: an RAA count at or above RAAIMT, a tracker request, an RAA count at RAAMMT or a tracker at ROW_THRESHOLD. A bank whose ACTs are only blocked by another bank's tracker is not a triggering bank. The need is judged from the ACTs placed at least three controller cycles before the RFM. An ACT to a covered bank placed later, which is possible only when tRAS + tRP is below 24 nCK, is counted in the bill, but may or may not make its bank a triggering bank.
+
+The RFM is billed to the requester with the largest count summed over the triggering banks. On a tie it goes to the first of the tied requesters in the order 0, 1, 2, 3, 4, 0 that follows the requester billed last for an RFM on the subchannel, starting after requester 4 when the subchannel starts running. The billed time is tRFMab or tRFMsb rounded up to whole controller cycles, at most 255. An RFM with no triggering bank, or whose triggering banks all have counts of zero, is billed to no requester, and no RFM time is charged for it. An RFM can be left without a triggering bank when RAAIMT, RAAMMT or the RH_ROW levels are raised between its request and its issue.
+
+A requester that streams over many banks of a rank is therefore charged for an RFMab that one hammered bank asks for only when its own count in that bank is the largest, and the same holds for a requester that made a few ACTs to a row whose estimate another requester had raised.
 
 Stop and reset
 ~~~~~~~~~~~~~~
@@ -665,7 +669,7 @@ Service is counted in data-bus cycles. Each subchannel reports the service of a 
      - yes
      - yes
 
-An ACT is billed to the source of the request that caused it. Every RFM is billed to the port with the most ACTs to the covered banks since their last RFM, whichever counter triggered it, so a port that made one ACT to a row whose estimate it inherited is never charged for another port's hammering. The data-bus turnaround lost when a write issues outside a write drain, because a read of the same line waits for it, is billed to the source of that read. Source numbers 5 to 7 are ignored. Source 4 has no hammer bucket, so its ACT and RFM costs reach only its share bucket.
+An ACT is billed to the source of the request that caused it. Every RFM is billed to at most one source, chosen by the rule given under RFM billing in the Refresh section. The data-bus turnaround lost when a write issues outside a write drain, because a read of the same line waits for it, is billed to the source of that read. Source numbers 5 to 7 are ignored. Source 4 has no hammer bucket, so its ACT and RFM costs reach only its share bucket.
 
 Let cost(s) be the sum over both subchannels of the costs billed to source s in one cycle, and C the sum of cost(s) over the five sources.
 
@@ -803,7 +807,7 @@ Errors
 Start-up
 --------
 
-Software programs the DRAM configuration, timing, address map and MR table while CTRL.START is clear, then sets START. When the start-time checks pass, STATUS.RUNNING is set and power-up runs on both subchannels. STATUS.INIT_DONE reports its end. AXI requests may be issued at any time after reset and are served once power-up has finished.
+Software programs the DRAM configuration, timing, address map and MR table while CTRL.START is clear, then sets START. When the start-time checks pass, STATUS.RUNNING is set and power-up runs on both subchannels. STATUS.INIT_DONE reports its end. Power-up ends with the ZQCAL latch to the last configured rank, and the refresh interval timer starts in the DFI cycle that carries it (Refresh credit). AXI requests may be issued at any time after reset and are served once power-up has finished.
 
 A port applies DRAM_CFG and the address map when it splits a burst into line requests, right after the address handshake, and the line keeps that mapping until it is served. A request accepted before software has programmed these registers, such as one offered in the first cycle after a reset, is therefore mapped with the values they held then (after a reset, their reset values), even though it waits for power-up to be served. Software that needs other values must program them before it issues requests.
 
@@ -876,11 +880,8 @@ A rank enters self-refresh when CTRL.SR_REQ is set or when its idle count reache
 
 #. Admission hold. From the second cycle after the entry decision, admission accepts no new request of any port or of the patrol scrub for the subchannel, whatever its rank. Requests wait at admission, and AXI flow control applies as for any full admission path.
 #. Drain. After at least four held cycles, the controller waits until no request for the rank is in the queue. Queued reads and writes to the rank, including writes waiting for a drain batch, are served in the usual way, and requests to the other rank continue.
-#. Refresh. The refreshes that the rank owes are sent until the credit condition for SRE under Refresh credit holds.
 #. Close. SRE needs closed banks, so the scheduler sends PREab to the rank if any bank is open.
 #. SRE is sent, and the rank is in self-refresh from then on.
-
-The credit condition is checked again in the cycle in which SRE is placed. An interval boundary that passes after SRE has been requested therefore delays it until the refresh that the boundary brings has been sent.
 
 The admission hold ends at most two cycles after the SRE has been acknowledged, unless another rank of the subchannel is still in entry. If CTRL.SR_REQ is cleared during entry before SRE has been requested, entry is abandoned and the rank stays active. A requested SRE is always sent, and the rank then exits at once if it has no cause to stay.
 
@@ -893,7 +894,13 @@ A rank entered by CTRL.SR_REQ stays in self-refresh until SR_REQ is cleared, wha
 
 Exit is SRX, then a REFab to the rank after tXS, sent before any other command to that rank. No ACT, refresh or RFM reaches the rank between its SRE and that REFab, even one that is urgent. The queued requests are served after it.
 
-The DRAM refreshes itself in self-refresh, so no refresh or RFM is requested for the rank from the SRE until the SRX. The rank's refresh credit follows the rules under Refresh credit, which hold it at zero in self-refresh, restart it from zero at the SRX and leave the REFab after SRX uncounted.
+The DRAM refreshes itself in self-refresh, so no refresh or RFM is requested for the rank from the SRE until the SRX. Self-refresh changes the refresh credit of the rank (Refresh credit) in three ways:
+
+* Interval boundaries that fall after CK 8E and no later than CK 8X are not counted for the rank, where E and X are the DFI cycles that carry the SRE and the SRX. The interval timer keeps running, so the boundaries after the SRX fall on the same points as if the rank had stayed active.
+* At the SRX each credit of the rank becomes the larger of its value at the SRE and zero. Refreshes postponed before the SRE are therefore still owed after the SRX, and refreshes pulled in before the SRE are forfeited.
+* The REFab sent after the SRX is not subtracted from the credit.
+
+A rank enters self-refresh with whatever credit it has, and no refresh is sent to it as part of entry.
 
 Status and interrupts
 ^^^^^^^^^^^^^^^^^^^^^

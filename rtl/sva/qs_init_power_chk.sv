@@ -11,8 +11,6 @@ module qs_init_power_chk
     input logic dfi_reset_n,
     input logic dfi_init_start,
     input qs_maint_req_t ip_sch_maint,
-    input qs_maint_req_t maint_held,
-    input logic [NUM_RANKS-1:0] rh_ip_sre_ok,
     input logic sch_ip_maint_ack,
     input logic ip_run,
     input logic ip_init_done,
@@ -40,22 +38,11 @@ module qs_init_power_chk
       sch_ip_maint_ack |-> ip_sch_maint.valid || !$past(start))
     else $error("ack without a request");
   a_hold_until_ack: assert property (@(posedge clk) disable iff (!rst_n)
-      maint_held.valid && !sch_ip_maint_ack && start |=> !start || $stable(maint_held))
+      ip_sch_maint.valid && !sch_ip_maint_ack && start |=> !start || $stable(ip_sch_maint))
     else $error("request changed before its ack");
   a_drop_after_ack: assert property (@(posedge clk) disable iff (!rst_n)
       ip_sch_maint.valid && sch_ip_maint_ack |=> !ip_sch_maint.valid)
     else $error("request held after its ack");
-  a_shown_is_held: assert property (@(posedge clk) disable iff (!rst_n)
-      ip_sch_maint.valid |-> maint_held.valid && (ip_sch_maint == maint_held))
-    else $error("request shown differs from the one held");
-
-  // self-refresh credit rule
-  a_sre_settled: assert property (@(posedge clk) disable iff (!rst_n)
-      ip_sch_maint.valid && (ip_sch_maint.cmd == CMD_SRE) |-> rh_ip_sre_ok[ip_sch_maint.rank])
-    else $error("SRE shown while the rank owes a refresh");
-  a_sre_kept_only: assert property (@(posedge clk) disable iff (!rst_n)
-      maint_held.valid && !ip_sch_maint.valid |-> maint_held.cmd == CMD_SRE)
-    else $error("request other than SRE kept from the scheduler");
 
   // run state
   a_run_is_done: assert property (@(posedge clk) disable iff (!rst_n) ip_run == ip_init_done)
@@ -68,7 +55,7 @@ module qs_init_power_chk
       ip_qa_hold |-> $past(ip_run))
     else $error("admission hold outside run");
   a_sr_active_is_any_asleep: assert property (@(posedge clk) disable iff (!rst_n)
-      ip_sr_active == (ip_rank_pwr[0] == PWR_SELF_REFRESH || ip_rank_pwr[NUM_RANKS-1] == PWR_SELF_REFRESH))
+      ip_sr_active == (ip_rh_rank_asleep != '0))
     else $error("sr_active disagrees with the ranks in self-refresh");
   a_entry_pulse: assert property (@(posedge clk) disable iff (!rst_n)
       ip_sr_entry_pulse |=> !ip_sr_entry_pulse)
@@ -79,12 +66,8 @@ module qs_init_power_chk
 
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
     a_asleep_is_sr: assert property (@(posedge clk) disable iff (!rst_n)
-        ip_rh_rank_asleep[r] |-> ip_rank_pwr[r] == PWR_SELF_REFRESH)
-      else $error("refresh hold outside self-refresh on rank %0d", r);
-    a_sr_is_asleep: assert property (@(posedge clk) disable iff (!rst_n)
-        (ip_rank_pwr[r] == PWR_SELF_REFRESH) && !ip_rh_rank_asleep[r] |=>
-        ip_rank_pwr[r] == PWR_ACTIVE)
-      else $error("refresh hold released early on rank %0d", r);
+        ip_rh_rank_asleep[r] == (ip_rank_pwr[r] == PWR_SELF_REFRESH))
+      else $error("refresh hold disagrees with rank %0d power state", r);
     a_sr_blocks_act: assert property (@(posedge clk) disable iff (!rst_n)
         ip_rh_rank_asleep[r] |->
         ip_sch_act_block[r*NUM_BG*NUM_BA+:NUM_BG*NUM_BA] == '1)
