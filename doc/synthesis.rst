@@ -98,11 +98,11 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``u_bill/s2_q`` (the billing index sums) through the per-source totals, the largest total and the rotating tie pick to ``rh_qa_service``
    * - qs_init_power
-     - 2965
+     - 2932
      - 0
-     - 1124.4
+     - 1168.9
      - 0.0
-     - ``cfg[294]`` to the held maintenance request ``maint_q``
+     - ``cfg[294]`` to the maintenance request register (``ip_sch_maint``)
    * - qs_ecc_dec
      - 33806
      - 0
