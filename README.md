@@ -99,7 +99,7 @@ Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 - qos_hi_latency: the high-priority latency target is missed (figures above).
 - ref_streak_refsb: the device model counts each rank's refresh credit from the rank's own power-up ZQCAL latch, while doc/interface.rst (Refresh credit) counts from the DFI cycle of the last power-up ZQCAL latch, when the controller's interval timer starts. With tREFI2 at 1000 nCK, rank 0's count in the model passes POSTPONE_MAX while rank 1 is still being calibrated, before any refresh can be sent. The model has not been aligned with the specification. With it aligned in a scratch copy, the test passes.
 - ras_patrol_scrub: 66 of 500 scrubbed lines with a corrected error were neither written back nor counted as dropped when the test checked, 600 cycles after the scrub stopped. Write-backs may be lost.
-- pwr_sr_idle: the device model carries the refresh credit across self-refresh, while doc/interface.rst (Power states) restarts it at zero at SRX. The model has not been aligned with the specification.
+- pwr_sr_idle: the device model subtracts the REFab sent after SRX, which doc/interface.rst (Power states) leaves uncounted. The model has not been aligned with the specification.
 - pwr_reset_in_states: a line written in the first cycle after a reset in power-down reads back with other data. The cause is not found.
 
 Missed budgets, after two attempts each:
@@ -116,6 +116,7 @@ Weaknesses found and left:
 - Age order among queue entries of one priority tier is index order, which is age order only while the command queue has no refilled gap below an older entry. Escalated entries are served in turn, which bounds every wait.
 - The turnaround bill goes to the port of the read found by line address, so with two writes to one line it can go to the wrong port. The waiting read's port is not in the write entry's summary.
 - In self-refresh entry the admission hold stops every rank of the subchannel.
+- An interval boundary that raises a rank's credit to POSTPONE_MAX within about five cycles before its SRE is placed can carry the urgent refresh into self-refresh, because the urgent request reaches maintenance selection only after the SRE. After the SRX that refresh waits for tXS and the uncounted REFab, and a boundary in that time takes the credit past POSTPONE_MAX.
 - CAS-to-PDE gaps beyond read data and write recovery, and ACT and PRE minimums before PDE, are not enforced by the timing engine.
 - A planted fault in the timing engine (row 39) survives and is waived with its reason in dv/mutants/waivers.txt.
 - qs_cmd_queue, qs_scheduler, qs_timing_engine, qs_ecc, qs_ecc_rd, qs_phy_if and qs_ras are past the 40,000-cell layout size.
