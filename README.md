@@ -100,7 +100,7 @@ Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 - ref_streak_refsb: the device model counts each rank's refresh credit from the rank's own power-up ZQCAL latch, while doc/interface.rst (Refresh credit) counts from the DFI cycle of the last power-up ZQCAL latch, when the controller's interval timer starts. With tREFI2 at 1000 nCK, rank 0's count in the model passes POSTPONE_MAX while rank 1 is still being calibrated, before any refresh can be sent. The model has not been aligned with the specification. With it aligned in a scratch copy, the test passes.
 - ras_patrol_scrub: 66 of 500 scrubbed lines with a corrected error were neither written back nor counted as dropped when the test checked, 600 cycles after the scrub stopped. Write-backs may be lost.
 - pwr_sr_idle: the device model subtracts the REFab sent after SRX, which doc/interface.rst (Power states) leaves uncounted. The model has not been aligned with the specification.
-- pwr_reset_in_states: a line written in the first cycle after a reset in power-down reads back with other data. The cause is not found.
+- pwr_reset_in_states: the write offered in the first cycle after a reset is mapped with the reset values of DRAM_CFG and the address map, as doc/interface.rst (Start-up) says, and read back under the test's two-rank map, so it lands in another row. The test needs a line that both maps place alike.
 
 Missed budgets, after two attempts each:
 
