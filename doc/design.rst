@@ -239,7 +239,7 @@ Inside a subchannel the units exchange the following.
    * - ``ip_rh_rank_asleep``
      - ip
      - rh
-     - Ranks in self-refresh. Their interval counting and requests stop and their credits are held at zero.
+     - Ranks in self-refresh, from the cycle after the SRE acknowledge to the SRX acknowledge. Their interval counting and requests stop, and their credits are held, a negative one raised to zero.
    * - ``rh_sch_maint`` (ungated), ``cq_rank_busy``
      - rh, cq
      - ip
@@ -1002,7 +1002,7 @@ After power-up each rank has a ``qs_ip_rank`` instance that holds its power stat
    * - SR_REFRESH
      - REFab, with the ACT block still set. Its acknowledge returns the rank to ACTIVE.
 
-The refresh unit treats a rank in self-refresh as absent (no intervals, refresh or RFM requests) and clears its credits, and it withdraws a loaded request for a rank that falls asleep, even an urgent one. The subchannel hides a refresh request for a powered-down rank from the scheduler, because an urgent refresh wins maintenance selection and the timing engine would veto it for as long as the rank stays down. The power logic still sees the ungated request and sends PDX, after which the refresh goes through.
+The refresh unit treats a rank in self-refresh as absent (no intervals, refresh or RFM requests) and holds its credits, and it withdraws a loaded request for a rank that falls asleep, even an urgent one. The subchannel hides a refresh request for a powered-down rank from the scheduler, because an urgent refresh wins maintenance selection and the timing engine would veto it for as long as the rank stays down. The power logic still sees the ungated request and sends PDX, after which the refresh goes through.
 
 The hold uses one settle counter instead of a handshake with admission. Six cycles cover the path from ``ip_qa_hold`` through admission to ``cq_rank_busy`` with margin, and a request that slips through is drained like any other before SRE.
 

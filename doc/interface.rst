@@ -816,7 +816,9 @@ Errors
 Start-up
 --------
 
-Software programs the DRAM configuration, timing, address map and MR table while CTRL.START is clear, then sets START. When the start-time checks pass, STATUS.RUNNING is set and power-up runs on both subchannels. STATUS.INIT_DONE reports its end. AXI requests may be issued at any time after reset and are served once power-up has finished.
+Software programs the DRAM configuration, timing, address map and MR table while CTRL.START is clear, then sets START. When the start-time checks pass, STATUS.RUNNING is set and power-up runs on both subchannels. STATUS.INIT_DONE reports its end. Power-up ends with the ZQCAL latch to the last configured rank, and the refresh interval timer starts in the DFI cycle that carries it (Refresh credit). AXI requests may be issued at any time after reset and are served once power-up has finished.
+
+A port applies DRAM_CFG and the address map when it splits a burst into line requests, right after the address handshake, and the line keeps that mapping until it is served. A request accepted before software has programmed these registers, such as one offered in the first cycle after a reset, is therefore mapped with the values they held then (after a reset, their reset values), even though it waits for power-up to be served. Software that needs other values must program them before it issues requests.
 
 Power states
 ~~~~~~~~~~~~
@@ -856,6 +858,30 @@ PDE is sent to an active rank whose idle count has reached PD_IDLE, when none of
 
 PDX is sent to a powered-down rank as soon as any of those conditions holds or a request for it is queued. A request for a powered-down rank is admitted normally and waits in the queue until PDX and tXP have passed. A refresh requested for a powered-down rank reaches the scheduler only after its PDX. A PDE that has been requested is sent even if work for the rank arrives before it is placed, and PDX then follows, no earlier than tPD after the PDE. Because the idle count keeps running through power-down, a rank woken only for a refresh or a ZQ calibration returns to power-down once that command has been sent.
 
+PDE is requested only after the conditions for it have held for three consecutive cycles, and it is placed no earlier than these times after earlier commands to the rank (nCK from the first slot of the earlier command):
+
+.. list-table:: Power-down entry after other commands
+   :header-rows: 1
+
+   * - Earlier command
+     - Earliest PDE
+   * - RD, RDA, MRR
+     - CL + 9
+   * - WR, WRA
+     - CWL + 8 + tWR + 1
+   * - MRW
+     - tMRD
+   * - MPC ZQCAL latch
+     - tZQLAT
+   * - REFab, RFMab
+     - tRFC1 or tRFC2, tRFMab
+   * - PDX, SRX
+     - tXP, tXS
+   * - ACT, PRE, PREab, REFsb, RFMsb
+     - 9
+
+The timing registers hold no entry minimum of their own for the last row, and none is enforced as a counter. Each of those commands is sent only for queued work or for a refresh or RFM request, and PDE waits for the three quiet cycles after the last of these has gone. An ACT or PRE for queued work is always followed by the CAS of that work, which brings the longer RD or WR entry time. A PRE or PREab that closes banks for a refresh or RFM that is then withdrawn is placed at most two cycles after the withdrawal. The 9 nCK are therefore met by construction, and software must not program a DRAM whose entry minimum after ACT, PRE or REF is longer.
+
 Self-refresh entry
 ^^^^^^^^^^^^^^^^^^
 
@@ -875,9 +901,15 @@ Self-refresh exit
 
 A rank entered by CTRL.SR_REQ stays in self-refresh until SR_REQ is cleared, whatever work arrives. A rank entered by its idle timer leaves self-refresh when a request for it is queued or a mailbox command targets it, provided SR_REQ is clear. Setting SR_REQ while a rank is in idle self-refresh makes it stay until SR_REQ is cleared.
 
-Exit is SRX, then a REFab to the rank after tXS, sent before any other command to that rank. No ACT reaches the rank between its SRE and that REFab. The queued requests are served after it.
+Exit is SRX, then a REFab to the rank after tXS, sent before any other command to that rank. No ACT, refresh or RFM reaches the rank between its SRE and that REFab, even one that is urgent. The queued requests are served after it.
 
-The DRAM refreshes itself in self-refresh, so the refresh unit neither requests refresh or RFM for the rank nor counts intervals for it from the SRE until the SRX. The rank's refresh credit is zero during that time and restarts from zero at the SRX. The REFab sent after SRX is not subtracted from the credit, and interval boundaries after SRX follow the controller's interval timer, which keeps running during self-refresh, so the first boundary can come less than one interval after SRX.
+The DRAM refreshes itself in self-refresh, so no refresh or RFM is requested for the rank from the SRE until the SRX. Self-refresh changes the refresh credit of the rank (Refresh credit) in three ways:
+
+* Interval boundaries that fall after CK 8E and no later than CK 8X are not counted for the rank, where E and X are the DFI cycles that carry the SRE and the SRX. The interval timer keeps running, so the boundaries after the SRX fall on the same points as if the rank had stayed active.
+* At the SRX each credit of the rank becomes the larger of its value at the SRE and zero. Refreshes postponed before the SRE are therefore still owed after the SRX, and refreshes pulled in before the SRE are forfeited.
+* The REFab sent after the SRX is not subtracted from the credit.
+
+A rank enters self-refresh with whatever credit it has, and no refresh is sent to it as part of entry.
 
 Status and interrupts
 ^^^^^^^^^^^^^^^^^^^^^
