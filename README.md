@@ -87,13 +87,13 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_timing_engine | 55018 (budget 40,000) | -1125.8 |
 | qs_issue_loop | 69666, loop path 6198 ps against 2.5 ns | -3591.8 |
 | qs_refresh_rh | 54859 | +786.6 |
-| qs_init_power | 2836 | +1205.4 |
+| qs_init_power | 2932 | +1168.9 |
 | qs_ecc | 111319 | +1309.0 |
 | qs_ecc_rd | 93497 | +1266.3 |
 | qs_ecc_dec | 33806 | +1647.6 |
 | qs_read_return | 44733 | +1012.7 |
 | qs_phy_if | 64465 | +1153.8 |
-| qs_ras | 73250 | +858.5 |
+| qs_ras | 74673 | +141.1 |
 | qs_regs | 17567 | +715.3 |
 
 ## Known issues
