@@ -62,9 +62,9 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``u_wbuf/beat_q[5]`` to ``hp_reg_idle``
    * - qs_qos_admit
-     - 19652
+     - 19808
      - 0
-     - 333.1
+     - 304.5
      - 0.0
      - ``sc_qa_hold[0]`` to ``hp_qa_rd_ready[4]``
    * - qs_cmd_queue

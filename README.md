@@ -54,20 +54,20 @@ Top-level figures come from `make test-top` on seed 1 with the performance timin
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 92.5% (sc0 and sc1) | `make test-top`, perf_seq_read |
-| The same in the 2x REFsb mode | 90% per subchannel | 95.8% (sc0), 96.0% (sc1) | `make test-top`, perf_seq_read_refsb |
-| Utilization at the largest supported PHY read latency (16 cycles) | 90% | 93.3% (sc0), 93.6% (sc1) | `make test-top`, max_phy_rdlat |
-| Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 83.9% (sc0), 84.1% (sc1) | `make test-top`, perf_rand_read |
-| Delivered bandwidth with weights 4:2:1:1, all ports saturating with reads, counted on the DFI | within 5% of each share | 0.414, 0.272, 0.160, 0.155 against 0.5, 0.25, 0.125, 0.125, missed | `make test-top`, qos_share_read |
-| The same with writes | within 5% of each share | 0.504, 0.242, 0.132, 0.123, missed for port 2 | `make test-top`, qos_share_write |
-| The same with a mix | within 5% of each share | 0.507, 0.234, 0.135, 0.125, missed for ports 1 and 2 | `make test-top`, qos_share_mix |
-| Share of a port returning after 40,000 idle cycles, in each 3,000-cycle part from its return | within 5% of 0.125 | 0.384, 0.342, 0.156, 0.182, missed | `make test-top`, qos_idle_return |
-| Shares of three reading ports at 4:2:1 while a fourth loops on one-byte writes and reads | within 5% of each share | 0.434, 0.328, 0.238 against 0.571, 0.286, 0.143, missed | `make test-top`, qos_turnaround |
-| Shares 6,000 cycles after the weights are swapped to 1:2:1:4 under load | within 5% of each share | 0.159, 0.296, 0.145, 0.401, missed | `make test-top`, qos_runtime_change |
+| The same in the 2x REFsb mode | 90% per subchannel | 94.2% (sc0), 94.3% (sc1) | `make test-top`, perf_seq_read_refsb |
+| Utilization at the largest supported PHY read latency (16 cycles) | 90% | 92.3% (sc0), 92.4% (sc1) | `make test-top`, max_phy_rdlat |
+| Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 82.7% (sc0 and sc1) | `make test-top`, perf_rand_read |
+| Delivered bandwidth with weights 4:2:1:1, all ports saturating with reads, counted on the DFI | within 5% of each share | 0.511, 0.243, 0.122, 0.124 against 0.5, 0.25, 0.125, 0.125 | `make test-top`, qos_share_read |
+| The same with writes | within 5% of each share | 0.515, 0.238, 0.126, 0.121 | `make test-top`, qos_share_write |
+| The same with a mix | within 5% of each share | 0.516, 0.236, 0.130, 0.119, missed for port 1 | `make test-top`, qos_share_mix |
+| Shares of ports 0 to 2 at 4:2:1 while port 3 idles for 40,000 cycles | within 5% of each share | port 0 at 0.526 against 0.571, missed, so the test stops before port 3 returns | `make test-top`, qos_idle_return |
+| Shares of three reading ports at 4:2:1 while a fourth loops on one-byte writes and reads | within 5% of each share | 0.527, 0.303, 0.170 against 0.571, 0.286, 0.143, missed | `make test-top`, qos_turnaround |
+| Shares 6,000 cycles after the weights are swapped to 1:2:1:4 under load | within 5% of each share | 0.102, 0.264, 0.111, 0.524, missed | `make test-top`, qos_runtime_change |
 | Time from AWVALID to B of a port's write while another port floods the queues | at most idle + ESC_AGE + 10 (271 cycles) | at most 217 cycles | `make test-top`, qos_reserves |
-| Other ports' share while one port hammers one bank | at least 90% | 95.5% and more of their bursts before the hammering | `make test-top`, qos_hammer_isolation |
-| RFM time billed to the hammering port | every RFM that its ACTs triggered (535 cycles) | 0 cycles, 428 billed to a streaming port, missed | `make test-top`, qos_hammer_isolation |
+| Other ports' share while one port hammers one bank | at least 90% | 98.0%, 114.0% and 123.8% of their bursts before the hammering | `make test-top`, qos_hammer_isolation |
+| RFM time billed to the hammering port | every RFM that its ACTs triggered (535 cycles by the test's billing model) | 535 cycles, none to the other ports | `make test-top`, qos_hammer_isolation |
 | High-priority 99th-percentile read latency from ARVALID, other ports saturating, 2x REFsb | at most three times idle (81 cycles) | 96 cycles against an idle median of 27, missed | `make test-top`, qos_hi_latency |
-| The same in REFab mode | reported | 120 cycles against 27 | `make test-top`, qos_hi_latency |
+| The same in REFab mode | reported | 67 cycles against 27 | `make test-top`, qos_hi_latency |
 | Rows past the activation threshold, four ports hammering one bank | none | none, at most 33 ACTs to a row against 64 | `make test-top`, rh_four_port_hammer |
 | RFM time billed to a bystander making occasional ACTs to the hammered bank | near zero | 0 cycles, against 1391 for the hammerer | `make test-top`, rh_billing_bystander |
 | Utilization after a device fails mid-burst and is marked | more than half of the healthy figure | 94.5% (sc0) and 94.1% (sc1) of it, all data correct | `make test-top`, ecc_device_fail_midburst |
@@ -81,7 +81,7 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | Unit | Cells | WNS (ps) |
 |---|---|---|
 | qs_host_port | 21589 | +1371.0 |
-| qs_qos_admit | 19652 | +333.1 |
+| qs_qos_admit | 19808 | +304.5 |
 | qs_cmd_queue | 151285 | +721.8 |
 | qs_scheduler | 208722 (budget 80,000), an earlier version of stage one | +2.1 |
 | qs_timing_engine | 55018 (budget 40,000) | -1125.8 |
@@ -100,13 +100,8 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 
 Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 
-- qos_share_read, qos_share_write, qos_share_mix, qos_idle_return, qos_turnaround and qos_runtime_change: the configured shares are not held within 5% (figures above).
-- qos_hammer_isolation: the other ports keep their shares, but an RFMab is billed over every bank it covers, so its time goes to the streaming port with the most ACTs in the rank and not to the hammering port whose bank triggered it.
-- qos_hi_latency: the high-priority latency target is missed (figures above).
-- ref_streak_refsb: the device model counts each rank's refresh credit from the rank's own power-up ZQCAL latch, while doc/interface.rst (Refresh credit) counts from the DFI cycle of the last power-up ZQCAL latch, when the controller's interval timer starts. With tREFI2 at 1000 nCK, rank 0's count in the model passes POSTPONE_MAX while rank 1 is still being calibrated, before any refresh can be sent. The model has not been aligned with the specification. With it aligned in a scratch copy, the test passes.
-- ras_patrol_scrub: 66 of 500 scrubbed lines with a corrected error were neither written back nor counted as dropped when the test checked, 600 cycles after the scrub stopped. Write-backs may be lost.
-- pwr_sr_idle: the device model subtracts the REFab sent after SRX, which doc/interface.rst (Power states) leaves uncounted. The model has not been aligned with the specification.
-- pwr_reset_in_states: the write offered in the first cycle after a reset is mapped with the reset values of DRAM_CFG and the address map, as doc/interface.rst (Start-up) says, and read back under the test's two-rank map, so it lands in another row. The test needs a line that both maps place alike.
+- qos_share_mix, qos_idle_return, qos_turnaround and qos_runtime_change: the configured shares are not held within 5% (figures above). Admission holds the shares of billed cost, but ACT_COST is billed at different rates per burst to ports that stream in shared rows, so the shares of bursts drift. Two attempts have been made at these targets.
+- qos_hi_latency: the high-priority latency target is missed (figures above), after two attempts. The slowest high-class reads wait for a same-bank refresh of their bank index that was chosen just before they were queued, then for its tRFCsb.
 
 Missed budgets, after two attempts each:
 
@@ -123,9 +118,12 @@ Weaknesses found and left:
 - The turnaround bill goes to the port of the read found by line address, so with two writes to one line it can go to the wrong port. The waiting read's port is not in the write entry's summary.
 - In self-refresh entry the admission hold stops every rank of the subchannel.
 - An interval boundary that raises a rank's credit to POSTPONE_MAX within about five cycles before its SRE is placed can carry the urgent refresh into self-refresh, because the urgent request reaches maintenance selection only after the SRE. After the SRX that refresh waits for tXS and the uncounted REFab, and a boundary in that time takes the credit past POSTPONE_MAX.
-- CAS-to-PDE gaps beyond read data and write recovery, and ACT and PRE minimums before PDE, are not enforced by the timing engine.
+- The power-down entry minimums after ACT, PRE, REFsb, RFMsb and MRW are met by three quiet cycles (9 nCK) before PDE, not by timing registers, and the device model does not check them.
 - A planted fault in the timing engine (row 39) survives and is waived with its reason in dv/mutants/waivers.txt.
-- qs_cmd_queue, qs_scheduler, qs_timing_engine, qs_ecc, qs_ecc_rd, qs_phy_if and qs_ras are past the 40,000-cell layout size.
+- qs_cmd_queue, qs_scheduler, qs_timing_engine, qs_ecc, qs_ecc_rd, qs_phy_if, qs_ras and qs_refresh_rh are past the 40,000-cell layout size.
+- An escalated request is exempt from the out-of-profile admission limit, but no test reaches the limit with an escalated request (doc/design_review.rst, A1). Out-of-profile writers held to a quarter of the shared write entries stay below WQ_HIGH, and an escalated write does not start a drain (A2). The relief after a cycle without a burst also fires during refresh (A3).
+- Scheduler rules that served high-class reads ahead of other ports' streaks and drains lowered the high-class latency to 86 cycles, but a review showed that they let one tenant take bandwidth beyond its share, so they are not in the design (doc/design_review.rst, H1 to H6). Withdrawing a due same-bank refresh when high-class work appears on its index is not built.
+- The marking-count decay tick of qs_ras reaches all 40 device records unregistered, which leaves 141 ps of slack.
 - Hold slack at the fast corner is about -30 ps before clock-tree synthesis where a port drives a RAM macro pin directly.
 - qs_cmd_queue drives its read and write tags combinationally from the registered CAS record, and qs_regs answers an APB transfer whose setup phase fell in reset from a combinational decode.
 - Simulation applies an asynchronous reset held from time zero only at the first clock edge, so the reset checks skip that edge.
