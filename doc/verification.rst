@@ -324,7 +324,7 @@ One test can be built with the testbench lint on and run alone with the Makefile
 Current results
 ---------------
 
-Every line of ``top_tests.txt`` was run once with the binary and flags of ``make test-top``, from random initial state with assertions on. The QoS tests were run again alone, on seed 1, after their measurement changed, and their rows give those runs. Tests that fail are listed in ``known_failures.txt`` with their short cases.
+Every line of ``top_tests.txt`` was run once with the binary and flags of ``make test-top`` on seed 1, from random initial state with assertions on. The figures of the performance and QoS tests are in the README's results table.
 
 .. list-table::
    :header-rows: 1
@@ -332,19 +332,11 @@ Every line of ``top_tests.txt`` was run once with the binary and flags of ``make
    * - Result
      - Tests
    * - pass
-     - smoke, rand_rw, narrow_wrap_fixed, partial_writes, decerr, ecc_correct, ecc_uncorr, reset_idle, reset_mid_traffic, reset_first_cycle, apb_regs, raw_during_drain, refresh_in_hit_streak, b2b_bank_hits, adaptive_hit_before_rda, waw_two_ports_drain, max_phy_rdlat (0.933 and 0.936), partial_write_then_read, perf_seq_read (0.935 on both subchannels), perf_rand_read (0.839 and 0.841), perf_seq_read_refsb (0.958 and 0.960), rh_four_port_hammer, rh_four_port_hammer_fast, rh_rfm_under_load, rh_billing_bystander, ref_never_late_refsb, ref_never_late_refab, ecc_device_fail_midburst, ecc_device_fail_automark, ecc_erasure_plus4, ecc_two_device_rate, ras_stuck_cell_no_mark, ras_writeback_poison, ras_dead_plus_stuck, ras_poison_writeback, ras_scrub_load (185 and 187 scrub reads against 187, 539 write-backs dropped and counted of 2048), pwr_sr_writes_pending, pwr_sr_idle, pwr_pd_bursty, pwr_zq_interval, pwr_reset_in_states, pwr_mr_under_traffic, qos_reserves (probe writes at most 217 cycles from AWVALID to B against 271)
-   * - shares outside 5% of the configured share
-     - qos_share_read, qos_share_write, qos_share_mix, qos_idle_return, qos_turnaround, qos_runtime_change
-   * - RFM time billed to a streaming port, because an RFMab is billed over every bank it covers
-     - qos_hammer_isolation (the other ports keep 95.5% and more of their reference bursts, and the billing model gives all 5 RFMs, 535 cycles, to the hammering port, which is billed none)
+     - smoke, rand_rw, narrow_wrap_fixed, partial_writes, decerr, ecc_correct, ecc_uncorr, reset_idle, reset_mid_traffic, reset_first_cycle, apb_regs, raw_during_drain, refresh_in_hit_streak, b2b_bank_hits, adaptive_hit_before_rda, waw_two_ports_drain, max_phy_rdlat, partial_write_then_read, perf_seq_read, perf_rand_read, perf_seq_read_refsb, qos_share_read, qos_share_write, qos_hammer_isolation, qos_reserves, rh_four_port_hammer, rh_four_port_hammer_fast, rh_rfm_under_load, rh_billing_bystander, ref_never_late_refsb, ref_never_late_refab, ecc_device_fail_midburst, ecc_device_fail_automark, ecc_erasure_plus4, ecc_two_device_rate, ras_stuck_cell_no_mark, ras_writeback_poison, ras_dead_plus_stuck, ras_poison_writeback, ras_scrub_load, pwr_sr_writes_pending, pwr_sr_idle, pwr_pd_bursty, pwr_zq_interval, pwr_reset_in_states, pwr_mr_under_traffic, ref_streak_refsb, ras_patrol_scrub, pwr_sr_postponed
+   * - shares outside 5% of the configured share, while admission holds the shares of billed cost
+     - qos_share_mix (port 1 at 0.2355 against 0.25), qos_idle_return (port 0 at 0.5261 against 0.5714 while port 3 idles), qos_turnaround (port 2 at 0.1703 against 0.1429), qos_runtime_change (port 0 at 0.1021 against 0.125)
    * - target missed
-     - qos_hi_latency (p99 96 cycles from ARVALID against 81 in the REFsb mode, 120 cycles reported in the REFab mode, idle median 27)
-   * - refresh postponed past POSTPONE_MAX in the REFsb mode with the stress set, flagged by the device model
-     - ref_streak_refsb
-   * - write-backs counted 600 cycles after the scrub stops, while they still wait behind a decoder backlog of about 560 cycles
-     - ras_patrol_scrub
-   * - SRE with refreshes still owed, flagged by the device model
-     - pwr_sr_postponed
+     - qos_hi_latency (p99 96 cycles from ARVALID against 81 in the REFsb mode, 67 cycles reported in the REFab mode, idle median 27)
 
 Coverage has not been collected yet. The reference model cannot represent two writes to one line in flight at once, so the generator never issues them, and cross-port write-after-write ordering is checked only for writes whose windows do not overlap.
 
