@@ -854,6 +854,15 @@ module tb_ras;
     idle(10);
   endtask
 
+  // one corrected scrub read of a line on both subchannels
+  task automatic send_scrub_corrected(qs_dram_addr_t a, ref qs_dram_addr_t sent[NUM_SC][$]);
+    for (int s = 0; s < NUM_SC; s++) begin
+      next_event[s] = corrected_event(a, $urandom % NUM_DEV, DST_SCRUB);
+      sent[s].push_back(a);
+    end
+    step();
+  endtask
+
   // every corrected scrub read on distinct lines is taken by admission exactly once or counted
   // as dropped, first at the patrol-scrub pace of one line per 32 cycles on both subchannels,
   // then as a flood against slow admission
@@ -872,27 +881,15 @@ module tb_ras;
     acct_on = 1'b1;
     n = 0;
     for (int i = 0; i < 250; i++) begin
-      qs_dram_addr_t a;
-      a = coord(0, n % 8, (n / 8) % 2, (n / 256) % 2, (n / 16) % 128);
+      send_scrub_corrected(coord(0, n % 8, (n / 8) % 2, (n / 256) % 2, (n / 16) % 128), sent);
       n++;
-      for (int s = 0; s < NUM_SC; s++) begin
-        next_event[s] = corrected_event(a, $urandom % NUM_DEV, DST_SCRUB);
-        sent[s].push_back(a);
-      end
-      step();
       idle(31);
     end
     if (int'(wb_dropped) != dropped_before) fail("write-back dropped at the patrol-scrub pace");
     wr_ready_pct = 3;
     for (int i = 0; i < 200; i++) begin
-      qs_dram_addr_t a;
-      a = coord(1, n % 8, (n / 8) % 2, 2 + (n / 256) % 2, (n / 16) % 128);
+      send_scrub_corrected(coord(1, n % 8, (n / 8) % 2, 2 + (n / 256) % 2, (n / 16) % 128), sent);
       n++;
-      for (int s = 0; s < NUM_SC; s++) begin
-        next_event[s] = corrected_event(a, $urandom % NUM_DEV, DST_SCRUB);
-        sent[s].push_back(a);
-      end
-      step();
       idle(1 + $urandom % 4);
     end
     wr_ready_pct = 100;
