@@ -471,7 +471,8 @@ module tb_ddr5_model;
           cmd(22, CMD_PDX, 0);
           act(44, 0, 1, 1, 1);
           cmd(2000, CMD_SRX, 1);
-          act(2000 + 870, 1, 1, 1, 1);
+          cmd(2000 + 870, CMD_REFAB, 1);
+          act(2000 + 870 + 850, 1, 1, 1, 1);
         end
       end
       8: begin
@@ -765,7 +766,7 @@ module tb_ddr5_model;
         if (plan) begin
           cmd(0, CMD_SRE, 1);
           cmd(100, CMD_SRX, 1);
-          act(200, 1, 0, 0, 1);
+          cmd(200, CMD_REFAB, 1);
         end
       end
       55: begin
@@ -1187,6 +1188,14 @@ module tb_ddr5_model;
           void'(wr(50, 0, 0, 0, 0));
           rd(50 + 83, 0, 0, 0, 0);
           rd(50 + 83 + 15, 0, 0, 0, 1);
+        end
+      end
+      117: begin
+        header("ACT between SRX and its REFab", selftest_cfg(), "srx_refresh", 1);
+        if (plan) begin
+          cmd(0, CMD_SRE, 1);
+          cmd(100, CMD_SRX, 1);
+          act(100 + 870, 1, 0, 0, 1);
         end
       end
       default: return 1'b0;
