@@ -69,8 +69,8 @@ Top-level figures come from `make test-top` on seed 1 with the performance timin
 | High-priority 99th-percentile read latency from ARVALID, other ports saturating, 2x REFsb | at most three times idle (81 cycles) | 96 cycles against an idle median of 27, missed | `make test-top`, qos_hi_latency |
 | The same in REFab mode | reported | 67 cycles against 27 | `make test-top`, qos_hi_latency |
 | Rows past the activation threshold, four ports hammering one bank | none | none, at most 33 ACTs to a row against 64 | `make test-top`, rh_four_port_hammer |
-| RFM time billed to a bystander making occasional ACTs to the hammered bank | near zero | 0 cycles, against 1391 for the hammerer | `make test-top`, rh_billing_bystander |
-| Utilization after a device fails mid-burst and is marked | more than half of the healthy figure | 94.5% (sc0) and 94.1% (sc1) of it, all data correct | `make test-top`, ecc_device_fail_midburst |
+| RFM time billed to a bystander making occasional ACTs to the hammered bank | near zero | 0 cycles, against 2568 for the hammerer | `make test-top`, rh_billing_bystander |
+| Utilization after a device fails mid-burst and is marked | more than half of the healthy figure | 92.3% (sc0) and 92.7% (sc1) of it, all data correct | `make test-top`, ecc_device_fail_midburst |
 | Miscorrection on random two-device errors | reported | 0 of 1600 lines at the top level, 0 of 4000 at unit level, 1 to 2 of 4000 with one of the two devices marked | `make test-top`, ecc_two_device_rate, and `make test-unit UNITS=ecc` |
 | Decoder throughput | one line per 20 cycles | 18 cycles per line, 15 with a mark | `make test-unit UNITS=ecc` |
 | AR handshake to line request at the admission FIFO head, idle | at most 4 cycles | 3 cycles | `make test-unit UNITS=host_port` |
