@@ -206,6 +206,15 @@ module qs_qos_admit
       else bus_idle_q <= !sc_qa_service[sc].cas_valid;
     end
 
+    // escalated at admission or by the requester
+    always_comb begin
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        for (int unsigned s = 0; s < NUM_SRC; s++) begin
+          escalated[q][s] = escalated_q[q][s] || req[q][s].urgent;
+        end
+      end
+    end
+
     // sources in profile holding shared entries
     always_comb begin
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
@@ -234,7 +243,7 @@ module qs_qos_admit
               && ((occ_q[q][s] < Q_CNT_W'(reserve_q[q][s]))
                   || ((shared_q[q] < shared_cap_q[q])
                       && (bucket_in_profile_q[s] || !profile_over[q] || (shared_q[q] < out_cap_q[q])
-                          || bus_idle_q || escalated_q[q][s] || req[q][s].urgent)));
+                          || bus_idle_q || escalated[q][s])));
         end
       end
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -260,7 +269,6 @@ module qs_qos_admit
       tier_present = '0;
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
         for (int unsigned s = 0; s < NUM_SRC; s++) begin
-          escalated[q][s] = escalated_q[q][s] || req[q][s].urgent;
           tier[q][s] = escalated[q][s] ? TIER_ESCALATED : bucket_tier_q[s];
           if (eligible[q][s]) tier_present[tier[q][s]] = 1'b1;
         end
