@@ -1,3 +1,2 @@
-dv/tb/qs_tb_pkg.sv
 dv/unit/timing_engine/tb_te_ref.sv
 dv/unit/timing_engine/tb_timing_engine.sv

@@ -1,611 +1,572 @@
-module tb_te_ref
+package tb_te_ref_pkg;
   import qs_pkg::*;
   import qs_sch_pkg::*;
-(
-    input logic                         clk,
-    input logic                         rst_n,
-    input qs_cfg_t                      cfg,
-    input qs_dfi_cmd_t [TE_NUM_REQ-1:0] req,
-    input logic        [TE_NUM_REQ-1:0] placed,
-    input logic        [ NUM_BANKS-1:0] act_rdy,
-    input logic        [ NUM_BANKS-1:0] rd_rdy,
-    input logic        [ NUM_BANKS-1:0] wr_rdy,
-    input logic        [ NUM_BANKS-1:0] pre_rdy,
-    input qs_dfi_cmd_t [ NUM_SLOTS-1:0] slots
-);
+  import qs_te_pkg::*;
 
-  localparam longint NEVER = -1000000;
-  localparam int BANKS_PER_RANK = NUM_BG * NUM_BA;
+  localparam longint NEVER = -64'sd1000000000;
 
-  typedef struct {
-    bit     open;
-    int     row;
-    longint act;
-    longint rd;
-    longint wr;
-    longint closed_at;
-    longint busy_until;
-  } bank_t;
+  // per-bank command kinds
+  localparam int K_ACT = 0;
+  localparam int K_RD = 1;
+  localparam int K_WR = 2;
+  localparam int K_PRE = 3;
+  localparam int NUM_KINDS = 4;
 
-  bank_t  bank[NUM_BANKS];
-  longint bg_act[NUM_RANKS][NUM_BG];
-  longint bg_rd[NUM_RANKS][NUM_BG];
-  longint bg_wr[NUM_RANKS][NUM_BG];
-  longint rank_act[NUM_RANKS][4];
-  longint rank_rd[NUM_RANKS];
-  longint rank_wr[NUM_RANKS];
-  longint rank_sb[NUM_RANKS];
-  longint rank_block[NUM_RANKS];
-  longint rank_sleep[NUM_RANKS];
-  longint rank_pde[NUM_RANKS];
-  bit     rank_pd[NUM_RANKS];
-  bit     rank_sr[NUM_RANKS];
-  longint cycle;
-  bit     spill;
+  // maintenance kinds, one legal bit each per rank (refsb and rfmsb per bank index)
+  localparam int M_REFAB = 0;
+  localparam int M_RFMAB = 1;
+  localparam int M_REFSB = 2;
+  localparam int M_RFMSB = 3;
+  localparam int M_PREAB = 4;
+  localparam int M_MRW = 5;
+  localparam int M_MRR = 6;
+  localparam int M_MPC = 7;
+  localparam int M_PDE = 8;
+  localparam int M_PDX = 9;
+  localparam int M_SRE = 10;
+  localparam int M_SRX = 11;
+  localparam int NUM_MAINT = 12;
 
-  int count_cmd[qs_cmd_e];
-  int errors;
+  // rules, named in mismatch reports
+  typedef enum int {
+    R_NONE,
+    R_RC,
+    R_RP,
+    R_RP_AB,
+    R_RP_AUTO,
+    R_RRD_L,
+    R_RRD_S,
+    R_FAW,
+    R_RCD,
+    R_RAS,
+    R_RTP,
+    R_WR,
+    R_CCD_L,
+    R_CCD_S,
+    R_CCD_L_WR,
+    R_WTR_L,
+    R_WTR_S,
+    R_RTW,
+    R_RTRS_RD,
+    R_RTRS_WR,
+    R_RTRS_WR_RD,
+    R_RFC,
+    R_RFCSB,
+    R_REFSBRD,
+    R_RFMAB,
+    R_RFMSB,
+    R_MRD,
+    R_MRR,
+    R_ZQLAT,
+    R_ZQCAL,
+    R_XP,
+    R_XS,
+    R_PD,
+    R_PDE_RD,
+    R_PDE_WR,
+    R_PDE_FIXED
+  } rule_e;
 
-  // expected placement of the picks seen in the previous cycle
-  qs_dfi_cmd_t expect_slots[NUM_SLOTS];
-  bit expect_valid;
-
-  // cases the random stimulus must reach
-  int count_spill;
-  int count_group_pair;
-  int count_bank_veto;
-  int count_refresh_veto;
-  int count_preab_bound;
-  int count_mrr_bound;
-  int count_maint_early;
-  int count_pde_bound;
-  int count_sleep_refused;
-  int count_hint_cycles;
-
-  function automatic void clear();
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      bank[b] = '{0, 0, NEVER, NEVER, NEVER, NEVER, NEVER};
-    end
-    for (int r = 0; r < NUM_RANKS; r++) begin
-      for (int g = 0; g < NUM_BG; g++) begin
-        bg_act[r][g] = NEVER;
-        bg_rd[r][g] = NEVER;
-        bg_wr[r][g] = NEVER;
-      end
-      for (int i = 0; i < 4; i++) rank_act[r][i] = NEVER;
-      rank_rd[r] = NEVER;
-      rank_wr[r] = NEVER;
-      rank_sb[r] = NEVER;
-      rank_block[r] = NEVER;
-      rank_sleep[r] = NEVER;
-      rank_pde[r] = NEVER;
-      rank_pd[r] = 0;
-      rank_sr[r] = 0;
-    end
-    spill = 0;
-    expect_valid = 0;
-  endfunction
-
-  function automatic void fail(string what, qs_dfi_cmd_t c, longint t);
-    errors++;
-    $display("TE-REF ERROR at slot time %0d (cycle %0d): %s [%s r%0d bg%0d ba%0d row %0h]",
-             t, t / 8, what, c.cmd.name(), c.rank, c.bg, c.ba, c.row);
-  endfunction
-
-  function automatic void need(bit ok, string what, qs_dfi_cmd_t c, longint t);
-    if (!ok) fail(what, c, t);
-  endfunction
-
-  function automatic bit is_two(qs_cmd_e cmd);
-    return cmd inside {CMD_ACT, CMD_RD, CMD_WR, CMD_MRW, CMD_MRR};
-  endfunction
-
-  function automatic void check_pre(int b, qs_dfi_cmd_t c, longint t);
-    need(t >= bank[b].act + longint'(cfg.timing.ras), "tRAS before PRE", c, t);
-    need(t >= bank[b].rd + longint'(cfg.timing.rtp), "tRTP before PRE", c, t);
-    need(t >= bank[b].wr + longint'(cfg.timing.cwl) + 8 + longint'(cfg.timing.wr), "tWR before PRE", c, t);
-  endfunction
-
-  function automatic void check_closed(int b, qs_dfi_cmd_t c, longint t);
-    need(!bank[b].open, "bank not precharged", c, t);
-    need(t >= bank[b].closed_at + longint'(cfg.timing.rp), "tRP", c, t);
-    need(t >= bank[b].busy_until, "bank refreshing", c, t);
-  endfunction
-
-  // power-down entry after the read burst has been returned, or after write recovery
-  function automatic longint read_to_pde();
-    return longint'(cfg.timing.cl) + 8 + 1;
-  endfunction
-
-  function automatic longint write_to_pde();
-    return longint'(cfg.timing.cwl) + 8 + longint'(cfg.timing.wr) + 1;
-  endfunction
-
-  // a burst read from the rank, by RD or MRR, against the bursts before it
-  function automatic void check_read_bus(qs_dfi_cmd_t c, longint t);
-    int r;
-    int o;
-    r = c.rank;
-    o = 1 - r;
-    need(t >= rank_rd[r] + longint'(cfg.timing.ccd_s), "tCCD_S", c, t);
-    need(t >= rank_wr[r] + longint'(cfg.timing.cwl) + 8 + longint'(cfg.timing.wtr_s), "tWTR_S", c, t);
-    need(t >= rank_rd[o] + 8 + longint'(cfg.timing.rtrs), "rank to rank RD-RD", c, t);
-    need(t >= rank_wr[o] + 8, "bus WR-RD other rank", c, t);
-    need(t + longint'(cfg.timing.cl) >= rank_wr[o] + longint'(cfg.timing.cwl) + 8 + longint'(cfg.timing.rtrs),
-         "rank to rank WR-RD", c, t);
-  endfunction
-
-  function automatic void apply(qs_dfi_cmd_t c, longint t);
-    int r;
-    int g;
-    int b;
-    int o;
-    longint rfc;
-    r = c.rank;
-    g = c.bg;
-    b = r * BANKS_PER_RANK + g * NUM_BA + c.ba;
-    o = 1 - r;
-    rfc = (cfg.rh.ref_mode == REF_1X_AB) ? longint'(cfg.timing.rfc1) : longint'(cfg.timing.rfc2);
-    count_cmd[c.cmd]++;
-
-    need(r == 0 || cfg.rank2, "rank not configured", c, t);
-    if (rank_pd[r]) need(c.cmd == CMD_PDX, "command in power-down", c, t);
-    if (rank_sr[r]) need(c.cmd == CMD_SRX, "command in self-refresh", c, t);
-    if (!(c.cmd inside {CMD_PDX, CMD_SRX})) begin
-      need(t >= rank_block[r], "rank busy (tRFC, tRFM, tMRD, tMRR, tZQLAT, tXP, tXS)", c, t);
-    end
-
-    case (c.cmd)
-      CMD_ACT: begin
-        check_closed(b, c, t);
-        need(t >= bank[b].act + longint'(cfg.timing.rc), "tRC", c, t);
-        need(t >= bg_act[r][g] + longint'(cfg.timing.rrd_l), "tRRD_L", c, t);
-        need(t >= rank_act[r][0] + longint'(cfg.timing.rrd_s), "tRRD_S", c, t);
-        need(t >= rank_act[r][3] + longint'(cfg.timing.faw), "tFAW", c, t);
-        need(t >= rank_sb[r] + longint'(cfg.timing.refsbrd), "tREFSBRD before ACT", c, t);
-        bank[b].open = 1;
-        bank[b].row = c.row;
-        bank[b].act = t;
-        bg_act[r][g] = t;
-        for (int i = 3; i > 0; i--) rank_act[r][i] = rank_act[r][i-1];
-        rank_act[r][0] = t;
-      end
-      CMD_RD, CMD_WR: begin
-        need(bank[b].open && bank[b].row == c.row, "CAS to a bank not open on its row", c, t);
-        need(t >= bank[b].act + longint'(cfg.timing.rcd), "tRCD", c, t);
-        if (c.cmd == CMD_RD) begin
-          need(t >= bg_rd[r][g] + longint'(cfg.timing.ccd_l), "tCCD_L", c, t);
-          need(t >= bg_wr[r][g] + longint'(cfg.timing.cwl) + 8 + longint'(cfg.timing.wtr_l), "tWTR_L", c, t);
-          check_read_bus(c, t);
-        end else begin
-          need(t >= bg_wr[r][g] + longint'(cfg.timing.ccd_l_wr), "tCCD_L_WR", c, t);
-          need(t >= rank_wr[r] + longint'(cfg.timing.ccd_s), "tCCD_S_WR", c, t);
-          need(t >= rank_rd[r] + longint'(cfg.timing.rtw), "tRTW", c, t);
-          need(t >= rank_rd[o] + longint'(cfg.timing.rtw) + longint'(cfg.timing.rtrs), "rank to rank RD-WR", c, t);
-          need(t >= rank_wr[o] + 8 + longint'(cfg.timing.rtrs), "rank to rank WR-WR", c, t);
-        end
-        if (c.cmd == CMD_RD) begin
-          bank[b].rd = t;
-          bg_rd[r][g] = t;
-          rank_rd[r] = t;
-          rank_pde[r] = lmax(rank_pde[r], t + read_to_pde());
-        end else begin
-          bank[b].wr = t;
-          bg_wr[r][g] = t;
-          rank_wr[r] = t;
-          rank_pde[r] = lmax(rank_pde[r], t + write_to_pde());
-        end
-        // the internal precharge waits for every earlier access of the row, not only this one
-        if (c.ap) begin
-          bank[b].open = 0;
-          bank[b].closed_at = bank_pre_ready(b);
-        end
-      end
-      CMD_PRE: begin
-        need(bank[b].open, "PRE to a closed bank", c, t);
-        check_pre(b, c, t);
-        bank[b].open = 0;
-        bank[b].closed_at = t;
-      end
-      CMD_PREAB: begin
-        for (int i = 0; i < BANKS_PER_RANK; i++) begin
-          if (bank[r*BANKS_PER_RANK+i].open) begin
-            check_pre(r * BANKS_PER_RANK + i, c, t);
-            bank[r*BANKS_PER_RANK+i].open = 0;
-            bank[r*BANKS_PER_RANK+i].closed_at = t;
-          end
-        end
-      end
-      CMD_REFAB, CMD_RFMAB, CMD_SRE: begin
-        for (int i = 0; i < BANKS_PER_RANK; i++) check_closed(r * BANKS_PER_RANK + i, c, t);
-        if (c.cmd == CMD_REFAB) rank_block[r] = t + rfc;
-        else if (c.cmd == CMD_RFMAB) rank_block[r] = t + longint'(cfg.timing.rfmab);
-        else begin
-          rank_sr[r] = 1;
-          rank_sleep[r] = t;
-        end
-      end
-      CMD_REFSB, CMD_RFMSB: begin
-        need(t >= rank_sb[r] + longint'(cfg.timing.refsbrd), "tREFSBRD between same-bank refreshes", c, t);
-        for (int i = 0; i < NUM_BG; i++) begin
-          int sb;
-          sb = r * BANKS_PER_RANK + i * NUM_BA + c.ba;
-          check_closed(sb, c, t);
-          bank[sb].busy_until = t + ((c.cmd == CMD_REFSB) ? longint'(cfg.timing.rfcsb) : longint'(cfg.timing.rfmsb));
-        end
-        rank_sb[r] = t;
-      end
-      CMD_MRW: rank_block[r] = t + longint'(cfg.timing.mrd);
-      CMD_MRR: begin
-        check_read_bus(c, t);
-        rank_block[r] = t + longint'(cfg.timing.mrr);
-        rank_rd[r] = t;
-        rank_pde[r] = lmax(rank_pde[r], t + read_to_pde());
-      end
-      CMD_MPC: if (c.mpc_op == MPC_ZQCAL_LATCH) rank_block[r] = t + longint'(cfg.timing.zqlat);
-      CMD_PDE: begin
-        need(t >= rank_pde[r], "power-down entry before read data or write recovery ends", c, t);
-        rank_pd[r] = 1;
-        rank_sleep[r] = t;
-      end
-      CMD_PDX: begin
-        need(rank_pd[r], "PDX outside power-down", c, t);
-        need(t >= rank_sleep[r] + longint'(cfg.timing.pd), "tPD", c, t);
-        rank_pd[r] = 0;
-        rank_block[r] = t + longint'(cfg.timing.xp);
-      end
-      CMD_SRX: begin
-        need(rank_sr[r], "SRX outside self-refresh", c, t);
-        need(t >= rank_sleep[r] + longint'(cfg.timing.pd), "minimum self-refresh time", c, t);
-        rank_sr[r] = 0;
-        rank_block[r] = t + longint'(cfg.timing.xs);
-      end
-      default: fail("unexpected command", c, t);
+  function automatic string kind_name(int kind);
+    case (kind)
+      K_ACT:   return "ACT";
+      K_RD:    return "RD";
+      K_WR:    return "WR";
+      K_PRE:   return "PRE";
+      default: return "?";
     endcase
   endfunction
 
-  // one command of each kind per cycle, and the ca slots never overlap
-  function automatic void check_cycle(qs_dfi_cmd_t [NUM_SLOTS-1:0] s);
-    int cas;
-    int act;
-    int pre;
-    int maint;
-    cas = 0;
-    act = 0;
-    pre = 0;
-    maint = 0;
-    for (int i = 0; i < NUM_SLOTS; i++) begin
-      if (!s[i].valid) continue;
-      if (i == 0 && spill) fail("slot 0 reserved by a spilled command", s[i], cycle * 8);
-      if (i > 0 && s[i-1].valid && is_two(s[i-1].cmd)) fail("second slot occupied", s[i], cycle * 8 + i);
-      case (s[i].cmd)
-        CMD_RD, CMD_WR: cas++;
-        CMD_ACT: act++;
-        CMD_PRE: pre++;
-        default: maint++;
-      endcase
-    end
-    if (cas > 1 || act > 1 || pre > 1 || maint > 1) begin
-      errors++;
-      $display("TE-REF ERROR cycle %0d: more than one command of a kind", cycle);
-    end
-    for (int i = 0; i < NUM_SLOTS; i++) begin
-      if (s[i].valid) apply(s[i], cycle * 8 + i);
-    end
-    spill = s[NUM_SLOTS-1].valid && is_two(s[NUM_SLOTS-1].cmd);
-    if (spill) count_spill++;
+  function automatic string maint_name(int kind);
+    string names[NUM_MAINT] = '{
+        "REFab", "RFMab", "REFsb", "RFMsb", "PREab", "MRW", "MRR", "MPC", "PDE", "PDX", "SRE", "SRX"
+    };
+    return names[kind];
   endfunction
 
-
-  function automatic longint lmax(longint a, longint b);
+  function automatic longint max2(longint a, longint b);
     return (a > b) ? a : b;
   endfunction
 
-  function automatic int bank_of(qs_dfi_cmd_t c);
-    return c.rank * BANKS_PER_RANK + c.bg * NUM_BA + c.ba;
-  endfunction
+  class tb_te_model;
+    qs_timing_cfg_t tm;
+    bit rank2;
+    qs_ref_mode_e ref_mode;
 
-  function automatic longint wr_end();
-    return longint'(cfg.timing.cwl) + 8;
-  endfunction
+    // the tZQCAL wait is kept out of the mpc bit unless set, because that bit covers start and latch alike
+    bit mpc_gates_zqcal;
 
-  // earliest ACT to a bank by its own history (tRC, tRP, refresh of the bank)
-  function automatic longint bank_act_ready(int b);
-    longint e;
-    e = lmax(bank[b].act + longint'(cfg.timing.rc), bank[b].closed_at + longint'(cfg.timing.rp));
-    return lmax(e, bank[b].busy_until);
-  endfunction
+    // tRFMsb also held against PREab, MRW, MRR, MPC and PDE of the rank
 
-  function automatic longint bank_pre_ready(int b);
-    longint e;
-    e = lmax(bank[b].act + longint'(cfg.timing.ras), bank[b].rd + longint'(cfg.timing.rtp));
-    return lmax(e, bank[b].wr + wr_end() + longint'(cfg.timing.wr));
-  endfunction
+    // bank history, nCK of the first slot
+    bit open[NUM_BANKS];
+    logic [ROW_W-1:0] row[NUM_BANKS];
+    longint act_t[NUM_BANKS];
+    longint rd_t[NUM_BANKS];
+    longint wr_t[NUM_BANKS];
+    longint pre_t[NUM_BANKS];
+    longint auto_pre_t[NUM_BANKS];
 
-  // earliest burst read from a rank by the data bus rules
-  function automatic longint read_bus_ready(int r);
-    longint e;
-    int o;
-    o = 1 - r;
-    e = lmax(rank_rd[r] + longint'(cfg.timing.ccd_s), rank_wr[r] + wr_end() + longint'(cfg.timing.wtr_s));
-    e = lmax(e, rank_rd[o] + 8 + longint'(cfg.timing.rtrs));
-    return lmax(e, rank_wr[o] + lmax(8, wr_end() + longint'(cfg.timing.rtrs) - longint'(cfg.timing.cl)));
-  endfunction
+    // bank-group history
+    longint grp_act_t[NUM_GROUPS];
+    longint grp_rd_t[NUM_GROUPS];
+    longint grp_wr_t[NUM_GROUPS];
 
-  // earliest slot time of a command by the history of earlier cycles
-  function automatic longint earliest(qs_dfi_cmd_t c);
-    int r;
-    int g;
-    int b;
-    int o;
-    longint e;
-    r = c.rank;
-    g = c.bg;
-    b = bank_of(c);
-    o = 1 - r;
-    e = rank_block[r];
-    case (c.cmd)
-      CMD_ACT: begin
-        e = lmax(e, bank_act_ready(b));
-        e = lmax(e, bg_act[r][g] + longint'(cfg.timing.rrd_l));
-        e = lmax(e, rank_act[r][0] + longint'(cfg.timing.rrd_s));
-        e = lmax(e, rank_act[r][3] + longint'(cfg.timing.faw));
-        e = lmax(e, rank_sb[r] + longint'(cfg.timing.refsbrd));
+    // rank history
+    longint faw_t[NUM_RANKS][4];
+    longint rank_act_t[NUM_RANKS];
+    longint rank_pre_t[NUM_RANKS];
+    longint rank_rd_t[NUM_RANKS];
+    longint rank_wr_t[NUM_RANKS];
+    longint mrr_t[NUM_RANKS];
+    longint mrw_t[NUM_RANKS];
+    longint preab_t[NUM_RANKS];
+    longint refab_t[NUM_RANKS];
+    longint rfmab_t[NUM_RANKS];
+    longint refsb_t[NUM_RANKS][NUM_BA];
+    longint rfmsb_t[NUM_RANKS][NUM_BA];
+    longint zq_start_t[NUM_RANKS];
+    longint zq_latch_t[NUM_RANKS];
+    longint pde_t[NUM_RANKS];
+    longint pdx_t[NUM_RANKS];
+    longint sre_t[NUM_RANKS];
+    longint srx_t[NUM_RANKS];
+    bit zq_pending[NUM_RANKS];
+    bit refab_owed[NUM_RANKS];
+    qs_pwr_state_e pwr[NUM_RANKS];
+
+    // one rule lengthened by 1 nCK, to show that the tests reach its boundary
+    int lengthened_rule;
+
+    // binding rule of the last earliest-time evaluation
+    longint best;
+    rule_e best_rule;
+
+    function new();
+      mpc_gates_zqcal = 1'b0;
+      lengthened_rule = -1;
+      clear();
+    endfunction
+
+    function void set_cfg(qs_cfg_t cfg);
+      tm = cfg.timing;
+      rank2 = cfg.rank2;
+      ref_mode = cfg.rh.ref_mode;
+    endfunction
+
+    // reset: every bank closed, no rule running, every rank active
+    function void clear();
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        open[b] = 1'b0;
+        row[b] = '0;
+        act_t[b] = NEVER;
+        rd_t[b] = NEVER;
+        wr_t[b] = NEVER;
+        pre_t[b] = NEVER;
+        auto_pre_t[b] = NEVER;
       end
-      CMD_RD: begin
-        e = lmax(e, bank[b].act + longint'(cfg.timing.rcd));
-        e = lmax(e, bg_rd[r][g] + longint'(cfg.timing.ccd_l));
-        e = lmax(e, bg_wr[r][g] + wr_end() + longint'(cfg.timing.wtr_l));
-        e = lmax(e, read_bus_ready(r));
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        grp_act_t[g] = NEVER;
+        grp_rd_t[g] = NEVER;
+        grp_wr_t[g] = NEVER;
       end
-      CMD_WR: begin
-        e = lmax(e, bank[b].act + longint'(cfg.timing.rcd));
-        e = lmax(e, bg_wr[r][g] + longint'(cfg.timing.ccd_l_wr));
-        e = lmax(e, rank_wr[r] + longint'(cfg.timing.ccd_s));
-        e = lmax(e, rank_rd[r] + longint'(cfg.timing.rtw));
-        e = lmax(e, rank_rd[o] + longint'(cfg.timing.rtw) + longint'(cfg.timing.rtrs));
-        e = lmax(e, rank_wr[o] + 8 + longint'(cfg.timing.rtrs));
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        for (int i = 0; i < 4; i++) faw_t[r][i] = NEVER;
+        for (int i = 0; i < NUM_BA; i++) begin
+          refsb_t[r][i] = NEVER;
+          rfmsb_t[r][i] = NEVER;
+        end
+        rank_act_t[r] = NEVER;
+        rank_pre_t[r] = NEVER;
+        rank_rd_t[r] = NEVER;
+        rank_wr_t[r] = NEVER;
+        mrr_t[r] = NEVER;
+        mrw_t[r] = NEVER;
+        preab_t[r] = NEVER;
+        refab_t[r] = NEVER;
+        rfmab_t[r] = NEVER;
+        zq_start_t[r] = NEVER;
+        zq_latch_t[r] = NEVER;
+        pde_t[r] = NEVER;
+        pdx_t[r] = NEVER;
+        sre_t[r] = NEVER;
+        srx_t[r] = NEVER;
+        zq_pending[r] = 1'b0;
+        refab_owed[r] = 1'b0;
+        pwr[r] = PWR_ACTIVE;
       end
-      CMD_PRE: e = lmax(e, bank_pre_ready(b));
-      CMD_PREAB: begin
-        for (int i = 0; i < BANKS_PER_RANK; i++) begin
-          if (bank[r*BANKS_PER_RANK+i].open) e = lmax(e, bank_pre_ready(r * BANKS_PER_RANK + i));
+    endfunction
+
+    // rule lengths in nCK
+    function longint rfc();
+      return (ref_mode == REF_1X_AB) ? longint'(tm.rfc1) : longint'(tm.rfc2);
+    endfunction
+
+    function longint wr_recovery();
+      return longint'(tm.cwl) + 8 + longint'(tm.wr);
+    endfunction
+
+    function longint wtr_l();
+      return longint'(tm.cwl) + 8 + longint'(tm.wtr_l);
+    endfunction
+
+    function longint wtr_s();
+      return longint'(tm.cwl) + 8 + longint'(tm.wtr_s);
+    endfunction
+
+    function longint wr_to_rd_other_rank();
+      return longint'(tm.cwl) + 8 + longint'(tm.rtrs) - longint'(tm.cl);
+    endfunction
+
+    // geometry
+    function int rank_of(int b);
+      return b / BANKS_PER_RANK;
+    endfunction
+
+    function int group_of(int b);
+      return b / NUM_BA;
+    endfunction
+
+    function int ba_of(int b);
+      return b % NUM_BA;
+    endfunction
+
+    function bit present(int r);
+      return (r == 0) || rank2;
+    endfunction
+
+    function bit awake(int r);
+      return present(r) && (pwr[r] == PWR_ACTIVE);
+    endfunction
+
+    // earliest-time accumulation
+    function void start();
+      best = NEVER;
+      best_rule = R_NONE;
+    endfunction
+
+    function void term(longint t, longint len, rule_e rule);
+      if (t == NEVER) return;
+      if (int'(rule) == lengthened_rule) len++;
+      if (t + len > best) begin
+        best = t + len;
+        best_rule = rule;
+      end
+    endfunction
+
+    // rules from any command to the rank
+    function void rank_terms(int r);
+      term(refab_t[r], rfc(), R_RFC);
+      term(rfmab_t[r], longint'(tm.rfmab), R_RFMAB);
+      term(mrw_t[r], longint'(tm.mrd), R_MRD);
+      term(mrr_t[r], longint'(tm.mrr), R_MRR);
+      term(zq_latch_t[r], longint'(tm.zqlat), R_ZQLAT);
+      term(pdx_t[r], longint'(tm.xp), R_XP);
+      term(srx_t[r], longint'(tm.xs), R_XS);
+    endfunction
+
+    // a same-bank rfm covers its index in every group, so it also holds the rank-wide commands
+    function void sb_rank_terms(int r);
+      for (int i = 0; i < NUM_BA; i++) term(rfmsb_t[r][i], longint'(tm.rfmsb), R_RFMSB);
+    endfunction
+
+    // every bank precharged for tRP and out of its same-bank refresh
+    function void precharged_terms(int b);
+      int r = rank_of(b);
+      term(pre_t[b], longint'(tm.rp), R_RP);
+      term(auto_pre_t[b], longint'(tm.rp), R_RP_AUTO);
+      term(preab_t[r], longint'(tm.rp), R_RP_AB);
+      term(refsb_t[r][ba_of(b)], longint'(tm.rfcsb), R_RFCSB);
+      term(rfmsb_t[r][ba_of(b)], longint'(tm.rfmsb), R_RFMSB);
+    endfunction
+
+    // data-bus rules for a read burst of rank r, group g (g < 0 for MRR, which has no group)
+    function void read_bus_terms(int r, int g);
+      int o = 1 - r;
+      for (int h = 0; h < NUM_BG; h++) begin
+        int gg = r * NUM_BG + h;
+        if (gg == g) begin
+          term(grp_rd_t[gg], longint'(tm.ccd_l), R_CCD_L);
+          term(grp_wr_t[gg], wtr_l(), R_WTR_L);
+        end else begin
+          term(grp_rd_t[gg], longint'(tm.ccd_s), R_CCD_S);
+          term(grp_wr_t[gg], wtr_s(), R_WTR_S);
         end
       end
-      CMD_REFAB, CMD_RFMAB, CMD_SRE: begin
-        for (int i = 0; i < BANKS_PER_RANK; i++) e = lmax(e, bank_act_ready(r * BANKS_PER_RANK + i));
-      end
-      CMD_REFSB, CMD_RFMSB: begin
-        e = lmax(e, rank_sb[r] + longint'(cfg.timing.refsbrd));
-        for (int i = 0; i < NUM_BG; i++) e = lmax(e, bank_act_ready(r * BANKS_PER_RANK + i * NUM_BA + c.ba));
-      end
-      CMD_MRR: e = lmax(e, read_bus_ready(r));
-      CMD_PDE: e = lmax(e, rank_pde[r]);
-      CMD_PDX, CMD_SRX: e = rank_sleep[r] + longint'(cfg.timing.pd);
-      default: ;
-    endcase
-    return e;
-  endfunction
+      term(mrr_t[r], longint'(tm.ccd_s), R_CCD_S);
+      term(rank_rd_t[o], 8 + longint'(tm.rtrs), R_RTRS_RD);
+      term(mrr_t[o], 8 + longint'(tm.rtrs), R_RTRS_RD);
+      term(rank_wr_t[o], wr_to_rd_other_rank(), R_RTRS_WR_RD);
+    endfunction
 
-  // the command kind each pick position carries
-  function automatic bit kind_fits(int k, qs_cmd_e cmd);
-    case (k)
-      TE_REQ_CAS: return cmd inside {CMD_RD, CMD_WR};
-      TE_REQ_ACT: return cmd == CMD_ACT;
-      TE_REQ_PRE: return cmd == CMD_PRE;
-      default:
-      return cmd inside {CMD_PREAB, CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB, CMD_MRW, CMD_MRR,
-                         CMD_MPC, CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX};
-    endcase
-  endfunction
-
-  // bank and power state allow the command
-  function automatic bit state_allows(qs_dfi_cmd_t c);
-    int r;
-    int b;
-    bit ok;
-    r = c.rank;
-    b = bank_of(c);
-    if (r != 0 && !cfg.rank2) return 0;
-    if (rank_pd[r] && c.cmd != CMD_PDX) return 0;
-    if (rank_sr[r] && c.cmd != CMD_SRX) return 0;
-    ok = 1;
-    case (c.cmd)
-      CMD_ACT: ok = !bank[b].open;
-      CMD_RD, CMD_WR: ok = bank[b].open && bank[b].row == c.row;
-      CMD_PRE: ok = bank[b].open;
-      CMD_REFAB, CMD_RFMAB, CMD_SRE: begin
-        for (int i = 0; i < BANKS_PER_RANK; i++) if (bank[r*BANKS_PER_RANK+i].open) ok = 0;
-      end
-      CMD_REFSB, CMD_RFMSB: begin
-        for (int i = 0; i < NUM_BG; i++) if (bank[r*BANKS_PER_RANK+i*NUM_BA+c.ba].open) ok = 0;
-      end
-      CMD_PDX: ok = rank_pd[r];
-      CMD_SRX: ok = rank_sr[r];
-      default: ;
-    endcase
-    return ok;
-  endfunction
-
-  // place the picks in order, each at its earliest free slot, as the design description states
-  function automatic void predict(qs_dfi_cmd_t p[TE_NUM_REQ], longint base, output bit ok[TE_NUM_REQ],
-                                  output int at[TE_NUM_REQ]);
-    bit busy[NUM_SLOTS+1];
-    foreach (busy[s]) busy[s] = 0;
-    busy[0] = spill;
-    for (int k = 0; k < TE_NUM_REQ; k++) begin
-      bit legal;
-      bit two;
-      int first;
-      longint e;
-      ok[k] = 0;
-      at[k] = -1;
-      legal = p[k].valid && kind_fits(k, p[k].cmd) && state_allows(p[k]);
-      if (p[k].valid && !state_allows(p[k]) && (rank_pd[p[k].rank] || rank_sr[p[k].rank])) count_sleep_refused++;
-      e = earliest(p[k]);
-      two = is_two(p[k].cmd);
-      first = 0;
-      for (int j = 0; j < k; j++) begin
-        if (!ok[j]) continue;
-        if (k != TE_REQ_MAINT && bank_of(p[j]) == bank_of(p[k])) begin
-          legal = 0;
-          count_bank_veto++;
-        end
-        if (k != TE_REQ_MAINT && p[j].rank == p[k].rank && p[j].bg == p[k].bg) count_group_pair++;
-        if (k == TE_REQ_MAINT && p[j].rank == p[k].rank) begin
-          if (p[k].cmd inside {CMD_REFAB, CMD_RFMAB, CMD_SRE, CMD_REFSB, CMD_RFMSB} &&
-              (p[j].cmd inside {CMD_ACT, CMD_PRE} || (p[j].cmd inside {CMD_RD, CMD_WR} && p[j].ap))) begin
-            legal = 0;
-            count_refresh_veto++;
+    // earliest nCK of a command to bank b, whatever the bank state
+    function longint earliest_bank(int kind, int b);
+      int r = rank_of(b);
+      int g = group_of(b);
+      int o = 1 - r;
+      start();
+      rank_terms(r);
+      case (kind)
+        K_ACT: begin
+          term(act_t[b], longint'(tm.rc), R_RC);
+          term(pre_t[b], longint'(tm.rp), R_RP);
+          term(preab_t[r], longint'(tm.rp), R_RP_AB);
+          term(auto_pre_t[b], longint'(tm.rp), R_RP_AUTO);
+          for (int h = 0; h < NUM_BG; h++) begin
+            int gg = r * NUM_BG + h;
+            if (gg == g) term(grp_act_t[gg], longint'(tm.rrd_l), R_RRD_L);
+            else term(grp_act_t[gg], longint'(tm.rrd_s), R_RRD_S);
           end
+          term(faw_t[r][3], longint'(tm.faw), R_FAW);
+          for (int i = 0; i < NUM_BA; i++) begin
+            if (i == ba_of(b)) term(refsb_t[r][i], longint'(tm.rfcsb), R_RFCSB);
+            else term(refsb_t[r][i], longint'(tm.refsbrd), R_REFSBRD);
+          end
+          term(rfmsb_t[r][ba_of(b)], longint'(tm.rfmsb), R_RFMSB);
         end
-        if (k == TE_REQ_MAINT && p[k].cmd == CMD_MRR && p[j].cmd inside {CMD_RD, CMD_WR}) begin
-          longint gap;
-          bit same;
-          same = p[j].rank == p[k].rank;
-          if (p[j].cmd == CMD_RD) gap = same ? longint'(cfg.timing.ccd_s) : 8 + longint'(cfg.timing.rtrs);
-          else if (same) gap = wr_end() + longint'(cfg.timing.wtr_s);
-          else gap = lmax(8, wr_end() + longint'(cfg.timing.rtrs) - longint'(cfg.timing.cl));
-          e = lmax(e, base + at[j] + gap);
-          count_mrr_bound++;
+        K_RD: begin
+          term(act_t[b], longint'(tm.rcd), R_RCD);
+          read_bus_terms(r, g);
         end
-        if (k == TE_REQ_MAINT && p[k].cmd == CMD_PDE && p[j].rank == p[k].rank &&
-            p[j].cmd inside {CMD_RD, CMD_WR}) begin
-          e = lmax(e, base + at[j] + ((p[j].cmd == CMD_RD) ? read_to_pde() : write_to_pde()));
-          count_pde_bound++;
+        K_WR: begin
+          term(act_t[b], longint'(tm.rcd), R_RCD);
+          for (int h = 0; h < NUM_BG; h++) begin
+            int gg = r * NUM_BG + h;
+            if (gg == g) begin
+              term(grp_wr_t[gg], longint'(tm.ccd_l), R_CCD_L);
+              term(grp_wr_t[gg], longint'(tm.ccd_l_wr), R_CCD_L_WR);
+            end else begin
+              term(grp_wr_t[gg], longint'(tm.ccd_s), R_CCD_S);
+            end
+          end
+          term(rank_wr_t[o], 8 + longint'(tm.rtrs), R_RTRS_WR);
+          term(rank_rd_t[r], longint'(tm.rtw), R_RTW);
+          term(rank_rd_t[o], longint'(tm.rtw), R_RTW);
+          term(mrr_t[r], longint'(tm.rtw), R_RTW);
+          term(mrr_t[o], longint'(tm.rtw), R_RTW);
         end
-        if (k == TE_REQ_MAINT && p[j].rank == p[k].rank) begin
-          if (p[k].cmd == CMD_PREAB) begin
-            longint gap;
-            gap = 0;
-            if (p[j].cmd == CMD_ACT) gap = longint'(cfg.timing.ras);
-            if (p[j].cmd == CMD_RD) gap = longint'(cfg.timing.rtp);
-            if (p[j].cmd == CMD_WR) gap = wr_end() + longint'(cfg.timing.wr);
-            if (p[j].cmd inside {CMD_ACT, CMD_RD, CMD_WR}) begin
-              e = lmax(e, base + at[j] + gap);
-              count_preab_bound++;
+        default: begin
+          term(act_t[b], longint'(tm.ras), R_RAS);
+          term(rd_t[b], longint'(tm.rtp), R_RTP);
+          term(wr_t[b], wr_recovery(), R_WR);
+        end
+      endcase
+      return best;
+    endfunction
+
+    // earliest nCK of a maintenance command to rank r (ba for the same-bank kinds)
+    function longint earliest_maint(int kind, int r, int ba);
+      int o = 1 - r;
+      start();
+      rank_terms(r);
+      if (kind == M_PREAB || kind == M_MRW || kind == M_MRR || kind == M_MPC || kind == M_PDE)
+        sb_rank_terms(r);
+      case (kind)
+        M_REFAB, M_RFMAB, M_SRE: begin
+          for (int b = r * BANKS_PER_RANK; b < (r + 1) * BANKS_PER_RANK; b++) precharged_terms(b);
+        end
+        M_REFSB, M_RFMSB: begin
+          for (int h = 0; h < NUM_BG; h++) precharged_terms(r * BANKS_PER_RANK + h * NUM_BA + ba);
+        end
+        M_PREAB: begin
+          for (int b = r * BANKS_PER_RANK; b < (r + 1) * BANKS_PER_RANK; b++) begin
+            if (open[b]) begin
+              term(act_t[b], longint'(tm.ras), R_RAS);
+              term(rd_t[b], longint'(tm.rtp), R_RTP);
+              term(wr_t[b], wr_recovery(), R_WR);
             end
           end
         end
+        M_MRR: read_bus_terms(r, -1);
+        M_MPC: begin
+          if (mpc_gates_zqcal && zq_pending[r]) term(zq_start_t[r], longint'(tm.zqcal), R_ZQCAL);
+        end
+        M_PDE: begin
+          term(rank_rd_t[r], longint'(tm.cl) + 9, R_PDE_RD);
+          term(mrr_t[r], longint'(tm.cl) + 9, R_PDE_RD);
+          term(rank_wr_t[r], wr_recovery() + 1, R_PDE_WR);
+          term(rank_act_t[r], 9, R_PDE_FIXED);
+          term(rank_pre_t[r], 9, R_PDE_FIXED);
+          term(preab_t[r], 9, R_PDE_FIXED);
+          for (int i = 0; i < NUM_BA; i++) begin
+            term(refsb_t[r][i], 9, R_PDE_FIXED);
+            term(rfmsb_t[r][i], 9, R_PDE_FIXED);
+          end
+        end
+        M_PDX: term(pde_t[r], longint'(tm.pd), R_PD);
+        M_SRX: term(sre_t[r], longint'(tm.pd), R_PD);
+        default: ;
+      endcase
+      return best;
+    endfunction
+
+    // slot of each kind
+    function int bank_slot(int kind);
+      case (kind)
+        K_ACT:   return int'(SLOT_ACT);
+        K_PRE:   return int'(SLOT_PRE);
+        default: return int'(SLOT_CAS);
+      endcase
+    endfunction
+
+    function int maint_slot(int kind);
+      return (kind == M_MRR) ? int'(SLOT_CAS) : int'(SLOT_MAINT);
+    endfunction
+
+    // bank state and power state part of a verdict
+    function bit bank_state_ok(int kind, int b);
+      if (!awake(rank_of(b)) || refab_owed[rank_of(b)]) return 1'b0;
+      return (kind == K_ACT) ? !open[b] : open[b];
+    endfunction
+
+    function bit maint_state_ok(int kind, int r, int ba);
+      if (!present(r)) return 1'b0;
+      case (kind)
+        M_PDX: return pwr[r] == PWR_DOWN;
+        M_SRX: return pwr[r] == PWR_SELF_REFRESH;
+        default: ;
+      endcase
+      if (pwr[r] != PWR_ACTIVE) return 1'b0;
+
+      // the first command to a rank after its SRX is a REFab
+      if (refab_owed[r] && kind != M_REFAB) return 1'b0;
+      case (kind)
+        M_REFAB, M_RFMAB, M_SRE: begin
+          for (int b = r * BANKS_PER_RANK; b < (r + 1) * BANKS_PER_RANK; b++) if (open[b]) return 1'b0;
+        end
+        M_REFSB, M_RFMSB: begin
+          for (int h = 0; h < NUM_BG; h++) if (open[r * BANKS_PER_RANK + h * NUM_BA + ba]) return 1'b0;
+        end
+        default: ;
+      endcase
+      return 1'b1;
+    endfunction
+
+    // verdict for cycle t: legal when issued in cycle t against the history so far
+    function bit bank_legal(int kind, int b, longint t);
+      if (!bank_state_ok(kind, b)) return 1'b0;
+      return earliest_bank(kind, b) <= 8 * t + bank_slot(kind);
+    endfunction
+
+    function bit maint_legal(int kind, int r, int ba, longint t);
+      if (!maint_state_ok(kind, r, ba)) return 1'b0;
+      return earliest_maint(kind, r, ba) <= 8 * t + maint_slot(kind);
+    endfunction
+
+    // no rule of the history still running in cycle t, and every bank closed
+    function bit all_idle(longint t);
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (open[b]) return 1'b0;
+        for (int k = 0; k < NUM_KINDS; k++) begin
+          if (earliest_bank(k, b) > 8 * t + bank_slot(k)) return 1'b0;
+        end
       end
-      // maintenance follows the picks of its own rank, except a same-bank refresh
-      if (k == TE_REQ_MAINT && !(p[k].cmd inside {CMD_REFSB, CMD_RFMSB})) begin
-        for (int j = 0; j < k; j++) begin
-          if (ok[j] && p[j].rank == p[k].rank && at[j] + (is_two(p[j].cmd) ? 2 : 1) > first) begin
-            first = at[j] + (is_two(p[j].cmd) ? 2 : 1);
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        for (int k = 0; k < NUM_MAINT; k++) begin
+          for (int i = 0; i < ((k == M_REFSB || k == M_RFMSB) ? NUM_BA : 1); i++) begin
+            if (earliest_maint(k, r, i) > 8 * t + maint_slot(k)) return 1'b0;
           end
         end
       end
-      if (!legal) continue;
-      for (int s = first; s < NUM_SLOTS; s++) begin
-        if (base + s >= e && !busy[s] && !(two && busy[s+1])) begin
-          ok[k] = 1;
-          at[k] = s;
-          busy[s] = 1;
-          if (two) busy[s+1] = 1;
-          if (k == TE_REQ_MAINT) begin
-            for (int j = 0; j < k; j++) if (ok[j] && at[j] > s) count_maint_early++;
+      return 1'b1;
+    endfunction
+
+    // commands issued in cycle t
+    function void issue_cas(longint t, int b, bit is_wr, bit ap);
+      longint n = 8 * t + longint'(SLOT_CAS);
+      int r = rank_of(b);
+      int g = group_of(b);
+      if (ap) begin
+        // the bank precharges at the earliest nCK a PRE would be legal
+        longint point = is_wr ? n + wr_recovery() : n + longint'(tm.rtp);
+        if (act_t[b] != NEVER) point = max2(point, act_t[b] + longint'(tm.ras));
+        if (rd_t[b] != NEVER) point = max2(point, rd_t[b] + longint'(tm.rtp));
+        if (wr_t[b] != NEVER) point = max2(point, wr_t[b] + wr_recovery());
+        auto_pre_t[b] = point;
+        open[b] = 1'b0;
+      end
+      if (is_wr) begin
+        wr_t[b] = n;
+        grp_wr_t[g] = n;
+        rank_wr_t[r] = n;
+      end else begin
+        rd_t[b] = n;
+        grp_rd_t[g] = n;
+        rank_rd_t[r] = n;
+      end
+    endfunction
+
+    function void issue_act(longint t, int b, logic [ROW_W-1:0] new_row);
+      longint n = 8 * t + longint'(SLOT_ACT);
+      int r = rank_of(b);
+      act_t[b] = n;
+      grp_act_t[group_of(b)] = n;
+      rank_act_t[r] = n;
+      for (int i = 3; i > 0; i--) faw_t[r][i] = faw_t[r][i-1];
+      faw_t[r][0] = n;
+      open[b] = 1'b1;
+      row[b] = new_row;
+    endfunction
+
+    function void issue_pre(longint t, int b);
+      longint n = 8 * t + longint'(SLOT_PRE);
+      pre_t[b] = n;
+      rank_pre_t[rank_of(b)] = n;
+      open[b] = 1'b0;
+    endfunction
+
+    function void issue_maint(longint t, qs_dfi_cmd_t cmd);
+      longint n = 8 * t + longint'(SLOT_MAINT);
+      int r = int'(cmd.rank);
+      int ba = int'(cmd.ba);
+      case (cmd.cmd)
+        CMD_PREAB: begin
+          preab_t[r] = n;
+          for (int b = r * BANKS_PER_RANK; b < (r + 1) * BANKS_PER_RANK; b++) open[b] = 1'b0;
+        end
+        CMD_REFAB: begin
+          refab_t[r] = n;
+          refab_owed[r] = 1'b0;
+        end
+        CMD_RFMAB: rfmab_t[r] = n;
+        CMD_REFSB: refsb_t[r][ba] = n;
+        CMD_RFMSB: rfmsb_t[r][ba] = n;
+        CMD_MRW:   mrw_t[r] = n;
+        CMD_MRR:   mrr_t[r] = 8 * t + longint'(SLOT_CAS);
+        CMD_MPC: begin
+          if (cmd.mpc_op == MPC_ZQCAL_START) begin
+            zq_start_t[r] = n;
+            zq_pending[r] = 1'b1;
+          end else if (cmd.mpc_op == MPC_ZQCAL_LATCH) begin
+            zq_latch_t[r] = n;
+            zq_pending[r] = 1'b0;
           end
-          break;
         end
-      end
-    end
-  endfunction
-
-  // hints for the next cycle from the history seen so far
-  function automatic void check_hints(longint base);
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      qs_dfi_cmd_t c;
-      bit awake;
-      bit want[4];
-      bit got[4];
-      string names[4] = '{"act", "rd", "wr", "pre"};
-      qs_cmd_e kinds[4] = '{CMD_ACT, CMD_RD, CMD_WR, CMD_PRE};
-      c = '0;
-      c.rank = RANK_W'(b / BANKS_PER_RANK);
-      c.bg = BG_W'((b / NUM_BA) % NUM_BG);
-      c.ba = BA_W'(b % NUM_BA);
-      awake = !rank_pd[c.rank] && !rank_sr[c.rank];
-      got = '{act_rdy[b], rd_rdy[b], wr_rdy[b], pre_rdy[b]};
-      for (int i = 0; i < 4; i++) begin
-        c.cmd = kinds[i];
-        want[i] = awake && earliest(c) <= base + longint'(2 * NUM_SLOTS - 1);
-        if (want[i] != got[i]) begin
-          errors++;
-          $display("TE-REF ERROR cycle %0d: %s hint of bank %0d is %0d, expected %0d", cycle, names[i], b,
-                   got[i], want[i]);
+        CMD_PDE: begin
+          pde_t[r] = n;
+          pwr[r] = PWR_DOWN;
         end
-      end
-    end
-    count_hint_cycles++;
-  endfunction
+        CMD_PDX: begin
+          pdx_t[r] = n;
+          pwr[r] = PWR_ACTIVE;
+        end
+        CMD_SRE: begin
+          sre_t[r] = n;
+          pwr[r] = PWR_SELF_REFRESH;
+        end
+        CMD_SRX: begin
+          srx_t[r] = n;
+          pwr[r] = PWR_ACTIVE;
+          refab_owed[r] = 1'b1;
+        end
+        default: ;
+      endcase
+    endfunction
 
-  // the picks of this cycle against what the model places
-  function automatic void check_picks(longint base);
-    qs_dfi_cmd_t p[TE_NUM_REQ];
-    bit ok[TE_NUM_REQ];
-    int at[TE_NUM_REQ];
-    for (int k = 0; k < TE_NUM_REQ; k++) p[k] = req[k];
-    predict(p, base, ok, at);
-    for (int k = 0; k < TE_NUM_REQ; k++) begin
-      if (ok[k] != placed[k]) begin
-        errors++;
-        $display("TE-REF ERROR cycle %0d: pick %0d (%s r%0d bg%0d ba%0d) placed %0d, expected %0d", cycle, k,
-                 p[k].cmd.name(), p[k].rank, p[k].bg, p[k].ba, placed[k], ok[k]);
-      end
-    end
-    foreach (expect_slots[s]) expect_slots[s] = '0;
-    for (int k = 0; k < TE_NUM_REQ; k++) if (ok[k]) expect_slots[at[k]] = p[k];
-    expect_valid = 1;
-  endfunction
+    function string rule_text();
+      return best_rule.name();
+    endfunction
 
-  function automatic void check_expected(qs_dfi_cmd_t [NUM_SLOTS-1:0] s);
-    if (!expect_valid) return;
-    for (int i = 0; i < NUM_SLOTS; i++) begin
-      if (s[i] != expect_slots[i]) begin
-        errors++;
-        $display("TE-REF ERROR cycle %0d slot %0d: %s on the slot, %s expected", cycle, i,
-                 s[i].valid ? s[i].cmd.name() : "nothing",
-                 expect_slots[i].valid ? expect_slots[i].cmd.name() : "nothing");
-      end
-    end
-  endfunction
+  endclass
 
-  function automatic bit bank_open(int b);
-    return bank[b].open;
-  endfunction
-
-  function automatic int bank_row(int b);
-    return bank[b].row;
-  endfunction
-
-  initial begin
-    errors = 0;
-    cycle = 0;
-    count_spill = 0;
-    count_group_pair = 0;
-    count_bank_veto = 0;
-    count_refresh_veto = 0;
-    count_preab_bound = 0;
-    count_mrr_bound = 0;
-    count_maint_early = 0;
-    count_pde_bound = 0;
-    count_sleep_refused = 0;
-    count_hint_cycles = 0;
-    clear();
-  end
-
-  // the slots seen now were placed in the previous cycle, so picks of this cycle land in the next
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clear();
-    end else begin
-      check_expected(slots);
-      check_cycle(slots);
-      check_hints((cycle + 1) * 8);
-      check_picks((cycle + 1) * 8);
-      cycle++;
-    end
-  end
-
-endmodule
+endpackage
