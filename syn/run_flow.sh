@@ -20,10 +20,13 @@ export UNIT=$unit
 export UNIT_FILES=$files
 export NUM_CORES=${NUM_CORES:-4}
 export WORK_HOME=$PWD
-if [[ $unit == qs_issue_loop ]]; then
-  export QS_LOOP_NETS='sch_te_req*'
-fi
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk")
+# the picks of stage two fan out into every bank of the timing engine, and mapping only buffers
+# a net whose loads it can see, so the issue loop is synthesized flat; its loop nets are kept
+if [[ $unit == qs_issue_loop ]]; then
+  export QS_LOOP_NETS='il_te_*'
+  flow+=(SYNTH_HIERARCHICAL=0)
+fi
 
 case $stage in
   synth)

@@ -1,12 +1,13 @@
 module qs_phy_if
   import qs_pkg::*;
+  import qs_sch_pkg::*;
 (
     input logic clk,
     input logic rst_n,
     input qs_cfg_t cfg,
 
-    // commands placed by the timing engine, one record per slot
-    input qs_dfi_cmd_t [NUM_SLOTS-1:0] te_phy_slots,
+    // issued commands, one record per slot
+    input qs_dfi_cmd_t [NUM_SLOTS-1:0] il_phy_slots,
 
     // read tags in RD order, encoded write bursts in WR order
     input logic       cq_phy_rd_tag_valid,
@@ -58,12 +59,8 @@ module qs_phy_if
 
   logic [CYCLE_W-1:0] cycle_q;
 
-  logic te_wr_valid;
-  logic [SLOT_W-1:0] te_wr_slot;
-  logic [SLOT_W-1:0] te_rd_slot;
-  logic te_mrr_valid;
-  logic [SLOT_W-1:0] te_mrr_slot;
-  logic [RANK_W-1:0] te_mrr_rank;
+  logic cas_wr_valid;
+  logic cas_mrr_valid;
 
   logic [WR_START_W-1:0] wr_start;
   wr_target_t wr_target_new;
@@ -93,7 +90,7 @@ module qs_phy_if
 
   // read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic te_rd_valid;
+  logic cas_rd_valid;
   logic target_push_ready;
   logic [WR_CNT_W-1:0] target_count;
   logic [PREFETCH_CNT_W-1:0] prefetch_fill;
@@ -112,9 +109,8 @@ module qs_phy_if
   burst_phases_t wr_tail_data_q;
 
   qs_rd_tag_t mrr_tag;
-  qs_rd_tag_t tag_first;
-  qs_rd_tag_t tag_second;
-  logic [1:0] tag_push_count;
+  qs_rd_tag_t tag_new;
+  logic tag_push;
   qs_rd_tag_t tag_mem_q[TAG_DEPTH];
   logic [TAG_PTR_W-1:0] tag_wr_ptr_q;
   logic [TAG_PTR_W-1:0] tag_rd_ptr_q;
@@ -140,40 +136,17 @@ module qs_phy_if
   // command slots
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) dfi_cmd <= '0;
-    else dfi_cmd <= te_phy_slots;
+    else dfi_cmd <= il_phy_slots;
   end
 
-  // data commands of this cycle
-  always_comb begin
-    te_wr_valid  = 1'b0;
-    te_wr_slot   = '0;
-    te_rd_valid  = 1'b0;
-    te_rd_slot   = '0;
-    te_mrr_valid = 1'b0;
-    te_mrr_slot  = '0;
-    te_mrr_rank  = '0;
-    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      if (te_phy_slots[s].valid) begin
-        if (te_phy_slots[s].cmd == CMD_WR && !te_wr_valid) begin
-          te_wr_valid = 1'b1;
-          te_wr_slot  = SLOT_W'(s);
-        end
-        if (te_phy_slots[s].cmd == CMD_RD && !te_rd_valid) begin
-          te_rd_valid = 1'b1;
-          te_rd_slot  = SLOT_W'(s);
-        end
-        if (te_phy_slots[s].cmd == CMD_MRR && !te_mrr_valid) begin
-          te_mrr_valid = 1'b1;
-          te_mrr_slot  = SLOT_W'(s);
-          te_mrr_rank  = te_phy_slots[s].rank;
-        end
-      end
-    end
-  end
+  // data commands sit in the cas slot only
+  assign cas_wr_valid = il_phy_slots[SLOT_CAS].valid && (il_phy_slots[SLOT_CAS].cmd == CMD_WR);
+  assign cas_rd_valid = il_phy_slots[SLOT_CAS].valid && (il_phy_slots[SLOT_CAS].cmd == CMD_RD);
+  assign cas_mrr_valid = il_phy_slots[SLOT_CAS].valid && (il_phy_slots[SLOT_CAS].cmd == CMD_MRR);
 
   // write start phase
   // the WR reaches the DFI one cycle after it is seen here, hence the +1
-  assign wr_start = WR_START_W'(te_wr_slot) + WR_START_W'(cfg.timing.cwl)
+  assign wr_start = WR_START_W'(SLOT_CAS) + WR_START_W'(cfg.timing.cwl)
       + WR_START_W'(cfg.timing.phy_wrlat);
   assign wr_target_new.cycle = cycle_q + 1'b1 + CYCLE_W'(wr_start[WR_START_W-1:SLOT_W]);
   assign wr_target_new.phase = wr_start[SLOT_W-1:0];
@@ -184,7 +157,7 @@ module qs_phy_if
   ) u_wr_target_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(te_wr_valid),
+      .push_valid(cas_wr_valid),
       .push_ready(target_push_ready),
       .push_data (wr_target_new),
       .pop_valid (target_pop_valid),
@@ -306,19 +279,13 @@ module qs_phy_if
     dfi_wrdata <= wrdata_d;
   end
 
-  // read tags in slot order
+  // read tags in issue order; an MRR takes the cycle's cas slot, so one tag at most
   always_comb begin
     mrr_tag = '0;
     mrr_tag.dst = DST_MRR;
-    mrr_tag.addr.rank = te_mrr_rank;
-    tag_push_count = 2'(cq_phy_rd_tag_valid) + 2'(te_mrr_valid);
-    if (cq_phy_rd_tag_valid && (!te_mrr_valid || te_rd_slot < te_mrr_slot)) begin
-      tag_first  = cq_phy_rd_tag;
-      tag_second = mrr_tag;
-    end else begin
-      tag_first  = mrr_tag;
-      tag_second = cq_phy_rd_tag;
-    end
+    mrr_tag.addr.rank = il_phy_slots[SLOT_CAS].rank;
+    tag_push = cq_phy_rd_tag_valid || cas_mrr_valid;
+    tag_new = cas_mrr_valid ? mrr_tag : cq_phy_rd_tag;
   end
 
   assign tag_head = tag_mem_q[tag_rd_ptr_q];
@@ -330,17 +297,16 @@ module qs_phy_if
       tag_rd_ptr_q <= '0;
       tag_count_q  <= '0;
     end else begin
-      if (tag_push_count != '0) tag_wr_ptr_q <= tag_wr_ptr_q + TAG_PTR_W'(tag_push_count);
+      if (tag_push) tag_wr_ptr_q <= tag_wr_ptr_q + 1'b1;
       if (tag_pop) tag_rd_ptr_q <= tag_rd_ptr_q + 1'b1;
-      if (tag_push_count != '0 || tag_pop) begin
-        tag_count_q <= tag_count_q + TAG_CNT_W'(tag_push_count) - TAG_CNT_W'(tag_pop);
+      if (tag_push != tag_pop) begin
+        tag_count_q <= tag_push ? tag_count_q + 1'b1 : tag_count_q - 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (tag_push_count != '0) tag_mem_q[tag_wr_ptr_q] <= tag_first;
-    if (tag_push_count == 2'd2) tag_mem_q[tag_wr_ptr_q+1'b1] <= tag_second;
+    if (tag_push) tag_mem_q[tag_wr_ptr_q] <= tag_new;
   end
 
   // read burst gathering

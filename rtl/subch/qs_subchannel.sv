@@ -72,7 +72,7 @@ module qs_subchannel
   qs_maint_req_t                     ip_sch_maint;
   logic                              sch_ip_maint_ack;
   qs_act_evt_t                       sch_rh_act;
-  qs_dfi_cmd_t    [NUM_SLOTS-1:0]    te_phy_slots;
+  qs_dfi_cmd_t    [NUM_SLOTS-1:0]    il_phy_slots;
   logic                              te_all_idle;
 
   // ecc and phy
@@ -196,13 +196,12 @@ module qs_subchannel
       .sch_qa_service  (sch_qa_service)
   );
 
-  // stage two and the timing engine, the one path that crosses units combinationally
+  // stage two, maintenance choice and the timing engine, the one path that crosses units
+  // combinationally
   qs_issue_loop u_issue_loop (
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg                 (cfg),
-      .cq_sch_rd_entry     (cq_sch_rd_entry),
-      .cq_sch_wr_entry     (cq_sch_wr_entry),
       .ecc_sch_rd_credit_ok(ecc_sch_rd_credit_ok),
       .sch_il_cas_win      (sch_il_cas_win),
       .sch_il_act_win      (sch_il_act_win),
@@ -224,7 +223,7 @@ module qs_subchannel
       .sch_cq_bank_evt     (sch_cq_bank_evt),
       .sch_ecc_rd_issue    (sch_ecc_rd_issue),
       .sch_rh_act          (sch_rh_act),
-      .te_phy_slots        (te_phy_slots),
+      .il_phy_slots        (il_phy_slots),
       .te_cq_bank_open     (te_cq_bank_open),
       .te_cq_open_row      (te_cq_open_row),
       .te_all_idle         (te_all_idle)
@@ -322,7 +321,7 @@ module qs_subchannel
       .clk                (clk),
       .rst_n              (rst_n),
       .cfg                (cfg),
-      .te_phy_slots       (te_phy_slots),
+      .il_phy_slots       (il_phy_slots),
       .cq_phy_rd_tag_valid(cq_phy_rd_tag_valid),
       .cq_phy_rd_tag      (cq_phy_rd_tag),
       .ecc_phy_wr_valid   (ecc_phy_wr_valid),

@@ -1,77 +1,154 @@
 module qs_issue_loop_chk
   import qs_pkg::*;
   import qs_sch_pkg::*;
+  import qs_te_pkg::*;
 (
     input logic clk,
+    // the properties sample rst_n on clk while the design uses it as an asynchronous reset
+    /* verilator lint_off SYNCASYNCNET */
     input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
 
-    input qs_dfi_cmd_t   [  TE_NUM_REQ-1:0] sch_te_req,
-    input logic          [  TE_NUM_REQ-1:0] te_sch_placed,
-    input logic                             ip_run,
-    input qs_maint_req_t                    rh_sch_maint,
-    input qs_cas_issue_t                    sch_cq_cas,
-    input qs_bank_evt_t  [NUM_BANK_EVT-1:0] sch_cq_bank_evt,
-    input logic                             sch_ecc_rd_issue,
-    input qs_act_evt_t                      sch_rh_act,
-    input logic                             sch_rh_maint_ack,
-    input logic                             sch_ip_maint_ack,
-    input qs_sch_issue_t                    issue_q,
-    input logic          [     ENT_W-1:0]   cas_entry
+    input qs_te_cas_pick_t                        il_te_cas_pick,
+    input qs_te_act_pick_t                        il_te_act_pick,
+    input qs_te_pre_pick_t                        il_te_pre_pick,
+    input qs_dfi_cmd_t                            il_te_maint,
+    input logic                                   il_te_maint_issue,
+    input logic               [NUM_BANKS-1:0]     te_il_act_legal,
+    input logic               [NUM_BANKS-1:0]     te_il_rd_legal,
+    input logic               [NUM_BANKS-1:0]     te_il_wr_legal,
+    input logic               [NUM_BANKS-1:0]     te_il_pre_legal,
+    input qs_te_maint_legal_t [NUM_RANKS-1:0]     te_il_maint_legal,
+    input logic                                   ip_run,
+    input qs_maint_req_t                          rh_sch_maint,
+    input qs_maint_req_t                          ip_sch_maint,
+    input logic               [NUM_BANKS-1:0]     close_q,
+    input qs_sch_issue_t                          issue_q,
+    input logic               [ENT_W-1:0]         cas_entry,
+    input qs_cas_issue_t                          sch_cq_cas,
+    input qs_bank_evt_t       [NUM_BANK_EVT-1:0]  sch_cq_bank_evt,
+    input logic                                   sch_ecc_rd_issue,
+    input qs_act_evt_t                            sch_rh_act,
+    input logic                                   sch_rh_maint_ack,
+    input logic                                   sch_ip_maint_ack,
+    input qs_dfi_cmd_t        [NUM_SLOTS-1:0]     il_phy_slots
 );
 
-  // the properties sample rst_n on clk while the design uses it as an asynchronous reset
-  // verilator lint_off SYNCASYNCNET
+  // an urgent refresh or an init command is served within this many cycles
+  localparam int unsigned MAINT_WAIT_MAX = 4096;
+  localparam int unsigned WAIT_W = 13;
 
-  // each request position carries its own kind
-  a_cas_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sch_te_req[TE_REQ_CAS].valid |-> sch_te_req[TE_REQ_CAS].cmd inside {CMD_RD, CMD_WR});
+  logic [RANK_W-1:0] cas_rank;
+  logic [RANK_W-1:0] act_rank;
+  logic [RANK_W-1:0] pre_rank;
+  logic cas_legal;
+  logic maint_legal;
+  logic maint_refresh;
+  logic maint_whole_rank;
+  logic [WAIT_W-1:0] rh_wait_q;
+  logic [WAIT_W-1:0] ip_wait_q;
 
-  a_act_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sch_te_req[TE_REQ_ACT].valid |-> sch_te_req[TE_REQ_ACT].cmd == CMD_ACT);
+  assign cas_rank = il_te_cas_pick.bank[BANK_W-1-:RANK_W];
+  assign act_rank = il_te_act_pick.bank[BANK_W-1-:RANK_W];
+  assign pre_rank = il_te_pre_pick.bank[BANK_W-1-:RANK_W];
+  assign cas_legal = il_te_cas_pick.is_wr ? te_il_wr_legal[il_te_cas_pick.bank] :
+                                            te_il_rd_legal[il_te_cas_pick.bank];
 
-  a_pre_kind :
+  always_comb begin
+    qs_te_maint_legal_t legal;
+    legal = te_il_maint_legal[il_te_maint.rank];
+    case (il_te_maint.cmd)
+      CMD_REFAB: maint_legal = legal.refab;
+      CMD_RFMAB: maint_legal = legal.rfmab;
+      CMD_REFSB: maint_legal = legal.refsb[il_te_maint.ba];
+      CMD_RFMSB: maint_legal = legal.rfmsb[il_te_maint.ba];
+      CMD_PREAB: maint_legal = legal.preab;
+      CMD_MRW:   maint_legal = legal.mrw;
+      CMD_MRR:   maint_legal = legal.mrr;
+      CMD_MPC:   maint_legal = legal.mpc;
+      CMD_PDE:   maint_legal = legal.pde;
+      CMD_PDX:   maint_legal = legal.pdx;
+      CMD_SRE:   maint_legal = legal.sre;
+      CMD_SRX:   maint_legal = legal.srx;
+      default:   maint_legal = 1'b0;
+    endcase
+  end
+
+  assign maint_refresh = il_te_maint.cmd inside {CMD_REFAB, CMD_RFMAB, CMD_REFSB, CMD_RFMSB};
+  assign maint_whole_rank = il_te_maint.cmd inside {CMD_PREAB, CMD_MRW, CMD_MRR, CMD_MPC, CMD_PDE,
+                                                    CMD_PDX, CMD_SRE, CMD_SRX};
+
+  // every pick is legal in its cycle
+  a_cas_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) il_te_cas_pick.valid |-> cas_legal);
+
+  a_act_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sch_te_req[TE_REQ_PRE].valid |-> sch_te_req[TE_REQ_PRE].cmd == CMD_PRE);
+    il_te_act_pick.valid |-> te_il_act_legal[il_te_act_pick.bank]);
+
+  a_pre_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    il_te_pre_pick.valid |-> te_il_pre_legal[il_te_pre_pick.bank]);
+
+  a_maint_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    il_te_maint_issue |-> il_te_maint.valid && maint_legal);
+
+  // commands of one cycle
+  a_mrr_is_the_cas :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    il_te_maint_issue && il_te_maint.cmd == CMD_MRR |-> !il_te_cas_pick.valid);
+
+  a_refresh_no_act :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    il_te_maint_issue && maint_refresh && il_te_act_pick.valid |-> act_rank != il_te_maint.rank);
+
+  a_rank_cmd_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    il_te_maint_issue && maint_whole_rank |->
+      !(il_te_cas_pick.valid && cas_rank == il_te_maint.rank) &&
+      !(il_te_act_pick.valid && act_rank == il_te_maint.rank) &&
+      !(il_te_pre_pick.valid && pre_rank == il_te_maint.rank));
+
+  a_pre_not_cas_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    il_te_cas_pick.valid && il_te_pre_pick.valid |-> il_te_cas_pick.bank != il_te_pre_pick.bank);
+
+  // an entry's cas issues once, and stage one's view of last cycle is repaired here
+  a_entry_masked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    il_te_cas_pick.valid && issue_q.cas_valid |-> cas_entry != issue_q.cas_entry);
+
+  a_cas_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_cq_cas.valid |=> !(sch_cq_cas.valid && sch_cq_cas.idx == $past(sch_cq_cas.idx) &&
+                           sch_cq_cas.is_write_q == $past(sch_cq_cas.is_write_q) &&
+                           sch_cq_cas.is_rd == $past(sch_cq_cas.is_rd)));
+
+  a_changed_masked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(il_te_cas_pick.valid && issue_q.changed[il_te_cas_pick.bank]) &&
+    !(il_te_act_pick.valid && issue_q.changed[il_te_act_pick.bank]) &&
+    !(il_te_pre_pick.valid && issue_q.changed[il_te_pre_pick.bank]));
+
+  // banks being closed for maintenance take no cas or act
+  a_close_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(il_te_cas_pick.valid && close_q[il_te_cas_pick.bank]) &&
+    !(il_te_act_pick.valid && close_q[il_te_act_pick.bank]));
 
   // queue work stops while the init unit holds the run
   a_no_queue_work_when_stopped :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !ip_run |-> !sch_te_req[TE_REQ_CAS].valid && !sch_te_req[TE_REQ_ACT].valid);
+    !ip_run |-> !il_te_cas_pick.valid && !il_te_act_pick.valid);
 
-  // an urgent refresh blocks new activates to its rank
-  a_urgent_ref_blocks_act :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rh_sch_maint.valid && !sch_rh_maint_ack && rh_sch_maint.urgent &&
-    rh_sch_maint.cmd inside {CMD_REFAB, CMD_RFMAB} && ip_run &&
-    sch_te_req[TE_REQ_ACT].valid |-> sch_te_req[TE_REQ_ACT].rank != rh_sch_maint.rank);
-
-  // and new column commands to it, so its open rows can close
-  a_urgent_ref_blocks_cas :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rh_sch_maint.valid && !sch_rh_maint_ack && rh_sch_maint.urgent &&
-    rh_sch_maint.cmd inside {CMD_REFAB, CMD_RFMAB} && ip_run &&
-    sch_te_req[TE_REQ_CAS].valid |-> sch_te_req[TE_REQ_CAS].rank != rh_sch_maint.rank);
-
-  // an entry's cas is never issued twice in a row
-  a_cas_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sch_cq_cas.valid |=> !(sch_cq_cas.valid && sch_cq_cas.idx == $past(
-      sch_cq_cas.idx
-  ) && sch_cq_cas.is_write_q == $past(
-      sch_cq_cas.is_write_q
-  ) && sch_cq_cas.is_rd == $past(
-      sch_cq_cas.is_rd
-  )));
-
+  // registered results
   a_rd_issue_matches_cas :
   assert property (@(posedge clk) disable iff (!rst_n)
     sch_ecc_rd_issue == (sch_cq_cas.valid && sch_cq_cas.is_rd));
 
   a_act_event_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sch_rh_act.valid == sch_cq_bank_evt[0].valid);
+  assert property (@(posedge clk) disable iff (!rst_n) sch_rh_act.valid == sch_cq_bank_evt[0].valid);
 
   a_auto_precharge_event :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -80,6 +157,14 @@ module qs_issue_loop_chk
   a_rmw_read_keeps_row :
   assert property (@(posedge clk) disable iff (!rst_n)
     sch_cq_cas.valid && sch_cq_cas.is_write_q && sch_cq_cas.is_rd |-> !sch_cq_cas.ap);
+
+  a_cas_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_cq_cas.valid == (il_phy_slots[SLOT_CAS].valid && il_phy_slots[SLOT_CAS].cmd inside {CMD_RD, CMD_WR}));
+
+  a_act_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_rh_act.valid == il_phy_slots[SLOT_ACT].valid);
 
   // acks are single pulses, one requester at a time
   a_rh_ack_pulse :
@@ -91,35 +176,29 @@ module qs_issue_loop_chk
   a_one_ack :
   assert property (@(posedge clk) disable iff (!rst_n) !(sch_rh_maint_ack && sch_ip_maint_ack));
 
-  // placed picks are requests
-  a_placed_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    te_sch_placed[TE_REQ_MAINT] |-> sch_te_req[TE_REQ_MAINT].valid);
+  // progress of urgent refresh and init commands
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rh_wait_q <= '0;
+      ip_wait_q <= '0;
+    end else begin
+      if (rh_sch_maint.valid && rh_sch_maint.urgent && ip_run && !sch_rh_maint_ack) begin
+        if (rh_wait_q != '1) rh_wait_q <= rh_wait_q + 1'b1;
+      end else begin
+        rh_wait_q <= '0;
+      end
+      if (ip_sch_maint.valid && !sch_ip_maint_ack) begin
+        if (ip_wait_q != '1) ip_wait_q <= ip_wait_q + 1'b1;
+      end else begin
+        ip_wait_q <= '0;
+      end
+    end
+  end
 
-  // what was placed last cycle is masked from this cycle's picks
-  a_mask_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    te_sch_placed[TE_REQ_CAS] && issue_q.cas_valid |-> cas_entry != issue_q.cas_entry);
+  a_urgent_refresh_served :
+  assert property (@(posedge clk) disable iff (!rst_n) rh_wait_q < WAIT_W'(MAINT_WAIT_MAX));
 
-  a_mask_cas_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    te_sch_placed[TE_REQ_CAS] |->
-      !issue_q.changed[{sch_te_req[TE_REQ_CAS].rank, sch_te_req[TE_REQ_CAS].bg, sch_te_req[TE_REQ_CAS].ba}]);
-
-  a_mask_act_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    te_sch_placed[TE_REQ_ACT] |->
-      !issue_q.changed[{sch_te_req[TE_REQ_ACT].rank, sch_te_req[TE_REQ_ACT].bg, sch_te_req[TE_REQ_ACT].ba}]);
-
-  a_mask_pre_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    te_sch_placed[TE_REQ_PRE] |->
-      !issue_q.changed[{sch_te_req[TE_REQ_PRE].rank, sch_te_req[TE_REQ_PRE].bg, sch_te_req[TE_REQ_PRE].ba}]);
-
-  // a bank group takes one cas per cycle pair, as tCCD_L allows no more
-  a_cas_group_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    te_sch_placed[TE_REQ_CAS] && issue_q.cas_valid |->
-      {sch_te_req[TE_REQ_CAS].rank, sch_te_req[TE_REQ_CAS].bg} != issue_q.cas_bank[BANK_W-1:BA_W]);
+  a_init_command_served :
+  assert property (@(posedge clk) disable iff (!rst_n) ip_wait_q < WAIT_W'(MAINT_WAIT_MAX));
 
 endmodule

@@ -1,10 +1,10 @@
 bind qs_phy_if qs_phy_if_chk u_phy_if_chk (
     .clk                (clk),
     .rst_n              (rst_n),
-    .te_phy_slots       (te_phy_slots),
+    .il_phy_slots       (il_phy_slots),
     .cq_phy_rd_tag_valid(cq_phy_rd_tag_valid),
-    .te_rd_valid        (te_rd_valid),
-    .te_wr_valid        (te_wr_valid),
+    .cas_rd_valid       (cas_rd_valid),
+    .cas_wr_valid       (cas_wr_valid),
     .target_push_ready  (target_push_ready),
     .target_pop_valid   (target_pop_valid),
     .target_cycle       (target_head.cycle),
@@ -17,6 +17,6 @@ bind qs_phy_if qs_phy_if_chk u_phy_if_chk (
     .wr_head_en         (wr_head_en),
     .wr_tail_en         (wr_tail_en),
     .tag_count_q        (tag_count_q),
-    .tag_push_count     (tag_push_count),
+    .tag_push           (tag_push),
     .rd_done            (rd_done)
 );

@@ -1,5 +1,6 @@
 module qs_phy_if_chk
   import qs_pkg::*;
+  import qs_sch_pkg::*;
 (
     input logic clk,
     // the assertions sample rst_n on clk, which Verilator reports as a
@@ -7,10 +8,10 @@ module qs_phy_if_chk
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input qs_dfi_cmd_t [NUM_SLOTS-1:0] te_phy_slots,
+    input qs_dfi_cmd_t [NUM_SLOTS-1:0] il_phy_slots,
     input logic cq_phy_rd_tag_valid,
-    input logic te_rd_valid,
-    input logic te_wr_valid,
+    input logic cas_rd_valid,
+    input logic cas_wr_valid,
     input logic target_push_ready,
     input logic target_pop_valid,
     input logic [7:0] target_cycle,
@@ -23,7 +24,7 @@ module qs_phy_if_chk
     input logic [NUM_SLOTS-1:0] wr_head_en,
     input logic [NUM_SLOTS-1:0] wr_tail_en,
     input logic [6:0] tag_count_q,
-    input logic [1:0] tag_push_count,
+    input logic tag_push,
     input logic rd_done
 );
 
@@ -33,43 +34,45 @@ module qs_phy_if_chk
   logic [3:0] wr_count;
   logic [3:0] rd_count;
   logic [3:0] mrr_count;
+  logic [3:0] cas_count;
   logic [NUM_SLOTS-1:0] two_slot;
   logic [NUM_SLOTS-1:0] slot_valid;
-  logic two_slot_last_q;
+  logic [NUM_SLOTS-1:0] wrong_slot;
 
   always_comb begin
     wr_count = '0;
     rd_count = '0;
     mrr_count = '0;
+    cas_count = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      slot_valid[s] = te_phy_slots[s].valid;
-      two_slot[s] = te_phy_slots[s].valid && (te_phy_slots[s].cmd inside {CMD_ACT, CMD_RD, CMD_WR, CMD_MRW, CMD_MRR});
-      if (te_phy_slots[s].valid && te_phy_slots[s].cmd == CMD_WR) wr_count++;
-      if (te_phy_slots[s].valid && te_phy_slots[s].cmd == CMD_RD) rd_count++;
-      if (te_phy_slots[s].valid && te_phy_slots[s].cmd == CMD_MRR) mrr_count++;
+      slot_valid[s] = il_phy_slots[s].valid;
+      two_slot[s] = il_phy_slots[s].valid && (il_phy_slots[s].cmd inside {CMD_ACT, CMD_RD, CMD_WR, CMD_MRW, CMD_MRR});
+      if (il_phy_slots[s].valid && il_phy_slots[s].cmd == CMD_WR) wr_count++;
+      if (il_phy_slots[s].valid && il_phy_slots[s].cmd == CMD_RD) rd_count++;
+      if (il_phy_slots[s].valid && il_phy_slots[s].cmd == CMD_MRR) mrr_count++;
+      case (il_phy_slots[s].cmd)
+        CMD_RD, CMD_WR, CMD_MRR: wrong_slot[s] = il_phy_slots[s].valid && (s != int'(SLOT_CAS));
+        CMD_ACT: wrong_slot[s] = il_phy_slots[s].valid && (s != int'(SLOT_ACT));
+        CMD_PRE: wrong_slot[s] = il_phy_slots[s].valid && (s != int'(SLOT_PRE));
+        default: wrong_slot[s] = il_phy_slots[s].valid && (s != int'(SLOT_MAINT));
+      endcase
     end
+    cas_count = wr_count + rd_count + mrr_count;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) two_slot_last_q <= 1'b0;
-    else two_slot_last_q <= two_slot[NUM_SLOTS-1];
-  end
-
-  // timing-engine guarantees
-  a_one_wr: assert property (@(posedge clk) disable iff (!rst_n) wr_count <= 4'd1)
-    else $error("more than one WR in a cycle");
-  a_one_rd: assert property (@(posedge clk) disable iff (!rst_n) rd_count <= 4'd1)
-    else $error("more than one RD in a cycle");
-  a_one_mrr: assert property (@(posedge clk) disable iff (!rst_n) mrr_count <= 4'd1)
-    else $error("more than one MRR in a cycle");
+  // fixed slots, one cas per cycle
+  a_fixed_slot: assert property (@(posedge clk) disable iff (!rst_n) wrong_slot == '0)
+    else $error("command outside its fixed slot");
+  a_one_cas: assert property (@(posedge clk) disable iff (!rst_n) cas_count <= 4'd1)
+    else $error("more than one RD, WR or MRR in a cycle");
   a_second_slot_empty: assert property (@(posedge clk) disable iff (!rst_n)
-      ((two_slot[NUM_SLOTS-2:0] & slot_valid[NUM_SLOTS-1:1]) == '0) && !(two_slot_last_q && slot_valid[0]))
+      ((two_slot[NUM_SLOTS-2:0] & slot_valid[NUM_SLOTS-1:1]) == '0) && !two_slot[NUM_SLOTS-1])
     else $error("slot after a two-slot command is not empty");
-  a_tag_with_rd: assert property (@(posedge clk) disable iff (!rst_n) cq_phy_rd_tag_valid == te_rd_valid)
+  a_tag_with_rd: assert property (@(posedge clk) disable iff (!rst_n) cq_phy_rd_tag_valid == cas_rd_valid)
     else $error("read tag and RD do not match");
 
   // write path
-  a_target_room: assert property (@(posedge clk) disable iff (!rst_n) te_wr_valid |-> target_push_ready)
+  a_target_room: assert property (@(posedge clk) disable iff (!rst_n) cas_wr_valid |-> target_push_ready)
     else $error("write target FIFO overflow");
   a_burst_room: assert property (@(posedge clk) disable iff (!rst_n) burst_ram_write |-> burst_ram_count_q < 7'd64)
     else $error("write burst ram overflow");
@@ -86,7 +89,7 @@ module qs_phy_if_chk
 
   // read tags
   a_tag_room: assert property (@(posedge clk) disable iff (!rst_n)
-      (7'(tag_count_q) + 7'(tag_push_count)) <= 7'(TAG_DEPTH))
+      (7'(tag_count_q) + 7'(tag_push)) <= 7'(TAG_DEPTH))
     else $error("read tag FIFO overflow");
   a_tag_present: assert property (@(posedge clk) disable iff (!rst_n) rd_done |-> (tag_count_q != '0))
     else $error("read burst without a tag");

@@ -1,5 +1,6 @@
 module tb_phy_if;
   import qs_pkg::*;
+  import qs_sch_pkg::*;
 
   localparam int unsigned RUN_CYCLES = 200000;
   localparam int unsigned WATCHDOG_CYCLES = 210000;
@@ -22,7 +23,7 @@ module tb_phy_if;
   logic clk;
   logic rst_n;
   qs_cfg_t cfg;
-  qs_dfi_cmd_t [NUM_SLOTS-1:0] te_phy_slots;
+  qs_dfi_cmd_t [NUM_SLOTS-1:0] il_phy_slots;
   logic cq_phy_rd_tag_valid;
   qs_rd_tag_t cq_phy_rd_tag;
   logic ecc_phy_wr_valid;
@@ -43,7 +44,7 @@ module tb_phy_if;
       .clk                (clk),
       .rst_n              (rst_n),
       .cfg                (cfg),
-      .te_phy_slots       (te_phy_slots),
+      .il_phy_slots       (il_phy_slots),
       .cq_phy_rd_tag_valid(cq_phy_rd_tag_valid),
       .cq_phy_rd_tag      (cq_phy_rd_tag),
       .ecc_phy_wr_valid   (ecc_phy_wr_valid),
@@ -78,8 +79,7 @@ module tb_phy_if;
   int unsigned fill_max_pending;
 
   // models
-  qs_dfi_cmd_t [NUM_SLOTS-1:0] te_prev;
-  bit slot0_reserved;
+  qs_dfi_cmd_t [NUM_SLOTS-1:0] slots_prev;
   longint unsigned last_rd_phase;
   longint unsigned last_wr_phase;
   longint unsigned last_ecc_cycle;
@@ -138,7 +138,7 @@ module tb_phy_if;
   task automatic pick_fill_config();
     int unsigned latency;
     pick_config();
-    fill_slot = $urandom_range(0, NUM_SLOTS - 1);
+    fill_slot = int'(SLOT_CAS);
     latency = $urandom_range(497 - fill_slot, 504 - fill_slot);
     cfg.timing.cl = NCK_W'(255);
     cfg.timing.phy_rdlat = NCK_W'(latency - 255);
@@ -153,91 +153,81 @@ module tb_phy_if;
     exp_reads.delete();
     rd_bursts.delete();
     ecc_queue.delete();
-    te_prev = '0;
-    slot0_reserved = 1'b0;
+    slots_prev = '0;
     last_rd_phase = 0;
     last_wr_phase = 0;
     last_ecc_cycle = 0;
   endtask
 
-  // commands for the next cycle
+  // commands for the next cycle, each kind in its fixed slot and at most one cas
   task automatic drive_commands(longint unsigned next_cycle);
     qs_dfi_cmd_t [NUM_SLOTS-1:0] slots;
-    logic [NUM_SLOTS-1:0] busy;
     bit rd_tag_valid;
     qs_rd_tag_t rd_tag;
-    bit next_reserved;
     longint unsigned slot;
     int unsigned kind;
     longint unsigned phase;
     ecc_burst_t ecc;
 
     slots = '0;
-    busy = '0;
     rd_tag_valid = 1'b0;
     rd_tag = '0;
-    next_reserved = 1'b0;
-    if (slot0_reserved) busy[0] = 1'b1;
 
-    for (int attempt = 0; attempt < 2; attempt++) begin
-      if (traffic_on && !fill_mode && $urandom_range(0, 99) < 70) begin
-        slot = longint'($urandom_range(0, NUM_SLOTS - 1));
-        kind = $urandom_range(0, 99);
-        phase = 8 * (next_cycle + 1) + slot;
-        if (!busy[slot] && (slot == NUM_SLOTS - 1 || !busy[slot+1])) begin
-          if (kind < 45) begin
-            if (phase >= last_rd_phase + 8 + $urandom_range(0, 1) * $urandom_range(0, 12)
-                && !rd_tag_valid) begin
-              slots[slot].valid = 1'b1;
-              slots[slot].cmd = CMD_RD;
-              slots[slot].rank = 1'($urandom());
-              slots[slot].col = 7'($urandom());
-              rd_tag_valid = 1'b1;
-              rd_tag = random_tag();
-              exp_reads.push_back('{burst: '0, mrr: 1'b0, tag: rd_tag});
-              last_rd_phase = phase;
-            end
-          end else if (kind < 90) begin
-            if (phase >= last_wr_phase + 8 + $urandom_range(0, 1) * $urandom_range(0, 12)) begin
-              slots[slot].valid = 1'b1;
-              slots[slot].cmd = CMD_WR;
-              slots[slot].bg = 3'($urandom());
-              last_wr_phase = phase;
-              ecc.burst = random_burst();
-              ecc.cycle = next_cycle + longint'($urandom_range(1, 4));
-              if (ecc.cycle <= last_ecc_cycle) ecc.cycle = last_ecc_cycle + 1;
-              last_ecc_cycle = ecc.cycle;
-              ecc_queue.push_back(ecc);
-              if ((phase + write_latency) % 8 != 0) straddled_writes++;
-              for (int k = 0; k < NUM_SLOTS; k++) begin
-                exp_wrdata[phase+write_latency+longint'(k)] = ecc.burst[k*PHASE_DATA_W+:PHASE_DATA_W];
-              end
-            end
-          end else if (kind < 96) begin
-            if (phase >= last_rd_phase + 8) begin
-              slots[slot].valid = 1'b1;
-              slots[slot].cmd = CMD_MRR;
-              slots[slot].rank = 1'($urandom());
-              slots[slot].mr_addr = 8'($urandom());
-              exp_reads.push_back('{burst: '0, mrr: 1'b1, tag: '0});
-              exp_reads[$].tag.dst = DST_MRR;
-              exp_reads[$].tag.addr.rank = slots[slot].rank;
-              last_rd_phase = phase;
-            end
-          end else begin
-            slots[slot].valid = 1'b1;
-            slots[slot].cmd = CMD_PRE;
-            slots[slot].ba = 2'($urandom());
-          end
-          if (slots[slot].valid) begin
-            busy[slot] = 1'b1;
-            if (slots[slot].cmd != CMD_PRE) begin
-              if (slot == NUM_SLOTS - 1) next_reserved = 1'b1;
-              else busy[slot+1] = 1'b1;
-            end
+    if (traffic_on && !fill_mode && $urandom_range(0, 99) < 80) begin
+      slot = longint'(SLOT_CAS);
+      kind = $urandom_range(0, 99);
+      phase = 8 * (next_cycle + 1) + slot;
+      if (kind < 45) begin
+        if (phase >= last_rd_phase + 8 + $urandom_range(0, 1) * $urandom_range(0, 12)) begin
+          slots[slot].valid = 1'b1;
+          slots[slot].cmd = CMD_RD;
+          slots[slot].rank = 1'($urandom());
+          slots[slot].col = 7'($urandom());
+          rd_tag_valid = 1'b1;
+          rd_tag = random_tag();
+          exp_reads.push_back('{burst: '0, mrr: 1'b0, tag: rd_tag});
+          last_rd_phase = phase;
+        end
+      end else if (kind < 90) begin
+        if (phase >= last_wr_phase + 8 + $urandom_range(0, 1) * $urandom_range(0, 12)) begin
+          slots[slot].valid = 1'b1;
+          slots[slot].cmd = CMD_WR;
+          slots[slot].bg = 3'($urandom());
+          last_wr_phase = phase;
+          ecc.burst = random_burst();
+          ecc.cycle = next_cycle + longint'($urandom_range(1, 4));
+          if (ecc.cycle <= last_ecc_cycle) ecc.cycle = last_ecc_cycle + 1;
+          last_ecc_cycle = ecc.cycle;
+          ecc_queue.push_back(ecc);
+          if ((phase + write_latency) % 8 != 0) straddled_writes++;
+          for (int k = 0; k < NUM_SLOTS; k++) begin
+            exp_wrdata[phase+write_latency+longint'(k)] = ecc.burst[k*PHASE_DATA_W+:PHASE_DATA_W];
           end
         end
+      end else begin
+        if (phase >= last_rd_phase + 8) begin
+          slots[slot].valid = 1'b1;
+          slots[slot].cmd = CMD_MRR;
+          slots[slot].rank = 1'($urandom());
+          slots[slot].mr_addr = 8'($urandom());
+          exp_reads.push_back('{burst: '0, mrr: 1'b1, tag: '0});
+          exp_reads[$].tag.dst = DST_MRR;
+          exp_reads[$].tag.addr.rank = slots[slot].rank;
+          last_rd_phase = phase;
+        end
       end
+    end
+
+    // commands without data in the other slots
+    if (traffic_on && $urandom_range(0, 99) < 20) begin
+      slots[SLOT_PRE].valid = 1'b1;
+      slots[SLOT_PRE].cmd = CMD_PRE;
+      slots[SLOT_PRE].ba = 2'($urandom());
+    end
+    if (traffic_on && $urandom_range(0, 99) < 20) begin
+      slots[SLOT_ACT].valid = 1'b1;
+      slots[SLOT_ACT].cmd = CMD_ACT;
+      slots[SLOT_ACT].row = ROW_W'($urandom());
     end
 
     if (traffic_on && fill_mode) begin
@@ -263,8 +253,7 @@ module tb_phy_if;
       if (exp_reads.size() > fill_max_pending) fill_max_pending = exp_reads.size();
     end
 
-    slot0_reserved <= next_reserved;
-    te_phy_slots <= slots;
+    il_phy_slots <= slots;
     cq_phy_rd_tag_valid <= rd_tag_valid;
     cq_phy_rd_tag <= rd_tag;
 
@@ -309,8 +298,8 @@ module tb_phy_if;
     exp_read_t exp;
     longint unsigned phase;
 
-    if (dfi_cmd !== te_prev) $fatal(1, "cycle %0d: dfi_cmd differs from the previous te slots", this_cycle);
-    te_prev = te_phy_slots;
+    if (dfi_cmd !== slots_prev) $fatal(1, "cycle %0d: dfi_cmd differs from the previous te slots", this_cycle);
+    slots_prev = il_phy_slots;
 
     for (int i = 0; i < NUM_SLOTS; i++) begin
       phase = 8 * this_cycle + longint'(i);
@@ -356,7 +345,7 @@ module tb_phy_if;
   end
 
   task automatic idle_inputs();
-    te_phy_slots <= '0;
+    il_phy_slots <= '0;
     cq_phy_rd_tag_valid <= 1'b0;
     cq_phy_rd_tag <= '0;
     ecc_phy_wr_valid <= 1'b0;
