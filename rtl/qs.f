@@ -27,14 +27,21 @@ rtl/ras/qs_ras.sv
 rtl/regs/qs_regs.sv
 rtl/subch/qs_cmd_queue.sv
 rtl/subch/qs_sch_pick.sv
+rtl/subch/qs_sch_prio_pick.sv
+rtl/subch/qs_sch_group_pick.sv
 rtl/subch/qs_scheduler.sv
-rtl/subch/qs_te_place.sv
+rtl/subch/qs_te_cfg.sv
+rtl/subch/qs_te_timer.sv
 rtl/subch/qs_te_bank.sv
 rtl/subch/qs_te_group.sv
+rtl/subch/qs_te_rank.sv
 rtl/subch/qs_timing_engine.sv
 rtl/subch/qs_rh_raa.sv
 rtl/subch/qs_rh_tracker.sv
 rtl/subch/qs_rh_bill.sv
+rtl/subch/qs_il_pick.sv
+rtl/subch/qs_il_maint.sv
+rtl/subch/qs_il_stage2.sv
 rtl/subch/qs_issue_loop.sv
 rtl/subch/qs_refresh_rh.sv
 rtl/subch/qs_ip_rank.sv

@@ -485,20 +485,22 @@ package qs_pkg;
   // subchannel internals
 
   // queue entry summary, command queue to scheduler, registered
+  localparam int unsigned CQ_TIER_W = 2;
+
   typedef struct packed {
-    logic             valid;
-    logic             is_write;
-    logic             need_rd;
-    logic             cas_ok;
-    logic             row_hit;
-    logic             wr_dep;
-    logic             rd_dep;
-    logic             rd_blocked;
-    logic             urgent;
-    qs_class_e        cls;
-    logic [SRC_W-1:0] src;
-    logic [AGE_W-1:0] age;
-    qs_dram_addr_t    addr;
+    logic                 valid;
+    logic                 need_rd;
+    logic                 cas_ok;
+    logic                 row_hit;
+    logic                 wr_dep;
+    logic                 rd_dep;
+    logic                 rd_blocked;
+    logic                 urgent;
+    logic                 high;
+    logic [CQ_TIER_W-1:0] tier;
+    logic [SRC_W-1:0]     src;
+    logic [SRC_W-1:0]     dep_src;
+    qs_dram_addr_t        addr;
   } qs_cq_entry_t;
 
   // cas issued in a cycle, scheduler to command queue

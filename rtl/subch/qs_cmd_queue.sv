@@ -109,6 +109,7 @@ module qs_cmd_queue
   logic         [   RQ_DEPTH-1:0]                  rd_cas_ok_q;
   logic         [   RQ_DEPTH-1:0]                  rd_blocked_q;
   logic         [   RQ_DEPTH-1:0]                  rd_urgent_q;
+  logic         [   RQ_DEPTH-1:0][  CQ_TIER_W-1:0] rd_tier_q;
 
   // write table
   logic         [   WQ_DEPTH-1:0]                  wr_valid_q;
@@ -125,6 +126,8 @@ module qs_cmd_queue
   logic         [   WQ_DEPTH-1:0]                  wr_rd_wait_q;
   logic         [   WQ_DEPTH-1:0]                  wr_dep_q;
   logic         [   WQ_DEPTH-1:0]                  wr_urgent_q;
+  logic         [   WQ_DEPTH-1:0][  CQ_TIER_W-1:0] wr_tier_q;
+  logic         [   WQ_DEPTH-1:0][      SRC_W-1:0] wr_dep_src_q;
 
   logic         [MERGE_DEPTH-1:0]                  merge_free_q;
   fwd_req_t                                        fwd_req_q;
@@ -325,6 +328,7 @@ module qs_cmd_queue
   // dependency reductions over the read table
   logic [WQ_DEPTH-1:0] wr_rd_wait;
   logic [WQ_DEPTH-1:0] wr_dep_read;
+  logic [WQ_DEPTH-1:0] wr_dep_first;
 
   always_comb begin
     wr_rd_wait  = '0;
@@ -332,6 +336,11 @@ module qs_cmd_queue
     for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
       if (rd_valid_q[i] && rd_next_valid_q[i]) wr_rd_wait[rd_next_wr_q[i]] = 1'b1;
       if (rd_valid_q[i] && (rd_state_q[i] == RD_BLOCKED)) wr_dep_read[rd_dep_q[i]] = 1'b1;
+    end
+    // the first read to wait on a write names the source billed for its turnaround
+    wr_dep_first = '0;
+    if (ins_rd && (ins_rd_state == RD_BLOCKED) && !wr_dep_read[youngest_idx]) begin
+      wr_dep_first[youngest_idx] = 1'b1;
     end
   end
 
@@ -386,6 +395,7 @@ module qs_cmd_queue
   logic                   merge_ok_next;
   logic [MERGE_DEPTH-1:0] merge_free_less1;
   logic [MERGE_DEPTH-1:0] merge_free_less2;
+  logic [MERGE_DEPTH-1:0] merge_free_less3;
   logic                   rel_ok_next;
 
   always_comb begin
@@ -393,13 +403,13 @@ module qs_cmd_queue
     if (rel_pop && rel_head.merge_valid) merge_free_next[rel_head.merge_slot] = 1'b1;
   end
 
-  // a cas_ok seen here reaches the queue as a CAS three cycles later, so up to
-  // three rmw reads or WRs can arrive before the next update. Keep three merge
-  // slots and three release records in reserve.
+  // a cas_ok seen here can reach the queue as a CAS four cycles later, because stage one may
+  // hold a winner for a second cycle. Keep four merge slots and four release records in reserve.
   assign merge_free_less1 = merge_free_next & (merge_free_next - 1'b1);
   assign merge_free_less2 = merge_free_less1 & (merge_free_less1 - 1'b1);
-  assign merge_ok_next = |merge_free_less2;
-  assign rel_ok_next   = (rel_count_next <= REL_CNT_W'(REL_DEPTH - 3));
+  assign merge_free_less3 = merge_free_less2 & (merge_free_less2 - 1'b1);
+  assign merge_ok_next = |merge_free_less3;
+  assign rel_ok_next   = (rel_count_next <= REL_CNT_W'(REL_DEPTH - 4));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) merge_free_q <= '1;
@@ -458,6 +468,7 @@ module qs_cmd_queue
       rd_cas_ok_q <= '0;
       rd_blocked_q <= '0;
       rd_urgent_q <= '0;
+      rd_tier_q <= '0;
     end else begin
       rd_valid_q <= rd_valid_next;
       for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
@@ -467,6 +478,7 @@ module qs_cmd_queue
         rd_blocked_q[i] <= rd_valid_next[i] && (rd_state_next[i] == RD_BLOCKED);
         rd_urgent_q[i] <= (rd_insert[i] ? qa_cq_insert.urgent : rd_info_q[i].urgent) ||
             (rd_age_next[i] >= cfg.sched.esc_age);
+        rd_tier_q[i] <= age_tier(rd_age_next[i]);
       end
     end
   end
@@ -544,6 +556,8 @@ module qs_cmd_queue
       wr_rd_wait_q <= '0;
       wr_dep_q <= '0;
       wr_urgent_q <= '0;
+      wr_tier_q <= '0;
+      wr_dep_src_q <= '0;
     end else begin
       wr_valid_q <= wr_valid_next;
       wr_prev_valid_q <= wr_prev_valid_next & wr_valid_next;
@@ -560,6 +574,8 @@ module qs_cmd_queue
         wr_dep_q[j] <= wr_valid_next[j] && !wr_insert[j] && wr_dep_read[j];
         wr_urgent_q[j] <= (wr_insert[j] ? qa_cq_insert.urgent : wr_info_q[j].urgent) ||
             (wr_age_next[j] >= cfg.sched.esc_age);
+        wr_tier_q[j] <= age_tier(wr_age_next[j]);
+        if (wr_dep_first[j]) wr_dep_src_q[j] <= qa_cq_insert.src;
       end
     end
   end
@@ -625,10 +641,14 @@ module qs_cmd_queue
           rob_slot: fwd_req_q.rob_slot
       };
 
-  // the entry counts its age to the width of esc_age, and the scheduler sees it
-  // saturated to its own field
-  function automatic logic [AGE_W-1:0] age_field(logic [WAIT_W-1:0] age);
-    return (age[WAIT_W-1:AGE_W] != '0) ? '1 : age[AGE_W-1:0];
+  // a tier per fourfold age from 32 cycles
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [CQ_TIER_W-1:0] age_tier(logic [WAIT_W-1:0] age);
+    /* verilator lint_on UNUSEDSIGNAL */
+    if (age[WAIT_W-1:9] != '0) return CQ_TIER_W'(3);
+    if (age[8:7] != '0) return CQ_TIER_W'(2);
+    if (age[6:5] != '0) return CQ_TIER_W'(1);
+    return '0;
   endfunction
 
   // summaries
@@ -636,7 +656,6 @@ module qs_cmd_queue
     for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
       cq_sch_rd_entry[i] = '{
           valid: rd_sch_valid_q[i],
-          is_write: 1'b0,
           need_rd: rd_sch_valid_q[i],
           cas_ok: rd_cas_ok_q[i],
           row_hit: rd_row_hit_q[i],
@@ -644,16 +663,16 @@ module qs_cmd_queue
           rd_dep: rd_next_valid_q[i],
           rd_blocked: rd_blocked_q[i],
           urgent: rd_urgent_q[i],
-          cls: rd_info_q[i].cls,
+          high: rd_info_q[i].cls == CLS_HIGH,
+          tier: rd_tier_q[i],
           src: rd_info_q[i].src,
-          age: age_field(rd_age_q[i]),
+          dep_src: '0,
           addr: rd_info_q[i].addr
       };
     end
     for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
       cq_sch_wr_entry[j] = '{
           valid: wr_valid_q[j],
-          is_write: 1'b1,
           need_rd: wr_need_rd_q[j],
           cas_ok: wr_cas_ok_q[j],
           row_hit: wr_row_hit_q[j],
@@ -661,9 +680,10 @@ module qs_cmd_queue
           rd_dep: 1'b0,
           rd_blocked: wr_rd_wait_q[j],
           urgent: wr_urgent_q[j],
-          cls: wr_info_q[j].cls,
+          high: wr_info_q[j].cls == CLS_HIGH,
+          tier: wr_tier_q[j],
           src: wr_info_q[j].src,
-          age: age_field(wr_age_q[j]),
+          dep_src: wr_dep_src_q[j],
           addr: wr_info_q[j].addr
       };
     end

@@ -13,7 +13,7 @@ module qs_scheduler
     input qs_cq_entry_t [RQ_DEPTH-1:0] cq_sch_rd_entry,
     input qs_cq_entry_t [WQ_DEPTH-1:0] cq_sch_wr_entry,
 
-    // bank state and readiness for the next cycle
+    // bank state and readiness for the cycle after the coming one
     input logic [NUM_BANKS-1:0]            rh_sch_act_block,
     input logic [NUM_BANKS-1:0]            te_sch_act_rdy,
     input logic [NUM_BANKS-1:0]            te_sch_rd_rdy,
@@ -22,306 +22,547 @@ module qs_scheduler
     input logic [NUM_BANKS-1:0]            te_cq_bank_open,
     input logic [NUM_BANKS-1:0][ROW_W-1:0] te_cq_open_row,
 
-    // stage one winners to the issue loop, and what it placed
-    output qs_sch_cas_win_t [     NUM_BANK_GROUPS-1:0] sch_il_cas_win,
-    output qs_sch_act_win_t [     NUM_BANK_GROUPS-1:0] sch_il_act_win,
-    output qs_sch_pre_win_t [     NUM_BANK_GROUPS-1:0] sch_il_pre_win,
-    output logic                                  sch_il_drain,
-    output logic            [NUM_RANKS-1:0][NUM_BA-1:0] sch_il_work,
-    input  qs_sch_issue_t                         il_sch_issue,
+    // stage one winners to the issue loop, and what it issued
+    output qs_sch_cas_win_t [NUM_BANK_GROUPS-1:0]             sch_il_cas_win,
+    output qs_sch_act_win_t [NUM_BANK_GROUPS-1:0]             sch_il_act_win,
+    output qs_sch_pre_win_t [NUM_BANK_GROUPS-1:0]             sch_il_pre_win,
+    output logic                                              sch_il_drain,
+    output logic            [      NUM_RANKS-1:0][NUM_BA-1:0] sch_il_work,
+    input  qs_sch_issue_t                                     il_sch_issue,
 
     // hints and billing
     output logic        [NUM_BANKS-1:0] sch_rh_hi_work,
     output qs_service_t                 sch_qa_service
 );
 
-  localparam int unsigned BATCH_W = 6;
-  // escalated, then turn or class, then the age tier
-  localparam int unsigned GROUP_KEY_W = 2 + TIER_W;
-  localparam logic [AGE_W-1:0] TIER_BASE = AGE_W'(4);
+  localparam int unsigned LEAVES = RQ_DEPTH;
+  localparam int unsigned LEAF_W = RQ_IDX_W;
+  localparam int unsigned PRIO_KEY_W = PRIO_W + CQ_TIER_W;
+
+  // a CAS tree serves one of two bank groups and a miss tree one of four, in turn
+  localparam int unsigned CAS_PHASES = 2;
+  localparam int unsigned CAS_PHASE_W = 1;
+  localparam int unsigned CAS_TREES = NUM_BANK_GROUPS / CAS_PHASES;
+  localparam int unsigned MISS_PHASES = 4;
+  localparam int unsigned MISS_PHASE_W = 2;
+  localparam int unsigned MISS_TREES = NUM_BANK_GROUPS / MISS_PHASES;
 
   localparam int unsigned HI_PHASES = 8;
   localparam int unsigned HI_PHASE_W = $clog2(HI_PHASES);
   localparam int unsigned HI_SLICE = NUM_ENT / HI_PHASES;
-  localparam int unsigned LINE_KEY_W = BANK_W + ROW_W + COL_W;
+  localparam int unsigned BATCH_W = 6;
   localparam int unsigned TURN_SUM_W = NCK_W + 2;
   localparam logic [TURN_SUM_W-1:0] TURN_MAX = TURN_SUM_W'({TURN_COST_W{1'b1}});
 
   typedef struct packed {
-    logic [BA_W-1:0] ba;
-    logic            high;
-    logic            is_rd;
-    logic            any_batch;
+    logic [COL_W-1:0] col;
+    logic [SRC_W-1:0] src;
+    logic [BA_W-1:0]  ba;
+    logic             is_rd;
   } cas_pay_t;
 
   typedef struct packed {
-    logic [BA_W-1:0] ba;
-    logic            high;
+    logic [ROW_W-1:0] row;
+    logic [SRC_W-1:0] src;
+    logic [BA_W-1:0]  ba;
   } miss_pay_t;
 
-  // flat view of both queues
-  qs_cq_entry_t [NUM_ENT-1:0] ent;
-  always_comb begin
-    for (int unsigned e = 0; e < RQ_DEPTH; e++) ent[e] = cq_sch_rd_entry[e];
-    for (int unsigned e = 0; e < WQ_DEPTH; e++) ent[RQ_DEPTH+e] = cq_sch_wr_entry[e];
-  end
+  typedef struct packed {
+    logic [BANK_GROUP_W-1:0] group;
+    cas_pay_t                pay;
+  } cross_cas_pay_t;
+
+  typedef struct packed {
+    logic [BANK_GROUP_W-1:0] group;
+    miss_pay_t               pay;
+  } cross_miss_pay_t;
 
   qs_sch_issue_t issue;
   assign issue = il_sch_issue;
 
   logic drain_q;
+  logic drain_d;
   logic hold_rd_q;
   logic hold_wr_q;
+  logic [CAS_PHASE_W-1:0] cas_phase_q;
+  logic [MISS_PHASE_W-1:0] miss_phase_q;
   logic [NUM_BANKS-1:0][HIT_W-1:0] hits_q;
   logic [NUM_BANKS-1:0] pre_want_q;
   logic [NUM_BANKS-1:0] pre_urgent_q;
-  logic [NUM_BANK_GROUPS-1:0][ENT_W-1:0] last_served_q;
+  logic [NUM_BANK_GROUPS-1:0][LEAF_W-1:0] last_cas_q;
+  logic [NUM_BANK_GROUPS-1:0][LEAF_W-1:0] last_act_q;
   qs_sch_cas_win_t [NUM_BANK_GROUPS-1:0] cas_win_q;
+  qs_sch_act_win_t [NUM_BANK_GROUPS-1:0] miss_rec_q;
   qs_sch_act_win_t [NUM_BANK_GROUPS-1:0] act_win_q;
   qs_sch_pre_win_t [NUM_BANK_GROUPS-1:0] pre_win_q;
 
-  // per-bank readiness
-  logic [NUM_BANKS-1:0] bank_capped;
+  // per-bank conditions
+  logic [NUM_BANKS-1:0] bank_blocked;
   logic [NUM_BANKS-1:0] bank_rd_ok;
   logic [NUM_BANKS-1:0] bank_wr_ok;
+  logic [NUM_BANKS-1:0] bank_cross_rd_ok;
+  logic [NUM_BANKS-1:0] bank_cross_wr_ok;
+  logic [NUM_BANKS-1:0] bank_act_ok;
+  logic [NUM_BANKS-1:0] bank_pre_ok;
+  logic [NUM_BANKS-1:0] bank_pre_urgent_ok;
   logic [NUM_BANKS-1:0] bank_miss_ok;
   logic [NUM_BANKS-1:0] bank_miss_urgent_ok;
 
   always_comb begin
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-      logic blocked;
       logic [BANK_GROUP_W-1:0] group;
-      logic cas_here;
-      logic pre_base;
-      logic pre_ok;
-      logic act_ok;
+      logic capped;
       logic streak_end;
+      logic cas_here;
+      logic served;
+      logic pre_base;
 
       group = BANK_GROUP_W'(b >> BA_W);
-      blocked = issue.changed[b] || issue.close[b];
-      bank_capped[b] = (cfg.sched.hit_cap != '0) && (hits_q[b] >= cfg.sched.hit_cap);
+      bank_blocked[b] = issue.changed[b] || issue.close[b];
+      capped = (cfg.sched.hit_cap != '0) && (hits_q[b] >= cfg.sched.hit_cap);
+      served = (hits_q[b] != '0);
 
       // a capped streak, or any streak an escalated miss waits behind, stops taking hits
       // once the miss wants the bank
-      streak_end = pre_want_q[b] && (bank_capped[b] || pre_urgent_q[b]);
-      bank_rd_ok[b] = te_cq_bank_open[b] && te_sch_rd_rdy[b] && !blocked && !streak_end;
-      bank_wr_ok[b] = te_cq_bank_open[b] && te_sch_wr_rdy[b] && !blocked && !streak_end;
+      streak_end = pre_want_q[b] && (capped || pre_urgent_q[b]);
+      bank_cross_rd_ok[b] = te_cq_bank_open[b] && te_sch_rd_rdy[b] && !bank_blocked[b];
+      bank_cross_wr_ok[b] = te_cq_bank_open[b] && te_sch_wr_rdy[b] && !bank_blocked[b];
+      bank_rd_ok[b] = bank_cross_rd_ok[b] && !streak_end;
+      bank_wr_ok[b] = bank_cross_wr_ok[b] && !streak_end;
 
-      // an open row closes for a miss once it has served a hit and no better hit waits on it.
-      // A capped row takes the miss before its PRE hint is set, because its streak only stops
-      // once a miss wants the bank and the hint waits for tRTP after the streak.
+      // an open row closes for a miss once it has served a hit and no hit of the group's
+      // CAS winner waits on it. A capped row takes the miss before its PRE is ready, because
+      // its streak only stops once a miss wants the bank.
       cas_here = cas_win_q[group].valid && (cas_win_q[group].ba == BA_W'(b));
-      pre_base = !blocked && te_cq_bank_open[b] && ((hits_q[b] != '0) || !cas_win_q[group].valid);
-      pre_ok = pre_base && (bank_capped[b] || (te_sch_pre_rdy[b] && !cas_here));
-      act_ok = !blocked && !te_cq_bank_open[b] && te_sch_act_rdy[b] && !rh_sch_act_block[b];
-      bank_miss_ok[b] = act_ok || pre_ok;
+      pre_base = !bank_blocked[b] && te_cq_bank_open[b] && (served || !cas_win_q[group].valid);
+      bank_pre_ok[b] = pre_base && te_sch_pre_rdy[b] && (capped || !cas_here);
+      bank_act_ok[b] = !bank_blocked[b] && !te_cq_bank_open[b] && te_sch_act_rdy[b] &&
+                       !rh_sch_act_block[b];
+      bank_miss_ok[b] = bank_act_ok[b] || (pre_base && (capped || (te_sch_pre_rdy[b] && !cas_here)));
+
       // an escalated miss may close a row early, but only one that has served its own ACT
-      bank_miss_urgent_ok[b] = act_ok || pre_ok ||
-                               (!blocked && te_cq_bank_open[b] && (hits_q[b] != '0));
+      bank_pre_urgent_ok[b] = bank_pre_ok[b] ||
+                              (!bank_blocked[b] && te_cq_bank_open[b] && te_sch_pre_rdy[b] && served);
+      bank_miss_urgent_ok[b] = bank_miss_ok[b] || (!bank_blocked[b] && te_cq_bank_open[b] && served);
     end
   end
 
-  // per-entry eligibility and priority
-  logic [NUM_ENT-1:0] ent_cas;
-  logic [NUM_ENT-1:0] ent_miss;
-  logic [NUM_ENT-1:0][BANK_GROUP_W-1:0] ent_group;
-  logic [NUM_ENT-1:0] ent_urgent;
-  logic [NUM_ENT-1:0] ent_high;
-  logic [NUM_ENT-1:0][TIER_W-1:0] ent_tier;
-  logic [NUM_ENT-1:0][$bits(cas_pay_t)-1:0] ent_cas_pay;
-  logic [NUM_ENT-1:0][$bits(miss_pay_t)-1:0] ent_miss_pay;
+  // the entry whose CAS issued last cycle, which the summary still shows
+  logic [RQ_DEPTH-1:0] rd_masked;
+  logic [WQ_DEPTH-1:0] wr_masked;
 
   always_comb begin
-    for (int unsigned e = 0; e < NUM_ENT; e++) begin
-      logic is_wq;
-      logic is_rd;
-      logic dir_ok;
-      logic masked;
-      logic base;
-      logic [BANK_W-1:0] bank;
-      cas_pay_t pay;
-      miss_pay_t miss_pay;
-
-      is_wq = (e >= RQ_DEPTH);
-      bank = {ent[e].addr.rank, ent[e].addr.bg, ent[e].addr.ba};
-      is_rd = !is_wq || ent[e].need_rd;
-
-      // reads follow the batch, rmw reads go any time, dependencies cross it
-      if (!is_wq) dir_ok = ent[e].need_rd && (!drain_q || ent[e].rd_dep);
-      else if (ent[e].need_rd) dir_ok = 1'b1;
-      else dir_ok = drain_q || ent[e].wr_dep;
-
-      // hold the batch direction for a dependency that waits on the other one
-      if (is_rd ? hold_rd_q : hold_wr_q) dir_ok = 1'b0;
-
-      masked = issue.cas_valid && (issue.cas_entry == ENT_W'(e));
-      base = ent[e].valid && ent[e].cas_ok && dir_ok && !masked;
-
-      ent_cas[e] = base && ent[e].row_hit && (is_rd ? bank_rd_ok[bank] : bank_wr_ok[bank]);
-      ent_miss[e] = base && !ent[e].row_hit &&
-                    (ent[e].urgent ? bank_miss_urgent_ok[bank] : bank_miss_ok[bank]);
-      ent_group[e] = bank[BANK_W-1:BA_W];
-      ent_urgent[e] = ent[e].urgent;
-      ent_high[e] = (ent[e].cls == CLS_HIGH);
-      // one tier per doubling of the age from 8 cycles up
-      ent_tier[e] = '0;
-      for (int unsigned t = 1; t < (1 << TIER_W); t++) begin
-        if (ent[e].age >= (TIER_BASE << t)) ent_tier[e] = TIER_W'(t);
-      end
-      miss_pay = '{ba: ent[e].addr.ba, high: ent_high[e]};
-      ent_miss_pay[e] = miss_pay;
-      pay = '{
-          ba: ent[e].addr.ba,
-          high: ent_high[e],
-          is_rd: is_rd,
-          any_batch: is_wq ? (ent[e].need_rd || ent[e].wr_dep) : ent[e].rd_dep
-      };
-      ent_cas_pay[e] = pay;
+    rd_masked = '0;
+    wr_masked = '0;
+    if (issue.cas_valid) begin
+      if (issue.cas_entry < ENT_W'(RQ_DEPTH)) rd_masked[RQ_IDX_W'(issue.cas_entry)] = 1'b1;
+      else wr_masked[WQ_IDX_W'(issue.cas_entry - ENT_W'(RQ_DEPTH))] = 1'b1;
     end
   end
 
-  // stage one: best cas and miss per bank group
-  qs_sch_cas_win_t cas_win_d[NUM_BANK_GROUPS];
-  qs_sch_act_win_t act_win_d[NUM_BANK_GROUPS];
-  qs_sch_pre_win_t pre_win_d[NUM_BANK_GROUPS];
-  logic [NUM_BA-1:0] pre_want_d[NUM_BANK_GROUPS];
-  logic pre_urgent_d[NUM_BANK_GROUPS];
+  // leaves: the batch view holds the entries of the current direction, the crossing view the
+  // entries that may issue against it (rmw reads and writes a read waits on in a read batch,
+  // reads a write waits on in a drain)
+  logic [LEAVES-1:0] batch_cas;
+  logic [LEAVES-1:0] batch_miss;
+  logic [LEAVES-1:0] batch_is_rd;
+  logic [LEAVES-1:0] batch_urgent;
+  logic [LEAVES-1:0][PRIO_KEY_W-1:0] batch_prio;
+  logic [LEAVES-1:0][BANK_GROUP_W-1:0] batch_group;
+  logic [LEAVES-1:0][BA_W-1:0] batch_ba;
+  logic [LEAVES-1:0][$bits(cas_pay_t)-1:0] batch_cas_pay;
+  logic [LEAVES-1:0][$bits(miss_pay_t)-1:0] batch_miss_pay;
+  logic [LEAVES-1:0] cross_cas;
+  logic [LEAVES-1:0] cross_miss;
+  logic [LEAVES-1:0][PRIO_W-1:0] cross_prio;
+  logic [LEAVES-1:0][$bits(cross_cas_pay_t)-1:0] cross_cas_pay;
+  logic [LEAVES-1:0][$bits(cross_miss_pay_t)-1:0] cross_miss_pay;
 
-  for (genvar g = 0; g < NUM_BANK_GROUPS; g++) begin : g_group
-    localparam logic [BANK_GROUP_W-1:0] GROUP_ID = BANK_GROUP_W'(unsigned'(g));
+  always_comb begin
+    for (int unsigned i = 0; i < LEAVES; i++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      qs_cq_entry_t rd;
+      qs_cq_entry_t wr;
+      qs_cq_entry_t batch;
+      qs_cq_entry_t crossing;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic wr_here;
+      logic batch_base;
+      logic cross_base;
+      logic cross_is_rd;
+      cas_pay_t cas_pay;
+      miss_pay_t miss_pay;
+      cross_cas_pay_t cross_cas_rec;
+      cross_miss_pay_t cross_miss_rec;
 
-    logic [NUM_ENT-1:0] cas_valid;
-    logic [NUM_ENT-1:0] miss_valid;
-    logic [NUM_ENT-1:0][GROUP_KEY_W-1:0] group_key;
-    logic cas_found;
-    logic cas_multi;
-    logic [GROUP_KEY_W-1:0] cas_prio;
-    logic [ENT_W-1:0] cas_idx;
-    cas_pay_t cas_pay;
-    logic [$bits(cas_pay_t)-1:0] cas_pay_bits;
-    logic miss_found;
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic miss_multi;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic [GROUP_KEY_W-1:0] miss_prio;
-    logic [ENT_W-1:0] miss_idx;
-    miss_pay_t miss_pay;
-    logic [$bits(miss_pay_t)-1:0] miss_pay_bits;
-    logic [BA_W-1:0] miss_ba;
-
-    // escalated entries take turns below the group's last served entry, so refills
-    // at a high index cannot starve a low one. The others go by class and age tier.
-    always_comb begin
-      for (int unsigned e = 0; e < NUM_ENT; e++) begin
-        cas_valid[e]  = ent_cas[e] && (ent_group[e] == GROUP_ID);
-        miss_valid[e] = ent_miss[e] && (ent_group[e] == GROUP_ID);
-        group_key[e]  = ent_urgent[e] ? {1'b1, ENT_W'(e) < last_served_q[g], ent_tier[e]} :
-                                         {1'b0, ent_high[e], ent_tier[e]};
+      rd = cq_sch_rd_entry[i];
+      wr = '0;
+      wr_here = 1'b0;
+      if (i < WQ_DEPTH) begin
+        wr = cq_sch_wr_entry[i];
+        wr_here = wr_masked[i];
       end
+
+      // batch view
+      batch = drain_q ? wr : rd;
+      batch_is_rd[i] = !drain_q || wr.need_rd;
+      batch_base = batch.valid && batch.cas_ok && !(drain_q ? wr_here : rd_masked[i]);
+      batch_cas[i] = batch_base && batch.row_hit && !(batch_is_rd[i] ? hold_rd_q : hold_wr_q);
+      batch_miss[i] = batch_base && !batch.row_hit;
+      batch_urgent[i] = batch.urgent;
+      batch_prio[i] = {batch.urgent, batch.high, batch.tier};
+      batch_group[i] = {batch.addr.rank, batch.addr.bg};
+      batch_ba[i] = batch.addr.ba;
+      cas_pay = '{col: batch.addr.col, src: batch.src, ba: batch.addr.ba, is_rd: batch_is_rd[i]};
+      batch_cas_pay[i] = cas_pay;
+      miss_pay = '{row: batch.addr.row, src: batch.src, ba: batch.addr.ba};
+      batch_miss_pay[i] = miss_pay;
+
+      // crossing view
+      crossing = drain_q ? rd : wr;
+      cross_is_rd = drain_q || wr.need_rd;
+      cross_base = crossing.valid && crossing.cas_ok && !(drain_q ? rd_masked[i] : wr_here) &&
+                   (drain_q ? rd.rd_dep : (wr.need_rd || wr.wr_dep));
+      cross_cas[i] = cross_base && crossing.row_hit && !(!drain_q && wr.need_rd && hold_rd_q);
+      cross_miss[i] = cross_base && !crossing.row_hit;
+      cross_prio[i] = {crossing.urgent, crossing.high};
+      cross_cas_rec = '{
+          group: {crossing.addr.rank, crossing.addr.bg},
+          pay: '{col: crossing.addr.col, src: crossing.src, ba: crossing.addr.ba, is_rd: cross_is_rd}
+      };
+      cross_cas_pay[i] = cross_cas_rec;
+      cross_miss_rec = '{
+          group: {crossing.addr.rank, crossing.addr.bg},
+          pay: '{row: crossing.addr.row, src: crossing.src, ba: crossing.addr.ba}
+      };
+      cross_miss_pay[i] = cross_miss_rec;
     end
+  end
 
-    qs_sch_pick #(
-        .N    (NUM_ENT),
-        .KEY_W(GROUP_KEY_W),
-        .PAY_W($bits(cas_pay_t))
-    ) u_cas_pick (
-        .valid       (cas_valid),
-        .key         (group_key),
-        .payload     (ent_cas_pay),
-        .found       (cas_found),
-        .multi       (cas_multi),
-        .best_key    (cas_prio),
-        .idx         (cas_idx),
-        .best_payload(cas_pay_bits)
+  // batch trees
+  logic [CAS_TREES-1:0] cas_found;
+  logic [CAS_TREES-1:0] cas_multi;
+  logic [CAS_TREES-1:0][PRIO_KEY_W-1:0] cas_prio;
+  logic [CAS_TREES-1:0][LEAF_W-1:0] cas_idx;
+  logic [CAS_TREES-1:0][$bits(cas_pay_t)-1:0] cas_pay_bits;
+
+  for (genvar k = 0; k < CAS_TREES; k++) begin : g_cas_tree
+    logic [BANK_GROUP_W-1:0] group;
+    logic [NUM_BA-1:0] wr_ok;
+    logic [NUM_BA-1:0] rd_ok;
+
+    assign group = {BANK_GROUP_W'(k) << CAS_PHASE_W} | BANK_GROUP_W'(cas_phase_q);
+    assign wr_ok = bank_wr_ok[group*NUM_BA+:NUM_BA];
+    assign rd_ok = bank_rd_ok[group*NUM_BA+:NUM_BA];
+
+    qs_sch_group_pick #(
+        .N    (LEAVES),
+        .PAY_W($bits(cas_pay_t)),
+        .IDX_W  (LEAF_W),
+        .PHASE_W(CAS_PHASE_W),
+        .GROUP_BASE(k)
+    ) u_pick (
+        .leaf_valid (batch_cas),
+        .leaf_group (batch_group),
+        .leaf_ba    (batch_ba),
+        .leaf_alt   (batch_is_rd),
+        .leaf_prio  (batch_prio),
+        .leaf_pay   (batch_cas_pay),
+        .phase      (cas_phase_q),
+        .bank_ok    (wr_ok),
+        .bank_alt_ok(rd_ok),
+        .last       (last_cas_q[group]),
+        .found      (cas_found[k]),
+        .multi      (cas_multi[k]),
+        .best_prio  (cas_prio[k]),
+        .idx        (cas_idx[k]),
+        .best_pay   (cas_pay_bits[k])
     );
+  end
 
-    qs_sch_pick #(
-        .N    (NUM_ENT),
-        .KEY_W(GROUP_KEY_W),
-        .PAY_W($bits(miss_pay_t))
-    ) u_miss_pick (
-        .valid       (miss_valid),
-        .key         (group_key),
-        .payload     (ent_miss_pay),
-        .found       (miss_found),
-        .multi       (miss_multi),
-        .best_key    (miss_prio),
-        .idx         (miss_idx),
-        .best_payload(miss_pay_bits)
+  logic [MISS_TREES-1:0] miss_found;
+  logic [MISS_TREES-1:0][PRIO_KEY_W-1:0] miss_prio;
+  logic [MISS_TREES-1:0][LEAF_W-1:0] miss_idx;
+  logic [MISS_TREES-1:0][$bits(miss_pay_t)-1:0] miss_pay_bits;
+
+  for (genvar k = 0; k < MISS_TREES; k++) begin : g_miss_tree
+    logic [BANK_GROUP_W-1:0] group;
+    logic [NUM_BA-1:0] miss_ok;
+    logic [NUM_BA-1:0] urgent_ok;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic multi;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign group = {BANK_GROUP_W'(k) << MISS_PHASE_W} | BANK_GROUP_W'(miss_phase_q);
+    assign miss_ok = bank_miss_ok[group*NUM_BA+:NUM_BA];
+    assign urgent_ok = bank_miss_urgent_ok[group*NUM_BA+:NUM_BA];
+
+    qs_sch_group_pick #(
+        .N    (LEAVES),
+        .PAY_W($bits(miss_pay_t)),
+        .IDX_W  (LEAF_W),
+        .PHASE_W(MISS_PHASE_W),
+        .GROUP_BASE(k)
+    ) u_pick (
+        .leaf_valid (batch_miss),
+        .leaf_group (batch_group),
+        .leaf_ba    (batch_ba),
+        .leaf_alt   (batch_urgent),
+        .leaf_prio  (batch_prio),
+        .leaf_pay   (batch_miss_pay),
+        .phase      (miss_phase_q),
+        .bank_ok    (miss_ok),
+        .bank_alt_ok(urgent_ok),
+        .last       (last_act_q[group]),
+        .found      (miss_found[k]),
+        .multi      (multi),
+        .best_prio  (miss_prio[k]),
+        .idx        (miss_idx[k]),
+        .best_pay   (miss_pay_bits[k])
     );
+  end
 
-    always_comb begin
+  // crossing picks, one CAS and one miss a cycle over all bank groups. Their bank is checked
+  // after the pick, so a crossing command that is not ready holds the pick until it is.
+  logic cross_cas_found;
+  logic cross_miss_found;
+  logic [PRIO_W-1:0] cross_cas_prio;
+  logic [PRIO_W-1:0] cross_miss_prio;
+  logic [LEAF_W-1:0] cross_cas_idx;
+  logic [LEAF_W-1:0] cross_miss_idx;
+  logic [$bits(cross_cas_pay_t)-1:0] cross_cas_bits;
+  logic [$bits(cross_miss_pay_t)-1:0] cross_miss_bits;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic cross_cas_multi;
+  logic cross_miss_multi;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  qs_sch_prio_pick #(
+      .N    (LEAVES),
+      .KEY_W(PRIO_W),
+      .PAY_W($bits(cross_cas_pay_t)),
+      .IDX_W(LEAF_W)
+  ) u_cross_cas_pick (
+      .valid       (cross_cas),
+      .key         (cross_prio),
+      .payload     (cross_cas_pay),
+      .found       (cross_cas_found),
+      .multi       (cross_cas_multi),
+      .best_key    (cross_cas_prio),
+      .idx         (cross_cas_idx),
+      .best_payload(cross_cas_bits)
+  );
+
+  qs_sch_prio_pick #(
+      .N    (LEAVES),
+      .KEY_W(PRIO_W),
+      .PAY_W($bits(cross_miss_pay_t)),
+      .IDX_W(LEAF_W)
+  ) u_cross_miss_pick (
+      .valid       (cross_miss),
+      .key         (cross_prio),
+      .payload     (cross_miss_pay),
+      .found       (cross_miss_found),
+      .multi       (cross_miss_multi),
+      .best_key    (cross_miss_prio),
+      .idx         (cross_miss_idx),
+      .best_payload(cross_miss_bits)
+  );
+
+  // winner records of the bank groups
+  function automatic logic [ENT_W-1:0] batch_entry(logic [LEAF_W-1:0] leaf, logic writes);
+    return writes ? ENT_W'(leaf) + ENT_W'(RQ_DEPTH) : ENT_W'(leaf);
+  endfunction
+
+  qs_sch_cas_win_t [NUM_BANK_GROUPS-1:0] cas_win_d;
+  qs_sch_act_win_t [NUM_BANK_GROUPS-1:0] miss_rec_d;
+  qs_sch_act_win_t [NUM_BANK_GROUPS-1:0] act_win_d;
+  qs_sch_pre_win_t [NUM_BANK_GROUPS-1:0] pre_win_d;
+  logic [NUM_BANKS-1:0] pre_want_d;
+  logic [NUM_BANKS-1:0] pre_urgent_d;
+
+  // no CAS winner is registered in the cycle the batch turns, because stage two will see
+  // the new direction
+  logic batch_turn;
+  assign batch_turn = (drain_d != drain_q);
+
+  always_comb begin
+    cross_cas_pay_t cross_cas_rec;
+    cross_miss_pay_t cross_miss_rec;
+    qs_sch_cas_win_t cross_cas_win;
+    qs_sch_act_win_t cross_miss_win;
+    logic [BANK_W-1:0] cross_cas_bank;
+    logic [BANK_W-1:0] cross_miss_bank;
+    logic cross_cas_ready;
+    logic cross_miss_ready;
+
+    cross_cas_rec = cross_cas_pay_t'(cross_cas_bits);
+    cross_miss_rec = cross_miss_pay_t'(cross_miss_bits);
+    cross_cas_bank = {cross_cas_rec.group, cross_cas_rec.pay.ba};
+    cross_miss_bank = {cross_miss_rec.group, cross_miss_rec.pay.ba};
+    cross_cas_ready = cross_cas_rec.pay.is_rd ? bank_cross_rd_ok[cross_cas_bank] :
+                                                bank_cross_wr_ok[cross_cas_bank];
+    cross_miss_ready = bank_act_ok[cross_miss_bank] || bank_pre_urgent_ok[cross_miss_bank];
+
+    cross_cas_win = '0;
+    cross_cas_win.valid = cross_cas_found && cross_cas_ready;
+    cross_cas_win.prio = cross_cas_prio;
+    cross_cas_win.entry = batch_entry(cross_cas_idx, !drain_q);
+    cross_cas_win.ba = cross_cas_rec.pay.ba;
+    cross_cas_win.is_rd = cross_cas_rec.pay.is_rd;
+    cross_cas_win.any_batch = 1'b1;
+    cross_cas_win.ap = !cross_cas_rec.pay.is_rd && (cfg.sched.page_policy == PAGE_CLOSED);
+    cross_cas_win.col = cross_cas_rec.pay.col;
+    cross_cas_win.src = cross_cas_rec.pay.src;
+
+    cross_miss_win = '0;
+    cross_miss_win.valid = cross_miss_found && cross_miss_ready;
+    cross_miss_win.prio = cross_miss_prio;
+    cross_miss_win.entry = batch_entry(cross_miss_idx, !drain_q);
+    cross_miss_win.ba = cross_miss_rec.pay.ba;
+    cross_miss_win.row = cross_miss_rec.pay.row;
+    cross_miss_win.src = cross_miss_rec.pay.src;
+
+    pre_want_d = '0;
+    pre_urgent_d = '0;
+
+    for (int unsigned g = 0; g < NUM_BANK_GROUPS; g++) begin
+      qs_sch_cas_win_t cas_next;
+      qs_sch_act_win_t miss_next;
+      logic [BANK_W-1:0] held_cas_bank;
+      logic [BANK_W-1:0] held_miss_bank;
+      logic [BANK_W-1:0] cas_bank;
+      logic [BANK_W-1:0] miss_bank;
+      logic cas_ready;
+      logic miss_open;
       logic rmw_rd;
       logic ap;
-      logic miss_open;
-      logic [BANK_W-1:0] miss_bank;
+      int unsigned k;
+      cas_pay_t pay;
+      miss_pay_t mpay;
 
-      cas_pay = cas_pay_t'(cas_pay_bits);
-      miss_pay = miss_pay_t'(miss_pay_bits);
-      miss_ba = miss_pay.ba;
+      // a held record is dropped once its entry issued, its bank changed or the batch turned.
+      // Batch records come from the write table in a drain, crossing records from the other one.
+      cas_next = cas_win_q[g];
+      held_cas_bank = {BANK_GROUP_W'(g), cas_next.ba};
+      if ((issue.cas_valid && issue.cas_entry == cas_next.entry) || bank_blocked[held_cas_bank] ||
+          ((cas_next.entry >= ENT_W'(RQ_DEPTH)) != (drain_q != cas_next.any_batch)) ||
+          (cas_next.is_rd ? hold_rd_q : hold_wr_q)) begin
+        cas_next.valid = 1'b0;
+      end
 
-      // adaptive closes the row when no other hit in the group is ready
-      rmw_rd = (cas_idx >= ENT_W'(RQ_DEPTH)) && cas_pay.is_rd;
-      case (cfg.sched.page_policy)
-        PAGE_CLOSED: ap = 1'b1;
-        PAGE_ADAPTIVE: ap = !cas_multi;
-        PAGE_OPEN: ap = 1'b0;
-        default: ap = 1'b0;
-      endcase
+      if (CAS_PHASE_W'(g) == cas_phase_q) begin
+        k = g / CAS_PHASES;
+        pay = cas_pay_t'(cas_pay_bits[k]);
+        rmw_rd = drain_q && pay.is_rd;
+        case (cfg.sched.page_policy)
+          PAGE_CLOSED: ap = 1'b1;
+          PAGE_ADAPTIVE: ap = !cas_multi[k];
+          default: ap = 1'b0;
+        endcase
+        cas_next = '0;
+        cas_next.valid = cas_found[k];
+        cas_next.prio = cas_prio[k][PRIO_KEY_W-1-:PRIO_W];
+        cas_next.tier = TIER_W'(cas_prio[k][CQ_TIER_W-1:0]);
+        cas_next.entry = batch_entry(cas_idx[k], drain_q);
+        cas_next.ba = pay.ba;
+        cas_next.is_rd = pay.is_rd;
+        cas_next.ap = ap && !rmw_rd;
+        cas_next.col = pay.col;
+        cas_next.src = pay.src;
+      end
 
-      cas_win_d[g] = '{
-          valid: cas_found,
-          prio: {cas_prio[GROUP_KEY_W-1], cas_pay.high},
-          tier: cas_prio[TIER_W-1:0],
-          entry: cas_idx,
-          ba: cas_pay.ba,
-          is_rd: cas_pay.is_rd,
-          any_batch: cas_pay.any_batch,
-          ap: ap && !rmw_rd,
-          row: te_cq_open_row[{GROUP_ID, cas_pay.ba}]
-      };
+      // a crossing command takes its group unless it would pass an escalated one
+      if (cross_cas_win.valid && cross_cas_rec.group == BANK_GROUP_W'(g) &&
+          (!cas_next.valid || !cas_next.prio[PRIO_W-1] || cross_cas_win.prio[PRIO_W-1])) begin
+        cas_next = cross_cas_win;
+      end
 
-      miss_bank = {GROUP_ID, miss_ba};
+      cas_bank = {BANK_GROUP_W'(g), cas_next.ba};
+      if (cas_next.any_batch) begin
+        cas_ready = cas_next.is_rd ? bank_cross_rd_ok[cas_bank] : bank_cross_wr_ok[cas_bank];
+      end else begin
+        cas_ready = cas_next.is_rd ? bank_rd_ok[cas_bank] : bank_wr_ok[cas_bank];
+      end
+      cas_win_d[g] = cas_next;
+      cas_win_d[g].valid = cas_next.valid && cas_ready && !batch_turn;
+      cas_win_d[g].row = te_cq_open_row[cas_bank];
+
+      // miss record, held until its ACT issues or its bank changes
+      miss_next = miss_rec_q[g];
+      held_miss_bank = {BANK_GROUP_W'(g), miss_next.ba};
+      if ((issue.act_valid && issue.act_entry == miss_next.entry) || bank_blocked[held_miss_bank]) begin
+        miss_next.valid = 1'b0;
+      end
+
+      if (MISS_PHASE_W'(g) == miss_phase_q) begin
+        k = g / MISS_PHASES;
+        mpay = miss_pay_t'(miss_pay_bits[k]);
+        miss_next = '0;
+        miss_next.valid = miss_found[k];
+        miss_next.prio = miss_prio[k][PRIO_KEY_W-1-:PRIO_W];
+        miss_next.tier = TIER_W'(miss_prio[k][CQ_TIER_W-1:0]);
+        miss_next.entry = batch_entry(miss_idx[k], drain_q);
+        miss_next.ba = mpay.ba;
+        miss_next.row = mpay.row;
+        miss_next.src = mpay.src;
+      end
+
+      if (cross_miss_win.valid && cross_miss_rec.group == BANK_GROUP_W'(g) &&
+          (!miss_next.valid || !miss_next.prio[PRIO_W-1] || cross_miss_win.prio[PRIO_W-1])) begin
+        miss_next = cross_miss_win;
+      end
+      miss_rec_d[g] = miss_next;
+
+      // the miss is an ACT on a closed bank and a PRE on an open one
+      miss_bank = {BANK_GROUP_W'(g), miss_next.ba};
       miss_open = te_cq_bank_open[miss_bank];
-      act_win_d[g] = '{valid: miss_found && !miss_open, prio: {miss_prio[GROUP_KEY_W-1], miss_pay.high},
-          tier: miss_prio[TIER_W-1:0],
-          entry: miss_idx, ba: miss_ba};
+      act_win_d[g] = miss_next;
+      act_win_d[g].valid = miss_next.valid && !miss_open && bank_act_ok[miss_bank];
 
-      // banks a refresh needs closed go first, then the miss winner's open row
+      // banks a refresh needs closed go first
       pre_win_d[g] = '0;
       for (int unsigned a = NUM_BA; a > 0; a--) begin
         logic [BANK_W-1:0] b;
-        b = {GROUP_ID, BA_W'(a - 1)};
+        b = {BANK_GROUP_W'(g), BA_W'(a - 1)};
         if (issue.close[b] && te_cq_bank_open[b] && te_sch_pre_rdy[b] && !issue.changed[b]) begin
           pre_win_d[g] = '{valid: 1'b1, forced: 1'b1, urgent: 1'b1, ba: BA_W'(a - 1)};
         end
       end
-      if (!pre_win_d[g].valid && miss_found && miss_open && te_sch_pre_rdy[miss_bank]) begin
-        pre_win_d[g] = '{valid: 1'b1, forced: 1'b0, urgent: miss_prio[GROUP_KEY_W-1], ba: miss_ba};
+      if (!pre_win_d[g].valid && miss_next.valid && miss_open &&
+          (miss_next.prio[PRIO_W-1] ? bank_pre_urgent_ok[miss_bank] : bank_pre_ok[miss_bank])) begin
+        pre_win_d[g] = '{
+            valid: 1'b1,
+            forced: 1'b0,
+            urgent: miss_next.prio[PRIO_W-1],
+            ba: miss_next.ba
+        };
       end
 
-      for (int unsigned a = 0; a < NUM_BA; a++) begin
-        pre_want_d[g][a] = miss_found && miss_open && (miss_ba == BA_W'(a));
-      end
-      pre_urgent_d[g] = miss_prio[GROUP_KEY_W-1];
+      pre_want_d[miss_bank] = miss_next.valid && miss_open;
+      pre_urgent_d[miss_bank] = miss_next.valid && miss_open && miss_next.prio[PRIO_W-1];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cas_win_q  <= '0;
-      act_win_q  <= '0;
-      pre_win_q  <= '0;
+      cas_win_q <= '0;
+      miss_rec_q <= '0;
+      act_win_q <= '0;
+      pre_win_q <= '0;
       pre_want_q <= '0;
       pre_urgent_q <= '0;
+      cas_phase_q <= '0;
+      miss_phase_q <= '0;
     end else begin
-      for (int unsigned g = 0; g < NUM_BANK_GROUPS; g++) begin
-        cas_win_q[g] <= cas_win_d[g];
-        act_win_q[g] <= act_win_d[g];
-        pre_win_q[g] <= pre_win_d[g];
-        pre_want_q[g*NUM_BA+:NUM_BA] <= pre_want_d[g];
-        pre_urgent_q[g*NUM_BA+:NUM_BA] <= {NUM_BA{pre_urgent_d[g]}};
-      end
+      cas_win_q <= cas_win_d;
+      miss_rec_q <= miss_rec_d;
+      act_win_q <= act_win_d;
+      pre_win_q <= pre_win_d;
+      pre_want_q <= pre_want_d;
+      pre_urgent_q <= pre_urgent_d;
+      cas_phase_q <= cas_phase_q + 1'b1;
+      miss_phase_q <= miss_phase_q + 1'b1;
     end
   end
 
@@ -329,12 +570,24 @@ module qs_scheduler
   assign sch_il_act_win = act_win_q;
   assign sch_il_pre_win = pre_win_q;
 
-  // last served entry per bank group
+  // last served entry per bank group, as an index of its own table
+  function automatic logic [LEAF_W-1:0] table_index(logic [ENT_W-1:0] entry);
+    return (entry >= ENT_W'(RQ_DEPTH)) ? LEAF_W'(entry - ENT_W'(RQ_DEPTH)) : LEAF_W'(entry);
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_served_q <= '0;
+      last_cas_q <= '0;
     end else if (issue.cas_valid) begin
-      last_served_q[issue.cas_bank[BANK_W-1:BA_W]] <= issue.cas_entry;
+      last_cas_q[issue.cas_bank[BANK_W-1:BA_W]] <= table_index(issue.cas_entry);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_act_q <= '0;
+    end else if (issue.act_valid) begin
+      last_act_q[issue.act_bank[BANK_W-1:BA_W]] <= table_index(issue.act_entry);
     end
   end
 
@@ -351,37 +604,46 @@ module qs_scheduler
     end
   end
 
-  // queue occupancy for batching and maintenance
+  // queue occupancy for batching and maintenance. Entries that wait on the other direction
+  // count for neither, so a drain never waits on reads it cannot issue.
   logic [Q_CNT_W-1:0] wocc;
   logic rd_pending;
   logic hi_rd_pending;
-  logic [NUM_RANKS-1:0][NUM_BA-1:0] work;
-
+  logic urgent_wr;
   logic dep_wr_ready;
   logic dep_rd_ready;
+  logic [NUM_RANKS-1:0][NUM_BA-1:0] work;
 
   always_comb begin
     wocc = '0;
     rd_pending = 1'b0;
     hi_rd_pending = 1'b0;
-    work = '0;
+    urgent_wr = 1'b0;
     dep_wr_ready = 1'b0;
     dep_rd_ready = 1'b0;
-    for (int unsigned e = 0; e < NUM_ENT; e++) begin
-      if (ent[e].valid) work[ent[e].addr.rank][ent[e].addr.ba] = 1'b1;
-      if (e < RQ_DEPTH) begin
-        if (ent[e].valid && ent[e].need_rd && ent[e].rd_dep && ent[e].cas_ok && ent[e].row_hit)
-          dep_rd_ready = 1'b1;
-      end else if (ent[e].valid && !ent[e].need_rd && ent[e].wr_dep && ent[e].cas_ok && ent[e].row_hit) begin
-        dep_wr_ready = 1'b1;
+    work = '0;
+    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      qs_cq_entry_t rd;
+      /* verilator lint_on UNUSEDSIGNAL */
+      rd = cq_sch_rd_entry[i];
+      if (rd.valid) work[rd.addr.rank][rd.addr.ba] = 1'b1;
+      if (rd.valid && rd.rd_dep && rd.cas_ok && rd.row_hit) dep_rd_ready = 1'b1;
+      if (rd.valid && !rd.rd_blocked) begin
+        rd_pending = 1'b1;
+        if (rd.high || rd.urgent) hi_rd_pending = 1'b1;
       end
-      if (e < RQ_DEPTH) begin
-        if (ent[e].valid && ent[e].need_rd && !ent[e].rd_blocked) begin
-          rd_pending = 1'b1;
-          if (ent[e].cls == CLS_HIGH || ent[e].urgent) hi_rd_pending = 1'b1;
-        end
-      end else if (ent[e].valid && !ent[e].rd_blocked) begin
+    end
+    for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      qs_cq_entry_t wr;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wr = cq_sch_wr_entry[j];
+      if (wr.valid) work[wr.addr.rank][wr.addr.ba] = 1'b1;
+      if (wr.valid && !wr.need_rd && wr.wr_dep && wr.cas_ok && wr.row_hit) dep_wr_ready = 1'b1;
+      if (wr.valid && !wr.rd_blocked) begin
         wocc = wocc + 1'b1;
+        if (wr.urgent) urgent_wr = 1'b1;
       end
     end
   end
@@ -390,13 +652,14 @@ module qs_scheduler
   logic [Q_CNT_W-1:0] wocc_q;
   logic rd_pending_q;
   logic hi_rd_pending_q;
+  logic urgent_wr_q;
   logic cut_hold_q;
   logic [BATCH_W-1:0] batch_q;
   logic wr_prev_q;
-  logic drain_d;
   logic cut_hold_d;
   logic wq_full;
   logic wr_done;
+  logic cut_held;
   logic [Q_CNT_W-1:0] wocc_now;
 
   always_comb begin
@@ -405,11 +668,12 @@ module qs_scheduler
     wocc_now = wocc_q - Q_CNT_W'(wr_done) - Q_CNT_W'(wr_prev_q);
     if (wocc_now > wocc_q) wocc_now = '0;
     wq_full = (wocc_now >= Q_CNT_W'(WQ_DEPTH));
+    cut_held = cut_hold_q && hi_rd_pending_q;
     drain_d = drain_q;
-    cut_hold_d = cut_hold_q && hi_rd_pending_q;
+    cut_hold_d = cut_held;
     if (!drain_q) begin
       if (wq_full || (wocc_now != '0 && !rd_pending_q) ||
-          (wocc_now >= cfg.sched.wq_high && !(cut_hold_q && hi_rd_pending_q))) begin
+          (!cut_held && (wocc_now >= cfg.sched.wq_high || urgent_wr_q))) begin
         drain_d = 1'b1;
       end
     end else if (wocc_now == '0) begin
@@ -418,7 +682,7 @@ module qs_scheduler
       if (hi_rd_pending_q && batch_q >= cfg.sched.min_batch) begin
         drain_d = 1'b0;
         cut_hold_d = 1'b1;
-      end else if (wocc_now <= cfg.sched.wq_low) begin
+      end else if (wocc_now <= cfg.sched.wq_low && !urgent_wr_q) begin
         drain_d = 1'b0;
       end
     end
@@ -429,6 +693,7 @@ module qs_scheduler
       wocc_q <= '0;
       rd_pending_q <= 1'b0;
       hi_rd_pending_q <= 1'b0;
+      urgent_wr_q <= 1'b0;
       drain_q <= 1'b0;
       cut_hold_q <= 1'b0;
       batch_q <= '0;
@@ -440,6 +705,7 @@ module qs_scheduler
       wocc_q <= wocc;
       rd_pending_q <= rd_pending;
       hi_rd_pending_q <= hi_rd_pending;
+      urgent_wr_q <= urgent_wr;
       drain_q <= drain_d;
       cut_hold_q <= cut_hold_d;
       wr_prev_q <= wr_done;
@@ -464,13 +730,25 @@ module qs_scheduler
   always_comb begin
     hi_acc_d = (hi_phase_q == '0) ? '0 : hi_acc_q;
     for (int unsigned i = 0; i < HI_SLICE; i++) begin
-      /* verilator lint_off UNUSEDSIGNAL */
-      qs_cq_entry_t slice_ent;
-      /* verilator lint_on UNUSEDSIGNAL */
-      slice_ent = ent[ENT_W'(hi_phase_q)*ENT_W'(HI_SLICE)+ENT_W'(i)];
-      if (slice_ent.valid && slice_ent.cls == CLS_HIGH) begin
-        hi_acc_d[{slice_ent.addr.rank, slice_ent.addr.bg, slice_ent.addr.ba}] = 1'b1;
+      logic high;
+      logic [BANK_W-1:0] bank;
+      high = 1'b0;
+      bank = '0;
+      for (int unsigned p = 0; p < HI_PHASES; p++) begin
+        if (hi_phase_q == HI_PHASE_W'(p)) begin
+          if (p * HI_SLICE + i < RQ_DEPTH) begin
+            high = cq_sch_rd_entry[p*HI_SLICE+i].valid && cq_sch_rd_entry[p*HI_SLICE+i].high;
+            bank = {cq_sch_rd_entry[p*HI_SLICE+i].addr.rank, cq_sch_rd_entry[p*HI_SLICE+i].addr.bg,
+                    cq_sch_rd_entry[p*HI_SLICE+i].addr.ba};
+          end else begin
+            high = cq_sch_wr_entry[p*HI_SLICE+i-RQ_DEPTH].valid && cq_sch_wr_entry[p*HI_SLICE+i-RQ_DEPTH].high;
+            bank = {cq_sch_wr_entry[p*HI_SLICE+i-RQ_DEPTH].addr.rank,
+                    cq_sch_wr_entry[p*HI_SLICE+i-RQ_DEPTH].addr.bg,
+                    cq_sch_wr_entry[p*HI_SLICE+i-RQ_DEPTH].addr.ba};
+          end
+        end
       end
+      if (high) hi_acc_d[bank] = 1'b1;
     end
   end
 
@@ -486,36 +764,20 @@ module qs_scheduler
     end
   end
 
-  // billing of the cycle's placed cas and act, one cycle after placement
-  /* verilator lint_off UNUSEDSIGNAL */
-  qs_cq_entry_t wr_ent;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [WQ_IDX_W-1:0] wr_idx;
-  logic [LINE_KEY_W-1:0] wr_line;
+  // billing of the cycle's CAS and ACT, one cycle after issue, from the winners that issued
+  logic [NUM_BANK_GROUPS-1:0][SRC_W-1:0] cas_src_q;
+  logic [NUM_BANK_GROUPS-1:0][SRC_W-1:0] act_src_q;
+  logic [NUM_BANK_GROUPS-1:0] cas_turn_q;
+  logic [WQ_IDX_W-1:0] turn_idx;
   logic turn_due;
-  logic turn_found;
-  logic [SRC_W-1:0] turn_src;
   logic [TURN_SUM_W-1:0] turn_nck;
   logic [TURN_COST_W-1:0] turn_cycles;
-  logic drain_prev_q;
 
   always_comb begin
-    wr_idx = WQ_IDX_W'(issue.cas_entry - ENT_W'(RQ_DEPTH));
-    wr_ent = cq_sch_wr_entry[wr_idx];
-    wr_line = {wr_ent.addr.rank, wr_ent.addr.bg, wr_ent.addr.ba, wr_ent.addr.row, wr_ent.addr.col};
-
-    // a write let out of batch order for a waiting read costs the turnaround
+    // a write let out of its batch for a waiting read costs the turnaround, billed to the read
+    turn_idx = WQ_IDX_W'(issue.cas_entry - ENT_W'(RQ_DEPTH));
     turn_due = issue.cas_valid && !issue.cas_rd && (issue.cas_entry >= ENT_W'(RQ_DEPTH)) &&
-               wr_ent.wr_dep && !drain_prev_q;
-    turn_found = 1'b0;
-    turn_src = '0;
-    for (int unsigned e = 0; e < RQ_DEPTH; e++) begin
-      if (!turn_found && ent[e].valid && ent[e].rd_blocked &&
-          {ent[e].addr.rank, ent[e].addr.bg, ent[e].addr.ba, ent[e].addr.row, ent[e].addr.col} == wr_line) begin
-        turn_found = 1'b1;
-        turn_src = ent[e].src;
-      end
-    end
+               cas_turn_q[issue.cas_bank[BANK_W-1:BA_W]];
 
     // bus idle before the write burst (tRTW + CWL - CL - BL/2) and after it up to the next
     // read burst of the rank (tWTR_S + CL), in whole cycles
@@ -527,16 +789,22 @@ module qs_scheduler
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drain_prev_q <= 1'b0;
+      cas_src_q <= '0;
+      act_src_q <= '0;
+      cas_turn_q <= '0;
       sch_qa_service <= '0;
     end else begin
-      drain_prev_q <= drain_q;
+      for (int unsigned g = 0; g < NUM_BANK_GROUPS; g++) begin
+        cas_src_q[g] <= cas_win_q[g].src;
+        act_src_q[g] <= act_win_q[g].src;
+        cas_turn_q[g] <= cas_win_q[g].any_batch && !cas_win_q[g].is_rd;
+      end
       sch_qa_service.cas_valid <= issue.cas_valid;
-      sch_qa_service.cas_src <= ent[issue.cas_entry].src;
+      sch_qa_service.cas_src <= cas_src_q[issue.cas_bank[BANK_W-1:BA_W]];
       sch_qa_service.act_valid <= issue.act_valid;
-      sch_qa_service.act_src <= ent[issue.act_entry].src;
-      sch_qa_service.turn_valid <= turn_due && turn_found;
-      sch_qa_service.turn_src <= turn_src;
+      sch_qa_service.act_src <= act_src_q[issue.act_bank[BANK_W-1:BA_W]];
+      sch_qa_service.turn_valid <= turn_due;
+      sch_qa_service.turn_src <= cq_sch_wr_entry[turn_idx].dep_src;
       sch_qa_service.turn_cycles <= turn_cycles;
       sch_qa_service.rfm_valid <= 1'b0;
       sch_qa_service.rfm_src <= '0;

@@ -1,10 +1,12 @@
 bind qs_scheduler qs_scheduler_chk u_qs_scheduler_chk (
     .clk            (clk),
     .rst_n          (rst_n),
-    .ent            (ent),
+    .cq_sch_rd_entry(cq_sch_rd_entry),
+    .cq_sch_wr_entry(cq_sch_wr_entry),
     .sch_il_cas_win (sch_il_cas_win),
     .sch_il_act_win (sch_il_act_win),
     .sch_il_pre_win (sch_il_pre_win),
+    .sch_il_drain   (sch_il_drain),
     .te_cq_bank_open(te_cq_bank_open),
     .sch_qa_service (sch_qa_service)
 );

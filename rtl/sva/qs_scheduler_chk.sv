@@ -5,12 +5,14 @@ module qs_scheduler_chk
     input logic clk,
     input logic rst_n,
 
-    input qs_cq_entry_t    [   NUM_ENT-1:0] ent,
+    input qs_cq_entry_t    [       RQ_DEPTH-1:0] cq_sch_rd_entry,
+    input qs_cq_entry_t    [       WQ_DEPTH-1:0] cq_sch_wr_entry,
     input qs_sch_cas_win_t [NUM_BANK_GROUPS-1:0] sch_il_cas_win,
     input qs_sch_act_win_t [NUM_BANK_GROUPS-1:0] sch_il_act_win,
     input qs_sch_pre_win_t [NUM_BANK_GROUPS-1:0] sch_il_pre_win,
-    input logic            [ NUM_BANKS-1:0] te_cq_bank_open,
-    input qs_service_t                      sch_qa_service
+    input logic                                  sch_il_drain,
+    input logic            [      NUM_BANKS-1:0] te_cq_bank_open,
+    input qs_service_t                           sch_qa_service
 );
 
   // the properties sample rst_n on clk while the design uses it as an asynchronous reset
@@ -20,31 +22,50 @@ module qs_scheduler_chk
   logic [NUM_BANKS-1:0] open_q;
 
   always_ff @(posedge clk) begin
-    ent_q  <= ent;
+    for (int unsigned e = 0; e < RQ_DEPTH; e++) ent_q[e] <= cq_sch_rd_entry[e];
+    for (int unsigned e = 0; e < WQ_DEPTH; e++) ent_q[RQ_DEPTH+e] <= cq_sch_wr_entry[e];
     open_q <= te_cq_bank_open;
   end
 
   for (genvar g = 0; g < NUM_BANK_GROUPS; g++) begin : g_group
     localparam logic [BANK_GROUP_W-1:0] GROUP_ID = BANK_GROUP_W'(unsigned'(g));
 
-    // a cas winner was a waiting row hit of its own group and bank
+    // a cas winner is a waiting row hit of its own group and bank
     a_cas_win_entry :
     assert property (@(posedge clk) disable iff (!rst_n)
       sch_il_cas_win[g].valid |->
-        ent_q[sch_il_cas_win[g].entry].valid && ent_q[sch_il_cas_win[g].entry].cas_ok &&
-        ent_q[sch_il_cas_win[g].entry].row_hit &&
+        ent_q[sch_il_cas_win[g].entry].valid && ent_q[sch_il_cas_win[g].entry].row_hit &&
         {ent_q[sch_il_cas_win[g].entry].addr.rank, ent_q[sch_il_cas_win[g].entry].addr.bg} == GROUP_ID &&
         ent_q[sch_il_cas_win[g].entry].addr.ba == sch_il_cas_win[g].ba &&
-        ent_q[sch_il_cas_win[g].entry].addr.row == sch_il_cas_win[g].row);
+        ent_q[sch_il_cas_win[g].entry].addr.row == sch_il_cas_win[g].row &&
+        ent_q[sch_il_cas_win[g].entry].addr.col == sch_il_cas_win[g].col &&
+        ent_q[sch_il_cas_win[g].entry].src == sch_il_cas_win[g].src);
 
-    // an act winner was a waiting miss to a closed bank of its group
+    // a winner outside the batch direction is a command that crosses it
+    a_cas_win_batch :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sch_il_cas_win[g].valid |->
+        (sch_il_cas_win[g].any_batch ?
+           (sch_il_drain ? ent_q[sch_il_cas_win[g].entry].rd_dep && sch_il_cas_win[g].entry < ENT_W'(RQ_DEPTH) :
+                           sch_il_cas_win[g].entry >= ENT_W'(RQ_DEPTH) &&
+                           (ent_q[sch_il_cas_win[g].entry].need_rd || ent_q[sch_il_cas_win[g].entry].wr_dep)) :
+           (sch_il_cas_win[g].entry >= ENT_W'(RQ_DEPTH)) == sch_il_drain));
+
+    // an rmw read never closes its row
+    a_cas_win_rmw_ap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sch_il_cas_win[g].valid && sch_il_cas_win[g].is_rd && sch_il_cas_win[g].entry >= ENT_W'(RQ_DEPTH) |->
+        !sch_il_cas_win[g].ap);
+
+    // an act winner is a waiting miss to a closed bank of its group
     a_act_win_entry :
     assert property (@(posedge clk) disable iff (!rst_n)
       sch_il_act_win[g].valid |->
-        ent_q[sch_il_act_win[g].entry].valid && ent_q[sch_il_act_win[g].entry].cas_ok &&
-        !ent_q[sch_il_act_win[g].entry].row_hit &&
+        ent_q[sch_il_act_win[g].entry].valid && !ent_q[sch_il_act_win[g].entry].row_hit &&
         {ent_q[sch_il_act_win[g].entry].addr.rank, ent_q[sch_il_act_win[g].entry].addr.bg} == GROUP_ID &&
         ent_q[sch_il_act_win[g].entry].addr.ba == sch_il_act_win[g].ba &&
+        ent_q[sch_il_act_win[g].entry].addr.row == sch_il_act_win[g].row &&
+        ent_q[sch_il_act_win[g].entry].src == sch_il_act_win[g].src &&
         !open_q[{GROUP_ID, sch_il_act_win[g].ba}]);
 
     // a precharge winner names an open bank

@@ -341,6 +341,14 @@ module tb_cmd_queue;
     end
   endtask
 
+  // age tiers of the summary start at 32, 128 and 512 cycles
+  function automatic int age_tier(int age);
+    if (age >= 512) return 3;
+    if (age >= 128) return 2;
+    if (age >= 32) return 1;
+    return 0;
+  endfunction
+
   // summaries against the bank table and the queue's own state
   task automatic check_summaries();
     for (int i = 0; i < RQ_DEPTH; i++) begin
@@ -350,9 +358,6 @@ module tb_cmd_queue;
         if (cq_sch_rd_entry[i].row_hit != (bank_open[b] && bank_row[b] == int'(cq_sch_rd_entry[i].addr.row)))
           $fatal(1, "read entry %0d row_hit wrong at cycle %0d", i, cycle);
         if (cq_sch_rd_entry[i].rd_dep) rd_dep_seen++;
-        if (cfg.sched.esc_age < 16'(2 ** AGE_W) &&
-            cq_sch_rd_entry[i].age >= AGE_W'(cfg.sched.esc_age) && !cq_sch_rd_entry[i].urgent)
-          $fatal(1, "read entry %0d old but not urgent", i);
       end
     end
     for (int j = 0; j < WQ_DEPTH; j++) begin
@@ -663,9 +668,14 @@ module tb_cmd_queue;
     start = cycle;
     script_q.push_back(make_req(1, 0, 0, 2));
     script_q.push_back(make_req(0, 0, 1, 2));
-    run_cycles(4);
+    script_q.push_back(make_req(0, 0, 3, 2));
+    run_cycles(5);
     if (!cq_sch_rd_entry[0].rd_blocked || cq_sch_rd_entry[0].cas_ok)
       $fatal(1, "read behind a partial write is not blocked");
+    // the turnaround of the write is billed to the first read that waits on it
+    if (!cq_sch_wr_entry[0].wr_dep || cq_sch_wr_entry[0].dep_src != SRC_W'(1))
+      $fatal(1, "write with waiting reads shows wr_dep %0d and dep_src %0d, expected source 1",
+             cq_sch_wr_entry[0].wr_dep, cq_sch_wr_entry[0].dep_src);
     drain(500);
     if (cycle - start > 200)
       $fatal(1, "read behind a partial write waited %0d cycles", cycle - start);
@@ -842,23 +852,23 @@ module tb_cmd_queue;
       step();
       if (rd_idx < 0) begin
         for (int i = 0; i < RQ_DEPTH; i++) if (cq_sch_rd_entry[i].valid) rd_idx = i;
-        if (rd_idx >= 0 && cq_sch_rd_entry[rd_idx].age != '0) $fatal(1, "read entry starts at age %0d", cq_sch_rd_entry[rd_idx].age);
+        if (rd_idx >= 0 && cq_sch_rd_entry[rd_idx].tier != '0) $fatal(1, "read entry starts in tier %0d", cq_sch_rd_entry[rd_idx].tier);
       end
       if (wr_idx < 0) begin
         for (int j = 0; j < WQ_DEPTH; j++) if (cq_sch_wr_entry[j].valid) wr_idx = j;
-        if (wr_idx >= 0 && cq_sch_wr_entry[wr_idx].age != '0) $fatal(1, "write entry starts at age %0d", cq_sch_wr_entry[wr_idx].age);
+        if (wr_idx >= 0 && cq_sch_wr_entry[wr_idx].tier != '0) $fatal(1, "write entry starts in tier %0d", cq_sch_wr_entry[wr_idx].tier);
       end
       if (rd_idx >= 0) begin
         rd_flip++;
-        age = (rd_flip > 1023) ? 1023 : rd_flip;
-        if (int'(cq_sch_rd_entry[rd_idx].age) != age) $fatal(1, "read age %0d after %0d cycles", cq_sch_rd_entry[rd_idx].age, rd_flip);
+        age = age_tier(rd_flip);
+        if (int'(cq_sch_rd_entry[rd_idx].tier) != age) $fatal(1, "read tier %0d after %0d cycles", cq_sch_rd_entry[rd_idx].tier, rd_flip);
         if (cq_sch_rd_entry[rd_idx].urgent != (rd_flip >= esc))
           $fatal(1, "read urgent %0d after %0d cycles with esc_age %0d", cq_sch_rd_entry[rd_idx].urgent, rd_flip, esc);
       end
       if (wr_idx >= 0) begin
         wr_flip++;
-        age = (wr_flip > 1023) ? 1023 : wr_flip;
-        if (int'(cq_sch_wr_entry[wr_idx].age) != age) $fatal(1, "write age %0d after %0d cycles", cq_sch_wr_entry[wr_idx].age, wr_flip);
+        age = age_tier(wr_flip);
+        if (int'(cq_sch_wr_entry[wr_idx].tier) != age) $fatal(1, "write tier %0d after %0d cycles", cq_sch_wr_entry[wr_idx].tier, wr_flip);
         if (cq_sch_wr_entry[wr_idx].urgent != (wr_flip >= esc))
           $fatal(1, "write urgent %0d after %0d cycles with esc_age %0d", cq_sch_wr_entry[wr_idx].urgent, wr_flip, esc);
       end

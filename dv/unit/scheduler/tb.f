@@ -1,3 +1,3 @@
 dv/tb/qs_tb_pkg.sv
-dv/unit/timing_engine/tb_te_ref.sv
+dv/tb/tb_ddr5_subch.sv
 dv/unit/scheduler/tb_scheduler.sv

@@ -68,8 +68,6 @@ module tb_scheduler;
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg                 (cfg),
-      .cq_sch_rd_entry     (rd_entry),
-      .cq_sch_wr_entry     (wr_entry),
       .ecc_sch_rd_credit_ok(credit_ok),
       .sch_il_cas_win      (cas_win),
       .sch_il_act_win      (act_win),
@@ -91,25 +89,76 @@ module tb_scheduler;
       .sch_cq_bank_evt     (bank_evt),
       .sch_ecc_rd_issue    (rd_issue),
       .sch_rh_act          (rh_act),
-      .te_phy_slots        (slots),
+      .il_phy_slots        (slots),
       .te_cq_bank_open     (bank_open),
       .te_cq_open_row      (open_row),
       .te_all_idle         (all_idle)
   );
 
-  // the reference sees the picks and hints inside the issue loop
-  tb_te_ref u_ref (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cfg    (cfg),
-      .req    (u_loop.u_timing_engine.sch_te_req),
-      .placed (u_loop.u_timing_engine.te_sch_placed),
-      .act_rdy(u_loop.u_timing_engine.te_sch_act_rdy),
-      .rd_rdy (u_loop.u_timing_engine.te_sch_rd_rdy),
-      .wr_rdy (u_loop.u_timing_engine.te_sch_wr_rdy),
-      .pre_rdy(u_loop.u_timing_engine.te_sch_pre_rdy),
-      .slots  (slots)
+  // the device model checks every programmed rule on the slots
+  tb_dram_cfg_t dram_cfg;
+  logic dfi_reset_n;
+  logic dfi_init_start;
+  logic dfi_init_complete;
+  int unsigned violations;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_SLOTS-1:0][PHASE_DATA_W-1:0] dfi_rddata;
+  logic [NUM_SLOTS-1:0] dfi_rddata_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tb_ddr5_subch u_dev (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (dram_cfg),
+      .dfi_cmd          (slots),
+      .dfi_wrdata       ('0),
+      .dfi_wrdata_en    (wrdata_en),
+      .dfi_rddata       (dfi_rddata),
+      .dfi_rddata_valid (dfi_rddata_valid),
+      .dfi_reset_n      (dfi_reset_n),
+      .dfi_init_start   (dfi_init_start),
+      .dfi_init_complete(dfi_init_complete),
+      .violations       (violations)
   );
+
+  // the write data of every WR, as the PHY interface would send it: eight phases from
+  // CK 8T + slot + CWL + PHY_WRLAT
+  logic [NUM_SLOTS-1:0] wrdata_en;
+  longint wr_phase_start[$];
+
+  always @(negedge clk) begin
+    longint base;
+    base = 8 * longint'(u_dev.cycle);
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (rst_n && slots[s].valid && slots[s].cmd == CMD_WR) begin
+        wr_phase_start.push_back(base + s + longint'(cfg.timing.cwl) + longint'(cfg.timing.phy_wrlat));
+      end
+    end
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      wrdata_en[k] = 1'b0;
+      foreach (wr_phase_start[i]) begin
+        if (base + k >= wr_phase_start[i] && base + k < wr_phase_start[i] + 8) wrdata_en[k] = 1'b1;
+      end
+    end
+    while (wr_phase_start.size() > 0 && wr_phase_start[0] + 8 <= base) void'(wr_phase_start.pop_front());
+    if (!rst_n) wr_phase_start.delete();
+  end
+
+  // commands seen on the slots
+  int count_cmd[qs_cmd_e];
+
+  always @(posedge clk) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (rst_n && slots[s].valid) begin
+        if (!count_cmd.exists(slots[s].cmd)) count_cmd[slots[s].cmd] = 0;
+        count_cmd[slots[s].cmd]++;
+      end
+    end
+  end
+
+  function automatic int cmd_count(qs_cmd_e cmd);
+    return count_cmd.exists(cmd) ? count_cmd[cmd] : 0;
+  endfunction
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -118,6 +167,7 @@ module tb_scheduler;
   typedef struct {
     bit      valid;
     bit      is_write;
+    int      dep_src;
     bit      need_rd;
     bit      cas_ok;
     bit      wr_dep;
@@ -269,13 +319,20 @@ module tb_scheduler;
     end
   endfunction
 
+  // age tiers of the queue summary: 32, 128 and 512 cycles
+  function automatic int age_tier(int age);
+    if (age >= 512) return 3;
+    if (age >= 128) return 2;
+    if (age >= 32) return 1;
+    return 0;
+  endfunction
+
   function automatic qs_cq_entry_t summary(entry_t e, bit is_write);
     qs_cq_entry_t s;
     int b;
     s = '0;
     b = e.rank * NUM_BG * NUM_BA + e.bg * NUM_BA + e.ba;
     s.valid = e.valid;
-    s.is_write = is_write;
     s.need_rd = is_write ? e.need_rd : e.valid;
     s.cas_ok = e.cas_ok;
     s.row_hit = bank_open[b] && open_row[b] == ROW_W'(e.row);
@@ -283,9 +340,10 @@ module tb_scheduler;
     s.rd_dep = e.rd_dep;
     s.rd_blocked = e.rd_blocked;
     s.urgent = e.urgent;
-    s.cls = qs_class_e'(e.cls);
+    s.high = (e.cls == CLS_HIGH);
+    s.dep_src = SRC_W'(e.dep_src);
     s.src = SRC_W'(e.src);
-    s.age = (e.age > 1023) ? 10'd1023 : AGE_W'(e.age);
+    s.tier = CQ_TIER_W'(age_tier(e.age));
     s.addr.rank = RANK_W'(e.rank);
     s.addr.bg = BG_W'(e.bg);
     s.addr.ba = BA_W'(e.ba);
@@ -297,7 +355,7 @@ module tb_scheduler;
   always @(posedge clk) begin
     cycle++;
     if (cycle > WATCHDOG) $fatal(1, "watchdog");
-    if (u_ref.errors != 0) $fatal(1, "timing checker found %0d violations", u_ref.errors);
+    if (violations != 0) $fatal(1, "device model found %0d violations, last %s", violations, u_dev.last_rule);
     if (rst_n) begin
       apply_issue();
       if (rh_act.valid) acts_on_rank[rh_act.bank.rank]++;
@@ -341,13 +399,34 @@ module tb_scheduler;
     ip_maint = '0;
     rh_act_block = '0;
     ip_run = 1'b0;
+    dram_cfg = tb_default_dram_cfg(timing);
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
+    dram_init();
     // a few init commands from the init unit before running
-    ip_req(CMD_MPC, 0, MPC_ZQCAL_START);
-    ip_req(CMD_MPC, 0, MPC_ZQCAL_LATCH);
+    ip_req(CMD_MRW, 0, 8'h00);
     ip_req(CMD_MRW, 1, 8'h00);
     ip_run = 1'b1;
+  endtask
+
+  // power-up handshake of the device model, which checks timing only here because the
+  // harness sends no refresh
+  task automatic dram_init();
+    int n;
+    dfi_reset_n = 1'b0;
+    dfi_init_start = 1'b0;
+    @(negedge clk);
+    u_dev.check_enable(1'b1, 1'b0, 1'b0);
+    repeat (2) @(negedge clk);
+    dfi_reset_n = 1'b1;
+    repeat (2) @(negedge clk);
+    dfi_init_start = 1'b1;
+    n = 0;
+    while (!dfi_init_complete) begin
+      @(negedge clk);
+      if (++n > 100) $fatal(1, "device model never completed init");
+    end
+    dfi_init_start = 1'b0;
   endtask
 
   task automatic ip_req(qs_cmd_e cmd, int rank, logic [7:0] op);
@@ -418,7 +497,7 @@ module tb_scheduler;
     end
     // the ack arrives one cycle after the placement, allow the act of that cycle
     if (acts_on_rank[0] != acts_before) $fatal(1, "%s: ACT to rank 0 during the urgent refresh", name);
-    if (u_ref.count_cmd[CMD_REFAB] == 0) $fatal(1, "%s: REFab not on the slots", name);
+    if (cmd_count(CMD_REFAB) == 0) $fatal(1, "%s: REFab not on the slots", name);
     wait_empty(name, 6000);
     $display("%s: REFab issued %0d cycles after urgency", name, ref_cycle);
   endtask
@@ -512,6 +591,9 @@ module tb_scheduler;
   // random mixed traffic with reset in the middle
   task automatic test_random(int cycles);
     reset_all(tb_perf_timing());
+    // same-bank refresh needs the fine-granularity mode in the device
+    cfg.rh.ref_mode = REF_2X_SB;
+    dram_cfg.ref_mode = REF_2X_SB;
     cfg.sched.page_policy = qs_page_policy_e'($urandom_range(2, 0));
     for (int i = 0; i < cycles; i++) begin
       @(negedge clk);
@@ -535,8 +617,11 @@ module tb_scheduler;
         rst_n = 1'b0;
         clear_queues();
         rh_maint = '0;
+        ip_run = 1'b0;
         @(negedge clk);
         rst_n = 1'b1;
+        dram_init();
+        ip_run = 1'b1;
       end
     end
     rh_act_block = '0;
@@ -642,6 +727,7 @@ module tb_scheduler;
     int n;
     reset_all(tb_perf_timing());
     cfg.rh.ref_mode = REF_2X_SB;
+    dram_cfg.ref_mode = REF_2X_SB;
     cfg.sched.page_policy = PAGE_OPEN;
     for (int g = 0; g < NUM_BG; g++) void'(insert(0, 0, g, 1, 7));
     repeat (30) begin
@@ -671,6 +757,7 @@ module tb_scheduler;
     $display("urgent REFsb issued %0d cycles after urgency", n);
     wait_empty("refsb", 6000);
     cfg.rh.ref_mode = REF_1X_AB;
+    dram_cfg.ref_mode = REF_1X_AB;
   endtask
 
   // adaptive page policy with a hit arriving around the auto-precharge
@@ -707,7 +794,7 @@ module tb_scheduler;
     rh_maint.valid = 1'b1;
     rh_maint.cmd = CMD_REFAB;
     rh_maint.rank = 1'b1;
-    refs_seen = u_ref.count_cmd[CMD_REFAB];
+    refs_seen = cmd_count(CMD_REFAB);
     n = 0;
     while (rh_maint.valid) begin
       @(negedge clk);
@@ -715,8 +802,8 @@ module tb_scheduler;
       if (++n > 400) $fatal(1, "relaxed REFab to an idle rank not issued");
     end
     repeat (2) @(negedge clk);
-    if (u_ref.count_cmd[CMD_REFAB] == refs_seen) $fatal(1, "idle refresh: REFab not on the slots");
-    if (u_ref.count_cmd[CMD_PREAB] == 0) $fatal(1, "idle refresh: rank not closed first");
+    if (cmd_count(CMD_REFAB) == refs_seen) $fatal(1, "idle refresh: REFab not on the slots");
+    if (cmd_count(CMD_PREAB) == 0) $fatal(1, "idle refresh: rank not closed first");
     $display("relaxed REFab to the idle rank issued after %0d cycles", n);
     wait_empty("idle refresh", 2000);
   endtask
@@ -818,6 +905,8 @@ module tb_scheduler;
     rq[r].cas_ok = 0;
     rq[r].col = wq[w].col;
     rq[r].src = (wq[w].src + 1) % NUM_PORTS;
+    // the queue names the first read that waits on a write in the write's summary
+    wq[w].dep_src = rq[r].src;
     turn_events = 0;
     n = 0;
     while (wq[w].valid) begin
@@ -986,6 +1075,9 @@ module tb_scheduler;
     rh_act_block = '0;
     ip_run = 1'b0;
     rst_n = 1'b0;
+    dfi_reset_n = 1'b0;
+    dfi_init_start = 1'b0;
+    dram_cfg = tb_default_dram_cfg(tb_perf_timing());
     credit_random = 1;
     credit_hold = 0;
     turn_events = 0;
