@@ -125,6 +125,8 @@ The controller serializes the accesses of a subchannel in the order in which the
    * - write over an uncorrectable line
      - a partial write is written poisoned, so later reads of the line answer SLVERR with RUSER set until a full-line write replaces it
 
+A read that waits for a write, and a write that waits for older reads, are both served across the read and write batches of the scheduler, and neither counts toward the batch decision while it waits. A sequence of reads followed by writes to the same lines therefore always completes. With the performance timing set, refresh on and no other traffic, a port that reads 64 lines of one bank and then writes the same 64 lines receives its last B response and last R beat within 2,000 cycles of the last address handshake.
+
 The contents of a line that has not been written since reset are undefined, and reading one may report an error. Software writes memory before reading it.
 
 DFI-style phase-slot interface
@@ -254,7 +256,61 @@ A beat is 40 bits. Bits 31:0 are DQ[31:0] and bits 39:32 are CB[7:0].
      - SRE, SRX
      - 1
 
-A two-slot command is placed in its first slot, and the following slot is empty. A two-slot command in slot 7 takes slot 0 of the next cycle, which is then empty. Every timing rule is measured from a command's first slot.
+A two-slot command is placed in its first slot, and the following slot is empty. Every timing rule is measured from a command's first slot.
+
+Command slots
+~~~~~~~~~~~~~
+
+The controller gives each kind of command a fixed slot in the cycle, so that one cycle carries at most one command of each kind and no command crosses a cycle boundary.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Commands
+     - Slot
+   * - CAS
+     - RD, RDA, WR, WRA, MRR
+     - 0 (and 1)
+   * - Maintenance
+     - PREab, REFab, REFsb, RFMab, RFMsb, MRW, MPC, PDE, PDX, SRE, SRX
+     - 2 (and 3 for MRW)
+   * - PRE
+     - PRE
+     - 5
+   * - ACT
+     - ACT
+     - 6 (and 7)
+
+The slots are a property of the controller, not of the interface. The PHY accepts any command in any slot, and the testbench checks every rule in nCK whatever slots carry the commands.
+
+Because the slots are fixed, the controller applies each rule in whole cycles. A command of kind B may follow a command of kind A that is n cycles earlier only when 8n + slot(B) − slot(A) is at least the rule's length t in nCK, so a rule costs at most seven nCK more than its programmed value and is never met early. A rule whose length is t = 0 is met by the next cycle. For the performance timing set, ACT to RD is 50 nCK (tRCD 47), PRE to ACT 49 (tRP 47), RD to PRE 29 (tRTP 22), WR to PRE 141 (CWL + 8 + tWR), and tCCD_S, tRRD_S and tFAW lose nothing.
+
+Two commands of one cycle never depend on each other through a rule, because the controller only combines kinds in one cycle as this table allows:
+
+.. list-table:: Commands that may share a cycle
+   :header-rows: 1
+
+   * - Pair
+     - Allowed
+   * - CAS and ACT
+     - always, because a CAS needs an open bank and an ACT a closed one
+   * - CAS and PRE
+     - when they are to different banks
+   * - ACT and PRE
+     - always, because both need the bank in opposite states
+   * - REFab, RFMab, REFsb or RFMsb with a CAS or PRE
+     - always (the covered banks are closed, so the CAS and PRE are to other banks)
+   * - REFab, RFMab, REFsb or RFMsb with an ACT
+     - when the ACT is to the other rank
+   * - PREab, MRW, MPC, PDE, PDX, SRE or SRX with a CAS, ACT or PRE
+     - when the other command is to the other rank
+   * - MRR with a CAS
+     - never, because the MRR takes the CAS slot
+   * - MRR with an ACT or PRE
+     - when the other command is to the other rank
+
+A rule between two commands therefore always spans at least one cycle boundary, and the per-pair table of Timing rules holds between commands of different cycles.
 
 Write data of a WR in slot s of cycle T starts at CK 8T + s + CWL + PHY_WRLAT and takes eight consecutive phases, so a burst can straddle two cycles. The PHY model returns read data of a RD in slot s of cycle T starting at CK 8T + s + CL + PHY_RDLAT, in eight consecutive phases with ``dfi_rddata_valid`` set. An MRR returns a burst at the same latency, with the mode-register value in beat 0, DQ[7:0].
 
@@ -279,7 +335,7 @@ The controller never issues a command that breaks one of these rules with the pr
      - ACT to PRE (also the internal precharge of RDA and WRA, and PREab)
    * - tRP
      - bank
-     - PRE to ACT, and every bank of the rank precharged for tRP before REFab or RFMab
+     - PRE to ACT, and every bank of the rank precharged for tRP before REFab or RFMab, and every bank of the index before REFsb or RFMsb
    * - tRC
      - bank
      - ACT to ACT
@@ -318,10 +374,10 @@ The controller never issues a command that breaks one of these rules with the pr
      - REFab to any command to the rank (tRFC2 in the 2x refresh modes)
    * - tRFCsb, tREFSBRD
      - rank
-     - REFsb to ACT of the refreshed bank index, and to ACT of any other bank
+     - REFsb to ACT of the refreshed bank index and to REFab, RFMab and SRE (tRFCsb), and to ACT of any other bank (tREFSBRD)
    * - tRFMab, tRFMsb
      - rank
-     - RFM to any command to the covered banks
+     - RFM to any command to the covered banks, which includes every rank-wide command after an RFMsb
    * - tMRD, tMRR
      - rank
      - MRW or MRR to the next command to the rank
@@ -877,10 +933,12 @@ PDE is requested only after the conditions for it have held for three consecutiv
      - tRFC1 or tRFC2, tRFMab
    * - PDX, SRX
      - tXP, tXS
+   * - RFMsb
+     - tRFMsb (and at least the 9 nCK of the last row)
    * - ACT, PRE, PREab, REFsb, RFMsb
      - 9
 
-The timing registers hold no entry minimum of their own for the last row, and none is enforced as a counter. Each of those commands is sent only for queued work or for a refresh or RFM request, and PDE waits for the three quiet cycles after the last of these has gone. An ACT or PRE for queued work is always followed by the CAS of that work, which brings the longer RD or WR entry time. A PRE or PREab that closes banks for a refresh or RFM that is then withdrawn is placed at most two cycles after the withdrawal. The 9 nCK are therefore met by construction, and software must not program a DRAM whose entry minimum after ACT, PRE or REF is longer.
+The 9 nCK of the last row are fixed, because the timing registers hold no entry minimum of their own for these commands. Every row of the table is applied as a timing rule, independently of the three quiet cycles.
 
 Self-refresh entry
 ^^^^^^^^^^^^^^^^^^
