@@ -26,7 +26,6 @@ rtl/ras/qs_ras_scrub.sv
 rtl/ras/qs_ras.sv
 rtl/regs/qs_regs.sv
 rtl/subch/qs_cmd_queue.sv
-rtl/subch/qs_sch_pick.sv
 rtl/subch/qs_sch_prio_pick.sv
 rtl/subch/qs_sch_group_pick.sv
 rtl/subch/qs_scheduler.sv
