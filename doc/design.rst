@@ -36,12 +36,17 @@ Units
      - ``qs_scheduler``
      - sch
      - 2
-     - Per-bank-group winners, final pick, write batching, maintenance selection
+     - Stage one (per-bank-group CAS, ACT and PRE winners), write batching, hit counters, service record
+   * - Issue loop
+     - ``qs_issue_loop`` (``qs_il_stage2``, ``qs_il_maint``)
+     - il
+     - 2
+     - Stage two, maintenance choice, issue results, DFI command records, and the timing engine
    * - Timing engine
      - ``qs_timing_engine``
      - te
      - 2
-     - Bank, bank-group and rank constraint counters, bank state, slot placement
+     - Rule timers in whole cycles per bank, bank group and rank, bank table, rank power states, registered legal and soon bits
    * - Refresh and row hammer
      - ``qs_refresh_rh``
      - rh
@@ -78,7 +83,7 @@ Units
      - 1
      - Error log, per-device counters, device marks and automatic marking, patrol scrub, write-back buffers
 
-``qs_subchannel`` instantiates the seven per-subchannel units. The unit tags form the source and destination part of signal names (``cq_phy_rd_tag``), and the suffix ``_q`` marks a flop output. Data outputs are registered at their source. The exceptions are the issue loop between the scheduler and the timing engine, the per-bank hints of the timing engine, the readies and slot numbers of the host-port handshakes, the write-buffer read mux in ``qs_subchannel``, and the tags that the command queue derives from its registered CAS input.
+``qs_subchannel`` instantiates the per-subchannel units, with the timing engine inside ``qs_issue_loop``. The unit tags form the source and destination part of signal names (``cq_phy_rd_tag``), and the suffix ``_q`` marks a flop output. The issue loop is the scheduler's second stage, so the signals it exchanges with the queue, ECC, refresh and init units keep the scheduler's tag (``sch_cq_cas``, ``rh_sch_maint``). Data outputs are registered at their source. The exceptions are the readies and slot numbers of the host-port handshakes, the write-buffer read mux in ``qs_subchannel``, and the tags that the command queue derives from its registered CAS input. The issue loop, from the stage-two picks through the timing engine back to its legal bits, is combinational only inside ``qs_issue_loop``, and every output of ``qs_issue_loop`` and ``qs_scheduler`` is registered.
 
 Interfaces between units
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -164,34 +169,62 @@ Inside a subchannel the units exchange the following.
      - cq
      - sch
      - Registered summary (``qs_cq_entry_t``) of all 96 read and 64 write entries.
-   * - ``sch_te_req``, ``te_sch_placed``
+   * - ``sch_il_cas_win``, ``sch_il_act_win``, ``sch_il_pre_win``
      - sch
+     - il
+     - Stage-one winners, one CAS, one ACT and one PRE record per bank group (``qs_sch_cas_win_t``, ``qs_sch_act_win_t``, ``qs_sch_pre_win_t``, 16 of each). Registered.
+   * - ``sch_il_drain``, ``sch_il_work``
+     - sch
+     - il
+     - Batch direction, and queued work per rank and bank index (8 bits) for the maintenance choice. Registered.
+   * - ``il_sch_issue``
+     - il
+     - sch
+     - Issue record of the previous cycle (``qs_sch_issue_t``, 159 bits): entry and bank of the CAS and the ACT, the banks changed and the close mask. Registered.
+   * - ``il_te_cas_pick``, ``il_te_act_pick``, ``il_te_pre_pick``
+     - il
      - te
-     - Up to four picks per cycle and their placement result, combinational both ways.
-   * - ``te_sch_act_rdy``, ``_rd_rdy``, ``_wr_rdy``, ``_pre_rdy``
+     - Stage-two picks of the cycle, each a valid bit and a bank index, with the write and auto-precharge bits of the CAS and the row of the ACT (9, 25 and 7 bits). Combinational, inside ``qs_issue_loop``.
+   * - ``il_te_maint``
+     - il
+     - te
+     - Maintenance command chosen a cycle ahead (``qs_dfi_cmd_t``, 62 bits). Registered.
+   * - ``il_te_maint_issue``
+     - il
+     - te
+     - The maintenance command issues in this cycle (1 bit). Combinational, inside ``qs_issue_loop``.
+   * - ``te_il_act_legal``, ``te_il_rd_legal``, ``te_il_wr_legal``, ``te_il_pre_legal``
+     - te
+     - il
+     - Per bank (64 bits each), the command is legal in this cycle. Registered.
+   * - ``te_il_maint_legal``
+     - te
+     - il
+     - Per rank, the legal bit of each maintenance kind in this cycle (``qs_te_maint_legal_t``, 2 x 18 bits). Registered.
+   * - ``te_sch_act_rdy``, ``te_sch_rd_rdy``, ``te_sch_wr_rdy``, ``te_sch_pre_rdy``
      - te
      - sch
-     - Per bank, the command would be legal at some slot of the next cycle.
+     - Per bank (64 bits each), the command is legal in the next cycle if this cycle issues nothing. Registered.
    * - ``te_cq_bank_open``, ``te_cq_open_row``
      - te
      - cq, sch
-     - Bank table after the previous cycle's placements.
+     - Bank table after the previous cycle's commands (64 open bits and 64 rows of 18 bits). Registered.
    * - ``sch_cq_cas``, ``sch_cq_bank_evt``
-     - sch
+     - il
      - cq
-     - CAS issued (queue, index, RD or WR, auto-precharge) and up to four bank events (ACT, PRE, auto-precharge, PREab).
-   * - ``te_phy_slots``
-     - te
+     - CAS issued (queue, index, RD or WR, auto-precharge) and up to four bank events (ACT, PRE, auto-precharge, PREab). Registered.
+   * - ``il_phy_slots``
+     - il
      - phy
-     - Eight command records of the cycle after placement.
+     - Eight command records (``qs_dfi_cmd_t``, 8 x 62 bits) with each command at its fixed slot, in the cycle after the commands issue. Registered.
    * - ``cq_phy_rd_tag*``
      - cq
      - phy
-     - ``qs_rd_tag_t`` of the RD in ``te_phy_slots``, in the same cycle.
+     - ``qs_rd_tag_t`` of the RD in ``il_phy_slots``, in the same cycle.
    * - ``cq_ecc_wr_tag*``
      - cq
      - ecc
-     - ``qs_wr_tag_t`` of the WR in ``te_phy_slots``, in the same cycle.
+     - ``qs_wr_tag_t`` of the WR in ``il_phy_slots``, in the same cycle.
    * - ``ecc_phy_wr_*``
      - ecc
      - phy
@@ -202,7 +235,7 @@ Inside a subchannel the units exchange the following.
      - Whole 640-bit read burst and its tag.
    * - ``ecc_sch_rd_credit_ok``, ``sch_ecc_rd_issue``
      - ecc
-     - sch
+     - il
      - Correction-buffer credit for the next RD, and the RD issued.
    * - ``ecc_cq_merge_done``
      - ecc
@@ -214,27 +247,31 @@ Inside a subchannel the units exchange the following.
      - Forward of a full-line write to a queued read.
    * - ``rh_sch_maint``, ``sch_rh_maint_ack``
      - rh
-     - sch
+     - il
      - Refresh or RFM request and its registered acknowledge. Urgent requests are held until acknowledged, others may be withdrawn.
-   * - ``rh_sch_act_block``, ``sch_rh_act``
-     - rh, sch
-     - sch, rh
-     - Per-bank ACT block and every ACT issued, with its row and source.
+   * - ``rh_sch_act_block``
+     - rh
+     - sch, il
+     - Per-bank ACT block.
+   * - ``sch_rh_act``
+     - il
+     - rh
+     - Every ACT issued, with its row and source.
    * - ``sch_rh_hi_work``
      - sch
      - rh
-     - Banks with queued high-class work, for the REFsb index choice (tied low until the scheduler drives it).
+     - Banks with queued high-class work, for the REFsb index choice.
    * - ``rh_qa_service``
      - rh
      - qa
      - RFM billing, merged into the subchannel's service record.
    * - ``ip_sch_maint``, ``sch_ip_maint_ack``, ``ip_run``
      - ip
-     - sch
+     - il
      - Init, power, ZQ and mailbox commands, and permission to serve the queues.
    * - ``ip_sch_act_block``
      - ip
-     - sch
+     - sch, il
      - Banks of ranks in self-refresh or waiting for the refresh after SRX, ORed into the refresh unit's ACT block.
    * - ``ip_rh_rank_asleep``
      - ip
@@ -368,10 +405,10 @@ The command queue holds a 96-entry read table and a 64-entry write table in flop
 Insert
 ~~~~~~
 
-An insert takes the highest free index of its table and compares its line address with every valid entry of both tables in the same cycle. A write entry whose WR is applied in that cycle is treated as gone.
+An insert takes the lowest free index of its table and compares its line address with every valid entry of both tables in the same cycle. A write entry whose WR is applied in that cycle is treated as gone.
 
 * A read whose youngest older write to the line is a full write enters FWD. Scrub reads do not forward, because they carry no reorder-buffer slot.
-* A read whose youngest older write is partial, or a scrub read behind any write, enters BLOCKED on that write.
+* A read whose youngest older write is partial, or a scrub read behind any write, enters BLOCKED on that write. The first such read of a write writes its source into the write's ``dep_src``.
 * Any other read enters NEED_RD.
 * A write links every older read to the line that has no link yet, and it cannot issue its WR while any read links to it.
 * A write records the youngest older write to the line and cannot issue its RD or WR until that write's WR has issued. The older entry is marked as having a younger write, so later inserts find the youngest one.
@@ -381,7 +418,7 @@ The row-hit flag starts from the timing engine's bank table, corrected by the ba
 Scheduler summary
 ~~~~~~~~~~~~~~~~~
 
-The summary of each entry is registered. It is the state of the entry after this cycle's insert, issue and merge events, so a read inserted in cycle t reaches stage one of the scheduler in cycle t + 1. A write sets ``cas_ok`` one cycle later, because the links from its older reads are only written in its insert cycle.
+The summary of each entry is registered. It is the state of the entry after this cycle's insert, issue and merge events, so a read inserted in cycle t reaches stage one of the scheduler in cycle t + 1. A write sets ``cas_ok`` one cycle later, because the links from its older reads are only written in its insert cycle. The priority fields (``urgent``, ``high`` and ``tier``) are formed here a cycle ahead, so stage one compares only a few bits per entry.
 
 .. list-table::
    :header-rows: 1
@@ -392,9 +429,9 @@ The summary of each entry is registered. It is the state of the entry after this
    * - ``valid``
      - Entry held. A read in FWD is not shown.
    * - ``cas_ok``
-     - Read in NEED_RD. For a write, no older write to the line is pending, the write was not inserted this cycle, and either it is in NEED_RD with three free merge slots, or in NEED_WR with no linked read and room for three records in the release FIFO. The margin of three covers the CASes of the two cycles that the summary has not yet seen.
+     - Read in NEED_RD. For a write, no older write to the line is pending, the write was not inserted this cycle, and either it is in NEED_RD with four free merge slots, or in NEED_WR with no linked read and room for four records in the release FIFO. The margin of four covers the CASes of the cycles that the summary has not yet seen, including a winner that stage one holds for a second cycle.
    * - ``need_rd``
-     - Write in NEED_RD. Driven low for read entries.
+     - Write in NEED_RD. A read entry shows it set while it waits for its RD.
    * - ``row_hit``
      - The bank is open on the entry's row.
    * - ``wr_dep``
@@ -405,17 +442,19 @@ The summary of each entry is registered. It is the state of the entry after this
      - Read in BLOCKED, or write waiting for linked reads.
    * - ``urgent``
      - Inserted urgent, or age at or above ``esc_age``. The age is counted in 16 bits, so every ``esc_age`` escalates.
-   * - ``age``
-     - Cycles since insert, saturated at 1023.
-   * - ``cls``, ``src``, ``addr``
+   * - ``high``
+     - Class HIGH.
+   * - ``tier``
+     - Age tier: 0 below 32 cycles, 1 from 32, 2 from 128 and 3 from 512 cycles.
+   * - ``dep_src``
+     - Source of the first read that entered BLOCKED on this write. Zero for read entries.
+   * - ``src``, ``addr``
      - Copied from the request.
-
-A read-table entry shows ``need_rd`` set while it waits for its RD, so the scheduler's eligibility and pending-read count treat it as a read.
 
 Issue
 ~~~~~
 
-``sch_cq_cas`` arrives registered, one cycle after the timing engine placed the CAS, and the queue acts on it in that cycle.
+``sch_cq_cas`` arrives registered, one cycle after stage two issued the CAS, and the queue acts on it in that cycle.
 
 * An RD from the read table retires the entry and sends its tag (destination ROB, or SCRUB for the RAS manager) to the PHY interface.
 * An RD from the write table allocates the lowest free merge slot, sends a tag with destination MERGE and moves the write to WAIT_MERGE. ``ecc_cq_merge_done`` later moves it to NEED_WR.
@@ -428,7 +467,7 @@ Forwarding and release
 
 One forward is in flight at a time, taken from the lowest-index read in FWD. The request reads the write buffer only when the ECC forward FIFO has room, and ``qs_subchannel`` grants the shared write-buffer read port to it only in cycles that the ECC write path leaves free. On the grant the read retires, and the line reaches the ECC read path two cycles later.
 
-The release FIFO pops its head once no read in FWD names the same write-buffer slot, so a slot that a forward still needs is held. The release is registered, so the host port frees a write-buffer slot two or more cycles after the WR tag, after the ECC write path has read it. The merge slot of a partial write is freed at the same pop. The merge-ok and release-ok conditions keep a margin of one because one CAS may be picked before its allocation shows in the summary.
+The release FIFO pops its head once no read in FWD names the same write-buffer slot, so a slot that a forward still needs is held. The release is registered, so the host port frees a write-buffer slot two or more cycles after the WR tag, after the ECC write path has read it. The merge slot of a partial write is freed at the same pop. The merge-ok and release-ok conditions keep the margin of four given under Scheduler summary.
 
 Ordering rules
 ~~~~~~~~~~~~~~
@@ -443,42 +482,52 @@ Not built: write-back and scrub requests do not arrive, because the RAS manager 
 Scheduler
 ---------
 
-The scheduler picks, each cycle, at most one CAS (RD or WR, with or without auto-precharge), one ACT, one PRE and one maintenance command. Stage one (``qs_scheduler``) chooses a winner of each kind per bank group from the registered queue summary and registers it. Stage two, the maintenance choice and the timing engine form ``qs_issue_loop``, which picks among the registered group winners and places the picks in the same cycle. ``qs_issue_loop`` registers what it placed (``il_sch_issue``), and both stages mask it in the next cycle.
+The scheduler picks, each cycle, at most one CAS (RD or WR, with or without auto-precharge), one ACT, one PRE and one maintenance command. Stage one (``qs_scheduler``) chooses a CAS, an ACT and a PRE winner per bank group from the registered queue summary and registers them. Stage two, the maintenance choice and the timing engine form ``qs_issue_loop``, which picks among the registered winners in the next cycle. ``qs_issue_loop`` registers what it issued (``il_sch_issue``), and both stages mask it in the next cycle. ``qs_scheduler`` also holds write batching, the hit counters, the high-class work bits for refresh and the service record for admission.
 
 Stage one
 ~~~~~~~~~
 
-Stage one sees both tables as 160 entries, reads first (index 0 to 95) and writes after (96 to 159). An entry takes part when it is valid, has ``cas_ok``, matches the batch direction, and is not the entry whose CAS was placed in the previous cycle. Read-table entries follow the batch unless a write waits on them (``rd_dep``), RMW reads go at any time, and writes go during a drain or when a read waits on them (``wr_dep``).
+Stage one sees the queue through two views of 96 leaves. The batch view holds the read table during a read batch and the write table during a drain (leaves 64 to 95 are then empty). The crossing view holds the other table, restricted to the commands that may issue against the batch: RMW reads and writes with ``wr_dep`` during a read batch, and reads with ``rd_dep`` during a drain. An RMW read in a drain is in the batch view. A leaf takes part when its entry is valid, has ``cas_ok`` and is not the entry of the previous cycle's CAS. It is a CAS leaf when it is a row hit and a miss leaf otherwise.
 
-The per-bank conditions are formed once per bank and looked up by each entry. The timing engine hints tell whether a command to the bank can be placed in the next cycle. A bank is blocked for one cycle when it received a command in the previous cycle or when maintenance asked to close it.
+Per-bank conditions are formed once per bank from the timing engine's soon bits (``te_sch_*_rdy``, legal in the cycle after the coming one), the bank table, the hit counters and the previous cycle's issue record. A bank that received a command in the previous cycle or is in the close mask is blocked.
 
-* A hit on a bank is a CAS candidate when the bank is open, its RD or WR hint is set, and the bank is not blocked. A streak also stops when the group's miss winner of the previous cycle wanted the bank and the bank is at its hit cap or that miss is escalated.
-* A miss on a closed bank is a miss candidate when its ACT hint is set, the bank is not blocked and the refresh unit does not block ACTs to it.
-* A miss on an open bank is a miss candidate when the bank is not blocked, the row has served a CAS since its ACT (or the group has no CAS winner), and either its PRE hint is set and the group's CAS winner is on another bank, or the bank is at its hit cap. An escalated miss is also a candidate when the row has served a CAS since its ACT. The PRE itself is offered only once the PRE hint is set.
+* RD or WR ready: the bank is open, its soon bit is set, it is not blocked, and its streak has not ended. A streak ends when the group's miss record wants the bank and the bank is at its hit cap or the miss is escalated.
+* ACT ready: the bank is closed, its soon bit is set, it is not blocked and the refresh unit does not block ACTs to it.
+* PRE ready: the bank is open, its PRE soon bit is set, it is not blocked, the row has served a CAS since its ACT (or the group has no CAS winner), and the group's CAS winner is on another bank or the bank is at its hit cap.
+* Miss ready: ACT ready, or the PRE condition without its soon bit when the bank is at its hit cap. An escalated miss is also ready on an open row that has served a CAS since its ACT.
 
-For each of the 16 bank groups (two ranks of eight), two binary trees (``qs_sch_pick``) over the 160 entries choose the CAS winner and the miss winner by a five-bit key. A tree carries the index, the bank and a few flags of its winner, and a tie goes to the higher index. The last three key bits are the age tier, which counts the doublings of the entry's age from 8 cycles (0 below 8 cycles, 7 from 512 cycles).
+Each tree (``qs_sch_group_pick``) serves one bank group in a cycle. It selects the leaves of that group and looks up their bank among the group's four conditions by the 2-bit bank address, so no leaf reads a 64-bank vector. The key is the entry's ``urgent``, ``high`` and ``tier`` bits from the summary, then one rotation bit, set when the leaf index is below the index that last received a CAS (or ACT) in the group. A tie goes to the higher index, so entries of one key are served in descending index order from the last served entry, wrapping at the top. An escalated entry is therefore served within one pass over the escalated entries of its group. The pick itself (``qs_sch_prio_pick``) finds the best key one bit at a time from the top, each bit an OR over the leaves still in, and then the highest remaining index in segments of eight. Only the one-hot winner drives the index and payload, so no leaf carries its payload through a tree of compares.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 16 18 66
 
-   * - Entry
-     - Key
-   * - Escalated (``urgent``)
-     - 1, then 1 when its index is below the group's last served entry, then the age tier
-   * - Not escalated
-     - 0, then 1 for class HIGH, then the age tier
+   * - Tree
+     - Instances
+     - Bank groups served
+   * - CAS
+     - 8
+     - Tree k serves group 2k + p, where p alternates every cycle.
+   * - Miss
+     - 4
+     - Tree k serves group 4k + p, where p counts 0 to 3.
+   * - Crossing CAS
+     - 1
+     - All groups. Its winner's bank is checked after the pick.
+   * - Crossing miss
+     - 1
+     - All groups. Its winner's bank is checked after the pick.
 
-The command queue fills the highest free index first, so among entries of equal key the higher index is the older one while the queue has no refilled gap. Otherwise the order inside one tier is not the age order. Escalated entries are served in descending index order from the entry that last received a CAS in the group, wrapping at the bottom. An entry that has escalated is therefore served within one pass over its group's escalated entries, whatever the refills.
+A group that is not served in a cycle keeps its record from the previous cycle. A held CAS record is dropped when its entry's CAS issued, its bank is blocked, the batch turned or a hold covers its direction. A held miss record is dropped when its ACT issued or its bank is blocked. A CAS tree serves each group every second cycle, which costs no bandwidth because tCCD_L keeps a group from taking a CAS in two consecutive cycles. The crossing winner replaces its group's record unless that record is escalated and the crossing one is not.
 
-The miss winner is an ACT winner when its bank is closed and a PRE winner when its bank is open. A bank that maintenance asks to close, that is open and whose PRE hint is set takes the PRE winner's place with the forced flag. The bank of a miss winner on an open row is registered, and in the next cycle a capped streak on that bank stops taking hits.
+Every cycle each record is checked again against the current bank conditions, and only a record whose bank is ready leaves as a winner. The miss record becomes the ACT winner when its bank is closed and ACT ready, and the PRE winner when its bank is open and PRE ready. A bank that maintenance asks to close, that is open and whose PRE soon bit is set takes the PRE winner's place with the forced flag. The CAS winner's row is the timing engine's open row of its bank, and its column and source come from the tree.
 
-The page policy sets auto-precharge on the CAS winner: always when closed and never when open. When adaptive, it is set when the winner is the only CAS candidate of its group in that cycle. An RMW RD never carries auto-precharge. The CAS winner's row is taken from the timing engine's bank table, so the timing engine's row check fails if the bank changed rows between the stages.
+The page policy sets auto-precharge on the CAS winner: always when closed and never when open. When adaptive, it is set when the winner was the only CAS leaf of its group in that tree. An RMW RD never carries auto-precharge, and a crossing WR carries it only under the closed policy.
 
 Stage two
 ~~~~~~~~~
 
-Stage two picks among the 16 registered winners of each kind. No queue command is picked while ``ip_run`` is low, except a PRE that closes a bank for maintenance.
+Stage two (``qs_il_stage2``) picks at most one CAS, one ACT and one PRE among the 16 registered winners of each kind. Every input it reads is a register: the winners, the timing engine's legal bits for the coming cycle, the previous cycle's issue record, the maintenance choice and the ACT block. A winner is a cycle old, so it is offered only while the legal bit of its bank and kind is set, and that bit already holds the bank-group, rank and data-bus rules of the previous cycle's commands. No queue command is picked while ``ip_run`` is low, except a PRE that closes a bank for maintenance.
 
 .. list-table::
    :header-rows: 1
@@ -488,32 +537,55 @@ Stage two picks among the 16 registered winners of each kind. No queue command i
      - Dropped when
      - Key, highest first
    * - CAS
-     - its bank received a command in the previous cycle or is being closed, it is the entry or the bank group of the previous cycle's CAS, it is an RD without an ECC credit, or it does not match the batch direction and no dependency lets it cross
+     - its RD or WR legal bit is clear, its bank received a command in the previous cycle or is in the close mask, it is the entry of the previous cycle's CAS, it is an RD without an ECC credit, it does not match the batch direction and no dependency lets it cross, or the maintenance command excludes its rank
      - escalated, same rank or rank switch allowed, class HIGH, age tier, same rank, group above the last CAS group
    * - ACT
-     - its bank received a command in the previous cycle or its ACTs are blocked, or it is in the bank group of the previous cycle's ACT
+     - its legal bit is clear, its bank received a command in the previous cycle, is in the close mask or has its ACTs blocked, or the maintenance command excludes its rank
      - escalated, class HIGH, age tier, group above the last ACT group
    * - PRE
-     - its bank received a command in the previous cycle, or it is forced and the close is no longer requested
-     - forced, escalated miss
+     - its legal bit is clear, its bank received a command in the previous cycle, it is forced and the close is no longer requested, the CAS winner of its group is a candidate to the same bank, or the maintenance command excludes its rank
+     - forced, escalated miss, group above the last PRE group
 
 Among winners of equal class and tier the CAS stays on the rank of the previous CAS, because every rank switch costs the rank-to-rank gap on the data bus, and the tier bounds how long the other rank waits. The rank switch counter counts consecutive CASes that change rank. At the programmed limit the CAS key prefers the current rank above class. A limit of zero leaves switching free, and a hit cap of zero leaves streaks unlimited.
 
-The timing engine places the maintenance command after the cycle's other picks. When the selected maintenance command has been refused in two consecutive cycles, stage two offers no CAS, ACT or PRE in the next cycle, so a stream whose CASes sit in the last slots cannot hold a refresh back.
+A PRE and a CAS to one bank can only come from the same bank group, so the PRE winner is dropped when its group's CAS winner is a candidate to the same bank. This is decided per group before the picks, so the PRE never waits for the CAS pick. The PRE is offered again in the next cycle.
 
-A command placed in cycle t is seen by the queue summary from cycle t + 2. Stage two in cycle t + 1 masks the entry and banks of cycle t against the winners registered in cycle t, and stage one in cycle t + 1 masks them against the summary it reads. The mask costs no CAS bandwidth to a bank group, because tCCD_L already holds its next CAS to slot 7 of the next cycle or later.
+Each pick (``qs_il_pick``) compares every pair of its 16 keys at once. The keys depend only on registers, so the candidate bits reach the grant through one AND of 16 terms. A tie goes to the lower group, and the round-robin bit starts the rotation above the group served last. The grant is one-hot, and the pick leaves as an encoded bank index (``il_te_cas_pick``, ``il_te_act_pick``, ``il_te_pre_pick``). These nets are the issue loop: through the timing engine's load enables and the selection of its prepared next state, the path must arrive within 2.5 ns.
+
+A command issued in cycle t is seen by the queue summary from cycle t + 2. Stage two in cycle t + 1 masks the entry of cycle t's CAS and the banks that cycle t changed, because the winners it sees were formed before they issued. Stage one in cycle t + 1 masks them against the summary it reads.
 
 Maintenance
 ~~~~~~~~~~~
 
-The init unit's request wins unless an urgent refresh waits. A refresh request is taken when it is urgent, or when no queued entry targets its rank and bank index (stage one registers one work bit per rank and bank index). A request is ignored in the cycle its acknowledge is visible, because the requester still shows it then. While an all-bank or same-bank refresh, RFM or SRE is selected, its target banks are closed to CAS and ACT in stage two at once and in stage one from the next cycle, and their open rows get forced PREs. If any target bank is open, an all-bank command is replaced by a PREab from the scheduler, and same-bank commands wait for the forced PREs. A refresh that falls due in a row-hit streak therefore ends the streak after the CAS already placed. The maintenance command is sent when its banks are closed, and the acknowledge is registered.
+The maintenance choice (``qs_il_maint``) is made from the requests and registered one cycle ahead, so no request from the refresh or init unit reaches stage two combinationally. The init unit's request wins unless an urgent refresh waits. A refresh or RFM request is taken when it is urgent, or when no queued entry targets its rank and bank index (stage one registers one work bit per rank and bank index). A request is ignored in the cycle its command issues and in the next one, because the requester still shows it until it sees the acknowledge.
+
+The choice register holds the command (``il_te_maint``), its requester, the close mask, a one-hot select of its legal bit, and the same-cycle exclusions. REFab, RFMab and SRE with an open bank in their rank are replaced by a PREab. REFsb and RFMsb are chosen as they are and wait for their banks to close. The close mask holds the target banks of REFab, RFMab, REFsb, RFMsb and SRE. Stage two keeps CAS and ACT off those banks from the cycle the mask is registered, and stage one from the next cycle, through ``il_sch_issue.close``. Stage one then offers forced PREs for the open target banks. A refresh that falls due in a row-hit streak therefore ends the streak after the CAS already issued.
+
+The registered command issues when the legal bit of its kind and rank is set, the requester still shows the request it was chosen from, and, for a PREab that closes banks, its rank still has an open bank. The first term alone drives the exclusions, so the compare with the live request stays off the pick path, and a request withdrawn in that cycle only costs the cycle's other picks to its rank.
+
+.. list-table:: Exclusions of a maintenance command
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Command
+     - While it issues
+     - While an init command waits
+   * - REFab, RFMab, REFsb, RFMsb
+     - ACT to its rank
+     - not applied
+   * - PREab, MRW, MPC, PDE, PDX, SRE, SRX
+     - CAS, ACT and PRE to its rank
+     - CAS, ACT and PRE to its rank
+   * - MRR
+     - every CAS, and ACT and PRE to its rank
+     - every CAS, and ACT and PRE to its rank
+
+A waiting init or power command keeps its rank quiet, so that no command restarts one of its rules, and an MRR also keeps every CAS off the data bus. An urgent refresh needs no such hold, because the close mask already stops every command that bounds it. Neither can be starved by queue traffic. The acknowledges are registered, one cycle after the command issues. A PREab that closes banks for a refresh or SRE is not acknowledged.
 
 Write batching
 ~~~~~~~~~~~~~~
 
-The write occupancy counts write entries that do not wait for older reads, less the WRs placed in the last two cycles that the summary does not show yet. A pending read is a read-table entry that needs its RD and is not BLOCKED.
-
-A stream of CASes in the batch direction leaves the data bus no gap to turn around, so a dependency could wait behind it without bound. While a write with ``wr_dep`` is a row hit outside a drain, every RD is held back, and while a read with ``rd_dep`` is a row hit in a drain, every WR is held back, until the dependency has issued.
+The write occupancy counts write entries that do not wait for older reads, less the WRs issued in the last two cycles that the summary does not show yet. A pending read is a read-table entry that needs its RD and is not BLOCKED. Neither side counts an entry that waits for the other direction, so a drain never waits for reads it cannot issue, and a read batch never waits for a write that a read holds.
 
 .. list-table::
    :header-rows: 1
@@ -522,18 +594,45 @@ A stream of CASes in the batch direction leaves the data bus no gap to turn arou
    * - Transition
      - Condition
    * - Start a drain
-     - The write queue is full, or writes are queued and no read is pending, or occupancy reaches ``wq_high``. The last one is held off while a high-class read is pending after a cut.
+     - The write queue is full, or writes are queued and no read is pending, or occupancy reaches ``wq_high``, or an escalated write that does not wait for a read is queued. The last two are held off while a high-class read is pending after a cut.
    * - End a drain
-     - Occupancy reaches zero, or reads are pending and occupancy is at or below ``wq_low``.
+     - Occupancy reaches zero, or reads are pending, occupancy is at or below ``wq_low`` and no escalated write is queued.
    * - Cut a drain
      - A high-class or escalated read is pending, the queue is not full and at least ``min_batch`` WRs were issued in the drain.
+
+A stream of CASes in the batch direction leaves the data bus no gap to turn around, so a dependency could wait behind it without bound. While a write with ``wr_dep`` is a row hit outside a drain, every RD is held back, and while a read with ``rd_dep`` is a row hit in a drain, every WR is held back, until the dependency has issued.
+
+No CAS winner is registered in the cycle that the batch turns, so the winners that stage two sees always match ``sch_il_drain``. A batch turn therefore costs one cycle without CAS winners.
 
 Issue results
 ~~~~~~~~~~~~~
 
-The timing engine returns ``te_sch_placed`` combinationally. ``qs_issue_loop`` registers the CAS issue and bank events for the queue, the RD issue for the ECC credit, the ACT event for the refresh unit, the maintenance acknowledges and the placement record for stage one. Hit counters per bank count CASes since the bank's last ACT.
+Every result of the issue loop is registered and valid in the cycle after the commands issue.
 
-``qs_scheduler`` registers the service record for admission one cycle after the placement record, so two cycles after placement. A WR placed outside a drain for an entry with ``wr_dep`` bills the data-bus turnaround to the port of the BLOCKED read of the same line (the lowest such read index). The bill is ``ceil((rtw + cwl + wtr_s - 8) / 8)`` controller cycles, saturated at 15, with the programmed values in nCK and the BL16 burst of 8 nCK. It counts the idle data bus before the write burst (tRTW + CWL - CL - 8) and after it up to the next read burst of the same rank (tWTR_S + CL). This is the cost when the reads that follow are to the same rank. When the next read goes to the other rank less is lost, and the bill is an upper bound. The matching read is found by line address, so when two writes to one line each have a BLOCKED read, the first write's bill can go to the port of the second read. Exact billing needs the waiting read's port in the write entry's summary.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Output
+     - Contents
+   * - ``il_sch_issue``
+     - entry and bank of the CAS and the ACT, the banks changed by an ACT, PRE, auto-precharge CAS or PREab, and the close mask in force
+   * - ``sch_cq_cas``
+     - queue, index, direction and auto-precharge of the CAS
+   * - ``sch_cq_bank_evt``
+     - ACT with its row, PRE, auto-precharge, and PREab of a rank, in positions 0 to 3
+   * - ``sch_ecc_rd_issue``
+     - an RD issued, for the correction-buffer credit
+   * - ``sch_rh_act``
+     - bank, row and source of the ACT
+   * - ``sch_rh_maint_ack``, ``sch_ip_maint_ack``
+     - the requester's command issued
+   * - ``il_phy_slots``
+     - the command records at their fixed slots, with an MRR in the CAS slot
+
+Hit counters per bank count CASes since the bank's last ACT.
+
+``qs_scheduler`` registers the service record for admission one cycle after the issue record, so two cycles after issue. A WR issued outside a drain for an entry with ``wr_dep`` bills the data-bus turnaround to the source of the read that waits for it (``dep_src``). The bill is ``ceil((rtw + cwl + wtr_s - 8) / 8)`` controller cycles, saturated at 15, with the programmed values in nCK and the BL16 burst of 8 nCK. It counts the idle data bus before the write burst (tRTW + CWL - CL - 8) and after it up to the next read burst of the same rank (tWTR_S + CL). This is the cost when the reads that follow are to the same rank. When the next read goes to the other rank less is lost, and the bill is an upper bound.
 
 ``sch_rh_hi_work`` has one bit per bank, set when a valid entry of class HIGH targets the bank. Stage one gathers it over eight cycles, 20 entries a cycle, and updates the output every eight cycles, so it lags the queue by up to 16 cycles.
 
@@ -542,127 +641,223 @@ The RFM fields of the scheduler's service record are zero, because the subchanne
 Timing engine
 -------------
 
-The timing engine keeps one register set per bank, per bank group and per rank, plus a spill flag. Each counter holds the earliest legal CK slot for its commands, counted from slot 0 of the current cycle. Programmed values are in nCK, and every counter falls by eight each cycle, saturating at zero. A counter is only as wide as the largest value it can be given, which is a slot (at most 7) plus the programmed values that feed it.
+The timing engine keeps the timing rules of a subchannel as timers counted in whole controller cycles, and it presents, for the coming cycle, a registered legal bit per bank and command kind and per rank and maintenance kind. Every command kind has a fixed slot (CAS 0, maintenance 2, PRE 5, ACT 6), so a rule of length t nCK from a command of kind A to a later command of kind B is met exactly when the two commands are at least C = ceil((t + slot(A) − slot(B)) / 8) cycles apart, and at least one. The engine also keeps the bank table (open and row per bank) and the power state of each rank.
 
-.. list-table:: Registers
+The engine trusts its picks. Stage two offers a command only while its legal bit is set and combines kinds in one cycle only as the same-cycle table of the interface specification allows, and the bound checker asserts both.
+
+Configuration stage
+~~~~~~~~~~~~~~~~~~~
+
+``qs_te_cfg`` turns the timing registers into cycle counts and registers them, so no adder sits on a timing path. Each count is (t + slot(A) − slot(B) + 7) >> 3, and a timer is loaded with that count less one, saturated at zero, which is what still has to run in the cycle after the command. The timing registers change only while the controller is quiescent, so the cycle of lag is harmless. The rank 1 enable is read from the configuration directly, which makes the legal bits right in the first cycle after reset.
+
+Rules that chain two intervals are formed from their summed length, because two rounded counts added together would be late.
+
+.. list-table:: Rule lengths beyond single register values
    :header-rows: 1
-   :widths: 14 22 8 56
+   :widths: 40 60
+
+   * - Rule
+     - Length in nCK
+   * - ACT to ACT or refresh through an auto-precharge
+     - tRAS + tRP
+   * - RDA to ACT or refresh
+     - tRTP + tRP
+   * - WRA to ACT or refresh
+     - CWL + 8 + tWR + tRP
+   * - WR to PRE
+     - CWL + 8 + tWR
+   * - WR to RD, same rank
+     - CWL + 8 + tWTR_S, and CWL + 8 + tWTR_L in the same bank group
+   * - WR to RD of the other rank
+     - the larger of 8 and CWL + 8 + tRTRS − CL
+   * - RD to RD or WR to WR of the other rank
+     - 8 + tRTRS
+   * - WR to WR in one bank group
+     - the larger of tCCD_L and tCCD_L_WR
+   * - RD or MRR to PDE
+     - CL + 9
+   * - WR to PDE
+     - CWL + 8 + tWR + 1
+   * - REFab to any command
+     - tRFC1 in REF_MODE 0, tRFC2 otherwise
+
+Timers
+~~~~~~
+
+A timer (``qs_te_timer``) holds a count c and, for each later target slot it serves, an early bit. A command in the timer's strictest slot is legal when c = 0. A command in a later slot is also legal when c = 1 and its early bit is set, because its own cycle count is one smaller. One timer therefore serves the PRE and the PREab of a bank, or the ACT and the refresh of a bank, exactly. The count falls by one each cycle.
+
+Each timer is loaded by one kind of command, and a load always starts the rule afresh. The command that loads a timer is legal only after the timer's earlier count has run out, or the earlier count belongs to the same rule and started earlier, so it is never the larger one. Where two rules overlap, such as tRAS and tRTP before a PRE, each has its own timer and their flags are ANDed, so no count is compared with another.
+
+.. list-table:: Timers (widths in cycles, plus early bits)
+   :header-rows: 1
+   :widths: 12 18 10 24 36
 
    * - Scope
-     - Field
+     - Timer
      - Bits
-     - Holds
+     - Targets (strict, early)
+     - Loaded by
    * - Bank (64)
      - ``open``, ``row``
      - 1, 18
-     - bank open and its row
+     - bank table
+     - ACT, PRE, PREab, RDA, WRA
    * - Bank
-     - ``act``
-     - 13
-     - earliest ACT (tRC, tRP after PRE, PREab or auto-precharge, tRFCsb, tRFMsb)
+     - ``rcd``
+     - 6
+     - RD, WR
+     - ACT (tRCD)
    * - Bank
-     - ``cas``
-     - 9
-     - earliest RD or WR (tRCD)
+     - ``rc``
+     - 5
+     - ACT
+     - ACT (tRC)
    * - Bank
-     - ``pre``
-     - 10
-     - earliest PRE (tRAS, tRTP, write recovery)
+     - ``ras``, ``rtp``, ``wrr``
+     - 6 + 1, 5 + 1, 7 + 1
+     - PREab, PRE
+     - ACT (tRAS), RD (tRTP), WR (write recovery)
+   * - Bank
+     - ``rp``
+     - 6 + 1
+     - refresh, ACT
+     - PRE, and PREab to every bank of its rank (tRP)
+   * - Bank
+     - ``ap_act``, ``ap_rd``, ``ap_wr``
+     - 7 + 1, 6 + 1, 7 + 1
+     - refresh, ACT
+     - ACT, RD and WR with the auto-precharge lengths
    * - Group (16)
-     - ``act``, ``rd``, ``wr``
-     - 9, 10, 9
-     - tRRD_L, then tCCD_L and tWTR_L for RD, tCCD_L_WR for WR
+     - ``act``
+     - 5
+     - ACT
+     - ACT in the group (tRRD_L)
+   * - Group
+     - ``ccd``, ``wtr``
+     - 5, 7
+     - RD
+     - RD (tCCD_L), WR (tWTR_L)
+   * - Group
+     - ``wr``
+     - 5
+     - WR
+     - WR (tCCD_L, tCCD_L_WR)
    * - Rank (2)
-     - ``power_down``, ``self_refresh``
-     - 1, 1
-     - rank asleep
+     - ``rrd``
+     - 5
+     - ACT
+     - ACT (tRRD_S)
    * - Rank
-     - ``act``, ``sb``
-     - 9, 9
-     - tRRD_S and tREFSBRD for ACT, tREFSBRD between same-bank refreshes
+     - ``faw``
+     - 4 x 5
+     - ACT
+     - ACT (tFAW), a shift register of the last four ACTs
    * - Rank
-     - ``rd``, ``wr``
-     - 10, 10
-     - data bus rules for RD and WR, including those from the other rank
+     - ``rd_rd_same``, ``wr_rd_same``, ``rd_rd_other``, ``wr_rd_other``
+     - 4 x 7
+     - RD, MRR
+     - RD or MRR and WR of this rank and of the other rank
+   * - Rank
+     - ``rd_wr``, ``wr_wr_same``, ``wr_wr_other``
+     - 3 x 7
+     - WR
+     - RD or MRR of either rank (tRTW), WR of this rank and of the other rank
    * - Rank
      - ``any``
-     - 13
-     - any command (tRFC, tRFMab, tMRD, tMRR, tZQLAT, tXP, tXS)
+     - 10 + 3
+     - CAS, then maintenance, PRE, ACT
+     - REFab, RFMab, MRW, MRR, MPC ZQCAL latch, PDX, SRX
    * - Rank
-     - ``exit``, ``faw``
-     - 9, 4 x 9
-     - earliest PDX or SRX (tPD), tFAW after each of the last four ACTs
+     - ``wide``
+     - 10 + 1
+     - MRR, then maintenance
+     - RFMsb (tRFMsb)
    * - Rank
-     - ``pde``
-     - 10
-     - earliest PDE (CL + 9 after RD or MRR, CWL + 9 + tWR after WR)
+     - ``sbrd``
+     - 5
+     - ACT
+     - REFsb (tREFSBRD)
+   * - Rank
+     - ``busy``
+     - 4 x (10 + 1)
+     - refresh, ACT of the bank index
+     - REFsb (tRFCsb), RFMsb (tRFMsb)
+   * - Rank
+     - ``exit``
+     - 5
+     - PDX, SRX
+     - PDE, SRE (tPD)
+   * - Rank
+     - ``rd_pde``, ``wr_pde``
+     - 7, 7
+     - PDE
+     - RD and MRR, WR of the rank
+   * - Rank
+     - ``pde_near``
+     - 1
+     - PDE
+     - ACT, PRE, PREab, REFsb, RFMsb of the rank
+   * - Rank
+     - ``power_down``, ``self_refresh``, ``refresh_owed``
+     - 1, 1, 1
+     - every command
+     - PDE and PDX, SRE and SRX, SRX and REFab
 
-Slot masks
+The auto-precharge lengths run from every ACT, RD and WR. After an explicit PRE or PREab they are implied by the PRE rules and tRP, so they apply whatever closed the bank, and an RDA or WRA needs no logic of its own beyond closing the bank.
+
+The fixed 9 nCK before a PDE come to exactly two cycles from the ACT, PRE and maintenance slots, so ``pde_near`` only blocks the cycle after such a command. A same-rank rule and its bank-group rule both apply inside a group (tRRD_S with tRRD_L, tCCD_S with tCCD_L, tWTR_S with tWTR_L), which is exact because the long values are never below the short ones.
+
+Legal bits
 ~~~~~~~~~~
 
-Before the picks arrive, every counter is turned into an 8-bit slot mask, with bit s set when the counter is at most s, and into a hint bit, set when the counter is at most 15. The earliest slot of a command is the maximum of the counters that bound it, so its legal slots are the AND of their masks. Whole-rank bounds are also formed from the registers alone:
-
-* PREab: the rank ``any`` mask and the ``pre`` mask of every open bank of the rank.
-* REFab, RFMab and SRE: the ``any`` mask and the ``act`` mask of every bank of the rank, with every bank closed.
-* REFsb and RFMsb: the ``any`` and ``sb`` masks and the ``act`` masks of the eight banks of the index, with those banks closed.
-
-Placement
-~~~~~~~~~
-
-Each request position carries its own kind: RD or WR in position 0, ACT in 1, PRE in 2 and a maintenance command in 3. A command in another position is refused. The picks are placed in that order. Each pick selects its own masks by bank, group and rank index and takes the earliest free slot that all of them allow. A two-slot command (ACT, RD, WR, MRW, MRR) also needs the following slot, and one placed in slot 7 reserves slot 0 of the next cycle. Maintenance is placed after the last slot taken by a pick of its own rank in the cycle, so a stream to the other rank cannot hold it off. REFsb and RFMsb may take any free slot, because they have no rule against a CAS to another bank index. Only the slot occupancy and the placed flags chain from one pick to the next. The rules between picks of one cycle are decoded from their addresses:
-
-* A second pick to a bank that already has one in the cycle is not placed.
-* A PREab after an ACT, RD or WR to its rank in the same cycle waits tRAS, tRTP or write recovery from that command.
-* An MRR after a RD or WR in the same cycle waits as a RD would: tCCD_S or CWL + 8 + tWTR_S in the same rank, 8 + tRTRS or the rank-to-rank write gap in the other rank.
-* A PDE after a RD or WR to its rank in the same cycle waits CL + 9 or CWL + 9 + tWR from that command.
-* A refresh, RFM or SRE after an ACT, PRE or auto-precharge CAS to its rank in the same cycle is not placed.
-
-A pick is also refused when its rank is absent or asleep, or when the bank state forbids it: an ACT to an open bank, a CAS to a bank that is not open on the pick's row, a PRE to a closed bank, or a refresh, RFM or SRE to a rank or bank index that has an open bank. A refused pick costs the slot, never a violation.
-
-An MRR returns a burst on the data bus, so it is bounded by the rank's ``rd`` mask and updates the ``rd`` and ``wr`` counters of both ranks as a RD does. A PDE is bounded by the rank's ``pde`` counter, so the rank does not power down while read data is returned or before write recovery ends.
-
-Constraint updates
-~~~~~~~~~~~~~~~~~~
-
-Write data ends CWL + 8 nCK after a WR, and the write-related constraints count from that point.
+Each legal bit is the AND of the conditions below, all for the coming cycle. A rank is active when it is neither powered down nor in self-refresh. It is awake when it is active and owes no REFab after an SRX, because that REFab must reach the rank before any other command (a flag per rank, set by SRX and cleared by REFab). Rank 1 counts only with two ranks configured.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 86
+   :widths: 22 78
 
-   * - Command
-     - Updates
-   * - ACT
-     - Bank open on the row. CAS after tRCD, PRE after tRAS, next ACT after tRC. Group ACT after tRRD_L, rank ACT after tRRD_S, tFAW window shifted.
-   * - RD
-     - Bank PRE after tRTP. Group RD after tCCD_L. Same rank RD after tCCD_S, WR after tRTW and PDE after CL + 9. Other rank RD after 8 + tRTRS and WR after tRTW + tRTRS.
-   * - WR
-     - Bank PRE after CWL + 8 + tWR. Group RD after CWL + 8 + tWTR_L and WR after tCCD_L_WR. Same rank RD after CWL + 8 + tWTR_S, WR after tCCD_S and PDE after CWL + 9 + tWR. Other rank WR after 8 + tRTRS, and RD after CWL + 8 + tRTRS − CL, but not less than 8.
-   * - CAS with AP
-     - Bank closed, ACT after the PRE point plus tRP.
-   * - PRE, PREab
-     - Bank (or every open bank of the rank) closed, ACT after tRP.
-   * - REFab, RFMab
-     - Rank blocked for tRFC (tRFC1 in 1x mode, tRFC2 in the 2x modes) or tRFMab.
-   * - REFsb, RFMsb
-     - Banks of the index blocked for tRFCsb or tRFMsb, rank ACT and next same-bank refresh after tREFSBRD.
+   * - Bit
+     - Conditions
+   * - ``te_il_act_legal``
+     - bank closed, ``rp``, ``ap_act``, ``ap_rd``, ``ap_wr`` and ``rc`` run out, group ``act``, rank ``rrd``, ``faw``, ``sbrd``, ``busy`` of the bank index and ``any``, rank awake
+   * - ``te_il_rd_legal``
+     - bank open, ``rcd``, group ``ccd`` and ``wtr``, the four rank timers toward a RD, ``any``, rank awake
+   * - ``te_il_wr_legal``
+     - bank open, ``rcd``, group ``wr``, the three rank timers toward a WR, ``any``, rank awake
+   * - ``te_il_pre_legal``
+     - bank open, ``ras``, ``rtp``, ``wrr`` and rank ``any``, rank awake
+   * - REFab
+     - rank active, ``any`` and ``wide``, every bank of the rank closed with ``rp`` and the ``ap`` timers run out, every ``busy`` of the rank run out
+   * - RFMab, SRE
+     - as REFab, and the rank awake
+   * - REFsb, RFMsb of index i
+     - rank awake, ``any``, the eight banks of index i closed with ``rp`` and the ``ap`` timers run out, ``busy`` of index i
+   * - PREab
+     - rank awake, ``any`` and ``wide``, ``ras``, ``rtp`` and ``wrr`` run out in every open bank of the rank
    * - MRW, MPC
-     - Rank blocked for tMRD, or tZQLAT after a ZQ latch (one slot otherwise).
+     - rank awake, ``any`` and ``wide``
    * - MRR
-     - Rank blocked for tMRR, and the data bus and PDE counters updated as for a RD.
-   * - PDE, SRE, PDX, SRX
-     - Rank asleep with exit after tPD, then any command after tXP or tXS.
+     - rank awake, ``any``, ``wide`` and the rank timers toward a RD
+   * - PDE
+     - rank awake, ``any``, ``wide``, ``rd_pde``, ``wr_pde`` and ``pde_near``
+   * - PDX, SRX
+     - rank powered down or in self-refresh, ``exit`` and ``any``
 
-Every register computes its own next value from a decode of the placed picks that address it, so no array is written through a variable index. A bank (``qs_te_bank``) sees at most one of the CAS, ACT and PRE picks, because of the rule above, and at most one maintenance command after it. Its ``act`` counter takes the maximum of its own count and the one term those commands give. The only bank with two terms is one that receives an ACT and then a PREab in the same cycle, and that term is formed once for the whole engine. The group and rank counters take the maximum of their own count and the few placed commands of their group or rank. The four banks of a bank group and the group counters sit in one ``qs_te_group`` instance, which synthesis keeps as its own block. Each term (a placed slot plus a programmed value, moved to the next cycle) is formed once and shared by every register that may take it. The precharge point of a CAS is the larger of its bank's ``pre`` count and the CAS slot plus tRTP or write recovery.
+An MRR takes the CAS slot and returns a burst, so it loads the rank data-bus and ``rd_pde`` timers as a RD does, and ``any`` with tMRR. It belongs to no bank group. A PREab restarts tRP in every bank of its rank, open or closed. The tRFCsb or tRFMsb of a bank index keeps REFab, RFMab and SRE off the rank as well as ACT and refresh of that index, because those commands need every bank precharged and idle. tRFMsb also applies to every command that covers the whole rank, and tPD bounds SRX as it bounds PDX.
 
-The path from ``sch_te_req`` through the mask selection and the four placements to ``te_sch_placed`` and to the registers is the issue loop of the scheduler and timing engine. Everything that depends only on registers (masks, hints, whole-rank bounds, the gap tables of the same-cycle rules) is computed in parallel with the scheduler's stage two.
+The soon bits ``te_sch_*_rdy`` are formed in the same way from the soon flags of the timers (c at most one more than its legal limit) and the bank state, so a soon bit set in cycle n means the command is legal in n + 2 if nothing is issued in n + 1. ``te_all_idle`` is set when every bank is closed and every timer has run out for every target. The bank table ``te_cq_bank_open`` and ``te_cq_open_row`` is the bank state itself.
 
-Outputs
-~~~~~~~
+Next-state selection
+~~~~~~~~~~~~~~~~~~~~
 
-The per-bank hints ``te_sch_*_rdy`` are set when the command is legal by history at some slot of the next cycle and the rank is awake, because stage one of the scheduler uses them one cycle ahead. A hint is the AND of the hint bits of the counters that bound the command. The placed records go out registered as ``te_phy_slots``. The bank table and ``te_all_idle`` (every bank closed and no rank or bank timer running) are registered with the state.
+The configuration stage registers, with every load value, its early bits and its legal and soon flags. An early bit needs no second sum, because a later target slot saves a cycle exactly when the count is at least two and the low three bits of t + slot(A) − slot(B) + 7 fall below the distance between the two target slots. Each timer forms the flags of its decremented count from the present count (c at most one for legal, at most two for soon, with the early bits at two and three), so no subtraction precedes a compare. The picks are only compared with the constant index of each bank, group and rank, which gives one-hot load enables. The enables select between the decremented count and the load value, and between their flags, by AND-OR. The next legal bits are the AND of the selected flags, and they are registered. No compare, add or variable-index write follows the picks.
 
-The PHY read latency setting is not used here, because read data is matched by its valid phases.
+Each bank is a ``qs_te_bank`` with nine timers, and the four banks of a group with the group timers form one ``qs_te_group``, which also registers the group's legal and soon bits. Each rank is a ``qs_te_rank``, which registers its maintenance legal bits.
+
+Assertions
+~~~~~~~~~~
+
+The bound checker ``qs_timing_engine_chk`` asserts that every pick and every issued maintenance command had its legal bit in that cycle, that the picks of a cycle keep to the same-cycle table, that legal and soon bits agree with the bank table and the power states, that the bank table follows the picks, and that after a cycle without commands the legal bits equal the soon bits of the cycle before.
 
 Refresh and row hammer
 ----------------------
@@ -686,7 +881,7 @@ Refresh and row hammer
      - The bank has queued high-class work, registered in the scheduler.
    * - ``sch_rh_act``
      - in
-     - ACT placed in the previous cycle, with bank, row and source.
+     - ACT issued in the previous cycle, with bank, row and source.
    * - ``rh_sch_maint``, ``sch_rh_maint_ack``
      - out, in
      - Refresh or RFM request and its registered acknowledge.
@@ -703,7 +898,7 @@ Refresh and row hammer
 Credits and refresh choice
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An interval timer advances eight nCK per cycle and ticks once per tREFI (tREFI1 in 1x mode, tREFI2 in both 2x modes). A tREFI of eight nCK or less ticks every cycle. The timer also reports when it is in the second half of the interval. It starts at phase zero in the first cycle with ``ip_rh_run`` high. ``qs_init_power`` raises ``ip_run`` on the acknowledge of the last power-up ZQCAL latch, which comes one cycle after its placement, and the PHY interface puts a placed command on the DFI two cycles after placement, so that first cycle is the DFI cycle that carries the latch. A tick in the cycle that contains a boundary is seen in the credit from the next cycle.
+An interval timer advances eight nCK per cycle and ticks once per tREFI (tREFI1 in 1x mode, tREFI2 in both 2x modes). A tREFI of eight nCK or less ticks every cycle. The timer also reports when it is in the second half of the interval. It starts at phase zero in the first cycle with ``ip_rh_run`` high. ``qs_init_power`` raises ``ip_run`` on the acknowledge of the last power-up ZQCAL latch, which comes one cycle after the latch issues, and the PHY interface puts a command on the DFI two cycles after it issues, so that first cycle is the DFI cycle that carries the latch. A tick in the cycle that contains a boundary is seen in the credit from the next cycle.
 
 The credit is a six-bit signed count per rank and bank index, eight in all. A tick adds one to every present index, and an acknowledged REFab subtracts one from every index of its rank, a REFsb from its own index. Indexes absent with 8 Gb devices and the absent rank stay at zero. While ``ip_rh_rank_asleep`` is set for a rank (self-refresh), its credits are held and do not tick, and a negative credit is raised to zero, so the rank leaves self-refresh with max(credit, 0). Rank 1 adds one to its credit for the urgency and due tests in the second half of the interval, which staggers the ranks by half an interval.
 
@@ -717,14 +912,14 @@ Per-bank needs from the RAA counts and the trackers are ORed over the bank group
 Request and acknowledge
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The best of the rank choices and the RFM choice is loaded into the request register when it is empty. The scheduler acknowledges, one cycle later, the request that it saw in the cycle it placed the command, so the acknowledge always refers to the request register's contents, which are kept after the valid bit falls. A request that is not urgent is withdrawn when a better kind appears. Nothing is loaded in the cycle after a withdrawal, because the withdrawn request may still be acknowledged then, nor in the cycle of an acknowledge, because the credits and counts have not yet seen it. Urgent requests stay until acknowledged.
+The best of the rank choices and the RFM choice is loaded into the request register when it is empty. The issue loop acknowledges, one cycle later, the request that it saw in the cycle the command issued, so the acknowledge always refers to the request register's contents, which are kept after the valid bit falls. A request that is not urgent is withdrawn when a better kind appears. Nothing is loaded in the cycle after a withdrawal, because the withdrawn request may still be acknowledged then, nor in the cycle of an acknowledge, because the credits and counts have not yet seen it. Urgent requests stay until acknowledged.
 
 An acknowledge produces a mask of the covered banks (a rank, or a rank and index), which drives the credit update, the RAA decrement, the tracker clear, the billing and the rotation pointers.
 
 RAA counts
 ~~~~~~~~~~
 
-``qs_rh_raa`` keeps a 10-bit count per bank in flops. An ACT adds one, saturating, and an acknowledge subtracts RH_RAA_DEC or RAAIMT from every covered bank, floored at zero. The increment is applied before the decrement when both arrive in one cycle, which matches command order because an ACT and a refresh of the same bank are never placed in one cycle. Request and block flags are compares on the registered counts.
+``qs_rh_raa`` keeps a 10-bit count per bank in flops. An ACT adds one, saturating, and an acknowledge subtracts RH_RAA_DEC or RAAIMT from every covered bank, floored at zero. The increment is applied before the decrement when both arrive in one cycle, which matches command order because an ACT and a refresh of the same bank never issue in one cycle. Request and block flags are compares on the registered counts.
 
 Row trackers
 ~~~~~~~~~~~~
@@ -782,7 +977,7 @@ Every refresh and RFM acknowledge loads stage 0 with the covered banks of its ra
 ACT block
 ~~~~~~~~~
 
-``rh_sch_act_block`` is registered from three sources: a bank whose RAA count is at RAAMMT, every bank of a target whose tracker has reached ROW_THRESHOLD, and the banks in the tracker pipeline. For an ACT placed in cycle P the scheduler masks the bank in P + 1, the pipeline covers P + 2 to P + 4, and a threshold flag set by that ACT blocks from P + 5.
+``rh_sch_act_block`` is registered from three sources: a bank whose RAA count is at RAAMMT, every bank of a target whose tracker has reached ROW_THRESHOLD, and the banks in the tracker pipeline. For an ACT issued in cycle P the scheduler masks the bank in P + 1, the pipeline covers P + 2 to P + 4, and a threshold flag set by that ACT blocks from P + 5.
 
 ECC
 ---
@@ -943,19 +1138,19 @@ PHY interface
 Commands
 ~~~~~~~~
 
-``dfi_cmd`` is ``te_phy_slots`` registered, so a command placed in cycle t is on the DFI in cycle t + 2.
+``dfi_cmd`` is ``il_phy_slots`` registered, so a command picked in cycle t is on the DFI in cycle t + 2. Each kind sits in its own slot, so RD, WR and MRR are always in slot 0 and at most one of them is present in a cycle.
 
 Write data
 ~~~~~~~~~~
 
-Each WR seen in ``te_phy_slots`` pushes its data start into a 64-entry target FIFO: the DFI cycle and phase given by the WR slot plus CWL plus the PHY write latency. Encoded bursts arrive from ECC four cycles after the WR tag. A burst that is due in the cycle it arrives bypasses the queue. Otherwise it goes into a four-entry prefetch FIFO while that has room and nothing waits in the RAM, and into a 64 x 640 burst RAM after that. The RAM refills the prefetch FIFO. At the due cycle the burst is rotated to its start phase, and the phases past phase 7 are sent in the next cycle. ``dfi_wrdata`` and ``dfi_wrdata_en`` are registered.
+Each WR pushes its data start into a 64-entry target FIFO: the DFI cycle and phase given by slot 0 plus CWL plus the PHY write latency. Encoded bursts arrive from ECC four cycles after the WR tag. A burst that is due in the cycle it arrives bypasses the queue. Otherwise it goes into a four-entry prefetch FIFO while that has room and nothing waits in the RAM, and into a 64 x 640 burst RAM after that. The RAM refills the prefetch FIFO. At the due cycle the burst is rotated to its start phase, and the phases past phase 7 are sent in the next cycle. ``dfi_wrdata`` and ``dfi_wrdata_en`` are registered.
 
 The path from the WR pick to the due cycle must cover the four ECC stages, so CWL plus the PHY write latency must be at least 32 nCK. The register block refuses to start with a smaller setting.
 
 Read data
 ~~~~~~~~~
 
-RD tags from the queue and MRR tags from the slots enter a 64-entry tag FIFO in slot order. Valid read phases are gathered in order, and every eighth phase completes a burst. Phases past the eighth in one cycle start the next burst. A completed burst is registered with the tag at the head of the FIFO and goes to ECC, or to the init unit for an MRR (phase 0, bits 7:0). DDR5 returns reads in command order on a subchannel, so no other matching is needed.
+The RD tag from the queue, or an MRR tag made from the slot, enters a 64-entry tag FIFO. An RD and an MRR never share a cycle, so at most one tag is pushed per cycle and the FIFO holds them in issue order. Read data of either starts at slot 0 plus CL plus the PHY read latency. Valid read phases are gathered in order, and every eighth phase completes a burst. Phases past the eighth in one cycle start the next burst. A completed burst is registered with the tag at the head of the FIFO and goes to ECC, or to the init unit for an MRR (phase 0, bits 7:0). DDR5 returns reads in command order on a subchannel, so no other matching is needed.
 
 Init and power
 --------------
@@ -1002,7 +1197,7 @@ After power-up each rank has a ``qs_ip_rank`` instance that holds its power stat
    * - SR_REFRESH
      - REFab, with the ACT block still set. Its acknowledge returns the rank to ACTIVE.
 
-The refresh unit treats a rank in self-refresh as absent (no intervals, refresh or RFM requests) and holds its credits, and it withdraws a loaded request for a rank that falls asleep, even an urgent one. The subchannel hides a refresh request for a powered-down rank from the scheduler, because an urgent refresh wins maintenance selection and the timing engine would veto it for as long as the rank stays down. The power logic still sees the ungated request and sends PDX, after which the refresh goes through.
+The refresh unit treats a rank in self-refresh as absent (no intervals, refresh or RFM requests) and holds its credits, and it withdraws a loaded request for a rank that falls asleep, even an urgent one. The subchannel hides a refresh request for a powered-down rank from the maintenance choice, because an urgent refresh wins maintenance selection and the timing engine would veto it for as long as the rank stays down. The power logic still sees the ungated request and sends PDX, after which the refresh goes through.
 
 The hold uses one settle counter instead of a handshake with admission. Six cycles cover the path from ``ip_qa_hold`` through admission to ``cq_rank_busy`` with margin, and a request that slips through is drained like any other before SRE.
 
@@ -1049,7 +1244,7 @@ Marking
 
 Each ``qs_ras_dev`` holds a 16-bit error count, a row count of 0 to 8, four line slots of 30 bits (bank group, bank, row, column) with valid bits and a two-bit insert pointer, and seven row slots of 23 bits whose valid bits are implied by the row count. The lookup compares the line with the four line slots and its row with the valid row slots, and the update writes the line at the pointer and the row at the slot that the row count names. The decay is applied in the same cycle ahead of the lookup, so a device whose count decays to zero looks up empty records. The row record needs only seven slots for a limit of eight rows, because the eighth distinct row is recognised as absent from the seven and needs no slot of its own. Per device this is 307 flops, about 12,300 for the 40 devices, and it makes up most of the unit's area.
 
-``qs_ras_mark`` holds the 24-bit decay timer, which counts every cycle while RAS_MARK.DECAY_INTERVAL is nonzero, fires when it reaches DECAY_INTERVAL - 1 (or more, after the interval was lowered) and restarts from zero. It registers the over-limit flags of all devices, so a crossing is the rising edge of a flag, and it resolves the crossings of each rank in device order against the mark register and a software write in the same cycle. While AUTO_MARK is clear every ``qs_ras_dev`` is held cleared and the flags are low.
+``qs_ras_mark`` holds the 24-bit decay timer, which counts every cycle while RAS_MARK.DECAY_INTERVAL is nonzero, fires when it reaches DECAY_INTERVAL - 1 (or more, after the interval was lowered) and restarts from zero. The decay tick is registered, because it fans out to all 40 device records. It is formed a cycle ahead from the next timer value, so a new DECAY_INTERVAL reaches the compare a cycle later. The current DECAY_INTERVAL still gates the registered tick, so clearing it stops a tick that is already registered. It registers the over-limit flags of all devices, so a crossing is the rising edge of a flag, and it resolves the crossings of each rank in device order against the mark register and a software write in the same cycle. While AUTO_MARK is clear every ``qs_ras_dev`` is held cleared and the flags are low.
 
 Write-back buffer
 ~~~~~~~~~~~~~~~~~
@@ -1070,7 +1265,7 @@ Dependencies and size
 
 Admission must pass the request's urgent bit through for escalation to take effect, and must give the scrub class its reserved entries and bucket. ECC must fill ``beyond_mark`` in each corrected event of a marked rank.
 
-Synthesized alone (``make synth UNIT=qs_ras``), the unit is 73,250 cells with a worst slack of +858.5 ps at 2778 ps.
+The synthesis figures of the unit (``make synth UNIT=qs_ras``) are given in :doc:`synthesis`.
 
 RAMs
 ----
@@ -1122,7 +1317,7 @@ The row tracker RAM is not built.
 Latencies
 ---------
 
-The figures below are counted from the register stages in the RTL with an idle controller, ECC in correct mode and a clean line. They assume a read-table entry that the scheduler can issue (see Command queue). DRAM timing uses CL 48, tRCD 47 and a PHY read latency of 16 nCK, and the read data is taken to start CL plus the PHY read latency after the RD slot, as the testbench device model does. Cycle 0 is the AR handshake.
+The figures below are counted from the register stages in the RTL with an idle controller, ECC in correct mode and a clean line. They assume a read-table entry that the scheduler can issue (see Command queue), whose bank group has its turn on a stage-one tree in cycle 5, the first cycle in which the entry is in the summary. DRAM timing uses CL 48, tRCD 47 and a PHY read latency of 16 nCK, and the read data is taken to start CL plus the PHY read latency after the RD slot, as the testbench device model does. Cycle 0 is the AR handshake.
 
 .. list-table:: Idle read, closed bank
    :header-rows: 1
@@ -1148,48 +1343,55 @@ The figures below are counted from the register stages in the RTL with an idle c
      - Insert and address compare.
    * - 5
      - sch
-     - Entry summary valid, stage one picks the ACT.
+     - Entry in the summary. The miss tree that serves its bank group in this cycle registers it as the group's ACT winner.
    * - 6
-     - sch, te
-     - Stage two and placement of the ACT in slot 0.
+     - il, te
+     - Stage two issues the ACT. The timing engine loads tRCD as 7 cycles, from slot 6 to slot 0.
    * - 7
-     - te, cq
-     - ACT in ``te_phy_slots``, bank open, ACT event into the queue.
+     - il, te, cq
+     - ACT in ``il_phy_slots``, bank open in the bank table, ACT event into the queue.
    * - 8
-     - phy
-     - ACT on the DFI. Row hit visible in the summary.
-   * - 10
-     - sch
-     - RD hint set (within one cycle of tRCD), stage one picks the RD.
-   * - 11
-     - sch, te
-     - RD placed in slot 7, tRCD after the ACT.
+     - phy, cq
+     - ACT on the DFI, slot 6. Row hit in the summary.
    * - 12
-     - cq, phy
-     - RD tag pushed into the tag FIFO.
+     - te
+     - RD soon bit set.
    * - 13
+     - sch
+     - RD legal bit set. The CAS tree that serves the bank group in this cycle registers the RD as the group's CAS winner.
+   * - 14
+     - il
+     - Stage two issues the RD.
+   * - 15
+     - il, cq, phy
+     - RD in ``il_phy_slots``, entry retired, RD tag pushed into the tag FIFO.
+   * - 16
      - phy
-     - RD on the DFI, slot 7.
-   * - 21 to 22
+     - RD on the DFI, slot 0.
+   * - 24
      - phy
-     - Data phases, CL + 16 nCK after the RD. The burst is complete in cycle 22.
-   * - 23
+     - Data phases 0 to 7, CL + 16 nCK after the RD. The burst is complete.
+   * - 25
      - ecc
      - Burst and tag arrive, syndrome computed.
-   * - 24
+   * - 26
      - ecc, rr
      - Raw line written into the reorder buffer.
-   * - 25
+   * - 27
      - ecc, rr
      - OK status, line picked and read from the RAM.
-   * - 26
+   * - 28
      - rr
      - Line in the output FIFO.
-   * - 27
+   * - 29
      - rr
      - First R beat valid.
 
-An idle read to an open row skips the ACT and the tRCD wait. Its RD is placed in cycle 6 and is on the DFI in cycle 8, and the first R beat is valid in cycle 21 for an RD in slot 0. The controller adds 13 cycles to the DRAM time: four from AR to insert, four from insert to the first command on the DFI, and five from the last read data phase to the first R beat. With ECC off the read return completes a cycle earlier, so the last figure is four. While a device of the subchannel is marked, the erasure stage adds two cycles to every read, so the last figure is seven.
+An idle read to an open row skips the ACT and the tRCD wait. Stage one registers its RD in cycle 5 and stage two issues it in cycle 6. The RD is on the DFI in cycle 8, its data phases fill cycle 16, and the first R beat is valid in cycle 21. The controller adds 13 cycles to the DRAM time: four from AR to insert, four from insert to the first command on the DFI (stage one, stage two, the slot register and the DFI register), and five from the last read data phase to the first R beat. With ECC off the read return completes a cycle earlier, so the last figure is four. While a device of the subchannel is marked, the erasure stage adds two cycles to every read, so the last figure is seven.
+
+A closed bank adds the ACT and the wait from ACT to RD. The ACT is in slot 6 of cycle 8 and the RD in slot 0 of cycle 16, 58 nCK apart for a tRCD of 47 nCK. The whole-cycle rule accounts for 3 nCK of the difference (7 cycles from slot 6 to slot 0 is 50 nCK). The remaining cycle is spent waiting for the bank group's turn on a CAS tree. The CAS trees serve a group every second cycle, in step with the miss trees, so the RD of a closed-bank read waits one cycle more than the rule whenever the tRCD rule comes to an odd number of cycles, as it does here.
+
+When the bank group's first turn falls after cycle 5, every later event moves by the same amount, up to three cycles for a miss (a miss tree serves a group every fourth cycle) and one cycle for a row hit. An idle read therefore takes 29 to 32 cycles from AR to the first R beat for a closed bank, and 21 or 22 cycles for an open row.
 
 .. list-table:: Idle write, AW to B
    :header-rows: 1
@@ -1217,7 +1419,7 @@ An idle read to an open row skips the ACT and the tRCD wait. Its RD is placed in
      - hp
      - BVALID.
 
-B does not wait for the write to reach DRAM. The write is inserted in cycle 4 and becomes eligible in cycle 6, and the drain rules decide when its WR issues. A WR placed in cycle t is on the DFI in cycle t + 2, its burst leaves ECC in cycle t + 5, and its data phases follow the WR slot by CWL plus the PHY write latency.
+B does not wait for the write to reach DRAM. The write is inserted in cycle 4 and becomes eligible in cycle 6, and the drain rules decide when its WR issues. A WR issued by stage two in cycle t is on the DFI in slot 0 of cycle t + 2, its burst leaves ECC in cycle t + 5, and its data phases follow the WR slot by CWL plus the PHY write latency.
 
 Assertions
 ----------
@@ -1237,9 +1439,11 @@ Each checker is a module in ``rtl/sva``, bound into its unit by a separate bind 
    * - ``qs_cmd_queue_chk``
      - Each CAS, RMW RD, WR, forward and merge done targets an entry in the right state, write order and RMW order per line, write-buffer slots released once and forwarded only while held, fresh slots at insert, no insert into a full table.
    * - ``qs_scheduler_chk``
-     - Each request position carries its own command kind, no queue work while the init unit holds the run, an urgent refresh blocks ACT and CAS to its rank, no CAS twice in a row from one entry, issue outputs consistent with each other, acknowledge pulses single and exclusive.
+     - Each CAS winner a row hit of a valid entry in its own bank group, with the entry's bank, row, column and source, and in the batch direction unless it is a command allowed to cross the batch, an RMW read winner without auto-precharge, each ACT winner a miss of a valid entry of its group to a closed bank, each PRE winner on an open bank, no RFM billing in the service record.
+   * - ``qs_issue_loop_chk``
+     - Every pick and every issued maintenance command had its legal bit, no CAS beside an MRR, no ACT to the rank of a refresh or RFM, no other command to the rank of a rank-wide maintenance command, no PRE to the bank of the CAS, no CAS from the entry of the previous cycle's CAS and no pick to a bank changed in the previous cycle, no CAS or ACT to a bank in the close mask or while ``ip_run`` is low, no CAS from one entry in two consecutive cycles, issue outputs consistent with each other and with the CAS and ACT slots of ``il_phy_slots``, RMW reads without auto-precharge, acknowledge pulses single and exclusive, an urgent refresh or init command served within 4096 cycles.
    * - ``qs_timing_engine_chk``
-     - Placed picks were requested, placed commands appear in the slots the next cycle, one command per kind and no overlapping CA slots, slot 0 free after a spill.
+     - Every pick and every issued maintenance command had its legal bit, commands of one cycle to different banks and kept off the rank of a refresh, RFM, MRR or rank-wide command as the same-cycle rules require, no ACT legal or soon to an open bank and no RD, WR or PRE to a closed one, every bank closed while ``te_all_idle`` is set, the bank table following ACT, PRE and auto-precharge, one power state per rank with no bank command legal while asleep, PDX and SRX legal only while asleep, no ACT, RD or maintenance command legal for an absent rank, PDE and SRE entering their states, and after a cycle without commands legal bits equal to the soon bits of the cycle before, while the rules are steady.
    * - ``qs_refresh_rh_chk``
      - Refresh credits within the postpone and pull-in limits, command kind matching the refresh mode, requests only to a present rank, urgent requests held until acknowledged and every request dropped after, nothing loaded in the cycle after a withdrawal, no ACT to a blocked bank, banks at RAAMMT blocked, billing only in the RFM fields and only after an RFM.
    * - ``qs_ecc_chk``
@@ -1247,7 +1451,7 @@ Each checker is a module in ``rtl/sva``, bound into its unit by a separate bind 
    * - ``qs_read_return_chk``
      - Allocation and R payloads held, nonzero beat counts, completions address held incomplete lines, output FIFO room, no R while idle, round-robin bound on an eligible line.
    * - ``qs_phy_if_chk``
-     - One WR, RD and MRR per cycle with its second slot empty, RD tag in the cycle of its RD, room in the target FIFO, burst RAM, prefetch FIFO and tag FIFO, each write burst on time and ahead of its target, no overlap between head and tail phases, a tag for every completed burst.
+     - Every command in its fixed slot, at most one RD, WR or MRR per cycle, the slot after a two-slot command empty and no two-slot command in slot 7, RD tag in the cycle of its RD, room in the target FIFO, burst RAM, prefetch FIFO and tag FIFO, each write burst on time and ahead of its target, no overlap between head and tail phases, a tag for every completed burst.
    * - ``qs_init_power_chk``
      - Init handshake out of reset, no command in reset, maintenance request held until acknowledged, run only after start and only with init done, single response pulses, hold only while running, self-refresh status consistent with the refresh hold and the ACT block, only PDX or SRX requested for a sleeping rank, every rank active after a stop, single entry and exit pulses.
    * - ``qs_regs_chk``

@@ -317,3 +317,128 @@ Four scheduler rules for high-class reads (ending another port's row-hit streak,
      - low
      - Stated in the timing table of Quality of service.
      - specification text
+
+Review of the fixed-slot issue loop
+-----------------------------------
+
+The serial placement of rows 1, 3, L3 and L5 could not meet the clock, so the issue loop was rebuilt on fixed command slots, whole-cycle rules, registered legal bits and a next state formed by selection (Microarchitecture, Timing engine and Stage two). Cases I0 to I5 come from the review of that plan. The description of how the units interact was then given to one reviewer who had no part in it, with the requirements, the plan and the specification, and who worked the cases F1 to F16 through it cycle by cycle with the performance timing set and with boundary sets. Cases that showed no fault were the rounding at 8k - 1, 8k and 8k + 1 nCK, every allowed pair of the same-cycle table, tCCD_L, tCCD_S, tWTR, tRTRS, tRRD and tFAW across adjacent cycles, a bank reopened to another row one cycle before a CAS winner for the old row, the drain dependency chain in either batch direction, and the cost of the one-cycle age of the soon bits on the tRCD and tCCD_L paths with the performance set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - I0
+     - The timing engine placed each cycle's four picks one after another at their earliest legal slot, and the loop measured 6198 ps against 2.5 ns.
+     - high
+     - Each command kind has a fixed slot (CAS 0, maintenance 2, PRE 5, ACT 6). Every rule is converted to whole cycles in a registered configuration stage, the engine presents registered legal bits per bank and kind, and the next state is selected from successors prepared before the picks.
+     - ``make synth UNIT=qs_issue_loop``: loop path 1777.6 ps, WNS +922.1 ps. ``make synth UNIT=qs_timing_engine``: 39,986 cells, WNS +688.3 ps
+   * - I1
+     - Stage-one winners are a cycle old at bank-group, rank and bus scope. A RD at t and a hit to another bank of its group at t + 1 are 8 nCK apart against tCCD_L 15, a write let out of its batch followed by a read-batch RD breaks tWTR_S, and an ACT chosen before a refresh turned urgent meets the REFab.
+     - high
+     - Stage two ANDs every winner with the current legal bit of its bank and kind, and the maintenance command issues only while its own legal bit is set.
+     - the timing-engine unit test (every legal bit compared with a model written from the specification, nine timing sets a seed), the issue-loop checker (every pick had its legal bit), top tests ccd_l_bank_pair, wtr_dependency_write and refresh_urgent_act
+   * - I2
+     - Same-cycle exclusion only at bank scope: a REFsb and an ACT to another bank of its rank in one cycle break tREFSBRD, and a PDE and a RD to its rank in one cycle reach a rank that is powering down.
+     - high
+     - Each maintenance command excludes the commands at the scope of its widest rule, as the table of Command slots in the specification lists.
+     - the timing-engine checker (no forbidden pair), top test maintenance_pairs
+   * - I3
+     - MRR returns a burst at CL, but only a CAS loaded the data-bus counters, so an MRR and a RD of the other rank could collide.
+     - high
+     - MRR is placed in the CAS slot as the cycle's one CAS and loads the data-bus and rank rules as a RD does.
+     - the timing-engine unit test's MRR cases, top test mrr_read_traffic
+   * - I4
+     - With the CAS trees on the batch direction only, a drain of writes that wait on older reads of their lines can issue neither the writes nor the reads.
+     - high
+     - Reads that a queued write waits on join the crossing pick, and such writes leave the drain decision. The specification gives a 2,000-cycle bound for 64 reads of one bank followed by writes to the same lines.
+     - the scheduler unit test's dependency cases, top test read_then_write_bank
+   * - I5
+     - An urgent REFsb first closes up to eight open banks, so a bank index refuses ACTs for tRFCsb plus 9 to 30 cycles, over the latency budget.
+     - medium
+     - A due REFsb is pulled in as soon as an index is closed and ready, preferring one without queued high-class work. Not built yet.
+     - not covered. The latency target test qos_hi_latency is a known failure.
+   * - F1
+     - Maintenance commands sit in slot 2, but their readiness was described with the per-bank PRE (slot 5) and ACT (slot 6) rules. PREab 12 cycles after an ACT is 92 nCK (tRAS 93), PREab 17 cycles after a WR breaks write recovery by 3 nCK, and REFab 6 cycles after a PRE is 45 nCK (tRP 47).
+     - high
+     - Every pair of kinds has its own cycle count. The bank keeps separate readiness for the maintenance slot.
+     - the timing-engine unit test's edge sets (t + sA - sB at 8k - 1, 8k and 8k + 1)
+   * - F2
+     - A WR followed by an RDA to one bank: the internal precharge waits for the WR's recovery, but no rule carried it to the next ACT, so tRP was broken by 30 nCK with the performance set.
+     - high
+     - Every WR also loads the bank's ACT rule with CWL + 8 + tWR + tRP.
+     - the timing-engine unit test (the model keeps the precharge point in nCK)
+   * - F3
+     - REFsb and RFMsb were ready when their banks were closed, without tRP or the auto-precharge composites, and the specification's tRP row named only REFab and RFMab.
+     - high
+     - REFsb and RFMsb need their index closed and past tRP, and the specification's tRP row includes them.
+     - the timing-engine unit test, and the device model's tRP check before REFsb
+   * - F4
+     - A waiting MRR to one rank is starved by reads to the other rank, because the MRR needs a cycle without a CAS of the other rank before it.
+     - high
+     - While an MRR waits, every CAS of the subchannel is held back.
+     - top test mrr_read_traffic
+   * - F5
+     - A requested PDE is starved when reads to its rank keep restarting the RD-to-PDE rule.
+     - high
+     - A waiting init or power command holds every CAS, ACT and PRE to its rank.
+     - top tests pde_after_read and maintenance_pairs
+   * - F6
+     - The maintenance choice of cycle t - 1 decides the close-out from bank state that does not include that cycle's ACT, so a REFab could be registered without its closing PREab and never become legal.
+     - high
+     - See the review of the design as built below.
+     - top test refresh_urgent_act
+   * - F7
+     - The entry issued two cycles earlier could win again, because the summary that stage one reads lags more than one cycle.
+     - high
+     - Stage one drops a held winner whose entry issued, and stage two masks the entry of the previous cycle.
+     - the scheduler checker (each entry issues its CAS once), top tests b2b_bank_hits and adaptive_hit_before_rda
+   * - F8
+     - An urgent REFsb held its whole rank during its close-out, though no rule of its legal bit needs that.
+     - low
+     - Refresh and RFM are held only by the close mask of their target banks.
+     - top test perf_seq_read_refsb
+   * - F9
+     - With the fixed CAS slot the idle read latency uses the one spare cycle of the budget.
+     - low
+     - None. The latency is stated in Microarchitecture, Latencies.
+     - the read latency figures of qos_hi_latency
+   * - F10
+     - A negative write-to-read gap between ranks (CL above CWL + 8 + tRTRS) would wrap in unsigned arithmetic and stall 510 cycles.
+     - low
+     - The gap is clamped to one burst, as before.
+     - the timing-engine unit test's random sets
+   * - F11
+     - An escalated write below the watermark is in no CAS tree while reads keep coming.
+     - low
+     - An escalated write starts a drain.
+     - the scheduler unit test's drain cases
+   * - F12
+     - After SRX an ACT could become legal one cycle before the REFab that must come first when tXS mod 8 is 1 to 4.
+     - high
+     - A rank takes only its REFab between SRX and that REFab.
+     - the timing-engine unit test's self-refresh cases
+   * - F13
+     - If stage two gated RDs on a correction-buffer count that sees a RD two cycles late, the last free slot could be given twice.
+     - high
+     - See the review of the design as built below.
+     - not covered by a directed test
+   * - F14
+     - A registered maintenance command could be registered again from a request whose acknowledge is still in flight, so an MPC ZQCAL start or MRR issued twice.
+     - high
+     - The choice ignores a requester in the cycle its command issues and while its acknowledge is visible, and issue also requires the live request to match the registered one.
+     - top tests pwr_zq_interval and pwr_mr_under_traffic
+   * - F15
+     - The specification's block of ACTs for four cycles after an ACT to a bank (tracker pipeline) is not a timing-engine rule.
+     - low
+     - It stays in the refresh unit's ACT block, which stage two reads.
+     - top test rh_four_port_hammer_fast
+   * - F16
+     - Host ACTs could fall between power-up commands.
+     - low
+     - No queue command is picked while the init unit has not released the subchannel.
+     - top test reset_first_cycle

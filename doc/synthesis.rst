@@ -1,7 +1,7 @@
 Synthesis
 =========
 
-Each unit is synthesized on its own with the stock OpenROAD flow for ASAP7, from one configuration (``syn/config.mk``) and one constraint file (``syn/constraint.sdc``). Yosys reads the sources through the slang frontend with ``QS_ASAP7_MACROS`` defined, so every ``qs_ram_1r1w`` instance becomes a tile of ``fakeregfile_64x64`` macros. Synthesis is hierarchical. Yosys's own ABC pass is skipped (``SYNTH_ARGS = -noabc``) and ``ADDER_MAP_FILE`` is empty, so the logic is mapped by the flow's ABC speed script. The netlist is then timed by OpenSTA before placement, with ideal clocks and no wire parasitics.
+Each unit is synthesized on its own with the stock OpenROAD flow for ASAP7, from one configuration (``syn/config.mk``) and one constraint file (``syn/constraint.sdc``). Yosys reads the sources through the slang frontend with ``QS_ASAP7_MACROS`` defined, so every ``qs_ram_1r1w`` instance becomes a tile of ``fakeregfile_64x64`` macros. Synthesis is hierarchical for every unit but ``qs_issue_loop``, which ``syn/run_flow.sh`` synthesizes flat with the ``il_te_*`` nets kept, because a net from stage two to all 64 banks of the timing engine could not be buffered across module boundaries. Yosys's own ABC pass is skipped (``SYNTH_ARGS = -noabc``) and ``ADDER_MAP_FILE`` is empty, so the logic is mapped by the flow's ABC speed script. The netlist is then timed by OpenSTA before placement, with ideal clocks and no wire parasitics.
 
 Running
 -------
@@ -39,12 +39,12 @@ Constraints
    * - Hold corner
      - BC (FF libraries and ``fakeregfile_64x64``)
 
-The quarter-period budget assumes that unit outputs are registered. The issue loop is the exception. It lies inside ``qs_issue_loop``, which holds the scheduler's second stage, the maintenance choice and ``qs_timing_engine``, so the loop is timed by synthesizing that module (``make synth UNIT=qs_issue_loop``). Its ports to ``qs_scheduler`` are registered on both sides. For ``qs_issue_loop`` the summary is followed by a ``LOOP`` line, the worst path through the picks handed to the timing engine (nets ``sch_te_req``), with its start, end, arrival and slack. The loop budget is 2.5 ns of arrival. When ``qs_timing_engine`` is synthesized alone, its request ports carry the quarter-period input delay and its ``te_sch_placed`` output the output delay, which stand for the two halves of the loop. ``rst_n`` is released by the synchronizer in the top level, and its tree is unbuffered before placement, so it is not timed here.
+The quarter-period budget assumes that unit outputs are registered. The issue loop is the exception. It lies inside ``qs_issue_loop``, which holds the scheduler's second stage, the maintenance choice and ``qs_timing_engine``, so the loop is timed by synthesizing that module (``make synth UNIT=qs_issue_loop``). Its ports to ``qs_scheduler`` are registered on both sides. For ``qs_issue_loop`` the summary is followed by a ``LOOP`` line, the worst path through the picks and the maintenance command handed to the timing engine (nets ``il_te_*``), with its start, end, arrival and slack. The loop budget is 2.5 ns of arrival. When ``qs_timing_engine`` is synthesized alone, its pick and maintenance inputs carry the quarter-period input delay, which stands for stage two, and its outputs are registered. ``rst_n`` is released by the synchronizer in the top level, and its tree is unbuffered before placement, so it is not timed here.
 
 Results
 -------
 
-Every figure below was measured with ``make synth UNIT=<unit>`` on the sources of the unit at the time. Cells include the ``fakeregfile_64x64`` macros, whose count is given separately. WNS and TNS are setup figures at the WC corner before placement. The budgets of the plan are at most 80,000 cells for ``qs_scheduler`` and at most 40,000 cells for ``qs_timing_engine`` per subchannel, each synthesizing within 30 minutes, with the issue loop under 2.5 ns.
+Every figure below was measured with ``make synth UNIT=<unit>`` on the sources of the unit at the time. Cells include the ``fakeregfile_64x64`` macros, whose count is given separately. WNS and TNS are setup figures at the WC corner before placement. The specification's budgets are at most 100,000 cells for ``qs_scheduler`` and at most 40,000 cells for ``qs_timing_engine`` per subchannel, each synthesizing within 30 minutes with no negative slack at 2778 ps, and for ``qs_issue_loop`` synthesis within 30 minutes with no negative slack and the issue loop under 2.5 ns.
 
 .. list-table::
    :header-rows: 1
@@ -72,25 +72,25 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0
      - 721.8
      - 0.0
-     - ``sch_cq_cas[1]`` to ``cq_phy_rd_tag[10]``, an input-to-output path
+     - ``sch_cq_cas[1]`` to ``cq_phy_rd_tag[10]``, an input-to-output path. Measured before the summary gained the ``high``, ``tier`` and ``dep_src`` fields, and not measured since.
    * - qs_scheduler
-     - 208722
+     - 118223
      - 0
-     - 2.1
-     - 0.0
-     - ``cfg[648]`` to ``sch_il_pre_win[21]``. Measured on an earlier version of the rebuilt stage one with a two-bit key. The version in the tree did not finish synthesis in 40 minutes.
-   * - qs_timing_engine
-     - 55018
-     - 0
-     - -1125.8
+     - -2203.2
      - not recorded
-     - an input through the index decode (fanout 92), the mask muxes, the four placements, a 13-bit compare and a broadcast to 64 banks (fanout 71) to ``te_all_idle``, arriving at 3871 ps
-   * - qs_issue_loop
-     - 69666
+     - the drain flop (fanout 524, unbuffered before placement) through the direction multiplexer of the batch view into a pick tree
+   * - qs_timing_engine
+     - 39986
      - 0
-     - -3591.8
-     - -9631025.1
-     - ``rh_sch_maint[36]`` (the maintenance choice) through stage two and the placements to ``u_timing_engine/te_all_idle``, arriving at 6337 ps. The loop line reports 6198 ps through the picks.
+     - 688.3
+     - 0.0
+     - ``il_te_maint`` to ``te_all_idle``
+   * - qs_issue_loop (flat)
+     - 53559
+     - 0
+     - 922.1
+     - 0.0
+     - not recorded. The loop line reports 1777.6 ps of arrival through the ``il_te_*`` nets.
    * - qs_refresh_rh
      - 54859
      - 3
@@ -132,7 +132,7 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 10
      - 1153.8
      - 0.0
-     - ``te_phy_slots[119]`` to ``u_wr_target_fifo/storage_q[45][10]``
+     - the command slot input (then ``te_phy_slots[119]``) to ``u_wr_target_fifo/storage_q[45][10]``. Measured before the input became ``il_phy_slots`` with fixed slots, and not measured since.
    * - qs_ras
      - 74673
      - 0
@@ -146,8 +146,8 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``paddr[5]`` to ``prdata[2]``, the decode of a transfer whose setup phase fell in reset
 
-``qs_timing_engine`` misses both its budgets after two attempts. The figure above is the first attempt, whose RTL is in the tree. A second attempt that took the wide compares off the slot path and read bank state through a one-hot decode gave 68,723 cells and -1775.6 ps and was reverted. ``qs_scheduler`` misses its area budget by a factor of about 2.6. Its 32 pick trees over 160 entries take about 126,000 cells, and the rest about 82,500. A second attempt on the version in the tree did not finish in 40 minutes, in the final ABC step. ``qs_issue_loop`` did not finish synthesis in 40 minutes at the first attempt. The second attempt, with the timing engine in the tree, finished in about 14 minutes and gives the loop: the worst path through the picks handed to the timing engine arrives at 6198 ps against the 2.5 ns budget, starting at the refresh unit's maintenance request and ending at the timing engine's state registers. The loop budget is therefore missed by a factor of about 2.5.
+``qs_timing_engine`` meets its cell and slack budgets. Its worst path starts at the maintenance command input, whose quarter-period input delay stands for stage two. ``qs_issue_loop``, synthesized flat, meets its slack budget and the 2.5 ns loop budget. That run used the timing engine one edit before the version in the tree and has not been repeated on the final version. ``qs_scheduler`` misses both its budgets after two attempts. The first attempt on the rebuilt stage one gave 162,216 cells and -2677.2 ps, and the second, whose RTL is in the tree, gives the figures above. The drain flop of its critical path selects the read or the write table for every leaf of the batch view.
 
-The worst paths of ``qs_cmd_queue`` and ``qs_regs`` run from an input port to an output port without a register, so each uses the input and the output budget in one cycle. ``qs_cmd_queue``, ``qs_scheduler``, ``qs_timing_engine``, ``qs_ecc_rd``, ``qs_ecc``, ``qs_phy_if`` and ``qs_ras`` are past the 40,000 cells that one layout run can take.
+The worst paths of ``qs_cmd_queue`` and ``qs_regs`` run from an input port to an output port without a register, so each uses the input and the output budget in one cycle. ``qs_cmd_queue``, ``qs_scheduler``, ``qs_issue_loop``, ``qs_refresh_rh``, ``qs_ecc_rd``, ``qs_ecc``, ``qs_read_return``, ``qs_phy_if`` and ``qs_ras`` are past the 40,000 cells that one layout run can take.
 
 Before placement the hold check at BC fails by about 30 ps on ``qs_host_port``, ``qs_read_return``, ``qs_phy_if`` and ``qs_refresh_rh``, and by 2 ps on ``qs_ecc``. In each case a port drives a macro pin through little or no logic, with only the 20 ps minimum input delay in front of it. The figure is given for completeness, because hold is repaired after clock tree synthesis.
