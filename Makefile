@@ -21,7 +21,7 @@ SIM_FLAGS := --binary --timing --assert -j $(JOBS) -O2 \
 
 UNITS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
 
-.PHONY: all ci lint lint-verilator lint-slang test test-unit test-top elab model synth pnr mutants clean
+.PHONY: all ci lint lint-verilator lint-slang test test-unit test-top elab model synth pnr gate mutants clean
 
 all: ci
 
@@ -83,8 +83,22 @@ model:
 synth:
 	syn/run_flow.sh synth $(BUILD)/syn
 
+# layout runs unit by unit, and a unit past 40,000 cells at the reduced size that
+# its PNR_PARAMS_<unit> gives
+PNR_UNITS ?= qs_init_power qs_qos_admit qs_regs qs_host_port qs_read_return qs_ras qs_ecc_dec
+PNR_PARAMS_qs_ras ?= RECORD_DEVS 3
+
 pnr:
-	syn/run_flow.sh pnr $(BUILD)/pnr
+	@mkdir -p $(BUILD)/pnr
+	@status=0; \
+	$(foreach unit,$(PNR_UNITS),UNIT_PARAMS="$(PNR_PARAMS_$(unit))" \
+	  syn/run_flow.sh pnr $(BUILD)/pnr $(unit) > $(BUILD)/pnr/$(unit).log 2>&1 || status=1; \
+	  grep -h '^PNR ' $(BUILD)/pnr/$(unit)/pnr_report.rpt 2>/dev/null || \
+	  echo "PNR $(unit) failed, see $(BUILD)/pnr/$(unit).log";) \
+	exit $$status
+
+gate:
+	scripts/gate_sim.sh $(BUILD)
 
 mutants:
 	scripts/run_mutants.sh $(BUILD)/mutants dv/mutants/mutants.tsv 3

@@ -134,20 +134,132 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``te_phy_slots[119]`` to ``u_wr_target_fifo/storage_q[45][10]``
    * - qs_ras
-     - 74673
+     - 74635
      - 0
-     - 141.1
+     - 380.5
+     - 0.0
+     - ``cfg[383]`` to a marking count register, with the decay tick registered (141.1 ps before)
+   * - qs_ras at ``RECORD_DEVS`` 3, the layout size
+     - 27799
+     - 0
+     - 1236.8
      - 0.0
      - ``cfg[387]`` to a marking count register
    * - qs_regs
-     - 17567
+     - 17218
      - 0
-     - 715.3
+     - 1263.6
      - 0.0
-     - ``paddr[5]`` to ``prdata[2]``, the decode of a transfer whose setup phase fell in reset
+     - ``sc_reg_status[0]`` to an event counter register
 
 ``qs_timing_engine`` misses both its budgets after two attempts. The figure above is the first attempt, whose RTL is in the tree. A second attempt that took the wide compares off the slot path and read bank state through a one-hot decode gave 68,723 cells and -1775.6 ps and was reverted. ``qs_scheduler`` misses its area budget by a factor of about 2.6. Its 32 pick trees over 160 entries take about 126,000 cells, and the rest about 82,500. A second attempt on the version in the tree did not finish in 40 minutes, in the final ABC step. ``qs_issue_loop`` did not finish synthesis in 40 minutes at the first attempt. The second attempt, with the timing engine in the tree, finished in about 14 minutes and gives the loop: the worst path through the picks handed to the timing engine arrives at 6198 ps against the 2.5 ns budget, starting at the refresh unit's maintenance request and ending at the timing engine's state registers. The loop budget is therefore missed by a factor of about 2.5.
 
-The worst paths of ``qs_cmd_queue`` and ``qs_regs`` run from an input port to an output port without a register, so each uses the input and the output budget in one cycle. ``qs_cmd_queue``, ``qs_scheduler``, ``qs_timing_engine``, ``qs_ecc_rd``, ``qs_ecc``, ``qs_phy_if`` and ``qs_ras`` are past the 40,000 cells that one layout run can take.
+The worst path of ``qs_cmd_queue`` runs from an input port to an output port without a register, so it uses the input and the output budget in one cycle. ``qs_regs`` had such a path from ``paddr`` to ``prdata`` (715.3 ps of slack), through the decode of a transfer whose setup phase fell in reset. Its response registers now load in every setup phase, in reset as well, and the figure above is measured after that change. ``qs_cmd_queue``, ``qs_scheduler``, ``qs_timing_engine``, ``qs_ecc_rd``, ``qs_ecc``, ``qs_phy_if`` and ``qs_ras`` are past the 40,000 cells that one layout run can take.
 
 Before placement the hold check at BC fails by about 30 ps on ``qs_host_port``, ``qs_read_return``, ``qs_phy_if`` and ``qs_refresh_rh``, and by 2 ps on ``qs_ecc``. In each case a port drives a macro pin through little or no logic, with only the 20 ps minimum input delay in front of it. The figure is given for completeness, because hold is repaired after clock tree synthesis.
+
+Layout
+------
+
+``make pnr BUILD=<build folder>`` takes each unit of ``PNR_UNITS`` through the stock flow to a routed layout, from the same configuration and constraint file as synthesis. The units of the subchannel go one by one, because a subchannel is far past the 40,000 cells that one layout run can take. A unit past that size is laid out at a reduced size, which ``UNIT_PARAMS`` sets through the flow's ``VERILOG_TOP_PARAMS`` as a list of parameter names and values (``UNIT_PARAMS="RECORD_DEVS 3"``). ``make pnr`` takes the reduced size of a unit from ``PNR_PARAMS_<unit>`` in the Makefile. ``qs_ras`` goes with ``RECORD_DEVS`` at 3, which keeps the marking records of devices 0 to 2 of each subchannel and rank, 12 of the 40, and ties the others off. ``qs_read_return`` (44,733 cells) has no size parameter and is listed whole. ``make pnr PNR_UNITS=qs_regs`` lays out one unit, and the flow may be given ``NUM_CORES``.
+
+The die is square. Its core utilization is 40% unless the unit has many ports for its area, in which case ``syn/run_flow.sh`` lowers it so that every port bit fits on the die edge at about eight pin slots per micron, from the port count and area in the synthesis statistics. The configuration bundle alone gives ``qs_init_power`` 1179 input bits for about 350 um² of logic, so at 40% its ports would not fit on the edge and pin placement would fail. ``CORE_UTILIZATION`` set in the environment overrides the derived value.
+
+After the flow, ``syn/pnr_report.tcl`` reads the final database with the parasitics extracted by the flow, the router's violation report and the routing log, and prints one line per unit::
+
+   PNR qs_init_power cells 3686 area_um2 403.5 wns_ps 1121.2 tns_ps 0.0 hold_ps 6.2 drc 0 routed 1 pass
+
+Cells and area exclude tap, filler and decap cells and include macros. WNS and TNS are setup figures at WC, and the hold figure is the worst hold slack at BC, all with propagated clocks. ``drc`` counts the violations in the router's final report, which must agree with the last count in the routing log, and ``routed`` is 1 when every net is routed. A unit passes when every net is routed, no violation remains and neither slack is negative. The script fails, and prints no line, when a report is missing, a line of the violation report cannot be read, or a corner has no constrained path. ``reports/asap7/<unit>/base/pnr_paths.rpt`` holds the worst setup and hold endpoints and paths.
+
+Gate-level checks
+-----------------
+
+``make gate BUILD=<build folder>`` simulates synthesized netlists in Icarus Verilog with the PDK's RVT cell models, which the flow installs below ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, and with ``dv/gate/fakeregfile_64x64.v``, a model of the register-file macro written from its Liberty pin list. The model writes the bits that ``wmask_in`` selects on ``wclk``, reads on ``rclk`` into a register, and returns the old word when one address is read and written in one cycle, as the behavioral ``qs_ram_1r1w`` does. An unknown enable or address makes the words it could reach unknown. The unit netlists are synthesized first with ``make synth`` when they are missing below ``<build folder>/syn``. The netlist of ``qs_ddrc`` must come from an earlier ``make synth UNIT=qs_ddrc``, and the check of the whole controller fails while it is missing.
+
+Every flop of a netlist starts unknown. The checks are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Netlist
+     - Check
+   * - ``tb_gate_enc``
+     - ``qs_ecc_enc``
+     - the check bits of every codeword in ``dv/tests/cases/ecc_codewords.txt`` match galois
+   * - ``tb_gate_init_power``
+     - ``qs_init_power``
+     - every output is known from the second cycle of a 16-cycle reset through 400 cycles after it, with a zero configuration and ``start`` set, and in reset ``dfi_reset_n`` is low and no maintenance command is offered
+   * - ``tb_gate_reset``
+     - ``qs_ddrc``
+     - every AXI ready and valid, ``pready``, ``pslverr``, ``irq``, the valid bit of every DFI command slot, ``dfi_wrdata_en``, ``dfi_reset_n`` and ``dfi_init_start`` are known from the second cycle of a 16-cycle reset through 400 cycles after it, and in reset all of them but ``pslverr`` and ``dfi_init_start`` are low
+
+Full-size synthesis
+-------------------
+
+``make synth UNIT=qs_ddrc BUILD=<build folder>`` synthesizes and times the whole controller at 2778 ps, with the issue-loop units as they are in the tree. From the unit figures above it comes to about 1.7 million cells. With ``NUM_CORES=2`` on a shared machine the flow's canonicalization took 6 min 35 s with a peak of 0.93 GB, and the main synthesis step was still in Yosys's generic memory passes (``memory_dff``), at 0.94 GB, when the run was killed (exit status 137) 1 h 38 min after it started, while other jobs had filled the machine's memory. No cell count or WNS of the whole design has therefore been measured, and the run must be repeated on a machine of its own. The slowest part is Yosys's single-threaded generic optimization, which comes before technology mapping and ABC.
+
+Layout results
+--------------
+
+The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasitic extraction, on a machine that ran many other jobs at the same time, so the run times are long. Every unit listed went whole.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Utilization (%)
+     - Cells
+     - Area (um²)
+     - WNS (ps)
+     - TNS (ps)
+     - Hold at BC (ps)
+     - Router violations
+     - Result
+     - Run time
+   * - qs_init_power
+     - whole
+     - 20
+     - 3686
+     - 403.5
+     - 1121.2
+     - 0.0
+     - 6.2
+     - 0
+     - pass
+     - 50 min
+   * - qs_host_port
+     - whole
+     - 40
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - -256.6 after clock tree synthesis
+     - not reached
+     - fail
+     - 88 min to the failure
+
+The first attempt at ``qs_host_port`` stopped in clock tree synthesis. Hold repair inserted 5686 buffers, reached the flow's limit on inserted buffers and left a worst hold slack of -256.6 ps (hold TNS -200,338 ps) at ``u_ar_split/offset_q[2]``, a register loaded from the AR inputs. The input ports carry the 20 ps minimum delay against an ideal clock, while the capturing registers see the propagated clock with its insertion delay, so hold on every input path is short by about that delay. At the top level the launching registers sit on the same clock tree, so the minimum input delay of a unit should include the insertion delay. That change to the constraint file and a second attempt have not been made.
+
+Gate-level results
+------------------
+
+``make gate`` gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Netlist
+     - Result
+   * - ``tb_gate_enc``
+     - ``qs_ecc_enc``, 13,873 cells, WNS 899.2 ps before placement
+     - pass, 256 codewords match galois. A vector file with one check bit changed fails, so the comparison is live.
+   * - ``tb_gate_init_power``
+     - ``qs_init_power``, 2932 cells
+     - pass, every output known for the 413 sampled cycles, 16 of them in reset
+   * - ``tb_gate_reset``
+     - ``qs_ddrc``
+     - not run, because the full-size netlist was not produced (see Full-size synthesis). The target fails while the netlist is missing.

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: run_flow.sh synth|pnr BUILD [UNIT]
+# usage: run_flow.sh synth|pnr BUILD [UNIT] (UNIT_PARAMS sets reduced sizes)
 set -euo pipefail
 
 stage=$1
@@ -43,7 +43,40 @@ case $stage in
     fi
     ;;
   pnr)
-    "${flow[@]}" finish 2>&1 | tee flow.log
+    rm -f pnr_report.rpt
+    "${flow[@]}" synth 2>&1 | tee flow.log
+    stat=reports/asap7/$unit/base/synth_stat.txt
+    [[ -f $stat ]] || { echo "PNR $unit failed: no synthesis statistics"; exit 1; }
+    area=$(awk '/Chip area for top module/ { print $NF }' "$stat")
+    pins=$(awk -v top="=== $unit ===" '$0 == top { found = 1 } found && / port bits$/ { print $1; exit }' "$stat")
+    [[ -n $area && -n $pins ]] || { echo "PNR $unit failed: no area or port count in $stat"; exit 1; }
+
+    # the die edge must hold every port at about 8 pin slots per micron, so a unit
+    # with wide ports and little logic gets a lower utilization than the default
+    if [[ -z ${CORE_UTILIZATION:-} ]]; then
+      CORE_UTILIZATION=$(awk -v area="$area" -v pins="$pins" 'BEGIN {
+        side = pins / 32 + 2
+        util = int(100 * area / (side * side))
+        if (util > 40) util = 40
+        if (util < 2) util = 2
+        print util
+      }')
+      export CORE_UTILIZATION
+    fi
+    echo "layout $unit port bits $pins synthesis area $area core utilization $CORE_UTILIZATION"
+
+    "${flow[@]}" finish 2>&1 | tee -a flow.log
+    "${flow[@]}" run RUN_SCRIPT="$root/syn/pnr_report.tcl" RUN_LOG_NAME_STEM=7_pnr_report 2>&1 |
+      tee -a flow.log
+    [[ -f pnr_report.rpt ]] || { echo "PNR $unit failed: no layout report"; exit 1; }
+    line=$(grep '^PNR ' pnr_report.rpt || true)
+    num='-?[0-9.]+'
+    if ! [[ $line =~ ^PNR\ $unit\ cells\ [0-9]+\ area_um2\ $num\ wns_ps\ $num\ tns_ps\ $num\ hold_ps\ $num\ drc\ [0-9]+\ routed\ [01]\ (pass|fail)$ ]]; then
+      echo "PNR $unit failed: malformed summary '$line'"
+      exit 1
+    fi
+    echo "$line"
+    [[ $line == *' pass' ]]
     ;;
   *)
     echo "unknown stage $stage"

@@ -2,7 +2,8 @@ module qs_ras
   import qs_pkg::*;
   import qs_ras_pkg::*;
 #(
-    parameter int unsigned SCRUB_ROW_W = ROW_W
+    parameter int unsigned SCRUB_ROW_W = ROW_W,
+    parameter int unsigned RECORD_DEVS = NUM_DEV
 ) (
     input logic clk,
     input logic rst_n,
@@ -200,7 +201,9 @@ module qs_ras
   end
 
   // automatic marking
-  qs_ras_mark u_mark (
+  qs_ras_mark #(
+      .RECORD_DEVS(RECORD_DEVS)
+  ) u_mark (
       .clk              (clk),
       .rst_n            (rst_n),
       .auto_mark        (cfg.ras.auto_mark),

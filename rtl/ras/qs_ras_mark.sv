@@ -1,7 +1,9 @@
 module qs_ras_mark
   import qs_pkg::*;
   import qs_ras_pkg::*;
-(
+#(
+    parameter int unsigned RECORD_DEVS = NUM_DEV
+) (
     input logic clk,
     input logic rst_n,
     input logic auto_mark,
@@ -22,6 +24,9 @@ module qs_ras_mark
 );
 
   logic [DECAY_W-1:0] decay_timer_q;
+  logic [DECAY_W-1:0] decay_timer_next;
+  logic decay_tick_next;
+  logic decay_tick_q;
   logic decay_tick;
   logic [ROW_CNT_W-1:0] rows_needed;
   logic [NUM_SC-1:0][NUM_RANKS-1:0][NUM_DEV-1:0] over;
@@ -33,12 +38,22 @@ module qs_ras_mark
   logic [NUM_SC-1:0][NUM_RANKS-1:0] rank_log;
 
   // decay timer
-  assign decay_tick = (decay_interval != '0) && (decay_timer_q >= decay_interval - 1'b1);
+  // The tick is registered because it fans out to every device record. It is formed
+  // one cycle ahead from the next timer value, and the current DECAY_INTERVAL still
+  // gates it, so clearing the interval stops a tick that is already registered.
+  assign decay_timer_next = (decay_interval == '0 || decay_tick) ? '0 : decay_timer_q + 1'b1;
+  assign decay_tick_next = (decay_interval != '0)
+      && (decay_timer_next >= decay_interval - 1'b1);
+  assign decay_tick = decay_tick_q && (decay_interval != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) decay_timer_q <= '0;
-    else if (decay_interval == '0 || decay_tick) decay_timer_q <= '0;
-    else decay_timer_q <= decay_timer_q + 1'b1;
+    if (!rst_n) begin
+      decay_timer_q <= '0;
+      decay_tick_q  <= 1'b0;
+    end else begin
+      decay_timer_q <= decay_timer_next;
+      decay_tick_q  <= decay_tick_next;
+    end
   end
 
   // distinct rows needed, within what the row record can tell apart
@@ -54,18 +69,24 @@ module qs_ras_mark
       for (genvar d = 0; d < NUM_DEV; d++) begin : g_dev
         logic over_raw;
 
-        qs_ras_dev u_dev (
-            .clk(clk),
-            .rst_n(rst_n),
-            .clear(!auto_mark),
-            .decay_tick(decay_tick),
-            .err_valid  (err_s1[sc].corrected && (err_s1[sc].rank == RANK_W'(unsigned'(r)))
-                && err_s1[sc].devs[d]),
-            .err_line(err_s1[sc].line),
-            .threshold(mark_threshold),
-            .rows_needed(rows_needed),
-            .over(over_raw)
-        );
+        // devices past RECORD_DEVS keep no record and never cross, which only a
+        // reduced layout build uses
+        if (d < RECORD_DEVS) begin : g_record
+          qs_ras_dev u_dev (
+              .clk(clk),
+              .rst_n(rst_n),
+              .clear(!auto_mark),
+              .decay_tick(decay_tick),
+              .err_valid  (err_s1[sc].corrected && (err_s1[sc].rank == RANK_W'(unsigned'(r)))
+                  && err_s1[sc].devs[d]),
+              .err_line(err_s1[sc].line),
+              .threshold(mark_threshold),
+              .rows_needed(rows_needed),
+              .over(over_raw)
+          );
+        end else begin : g_no_record
+          assign over_raw = 1'b0;
+        end
 
         assign over[sc][r][d] = over_raw && auto_mark;
       end

@@ -278,7 +278,6 @@ module qs_regs
   logic [APB_DATA_W-1:0] apb_rdata;
   logic apb_err_q;
   logic [APB_DATA_W-1:0] apb_rdata_q;
-  logic apb_setup_seen_q;
   logic apb_resp_err;
   logic apb_write_ok;
 
@@ -468,28 +467,17 @@ module qs_regs
   end
 
   // response, decided in the setup phase
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      apb_err_q   <= 1'b0;
-      apb_rdata_q <= '0;
-    end else if (apb_setup) begin
+  // These two registers have no reset and load in every setup phase, also while the
+  // block is in reset. A transfer whose setup phase fell in reset is then answered
+  // from registers like any other, and no path runs from the apb inputs to prdata.
+  always_ff @(posedge clk) begin
+    if (apb_setup) begin
       apb_err_q   <= apb_err;
       apb_rdata_q <= (pwrite || apb_err) ? '0 : apb_rdata;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      apb_setup_seen_q <= 1'b0;
-    end else if (psel) begin
-      apb_setup_seen_q <= apb_setup;
-    end
-  end
-
-  // a transfer whose setup phase fell in reset has nothing captured, so its access
-  // phase is answered from the decode of the held address. This adds a combinational
-  // path from the apb inputs to prdata and pslverr.
-  assign apb_resp_err = apb_setup_seen_q ? apb_err_q : apb_err;
+  assign apb_resp_err = apb_err_q;
 
   // pprot is ignored
   assign unused_pprot = ^pprot;
@@ -497,7 +485,7 @@ module qs_regs
   // no transfer completes while the block is in reset
   assign pready = rst_n;
   assign pslverr = psel && penable && apb_resp_err;
-  assign prdata = apb_setup_seen_q ? apb_rdata_q : ((pwrite || apb_err) ? '0 : apb_rdata);
+  assign prdata = apb_rdata_q;
 
   // storage file
   for (genvar i = 0; i < NUM_STORE; i++) begin : g_store

@@ -1,0 +1,90 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set unit $::env(DESIGN_NAME)
+set spef_file $::env(RESULTS_DIR)/6_final.spef
+set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+set route_log $::env(LOG_DIR)/5_2_route.log
+set report_file $::env(WORK_HOME)/pnr_report.rpt
+set path_file $::env(REPORTS_DIR)/pnr_paths.rpt
+
+proc fail { message } {
+  puts stderr "pnr_report: $message"
+  exit 1
+}
+
+foreach file [list $::env(RESULTS_DIR)/6_final.odb $spef_file $drc_file $route_log] {
+  if { ![file exists $file] } {
+    fail "missing $file"
+  }
+}
+
+load_design 6_final.odb 6_final.sdc
+read_spef $spef_file
+set_propagated_clock [all_clocks]
+
+# router violations from the final drc report, every line accounted for
+set drc_count 0
+set handle [open $drc_file r]
+while { [gets $handle line] >= 0 } {
+  if { [regexp {^violation type:} $line] } {
+    incr drc_count
+  } elseif { ![regexp {^\s*$|^\s+(srcs|bbox|comment|congestion|layer|type):?} $line] } {
+    close $handle
+    fail "unparsed line in $drc_file: $line"
+  }
+}
+close $handle
+
+# the router log must agree on the last iteration
+set log_count ""
+set handle [open $route_log r]
+while { [gets $handle line] >= 0 } {
+  regexp {Number of violations = ([0-9]+)} $line -> log_count
+}
+close $handle
+if { $log_count eq "" } {
+  fail "no violation count in $route_log"
+}
+if { $log_count != $drc_count } {
+  fail "router log reports $log_count violations, drc report $drc_count"
+}
+
+set routed [expr { [design_is_routed] ? 1 : 0 }]
+
+# cells and area without fill, tap and decap cells
+set physical_only [find_physical_only_masters]
+set cells 0
+set area 0.0
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if { [lsearch -exact $physical_only [$master getName]] >= 0 } {
+    continue
+  }
+  incr cells
+  set area [expr { $area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu) }]
+}
+
+if { [catch {
+  set wns [sta::worst_slack -max -scene WC]
+  set tns [sta::total_negative_slack -max -scene WC]
+  set hold [sta::worst_slack -min -scene BC]
+} message] } {
+  fail "corner missing: $message"
+}
+foreach {name value} [list wns $wns tns $tns hold $hold] {
+  if { $value eq "" || ![string is double -strict $value] || abs($value) > 1e6 } {
+    fail "no constrained $name path in $unit"
+  }
+}
+
+report_checks -path_delay max -scenes WC -group_path_count 10 -format end > $path_file
+report_checks -path_delay max -scenes WC -group_path_count 3 -fields {fanout cap slew} >> $path_file
+report_checks -path_delay min -scenes BC -group_path_count 10 -format end >> $path_file
+report_checks -path_delay min -scenes BC -group_path_count 3 >> $path_file
+
+set pass [expr { $routed && $drc_count == 0 && $wns >= 0 && $hold >= 0 }]
+set out [open $report_file w]
+puts $out [format "PNR %s cells %d area_um2 %.1f wns_ps %.1f tns_ps %.1f hold_ps %.1f drc %d routed %d %s" \
+  $unit $cells $area $wns $tns $hold $drc_count $routed [expr { $pass ? "pass" : "fail" }]]
+close $out
