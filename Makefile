@@ -21,11 +21,11 @@ SIM_FLAGS := --binary --timing --assert -j $(JOBS) -O2 \
 
 UNITS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
 
-.PHONY: all ci lint lint-verilator lint-slang test test-unit test-top elab model synth pnr mutants clean
+.PHONY: all ci lint lint-verilator lint-slang test test-unit test-top coverage formal elab model synth pnr mutants clean
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 # lint
 
@@ -68,6 +68,44 @@ $(BUILD)/top/Vtb_top: $(RTL_SRCS) $(SVA_SRCS) dv/tb/tb.f $(wildcard dv/tb/*.sv d
 
 test-top: $(BUILD)/top/Vtb_top
 	scripts/run_tests.sh top $(BUILD) dv/tests/cases/top_tests.txt dv/tests/known_failures.txt
+
+# coverage
+
+COV_BUILD := $(BUILD)/cov
+COV_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
+
+# the simulator is built as .bin beside a link to the wrapper that names its data file
+define cov_unit_rule
+$(COV_BUILD)/unit/$(1)/Vtb_$(1): $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vlt dv/unit/$(1)/tb.f $$(shell cat dv/unit/$(1)/tb.f)
+	@mkdir -p $$(dir $$@)
+	$(VERILATOR) $(SIM_FLAGS) $$(dir $$@)obj $(COV_FLAGS) --top-module tb_$(1) -o ../Vtb_$(1).bin \
+	  -f $(RTL_F) -f $(SVA_F) -f dv/unit/$(1)/tb.f > $$(dir $$@)build.log 2>&1 || \
+	  { tail -n 40 $$(dir $$@)build.log; exit 1; }
+	ln -sf $$(shell realpath -m --relative-to=$$(dir $$@) scripts/coverage_exec.sh) $$@
+endef
+$(foreach u,$(UNITS),$(eval $(call cov_unit_rule,$(u))))
+
+$(COV_BUILD)/top/Vtb_top: $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vlt dv/tb/tb.f $(wildcard dv/tb/*.sv dv/tb/*.svh)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(SIM_FLAGS) $(dir $@)obj $(COV_FLAGS) --top-module tb_top -o ../Vtb_top.bin \
+	  -Idv/tb --timescale 1ps/1ps --output-split-cfuncs 3000 dv/tb/tb.vlt \
+	  -f $(RTL_F) -f $(SVA_F) -f dv/tb/tb.f > $(dir $@)build.log 2>&1 || \
+	  { tail -n 40 $(dir $@)build.log; exit 1; }
+	ln -sf $(shell realpath -m --relative-to=$(dir $@) scripts/coverage_exec.sh) $@
+
+# every test runs once here, so ci runs this target in place of test
+coverage: $(foreach u,$(UNITS),$(COV_BUILD)/unit/$(u)/Vtb_$(u)) $(COV_BUILD)/top/Vtb_top
+	rm -f $(COV_BUILD)/unit/*/coverage/*.dat $(COV_BUILD)/top/coverage/*.dat
+	status=0; \
+	scripts/run_tests.sh unit $(COV_BUILD) $(UNITS) || status=1; \
+	scripts/run_tests.sh top $(COV_BUILD) dv/tests/cases/top_tests.txt dv/tests/known_failures.txt || status=1; \
+	scripts/coverage_report.py $(COV_BUILD) $(RTL_F) dv/coverage/exclusions.txt || status=1; \
+	exit $$status
+
+# formal
+
+formal:
+	TMPDIR=/tmp scripts/run_formal.sh $(BUILD)/formal dv/formal
 
 # elaboration checks
 

@@ -302,13 +302,138 @@ Cover points
    * - cg_resp
      - OKAY, SLVERR and DECERR on R and B, RUSER clear and set
    * - cg_dfi
-     - ACT, RD, WR, PRE, PREab, REFab, REFsb, RFM, MRW and MPC seen on the DFI
+     - ACT, RD, WR, PRE, PREab, REFab, REFsb, RFM, MRW, MRR, MPC, PDE, PDX, SRE and SRX seen on the DFI
    * - cg_apb
      - APB transfers with and without PSLVERR
    * - cg_scenario
      - read behind a queued write during a drain, refresh in a row-hit streak in the 1x and REFsb modes, two-port write pair during a drain, read behind a partial write, corrected, uncorrectable, poisoned and repaired lines, each reset case, quiescent and refused quiescent-only writes, DECERR, an RFM finding a count above RAAIMT and at RAAMMT, a row mitigated under hammering, a port returning from idle, a hammer under load
+   * - cover properties of ``g_corner``, per subchannel
+     - the corner cases of the requirements, observed on the DFI and at unit boundaries rather than reported by a test: a read answered from a queued full-line write (``cq_ecc_fwd``) within eight cycles of a WR on the DFI (``c_raw_in_drain``), a REFab or REFsb covering a bank after at least 16 CAS commands to its open row, followed by an ACT of the same row (``c_ref_in_streak``), the erasure stage switched on (``any_mark`` rising) after a corrected error and within eight cycles of read data (``c_fail_to_erasure``), an RFM covering a bank in which each of the four ports made at least two ACTs, each to its own row, since the bank's last RFM (``c_four_port_hammer``), and an SRE after a WR that followed CTRL.SR_REQ (``c_sr_with_writes``)
 
-Verilator returns 0 from ``get_coverage()``, so coverage is read from the ``coverage.dat`` file written by a build with ``COVERAGE=1``.
+Verilator returns 0 from ``get_coverage()``, so the hits are read from the coverage data files, as described under Coverage below. A cover point that no run hits fails ``make coverage``.
+
+Coverage
+--------
+
+``make coverage`` builds every unit testbench and ``tb_top`` with ``--coverage-line`` and ``--coverage-user`` into ``$(BUILD)/cov`` and runs the seeds and tests of ``make test`` through the same runner, so every check fails the target as it fails ``make test`` and ``known_failures.txt`` applies in the same way. CI runs this target in place of ``make test``, so each test runs once. Each simulator is built as ``<name>.bin`` behind ``scripts/coverage_exec.sh``, which gives every run its own data file under ``coverage/`` beside the simulator. A run that passes without writing its file fails. A test that fails writes no file, so its coverage is lost.
+
+``scripts/coverage_report.py`` merges the files with ``verilator_coverage --write`` into ``$(BUILD)/cov/merged.dat`` and sums each point over instances. A line is one of Verilator's ``line`` points (a statement block, or an arm of an ``if`` chain or ``case``), and a branch is one of its ``branch`` points (each side of an ``if`` without ``else`` and of a ``?:``). Only the files of ``rtl/qs.f`` are counted. The bound checkers and the testbench are not instrumented (``dv/coverage/coverage.vlt``), except ``tb_coverage.sv``, whose covergroup bins and cover properties are the cover points. Toggle coverage is not collected.
+
+The target fails when lines or branches over the design are below 90%, when a cover point was never hit, when a shipped module has no points at all, when an exclusion matches no point, or when a data file is missing or has a line that cannot be parsed. A file below 90% is listed with its figures but does not fail the target. The points that were missed are written to ``$(BUILD)/cov/missed.txt``.
+
+Every exclusion is a line of ``dv/coverage/exclusions.txt`` (``FILE:LINE`` or ``FILE:FIRST-LAST``, then the reason). Only logic that cannot be reached is excluded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Exclusion
+     - Reason
+   * - ``rtl/ret/qs_read_return.sv`` line 379
+     - default arm of a case that lists all four values of the two-bit ``qs_line_status_e``
+
+Verilator counts line points in procedural code only, so continuous assignments carry no points and a file's figures count its ``always`` blocks and functions.
+
+The whole target has not yet been run on this tree. Its ``tb_top`` build did not finish within 40 minutes on a shared machine and was stopped, so there is no figure over the design and no cover-point result yet, and the cover properties of ``g_corner`` have not been seen to fire. The command queue, scheduler, timing engine and issue loop, which are being rebuilt, will change the design figures when they land. The unit tests of three units were run with the coverage builds of ``make coverage`` (``make BUILD=<folder> <folder>/cov/unit/<unit>/Vtb_<unit>``, then ``scripts/run_tests.sh unit <folder>/cov <unit>`` and ``scripts/coverage_report.py``), on the seeds of ``make test``, and gave the figures below for the files they reach. The report then fails as it should, because no run carried the cover points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``qs_read_return.sv``
+     - 26 of 26
+     - 54 of 54
+   * - ``qs_refresh_rh.sv``
+     - 43 of 44 (97.7%)
+     - 57 of 60 (95.0%)
+   * - ``qs_rh_tracker.sv``
+     - 15 of 15
+     - 19 of 20 (95.0%)
+   * - ``qs_rh_bill.sv``
+     - 20 of 20
+     - 21 of 22 (95.5%)
+   * - ``qs_rh_raa.sv``
+     - 3 of 3
+     - 8 of 8
+   * - ``qs_host_port.sv``, ``qs_host_split.sv``, ``qs_host_bresp.sv``, ``qs_host_wbuf.sv``, ``qs_host_amap.sv``
+     - 38 of 38
+     - 64 of 65 (98.5%)
+   * - ``qs_fifo.sv``, ``qs_rr_arb.sv``, ``qs_ram_1r1w.sv``
+     - 8 of 8
+     - 26 of 26
+   * - the files above together
+     - 153 of 154 (99.4%)
+     - 240 of 246 (97.6%)
+
+The unit tests miss the self-refresh arm of the refresh credit in ``qs_refresh_rh.sv`` (lines 209 to 213), which only the power tests of ``tb_top`` reach, an unknown source in ``qs_rh_bill.sv`` (line 80), a transfer size above the bus width in ``qs_host_split.sv`` (line 101) and the saturation of a 16-bit tracker estimate (``qs_rh_tracker.sv`` line 126). The formal harness of the tracker reaches that saturation with 3-bit estimates.
+
+Two cover points cannot be hit on this tree, so ``make coverage`` will fail on them when it runs in full. No test reports ``SCN_DECERR_READ`` (``cg_scenario.cp_scenario.decerr_read``), although ``cg_resp`` sees DECERR on R, and only qos_idle_return reports ``SCN_PORT_IDLE_RETURN``, a known failure that stops before port 3 returns and, like every failing test, writes no coverage data.
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys task of ``dv/formal`` through ``scripts/run_formal.sh``. A task reads one unit and its harness with read_slang. The harness drives the unit's inputs freely under the assumptions below, keeps its own reference of what the unit must do, and states each property as an immediate assertion, the form that Yosys proves. Only a PASS counts. A failed, undecided or timed-out task (``FORMAL_TIMEOUT``, 1800 s by default) or a crash fails the target. Each task has a cover task on the same harness, which must reach every cover statement, so that the assumptions cannot hide the cases the assertions are about. The same properties are written as concurrent SVA in the unit's bound checker and run in every simulation.
+
+The sizes come from ``qs_pkg``, which the units do not take as parameters, so only the tracker is reduced by its own parameters. The harnesses keep the models small by tying off inputs instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Unit and size
+     - Properties (bound checker assertion)
+     - Assumptions
+   * - ``rh_tracker``
+     - ``qs_rh_tracker`` with two entries per bank and 3-bit estimates. Two banks and four rows are driven, and the other bank and row bits are tied to zero.
+     - stage one reads the word left by every earlier ACT of its bank (``a_trk_bypass``), the request and block flags of the watched bank equal those of an in-order reference of the space-saving update (``a_trk_req``, ``a_trk_block``), and the watched row is blocked once its ACTs since the bank's last RFM reach the threshold (``a_trk_row_block``)
+     - reset in the first cycle, watched bank, watched row and thresholds constant. ACTs, clears and ``run`` are free, so ACTs to one bank may follow each other in every cycle.
+   * - ``read_return``
+     - ``qs_read_return`` for port 0 with a one-bit ID, both banks of 64 slots. Each line carries its entry number plus one as data.
+     - an allocation takes a free entry (``a_rr_alloc_free``), every R beat belongs to a held and completed line (``a_rr_beat_held``) with its RID (``a_rr_beat_id``), the beats of a line come together (``a_rr_line_together``), lines of one ID leave in allocation order (``a_rr_id_order``), each line leaves once, RLAST marks the last beat of the burst (``a_rr_last``), RRESP and RUSER follow the line status (``a_rr_resp``), and a completed line next in its ID order waits at most three cycles with R idle (``a_rr_progress``)
+     - reset in the first cycle, a waiting allocation holds, one or two beats a line and no DECERR line, completions only for held lines that are not complete, a status only after the line's data, and no data and status for one slot in one cycle
+   * - ``host_wbuf``
+     - ``qs_host_wbuf`` for port 0 with both subchannels and 64 slots each. W data and strobes are driven on the first and last byte lanes, and the lanes between are tied to zero.
+     - a request never hands out a slot that is still held (``a_slot_not_held``), and a read of the watched slot two cycles later returns the strobes and the strobed bytes of the line gathered from W for it (``a_slot_read_data``)
+     - reset in the first cycle, watched slot constant, one or two beats a line, and the subchannels read and release only slots that a request handed out and that were not released since
+
+The correction-buffer credits of ``qs_ecc_rd`` have no proof. Their count is tied to the 32 slots and 640-bit lines of ``qs_pkg`` and to the iterative decoder, which no harness keeps small, so they are checked by the credit assertions of ``qs_ecc_chk`` in simulation only.
+
+Results of one ``make formal`` run on this tree, with the wall time of each task on a shared machine. The six tasks run one after another, 12 minutes 26 seconds in all, beside ``make coverage`` in ``make ci``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Mode
+     - Result
+     - Time
+   * - ``rh_tracker``
+     - prove, ``abc pdr`` (unbounded)
+     - PASS
+     - 156 s
+   * - ``rh_tracker_cover``
+     - cover, depth 20
+     - PASS, every cover statement reached by step 11
+     - 5 s
+   * - ``read_return``
+     - bmc, depth 10
+     - PASS
+     - 156 s
+   * - ``read_return_cover``
+     - cover, depth 10
+     - PASS, every cover statement reached by step 9
+     - 77 s
+   * - ``host_wbuf``
+     - bmc, depth 10
+     - PASS
+     - 339 s
+   * - ``host_wbuf_cover``
+     - cover, depth 12
+     - PASS, every cover statement reached by step 9
+     - 12 s
+
+The read-return and write-buffer harnesses are bounded because their buffers (two banks of 64 lines, two buffers of 64 slots) hold far more state than k-induction or PDR closes without invariants over every entry. A run of ``host_wbuf`` at depth 12 was stopped after step 10 had waited five minutes for the solver. A depth of 10 covers two allocations of one ID, both completions, the pick, the RAM read and the output queue of a two-beat line, and the reuse of a released slot, as the cover tasks show. Three faults were planted in scratch copies to confirm that the harnesses fire: without the stage-three bypass of the tracker, ``rh_tracker`` in bmc mode fails at step 5 on the bypass assertion, and with every line of ``qs_read_return`` made a head at once instead of waiting for the older line of its ID, ``read_return`` fails at step 8 on the order assertion, and with a stored line's slot left in the free list, ``host_wbuf`` fails at step 4 when the slot is handed out a second time.
 
 Running
 -------
@@ -338,7 +463,7 @@ Every line of ``top_tests.txt`` was run once with the binary and flags of ``make
    * - target missed
      - qos_hi_latency (p99 96 cycles from ARVALID against 81 in the REFsb mode, 67 cycles reported in the REFab mode, idle median 27)
 
-Coverage has not been collected yet. The reference model cannot represent two writes to one line in flight at once, so the generator never issues them, and cross-port write-after-write ordering is checked only for writes whose windows do not overlap.
+The coverage and formal results are given in their own sections above. The reference model cannot represent two writes to one line in flight at once, so the generator never issues them, and cross-port write-after-write ordering is checked only for writes whose windows do not overlap.
 
 The limits of the checks that pass or are reached on this design were tightened once in a scratch copy to confirm that they fire: POSTPONE_MAX and PULLIN_MAX of the device model (ref_never_late_refab), the 90% isolation floor (qos_hammer_isolation), the refresh count in the streak (ref_streak_refsb), the ACT_BILL sum (rh_billing_bystander), the miscorrection bound, the RUSER watch, DEV_CNT, the no-mark check and the write-back-disabled check, and every illegal command sequence of the power checker. The self-refresh rules of an earlier form of the device model (credit restarted at zero at SRX) were driven once by a scratch command sequence outside the testbench, which showed ``srx_refresh``, ``refresh_pullin`` and ``refresh_postpone`` firing. The device model's own unit test now sends an ACT between SRX and its REFab and requires ``srx_refresh``. The frozen and carried credit has not been driven by a directed sequence. pwr_sr_postponed showed ``refresh_postpone`` raised by a carried credit after an exit on a controller that did not yet carry the credit.
 

@@ -134,6 +134,83 @@ module qs_host_port_chk
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !s_axi_awready && !s_axi_wready && !s_axi_arready);
 
+  // write-buffer slots: a request never hands out a slot that is still held,
+  // and a read of a held slot returns the strobes and strobed bytes of the
+  // line gathered from W for it
+  logic [NUM_SC-1:0][WBUF_DEPTH-1:0] held_q;
+  logic [LINE_W-1:0] gather_data_q;
+  logic [LINE_STRB_W-1:0] gather_strb_q;
+  logic gather_open_q;
+  logic [LINE_W-1:0] gather_data;
+  logic [LINE_STRB_W-1:0] gather_strb;
+  logic [LINE_W-1:0] slot_data_q[NUM_SC][WBUF_DEPTH];
+  logic [LINE_STRB_W-1:0] slot_strb_q[NUM_SC][WBUF_DEPTH];
+  logic [NUM_SC-1:0][1:0] check_q;
+  logic [LINE_W-1:0] expect_data_q[NUM_SC][2];
+  logic [LINE_STRB_W-1:0] expect_strb_q[NUM_SC][2];
+  logic [NUM_SC-1:0] rd_mine;
+  logic [NUM_SC-1:0] rel_mine;
+  logic [NUM_SC-1:0] req_pop;
+  logic w_fire;
+
+  assign w_fire = s_axi_wvalid && s_axi_wready;
+
+  always_comb begin
+    gather_strb = (gather_open_q ? gather_strb_q : '0) | s_axi_wstrb;
+    for (int b = 0; b < LINE_STRB_W; b++) begin
+      gather_data[8*b+:8] = s_axi_wstrb[b] ? s_axi_wdata[8*b+:8] : gather_data_q[8*b+:8];
+    end
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      rd_mine[sc] = sc_hp_wbuf_rd[sc].valid && sc_hp_wbuf_rd[sc].port == PORT_W'(PORT_ID);
+      rel_mine[sc] = sc_hp_wbuf_rel[sc].valid && sc_hp_wbuf_rel[sc].port == PORT_W'(PORT_ID);
+      req_pop[sc] = hp_qa_wr_valid[sc] && hp_qa_wr_ready[sc];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+      gather_open_q <= 1'b0;
+      check_q <= '0;
+    end else begin
+      if (w_fire) begin
+        gather_open_q <= !qs_host_port.u_wbuf.line_valid;
+        gather_data_q <= gather_data;
+        gather_strb_q <= gather_strb;
+      end
+      for (int sc = 0; sc < NUM_SC; sc++) begin
+        if (wr_push_valid[sc]) begin
+          slot_data_q[sc][wr_push_slot[sc]] <= gather_data;
+          slot_strb_q[sc][wr_push_slot[sc]] <= gather_strb;
+        end
+        if (req_pop[sc]) held_q[sc][hp_qa_wr_req[sc].slot] <= 1'b1;
+        if (rel_mine[sc]) held_q[sc][sc_hp_wbuf_rel[sc].slot] <= 1'b0;
+        check_q[sc] <= {check_q[sc][0], rd_mine[sc] && held_q[sc][sc_hp_wbuf_rd[sc].slot]};
+        expect_data_q[sc][0] <= slot_data_q[sc][sc_hp_wbuf_rd[sc].slot];
+        expect_strb_q[sc][0] <= slot_strb_q[sc][sc_hp_wbuf_rd[sc].slot];
+        expect_data_q[sc][1] <= expect_data_q[sc][0];
+        expect_strb_q[sc][1] <= expect_strb_q[sc][0];
+      end
+    end
+  end
+
+  for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_slot_data
+    logic [LINE_W-1:0] seen_mask;
+
+    always_comb begin
+      for (int b = 0; b < LINE_STRB_W; b++) seen_mask[8*b+:8] = {8{expect_strb_q[sc][1][b]}};
+    end
+
+    a_slot_not_held :
+    assert property (@(posedge clk) disable iff (!rst_n) req_pop[sc] |-> !held_q[sc][hp_qa_wr_req[sc].slot])
+    else $error("write request hands out slot %0d while it is held", hp_qa_wr_req[sc].slot);
+    a_slot_read_data :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        check_q[sc][1] |-> qs_host_port.hp_sc_wbuf_data[sc].strb == expect_strb_q[sc][1] &&
+        (qs_host_port.hp_sc_wbuf_data[sc].data & seen_mask) == (expect_data_q[sc][1] & seen_mask))
+    else $error("write-buffer read returned other data than the line stored in its slot");
+  end
+
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -124,4 +124,124 @@ module qs_refresh_rh_chk
       rh_qa_service.rfm_cycles != '0)
   else $error("rfm billed without an rfm");
 
+  // row tracker against an in-order reference, reached through the tracker's own signals
+  localparam int unsigned TRK_ENTRIES = 4;
+  localparam int unsigned TRK_EST_W = 16;
+
+  typedef struct packed {
+    logic [ROW_W-1:0]     row;
+    logic [TRK_EST_W-1:0] est;
+  } trk_entry_t;
+
+  typedef trk_entry_t [TRK_ENTRIES-1:0] trk_word_t;
+
+  function automatic trk_word_t space_saving(trk_word_t word, logic [ROW_W-1:0] row);
+    trk_word_t next = word;
+    int hit = -1;
+    int low = 0;
+    for (int k = TRK_ENTRIES - 1; k >= 0; k--) begin
+      if (word[k].est != '0 && word[k].row == row) hit = k;
+    end
+    for (int k = 1; k < TRK_ENTRIES; k++) begin
+      if (word[k].est < word[low].est) low = k;
+    end
+    if (hit < 0) hit = low;
+    next[hit].row = row;
+    if (next[hit].est != '1) next[hit].est = word[hit].est + 1'b1;
+    return next;
+  endfunction
+
+  trk_word_t trk_ref_q[NUM_BANKS];
+  logic trk_s1_valid_q;
+  logic [BANK_W-1:0] trk_s1_bank_q;
+  logic [ROW_W-1:0] trk_s1_row_q;
+  logic trk_s2_valid_q;
+  logic [BANK_W-1:0] trk_s2_bank_q;
+  logic trk_s2_hot_q;
+  logic [TRK_EST_W-1:0] trk_s2_est_q;
+  logic [NUM_BANKS-1:0] trk_req_ref_q;
+  logic [NUM_BANKS-1:0] trk_block_ref_q;
+  logic [NUM_BANKS-1:0] trk_watch_valid_q;
+  logic [ROW_W-1:0] trk_watch_row_q[NUM_BANKS];
+  logic [TRK_EST_W-1:0] trk_watch_count_q[NUM_BANKS];
+  trk_word_t trk_next;
+  logic [TRK_EST_W-1:0] trk_next_est;
+  logic [NUM_BANKS-1:0] trk_clear;
+
+  initial assert ($bits(u_tracker.old_word) == $bits(trk_word_t));
+
+  assign trk_clear = u_tracker.clear_valid ? u_tracker.clear_banks : '0;
+
+  always_comb begin
+    trk_next = space_saving(trk_ref_q[trk_s1_bank_q], trk_s1_row_q);
+    trk_next_est = '0;
+    for (int k = 0; k < TRK_ENTRIES; k++) begin
+      if (trk_next[k].row == trk_s1_row_q && trk_next[k].est != '0) trk_next_est = trk_next[k].est;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || !ip_rh_run) begin
+      trk_s1_valid_q <= 1'b0;
+      trk_s2_valid_q <= 1'b0;
+      trk_req_ref_q <= '0;
+      trk_block_ref_q <= '0;
+      trk_watch_valid_q <= '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        trk_ref_q[b] <= '0;
+        trk_watch_count_q[b] <= '0;
+      end
+    end else begin
+      trk_s1_valid_q <= u_tracker.act_valid && !trk_clear[u_tracker.act_bank];
+      trk_s1_bank_q <= u_tracker.act_bank;
+      trk_s1_row_q <= u_tracker.act_row;
+      trk_s2_valid_q <= trk_s1_valid_q && !trk_clear[trk_s1_bank_q];
+      trk_s2_bank_q <= trk_s1_bank_q;
+      trk_s2_est_q <= trk_next_est;
+      trk_s2_hot_q <= !trk_watch_valid_q[trk_s1_bank_q] || trk_watch_row_q[trk_s1_bank_q] == trk_s1_row_q;
+      if (trk_s1_valid_q && !trk_clear[trk_s1_bank_q]) begin
+        trk_ref_q[trk_s1_bank_q] <= trk_next;
+        if (!trk_watch_valid_q[trk_s1_bank_q]) begin
+          trk_watch_valid_q[trk_s1_bank_q] <= 1'b1;
+          trk_watch_row_q[trk_s1_bank_q] <= trk_s1_row_q;
+        end
+      end
+      if (trk_s2_valid_q && !trk_clear[trk_s2_bank_q]) begin
+        if (trk_s2_hot_q && trk_watch_count_q[trk_s2_bank_q] != '1) begin
+          trk_watch_count_q[trk_s2_bank_q] <= trk_watch_count_q[trk_s2_bank_q] + 1'b1;
+        end
+        if (u_tracker.req_level != '0 && trk_s2_est_q >= u_tracker.req_level) trk_req_ref_q[trk_s2_bank_q] <= 1'b1;
+        if (u_tracker.threshold != '0 && trk_s2_est_q >= u_tracker.threshold) trk_block_ref_q[trk_s2_bank_q] <= 1'b1;
+      end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (trk_clear[b]) begin
+          trk_ref_q[b] <= '0;
+          trk_req_ref_q[b] <= 1'b0;
+          trk_block_ref_q[b] <= 1'b0;
+          trk_watch_valid_q[b] <= 1'b0;
+          trk_watch_count_q[b] <= '0;
+        end
+      end
+    end
+  end
+
+  a_trk_bypass :
+  assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
+      u_tracker.s1_q.valid |-> u_tracker.old_word == trk_ref_q[u_tracker.s1_q.bank])
+  else $error("tracker stage 1 read a stale word of bank %0d", u_tracker.s1_q.bank);
+  a_trk_req :
+  assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run) u_tracker.trk_req == trk_req_ref_q)
+  else $error("tracker request flags differ from the in-order reference");
+  a_trk_block :
+  assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run) u_tracker.trk_block == trk_block_ref_q)
+  else $error("tracker block flags differ from the in-order reference");
+
+  // the first row activated in a bank after its last rfm is blocked once its acts reach the threshold
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_trk_bank
+    a_trk_row_block :
+    assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
+        u_tracker.threshold != '0 && trk_watch_count_q[b] >= u_tracker.threshold |-> u_tracker.trk_block[b])
+    else $error("row of bank %0d reached the threshold without a block", b);
+  end
+
 endmodule

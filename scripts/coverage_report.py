@@ -1,0 +1,159 @@
+#!/usr/bin/env python3
+# usage: coverage_report.py BUILD FILE_LIST EXCLUSIONS
+import glob
+import os
+import re
+import subprocess
+import sys
+from collections import defaultdict
+
+TARGET = 90.0
+COVER_FILE = "dv/tb/tb_coverage.sv"
+
+
+def fail(message):
+    print(f"coverage: {message}")
+    sys.exit(1)
+
+
+def parse(path):
+    points = []
+    with open(path) as data:
+        lines = data.read().splitlines()
+    if not lines or not lines[0].startswith("# SystemC::Coverage"):
+        fail(f"{path}: not a coverage data file")
+    for number, text in enumerate(lines[1:], start=2):
+        match = re.fullmatch(r"C '(.*)' (\d+)", text)
+        if not match:
+            fail(f"{path}:{number}: unparsed line")
+        fields = {}
+        for item in match.group(1).split("\x01")[1:]:
+            key, _, value = item.partition("\x02")
+            fields[key] = value
+        if not {"f", "l", "t"} <= fields.keys():
+            fail(f"{path}:{number}: point without file, line or type")
+        points.append((fields, int(match.group(2))))
+    return points
+
+
+def read_exclusions(path):
+    rules = []
+    with open(path) as table:
+        for number, text in enumerate(table, start=1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            match = re.fullmatch(r"(\S+):(\d+)(?:-(\d+))?\s+(\S.*)", text)
+            if not match:
+                fail(f"{path}:{number}: expected FILE:LINE[-LINE] REASON")
+            first = int(match.group(2))
+            last = int(match.group(3) or first)
+            rules.append([os.path.normpath(match.group(1)), first, last, match.group(4), 0])
+    return rules
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+build, file_list, exclusion_path = sys.argv[1:4]
+
+runs = sorted(glob.glob(f"{build}/unit/*/coverage/*.dat") + glob.glob(f"{build}/top/coverage/*.dat"))
+if not runs:
+    fail(f"no coverage data under {build}")
+for run in runs:
+    parse(run)
+merged = os.path.join(build, "merged.dat")
+subprocess.run(["verilator_coverage", "--write", merged] + runs, check=True)
+print(f"coverage: merged {len(runs)} runs into {merged}")
+
+with open(file_list) as listing:
+    shipped = [os.path.normpath(re.sub(r"#.*", "", text).strip()) for text in listing]
+shipped = [name for name in shipped if name != "."]
+exclusions = read_exclusions(exclusion_path)
+
+# one point per source position, summed over instances
+counts = defaultdict(int)
+for fields, count in parse(merged):
+    name = os.path.normpath(fields["f"])
+    if fields["t"] == "covergroup":
+        label = fields.get("h", "")
+    elif fields["t"] == "user":
+        label = fields.get("o", "")
+    else:
+        label = fields.get("o", "")
+    key = (name, int(fields["l"]), fields.get("n", ""), fields["t"], label)
+    counts[key] += count
+
+per_file = {name: {"line": [0, 0], "branch": [0, 0]} for name in shipped}
+missed = defaultdict(list)
+cover_points = []
+for (name, line, column, kind, comment), count in sorted(counts.items()):
+    if kind in ("user", "covergroup") and name == COVER_FILE:
+        cover_points.append((line, comment, count))
+        continue
+    if name not in per_file or kind not in ("line", "branch"):
+        continue
+    rule = next((r for r in exclusions if r[0] == name and r[1] <= line <= r[2]), None)
+    if rule:
+        rule[4] += 1
+        continue
+    per_file[name][kind][1] += 1
+    if count:
+        per_file[name][kind][0] += 1
+    else:
+        missed[name].append(f"{line}:{kind}:{comment}")
+
+status = 0
+for rule in exclusions:
+    if rule[4] == 0:
+        print(f"coverage: exclusion {rule[0]}:{rule[1]} matches no point")
+        status = 1
+
+print(f"{'file':44} {'lines':>15} {'branches':>15}")
+total = {"line": [0, 0], "branch": [0, 0]}
+below = []
+for name in shipped:
+    figures = per_file[name]
+    if figures["line"][1] + figures["branch"][1] == 0:
+        with open(name) as source:
+            if re.search(r"^\s*module\s", source.read(), re.M):
+                print(f"coverage: {name} has no points, it was not built into any run")
+                status = 1
+        continue
+    row = []
+    for kind in ("line", "branch"):
+        hit, points = figures[kind]
+        total[kind][0] += hit
+        total[kind][1] += points
+        row.append(f"{hit:5}/{points:<5} {percent(hit, points):5.1f}")
+        if percent(hit, points) < TARGET:
+            below.append(f"{name} {kind} {percent(hit, points):.1f}%")
+    print(f"{name:44} {row[0]:>15} {row[1]:>15}")
+line_figure = percent(*total["line"])
+branch_figure = percent(*total["branch"])
+print(f"{'design':44} {total['line'][0]:5}/{total['line'][1]:<5} {line_figure:5.1f}"
+      f" {total['branch'][0]:5}/{total['branch'][1]:<5} {branch_figure:5.1f}")
+print(f"METRIC coverage_line design {line_figure:.1f} target {TARGET:.0f}")
+print(f"METRIC coverage_branch design {branch_figure:.1f} target {TARGET:.0f}")
+for entry in below:
+    print(f"coverage: below {TARGET:.0f}%: {entry}")
+if line_figure < TARGET or branch_figure < TARGET:
+    print("coverage: design below target")
+    status = 1
+
+with open(os.path.join(build, "missed.txt"), "w") as report:
+    for name in shipped:
+        if missed[name]:
+            report.write(f"{name} {' '.join(missed[name])}\n")
+
+if not cover_points:
+    print(f"coverage: no cover points from {COVER_FILE}")
+    status = 1
+never = [point for point in cover_points if point[2] == 0]
+print(f"coverage: {len(cover_points) - len(never)} of {len(cover_points)} cover points hit")
+for line, comment, _ in never:
+    print(f"coverage: cover point never hit: {COVER_FILE}:{line} {comment}")
+    status = 1
+
+sys.exit(status)
