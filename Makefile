@@ -21,11 +21,11 @@ SIM_FLAGS := --binary --timing --assert -j $(JOBS) -O2 \
 
 UNITS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
 
-.PHONY: all ci lint lint-verilator lint-slang test test-unit test-top elab model synth pnr mutants clean
+.PHONY: all ci lint lint-verilator lint-slang test test-unit test-top coverage formal elab model synth pnr gate mutants clean
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 # lint
 
@@ -69,6 +69,44 @@ $(BUILD)/top/Vtb_top: $(RTL_SRCS) $(SVA_SRCS) dv/tb/tb.f $(wildcard dv/tb/*.sv d
 test-top: $(BUILD)/top/Vtb_top
 	scripts/run_tests.sh top $(BUILD) dv/tests/cases/top_tests.txt dv/tests/known_failures.txt
 
+# coverage
+
+COV_BUILD := $(BUILD)/cov
+COV_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
+
+# the simulator is built as .bin beside a link to the wrapper that names its data file
+define cov_unit_rule
+$(COV_BUILD)/unit/$(1)/Vtb_$(1): $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vlt dv/unit/$(1)/tb.f $$(shell cat dv/unit/$(1)/tb.f)
+	@mkdir -p $$(dir $$@)
+	$(VERILATOR) $(SIM_FLAGS) $$(dir $$@)obj $(COV_FLAGS) --top-module tb_$(1) -o ../Vtb_$(1).bin \
+	  -f $(RTL_F) -f $(SVA_F) -f dv/unit/$(1)/tb.f > $$(dir $$@)build.log 2>&1 || \
+	  { tail -n 40 $$(dir $$@)build.log; exit 1; }
+	ln -sf $$(shell realpath -m --relative-to=$$(dir $$@) scripts/coverage_exec.sh) $$@
+endef
+$(foreach u,$(UNITS),$(eval $(call cov_unit_rule,$(u))))
+
+$(COV_BUILD)/top/Vtb_top: $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vlt dv/tb/tb.f $(wildcard dv/tb/*.sv dv/tb/*.svh)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(SIM_FLAGS) $(dir $@)obj $(COV_FLAGS) --top-module tb_top -o ../Vtb_top.bin \
+	  -Idv/tb --timescale 1ps/1ps --output-split-cfuncs 3000 dv/tb/tb.vlt \
+	  -f $(RTL_F) -f $(SVA_F) -f dv/tb/tb.f > $(dir $@)build.log 2>&1 || \
+	  { tail -n 40 $(dir $@)build.log; exit 1; }
+	ln -sf $(shell realpath -m --relative-to=$(dir $@) scripts/coverage_exec.sh) $@
+
+# every test runs once here, so ci runs this target in place of test
+coverage: $(foreach u,$(UNITS),$(COV_BUILD)/unit/$(u)/Vtb_$(u)) $(COV_BUILD)/top/Vtb_top
+	rm -f $(COV_BUILD)/unit/*/coverage/*.dat $(COV_BUILD)/top/coverage/*.dat
+	status=0; \
+	scripts/run_tests.sh unit $(COV_BUILD) $(UNITS) || status=1; \
+	scripts/run_tests.sh top $(COV_BUILD) dv/tests/cases/top_tests.txt dv/tests/known_failures.txt || status=1; \
+	scripts/coverage_report.py $(COV_BUILD) $(RTL_F) dv/coverage/exclusions.txt || status=1; \
+	exit $$status
+
+# formal
+
+formal:
+	TMPDIR=/tmp scripts/run_formal.sh $(BUILD)/formal dv/formal
+
 # elaboration checks
 
 elab:
@@ -83,8 +121,22 @@ model:
 synth:
 	syn/run_flow.sh synth $(BUILD)/syn
 
+# layout runs unit by unit, and a unit past 40,000 cells at the reduced size that
+# its PNR_PARAMS_<unit> gives
+PNR_UNITS ?= qs_init_power qs_qos_admit qs_regs qs_host_port qs_read_return qs_ras qs_ecc_dec
+PNR_PARAMS_qs_ras ?= RECORD_DEVS 3
+
 pnr:
-	syn/run_flow.sh pnr $(BUILD)/pnr
+	@mkdir -p $(BUILD)/pnr
+	@status=0; \
+	$(foreach unit,$(PNR_UNITS),UNIT_PARAMS="$(PNR_PARAMS_$(unit))" \
+	  syn/run_flow.sh pnr $(BUILD)/pnr $(unit) > $(BUILD)/pnr/$(unit).log 2>&1 || status=1; \
+	  grep -h '^PNR ' $(BUILD)/pnr/$(unit)/pnr_report.rpt 2>/dev/null || \
+	  echo "PNR $(unit) failed, see $(BUILD)/pnr/$(unit).log";) \
+	exit $$status
+
+gate:
+	scripts/gate_sim.sh $(BUILD)
 
 mutants:
 	scripts/run_mutants.sh $(BUILD)/mutants dv/mutants/mutants.tsv 3
