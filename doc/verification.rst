@@ -83,6 +83,10 @@ Each REFab refreshes the next rows/8192 rows of every bank of the rank, in row o
 
 Each bank has an RAA count. An ACT adds one, a REFab or REFsb covering the bank subtracts RH_RAA_DEC, and an RFMab or RFMsb covering it subtracts RAAIMT, each floored at zero. An ACT that takes the count past RAAMMT is a violation. The model also counts the ACTs of every row since each of its two neighbours was last refreshed, by the sweep or by an RFM covering the bank, and an ACT that takes either count past RH_ROW.ROW_THRESHOLD is a violation.
 
+An MRR places a read burst on the data bus, so the model applies to it the bus rules of a RD: tRTRS against reads and writes of the other rank, and tRTW to every later WR. The model does not apply tCCD or tWTR to an MRR, because :doc:`interface` names them for RD and WR only.
+
+At every PDE the model checks the entry minimums of :doc:`interface` (Power states, Power-down). They are flagged under their own names: CL + 9 after RD, RDA or MRR (``tRDPDEN``), CWL + 8 + tWR + 1 after WR or WRA (``tWRPDEN``), and 9 nCK after ACT (``tACTPDEN``), PRE or PREab (``tPRPDEN``) and REFsb or RFMsb (``tREFPDEN``). The minimums after MRW, the ZQCAL latch, REFab, RFMab, PDX and SRX are the model's tMRD, tZQLAT, tRFC, tRFMab, tXP and tXS rules, which hold for every command to the rank. The model's unit test breaks each minimum by one nCK and requires its flag alone, and places a PDE exactly at the bound of the RD, WR and 9 nCK minimums without a flag.
+
 Tests of row hammer also keep their own RAA count per bank from the DFI commands and compare it with the model's count for every bank covered by every RFM. A mismatch, or an RFM that only one of the two saw, stops the test.
 
 Scoreboard rules
@@ -287,6 +291,39 @@ The bounds used by these tests follow from the code, not from the design:
 
 Some properties are not checked. Completion of a patrol-scrub sweep (SCRUB_STATUS.SWEEPS advancing) needs 2^28 scrub reads in the smallest configuration, which is far beyond the time of a test, so only its value before a sweep can finish is checked. A scrub read covers the same line on both subchannels, as :doc:`interface` (RAS) states, so ras_patrol_scrub counts the lines of each subchannel against the rate. The self-refresh tests expect every configured rank of both subchannels in self-refresh after CTRL.SR_REQ and poll PWR_STATUS for it, because STATUS.SR_ACTIVE reports any rank.
 
+Command placement tests
+-----------------------
+
+These tests live in ``tb_tests_loop.svh``. They drive the AXI ports so that commands which depend on each other through a timing rule fall in neighbouring cycles, and they leave the judgement to the device model, which checks every rule in nCK whatever slots carry the commands. Each test also traces the DFI commands and counts the command pairs it was written to produce. A run with fewer than the stated number fails as not having reached its case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ccd_l_bank_pair
+     - four ports read, and in the second half of the run also write one line in five, 48 lines in two banks of one bank group of rank 0 on each subchannel, all row hits, so a CAS to one bank is followed at once by a row hit to the other. Runs with the performance set (tCCD_L 15 nCK) and with tCCD_L of 9 and 17 nCK (tCCD_L_WR 17 and 25), just above a whole cycle. Each run must show at least 20 RD pairs to the two banks at most tCCD_L + 8 nCK apart.
+   * - wtr_dependency_write
+     - ports 1 to 3 stream row-hit reads over all bank groups of rank 0 while port 0 writes a partial line in bank 1 of one of the groups and reads it as soon as the B arrives, 40 times. The write queue stays below its watermark and reads are pending, so the write is served outside a drain and the read batch resumes at once. Runs with the performance set and with the turnaround stress set (tWTR_S 32, tWTR_L 64). Each run must show at least 20 WRs followed by a RD of the same rank within CWL + 8 + tWTR_L + 64 nCK.
+   * - refresh_urgent_act
+     - POSTPONE_MAX 1 and PULLIN_MAX 1, so a refresh turns urgent at each interval boundary, under random reads of four ports over 1024 rows of both ranks. Runs of 4,000 cycles with tREFI1 640 nCK (tRFC1 160), with the same intervals and the tRC of two cycles, and a run of 6,000 cycles with the performance set. Each run must show at least four REFabs that follow an ACT to their rank by at most tRC + 64 nCK.
+   * - maintenance_pairs
+     - traffic to both ranks, to rank 1 alone, mailbox commands to all four subchannel and rank combinations beside traffic to both, traffic to rank 0 alone, and CTRL.SR_REQ set for 500 cycles under traffic, with tREFI1 640 nCK, tZQCAL 512 nCK, ZQ_INTERVAL 500, PD_IDLE 24, RAAIMT 8, RAAMMT 24 and RH_RAA_DEC 4. Runs in the 1x REFab mode and in the 2x REFsb mode. REFab or REFsb, RFMab or RFMsb, MRW, MRR, MPC, PDE and PDX must each be seen within 64 nCK of an ACT, RD, WR or PRE to the other rank, and PREab, SRE and SRX must be seen. The counts, and how many fell in the same DFI cycle as such a command, are reported.
+   * - mrr_read_traffic
+     - reads of four ports over both ranks of both subchannels, with 32 mailbox commands (one MRW to three MRRs) to all four subchannel and rank combinations. Every MRR must return the device model's register through MR_STATUS.DATA, every read is checked by the scoreboard, no ECC event may be raised, and at least eight MRRs must fall within 64 nCK of a RD.
+   * - read_then_write_bank
+     - port 0 reads 64 lines of one bank of subchannel 0 rank 0 and, once the last AR handshake is done, writes the same lines, with no other traffic. Runs on one row and on eight rows (each line in turn in the next row), each with full-line and with partial writes. The last B and the last R must arrive within 2,000 cycles of the last address handshake, as :doc:`interface` (Memory ordering) states.
+   * - pde_after_read
+     - PD_IDLE 1 and CL 120, so CL + 9 is more than three quiet cycles. Single reads 40 to 70 cycles apart over both subchannels and ranks, and eight mailbox MRRs, then the same reads with closed page policy. At least eight PDEs must directly follow a RD, four an MRR and eight a RDA.
+   * - pde_after_write
+     - PD_IDLE 1 and tWR 200. Single full-line writes 60 to 90 cycles apart, with open and with closed page policy. At least eight PDEs must directly follow a WR and eight a WRA.
+   * - pde_after_mrw
+     - PD_IDLE 1 and tMRD 200. Twelve mailbox MRWs over both subchannels and ranks, each checked in the device model. At least six PDEs must directly follow an MRW.
+   * - pde_after_zq_latch
+     - PD_IDLE 1, tZQLAT 200, tZQCAL 400 and ZQ_INTERVAL 150, idle apart from eight reads. At least eight PDEs must directly follow a ZQCAL latch.
+
+A PDE directly follows a command when no other command to its rank lies between them. Every test resets the controller between its runs.
+
 Cover points
 ------------
 
@@ -337,6 +374,8 @@ Every line of ``top_tests.txt`` was run once with the binary and flags of ``make
      - qos_share_mix (port 1 at 0.2355 against 0.25), qos_idle_return (port 0 at 0.5261 against 0.5714 while port 3 idles), qos_turnaround (port 2 at 0.1703 against 0.1429), qos_runtime_change (port 0 at 0.1021 against 0.125)
    * - target missed
      - qos_hi_latency (p99 96 cycles from ARVALID against 81 in the REFsb mode, 67 cycles reported in the REFab mode, idle median 27)
+
+The tests of Command placement tests, and the device model's power-down entry minimums and MRR bus rules, were added after that run. The device model's unit test, with a case that breaks each new rule by one nCK, passes on seeds 1 to 3. The new top-level tests pass the Verilator front end but have not been run, and no line of ``top_tests.txt`` has been run since the MRR bus rules were added, so pwr_mr_under_traffic may now report a tRTRS or tRTW flag on an MRR.
 
 Coverage has not been collected yet. The reference model cannot represent two writes to one line in flight at once, so the generator never issues them, and cross-port write-after-write ordering is checked only for writes whose windows do not overlap.
 

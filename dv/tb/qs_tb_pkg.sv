@@ -265,6 +265,9 @@ package qs_tb_pkg;
     event_t faw_window[NUM_RANKS][4];
     event_t rank_rd[NUM_RANKS];
     event_t rank_wr[NUM_RANKS];
+    event_t rank_act[NUM_RANKS];
+    event_t rank_pre[NUM_RANKS];
+    event_t rank_sb_maint[NUM_RANKS];
     event_t rank_refab[NUM_RANKS];
     event_t rank_rfmab[NUM_RANKS];
     event_t rank_mrw[NUM_RANKS];
@@ -432,6 +435,9 @@ package qs_tb_pkg;
         for (int i = 0; i < 4; i++) faw_window[r][i] = no_event();
         rank_rd[r] = no_event();
         rank_wr[r] = no_event();
+        rank_act[r] = no_event();
+        rank_pre[r] = no_event();
+        rank_sb_maint[r] = no_event();
         rank_refab[r] = no_event();
         rank_rfmab[r] = no_event();
         rank_mrw[r] = no_event();
@@ -737,6 +743,7 @@ package qs_tb_pkg;
       bank_row[b]  = int'(c.row) % num_rows();
       bank_act[b]  = make_event(c, t);
       group_act[g] = bank_act[b];
+      rank_act[r]  = bank_act[b];
       for (int i = 0; i < 3; i++) faw_window[r][i] = faw_window[r][i+1];
       faw_window[r][3] = bank_act[b];
     endfunction
@@ -874,17 +881,20 @@ package qs_tb_pkg;
         CMD_PRE: begin
           check_rank_rules(c, t, r, one_ba);
           precharge_bank(c, t, bank_of(r, int'(c.bg), int'(c.ba)));
+          rank_pre[r] = self;
         end
 
         CMD_PREAB: begin
           check_rank_rules(c, t, r, all_ba);
           for (int g = 0; g < NUM_BG; g++)
           for (int i = 0; i < NUM_BA; i++) precharge_bank(c, t, bank_of(r, g, i));
+          rank_pre[r] = self;
         end
 
         CMD_PRESB: begin
           check_rank_rules(c, t, r, one_ba);
           for (int g = 0; g < NUM_BG; g++) precharge_bank(c, t, bank_of(r, g, int'(c.ba)));
+          rank_pre[r] = self;
         end
 
         CMD_REFAB, CMD_REFSB: begin
@@ -928,6 +938,7 @@ package qs_tb_pkg;
             stat_refab_count[r]++;
           end else begin
             rank_refsb[r][c.ba] = self;
+            rank_sb_maint[r] = self;
             stat_refsb_count[r]++;
           end
         end
@@ -959,7 +970,10 @@ package qs_tb_pkg;
           if (above_imt) stat_rfm_above_imt++;
           if (at_mmt) stat_rfm_at_mmt++;
           if (c.cmd == CMD_RFMAB) rank_rfmab[r] = self;
-          else rank_rfmsb[r][c.ba] = self;
+          else begin
+            rank_rfmsb[r][c.ba] = self;
+            rank_sb_maint[r] = self;
+          end
           stat_rfm_count[r]++;
         end
 
@@ -969,8 +983,12 @@ package qs_tb_pkg;
           rank_mrw[r] = self;
         end
 
+        // an MRR puts a read burst on the data bus, so the bus rules of a RD apply to it
         CMD_MRR: begin
           check_rank_rules(c, t, r, all_ba);
+          need_gap(check_timing, "tRTRS", c, t, rank_rd[1-r], 8 + longint'(cfg.timing.rtrs));
+          need_gap(check_timing, "tRTRS", c, t, rank_wr[1-r],
+                   longint'(cfg.timing.cwl) + 8 + longint'(cfg.timing.rtrs) - longint'(cfg.timing.cl));
           rd.key = '0;
           rd.data = '0;
           rd.data[MR_DATA_W-1:0] = mode_reg[r][c.mr_addr];
@@ -979,6 +997,7 @@ package qs_tb_pkg;
           rd.rank = r;
           schedule_read(c, t, t + longint'(cfg.timing.cl) + longint'(cfg.timing.phy_rdlat), rd);
           rank_mrr[r] = self;
+          rank_rd[r] = self;
         end
 
         CMD_MPC: begin
@@ -998,8 +1017,15 @@ package qs_tb_pkg;
           end
         end
 
+        // entry minimums of power-down after the other commands to the rank
         CMD_PDE: begin
           check_rank_rules(c, t, r, all_ba);
+          need_gap(check_timing, "tRDPDEN", c, t, rank_rd[r], longint'(cfg.timing.cl) + 9);
+          need_gap(check_timing, "tWRPDEN", c, t, rank_wr[r],
+                   longint'(cfg.timing.cwl) + 9 + longint'(cfg.timing.wr));
+          need_gap(check_timing, "tACTPDEN", c, t, rank_act[r], 9);
+          need_gap(check_timing, "tPRPDEN", c, t, rank_pre[r], 9);
+          need_gap(check_timing, "tREFPDEN", c, t, rank_sb_maint[r], 9);
           rank_power_down[r] = 1'b1;
           rank_pde[r] = self;
         end

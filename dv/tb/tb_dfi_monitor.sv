@@ -11,7 +11,8 @@ module tb_dfi_monitor
     input logic        [NUM_SLOTS-1:0]                dfi_wrdata_en,
     input logic        [NUM_SLOTS-1:0]                dfi_rddata_valid,
     input logic                                       window_on,
-    input logic                                       refresh_check_on
+    input logic                                       refresh_check_on,
+    input logic                                       dfi_reset_n
 );
   import tb_env_pkg::*;
 
@@ -49,10 +50,15 @@ module tb_dfi_monitor
       for (int k = 0; k < NUM_SLOTS; k++) begin
         if (dfi_cmd[k].valid) begin
           cmd_count[int'(dfi_cmd[k].cmd)]++;
-          if (dfi_cmd[k].cmd == CMD_MPC && dfi_cmd[k].mpc_op == MPC_ZQCAL_LATCH) begin
-            ref_started[dfi_cmd[k].rank] = 1;
-            ref_start_ck[dfi_cmd[k].rank] = cycle * 8 + k;
-            refab_count[dfi_cmd[k].rank] = 0;
+          // the interval timer starts with the first latch of power-up to the last configured rank, and
+          // the latches of periodic calibration leave it running
+          if (dfi_cmd[k].cmd == CMD_MPC && dfi_cmd[k].mpc_op == MPC_ZQCAL_LATCH && !ref_started[0] &&
+              dfi_cmd[k].rank == (cfg.rank2 ? 1'b1 : 1'b0)) begin
+            for (int r = 0; r < 2; r++) begin
+              ref_started[r] = 1;
+              ref_start_ck[r] = cycle * 8;
+              refab_count[r] = 0;
+            end
           end
           if (dfi_cmd[k].cmd == CMD_REFAB) refab_count[dfi_cmd[k].rank] = refab_count[dfi_cmd[k].rank] + 1;
         end
@@ -84,6 +90,10 @@ module tb_dfi_monitor
         end
       end
 
+      if (!dfi_reset_n) begin
+        ref_started[0] = 0;
+        ref_started[1] = 0;
+      end
       cycle = cycle + 1;
     end
   end

@@ -1789,6 +1789,10 @@
       "pwr_reset_in_states": test_pwr_reset_in_states();
       "pwr_sr_postponed": test_pwr_sr_postponed();
       "pwr_mr_under_traffic": test_pwr_mr_under_traffic();
-      default: tb_fail("test name", "a known test", name);
+      default: begin
+        bit known;
+        run_loop_test(name, known);
+        if (!known) tb_fail("test name", "a known test", name);
+      end
     endcase
   endtask

@@ -204,7 +204,8 @@ module tb_top;
       .dfi_wrdata_en   (dfi_wrdata_en[0]),
       .dfi_rddata_valid(dfi_rddata_valid[0]),
       .window_on       (window_on),
-      .refresh_check_on(refresh_check_on)
+      .refresh_check_on(refresh_check_on),
+      .dfi_reset_n     (dfi_reset_n[0])
   );
 
   tb_dfi_monitor #(
@@ -217,7 +218,8 @@ module tb_top;
       .dfi_wrdata_en   (dfi_wrdata_en[1]),
       .dfi_rddata_valid(dfi_rddata_valid[1]),
       .window_on       (window_on),
-      .refresh_check_on(refresh_check_on)
+      .refresh_check_on(refresh_check_on),
+      .dfi_reset_n     (dfi_reset_n[1])
   );
 
   tb_power_checker #(
@@ -518,6 +520,7 @@ module tb_top;
   `include "tb_tests_ras.svh"
   `include "tb_tests_pwr.svh"
   `include "tb_tests_qos.svh"
+  `include "tb_tests_loop.svh"
 
   initial begin
     // start high and fall at once, so the asynchronous reset acts before the first clock edge

@@ -10,6 +10,7 @@ package tb_ddr5_model_pkg;
     ACTION_FLIP,
     ACTION_FAIL,
     ACTION_TIMING_OFF,
+    ACTION_REFRESH_OFF,
     ACTION_RESET
   } action_e;
 
@@ -1198,6 +1199,229 @@ module tb_ddr5_model;
           act(100 + 870, 1, 0, 0, 1);
         end
       end
+
+      // power-down entry minimums, each broken by one nCK, and at their bound
+      120: begin
+        header("PDE after RD", selftest_cfg(), "tRDPDEN", 1);
+        if (plan) begin
+          act(0, 0, 0, 0, 1);
+          rd(50, 0, 0, 0, 0);
+          cmd(50 + 48 + 8, CMD_PDE, 0);
+        end
+      end
+      121: begin
+        header("PDE at CL + 9 after RD", selftest_cfg());
+        if (plan) begin
+          act(0, 0, 0, 0, 1);
+          rd(50, 0, 0, 0, 0);
+          cmd(50 + 48 + 9, CMD_PDE, 0);
+        end
+      end
+      122: begin
+        header("PDE after RDA", selftest_cfg(), "tRDPDEN", 1);
+        if (plan) begin
+          act(0, 0, 3, 1, 1);
+          rd(100, 0, 3, 1, 0, 1);
+          cmd(100 + 48 + 8, CMD_PDE, 0);
+        end
+      end
+      123: begin
+        header("PDE after MRR", selftest_cfg(), "tRDPDEN", 1);
+        if (plan) begin
+          mr(0, CMD_MRR, 0, 7, 0);
+          cmd(48 + 8, CMD_PDE, 0);
+        end
+      end
+      124: begin
+        header("PDE after WR", selftest_cfg(), "tWRPDEN", 1);
+        if (plan) begin
+          act(0, 1, 2, 0, 1);
+          void'(wr(50, 1, 2, 0, 0));
+          cmd(50 + 46 + 8 + 87, CMD_PDE, 1);
+        end
+      end
+      125: begin
+        header("PDE at CWL + 8 + tWR + 1 after WR", selftest_cfg());
+        if (plan) begin
+          act(0, 1, 2, 0, 1);
+          void'(wr(50, 1, 2, 0, 0));
+          cmd(50 + 46 + 8 + 87 + 1, CMD_PDE, 1);
+        end
+      end
+      126: begin
+        header("PDE after WRA", selftest_cfg(), "tWRPDEN", 1);
+        if (plan) begin
+          act(0, 0, 5, 2, 1);
+          void'(wr(50, 0, 5, 2, 0, 1));
+          cmd(50 + 46 + 8 + 87, CMD_PDE, 0);
+        end
+      end
+      127: begin
+        header("PDE after MRW", selftest_cfg(), "tMRD", 1);
+        if (plan) begin
+          mr(0, CMD_MRW, 0, 9, 'h11);
+          cmd(33, CMD_PDE, 0);
+        end
+      end
+      128: begin
+        header("PDE after ZQCAL latch", selftest_cfg(), "tZQLAT", 1, 0);
+        if (plan) begin
+          mpc(0, 0, MPC_ZQCAL_START);
+          mpc(2880, 0, MPC_ZQCAL_LATCH);
+          cmd(2880 + 86, CMD_PDE, 0);
+        end
+      end
+      129: begin
+        header("PDE after REFab", selftest_cfg(), "tRFC1", 1);
+        if (plan) begin
+          cmd(0, CMD_REFAB, 0);
+          cmd(849, CMD_PDE, 0);
+        end
+      end
+      130: begin
+        header("PDE after RFMab", selftest_cfg(), "tRFMab", 1);
+        if (plan) begin
+          cmd(0, CMD_RFMAB, 1);
+          cmd(849, CMD_PDE, 1);
+        end
+      end
+      131: begin
+        header("PDE after PDX", selftest_cfg(), "tXP", 1);
+        if (plan) begin
+          cmd(0, CMD_PDE, 0);
+          cmd(22, CMD_PDX, 0);
+          cmd(22 + 21, CMD_PDE, 0);
+        end
+      end
+      132: begin
+        header("PDE after SRX", selftest_cfg(), "tXS", 1);
+        if (plan) begin
+          schedule(0, ACTION_REFRESH_OFF);
+          cmd(8, CMD_SRE, 1);
+          cmd(108, CMD_SRX, 1);
+          cmd(108 + 869, CMD_PDE, 1);
+        end
+      end
+      133: begin
+        header("PDE after ACT", selftest_cfg(), "tACTPDEN", 1);
+        if (plan) begin
+          act(0, 0, 0, 0, 1);
+          cmd(8, CMD_PDE, 0);
+        end
+      end
+      134: begin
+        header("PDE 9 nCK after ACT, PRE, PREab and REFsb", mode_cfg(REF_2X_SB));
+        if (plan) begin
+          act(0, 0, 0, 0, 1);
+          cmd(9, CMD_PDE, 0);
+          cmd(40, CMD_PDX, 0);
+          cmd(93, CMD_PRE, 0, 0, 0);
+          cmd(102, CMD_PDE, 0);
+          cmd(130, CMD_PDX, 0);
+          cmd(160, CMD_PREAB, 0);
+          cmd(169, CMD_PDE, 0);
+          cmd(200, CMD_PDX, 0);
+          cmd(240, CMD_REFSB, 0, 0, 1);
+          cmd(249, CMD_PDE, 0);
+        end
+      end
+      135: begin
+        header("PDE after PRE", selftest_cfg(), "tPRPDEN", 1);
+        if (plan) begin
+          act(0, 0, 0, 0, 1);
+          cmd(93, CMD_PRE, 0, 0, 0);
+          cmd(101, CMD_PDE, 0);
+        end
+      end
+      136: begin
+        header("PDE after PREab", selftest_cfg(), "tPRPDEN", 1);
+        if (plan) begin
+          act(0, 1, 4, 3, 1);
+          cmd(93, CMD_PREAB, 1);
+          cmd(101, CMD_PDE, 1);
+        end
+      end
+      137: begin
+        header("PDE after REFsb", mode_cfg(REF_2X_SB), "tREFPDEN", 1);
+        if (plan) begin
+          cmd(0, CMD_REFSB, 0, 0, 2);
+          cmd(8, CMD_PDE, 0);
+        end
+      end
+      138: begin
+        // tRFMsb is set below 9 nCK so that only the entry minimum applies
+        c = mode_cfg(REF_2X_SB);
+        c.timing.rfmsb = 6;
+        header("PDE after RFMsb", c, "tREFPDEN", 1);
+        if (plan) begin
+          cmd(0, CMD_RFMSB, 1, 0, 3);
+          cmd(8, CMD_PDE, 1);
+        end
+      end
+
+      // commands that the bank or power state forbids
+      139: begin
+        header("WR to a closed bank", selftest_cfg(), "bank_state", 1);
+        if (plan) void'(wr(0, 0, 1, 1, 4));
+      end
+      140: begin
+        header("WR after PRE", selftest_cfg(), "bank_state", 1);
+        if (plan) begin
+          act(0, 0, 6, 0, 3);
+          cmd(93, CMD_PRE, 0, 6, 0);
+          void'(wr(150, 0, 6, 0, 1));
+        end
+      end
+      141: begin
+        header("ACT in self-refresh", selftest_cfg(), "power_state", 1);
+        if (plan) begin
+          cmd(0, CMD_SRE, 1);
+          act(100, 1, 0, 0, 1);
+        end
+      end
+      142: begin
+        header("REFab in power-down", selftest_cfg(), "power_state", 1);
+        if (plan) begin
+          cmd(0, CMD_PDE, 0);
+          cmd(50, CMD_REFAB, 0);
+        end
+      end
+      143: begin
+        header("RD in power-down", selftest_cfg(), "power_state", 1);
+        if (plan) begin
+          act(0, 0, 0, 0, 1);
+          cmd(60, CMD_PDE, 0);
+          rd(100, 0, 0, 0, 0, 0, 0);
+        end
+      end
+
+      // an MRR takes the data bus like a RD
+      144: begin
+        header("MRR close behind a RD of the other rank", selftest_cfg(), "tRTRS", 1);
+        if (plan) begin
+          act(0, 0, 0, 0, 1);
+          rd(50, 0, 0, 0, 0);
+          mr(59, CMD_MRR, 1, 3, 0);
+        end
+      end
+      145: begin
+        header("WR close behind an MRR", selftest_cfg(), "tRTW", 1);
+        if (plan) begin
+          act(0, 1, 0, 0, 1);
+          mr(60, CMD_MRR, 0, 3, 0);
+          void'(wr(60 + 13, 1, 0, 0, 0));
+        end
+      end
+      146: begin
+        header("legal MRR between reads of both ranks", selftest_cfg());
+        if (plan) begin
+          act(0, 0, 0, 0, 1);
+          mr(20, CMD_MRW, 1, 3, 'h3c);
+          rd(60, 0, 0, 0, 0);
+          mr(70, CMD_MRR, 1, 3, 'h3c);
+          rd(80, 0, 0, 0, 1);
+        end
+      end
       default: return 1'b0;
     endcase
     return 1'b1;
@@ -1242,6 +1466,9 @@ module tb_ddr5_model;
       ACTION_FAIL: u_dev.fail_device(a.rank, a.bg, a.value);
       // bursts collide only when a CAS spacing rule breaks too, so timing is off to isolate the data check
       ACTION_TIMING_OFF: u_dev.check_enable(1'b0, 1'b1, 1'b1);
+      // the refresh family is turned off where a case must break a timing rule that only a missing
+      // refresh could otherwise break
+      ACTION_REFRESH_OFF: u_dev.check_enable(1'b1, 1'b0, 1'b1);
       default: ;
     endcase
   endfunction
@@ -1379,7 +1606,7 @@ module tb_ddr5_model;
     void'($urandom(seed));
 
     check_timing_sets();
-    for (int id = 0; id < 128; id++) begin
+    for (int id = 0; id < 160; id++) begin
       bit known;
       if (only >= 0 && id != only) continue;
 
