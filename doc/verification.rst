@@ -52,23 +52,67 @@ Unless a test says otherwise, the controller is configured as two ranks of 16 Gb
 Reference model
 ---------------
 
-Each write record holds the line's bytes and strobes and an open interval (lo, hi) of instants where its serialization point may lie. The interval starts as (AW handshake, B handshake). An injected uncorrectable fault is a record that poisons the line at a fixed instant. A line's possible states are the base state followed by the records applied in order.
+The model keeps, for every line with an access in flight or a known value, the set of line states that the serialization rules of :doc:`interface` (Memory ordering) still allow. An image is the line's 64 bytes with a known flag per byte and a poison flag. A state is an image, the set of open writes already applied to reach it, and for every open read the set of images that the read could have seen since its AR handshake. The set of states is closed under applying any open write that has not been applied, so it holds every order of the open writes at once.
 
-A read of the line with window (AR handshake, first cycle that RVALID shows the line's first beat) may see state k when max(lo of record k, AR) is less than min(hi of record k + 1, R). The data must equal that state's bytes on all 64 lanes with RRESP OKAY and RUSER 0, or, for a poisoned state, RRESP SLVERR with RUSER 1. A line never written since reset may return anything with OKAY or SLVERR. When exactly one state matches, the model narrows the windows of the two records around it, so later reads must agree with the order that this read revealed. When several states carry the same bytes, nothing is narrowed. Records that no open or future read can observe are folded into the base state.
+Each access opens and closes its window with an event at a half-cycle instant. A write opens at its AW handshake and closes at its B handshake. A read opens at its AR handshake and closes in the first cycle that RVALID shows the first beat of that line, whenever RREADY follows. An injected uncorrectable fault is a write that poisons the line, with a window of one cycle around the cycle of the injection. Because every window is open, the closing events of an instant are applied before its opening events. The handshakes of a cycle are collected and applied at the falling edge of the clock, in time order, so the order in which the port agents run within a cycle does not matter.
 
-To keep every outcome decidable the generator constrains its stimulus as follows:
+Events change the set as follows:
 
-* at most one write to a line is outstanding (AW handshake to B handshake) at any time, across all ports,
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect on the states of the line
+   * - write opens
+     - the write joins the open writes, and the set is closed again, each new image joining the seen set of every open read
+   * - write closes
+     - only states that have applied the write are kept, and the write is forgotten
+   * - read opens
+     - the read gets a seen set holding each state's current image, and the set is closed again
+   * - read closes
+     - only states whose seen set for the read holds an image that matches the beat are kept, and the read is forgotten. No such state is a data error.
+
+An image matches a beat when RRESP is OKAY, RUSER is 0 and every known byte is equal, or, for a poisoned image, when RRESP is SLVERR with RUSER 1. An image with no known byte (a line never written since reset) matches OKAY or SLVERR with any data. A partial write over a poisoned image leaves it poisoned, and a full write clears the poison.
+
+A read therefore passes exactly when some total order of the serialization points, inside every window and consistent with every read already checked, gives the data seen, byte by byte and with the joint choice of writes that one order makes. A value that no such order produces fails. Reads opened with no change of the line's states between them see the same images and share one seen set. A state whose seen sets are each contained in those of another state with the same image and applied writes is dropped, because its futures are a subset of the other's. When a line has nothing in flight, its states are the images that later reads may still find, and a line left with one undefined image is forgotten.
+
+Memory per line is bounded by the accesses in flight. The model allows 32 writes and 16 groups of reads of one line in flight, 256 distinct images and 20,000 states per line. Reaching any of these limits stops the test, because the outcome could no longer be checked. A line with three writes and four reads in flight that never quiesces can pass 256 images, but traffic that lets a line settle stays far below.
+
+The model was checked outside the testbench against an enumeration of every total order of up to four writes with random strobes and four reads with random windows, in 20,000 random histories with correct and altered read values, and accepted and rejected exactly the same reads.
+
+The generator constrains its stimulus as follows:
+
+* at most three writes and four reads of one line are in flight at once, and a WRAP write that visits one line twice is alone on that line,
 * a partial write goes only to a line that has been fully written or preloaded, because the contents of an unwritten line are undefined,
 * reads go only to written or preloaded lines,
-* a WRAP write that visits one line twice is not overlapped by reads of that line,
 * a 256-beat burst uses beats of at most 8 bytes, so no read burst needs more than 32 lines of the reorder buffer.
 
-A burst's lines are checked against these rules and locked in the same time step, and the lock covers every line that any beat of the burst touches. Locking a line whose write is still in flight stops the test.
-
-The first rule gives the writes of a line disjoint windows, so the exact set of allowed outcomes reduces to the interval test above. Two writes with overlapping windows on one line are therefore never generated, and the outcome of such a race is not checked.
+A burst's lines are checked against these rules and locked in the same time step, and the lock covers every line that any beat of the burst touches. Fifteen percent of the generated bursts are short INCR bursts inside one of six hot lines, chosen from the line pools, 40% of whose write beats carry a random subset of their strobes. Every port sends them, so writes of different ports to one line overlap.
 
 Lines at or above 2^N, where N is the sum of the field widths, are checked separately. A read beat must carry DECERR, RUSER 0 and zero data, and such writes create no record. BRESP is DECERR when any line of the burst is beyond the capacity.
+
+Ordering tests
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ord_waw_two_ports
+     - port 3 floods rank 1 with full-line writes while ports 0 and 1 write each of 24 lines of rank 0 back to back, and port 2 reads the line after each write is offered. Every line is then read from one port and must be stored with the one state left. At least one group must have overlapping windows and at least one must see WR commands issued during it.
+   * - ord_waw_four_ports
+     - the same with all four ports writing each line, 30% of the writes partial
+   * - ord_partial_between_full
+     - for each of 24 lines, a full write, a partial write and a full write from three ports at once, with port 3 reading in between
+   * - ord_writeback_race
+     - a one-symbol error is placed in each of 16 lines, port 0 reads the line, and 10 to 60 cycles later port 1 writes it whole and port 2 writes it in part, while port 3 reads it. The write-back must never restore older data, every line must end clean with the state left, and the WR count must cover every host write and one write-back per line less WB_DROPPED.
+   * - ord_turn_bill
+     - with the stress turnaround set, ACT_COST 0 and weights 2, 1, 1, 2, port 0 writes part of a line and port 1 reads it, then port 3 writes part of the line and port 2 reads it, while port 0 keeps four reads of other rows of another bank in flight, so a read stays pending and no drain starts. QOS_STATUS.IN_PROFILE must then show ports 1 and 2 both out of profile.
+   * - ord_hot_rand
+     - random traffic on four ports with half of the bursts on four hot lines
+
+In ord_turn_bill the bill itself is not visible. The bill of each forced write is about 14 cycles with the stress set, charged at a total active weight W of at least 3, which outweighs everything a reader can earn in its window. A reader left without a bill earns the other write's bill while it waits and stays in profile. Both readers out of profile is the only outcome of correct billing with these margins, one reader out means that one port took both bills, and both in profile means that no bill reached either.
 
 Device model rules
 ------------------
@@ -338,7 +382,7 @@ Every line of ``top_tests.txt`` was run once with the binary and flags of ``make
    * - target missed
      - qos_hi_latency (p99 96 cycles from ARVALID against 81 in the REFsb mode, 67 cycles reported in the REFab mode, idle median 27)
 
-Coverage has not been collected yet. The reference model cannot represent two writes to one line in flight at once, so the generator never issues them, and cross-port write-after-write ordering is checked only for writes whose windows do not overlap.
+Coverage has not been collected yet. After the reference model took several writes of one line in flight and the generator took the hot lines, the ordering tests on their seeds of ``top_tests.txt``, rand_rw on seeds 1 to 3, and partial_writes, narrow_wrap_fixed, decerr, raw_during_drain, waw_two_ports_drain, reset_mid_traffic and qos_reserves on seed 1 were run again and passed, from a build with the flags of ``make test-top`` except that the C++ was compiled without optimization. The other tests have not been run with the new model.
 
 The limits of the checks that pass or are reached on this design were tightened once in a scratch copy to confirm that they fire: POSTPONE_MAX and PULLIN_MAX of the device model (ref_never_late_refab), the 90% isolation floor (qos_hammer_isolation), the refresh count in the streak (ref_streak_refsb), the ACT_BILL sum (rh_billing_bystander), the miscorrection bound, the RUSER watch, DEV_CNT, the no-mark check and the write-back-disabled check, and every illegal command sequence of the power checker. The self-refresh rules of an earlier form of the device model (credit restarted at zero at SRX) were driven once by a scratch command sequence outside the testbench, which showed ``srx_refresh``, ``refresh_pullin`` and ``refresh_postpone`` firing. The device model's own unit test now sends an ACT between SRX and its REFab and requires ``srx_refresh``. The frozen and carried credit has not been driven by a directed sequence. pwr_sr_postponed showed ``refresh_postpone`` raised by a carried credit after an exit on a controller that did not yet carry the credit.
 

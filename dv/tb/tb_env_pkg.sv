@@ -449,6 +449,23 @@ package tb_env_pkg;
   endclass
 
 
+  // a write or an injected fault on one line, serialized somewhere between its opening and closing events
+  class tb_line_rec;
+    bit [33:0]  line;
+    bit [511:0] data;
+    bit [63:0]  strb;
+    bit         corrupt;
+    int         slot = -1;
+  endclass
+
+  // one line access of a read, serialized between its AR handshake and the first R beat of the line
+  class tb_read_rec;
+    bit [33:0] line;
+    longint    t_ar;
+    string     what;
+    int        slot = -1;
+  endclass
+
   // one line access of a burst
   class tb_line_acc;
     bit [33:0]  line;
@@ -459,22 +476,7 @@ package tb_env_pkg;
     bit [63:0]  strb;
     bit [1:0]   resp;
     longint     t_first;
-  endclass
-
-  // a write or a fault taking effect somewhere in (lo, hi), times in half cycles
-  class tb_line_rec;
-    longint     lo;
-    longint     hi;
-    bit [511:0] data;
-    bit [63:0]  strb;
-    bit         corrupt;
-  endclass
-
-  class tb_line_hist;
-    bit [511:0] base_data;
-    bit [63:0]  base_known;
-    bit         base_bad;
-    tb_line_rec recs[$];
+    tb_read_rec rec;
   endclass
 
   class tb_axi_txn;
@@ -597,151 +599,480 @@ package tb_env_pkg;
     endfunction
   endclass
 
+  // line model limits, each checked where it is reached
+  localparam int ORD_WRITES = 32;
+  localparam int ORD_READS = 16;
+  localparam int ORD_IMAGES = 256;
+  localparam int ORD_CONFIGS = 20000;
+  localparam int ORD_IMAGE_W = 16;
+  localparam int ORD_SEEN = ORD_IMAGE_W + ORD_WRITES;
+  localparam int ORD_KEY_W = ORD_SEEN + ORD_READS * ORD_IMAGES;
+
+  // image index, applied open writes, and per open read the images it could have seen
+  typedef bit [ORD_KEY_W-1:0] tb_ord_config_t;
+
+  typedef struct packed {
+    bit         bad;
+    bit [63:0]  known;
+    bit [511:0] data;
+  } tb_line_image_t;
+
+  localparam int EV_WRITE_CLOSE = 0;
+  localparam int EV_READ_CLOSE = 1;
+  localparam int EV_WRITE_OPEN = 2;
+  localparam int EV_READ_OPEN = 3;
+
+  class tb_order_event;
+    int         kind;
+    longint     instant;
+    tb_line_rec write_rec;
+    tb_read_rec read_rec;
+    bit [511:0] seen;
+    bit [1:0]   resp;
+    bit         ruser;
+
+    // closing events of an instant come before its opening events, because every window is open
+    function longint order_key();
+      return 2 * instant + ((kind >= EV_WRITE_OPEN) ? 1 : 0);
+    endfunction
+  endclass
+
+  function automatic int tb_image_id(tb_ord_config_t c);
+    bit [ORD_IMAGE_W-1:0] id = c[ORD_IMAGE_W-1:0];
+    return int'(id);
+  endfunction
+
+  // every state of one line that the windows and the reads checked so far allow
+  class tb_line_state;
+    tb_line_image_t images[$];
+    int             image_index[bit [576:0]];
+    tb_ord_config_t configs[$];
+    tb_line_rec     writes[ORD_WRITES];
+    int             read_users[ORD_READS];
+    longint         read_epoch[ORD_READS];
+    int             last_read_slot = -1;
+    longint         epoch;
+    int             open_writes;
+    int             open_reads;
+  endclass
+
   // memory image with the serialization windows of the memory-ordering rules
   class tb_ref_model;
-    tb_line_hist mem[bit [33:0]];
-    longint      narrowed;
-    longint      ambiguous;
+    tb_line_state  lines[bit [33:0]];
+    tb_order_event events[$];
+    longint        narrowed;
+    longint        ambiguous;
+    longint        raced_writes;
+    longint        raced_reads;
+    int            peak_configs;
+    bit            stop_on_mismatch = 1;
+    longint        mismatches;
+    string         mismatch_text;
 
     function void clear();
-      mem.delete();
+      lines.delete();
+      events.delete();
     endfunction
 
-    function tb_line_hist hist(bit [33:0] line);
-      if (!mem.exists(line)) begin
-        tb_line_hist h = new();
-        h.base_data = '0;
-        h.base_known = '0;
-        h.base_bad = 0;
-        mem[line] = h;
+    function tb_line_state state(bit [33:0] line);
+      if (!lines.exists(line)) begin
+        tb_line_state s = new();
+        void'(intern(s, '0));
+        s.configs.push_back('0);
+        lines[line] = s;
       end
-      return mem[line];
+      return lines[line];
     endfunction
 
-    function void preload(bit [33:0] line, bit [511:0] data);
-      tb_line_hist h = hist(line);
-      h.recs.delete();
-      h.base_data = data;
-      h.base_known = '1;
-      h.base_bad = 0;
+    function int intern(tb_line_state s, tb_line_image_t image);
+      bit [576:0] key = image;
+      if (s.image_index.exists(key)) return s.image_index[key];
+      if (s.images.size() >= ORD_IMAGES)
+        tb_fail("reference model", $sformatf("at most %0d distinct images of one line in flight", ORD_IMAGES),
+                $sformatf("%0d images in %0d states with %0d writes and %0d reads open", s.images.size(),
+                          s.configs.size(), s.open_writes, s.open_reads));
+      s.image_index[key] = s.images.size();
+      s.images.push_back(image);
+      return s.images.size() - 1;
     endfunction
 
-    function tb_line_rec add_write(bit [33:0] line, bit [511:0] data, bit [63:0] strb, longint t_aw);
-      tb_line_hist h = hist(line);
-      tb_line_rec r = new();
-      r.lo = 2 * t_aw;
-      r.hi = TIME_INF;
-      r.data = data;
-      r.strb = strb;
-      r.corrupt = 0;
-      h.recs.push_back(r);
+    static function tb_line_image_t apply(tb_line_image_t image, tb_line_rec w);
+      tb_line_image_t next = image;
+      if (w.corrupt || (image.bad && !(&w.strb))) return {1'b1, 64'd0, 512'd0};
+      next.bad = 0;
+      for (int b = 0; b < 64; b++)
+        if (w.strb[b]) begin
+          next.data[8*b+:8] = w.data[8*b+:8];
+          next.known[b] = 1'b1;
+        end
+      return next;
+    endfunction
+
+    static function bit accepts(tb_line_image_t image, bit [511:0] seen, bit [1:0] resp, bit ruser);
+      if (image.bad) return resp == RESP_SLVERR && ruser;
+      if (image.known == '0) return resp == RESP_OKAY || resp == RESP_SLVERR;
+      if (resp != RESP_OKAY || ruser) return 0;
+      for (int b = 0; b < 64; b++) if (image.known[b] && image.data[8*b+:8] != seen[8*b+:8]) return 0;
+      return 1;
+    endfunction
+
+    static function string image_text(tb_line_image_t image);
+      string s = "";
+      if (image.bad) return "SLVERR with RUSER";
+      if (image.known == '0) return "OKAY or SLVERR (never written)";
+      for (int b = 63; b >= 0; b--) s = {s, image.known[b] ? $sformatf("%02h", image.data[8*b+:8]) : "--"};
+      return {"OKAY data ", s};
+    endfunction
+
+    // drop repeated states, and a state whose reads could each see no more than in another state of the
+    // same image and applied writes, because every future of the first is a future of the second
+    function void dedup(tb_line_state s);
+      bit kept[tb_ord_config_t];
+      tb_ord_config_t groups[bit [ORD_SEEN-1:0]][$];
+      tb_ord_config_t list[$] = s.configs;
+      s.configs.delete();
+      foreach (list[i])
+        if (!kept.exists(list[i])) begin
+          kept[list[i]] = 1;
+          groups[list[i][ORD_SEEN-1:0]].push_back(list[i]);
+        end
+      foreach (groups[k]) begin
+        tb_ord_config_t group[$] = groups[k];
+        foreach (group[i]) begin
+          bit covered = 0;
+          if (s.open_reads > 0)
+            foreach (group[j]) if (j != i && (group[i] & ~group[j]) == '0) covered = 1;
+          if (!covered) s.configs.push_back(group[i]);
+        end
+      end
+    endfunction
+
+    // add every state reached by applying open writes in any order, each read collecting what it could see
+    function void close_set(tb_line_state s);
+      bit done[tb_ord_config_t];
+      tb_ord_config_t work[$];
+      tb_ord_config_t c;
+      tb_ord_config_t n;
+      tb_line_image_t image;
+      int id;
+      if (s.images.size() > ORD_IMAGES / 2) compact(s);
+      foreach (s.configs[i]) done[s.configs[i]] = 1;
+      work = s.configs;
+      while (work.size() > 0) begin
+        c = work.pop_back();
+        id = tb_image_id(c);
+        image = s.images[id];
+        for (int w = 0; w < ORD_WRITES; w++) begin
+          if (s.writes[w] == null || c[ORD_IMAGE_W+w]) continue;
+          id = intern(s, apply(image, s.writes[w]));
+          n = c;
+          n[ORD_IMAGE_W-1:0] = ORD_IMAGE_W'(id);
+          n[ORD_IMAGE_W+w] = 1'b1;
+          for (int r = 0; r < ORD_READS; r++) if (s.read_users[r] > 0) n[ORD_SEEN+r*ORD_IMAGES+id] = 1'b1;
+          if (done.exists(n)) continue;
+          done[n] = 1;
+          s.configs.push_back(n);
+          work.push_back(n);
+        end
+        if (s.configs.size() > ORD_CONFIGS)
+          tb_fail("reference model", $sformatf("at most %0d states of one line", ORD_CONFIGS),
+                  $sformatf("%0d states with %0d writes and %0d reads open", s.configs.size(), s.open_writes,
+                            s.open_reads));
+      end
+      dedup(s);
+      if (s.configs.size() > peak_configs) peak_configs = s.configs.size();
+    endfunction
+
+    // forget a line that holds nothing but undefined contents
+    function void settle(bit [33:0] line);
+      tb_line_state s = lines[line];
+      bit idle = (s.open_writes == 0 && s.open_reads == 0);
+      int first;
+      if (idle) begin
+        dedup(s);
+        first = tb_image_id(s.configs[0]);
+        if (s.configs.size() == 1 && s.images[first] == '0) begin
+          lines.delete(line);
+          return;
+        end
+      end
+      if (s.images.size() > 32) compact(s);
+    endfunction
+
+    // renumber the images that some state still refers to
+    function void compact(tb_line_state s);
+      int remap[int];
+      tb_line_image_t kept[$];
+      foreach (s.configs[i]) begin
+        int id;
+        id = tb_image_id(s.configs[i]);
+        if (!remap.exists(id)) begin
+          remap[id] = kept.size();
+          kept.push_back(s.images[id]);
+        end
+        for (int r = 0; r < ORD_READS; r++)
+          if (s.read_users[r] > 0)
+            for (int k = 0; k < s.images.size(); k++)
+              if (s.configs[i][ORD_SEEN+r*ORD_IMAGES+k] && !remap.exists(k)) begin
+                remap[k] = kept.size();
+                kept.push_back(s.images[k]);
+              end
+      end
+      foreach (s.configs[i]) begin
+        tb_ord_config_t c = s.configs[i];
+        tb_ord_config_t n = c;
+        int id;
+        id = tb_image_id(c);
+        n[ORD_IMAGE_W-1:0] = ORD_IMAGE_W'(remap[id]);
+        n[ORD_KEY_W-1:ORD_SEEN] = '0;
+        for (int r = 0; r < ORD_READS; r++)
+          if (s.read_users[r] > 0)
+            for (int k = 0; k < s.images.size(); k++)
+              if (c[ORD_SEEN+r*ORD_IMAGES+k]) n[ORD_SEEN+r*ORD_IMAGES+remap[k]] = 1'b1;
+        s.configs[i] = n;
+      end
+      s.images = kept;
+      s.image_index.delete();
+      foreach (s.images[i]) begin
+        bit [576:0] key = s.images[i];
+        s.image_index[key] = i;
+      end
+    endfunction
+
+    function void open_write(tb_line_rec w);
+      tb_line_state s = state(w.line);
+      for (int i = 0; i < ORD_WRITES && w.slot < 0; i++) if (s.writes[i] == null) w.slot = i;
+      if (w.slot < 0)
+        tb_fail("reference model", $sformatf("at most %0d writes of one line in flight", ORD_WRITES),
+                $sformatf("line 0x%09h", w.line));
+      if (s.open_writes > 0) raced_writes++;
+      s.epoch++;
+      s.writes[w.slot] = w;
+      s.open_writes++;
+      close_set(s);
+    endfunction
+
+    function void close_write(tb_line_rec w);
+      tb_line_state s = lines[w.line];
+      tb_ord_config_t list[$] = s.configs;
+      s.configs.delete();
+      foreach (list[i])
+        if (list[i][ORD_IMAGE_W+w.slot]) begin
+          tb_ord_config_t c = list[i];
+          c[ORD_IMAGE_W+w.slot] = 1'b0;
+          s.configs.push_back(c);
+        end
+      if (s.configs.size() == 0)
+        tb_fail("reference model", "a state with the closing write applied", $sformatf("none for line 0x%09h",
+                                                                                       w.line));
+      s.writes[w.slot] = null;
+      s.open_writes--;
+      s.epoch++;
+      dedup(s);
+    endfunction
+
+    // reads opened with no change of the line state between them see the same images, so they share a slot
+    function void open_read(tb_read_rec r);
+      tb_line_state s = state(r.line);
+      int last = s.last_read_slot;
+      s.open_reads++;
+      if (last >= 0 && s.read_users[last] > 0 && s.read_epoch[last] == s.epoch) begin
+        r.slot = last;
+        s.read_users[last]++;
+        return;
+      end
+      for (int i = 0; i < ORD_READS && r.slot < 0; i++) if (s.read_users[i] == 0) r.slot = i;
+      if (r.slot < 0)
+        tb_fail("reference model", $sformatf("at most %0d groups of reads of one line in flight", ORD_READS),
+                $sformatf("line 0x%09h", r.line));
+      s.read_users[r.slot] = 1;
+      s.read_epoch[r.slot] = s.epoch;
+      s.last_read_slot = r.slot;
+      foreach (s.configs[i]) begin
+        int id;
+        id = tb_image_id(s.configs[i]);
+        s.configs[i][ORD_SEEN+r.slot*ORD_IMAGES+id] = 1'b1;
+      end
+      close_set(s);
+    endfunction
+
+    function void close_read(tb_order_event e);
+      tb_read_rec r = e.read_rec;
+      tb_line_state s = lines[r.line];
+      tb_ord_config_t list[$] = s.configs;
+      int verdict[int];
+      int offered = 0;
+      int matched = 0;
+      string allowed = "";
+      s.configs.delete();
+      foreach (list[i]) begin
+        tb_ord_config_t c = list[i];
+        bit ok = 0;
+        for (int k = 0; k < s.images.size(); k++)
+          if (c[ORD_SEEN+r.slot*ORD_IMAGES+k]) begin
+            if (!verdict.exists(k)) begin
+              verdict[k] = accepts(s.images[k], e.seen, e.resp, e.ruser);
+              offered++;
+              if (verdict[k] != 0) matched++;
+              else if (offered <= 4) allowed = {allowed, (allowed == "") ? "" : " | ", image_text(s.images[k])};
+            end
+            if (verdict[k] != 0) ok = 1;
+          end
+        if (ok) begin
+          if (s.read_users[r.slot] == 1) c[ORD_SEEN+r.slot*ORD_IMAGES+:ORD_IMAGES] = '0;
+          s.configs.push_back(c);
+        end
+      end
+      if (s.configs.size() == 0) begin
+        string expected = $sformatf("%s, line 0x%09h window (%0d, %0d), one of %0d allowed states: %s", r.what,
+                                    r.line, r.t_ar, e.instant / 2, offered, allowed);
+        string seen = $sformatf("RRESP %0d RUSER %0d data %0128h", e.resp, e.ruser, e.seen);
+        if (stop_on_mismatch) tb_fail("R data", expected, seen);
+
+        // a model check counts the mismatch and forgets the read
+        mismatches++;
+        mismatch_text = {expected, " seen ", seen};
+        foreach (list[i]) begin
+          tb_ord_config_t c = list[i];
+          if (s.read_users[r.slot] == 1) c[ORD_SEEN+r.slot*ORD_IMAGES+:ORD_IMAGES] = '0;
+          s.configs.push_back(c);
+        end
+      end
+      if (offered > 1) raced_reads++;
+      if (s.configs.size() < list.size()) begin
+        narrowed++;
+        s.epoch++;
+      end
+      if (matched > 1) ambiguous++;
+      s.read_users[r.slot]--;
+      s.open_reads--;
+      dedup(s);
+    endfunction
+
+    function void post(tb_order_event e);
+      int i = events.size();
+      while (i > 0 && events[i-1].order_key() > e.order_key()) i--;
+      events.insert(i, e);
+    endfunction
+
+    // apply every event before the given half-cycle instant, in time order
+    function void flush(longint limit);
+      tb_order_event e;
+      bit [33:0] line;
+      while (events.size() > 0 && events[0].instant < limit) begin
+        e = events.pop_front();
+        line = (e.write_rec != null) ? e.write_rec.line : e.read_rec.line;
+        case (e.kind)
+          EV_WRITE_OPEN: open_write(e.write_rec);
+          EV_WRITE_CLOSE: close_write(e.write_rec);
+          EV_READ_OPEN: open_read(e.read_rec);
+          default: close_read(e);
+        endcase
+        settle(line);
+      end
+    endfunction
+
+    function tb_line_rec write_open(bit [33:0] line, bit [511:0] data, bit [63:0] strb, longint t_aw);
+      tb_line_rec w = new();
+      tb_order_event e = new();
+      w.line = line;
+      w.data = data;
+      w.strb = strb;
+      e.kind = EV_WRITE_OPEN;
+      e.instant = 2 * t_aw;
+      e.write_rec = w;
+      post(e);
+      return w;
+    endfunction
+
+    function void write_close(tb_line_rec w, longint t_b);
+      tb_order_event e = new();
+      e.kind = EV_WRITE_CLOSE;
+      e.instant = 2 * t_b;
+      e.write_rec = w;
+      post(e);
+    endfunction
+
+    function tb_read_rec read_open(bit [33:0] line, longint t_ar, string what);
+      tb_read_rec r = new();
+      tb_order_event e = new();
+      r.line = line;
+      r.t_ar = t_ar;
+      r.what = what;
+      e.kind = EV_READ_OPEN;
+      e.instant = 2 * t_ar;
+      e.read_rec = r;
+      post(e);
       return r;
+    endfunction
+
+    function void read_close(tb_read_rec r, longint t_first, bit [511:0] seen, bit [1:0] resp, bit ruser);
+      tb_order_event e = new();
+      e.kind = EV_READ_CLOSE;
+      e.instant = 2 * t_first;
+      e.read_rec = r;
+      e.seen = seen;
+      e.resp = resp;
+      e.ruser = ruser;
+      post(e);
     endfunction
 
     // an injected fault that makes the line uncorrectable at cycle t
     function void add_fault(bit [33:0] line, longint t);
-      tb_line_hist h = hist(line);
-      tb_line_rec r = new();
-      r.lo = 2 * t - 1;
-      r.hi = 2 * t + 1;
-      r.strb = '0;
-      r.corrupt = 1;
-      h.recs.push_back(r);
+      tb_line_rec w = new();
+      tb_order_event opening = new();
+      tb_order_event closing = new();
+      w.line = line;
+      w.corrupt = 1;
+      opening.kind = EV_WRITE_OPEN;
+      opening.instant = 2 * t - 1;
+      opening.write_rec = w;
+      closing.kind = EV_WRITE_CLOSE;
+      closing.instant = 2 * t + 1;
+      closing.write_rec = w;
+      post(opening);
+      post(closing);
     endfunction
 
-    function void complete(tb_line_rec r, longint t_b);
-      if (2 * t_b < r.hi) r.hi = 2 * t_b;
-      if (r.hi <= r.lo)
-        tb_fail("write window", "a serialization point inside the write window",
-                $sformatf("window (%0d, %0d) emptied by the reads that saw it", r.lo / 2, r.hi / 2));
-    endfunction
-
-    static function void apply(tb_line_rec r, ref bit [511:0] data, ref bit [63:0] known, ref bit bad);
-      if (r.corrupt) begin
-        bad = 1;
-        return;
+    // backdoor contents of a line, taking effect now
+    function void preload(bit [33:0] line, bit [511:0] data);
+      tb_line_state s;
+      tb_ord_config_t list[$];
+      flush(2 * tb_cycle());
+      s = state(line);
+      list = s.configs;
+      s.epoch++;
+      s.images.delete();
+      s.image_index.delete();
+      s.configs.delete();
+      void'(intern(s, {1'b0, {64{1'b1}}, data}));
+      foreach (list[i]) begin
+        tb_ord_config_t c = list[i];
+        c[ORD_IMAGE_W-1:0] = '0;
+        c[ORD_KEY_W-1:ORD_SEEN] = '0;
+        for (int r = 0; r < ORD_READS; r++) if (s.read_users[r] > 0) c[ORD_SEEN+r*ORD_IMAGES] = 1'b1;
+        s.configs.push_back(c);
       end
-      for (int b = 0; b < 64; b++)
-        if (r.strb[b]) begin
-          data[8*b+:8] = r.data[8*b+:8];
-          known[b] = 1'b1;
-        end
-      if (&r.strb) bad = 0;
+      dedup(s);
+      close_set(s);
     endfunction
 
-    // fold the states that no read still open or issued later can observe
-    function void prune(tb_line_hist h, longint t_min);
-      while (h.recs.size() > 0 && h.recs[0].hi < 2 * t_min) begin
-        apply(h.recs[0], h.base_data, h.base_known, h.base_bad);
-        void'(h.recs.pop_front());
-      end
-    endfunction
-
+    // one state of the line allowed now, for lines whose accesses have all completed
     function bit expected_now(bit [33:0] line, output bit [511:0] data, output bit bad);
-      bit [63:0] known;
-      tb_line_hist h;
-      if (!mem.exists(line)) return 0;
-      h = mem[line];
-      data = h.base_data;
-      known = h.base_known;
-      bad = h.base_bad;
-      foreach (h.recs[i]) apply(h.recs[i], data, known, bad);
+      tb_line_image_t image;
+      int id;
+      flush(2 * tb_cycle());
+      if (!lines.exists(line)) return 0;
+      id = tb_image_id(lines[line].configs[0]);
+      image = lines[line].images[id];
+      data = image.data;
+      bad = image.bad;
       return 1;
     endfunction
 
-    // empty string when a state allowed by the windows matches what was seen
-    function string check_read(bit [33:0] line, longint t_ar, longint t_r, bit [511:0] seen, bit [1:0] resp,
-                               bit ruser, longint t_min_open);
-      tb_line_hist h;
-      bit [511:0] d;
-      bit [63:0] known;
-      bit bad;
-      int n;
-      int match_count = 0;
-      int match_k = -1;
-      string expect_text = "no state in the window";
-      longint ar2 = 2 * t_ar;
-      longint r2 = 2 * t_r;
-      if (!mem.exists(line)) begin
-        if (resp == RESP_OKAY || resp == RESP_SLVERR) return "";
-        return $sformatf("OKAY or SLVERR for a line never written, seen RRESP %0d", resp);
-      end
-      h = mem[line];
-      prune(h, t_min_open);
-      n = h.recs.size();
-      d = h.base_data;
-      known = h.base_known;
-      bad = h.base_bad;
-      for (int k = 0; k <= n; k++) begin
-        longint lower = (k == 0) ? -TIME_INF : h.recs[k-1].lo;
-        longint upper = (k == n) ? TIME_INF : h.recs[k].hi;
-        if (k > 0) apply(h.recs[k-1], d, known, bad);
-        if (((lower > ar2) ? lower : ar2) < ((upper < r2) ? upper : r2)) begin
-          bit ok;
-          if (known == '0 && !bad) ok = (resp == RESP_OKAY || resp == RESP_SLVERR);
-          else if (bad) ok = (resp == RESP_SLVERR && ruser);
-          else begin
-            ok = (resp == RESP_OKAY && !ruser);
-            for (int b = 0; b < 64; b++) if (known[b] && d[8*b+:8] != seen[8*b+:8]) ok = 0;
-          end
-          if (ok) begin
-            match_count++;
-            match_k = k;
-          end
-          expect_text = bad ? "SLVERR with RUSER" : $sformatf("OKAY data %0128h", d);
-        end
-      end
-      if (match_count == 0)
-        return $sformatf("line 0x%09h window (%0d, %0d) %0d states: %s; seen RRESP %0d RUSER %0d data %0128h", line,
-                         t_ar, t_r, n + 1, expect_text, resp, ruser, seen);
-      if (match_count == 1) begin
-        if (match_k > 0 && h.recs[match_k-1].hi > r2) h.recs[match_k-1].hi = r2;
-        if (match_k < n && h.recs[match_k].lo < ar2) h.recs[match_k].lo = ar2;
-        narrowed++;
-      end else begin
-        ambiguous++;
-      end
-      return "";
+    function int states_of(bit [33:0] line);
+      flush(2 * tb_cycle());
+      return lines.exists(line) ? lines[line].configs.size() : 1;
     endfunction
   endclass
 
@@ -751,6 +1082,8 @@ package tb_env_pkg;
     int unsigned rd_busy[bit [33:0]];
     bit          split[bit [33:0]];
     bit          ready[bit [33:0]];
+    int unsigned max_writes = 3;
+    int unsigned max_reads = 4;
 
     function void clear();
       wr_busy.delete();
@@ -767,12 +1100,13 @@ package tb_env_pkg;
       ready[line] = 1;
     endfunction
 
-    // one write per line in flight, partial writes only over written lines
+    // a few writes per line in flight, partial writes only over written lines
     function bit can_write(tb_axi_txn t);
       foreach (t.lines[i]) begin
         bit [33:0] l = t.lines[i].line;
         if (!t.lines[i].in_range) continue;
-        if (wr_busy.exists(l)) return 0;
+        if (split.exists(l)) return 0;
+        if (wr_busy.exists(l) && (t.split || wr_busy[l] >= max_writes)) return 0;
         if (!(&t.lines[i].strb) && !ready.exists(l)) return 0;
         if (t.split && rd_busy.exists(l)) return 0;
       end
@@ -784,6 +1118,7 @@ package tb_env_pkg;
         bit [33:0] l = t.groups[i].line;
         if (!t.groups[i].in_range) continue;
         if (!ready.exists(l) || split.exists(l)) return 0;
+        if (rd_busy.exists(l) && rd_busy[l] >= max_reads) return 0;
       end
       return 1;
     endfunction
@@ -792,11 +1127,14 @@ package tb_env_pkg;
       if (t.is_write) begin
         foreach (t.lines[i])
           if (t.lines[i].in_range) begin
-            if (wr_busy.exists(t.lines[i].line))
-              tb_fail("line lock", "one write in flight per line",
-                      $sformatf("line 0x%09h taken again by %s", t.lines[i].line, t.describe()));
-            wr_busy[t.lines[i].line] = 1;
-            if (t.split) split[t.lines[i].line] = 1;
+            bit [33:0] l = t.lines[i].line;
+            if (split.exists(l) || (wr_busy.exists(l) && (t.split || wr_busy[l] >= max_writes)))
+              tb_fail("line lock", $sformatf("at most %0d writes in flight per line, a split write alone",
+                                             max_writes),
+                      $sformatf("line 0x%09h taken again by %s", l, t.describe()));
+            if (wr_busy.exists(l)) wr_busy[l]++;
+            else wr_busy[l] = 1;
+            if (t.split) split[l] = 1;
           end
       end else begin
         foreach (t.groups[i])
@@ -810,10 +1148,12 @@ package tb_env_pkg;
     function void release_txn(tb_axi_txn t);
       if (t.is_write) begin
         foreach (t.lines[i])
-          if (t.lines[i].in_range) begin
-            wr_busy.delete(t.lines[i].line);
-            split.delete(t.lines[i].line);
-            if (&t.lines[i].strb) ready[t.lines[i].line] = 1;
+          if (t.lines[i].in_range && wr_busy.exists(t.lines[i].line)) begin
+            bit [33:0] l = t.lines[i].line;
+            wr_busy[l]--;
+            if (wr_busy[l] == 0) wr_busy.delete(l);
+            if (t.split) split.delete(l);
+            if (&t.lines[i].strb) ready[l] = 1;
           end
       end else begin
         foreach (t.groups[i])
@@ -824,18 +1164,6 @@ package tb_env_pkg;
       end
     endfunction
   endclass
-
-  typedef class tb_axi_master;
-  tb_axi_master tb_masters[$];
-
-  function automatic longint tb_oldest_open_read();
-    longint t = tb_cycle();
-    foreach (tb_masters[i]) begin
-      longint m = tb_masters[i].oldest_open_read();
-      if (m < t) t = m;
-    end
-    return t;
-  endfunction
 
   // per-port response checks against the reference model
   class tb_scoreboard;
@@ -882,23 +1210,20 @@ package tb_env_pkg;
       return n;
     endfunction
 
-    function longint oldest_open_read();
-      longint t = TIME_INF;
-      foreach (r_exp[id]) foreach (r_exp[id][i]) if (r_exp[id][i].t_addr < t) t = r_exp[id][i].t_addr;
-      return t;
-    endfunction
 
     function void aw_accepted(tb_axi_txn t, longint now);
       t.t_addr = now;
       b_exp.push_back(t);
       foreach (t.lines[i])
         if (t.lines[i].in_range)
-          t.recs.push_back(ref_model.add_write(t.lines[i].line, t.lines[i].data, t.lines[i].strb, now));
+          t.recs.push_back(ref_model.write_open(t.lines[i].line, t.lines[i].data, t.lines[i].strb, now));
     endfunction
 
     function void ar_accepted(tb_axi_txn t, longint now);
       t.t_addr = now;
       r_exp[t.id].push_back(t);
+      foreach (t.groups[i]) if (t.groups[i].in_range) t.groups[i].rec = ref_model.read_open(t.groups[i].line, now,
+                                                                                             t.describe());
     endfunction
 
     function void b_seen(bit [7:0] id, bit [1:0] resp, longint now);
@@ -912,7 +1237,7 @@ package tb_env_pkg;
         tb_fail($sformatf("port %0d B", port), $sformatf("BID 0x%02h BRESP %0d in AW order (%s)", t.id, t.exp_bresp,
                                                          t.describe()), $sformatf("BID 0x%02h BRESP %0d", id, resp));
       t.t_resp = now;
-      foreach (t.recs[i]) ref_model.complete(t.recs[i], now);
+      foreach (t.recs[i]) ref_model.write_close(t.recs[i], now);
       if (locks != null) locks.release_txn(t);
       wr_bytes += (int'(t.len) + 1) * t.nbytes();
       foreach (t.lines[i]) if (t.lines[i].in_range) wr_lines++;
@@ -920,12 +1245,24 @@ package tb_env_pkg;
       b_count++;
     endfunction
 
+    // the first beat of a line access closes its read window, whenever RREADY follows
+    function void r_first(bit [7:0] id, bit [511:0] data, bit [1:0] resp, bit user, longint now);
+      tb_axi_txn t;
+      tb_line_acc g;
+      int beat;
+      if (!r_exp.exists(id) || r_exp[id].size() == 0) return;
+      t = r_exp[id][0];
+      beat = t.beats_done;
+      if (beat > int'(t.len)) return;
+      g = t.groups[t.group_of_beat[beat]];
+      if (beat == g.first_beat && g.in_range && g.rec != null) ref_model.read_close(g.rec, now, data, resp, user);
+    endfunction
+
     function void r_seen(bit [7:0] id, bit [511:0] data, bit [1:0] resp, bit last, bit user, longint first_seen,
                          longint now);
       tb_axi_txn t;
       tb_line_acc g;
       int beat;
-      string err;
       if (!r_exp.exists(id) || r_exp[id].size() == 0)
         tb_fail($sformatf("port %0d R", port), "R only for an accepted AR", $sformatf("RID 0x%02h", id));
       t = r_exp[id][0];
@@ -944,9 +1281,6 @@ package tb_env_pkg;
           if (resp != RESP_DECERR || user || data != '0)
             tb_fail($sformatf("port %0d R", port), $sformatf("DECERR, RUSER 0 and zero data for %s", t.describe()),
                     $sformatf("RRESP %0d RUSER %0d %s data", resp, user, (data == '0) ? "zero" : "nonzero"));
-        end else begin
-          err = ref_model.check_read(g.line, t.t_addr, first_seen, data, resp, user, tb_oldest_open_read());
-          if (err != "") tb_fail($sformatf("port %0d R data", port), t.describe(), err);
         end
         resp_count[resp]++;
         rd_lines++;
@@ -997,7 +1331,6 @@ package tb_env_pkg;
       port = index;
       vif = axi_if;
       sb = board;
-      tb_masters.push_back(this);
     endfunction
 
     function void send(tb_axi_txn t);
@@ -1014,11 +1347,6 @@ package tb_env_pkg;
       return aw_q.size() + ar_q.size() + w_q.size() + wr_out + rd_out;
     endfunction
 
-    function longint oldest_open_read();
-      longint t = sb.oldest_open_read();
-      if (ar_cur != null || ar_q.size() > 0) t = (t < tb_cycle()) ? t : tb_cycle();
-      return t;
-    endfunction
 
     // drop everything outstanding, as a master must when the controller is reset
     function void flush();
@@ -1047,6 +1375,17 @@ package tb_env_pkg;
         ar_loop();
         r_loop();
       join_none
+      if (port == 0) fork
+        model_loop();
+      join_none
+    endtask
+
+    // every handshake of a cycle has been seen by its falling edge
+    task model_loop();
+      forever begin
+        @(negedge vif.clk);
+        sb.ref_model.flush(2 * tb_cycle());
+      end
     endtask
 
     task aw_loop();
@@ -1143,6 +1482,7 @@ package tb_env_pkg;
             r_first_seen = tb_cycle();
             r_hold_data = vif.rdata;
             r_hold_id = vif.rid;
+            sb.r_first(vif.rid, vif.rdata, vif.rresp, vif.ruser, r_first_seen);
           end else if (r_hold_data != vif.rdata || r_hold_id != vif.rid) begin
             tb_fail($sformatf("port %0d R stable", port), "R payload held while RVALID waits for RREADY",
                     $sformatf("RID 0x%02h became 0x%02h or data changed", r_hold_id, vif.rid));
@@ -1186,6 +1526,13 @@ package tb_env_pkg;
     int           decerr_pct = 0;
     int           id_count = 4;
     int           queue_depth = 2;
+    int           hot_pct = 15;
+    int           hot_count = 6;
+    int           hot_partial_pct = 40;
+    bit [33:0]    hot_lines[$];
+    int           hot_regions = -1;
+    bit [33:0]    hot_first;
+    longint       hot_issued;
     longint       issued;
     longint       skipped;
     bit           stop;
@@ -1210,11 +1557,50 @@ package tb_env_pkg;
       return line;
     endfunction
 
+    // a few lines of the pools that every port writes and reads, so writes to one line overlap
+    function void pick_hot();
+      hot_lines.delete();
+      hot_regions = region_base.size();
+      if (region_base.size() == 0) return;
+      hot_first = region_base[0];
+      while (hot_lines.size() < hot_count) begin
+        int r = $urandom_range(region_base.size() - 1);
+        bit [33:0] line = region_base[r] + 34'($urandom_range(region_lines[r] - 1));
+        bit fresh = 1;
+        foreach (hot_lines[i]) if (hot_lines[i] == line) fresh = 0;
+        if (fresh) hot_lines.push_back(line);
+      end
+    endfunction
+
+    // a full or narrow INCR burst inside one hot line
+    function tb_axi_txn make_hot(int port);
+      tb_axi_txn t = new();
+      bit [33:0] line = hot_lines[$urandom_range(hot_lines.size() - 1)];
+      int nb;
+      int offset;
+      t.port = port;
+      t.is_write = ($urandom_range(99) < write_pct);
+      t.id = 8'($urandom_range(id_count - 1));
+      t.burst = BURST_INCR;
+      t.size = ($urandom_range(99) < narrow_pct) ? 3'($urandom_range(2, 5)) : 3'd6;
+      nb = 1 << t.size;
+      offset = ($urandom_range(63) / nb) * nb;
+      t.len = 8'($urandom_range((64 - offset) / nb - 1));
+      t.addr = {line, 6'(offset)};
+      t.fill(cfg, hot_partial_pct);
+      return t;
+    endfunction
+
     function tb_axi_txn make(int port);
       tb_axi_txn t = new();
       int nb;
       int pick = $urandom_range(99);
       bit [39:0] start;
+      if (hot_pct > 0 && (hot_regions != region_base.size() || (hot_regions > 0 && hot_first != region_base[0])))
+        pick_hot();
+
+      // hot bursts stand in for bursts within the capacity
+      if (hot_lines.size() > 0 && $urandom_range(9999) < hot_pct * (100 - decerr_pct)) return make_hot(port);
       t.port = port;
       t.is_write = ($urandom_range(99) < write_pct);
       t.id = 8'($urandom_range(id_count - 1));
@@ -1264,6 +1650,7 @@ package tb_env_pkg;
         locks.take(t);
         m.send(t);
         issued++;
+        foreach (hot_lines[h]) if (t.groups.size() == 1 && t.groups[0].line == hot_lines[h]) hot_issued++;
       end
     endtask
 

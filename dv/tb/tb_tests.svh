@@ -1789,6 +1789,12 @@
       "pwr_reset_in_states": test_pwr_reset_in_states();
       "pwr_sr_postponed": test_pwr_sr_postponed();
       "pwr_mr_under_traffic": test_pwr_mr_under_traffic();
+      "ord_waw_two_ports": test_ord_waw_two_ports();
+      "ord_waw_four_ports": test_ord_waw_four_ports();
+      "ord_partial_between_full": test_ord_partial_between_full();
+      "ord_writeback_race": test_ord_writeback_race();
+      "ord_turn_bill": test_ord_turn_bill();
+      "ord_hot_rand": test_ord_hot_rand();
       default: tb_fail("test name", "a known test", name);
     endcase
   endtask

@@ -518,6 +518,7 @@ module tb_top;
   `include "tb_tests_ras.svh"
   `include "tb_tests_pwr.svh"
   `include "tb_tests_qos.svh"
+  `include "tb_tests_ord.svh"
 
   initial begin
     // start high and fall at once, so the asynchronous reset acts before the first clock edge
