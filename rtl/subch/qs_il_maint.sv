@@ -61,6 +61,7 @@ module qs_il_maint
       CMD_PDX:   bits.pdx = 1'b1;
       CMD_SRE:   bits.sre = 1'b1;
       CMD_SRX:   bits.srx = 1'b1;
+      CMD_NOP, CMD_ACT, CMD_RD, CMD_WR, CMD_PRE, CMD_PRESB: bits = '0;
       default:   bits = '0;
     endcase
     return bits;

@@ -45,7 +45,7 @@ module qs_sch_prio_pick #(
     for (int unsigned s = 0; s < SEGS; s++) begin
       logic above;
       above = seg_above[s];
-      for (int e = (s + 1) * SEG - 1; e >= int'(s * SEG); e--) begin
+      for (int e = int'((s + 1) * SEG) - 1; e >= int'(s * SEG); e--) begin
         if (e < int'(N)) begin
           grant[e] = cand[e] && !above;
           above |= cand[e];

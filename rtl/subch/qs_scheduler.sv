@@ -441,6 +441,12 @@ module qs_scheduler
       cas_pay_t pay;
       miss_pay_t mpay;
 
+      k = '0;
+      pay = '0;
+      mpay = '0;
+      rmw_rd = 1'b0;
+      ap = 1'b0;
+
       // a held record is dropped once its entry issued, its bank changed or the batch turned.
       // Batch records come from the write table in a drain, crossing records from the other one.
       cas_next = cas_win_q[g];
@@ -458,6 +464,7 @@ module qs_scheduler
         case (cfg.sched.page_policy)
           PAGE_CLOSED: ap = 1'b1;
           PAGE_ADAPTIVE: ap = !cas_multi[k];
+          PAGE_OPEN: ap = 1'b0;
           default: ap = 1'b0;
         endcase
         cas_next = '0;
