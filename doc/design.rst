@@ -537,7 +537,7 @@ Stage two (``qs_il_stage2``) picks at most one CAS, one ACT and one PRE among th
      - Dropped when
      - Key, highest first
    * - CAS
-     - its RD or WR legal bit is clear, its bank received a command in the previous cycle or is in the close mask, it is the entry of the previous cycle's CAS, it is an RD without an ECC credit, it does not match the batch direction and no dependency lets it cross, or the maintenance command excludes its rank
+     - its RD or WR legal bit is clear, its bank received a command in the previous cycle or is in the close mask, it is the entry of the previous cycle's CAS, it is an RD without an ECC credit, its entry is not in the queue of the batch direction (the write queue during a drain, the read queue otherwise, so an RMW read goes with the drain) and no dependency lets it cross, or the maintenance command excludes its rank
      - escalated, same rank or rank switch allowed, class HIGH, age tier, same rank, group above the last CAS group
    * - ACT
      - its legal bit is clear, its bank received a command in the previous cycle, is in the close mask or has its ACTs blocked, or the maintenance command excludes its rank

@@ -93,7 +93,7 @@ module qs_il_stage2
                     !issue_q.changed[cas_bank] && !close_q[cas_bank] &&
                     !(issue_q.cas_valid && issue_q.cas_entry == cas.entry) &&
                     (!cas.is_rd || ecc_sch_rd_credit_ok) &&
-                    (cas.any_batch || (cas.is_rd != sch_il_drain));
+                    (cas.any_batch || ((cas.entry >= ENT_W'(RQ_DEPTH)) == sch_il_drain));
       cas_key[g] = {
         cas.prio[1],
         switch_ok_q || same_rank,
