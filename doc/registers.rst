@@ -398,7 +398,7 @@ Power and initialization
    * - 0x0F8
      - MR_CMD
      - RW
-     - [7:0] ADDR, [15:8] DATA, [16] READ, [17] RANK, [18] SC, [31] GO (write 1 to issue, reads as busy; a GO while busy is ignored, and a command issued while the controller is stopped completes at once with data 0)
+     - [7:0] ADDR, [15:8] DATA, [16] READ, [17] RANK, [18] SC, [31] GO (write 1 to issue, reads as busy; a GO while busy is ignored, and a command issued while the controller is stopped, or to rank 1 while DRAM_CFG configures one rank, completes at once with data 0 and sends no DRAM command)
      - 0
    * - 0x0FC
      - MR_STATUS

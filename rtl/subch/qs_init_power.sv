@@ -327,7 +327,8 @@ module qs_init_power
   end
 
   // software mailbox
-  // a command still open when the controller stops completes with data 0, so BUSY cannot hang
+  // a command still open when the controller stops, or one to an absent rank, completes with
+  // data 0, so BUSY cannot hang
   assign mb_accept = reg_sc_mr_req.valid && (reg_sc_mr_req.sc == (SC_ID != 0));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -339,7 +340,10 @@ module qs_init_power
       rsp_q          <= '0;
     end else begin
       rsp_q.done <= 1'b0;
-      if (mb_accept) begin
+      if (mb_accept && !rank_present[reg_sc_mr_req.rank]) begin
+        rsp_q.done <= 1'b1;
+        rsp_q.data <= '0;
+      end else if (mb_accept) begin
         mb_pending_q <= 1'b1;
         mb_req_q     <= reg_sc_mr_req;
       end else if (!cfg.start) begin

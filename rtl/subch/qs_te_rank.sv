@@ -355,16 +355,10 @@ module qs_te_rank
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The fixed 9 nCK before a PDE come to two cycles from the ACT, PRE and maintenance slots, so
-  // a flag that blocks the next cycle replaces a timer.
-  logic pde_near_q;
+  // a command of this cycle clears the registered PDE bit of the next one and no timer is needed.
   logic pde_near_d;
 
   assign pde_near_d = cmd.act || cmd.pre || cmd.preab || (|cmd.refsb) || rfmsb_any;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pde_near_q <= 1'b0;
-    else if (pde_near_d || pde_near_q) pde_near_q <= pde_near_d;
-  end
 
   // four-activate window, the last four ACT times of the rank
   logic [FAW_DEPTH-1:0][TE_SHORT_W-1:0] faw_q;
