@@ -442,3 +442,33 @@ The serial placement of rows 1, 3, L3 and L5 could not meet the clock, so the is
      - low
      - No queue command is picked while the init unit has not released the subchannel.
      - top test reset_first_cycle
+
+Review of the design as built
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A second reviewer who had no part in the rebuild read the RTL of the timing engine, stage two, the maintenance choice, stage one and the queue summary, checked each of F1 to F16 against it and worked new cases cycle by cycle. F1 to F8 and F10 to F16 were found built as the table above says. The cases below are new.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - Stage two admitted a CAS winner by the direction of its command, so during a drain the RMW read of a partial write, a read command from the write queue, was refused. One partial write with no other traffic started a drain that never ended.
+     - high
+     - Stage two admits a winner by the queue of its entry (the write queue during a drain), so an RMW read goes with the drain.
+     - top tests partial_write_then_read and partial_writes, and a scheduler unit-test copy of the lone partial write that failed before the fix and passed after it
+   * - B2
+     - A mailbox command to rank 1 while one rank is configured was held for ever, and an MRR held every CAS of the subchannel while it waited.
+     - high
+     - The mailbox completes a command to an absent rank at once with data 0 and sends no DRAM command (Registers, MR_CMD).
+     - not covered by a test
+   * - B3
+     - Clearing CTRL.START does not return the timing engine to its reset state. A rank left powered down or in self-refresh keeps that state, so the MRW of the next power-up is never legal, and banks left open keep their rows in the bank table after the DRAM has been reset.
+     - high
+     - None yet. The old engine had the same limit, and the command queue also keeps its entries across a stop.
+     - not covered
