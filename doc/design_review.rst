@@ -472,3 +472,8 @@ A second reviewer who had no part in the rebuild read the RTL of the timing engi
      - high
      - None yet. The old engine had the same limit, and the command queue also keeps its entries across a stop.
      - not covered
+   * - B4
+     - The scheduler checker compares only back-to-back CASes of one entry, so a second CAS several cycles later to a freed and refilled entry would pass it.
+     - low
+     - None yet. The design issues each entry once (F7), but the checker would not see a regression.
+     - not covered
