@@ -607,7 +607,12 @@ module tb_scheduler;
         rh_maint = '0;
         rh_maint.valid = 1'b1;
         rh_maint.urgent = ($urandom_range(1, 0) == 1);
-        rh_maint.cmd = ($urandom_range(1, 0) == 1) ? CMD_REFAB : CMD_REFSB;
+        case ($urandom_range(3, 0))
+          0: rh_maint.cmd = CMD_REFAB;
+          1: rh_maint.cmd = CMD_REFSB;
+          2: rh_maint.cmd = CMD_RFMAB;
+          default: rh_maint.cmd = CMD_RFMSB;
+        endcase
         rh_maint.rank = RANK_W'($urandom_range(1, 0));
         rh_maint.ba = BA_W'($urandom_range(3, 0));
       end
@@ -627,6 +632,8 @@ module tb_scheduler;
     rh_act_block = '0;
     rh_maint.urgent = 1'b1;
     wait_empty("random", 20000);
+    for (int i = 0; i < 2000 && rh_maint.valid; i++) @(negedge clk);
+    if (rh_maint.valid) $fatal(1, "random: %s to rank %0d not served in 2000 cycles", rh_maint.cmd.name(), rh_maint.rank);
     $display("random (%s): %0d reads, %0d writes, max wait %0d", cfg.sched.page_policy.name(), served_rd, served_wr,
              max_wait);
   endtask
