@@ -634,6 +634,25 @@ module tb_scheduler;
     wait_empty("random", 20000);
     for (int i = 0; i < 2000 && rh_maint.valid; i++) @(negedge clk);
     if (rh_maint.valid) $fatal(1, "random: %s to rank %0d not served in 2000 cycles", rh_maint.cmd.name(), rh_maint.rank);
+
+    // one of each refresh-unit kind after the traffic, each seen on the slots
+    for (int k = 0; k < 4; k++) begin
+      qs_cmd_e kind;
+      int seen;
+      kind = (k == 0) ? CMD_REFAB : (k == 1) ? CMD_REFSB : (k == 2) ? CMD_RFMAB : CMD_RFMSB;
+      seen = cmd_count(kind);
+      rh_maint = '0;
+      rh_maint.valid = 1'b1;
+      rh_maint.urgent = 1'b1;
+      rh_maint.cmd = kind;
+      rh_maint.rank = RANK_W'(k % 2);
+      rh_maint.ba = BA_W'(k);
+      for (int i = 0; i < 2000 && rh_maint.valid; i++) @(negedge clk);
+      if (rh_maint.valid) $fatal(1, "random: idle %s not served in 2000 cycles", kind.name());
+      repeat (4) @(negedge clk);
+      if (cmd_count(kind) != seen + 1) $fatal(1, "random: idle %s seen %0d times on the slots", kind.name(),
+                                             cmd_count(kind) - seen);
+    end
     $display("random (%s): %0d reads, %0d writes, max wait %0d", cfg.sched.page_policy.name(), served_rd, served_wr,
              max_wait);
   endtask
