@@ -368,6 +368,69 @@ These tests live in ``tb_tests_loop.svh``. They drive the AXI ports so that comm
 
 A PDE directly follows a command when no other command to its rank lies between them. Every test resets the controller between its runs.
 
+Timing-engine unit test
+-----------------------
+
+``tb_timing_engine`` drives ``qs_timing_engine`` alone, playing the second stage of the issue loop, and checks every output in every cycle against a reference model written from the Command slots, Timing rules, Refresh and Power-down sections of :doc:`interface`. The model (``tb_te_model`` in ``tb_te_ref.sv``) keeps the nCK of the first slot of every issued command per bank, bank group and rank, together with the bank state and the power state of each rank. It decides each verdict from the rule lengths in nCK. A command of kind B in cycle T is legal when 8T plus its slot is at least the nCK of every earlier command it depends on plus the length of the rule between them. The precharge point of RDA and WRA is the earliest nCK at which a PRE to the bank would be legal, and tRP runs from there.
+
+Each cycle the testbench reads the registered outputs and compares them with the model:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Expected value
+   * - ``te_il_{act,rd,wr,pre}_legal``
+     - the model's verdict for the coming cycle, in both directions
+   * - ``te_sch_{act,rd,wr,pre}_rdy``
+     - the verdict for the cycle after, with nothing issued in the coming cycle
+   * - ``te_il_maint_legal``
+     - the verdict of every maintenance kind of each rank, and of REFsb and RFMsb per bank index (an RFMsb holds every rank-wide command of its rank for tRFMsb, as Timing rules states)
+   * - ``te_cq_bank_open``, ``te_cq_open_row``
+     - the model's bank table, and the row of every open bank
+   * - ``te_all_idle``
+     - every bank closed and no rule of the history still running for any kind at its own slot
+
+The driver then issues a random subset of the commands that both the model and the engine allow, within the pairs that the Command slots table lets share a cycle. It prefers commands that became legal in this very cycle, so that the next rule is measured from a command placed on the boundary of the previous one. Maintenance commands are chosen one at a time, as the maintenance choice would: REFab, REFsb, RFMab, RFMsb, PREab, MRW, MRR, MPC ZQCAL start and latch (at least tZQCAL apart), PDE, PDX, SRE and SRX, with a REFab after every SRX. A command that needs closed banks stops the ACTs to those banks and closes them with PRE, auto-precharge or PREab first.
+
+Each seed runs the timing sets below for 3000 cycles each. Between two sets the engine is either reset or brought to quiescence (every bank closed, every rank awake and 4800 nCK with no command) before the timing registers change. One set of every seed, and other sets at random, take a reset of one to four cycles in mid-traffic. In the cycle in which ``rst_n`` rises a set bit must be legal in the model, and every check is exact from the next cycle, in which commands are issued again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Values
+   * - perf_1x
+     - the reset values of the timing registers, REF_MODE 0
+   * - edge_minus, edge_zero, edge_plus
+     - every value chosen so that its rule, less the slot distance of its commands, is 8k − 1, 8k or 8k + 1 nCK, with tRC above tRAS + tRP and a random REF_MODE
+   * - low
+     - values at or below the slot distance of their commands (tRP of 0 or 1, tRTP up to 5, tMRD, tXP and tZQLAT up to 4), one or two ranks
+   * - long_2x
+     - tRFC1 4095, tRFC2 3001, tRFMab and tXS 4095, tRFCsb and tRFMsb 2047, REF_MODE 1
+   * - perf_sb
+     - the reset values, REF_MODE 2
+   * - random_a, random_b
+     - random values with every _L value at least its _S value and tREFSBRD at most tRFCsb
+
+Every set keeps tRFC1 and tRFC2 apart, so a REFab timed with the value of the wrong mode is seen. A seed fails on any mismatch, on a kind of command that it never issued, or when a set does not quiesce within 20,000 cycles, and a watchdog ends it after 200,000 cycles. A mismatch is printed with its seed, set, cycle, bank or rank, kind, expected and seen values, and the rule that binds in the model. ``dv/unit/timing_engine/seeds`` lists the seeds that ``make test-unit`` runs.
+
+The run takes these options besides ``+seed``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Effect
+   * - ``+trace``
+     - prints every issued command with its cycle
+   * - ``+dump_from=<cycle>``, ``+dump_to=<cycle>``
+     - prints every mismatch in the window, not only the first three of each kind
+   * - ``+mpc_gates_zqcal``
+     - clears the MPC bit of a rank from its ZQCAL start until tZQCAL has passed
+   * - ``+lengthen_rule=<n>``
+     - lengthens one rule of the model by 1 nCK, so a run that still passes shows that the seed never reached that rule's boundary
+
 Cover points
 ------------
 
@@ -396,7 +459,7 @@ Verilator returns 0 from ``get_coverage()``, so the hits are read from the cover
 Coverage
 --------
 
-``make coverage`` builds every unit testbench and ``tb_top`` with ``--coverage-line`` and ``--coverage-user`` into ``$(BUILD)/cov`` and runs the seeds and tests of ``make test`` through the same runner, so every check fails the target as it fails ``make test`` and ``known_failures.txt`` applies in the same way. CI runs this target in place of ``make test``, so each test runs once. Each simulator is built as ``<name>.bin`` behind ``scripts/coverage_exec.sh``, which gives every run its own data file under ``coverage/`` beside the simulator. A run that passes without writing its file fails. A test that fails writes no file, so its coverage is lost.
+``make coverage`` builds every unit testbench and ``tb_top`` with ``--coverage-line`` and ``--coverage-user`` into ``$(BUILD)/cov`` and runs the seeds and tests of ``make test`` through the same runner, so every check fails the target as it fails ``make test`` and ``known_failures.txt`` applies in the same way. The target is not yet part of ``make ci``, for the reasons under Current results. Each simulator is built as ``<name>.bin`` behind ``scripts/coverage_exec.sh``, which gives every run its own data file under ``coverage/`` beside the simulator. A run that passes without writing its file fails. A test that fails writes no file, so its coverage is lost.
 
 ``scripts/coverage_report.py`` merges the files with ``verilator_coverage --write`` into ``$(BUILD)/cov/merged.dat`` and sums each point over instances. A line is one of Verilator's ``line`` points (a statement block, or an arm of an ``if`` chain or ``case``), and a branch is one of its ``branch`` points (each side of an ``if`` without ``else`` and of a ``?:``). Only the files of ``rtl/qs.f`` are counted. The bound checkers and the testbench are not instrumented (``dv/coverage/coverage.vlt``), except ``tb_coverage.sv``, whose covergroup bins and cover properties are the cover points. Toggle coverage is not collected.
 
@@ -480,7 +543,7 @@ The sizes come from ``qs_pkg``, which the units do not take as parameters, so on
 
 The correction-buffer credits of ``qs_ecc_rd`` have no proof. Their count is tied to the 32 slots and 640-bit lines of ``qs_pkg`` and to the iterative decoder, which no harness keeps small, so they are checked by the credit assertions of ``qs_ecc_chk`` in simulation only.
 
-Results of one ``make formal`` run on this tree, with the wall time of each task on a shared machine. The six tasks run one after another, 12 minutes 26 seconds in all, beside ``make coverage`` in ``make ci``.
+Results of one ``make formal`` run on this tree, with the wall time of each task on a shared machine. The six tasks run one after another, 12 minutes 26 seconds in all, beside ``make test`` in ``make ci``.
 
 .. list-table::
    :header-rows: 1
