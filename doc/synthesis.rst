@@ -30,8 +30,10 @@ Constraints
      - 2778 ps (360 MHz)
    * - Maximum input and output delay
      - 694.5 ps (a quarter of the period) on every port except ``clk``
-   * - Minimum input and output delay
-     - 20 ps on every port except ``clk``
+   * - Minimum input delay
+     - 270 ps on every port except ``clk``, the 20 ps of the output side plus 250 ps assumed for the clock-tree insertion delay of the launching unit
+   * - Minimum output delay
+     - 20 ps on every port
    * - ``rst_n``
      - false path
    * - Setup corner
@@ -128,11 +130,11 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sc_rr_data[517]`` to ``ram_bypass_q``
    * - qs_phy_if
-     - 64465
+     - 65594
      - 10
-     - 1153.8
+     - 1357.0
      - 0.0
-     - the command slot input (then ``te_phy_slots[119]``) to ``u_wr_target_fifo/storage_q[45][10]``. Measured before the input became ``il_phy_slots`` with fixed slots, and not measured since.
+     - ``dfi_rddata_valid[1]`` to the read tag count register
    * - qs_ras
      - 74635
      - 0
@@ -156,7 +158,7 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
 
 The worst path of ``qs_cmd_queue`` runs from an input port to an output port without a register, so it uses the input and the output budget in one cycle. ``qs_regs`` had such a path from ``paddr`` to ``prdata`` (715.3 ps of slack), through the decode of a transfer whose setup phase fell in reset. Its response registers now load in every setup phase, in reset as well, and the figure above is measured after that change. ``qs_cmd_queue``, ``qs_scheduler``, ``qs_issue_loop``, ``qs_refresh_rh``, ``qs_ecc_rd``, ``qs_ecc``, ``qs_read_return``, ``qs_phy_if`` and ``qs_ras`` are past the 40,000 cells that one layout run can take.
 
-Before placement the hold check at BC fails by about 30 ps on ``qs_host_port``, ``qs_read_return``, ``qs_phy_if`` and ``qs_refresh_rh``, and by 2 ps on ``qs_ecc``. In each case a port drives a macro pin through little or no logic, with only the 20 ps minimum input delay in front of it. The figure is given for completeness, because hold is repaired after clock tree synthesis.
+With a minimum input delay of 20 ps, the hold check at BC before placement failed by about 30 ps on ``qs_host_port``, ``qs_read_return``, ``qs_phy_if`` and ``qs_refresh_rh``, and by 2 ps on ``qs_ecc``. In each case a port drives a macro pin through little or no logic. The minimum input delay now includes the launching unit's clock-tree insertion delay, and ``qs_phy_if``, the one unit synthesized again since, shows +30.6 ps of hold slack at BC. Hold is repaired after clock tree synthesis in any case.
 
 Layout
 ------

@@ -100,7 +100,7 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_ecc_rd | 93497 | +1266.3 |
 | qs_ecc_dec | 33806 | +1647.6 |
 | qs_read_return | 44733 | +1012.7 |
-| qs_phy_if | 64465, before the fixed-slot change (not measured since) | +1153.8 |
+| qs_phy_if | 65594 | +1357.0 |
 | qs_ras | 74635 | +380.5 |
 | qs_ras at RECORD_DEVS 3 (`UNIT_PARAMS="RECORD_DEVS 3"`), the layout size | 27799 | +1236.8 |
 | qs_regs | 17218 | +1263.6 |
