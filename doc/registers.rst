@@ -52,7 +52,7 @@ Control and status
 
 ``START`` asks the controller to run. On the rising edge of ``START`` the start-time checks below are evaluated on the current settings, which takes three cycles. ``STATUS.CFG_ERR`` and the cause bits are updated at every rising edge and kept when ``START`` is cleared. If any check fails, interrupt cause 5 is raised and the controller stays stopped, with the Q registers locked, until ``START`` is cleared and set again. Clearing ``START`` stops the controller: both subchannels return to their reset state with ``dfi_reset_n`` low, and setting ``START`` again reruns power-up. Otherwise ``STATUS.RUNNING`` is set, the power-up sequence runs, and ``STATUS.INIT_DONE`` is set when both subchannels have finished it. Host requests are accepted before ``INIT_DONE`` and wait in the queues.
 
-``HOLD`` stops admission of new host requests and stops the patrol scrub from issuing new reads. Queued requests and pending write-backs still complete, banks are precharged and refresh continues. ``STATUS.QUIESCENT`` is 1 while ``HOLD`` is set, nothing is waiting at admission or queued, nothing is in flight to or from DRAM, and every bank is precharged.
+``HOLD`` stops admission of new host requests and stops the patrol scrub from issuing new reads. Queued requests and pending write-backs still complete, banks are precharged and refresh continues. ``STATUS.QUIESCENT`` is 1 while ``HOLD`` is set, nothing is waiting at admission or queued, no read or write data is in flight to or from DRAM, and every bank is precharged. A refresh, RFM or ZQ command whose rules are still running does not clear it, so a quiescent-only write that follows a read of ``QUIESCENT`` as 1 is accepted.
 
 ``irq`` is high while any bit of ``INT_STATUS & INT_ENABLE`` is set.
 
