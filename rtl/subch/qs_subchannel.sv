@@ -353,9 +353,7 @@ module qs_subchannel
   always_comb begin
     sc_reg_status = '0;
     sc_reg_status.init_done = ip_init_done;
-    // the rules of a running refresh do not count, because refresh goes on under HOLD and
-    // would otherwise clear QUIESCENT between a status read and the quiescent-only write
-    sc_reg_status.quiescent = cq_empty && (te_cq_bank_open == '0) && phy_idle && ecc_idle;
+    sc_reg_status.quiescent = cq_empty && te_all_idle && phy_idle && ecc_idle;
     sc_reg_status.sr_active = ip_sr_active;
     sc_reg_status.rank_pwr = ip_rank_pwr;
     sc_reg_status.sr_entry_pulse = ip_sr_entry_pulse;
