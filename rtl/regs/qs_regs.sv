@@ -139,114 +139,129 @@ module qs_regs
   localparam logic [RUN_W_W+1:0] FIXED_LINE_BITS = (RUN_W_W + 2)'(1 + BG_W + COL_W);
 
   function automatic logic [WORD_W-1:0] store_word(int index);
-    if (index >= R_MR_TABLE) return W_MR_TABLE + WORD_W'(unsigned'(index - R_MR_TABLE));
-    if (index >= R_QOS_PORT && index < R_QOS_RAS)
-      return W_QOS_PORT + WORD_W'(unsigned'(index - R_QOS_PORT));
-    if (index >= R_TIMING && index < R_REF_CFG)
-      return W_TIMING + WORD_W'(unsigned'(index - R_TIMING));
-    if (index >= R_AMAP_XOR && index < R_TIMING)
-      return W_AMAP_XOR + WORD_W'(unsigned'(index - R_AMAP_XOR));
-    case (index)
-      R_CTRL:       return WORD_W'('h004 >> 2);
-      R_INT_ENABLE: return WORD_W'('h010 >> 2);
-      R_DRAM_CFG:   return WORD_W'('h020 >> 2);
-      R_PHY_LAT:    return WORD_W'('h024 >> 2);
-      R_AMAP_OFF0:  return WORD_W'('h030 >> 2);
-      R_AMAP_OFF1:  return WORD_W'('h034 >> 2);
-      R_REF_CFG:    return WORD_W'('h090 >> 2);
-      R_RH_RAA:     return WORD_W'('h0A0 >> 2);
-      R_RH_RAA_DEC: return WORD_W'('h0A4 >> 2);
-      R_RH_ROW:     return WORD_W'('h0A8 >> 2);
-      R_SCHED0:     return WORD_W'('h0B0 >> 2);
-      R_SCHED1:     return WORD_W'('h0B4 >> 2);
-      R_QOS_RAS:    return WORD_W'('h0D0 >> 2);
-      R_QOS_COST:   return WORD_W'('h0D4 >> 2);
-      R_HAMMER0:    return WORD_W'('h0D8 >> 2);
-      R_HAMMER1:    return WORD_W'('h0DC >> 2);
-      R_PWR_PD:     return WORD_W'('h0E0 >> 2);
-      R_PWR_SR:     return WORD_W'('h0E4 >> 2);
-      R_INIT_CFG:   return WORD_W'('h0F0 >> 2);
-      R_INIT_CKE:   return WORD_W'('h0F4 >> 2);
-      R_MR_CMD:     return WORD_W'('h0F8 >> 2);
-      R_RAS_CFG:    return WORD_W'('h100 >> 2);
-      R_PWR_ZQ:     return WORD_W'('h0E8 >> 2);
-      R_RAS_MARK:   return WORD_W'('h138 >> 2);
-      default:      return WORD_W'('h104 >> 2);
-    endcase
+    logic [WORD_W-1:0] result;
+
+    if (index >= R_MR_TABLE) result = W_MR_TABLE + WORD_W'(unsigned'(index - R_MR_TABLE));
+    else if (index >= R_QOS_PORT && index < R_QOS_RAS)
+      result = W_QOS_PORT + WORD_W'(unsigned'(index - R_QOS_PORT));
+    else if (index >= R_TIMING && index < R_REF_CFG)
+      result = W_TIMING + WORD_W'(unsigned'(index - R_TIMING));
+    else if (index >= R_AMAP_XOR && index < R_TIMING)
+      result = W_AMAP_XOR + WORD_W'(unsigned'(index - R_AMAP_XOR));
+    else begin
+      case (index)
+        R_CTRL:       result = WORD_W'('h004 >> 2);
+        R_INT_ENABLE: result = WORD_W'('h010 >> 2);
+        R_DRAM_CFG:   result = WORD_W'('h020 >> 2);
+        R_PHY_LAT:    result = WORD_W'('h024 >> 2);
+        R_AMAP_OFF0:  result = WORD_W'('h030 >> 2);
+        R_AMAP_OFF1:  result = WORD_W'('h034 >> 2);
+        R_REF_CFG:    result = WORD_W'('h090 >> 2);
+        R_RH_RAA:     result = WORD_W'('h0A0 >> 2);
+        R_RH_RAA_DEC: result = WORD_W'('h0A4 >> 2);
+        R_RH_ROW:     result = WORD_W'('h0A8 >> 2);
+        R_SCHED0:     result = WORD_W'('h0B0 >> 2);
+        R_SCHED1:     result = WORD_W'('h0B4 >> 2);
+        R_QOS_RAS:    result = WORD_W'('h0D0 >> 2);
+        R_QOS_COST:   result = WORD_W'('h0D4 >> 2);
+        R_HAMMER0:    result = WORD_W'('h0D8 >> 2);
+        R_HAMMER1:    result = WORD_W'('h0DC >> 2);
+        R_PWR_PD:     result = WORD_W'('h0E0 >> 2);
+        R_PWR_SR:     result = WORD_W'('h0E4 >> 2);
+        R_INIT_CFG:   result = WORD_W'('h0F0 >> 2);
+        R_INIT_CKE:   result = WORD_W'('h0F4 >> 2);
+        R_MR_CMD:     result = WORD_W'('h0F8 >> 2);
+        R_RAS_CFG:    result = WORD_W'('h100 >> 2);
+        R_PWR_ZQ:     result = WORD_W'('h0E8 >> 2);
+        R_RAS_MARK:   result = WORD_W'('h138 >> 2);
+        default:      result = WORD_W'('h104 >> 2);
+      endcase
+    end
+    return result;
   endfunction
 
   function automatic logic [APB_DATA_W-1:0] store_mask(int index);
-    if (index >= R_MR_TABLE) return 32'h0000_FFFF;
-    if (index >= R_QOS_PORT && index < R_QOS_RAS) return 32'h001F_1F3F;
-    if (index >= R_AMAP_XOR && index < R_TIMING) return 32'h0003_FFFF;
-    case (index)
-      R_CTRL:        return 32'h0000_0007;
-      R_INT_ENABLE:  return 32'h0000_03FF;
-      R_DRAM_CFG:    return 32'h0000_03FD;
-      R_PHY_LAT:     return 32'h0000_FF3F;
-      R_AMAP_OFF0:   return 32'h3F3F_3F3F;
-      R_AMAP_OFF1:   return 32'h3F07_3F3F;
-      R_TIMING + 5:  return 32'h0FFF_0FFF;
-      R_TIMING + 6:  return 32'h00FF_0FFF;
-      R_TIMING + 8:  return 32'h0FFF_0FFF;
-      R_TIMING + 9:  return 32'hFFFF_0FFF;
-      R_TIMING + 10: return 32'h00FF_FFFF;
-      R_REF_CFG:     return 32'h0000_00FF;
-      R_RH_RAA:      return 32'h03FF_03FF;
-      R_RH_RAA_DEC:  return 32'h0000_03FF;
-      R_SCHED0:      return 32'h3F3F_7F7F;
-      R_SCHED1:      return 32'hFFFF_000F;
-      R_QOS_RAS:     return 32'h000F_1F1F;
-      R_QOS_COST:    return 32'h0000_00FF;
-      R_HAMMER0:     return 32'h00FF_FFFF;
-      R_HAMMER1:     return 32'h0000_FFFF;
-      R_PWR_PD:      return 32'h0000_FFFF;
-      R_PWR_SR:      return 32'h00FF_FFFF;
-      R_INIT_CFG:    return 32'h001F_FFFF;
-      R_INIT_CKE:    return 32'h0000_FFFF;
-      R_MR_CMD:      return 32'h0007_FFFF;
-      R_RAS_CFG:     return 32'h0003_FFFF;
-      R_SCRUB_CFG:   return 32'hFFFF_FF01;
-      R_PWR_ZQ:      return 32'h00FF_FFFF;
-      R_RAS_MARK:    return 32'hFFFF_FF0F;
-      default:       return 32'hFFFF_FFFF;
-    endcase
+    logic [APB_DATA_W-1:0] result;
+
+    if (index >= R_MR_TABLE) result = 32'h0000_FFFF;
+    else if (index >= R_QOS_PORT && index < R_QOS_RAS) result = 32'h001F_1F3F;
+    else if (index >= R_AMAP_XOR && index < R_TIMING) result = 32'h0003_FFFF;
+    else begin
+      case (index)
+        R_CTRL:        result = 32'h0000_0007;
+        R_INT_ENABLE:  result = 32'h0000_03FF;
+        R_DRAM_CFG:    result = 32'h0000_03FD;
+        R_PHY_LAT:     result = 32'h0000_FF3F;
+        R_AMAP_OFF0:   result = 32'h3F3F_3F3F;
+        R_AMAP_OFF1:   result = 32'h3F07_3F3F;
+        R_TIMING + 5:  result = 32'h0FFF_0FFF;
+        R_TIMING + 6:  result = 32'h00FF_0FFF;
+        R_TIMING + 8:  result = 32'h0FFF_0FFF;
+        R_TIMING + 9:  result = 32'hFFFF_0FFF;
+        R_TIMING + 10: result = 32'h00FF_FFFF;
+        R_REF_CFG:     result = 32'h0000_00FF;
+        R_RH_RAA:      result = 32'h03FF_03FF;
+        R_RH_RAA_DEC:  result = 32'h0000_03FF;
+        R_SCHED0:      result = 32'h3F3F_7F7F;
+        R_SCHED1:      result = 32'hFFFF_000F;
+        R_QOS_RAS:     result = 32'h000F_1F1F;
+        R_QOS_COST:    result = 32'h0000_00FF;
+        R_HAMMER0:     result = 32'h00FF_FFFF;
+        R_HAMMER1:     result = 32'h0000_FFFF;
+        R_PWR_PD:      result = 32'h0000_FFFF;
+        R_PWR_SR:      result = 32'h00FF_FFFF;
+        R_INIT_CFG:    result = 32'h001F_FFFF;
+        R_INIT_CKE:    result = 32'h0000_FFFF;
+        R_MR_CMD:      result = 32'h0007_FFFF;
+        R_RAS_CFG:     result = 32'h0003_FFFF;
+        R_SCRUB_CFG:   result = 32'hFFFF_FF01;
+        R_PWR_ZQ:      result = 32'h00FF_FFFF;
+        R_RAS_MARK:    result = 32'hFFFF_FF0F;
+        default:       result = 32'hFFFF_FFFF;
+      endcase
+    end
+    return result;
   endfunction
 
   function automatic logic [APB_DATA_W-1:0] store_reset(int index);
-    if (index >= R_QOS_PORT && index < R_QOS_RAS) return 32'h0004_0421;
-    case (index)
-      R_DRAM_CFG:    return 32'h0000_0224;
-      R_PHY_LAT:     return 32'h0000_1008;
-      R_AMAP_OFF0:   return 32'h0401_1D00;
-      R_AMAP_OFF1:   return 32'h0600_000D;
-      R_TIMING + 0:  return 32'h2F2F_2E30;
-      R_TIMING + 1:  return 32'h2057_165D;
-      R_TIMING + 2:  return 32'h080F_088C;
-      R_TIMING + 3:  return 32'h1D08_3A0F;
-      R_TIMING + 4:  return 32'h2222_020E;
-      R_TIMING + 5:  return 32'h01CD_0352;
-      R_TIMING + 6:  return 32'h0057_0177;
-      R_TIMING + 7:  return 32'h15F0_2BE0;
-      R_TIMING + 8:  return 32'h0177_0352;
-      R_TIMING + 9:  return 32'h1616_0366;
-      R_TIMING + 10: return 32'h0057_0B40;
-      R_REF_CFG:     return 32'h0000_0044;
-      R_RH_RAA:      return 32'h0060_0020;
-      R_RH_RAA_DEC:  return 32'h0000_0020;
-      R_RH_ROW:      return 32'h0400_0300;
-      R_SCHED0:      return 32'h1008_1030;
-      R_SCHED1:      return 32'h0100_0008;
-      R_QOS_RAS:     return 32'h0001_0202;
-      R_QOS_COST:    return 32'h0000_0002;
-      R_HAMMER0:     return 32'h0080_0400;
-      R_HAMMER1:     return 32'h0000_0010;
-      R_INIT_CFG:    return 32'h0000_0010;
-      R_INIT_CKE:    return 32'h0000_0010;
-      R_RAS_CFG:     return 32'h0003_0400;
-      R_RAS_MARK:    return 32'h1000_0002;
-      default:       return 32'h0000_0000;
-    endcase
+    logic [APB_DATA_W-1:0] result;
+
+    if (index >= R_QOS_PORT && index < R_QOS_RAS) result = 32'h0004_0421;
+    else begin
+      case (index)
+        R_DRAM_CFG:    result = 32'h0000_0224;
+        R_PHY_LAT:     result = 32'h0000_1008;
+        R_AMAP_OFF0:   result = 32'h0401_1D00;
+        R_AMAP_OFF1:   result = 32'h0600_000D;
+        R_TIMING + 0:  result = 32'h2F2F_2E30;
+        R_TIMING + 1:  result = 32'h2057_165D;
+        R_TIMING + 2:  result = 32'h080F_088C;
+        R_TIMING + 3:  result = 32'h1D08_3A0F;
+        R_TIMING + 4:  result = 32'h2222_020E;
+        R_TIMING + 5:  result = 32'h01CD_0352;
+        R_TIMING + 6:  result = 32'h0057_0177;
+        R_TIMING + 7:  result = 32'h15F0_2BE0;
+        R_TIMING + 8:  result = 32'h0177_0352;
+        R_TIMING + 9:  result = 32'h1616_0366;
+        R_TIMING + 10: result = 32'h0057_0B40;
+        R_REF_CFG:     result = 32'h0000_0044;
+        R_RH_RAA:      result = 32'h0060_0020;
+        R_RH_RAA_DEC:  result = 32'h0000_0020;
+        R_RH_ROW:      result = 32'h0400_0300;
+        R_SCHED0:      result = 32'h1008_1030;
+        R_SCHED1:      result = 32'h0100_0008;
+        R_QOS_RAS:     result = 32'h0001_0202;
+        R_QOS_COST:    result = 32'h0000_0002;
+        R_HAMMER0:     result = 32'h0080_0400;
+        R_HAMMER1:     result = 32'h0000_0010;
+        R_INIT_CFG:    result = 32'h0000_0010;
+        R_INIT_CKE:    result = 32'h0000_0010;
+        R_RAS_CFG:     result = 32'h0003_0400;
+        R_RAS_MARK:    result = 32'h1000_0002;
+        default:       result = 32'h0000_0000;
+      endcase
+    end
+    return result;
   endfunction
 
   function automatic logic store_is_quiescent_only(int index);
