@@ -648,7 +648,7 @@ The engine trusts its picks. Stage two offers a command only while its legal bit
 Configuration stage
 ~~~~~~~~~~~~~~~~~~~
 
-``qs_te_cfg`` turns the timing registers into cycle counts and registers them, so no adder sits on a timing path. Each count is (t + slot(A) − slot(B) + 7) >> 3, and a timer is loaded with that count less one, saturated at zero, which is what still has to run in the cycle after the command. The timing registers change only while the controller is quiescent, so the cycle of lag is harmless. The rank 1 enable is read from the configuration directly, which makes the legal bits right in the first cycle after reset.
+``qs_te_cfg`` turns the timing registers into cycle counts and registers them, so no adder sits on a timing path. Each count is (t + slot(A) − slot(B) + 7) >> 3, and a timer is loaded with that count less one, saturated at zero, which is what still has to run in the cycle after the command. The timing registers change only while the controller is quiescent, when no queue command is in flight. Refresh still runs then, so a refresh or RFM issued in the cycle after such a write is timed with the previous values. The rank 1 enable is read from the configuration directly, which makes the legal bits right in the first cycle after reset.
 
 Rules that chain two intervals are formed from their summed length, because two rounded counts added together would be late.
 
@@ -845,7 +845,7 @@ Each legal bit is the AND of the conditions below, all for the coming cycle. A r
 
 An MRR takes the CAS slot and returns a burst, so it loads the rank data-bus and ``rd_pde`` timers as a RD does, and ``any`` with tMRR. It belongs to no bank group. A PREab restarts tRP in every bank of its rank, open or closed. The tRFCsb or tRFMsb of a bank index keeps REFab, RFMab and SRE off the rank as well as ACT and refresh of that index, because those commands need every bank precharged and idle. tRFMsb also applies to every command that covers the whole rank, and tPD bounds SRX as it bounds PDX.
 
-The soon bits ``te_sch_*_rdy`` are formed in the same way from the soon flags of the timers (c at most one more than its legal limit) and the bank state, so a soon bit set in cycle n means the command is legal in n + 2 if nothing is issued in n + 1. ``te_all_idle`` is set when every bank is closed and every timer has run out for every target. The bank table ``te_cq_bank_open`` and ``te_cq_open_row`` is the bank state itself.
+The soon bits ``te_sch_*_rdy`` are formed in the same way from the soon flags of the timers (c at most one more than its legal limit) and the bank state, so a soon bit set in cycle n means the command is legal in n + 2 if nothing is issued in n + 1. ``te_all_idle`` is set when every bank is closed and every bank, bank-group and data-bus rule has run out, together with tRRD, tFAW and the read and write rules before power-down entry. The rules that refresh, RFM, mode-register, ZQ and power commands start are left out, because refresh goes on under ``CTRL.HOLD`` and a running tRFC must not end ``STATUS.QUIESCENT``. The bank table ``te_cq_bank_open`` and ``te_cq_open_row`` is the bank state itself.
 
 Next-state selection
 ~~~~~~~~~~~~~~~~~~~~

@@ -460,10 +460,9 @@ module qs_te_rank
     maint_legal_d.pdx = configured && power_down_d && exit_legal[0] && any_legal[TE_AT_MAINT];
     maint_legal_d.srx = configured && self_refresh_d && exit_legal[0] && any_legal[TE_AT_MAINT];
 
-    // every rule of the rank has run out
-    idle_d = no_busy && any_legal[TE_AT_CAS] && wide_legal[0] && sbrd_legal[0] && rrd_legal[0] &&
-        faw_ok_d && rd_legal && wr_legal && exit_legal[0] && rd_pde_legal[0] && wr_pde_legal[0] &&
-        !pde_near_d;
+    // Refresh goes on under HOLD, so the rules that refresh, mode-register and power commands
+    // start are left out and a running tRFC does not end quiescence.
+    idle_d = rrd_legal[0] && faw_ok_d && rd_legal && wr_legal && rd_pde_legal[0] && wr_pde_legal[0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -141,6 +141,7 @@ package tb_te_ref_pkg;
     // binding rule of the last earliest-time evaluation
     longint best;
     rule_e best_rule;
+    bit queue_rules_only;
 
     function new();
       mpc_gates_zqcal = 1'b0;
@@ -245,8 +246,15 @@ package tb_te_ref_pkg;
       best_rule = R_NONE;
     endfunction
 
+    // rules that refresh, mode-register and power commands start, which quiescence ignores
+    function bit maint_rule(rule_e rule);
+      return rule inside {R_RFC, R_RFCSB, R_REFSBRD, R_RFMAB, R_RFMSB, R_MRD, R_MRR, R_ZQLAT, R_ZQCAL,
+                          R_XP, R_XS, R_PD, R_PDE_FIXED};
+    endfunction
+
     function void term(longint t, longint len, rule_e rule);
       if (t == NEVER) return;
+      if (queue_rules_only && maint_rule(rule)) return;
       if (int'(rule) == lengthened_rule) len++;
       if (t + len > best) begin
         best = t + len;
@@ -453,22 +461,26 @@ package tb_te_ref_pkg;
       return earliest_maint(kind, r, ba) <= 8 * t + maint_slot(kind);
     endfunction
 
-    // no rule of the history still running in cycle t, and every bank closed
+    // every bank closed, and no rule of the history still running in cycle t apart from those
+    // that refresh, mode-register and power commands start
     function bit all_idle(longint t);
+      bit idle = 1'b1;
+      queue_rules_only = 1'b1;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (open[b]) return 1'b0;
+        if (open[b]) idle = 1'b0;
         for (int k = 0; k < NUM_KINDS; k++) begin
-          if (earliest_bank(k, b) > 8 * t + bank_slot(k)) return 1'b0;
+          if (earliest_bank(k, b) > 8 * t + bank_slot(k)) idle = 1'b0;
         end
       end
       for (int r = 0; r < NUM_RANKS; r++) begin
         for (int k = 0; k < NUM_MAINT; k++) begin
           for (int i = 0; i < ((k == M_REFSB || k == M_RFMSB) ? NUM_BA : 1); i++) begin
-            if (earliest_maint(k, r, i) > 8 * t + maint_slot(k)) return 1'b0;
+            if (earliest_maint(k, r, i) > 8 * t + maint_slot(k)) idle = 1'b0;
           end
         end
       end
-      return 1'b1;
+      queue_rules_only = 1'b0;
+      return idle;
     endfunction
 
     // commands issued in cycle t
