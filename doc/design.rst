@@ -491,7 +491,7 @@ Stage one sees the queue through two views of 96 leaves. The batch view holds th
 
 Per-bank conditions are formed once per bank from the timing engine's soon bits (``te_sch_*_rdy``, legal in the cycle after the coming one), the bank table, the hit counters and the previous cycle's issue record. A bank that received a command in the previous cycle or is in the close mask is blocked.
 
-* RD or WR ready: the bank is open, its soon bit is set, it is not blocked, and its streak has not ended. A streak ends when the group's miss record wants the bank and the bank is at its hit cap or the miss is escalated.
+* RD or WR ready: the bank is open, its soon bit is set, it is not blocked, and its streak has not ended. A streak ends when the group's miss record wants the bank and the bank is at its hit cap or the miss is escalated. In the cycle after a CAS to the bank's group, the soon bit of the cycle before also counts.
 * ACT ready: the bank is closed, its soon bit is set, it is not blocked and the refresh unit does not block ACTs to it.
 * PRE ready: the bank is open, its PRE soon bit is set, it is not blocked, the row has served a CAS since its ACT (or the group has no CAS winner), and the group's CAS winner is on another bank or the bank is at its hit cap.
 * Miss ready: ACT ready, or the PRE condition without its soon bit when the bank is at its hit cap. An escalated miss is also ready on an open row that has served a CAS since its ACT.
@@ -518,7 +518,7 @@ Each tree (``qs_sch_group_pick``) serves one bank group in a cycle. It selects t
      - 1
      - All groups. Its winner's bank is checked after the pick.
 
-A group that is not served in a cycle keeps its record from the previous cycle. A held CAS record is dropped when its entry's CAS issued, its bank is blocked, the batch turned or a hold covers its direction. A held miss record is dropped when its ACT issued or its bank is blocked. A CAS tree serves each group every second cycle, which costs no bandwidth because tCCD_L keeps a group from taking a CAS in two consecutive cycles. The crossing winner replaces its group's record unless that record is escalated and the crossing one is not.
+A group that is not served in a cycle keeps its record from the previous cycle. A held CAS record is dropped when its entry's CAS issued, its bank is blocked, the batch turned or a hold covers its direction. A held miss record is dropped when its ACT issued or its bank is blocked. A CAS tree serves each group every second cycle. A CAS holds the other banks of its group for tCCD_L, and when that ends three or more cycles later it can end on either parity of the turn. The soon bit of the cycle before the CAS therefore also makes a bank ready in the cycle after it, so a winner is in place by the first legal cycle (with tCCD_L of 17 nCK the next RD of the group follows three cycles later, not four). Stage two still requires the legal bit, and a winner formed this way that is not yet ready only holds its group's record for a cycle. The crossing winner replaces its group's record unless that record is escalated and the crossing one is not.
 
 Every cycle each record is checked again against the current bank conditions, and only a record whose bank is ready leaves as a winner. The miss record becomes the ACT winner when its bank is closed and ACT ready, and the PRE winner when its bank is open and PRE ready. A bank that maintenance asks to close, that is open and whose PRE soon bit is set takes the PRE winner's place with the forced flag. The CAS winner's row is the timing engine's open row of its bank, and its column and source come from the tree.
 

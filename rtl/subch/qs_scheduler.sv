@@ -96,6 +96,34 @@ module qs_scheduler
   qs_sch_act_win_t [NUM_BANK_GROUPS-1:0] act_win_q;
   qs_sch_pre_win_t [NUM_BANK_GROUPS-1:0] pre_win_q;
 
+  // A CAS to a bank group holds its other banks by tCCD_L, which can end on either parity of
+  // the two-cycle tree turn. In the cycle after such a CAS a bank whose soon bit was set before
+  // it counts as ready, so the winner is in place when the rule ends. Stage two still requires
+  // the legal bit.
+  logic [NUM_BANKS-1:0] rd_rdy_q;
+  logic [NUM_BANKS-1:0] wr_rdy_q;
+  logic [NUM_BANKS-1:0] bank_rd_soon;
+  logic [NUM_BANKS-1:0] bank_wr_soon;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_rdy_q <= '0;
+      wr_rdy_q <= '0;
+    end else begin
+      rd_rdy_q <= te_sch_rd_rdy;
+      wr_rdy_q <= te_sch_wr_rdy;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      logic group_cas;
+      group_cas = issue.cas_valid && (issue.cas_bank[BANK_W-1:BA_W] == BANK_GROUP_W'(b >> BA_W));
+      bank_rd_soon[b] = te_sch_rd_rdy[b] || (group_cas && rd_rdy_q[b]);
+      bank_wr_soon[b] = te_sch_wr_rdy[b] || (group_cas && wr_rdy_q[b]);
+    end
+  end
+
   // per-bank conditions
   logic [NUM_BANKS-1:0] bank_blocked;
   logic [NUM_BANKS-1:0] bank_rd_ok;
@@ -125,8 +153,8 @@ module qs_scheduler
       // a capped streak, or any streak an escalated miss waits behind, stops taking hits
       // once the miss wants the bank
       streak_end = pre_want_q[b] && (capped || pre_urgent_q[b]);
-      bank_cross_rd_ok[b] = te_cq_bank_open[b] && te_sch_rd_rdy[b] && !bank_blocked[b];
-      bank_cross_wr_ok[b] = te_cq_bank_open[b] && te_sch_wr_rdy[b] && !bank_blocked[b];
+      bank_cross_rd_ok[b] = te_cq_bank_open[b] && bank_rd_soon[b] && !bank_blocked[b];
+      bank_cross_wr_ok[b] = te_cq_bank_open[b] && bank_wr_soon[b] && !bank_blocked[b];
       bank_rd_ok[b] = bank_cross_rd_ok[b] && !streak_end;
       bank_wr_ok[b] = bank_cross_wr_ok[b] && !streak_end;
 

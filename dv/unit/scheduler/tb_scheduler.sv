@@ -146,8 +146,20 @@ module tb_scheduler;
 
   // commands seen on the slots
   int count_cmd[qs_cmd_e];
+  int gap_group;
+  longint group_cas_last;
+  int group_cas_gaps[int];
 
   always @(posedge clk) begin
+    if (rst_n && gap_group >= 0 && slots[SLOT_CAS].valid && slots[SLOT_CAS].cmd inside {CMD_RD, CMD_WR} &&
+        {slots[SLOT_CAS].rank, slots[SLOT_CAS].bg} == BANK_GROUP_W'(gap_group)) begin
+      if (group_cas_last >= 0) begin
+        if (!group_cas_gaps.exists(int'(u_dev.cycle - group_cas_last)))
+          group_cas_gaps[int'(u_dev.cycle - group_cas_last)] = 0;
+        group_cas_gaps[int'(u_dev.cycle - group_cas_last)]++;
+      end
+      group_cas_last = u_dev.cycle;
+    end
     for (int s = 0; s < NUM_SLOTS; s++) begin
       if (rst_n && slots[s].valid) begin
         if (!count_cmd.exists(slots[s].cmd)) count_cmd[slots[s].cmd] = 0;
@@ -471,6 +483,46 @@ module tb_scheduler;
     wait_empty("one bank hits", 3000);
     if (served_rd - start != 48) $fatal(1, "one bank hits: %0d served", served_rd - start);
     $display("one bank hits: 48 reads served once each, max wait %0d", max_wait);
+  endtask
+
+  // hits to two banks of one group with a tCCD_L of three cycles: each CAS follows the one
+  // before at the first legal cycle, whatever the parity of the tree turn
+  task automatic test_ccd_l_odd(bit is_write);
+    qs_timing_cfg_t t;
+    int at_three;
+    int later;
+    t = tb_perf_timing();
+    t.ccd_l = 17;
+    t.ccd_l_wr = 17;
+    reset_all(t);
+    cfg.sched.page_policy = PAGE_OPEN;
+    cfg.sched.hit_cap = 0;
+    // open both rows first
+    void'(insert(0, 1, 5, 0, 40));
+    void'(insert(0, 1, 5, 1, 41));
+    wait_empty("ccd_l odd warm-up", 2000);
+    gap_group = 1 * NUM_BG + 5;
+    group_cas_last = -1;
+    group_cas_gaps.delete();
+    for (int i = 0; i < 24; i++) begin
+      void'(insert(is_write, 1, 5, i % 2, 40 + i % 2));
+    end
+    if (is_write) begin
+      cfg.sched.wq_high = 8;
+      wait_empty("ccd_l odd", 3000);
+      cfg.sched.wq_high = 48;
+    end else begin
+      wait_empty("ccd_l odd", 3000);
+    end
+    gap_group = -1;
+    at_three = group_cas_gaps.exists(3) ? group_cas_gaps[3] : 0;
+    later = 0;
+    foreach (group_cas_gaps[g]) if (g > 3) later += group_cas_gaps[g];
+    $display("METRIC ccd_l_odd %s gaps_at_3 %0d later %0d", is_write ? "wr" : "rd", at_three, later);
+    if (group_cas_gaps.exists(1) || group_cas_gaps.exists(2))
+      $fatal(1, "ccd_l odd: CAS of one group closer than tCCD_L");
+    if (at_three < 18) $fatal(1, "ccd_l odd %s: %0d of 23 CAS gaps at the legal 3 cycles", is_write ? "wr" : "rd",
+                               at_three);
   endtask
 
   // an urgent refresh in the middle of a row-hit streak
@@ -1114,7 +1166,10 @@ module tb_scheduler;
     short_set.rtp = 2;
     short_set.rcd = 3;
 
+    gap_group = -1;
     test_one_bank_hits();
+    test_ccd_l_odd(1'b0);
+    test_ccd_l_odd(1'b1);
     test_refresh_in_streak(tb_perf_timing(), "refresh in streak");
     test_refresh_in_streak(short_set, "refresh in streak, small tRTP");
     test_spread_hits();
