@@ -546,7 +546,7 @@ Stage two (``qs_il_stage2``) picks at most one CAS, one ACT and one PRE among th
      - its legal bit is clear, its bank received a command in the previous cycle, it is forced and the close is no longer requested, the CAS winner of its group is a candidate to the same bank, or the maintenance command excludes its rank
      - forced, escalated miss, group above the last PRE group
 
-Among winners of equal class and tier the CAS stays on the rank of the previous CAS, because every rank switch costs the rank-to-rank gap on the data bus, and the tier bounds how long the other rank waits. The rank switch counter counts consecutive CASes that change rank. At the programmed limit the CAS key prefers the current rank above class. A limit of zero leaves switching free, and a hit cap of zero leaves streaks unlimited.
+Among winners of equal class and tier the CAS stays on the rank of the previous CAS, because every rank switch costs the rank-to-rank gap on the data bus, and the tier bounds how long the other rank waits. A CAS makes the other rank's RD and WR illegal for the next one or two cycles, so a winner of the other rank is never legal while the current rank streams. Stage two therefore holds every CAS of the rank of the last CAS for a cycle (``yield``) when a winner of the other rank has a higher key in escalation, class and tier than that last CAS and a rank switch is allowed (or the winner is escalated). The hold is formed from registers and registered, so it is not on the issue loop, and it repeats each cycle until the other rank's winner has issued or has gone. The rank switch counter counts consecutive CASes that change rank. At the programmed limit the CAS key prefers the current rank above class. A limit of zero leaves switching free, and a hit cap of zero leaves streaks unlimited.
 
 A PRE and a CAS to one bank can only come from the same bank group, so the PRE winner is dropped when its group's CAS winner is a candidate to the same bank. This is decided per group before the picks, so the PRE never waits for the CAS pick. The PRE is offered again in the next cycle.
 

@@ -47,6 +47,8 @@ module qs_il_stage2
   localparam int unsigned ACT_KEY_W = PRIO_W + TIER_W + 1;
   // forced close, urgent miss, round robin
   localparam int unsigned PRE_KEY_W = 3;
+  // escalated, high class, age tier
+  localparam int unsigned RANK_KEY_W = PRIO_W + TIER_W;
 
   logic [RANK_W-1:0] last_cas_rank_q;
   logic [BANK_GROUP_W-1:0] last_cas_group_q;
@@ -55,6 +57,8 @@ module qs_il_stage2
   logic [SWITCH_W-1:0] switch_count_q;
   logic [SWITCH_W-1:0] switch_count_d;
   logic switch_ok_q;
+  logic [RANK_KEY_W-1:0] last_cas_key_q;
+  logic [NUM_RANKS-1:0] yield_q;
 
   // candidates
   logic [NUM_BANK_GROUPS-1:0] cas_cand;
@@ -89,7 +93,7 @@ module qs_il_stage2
 
       // a winner is a cycle old, so its legal bit is taken now and last cycle's commands masked
       cas_legal = cas.is_rd ? te_il_rd_legal[cas_bank] : te_il_wr_legal[cas_bank];
-      cas_cand[g] = cas.valid && ip_run && cas_legal && !excl_cas[rank] &&
+      cas_cand[g] = cas.valid && ip_run && cas_legal && !excl_cas[rank] && !yield_q[rank] &&
                     !issue_q.changed[cas_bank] && !close_q[cas_bank] &&
                     !(issue_q.cas_valid && issue_q.cas_entry == cas.entry) &&
                     (!cas.is_rd || ecc_sch_rd_credit_ok) &&
@@ -181,6 +185,42 @@ module qs_il_stage2
       if (pre_grant[g]) begin
         il_te_pre_pick.bank[BA_W-1:0] |= sch_il_pre_win[g].ba;
       end
+    end
+  end
+
+  // A CAS of one rank makes the other rank's RD or WR illegal for the next cycle or two, so a
+  // stream of hits on one rank would keep a better winner of the other rank from ever being
+  // legal. Such a winner therefore holds the CAS of the streaming rank until it issues. Every
+  // input here is a register and the result is registered, so none of it is on the loop.
+  logic [NUM_RANKS-1:0] yield_d;
+  logic [RANK_KEY_W-1:0] cas_rank_key;
+
+  always_comb begin
+    yield_d = '0;
+    for (int unsigned g = 0; g < NUM_BANK_GROUPS; g++) begin
+      qs_sch_cas_win_t cas;
+      logic [RANK_W-1:0] rank;
+      logic better;
+      cas = sch_il_cas_win[g];
+      rank = RANK_W'(g >> BG_W);
+      better = ({cas.prio, cas.tier} > last_cas_key_q) && (switch_ok_q || cas.prio[PRIO_W-1]);
+      if (cas.valid && ip_run && rank != last_cas_rank_q && better &&
+          !(issue_q.cas_valid && issue_q.cas_entry == cas.entry) &&
+          (!cas.is_rd || ecc_sch_rd_credit_ok) &&
+          (cas.any_batch || ((cas.entry >= ENT_W'(RQ_DEPTH)) == sch_il_drain))) begin
+        yield_d[last_cas_rank_q] = 1'b1;
+      end
+    end
+    cas_rank_key = {sch_il_cas_win[cas_group].prio, sch_il_cas_win[cas_group].tier};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      yield_q <= '0;
+      last_cas_key_q <= '0;
+    end else begin
+      yield_q <= yield_d;
+      if (cas_found) last_cas_key_q <= cas_rank_key;
     end
   end
 

@@ -746,6 +746,38 @@ module tb_scheduler;
     wait_empty("two rank hits", 4000);
   endtask
 
+  // row misses to one bank of rank 0 beside row-hit streams on rank 1
+  task automatic test_miss_beside_hits();
+    int acts_before;
+    int next_row;
+    int in_flight;
+    int window;
+    reset_all(tb_perf_timing());
+    cfg.sched.page_policy = PAGE_OPEN;
+    credit_random = 0;
+    for (int g = 0; g < NUM_BG; g++) void'(insert(0, 1, g, 0, 9));
+    wait_empty("miss beside hits warm-up", 2000);
+    next_row = 0;
+    window = 4000;
+    acts_before = acts_on_rank[0];
+    for (int i = 0; i < window; i++) begin
+      @(negedge clk);
+      in_flight = 0;
+      for (int e = 0; e < RQ_DEPTH; e++) if (rq[e].valid && rq[e].rank == 0) in_flight++;
+      while (in_flight < 4) begin
+        void'(insert(0, 0, 2, 1, 100 + next_row));
+        next_row = (next_row + 1) % 8;
+        in_flight++;
+      end
+      while (rq_count() < 28) void'(insert(0, 1, $urandom_range(NUM_BG - 1, 0), 0, 9));
+    end
+    $display("METRIC miss_beside_hits rank0_acts %0d in %0d cycles", acts_on_rank[0] - acts_before, window);
+    if (acts_on_rank[0] - acts_before < 40)
+      $fatal(1, "miss beside hits: %0d ACTs to rank 0 in %0d cycles", acts_on_rank[0] - acts_before, window);
+    credit_random = 1;
+    wait_empty("miss beside hits", 6000);
+  endtask
+
   // a miss behind a long streak of hits gets the bank once the cap is reached
   task automatic test_hit_cap();
     int miss;
@@ -1167,6 +1199,7 @@ module tb_scheduler;
     short_set.rcd = 3;
 
     gap_group = -1;
+    test_miss_beside_hits();
     test_one_bank_hits();
     test_ccd_l_odd(1'b0);
     test_ccd_l_odd(1'b1);
