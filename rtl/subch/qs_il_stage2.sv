@@ -198,7 +198,9 @@ module qs_il_stage2
   always_comb begin
     yield_d = '0;
     for (int unsigned g = 0; g < NUM_BANK_GROUPS; g++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
       qs_sch_cas_win_t cas;
+      /* verilator lint_on UNUSEDSIGNAL */
       logic [RANK_W-1:0] rank;
       logic better;
       cas = sch_il_cas_win[g];
