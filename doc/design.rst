@@ -491,7 +491,7 @@ Stage one sees the queue through two views of 96 leaves. The batch view holds th
 
 Per-bank conditions are formed once per bank from the timing engine's soon bits (``te_sch_*_rdy``, legal in the cycle after the coming one), the bank table, the hit counters and the previous cycle's issue record. A bank that received a command in the previous cycle or is in the close mask is blocked.
 
-* RD or WR ready: the bank is open, its soon bit is set, it is not blocked, and its streak has not ended. A streak ends when the group's miss record wants the bank and the bank is at its hit cap or the miss is escalated.
+* RD or WR ready: the bank is open, its soon bit is set, it is not blocked, and its streak has not ended. A streak ends when the group's miss record wants the bank and the bank is at its hit cap or the miss is escalated. In the cycle after a CAS to the bank's group, the soon bit of the cycle before also counts.
 * ACT ready: the bank is closed, its soon bit is set, it is not blocked and the refresh unit does not block ACTs to it.
 * PRE ready: the bank is open, its PRE soon bit is set, it is not blocked, the row has served a CAS since its ACT (or the group has no CAS winner), and the group's CAS winner is on another bank or the bank is at its hit cap.
 * Miss ready: ACT ready, or the PRE condition without its soon bit when the bank is at its hit cap. An escalated miss is also ready on an open row that has served a CAS since its ACT.
@@ -518,7 +518,7 @@ Each tree (``qs_sch_group_pick``) serves one bank group in a cycle. It selects t
      - 1
      - All groups. Its winner's bank is checked after the pick.
 
-A group that is not served in a cycle keeps its record from the previous cycle. A held CAS record is dropped when its entry's CAS issued, its bank is blocked, the batch turned or a hold covers its direction. A held miss record is dropped when its ACT issued or its bank is blocked. A CAS tree serves each group every second cycle, which costs no bandwidth because tCCD_L keeps a group from taking a CAS in two consecutive cycles. The crossing winner replaces its group's record unless that record is escalated and the crossing one is not.
+A group that is not served in a cycle keeps its record from the previous cycle. A held CAS record is dropped when its entry's CAS issued, its bank is blocked, the batch turned or a hold covers its direction. A held miss record is dropped when its ACT issued or its bank is blocked. A CAS tree serves each group every second cycle. A CAS holds the other banks of its group for tCCD_L, and when that ends three or more cycles later it can end on either parity of the turn. The soon bit of the cycle before the CAS therefore also makes a bank ready in the cycle after it, so a winner is in place by the first legal cycle (with tCCD_L of 17 nCK the next RD of the group follows three cycles later, not four). Stage two still requires the legal bit, and a winner formed this way that is not yet ready only holds its group's record for a cycle. The crossing winner replaces its group's record unless that record is escalated and the crossing one is not.
 
 Every cycle each record is checked again against the current bank conditions, and only a record whose bank is ready leaves as a winner. The miss record becomes the ACT winner when its bank is closed and ACT ready, and the PRE winner when its bank is open and PRE ready. A bank that maintenance asks to close, that is open and whose PRE soon bit is set takes the PRE winner's place with the forced flag. The CAS winner's row is the timing engine's open row of its bank, and its column and source come from the tree.
 
@@ -546,7 +546,7 @@ Stage two (``qs_il_stage2``) picks at most one CAS, one ACT and one PRE among th
      - its legal bit is clear, its bank received a command in the previous cycle, it is forced and the close is no longer requested, the CAS winner of its group is a candidate to the same bank, or the maintenance command excludes its rank
      - forced, escalated miss, group above the last PRE group
 
-Among winners of equal class and tier the CAS stays on the rank of the previous CAS, because every rank switch costs the rank-to-rank gap on the data bus, and the tier bounds how long the other rank waits. The rank switch counter counts consecutive CASes that change rank. At the programmed limit the CAS key prefers the current rank above class. A limit of zero leaves switching free, and a hit cap of zero leaves streaks unlimited.
+Among winners of equal class and tier the CAS stays on the rank of the previous CAS, because every rank switch costs the rank-to-rank gap on the data bus, and the tier bounds how long the other rank waits. A CAS makes the other rank's RD and WR illegal for the next one or two cycles, so a winner of the other rank is never legal while the current rank streams. Stage two therefore holds every CAS of the rank of the last CAS for a cycle (``yield``) when a winner of the other rank has a higher key in escalation, class and tier than that last CAS and a rank switch is allowed (or the winner is escalated). The hold is formed from registers and registered, so it is not on the issue loop, and it repeats each cycle until the other rank's winner has issued or has gone. The rank switch counter counts consecutive CASes that change rank. At the programmed limit the CAS key prefers the current rank above class. A limit of zero leaves switching free, and a hit cap of zero leaves streaks unlimited.
 
 A PRE and a CAS to one bank can only come from the same bank group, so the PRE winner is dropped when its group's CAS winner is a candidate to the same bank. This is decided per group before the picks, so the PRE never waits for the CAS pick. The PRE is offered again in the next cycle.
 
@@ -648,7 +648,7 @@ The engine trusts its picks. Stage two offers a command only while its legal bit
 Configuration stage
 ~~~~~~~~~~~~~~~~~~~
 
-``qs_te_cfg`` turns the timing registers into cycle counts and registers them, so no adder sits on a timing path. Each count is (t + slot(A) − slot(B) + 7) >> 3, and a timer is loaded with that count less one, saturated at zero, which is what still has to run in the cycle after the command. The timing registers change only while the controller is quiescent, so the cycle of lag is harmless. The rank 1 enable is read from the configuration directly, which makes the legal bits right in the first cycle after reset.
+``qs_te_cfg`` turns the timing registers into cycle counts and registers them, so no adder sits on a timing path. Each count is (t + slot(A) − slot(B) + 7) >> 3, and a timer is loaded with that count less one, saturated at zero, which is what still has to run in the cycle after the command. The timing registers change only while the controller is quiescent, when no queue command is in flight. Refresh still runs then, so a refresh or RFM issued in the cycle after such a write is timed with the previous values. The rank 1 enable is read from the configuration directly, which makes the legal bits right in the first cycle after reset.
 
 Rules that chain two intervals are formed from their summed length, because two rounded counts added together would be late.
 
@@ -845,7 +845,7 @@ Each legal bit is the AND of the conditions below, all for the coming cycle. A r
 
 An MRR takes the CAS slot and returns a burst, so it loads the rank data-bus and ``rd_pde`` timers as a RD does, and ``any`` with tMRR. It belongs to no bank group. A PREab restarts tRP in every bank of its rank, open or closed. The tRFCsb or tRFMsb of a bank index keeps REFab, RFMab and SRE off the rank as well as ACT and refresh of that index, because those commands need every bank precharged and idle. tRFMsb also applies to every command that covers the whole rank, and tPD bounds SRX as it bounds PDX.
 
-The soon bits ``te_sch_*_rdy`` are formed in the same way from the soon flags of the timers (c at most one more than its legal limit) and the bank state, so a soon bit set in cycle n means the command is legal in n + 2 if nothing is issued in n + 1. ``te_all_idle`` is set when every bank is closed and every timer has run out for every target. The bank table ``te_cq_bank_open`` and ``te_cq_open_row`` is the bank state itself.
+The soon bits ``te_sch_*_rdy`` are formed in the same way from the soon flags of the timers (c at most one more than its legal limit) and the bank state, so a soon bit set in cycle n means the command is legal in n + 2 if nothing is issued in n + 1. ``te_all_idle`` is set when every bank is closed and every bank, bank-group and data-bus rule has run out, together with tRRD, tFAW and the read and write rules before power-down entry. The rules that refresh, RFM, mode-register, ZQ and power commands start are left out, because refresh goes on under ``CTRL.HOLD`` and a running tRFC must not end ``STATUS.QUIESCENT``. The bank table ``te_cq_bank_open`` and ``te_cq_open_row`` is the bank state itself.
 
 Next-state selection
 ~~~~~~~~~~~~~~~~~~~~

@@ -146,8 +146,20 @@ module tb_scheduler;
 
   // commands seen on the slots
   int count_cmd[qs_cmd_e];
+  int gap_group;
+  longint group_cas_last;
+  int group_cas_gaps[int];
 
   always @(posedge clk) begin
+    if (rst_n && gap_group >= 0 && slots[SLOT_CAS].valid && slots[SLOT_CAS].cmd inside {CMD_RD, CMD_WR} &&
+        {slots[SLOT_CAS].rank, slots[SLOT_CAS].bg} == BANK_GROUP_W'(gap_group)) begin
+      if (group_cas_last >= 0) begin
+        if (!group_cas_gaps.exists(int'(u_dev.cycle - group_cas_last)))
+          group_cas_gaps[int'(u_dev.cycle - group_cas_last)] = 0;
+        group_cas_gaps[int'(u_dev.cycle - group_cas_last)]++;
+      end
+      group_cas_last = u_dev.cycle;
+    end
     for (int s = 0; s < NUM_SLOTS; s++) begin
       if (rst_n && slots[s].valid) begin
         if (!count_cmd.exists(slots[s].cmd)) count_cmd[slots[s].cmd] = 0;
@@ -473,6 +485,46 @@ module tb_scheduler;
     $display("one bank hits: 48 reads served once each, max wait %0d", max_wait);
   endtask
 
+  // hits to two banks of one group with a tCCD_L of three cycles: each CAS follows the one
+  // before at the first legal cycle, whatever the parity of the tree turn
+  task automatic test_ccd_l_odd(bit is_write);
+    qs_timing_cfg_t t;
+    int at_three;
+    int later;
+    t = tb_perf_timing();
+    t.ccd_l = 17;
+    t.ccd_l_wr = 17;
+    reset_all(t);
+    cfg.sched.page_policy = PAGE_OPEN;
+    cfg.sched.hit_cap = 0;
+    // open both rows first
+    void'(insert(0, 1, 5, 0, 40));
+    void'(insert(0, 1, 5, 1, 41));
+    wait_empty("ccd_l odd warm-up", 2000);
+    gap_group = 1 * NUM_BG + 5;
+    group_cas_last = -1;
+    group_cas_gaps.delete();
+    for (int i = 0; i < 24; i++) begin
+      void'(insert(is_write, 1, 5, i % 2, 40 + i % 2));
+    end
+    if (is_write) begin
+      cfg.sched.wq_high = 8;
+      wait_empty("ccd_l odd", 3000);
+      cfg.sched.wq_high = 48;
+    end else begin
+      wait_empty("ccd_l odd", 3000);
+    end
+    gap_group = -1;
+    at_three = group_cas_gaps.exists(3) ? group_cas_gaps[3] : 0;
+    later = 0;
+    foreach (group_cas_gaps[g]) if (g > 3) later += group_cas_gaps[g];
+    $display("METRIC ccd_l_odd %s gaps_at_3 %0d later %0d", is_write ? "wr" : "rd", at_three, later);
+    if (group_cas_gaps.exists(1) || group_cas_gaps.exists(2))
+      $fatal(1, "ccd_l odd: CAS of one group closer than tCCD_L");
+    if (at_three < 18) $fatal(1, "ccd_l odd %s: %0d of 23 CAS gaps at the legal 3 cycles", is_write ? "wr" : "rd",
+                               at_three);
+  endtask
+
   // an urgent refresh in the middle of a row-hit streak
   task automatic test_refresh_in_streak(qs_timing_cfg_t t, string name);
     int ref_cycle;
@@ -692,6 +744,38 @@ module tb_scheduler;
     $display("METRIC two_rank_hits_cas_per_cycle %0.3f", rate);
     if (rate < 0.8) $fatal(1, "row hits over two ranks: %0.3f CAS per cycle", rate);
     wait_empty("two rank hits", 4000);
+  endtask
+
+  // row misses to one bank of rank 0 beside row-hit streams on rank 1
+  task automatic test_miss_beside_hits();
+    int acts_before;
+    int next_row;
+    int in_flight;
+    int window;
+    reset_all(tb_perf_timing());
+    cfg.sched.page_policy = PAGE_OPEN;
+    credit_random = 0;
+    for (int g = 0; g < NUM_BG; g++) void'(insert(0, 1, g, 0, 9));
+    wait_empty("miss beside hits warm-up", 2000);
+    next_row = 0;
+    window = 4000;
+    acts_before = acts_on_rank[0];
+    for (int i = 0; i < window; i++) begin
+      @(negedge clk);
+      in_flight = 0;
+      for (int e = 0; e < RQ_DEPTH; e++) if (rq[e].valid && rq[e].rank == 0) in_flight++;
+      while (in_flight < 4) begin
+        void'(insert(0, 0, 2, 1, 100 + next_row));
+        next_row = (next_row + 1) % 8;
+        in_flight++;
+      end
+      while (rq_count() < 28) void'(insert(0, 1, $urandom_range(NUM_BG - 1, 0), 0, 9));
+    end
+    $display("METRIC miss_beside_hits rank0_acts %0d in %0d cycles", acts_on_rank[0] - acts_before, window);
+    if (acts_on_rank[0] - acts_before < 40)
+      $fatal(1, "miss beside hits: %0d ACTs to rank 0 in %0d cycles", acts_on_rank[0] - acts_before, window);
+    credit_random = 1;
+    wait_empty("miss beside hits", 6000);
   endtask
 
   // a miss behind a long streak of hits gets the bank once the cap is reached
@@ -1114,7 +1198,11 @@ module tb_scheduler;
     short_set.rtp = 2;
     short_set.rcd = 3;
 
+    gap_group = -1;
+    test_miss_beside_hits();
     test_one_bank_hits();
+    test_ccd_l_odd(1'b0);
+    test_ccd_l_odd(1'b1);
     test_refresh_in_streak(tb_perf_timing(), "refresh in streak");
     test_refresh_in_streak(short_set, "refresh in streak, small tRTP");
     test_spread_hits();
