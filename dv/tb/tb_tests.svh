@@ -1787,6 +1787,7 @@
       "pwr_pd_bursty": test_pwr_pd_bursty();
       "pwr_zq_interval": test_pwr_zq_interval();
       "pwr_reset_in_states": test_pwr_reset_in_states();
+      "pwr_restart_in_states": test_pwr_restart_in_states();
       "pwr_sr_postponed": test_pwr_sr_postponed();
       "pwr_mr_under_traffic": test_pwr_mr_under_traffic();
       "ord_waw_two_ports": test_ord_waw_two_ports();

@@ -518,3 +518,112 @@
     apb_drv.read_ok(REG_ERR_FIRST_INFO, v);
     check_reg("ERR_FIRST_INFO after mailbox reads", v, 32'h0, 32'h1);
   endtask
+
+  // CTRL.START cleared with rows open and ranks asleep, then power-up and traffic again
+  localparam int STOP_RESET_CYCLES = 8;
+
+  task automatic stop_controller(string label);
+    longint t0;
+    bit [31:0] v;
+    logic [1:0][NUM_BANKS-1:0] open;
+    logic [1:0][NUM_RANKS-1:0] down;
+    logic [1:0][NUM_RANKS-1:0] sleep;
+
+    refresh_check_on = 1'b0;
+    apb_drv.write_ok(REG_CTRL, 32'h0);
+    t0 = tb_cycle();
+    while (dfi_reset_n != '0) begin
+      @(posedge clk);
+      if (tb_cycle() - t0 > STOP_RESET_CYCLES)
+        tb_fail($sformatf("stop %s", label), $sformatf("dfi_reset_n low within %0d cycles of the write", STOP_RESET_CYCLES),
+                $sformatf("dfi_reset_n %b", dfi_reset_n));
+    end
+    $display("METRIC pwr_restart_in_states %s dfi_reset_n low %0d cycles after the write", label, tb_cycle() - t0);
+    repeat (4) @(posedge clk);
+
+    open[0] = u_dut.g_sc[0].u_subchannel.u_issue_loop.u_timing_engine.te_cq_bank_open;
+    open[1] = u_dut.g_sc[1].u_subchannel.u_issue_loop.u_timing_engine.te_cq_bank_open;
+    down[0] = u_dut.g_sc[0].u_subchannel.u_issue_loop.u_timing_engine.rank_power_down;
+    down[1] = u_dut.g_sc[1].u_subchannel.u_issue_loop.u_timing_engine.rank_power_down;
+    sleep[0] = u_dut.g_sc[0].u_subchannel.u_issue_loop.u_timing_engine.rank_self_refresh;
+    sleep[1] = u_dut.g_sc[1].u_subchannel.u_issue_loop.u_timing_engine.rank_self_refresh;
+    if (open != '0 || down != '0 || sleep != '0)
+      tb_fail($sformatf("stop %s", label), "bank table closed and every rank active in the timing engine",
+              $sformatf("open %h %h power-down %b %b self-refresh %b %b", open[1], open[0], down[1], down[0], sleep[1],
+                        sleep[0]));
+    apb_drv.read_ok(ADDR_PWR_STATUS, v);
+    check_reg($sformatf("PWR_STATUS after stop %s", label), v, 32'h0, 32'hFF);
+
+    // the DRAM lost its contents with its reset
+    ref_model.clear();
+    locks.clear();
+  endtask
+
+  task automatic restart_traffic(string label, bit [33:0] lines[$]);
+    tb_axi_txn w[$];
+    tb_axi_txn r[$];
+    foreach (lines[i]) begin
+      tb_axi_txn t;
+      write_line(i % NUM_PORTS, lines[i], '1, t, 0);
+      w.push_back(t);
+    end
+    foreach (w[i]) wait_done(w[i]);
+    foreach (lines[i]) begin
+      tb_axi_txn t;
+      read_line((i + 1) % NUM_PORTS, lines[i], t, 0);
+      r.push_back(t);
+    end
+    foreach (r[i]) wait_done(r[i]);
+    $display("METRIC pwr_restart_in_states %s traffic %0d lines done at cycle %0d", label, lines.size(), tb_cycle());
+  endtask
+
+  task automatic test_pwr_restart_in_states();
+    localparam int PD_IDLE = 300;
+    bit [33:0] lines[$];
+    bit [31:0] v;
+    longint t0;
+    int open_count;
+    tb_axi_txn held;
+    bit [33:0] held_line = coord_line(1'b1, 1'b1, 3'd5, 2'd2, 18'd900, 7'd9);
+
+    // rank 0 of both subchannels only, with a second row in some banks
+    for (int i = 0; i < 24; i++)
+      lines.push_back(coord_line(1'(i % 2), 1'b0, 3'(i / 3), 2'(i % 4), 18'(700 + i % 5), 7'(i)));
+
+    // rows left open on rank 0 while rank 1 powers down
+    bring_up();
+    apb_drv.write_ok(REG_PWR_PD, 32'(PD_IDLE));
+    restart_traffic("first run", lines);
+    t0 = tb_cycle();
+    do begin
+      tb_axi_txn t;
+      read_line(0, lines[$urandom_range(lines.size() - 1)], t);
+      apb_drv.read_ok(ADDR_PWR_STATUS, v);
+      if (tb_cycle() - t0 > 20000)
+        tb_fail("rank 1 power-down before the stop", "PWR_STATUS with rank 1 of both subchannels in power-down",
+                $sformatf("0x%02h", v[7:0]));
+    end while (v[3:2] != 2'd1 || v[7:6] != 2'd1);
+    open_count = $countones(u_dut.g_sc[0].u_subchannel.u_issue_loop.u_timing_engine.te_cq_bank_open) +
+        $countones(u_dut.g_sc[1].u_subchannel.u_issue_loop.u_timing_engine.te_cq_bank_open);
+    $display("METRIC pwr_restart_in_states power-down stop with %0d banks open, PWR_STATUS 0x%02h", open_count, v[7:0]);
+    if (open_count == 0) tb_fail("rows open at the stop", "at least one open bank", "none");
+    stop_controller("in power-down");
+
+    // the second power-up must reach every rank, and the open rows must be opened again
+    fw.start();
+    refresh_check_on = 1'b1;
+    restart_traffic("after power-down stop", lines);
+
+    // every rank in self-refresh, and a write accepted while stopped
+    apb_drv.write_ok(REG_CTRL, CTRL_START | CTRL_SR_REQ);
+    poll_reg("PWR_STATUS every rank in self-refresh", ADDR_PWR_STATUS, 32'hAA, 32'hFF, 20000, v);
+    stop_controller("in self-refresh");
+    write_line(2, held_line, '1, held, 0);
+    repeat (50) @(posedge clk);
+    fw.start();
+    refresh_check_on = 1'b1;
+    wait_done(held);
+    read_line(3, held_line, held);
+    restart_traffic("after self-refresh stop", lines);
+    reg_expect(REG_CTRL, 32'h1, 32'h7);
+  endtask
