@@ -314,7 +314,11 @@ module qs_cmd_queue
     return result;
   endfunction
 
-  assign ins_row_hit = row_hit_update(
+  // a stop closes every bank, so no entry keeps a row hit across it
+  logic ins_row_hit_kept;
+
+  assign ins_row_hit = cfg.start && ins_row_hit_kept;
+  assign ins_row_hit_kept = row_hit_update(
       te_cq_bank_open[qs_bank_index(
           ins_bank
       )] && (te_cq_open_row[qs_bank_index(
@@ -453,7 +457,7 @@ module qs_cmd_queue
         rd_row_hit_next[i] = ins_row_hit;
         rd_age_next[i] = '0;
       end else begin
-        rd_row_hit_next[i] =
+        rd_row_hit_next[i] = cfg.start &&
             row_hit_update(rd_row_hit_q[i], rd_bank[i], rd_info_q[i].addr.row, sch_cq_bank_evt);
         rd_age_next[i] = rd_age_q[i] + WAIT_W'(rd_age_q[i] != '1);
       end
@@ -539,7 +543,7 @@ module qs_cmd_queue
         wr_row_hit_next[j] = ins_row_hit;
         wr_age_next[j] = '0;
       end else begin
-        wr_row_hit_next[j] =
+        wr_row_hit_next[j] = cfg.start &&
             row_hit_update(wr_row_hit_q[j], wr_bank[j], wr_info_q[j].addr.row, sch_cq_bank_evt);
         wr_age_next[j] = wr_age_q[j] + WAIT_W'(wr_age_q[j] != '1);
       end

@@ -76,6 +76,7 @@ module qs_init_power
   logic maint_ack;
 
   logic dfi_reset_n_q;
+  logic [2:0] stop_q;
   logic dfi_init_start_q;
   logic run_q;
   logic init_done_q;
@@ -228,6 +229,13 @@ module qs_init_power
     endcase
   end
 
+  // Commands chosen up to the cycle after cfg.start falls reach the DFI two cycles later, so
+  // dfi_reset_n falls only in the fourth cycle of the stop, and the DRAM sees none of them in reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stop_q <= '0;
+    else stop_q <= {stop_q[1:0], !cfg.start};
+  end
+
   // power-up sequence
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -245,7 +253,7 @@ module qs_init_power
       state_q          <= IP_IDLE;
       maint_q          <= '0;
       maint_mailbox_q  <= 1'b0;
-      dfi_reset_n_q    <= 1'b0;
+      dfi_reset_n_q    <= dfi_reset_n_q && !stop_q[2];
       dfi_init_start_q <= 1'b0;
       run_q            <= 1'b0;
       init_done_q      <= 1'b0;
@@ -259,8 +267,9 @@ module qs_init_power
 
       case (state_q)
         IP_IDLE: begin
-          state_q <= IP_RESET;
-          wait_q  <= cfg.init.reset_cycles;
+          state_q       <= IP_RESET;
+          wait_q        <= cfg.init.reset_cycles;
+          dfi_reset_n_q <= 1'b0;
         end
         IP_RESET: begin
           if (wait_q == '0) begin

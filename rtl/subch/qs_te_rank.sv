@@ -10,6 +10,7 @@ module qs_te_rank
     input qs_te_rules_t rules,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         configured,
+    input logic         stop,
 
     input qs_te_rank_cmd_t                        cmd,
     input qs_te_bank_maint_t [BANKS_PER_RANK-1:0] bank_maint_d,
@@ -42,7 +43,7 @@ module qs_te_rank
     refresh_owed_d = cmd.srx || (refresh_owed_q && !cmd.refab);
     active_d = !power_down_d && !self_refresh_d;
     awake_d = active_d && !refresh_owed_d;
-    power_en = cmd.pde || cmd.pdx || cmd.sre || cmd.srx || cmd.refab;
+    power_en = cmd.pde || cmd.pdx || cmd.sre || cmd.srx || cmd.refab || stop;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -51,9 +52,9 @@ module qs_te_rank
       self_refresh_q <= 1'b0;
       refresh_owed_q <= 1'b0;
     end else if (power_en) begin
-      power_down_q   <= power_down_d;
-      self_refresh_q <= self_refresh_d;
-      refresh_owed_q <= refresh_owed_d;
+      power_down_q   <= power_down_d && !stop;
+      self_refresh_q <= self_refresh_d && !stop;
+      refresh_owed_q <= refresh_owed_d && !stop;
     end
   end
 

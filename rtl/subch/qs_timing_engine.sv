@@ -45,6 +45,17 @@ module qs_timing_engine
       .rules_q(rules_q)
   );
 
+  // stop
+  // Clearing START returns the bank table and every rank's power state to reset in the second
+  // cycle after cfg.start falls. The bank table is closed through the PREab path of each rank,
+  // which costs no flop per bank, and the running rules are left to count out.
+  logic stop_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stop_q <= 1'b1;
+    else stop_q <= !cfg.start;
+  end
+
   // decode of the cycle's commands per rank
   qs_te_rank_cmd_t [NUM_RANKS-1:0] rank_cmd;
 
@@ -78,7 +89,7 @@ module qs_timing_engine
         rank_cmd[r].rfmsb[a] = maint_here && (il_te_maint.cmd == CMD_RFMSB) &&
             (il_te_maint.ba == BA_W'(a));
       end
-      rank_cmd[r].preab = maint_here && (il_te_maint.cmd == CMD_PREAB);
+      rank_cmd[r].preab = stop_q || (maint_here && (il_te_maint.cmd == CMD_PREAB));
       rank_cmd[r].mrw = maint_here && (il_te_maint.cmd == CMD_MRW);
       rank_cmd[r].mrr = maint_here && (il_te_maint.cmd == CMD_MRR);
       rank_cmd[r].zqlat = maint_here && (il_te_maint.cmd == CMD_MPC) &&
@@ -109,6 +120,7 @@ module qs_timing_engine
         .rst_n         (rst_n),
         .rules         (rules_q),
         .configured    ((r == 0) || cfg.rank2),
+        .stop          (stop_q),
         .cmd           (rank_cmd[r]),
         .bank_maint_d  (bank_maint_d[r]),
         .rank_ok_d     (rank_ok_d[r]),

@@ -218,8 +218,10 @@ module qs_timing_engine_chk
   end
 
   // A quiet cycle turns the soon bits into the next legal bits, unless the rules changed within
-  // the two-cycle configuration and legal-bit pipeline or reset was just released.
+  // the two-cycle configuration and legal-bit pipeline or reset was just released. A stop acts on
+  // the engine in the cycle after cfg.start is low, like a command, so that cycle is not quiet.
   logic [2:0] running_q;
+  logic start_q1;
   qs_timing_cfg_t timing_q1;
   qs_timing_cfg_t timing_q2;
   logic rank2_q1;
@@ -229,12 +231,14 @@ module qs_timing_engine_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q <= '0;
+      start_q1  <= 1'b0;
       timing_q1 <= '0;
       timing_q2 <= '0;
       rank2_q1  <= 1'b0;
       rank2_q2  <= 1'b0;
     end else begin
       running_q <= {running_q[1:0], 1'b1};
+      start_q1  <= cfg.start;
       timing_q1 <= cfg.timing;
       timing_q2 <= timing_q1;
       rank2_q1  <= cfg.rank2;
@@ -242,7 +246,7 @@ module qs_timing_engine_chk
     end
   end
 
-  assign rules_steady = running_q[2] && (cfg.timing == timing_q1) && (timing_q1 == timing_q2) &&
+  assign rules_steady = running_q[2] && start_q1 && (cfg.timing == timing_q1) && (timing_q1 == timing_q2) &&
       (cfg.rank2 == rank2_q1) && (rank2_q1 == rank2_q2);
 
   a_soon_act :

@@ -917,6 +917,7 @@ module tb_cmd_queue;
       line_addr[n].col = COL_W'(n);
     end
     cfg = '0;
+    cfg.start = 1'b1;
     cfg.sched.esc_age = 16'd300;
     cycle = 0;
     data_id = 0;

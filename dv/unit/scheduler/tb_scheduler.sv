@@ -393,6 +393,7 @@ module tb_scheduler;
 
   task automatic reset_all(qs_timing_cfg_t timing);
     rst_n = 1'b0;
+    cfg.start = 1'b1;
     cfg.timing = timing;
     clear_queues();
     rh_maint = '0;
