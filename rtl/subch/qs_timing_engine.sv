@@ -52,7 +52,7 @@ module qs_timing_engine
   logic stop_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) stop_q <= 1'b1;
+    if (!rst_n) stop_q <= 1'b0;
     else stop_q <= !cfg.start;
   end
 

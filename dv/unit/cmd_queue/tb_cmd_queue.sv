@@ -905,6 +905,46 @@ module tb_cmd_queue;
     drain(20000);
   endtask
 
+  // a stop clears the row hits of queued requests, which stay queued and are served afterwards
+  task automatic test_stop_row_hits();
+    int hits;
+    int queued;
+    default_knobs();
+    pick_pct = 0;
+    event_pct = 0;
+    for (int n = 0; n < 6; n++) begin
+      bank_open[bank_of(line_addr[n])] = 1'b1;
+      bank_row[bank_of(line_addr[n])] = int'(line_addr[n].row);
+    end
+    for (int n = 0; n < 6; n++) script_q.push_back(make_req(n == 5, 1, n % NUM_PORTS, n));
+    run_cycles(10);
+    hits = 0;
+    queued = 0;
+    for (int i = 0; i < RQ_DEPTH; i++) if (cq_sch_rd_entry[i].valid) hits += int'(cq_sch_rd_entry[i].row_hit);
+    for (int j = 0; j < WQ_DEPTH; j++) if (cq_sch_wr_entry[j].valid) hits += int'(cq_sch_wr_entry[j].row_hit);
+    if (hits == 0) $fatal(1, "no queued row hit before the stop");
+
+    @(negedge clk);
+    drive_idle();
+    cfg.start = 1'b0;
+    repeat (3) @(negedge clk);
+    hits = 0;
+    for (int i = 0; i < RQ_DEPTH; i++) begin
+      queued += int'(cq_sch_rd_entry[i].valid);
+      if (cq_sch_rd_entry[i].valid) hits += int'(cq_sch_rd_entry[i].row_hit);
+    end
+    for (int j = 0; j < WQ_DEPTH; j++) begin
+      queued += int'(cq_sch_wr_entry[j].valid);
+      if (cq_sch_wr_entry[j].valid) hits += int'(cq_sch_wr_entry[j].row_hit);
+    end
+    if (hits != 0 || queued != 6)
+      $fatal(1, "after a stop %0d of %0d queued requests keep a row hit, expected 0 of 6", hits, queued);
+    for (int b = 0; b < NUM_BANKS; b++) bank_open[b] = 1'b0;
+    cfg.start = 1'b1;
+    pick_pct = 100;
+    drain(2000);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -947,6 +987,7 @@ module tb_cmd_queue;
     test_merge_pressure();
     test_release_backpressure();
     test_long_escalation_age();
+    test_stop_row_hits();
     test_random(20000, 1'b1, 1'b0);
     test_random(20000, 1'b0, 1'b1);
     test_random(20000, 1'b0, 1'b0);

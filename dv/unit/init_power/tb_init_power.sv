@@ -360,8 +360,12 @@ module tb_init_power;
       @(posedge clk);
     end
     @(posedge clk);
-    if (dfi_reset_n || dfi_init_start || ip_run || ip_init_done || ip_sch_maint.valid)
+    if (dfi_init_start || ip_run || ip_init_done || ip_sch_maint.valid)
       $fatal(1, "outputs not back to reset state after a stop");
+
+    // dfi_reset_n waits for the commands already chosen to leave the DFI
+    repeat (3) @(posedge clk);
+    if (dfi_reset_n) $fatal(1, "dfi_reset_n still high in the fifth cycle of a stop");
   endtask
 
   // power model, kept from the picks and acknowledgements

@@ -980,6 +980,66 @@ module tb_timing_engine;
     body(1'b0);
   endtask
 
+  // CTRL.START cleared with rows open and a rank asleep
+  // The reference model does not follow a stop, so it is checked here against the reset state and
+  // a reset puts the model and the engine back in step afterwards.
+  localparam int STOP_SEARCH = 40000;
+  localparam int STOP_CYCLES = 5;
+  localparam int MRW_WAIT = 2000;
+  int stops_checked[2];
+
+  function automatic bit rank_in(qs_pwr_state_e state);
+    for (int r = 0; r < NUM_RANKS; r++) if (env.model.present(r) && env.model.pwr[r] == state) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic stop_pulse(qs_pwr_state_e state);
+    int waited;
+    qs_cfg_t run_cfg;
+    string detail;
+    waited = 0;
+    while (!(bank_open != '0 && rank_in(state))) begin
+      step();
+      waited++;
+      if (waited > STOP_SEARCH) begin
+        env.fail("stop", -1, state.name(), 1'b1, 1'b0, "no cycle with an open bank and a rank in that state");
+        return;
+      end
+    end
+    @(posedge clk);
+    #1;
+    env.idle_inputs();
+    cas_pick = env.cas_pick;
+    act_pick = env.act_pick;
+    pre_pick = env.pre_pick;
+    maint = env.maint;
+    maint_issue = env.maint_issue;
+    run_cfg = cfg;
+    cfg.start = 1'b0;
+    repeat (STOP_CYCLES) @(posedge clk);
+    #1;
+    detail = $sformatf("open %h power-down %b self-refresh %b", bank_open, u_dut.rank_power_down,
+                       u_dut.rank_self_refresh);
+    if (bank_open != '0 || u_dut.rank_power_down != '0 || u_dut.rank_self_refresh != '0)
+      env.fail("stop", -1, state.name(), 1'b1, 1'b0, {"reset state after the stop, ", detail});
+    cfg = run_cfg;
+    waited = 0;
+    while (!(maint_legal[0].mrw && maint_legal[1].mrw)) begin
+      @(posedge clk);
+      #1;
+      waited++;
+      if (waited > MRW_WAIT) begin
+        env.fail("stop", -1, state.name(), 1'b1, 1'b0, $sformatf("MRW legal on both ranks within %0d cycles",
+                                                                  MRW_WAIT));
+        break;
+      end
+    end
+    $display("STOP %s at cycle %0d, MRW legal on both ranks %0d cycles after START", state.name(), env.cycle,
+             waited);
+    stops_checked[state == PWR_SELF_REFRESH]++;
+    reset_pulse(2, cfg);
+  endtask
+
   task automatic run_set(string name, qs_cfg_t next_cfg, bit by_reset, bit reset_inside);
     int reset_at;
     reset_at = reset_inside ? 200 + int'(env.rnd(SET_CYCLES - 400)) : -1;
@@ -1021,6 +1081,13 @@ module tb_timing_engine;
     env.plan_sets(names, sets, by_reset);
     reset_set = int'(env.rnd(names.size()));
     foreach (names[i]) run_set(names[i], sets[i], by_reset[i], i == reset_set || env.chance(25));
+
+    reset_pulse(2, env.make_cfg(env.perf_timing(), REF_1X_AB, 1'b1));
+    env.set_name = "stop";
+    stop_pulse(PWR_DOWN);
+    stop_pulse(PWR_SELF_REFRESH);
+    if (stops_checked[0] == 0 || stops_checked[1] == 0)
+      env.fail("stop", -1, "coverage", 1'b1, 1'b0, "a stop in power-down and one in self-refresh");
 
     env.summary();
     $finish;
