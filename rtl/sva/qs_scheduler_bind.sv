@@ -8,5 +8,6 @@ bind qs_scheduler qs_scheduler_chk u_qs_scheduler_chk (
     .sch_il_pre_win (sch_il_pre_win),
     .sch_il_drain   (sch_il_drain),
     .te_cq_bank_open(te_cq_bank_open),
+    .il_sch_issue   (il_sch_issue),
     .sch_qa_service (sch_qa_service)
 );

@@ -12,6 +12,7 @@ module qs_scheduler_chk
     input qs_sch_pre_win_t [NUM_BANK_GROUPS-1:0] sch_il_pre_win,
     input logic                                  sch_il_drain,
     input logic            [      NUM_BANKS-1:0] te_cq_bank_open,
+    input qs_sch_issue_t                         il_sch_issue,
     input qs_service_t                           sch_qa_service
 );
 
@@ -73,6 +74,51 @@ module qs_scheduler_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       sch_il_pre_win[g].valid |-> open_q[{GROUP_ID, sch_il_pre_win[g].ba}]);
   end
+
+  // CAS kinds issued by each entry in its present allocation
+  // An entry is free for at least one cycle of the summary between two allocations, so an
+  // allocation starts where the summary valid bit rises. A CAS of an entry's earlier allocation
+  // that issues after the entry was freed, refilled or not, therefore finds its kind recorded.
+  logic [NUM_ENT-1:0] ent_valid;
+  logic [NUM_ENT-1:0] ent_valid_q;
+  logic [NUM_ENT-1:0] rd_issued_q;
+  logic [NUM_ENT-1:0] wr_issued_q;
+  logic issued_before;
+
+  always_comb begin
+    for (int unsigned e = 0; e < RQ_DEPTH; e++) ent_valid[e] = cq_sch_rd_entry[e].valid;
+    for (int unsigned e = 0; e < WQ_DEPTH; e++) ent_valid[RQ_DEPTH+e] = cq_sch_wr_entry[e].valid;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_valid_q <= '0;
+      rd_issued_q <= '0;
+      wr_issued_q <= '0;
+    end else begin
+      ent_valid_q <= ent_valid;
+      for (int unsigned e = 0; e < NUM_ENT; e++) begin
+        if (il_sch_issue.cas_valid && il_sch_issue.cas_entry == ENT_W'(e)) begin
+          if (il_sch_issue.cas_rd) rd_issued_q[e] <= 1'b1;
+          else wr_issued_q[e] <= 1'b1;
+        end else if (ent_valid[e] && !ent_valid_q[e]) begin
+          rd_issued_q[e] <= 1'b0;
+          wr_issued_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign issued_before = il_sch_issue.cas_rd ? rd_issued_q[il_sch_issue.cas_entry] :
+                                               wr_issued_q[il_sch_issue.cas_entry];
+
+  // a read entry issues one RD, and a write entry at most one RMW read and one WR
+  a_cas_once_per_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) il_sch_issue.cas_valid |-> !issued_before);
+
+  a_read_entry_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    il_sch_issue.cas_valid && il_sch_issue.cas_entry < ENT_W'(RQ_DEPTH) |-> il_sch_issue.cas_rd);
 
   // the refresh unit fills the rfm fields, never the scheduler
   a_no_rfm_billing :
