@@ -413,7 +413,7 @@ An insert takes the lowest free index of its table and compares its line address
 * A write links every older read to the line that has no link yet, and it cannot issue its WR while any read links to it.
 * A write records the youngest older write to the line and cannot issue its RD or WR until that write's WR has issued. The older entry is marked as having a younger write, so later inserts find the youngest one.
 
-The row-hit flag starts from the timing engine's bank table, corrected by the bank events of the same cycle. Every entry then updates its flag from the four bank events each cycle: an ACT to its bank sets it when the row matches and clears it otherwise, a PRE or auto-precharge to its bank clears it, and a PREab clears it for the rank.
+The row-hit flag starts from the timing engine's bank table, corrected by the bank events of the same cycle. Every entry then updates its flag from the four bank events each cycle: an ACT to its bank sets it when the row matches and clears it otherwise, a PRE or auto-precharge to its bank clears it, and a PREab clears it for the rank. Every flag is held clear while ``cfg.start`` is low, because a stop closes the whole bank table, and the events of the last cycles before the stop must not leave a flag set against it.
 
 Scheduler summary
 ~~~~~~~~~~~~~~~~~
@@ -854,10 +854,15 @@ The configuration stage registers, with every load value, its early bits and its
 
 Each bank is a ``qs_te_bank`` with nine timers, and the four banks of a group with the group timers form one ``qs_te_group``, which also registers the group's legal and soon bits. Each rank is a ``qs_te_rank``, which registers its maintenance legal bits.
 
+Stop
+~~~~
+
+The engine registers ``!cfg.start`` as ``stop_q``. While it is set, the command decode shows a PREab to every rank, which closes the bank table and restarts tRP, and each rank clears its power-down, self-refresh and owed-refresh flags. The stop reaches the bank table in the second cycle after ``cfg.start`` falls, and the last picks of stage two come in the first, so a pick and the stop never conflict. The rule timers are not cleared. They run out long before the next power-up reaches its first MRW, and a clear of every timer bit would cost a gate per bit in a unit that is within a few dozen cells of its budget.
+
 Assertions
 ~~~~~~~~~~
 
-The bound checker ``qs_timing_engine_chk`` asserts that every pick and every issued maintenance command had its legal bit in that cycle, that the picks of a cycle keep to the same-cycle table, that legal and soon bits agree with the bank table and the power states, that the bank table follows the picks, and that after a cycle without commands the legal bits equal the soon bits of the cycle before.
+The bound checker ``qs_timing_engine_chk`` asserts that every pick and every issued maintenance command had its legal bit in that cycle, that the picks of a cycle keep to the same-cycle table, that legal and soon bits agree with the bank table and the power states, that the bank table follows the picks, and that after a cycle without commands or a stop the legal bits equal the soon bits of the cycle before.
 
 Refresh and row hammer
 ----------------------
@@ -1155,7 +1160,7 @@ The RD tag from the queue, or an MRR tag made from the slot, enters a 64-entry t
 Init and power
 --------------
 
-The init unit starts when ``cfg.start`` rises and returns to idle when it falls.
+The init unit starts when ``cfg.start`` rises and returns to idle when it falls. It drives ``dfi_reset_n`` low only in the fourth cycle after the fall, because commands that stage two chose up to the cycle after it reach the DFI two cycles later.
 
 .. list-table::
    :header-rows: 1
@@ -1439,11 +1444,11 @@ Each checker is a module in ``rtl/sva``, bound into its unit by a separate bind 
    * - ``qs_cmd_queue_chk``
      - Each CAS, RMW RD, WR, forward and merge done targets an entry in the right state, write order and RMW order per line, write-buffer slots released once and forwarded only while held, fresh slots at insert, no insert into a full table.
    * - ``qs_scheduler_chk``
-     - Each CAS winner a row hit of a valid entry in its own bank group, with the entry's bank, row, column and source, and in the batch direction unless it is a command allowed to cross the batch, an RMW read winner without auto-precharge, each ACT winner a miss of a valid entry of its group to a closed bank, each PRE winner on an open bank, no RFM billing in the service record.
+     - Each CAS winner a row hit of a valid entry in its own bank group, with the entry's bank, row, column and source, and in the batch direction unless it is a command allowed to cross the batch, an RMW read winner without auto-precharge, each ACT winner a miss of a valid entry of its group to a closed bank, each PRE winner on an open bank, at most one RD from a read entry and at most one RMW read and one WR from a write entry between two rises of the entry's valid bit in the summary, no RFM billing in the service record.
    * - ``qs_issue_loop_chk``
      - Every pick and every issued maintenance command had its legal bit, no CAS beside an MRR, no ACT to the rank of a refresh or RFM, no other command to the rank of a rank-wide maintenance command, no PRE to the bank of the CAS, no CAS from the entry of the previous cycle's CAS and no pick to a bank changed in the previous cycle, no CAS or ACT to a bank in the close mask or while ``ip_run`` is low, no CAS from one entry in two consecutive cycles, issue outputs consistent with each other and with the CAS and ACT slots of ``il_phy_slots``, RMW reads without auto-precharge, acknowledge pulses single and exclusive, an urgent refresh or init command served within 4096 cycles.
    * - ``qs_timing_engine_chk``
-     - Every pick and every issued maintenance command had its legal bit, commands of one cycle to different banks and kept off the rank of a refresh, RFM, MRR or rank-wide command as the same-cycle rules require, no ACT legal or soon to an open bank and no RD, WR or PRE to a closed one, every bank closed while ``te_all_idle`` is set, the bank table following ACT, PRE and auto-precharge, one power state per rank with no bank command legal while asleep, PDX and SRX legal only while asleep, no ACT, RD or maintenance command legal for an absent rank, PDE and SRE entering their states, and after a cycle without commands legal bits equal to the soon bits of the cycle before, while the rules are steady.
+     - Every pick and every issued maintenance command had its legal bit, commands of one cycle to different banks and kept off the rank of a refresh, RFM, MRR or rank-wide command as the same-cycle rules require, no ACT legal or soon to an open bank and no RD, WR or PRE to a closed one, every bank closed while ``te_all_idle`` is set, the bank table following ACT, PRE and auto-precharge, one power state per rank with no bank command legal while asleep, PDX and SRX legal only while asleep, no ACT, RD or maintenance command legal for an absent rank, PDE and SRE entering their states, and after a cycle without commands or a stop legal bits equal to the soon bits of the cycle before, while the rules are steady.
    * - ``qs_refresh_rh_chk``
      - Refresh credits within the postpone and pull-in limits, command kind matching the refresh mode, requests only to a present rank, urgent requests held until acknowledged and every request dropped after, nothing loaded in the cycle after a withdrawal, no ACT to a blocked bank, banks at RAAMMT blocked, billing only in the RFM fields and only after an RFM.
    * - ``qs_ecc_chk``

@@ -470,10 +470,10 @@ A second reviewer who had no part in the rebuild read the RTL of the timing engi
    * - B3
      - Clearing CTRL.START does not return the timing engine to its reset state. A rank left powered down or in self-refresh keeps that state, so the MRW of the next power-up is never legal, and banks left open keep their rows in the bank table after the DRAM has been reset.
      - high
-     - None yet. The old engine had the same limit, and the command queue also keeps its entries across a stop.
-     - not covered
+     - START may be cleared only while no request has DRAM commands in progress (Register map, CTRL). In the second cycle of a stop the timing engine closes its bank table through the PREab path of every rank and clears every rank's power state, the command queue holds every row hit clear, and ``dfi_reset_n`` falls only after the commands already chosen have left the DFI. Queued requests are kept and start again with an ACT. Rule timers run out on their own.
+     - top test pwr_restart_in_states, the stop case of the timing-engine unit test (a copy with the engine before the fix fails it, with the bank table and a power state kept and the MRW never legal), the stop case of the queue unit test
    * - B4
      - The scheduler checker compares only back-to-back CASes of one entry, so a second CAS several cycles later to a freed and refilled entry would pass it.
      - low
-     - None yet. The design issues each entry once (F7), but the checker would not see a regression.
-     - not covered
+     - The scheduler checker records the CAS kinds of each entry from the rise of its valid bit in the summary, which starts an allocation, and fails a second RD of a read entry or a second RMW read or WR of a write entry, however late it comes.
+     - a scheduler unit-test copy without stage one's drop of an issued entry, with the testbench's own entry check turned off, fails the checker in seeds 1 to 3 and passes the checker as it was before

@@ -50,7 +50,9 @@ Control and status
      - [9:0] one enable per cause
      - 0
 
-``START`` asks the controller to run. On the rising edge of ``START`` the start-time checks below are evaluated on the current settings, which takes three cycles. ``STATUS.CFG_ERR`` and the cause bits are updated at every rising edge and kept when ``START`` is cleared. If any check fails, interrupt cause 5 is raised and the controller stays stopped, with the Q registers locked, until ``START`` is cleared and set again. Clearing ``START`` stops the controller: both subchannels return to their reset state with ``dfi_reset_n`` low, and setting ``START`` again reruns power-up. Otherwise ``STATUS.RUNNING`` is set, the power-up sequence runs, and ``STATUS.INIT_DONE`` is set when both subchannels have finished it. Host requests are accepted before ``INIT_DONE`` and wait in the queues.
+``START`` asks the controller to run. On the rising edge of ``START`` the start-time checks below are evaluated on the current settings, which takes three cycles. ``STATUS.CFG_ERR`` and the cause bits are updated at every rising edge and kept when ``START`` is cleared. If any check fails, interrupt cause 5 is raised and the controller stays stopped, with the Q registers locked, until ``START`` is cleared and set again. Clearing ``START`` stops the controller, as described below, and setting it again reruns power-up. Otherwise ``STATUS.RUNNING`` is set, the power-up sequence runs, and ``STATUS.INIT_DONE`` is set when both subchannels have finished it. Host requests are accepted before ``INIT_DONE`` and wait in the queues.
+
+Software clears ``START`` only while no request has DRAM commands in progress. This holds while ``HOLD`` is set and ``STATUS.QUIESCENT`` reads 1, before ``INIT_DONE`` is set, and once every host request and mailbox command has completed while ``SCRUB_EN`` is clear. Banks may then be open and ranks powered down or in self-refresh. A request that has DRAM commands in progress when ``START`` is cleared may never complete. Commands already chosen are still sent, and ``dfi_reset_n`` is low within eight cycles of the write. From then on each subchannel is in its reset state: every bank is closed, every rank is active, and the power, refresh and ZQ state is cleared as given under Power states and Refresh credit in :doc:`interface`. Timing rules of commands sent before the stop keep counting, which can delay the first command of the next power-up but never makes it illegal. Requests that wait in the queues, and requests accepted while ``START`` is clear, are served after the next power-up, beginning with an ACT of their row.
 
 ``HOLD`` stops admission of new host requests and stops the patrol scrub from issuing new reads. Queued requests and pending write-backs still complete, banks are precharged and refresh continues. ``STATUS.QUIESCENT`` is 1 while ``HOLD`` is set, nothing is waiting at admission or queued, nothing is in flight to or from DRAM, and every bank is precharged.
 

@@ -316,6 +316,8 @@ The ECC and RAS tests live in ``tb_tests_ras.svh`` and the power tests in ``tb_t
      - ZQ_INTERVAL of 3000 cycles with traffic on both ranks for 13,500 cycles. Consecutive ZQCAL starts to a rank must be 2999 to 3300 cycles apart, each start is followed by one latch before the next start, and every rank gets at least four periodic starts.
    * - pwr_reset_in_states
      - Reset while subchannel 0 rank 0 is in power-down, while every rank is in self-refresh, and two cycles after SR_REQ with 32 writes still draining. Each time a full-line write is offered in the first cycle after reset, and it must complete and read back after power-up. CTRL must read START only afterwards.
+   * - pwr_restart_in_states
+     - PD_IDLE of 300 cycles. Writes and reads of 24 lines of rank 0 on both subchannels run until rank 1 of both subchannels is powered down, and at least one bank must be open in a bank table. CTRL.START is then cleared, ``dfi_reset_n`` must be low on both subchannels within eight cycles of the write, and four cycles later every bank table must be closed, no rank powered down or in self-refresh in either timing engine, and PWR_STATUS 0. START is set again, power-up must finish, and the 24 lines are written and read back. The same stop follows with every rank in self-refresh after SR_REQ, with a write offered while START is clear that must complete and read back after the next power-up.
    * - pwr_sr_postponed
      - tREFI1 of 3000 nCK, POSTPONE_MAX 8 and PULLIN_MAX 1. Saturating traffic over both subchannels and ranks runs until the device model shows a credit of at least 3 on subchannel 0 rank 0, and SR_REQ is then set. Every rank must reach self-refresh within 30,000 cycles, and at least one must enter with a credit of 1 or more, or the test fails as not having reached its case. Traffic restarts 1000 cycles later, SR_REQ is cleared 200 cycles after that, so every rank leaves with queued work, and traffic runs for POSTPONE_MAX + 2 intervals. The device model flags the carried refreshes if they are not sent within the postponement limit.
    * - pwr_mr_under_traffic
@@ -412,6 +414,8 @@ Each seed runs the timing sets below for 3000 cycles each. Between two sets the 
      - the reset values, REF_MODE 2
    * - random_a, random_b
      - random values with every _L value at least its _S value and tREFSBRD at most tRFCsb
+
+After the last set, a stop is checked twice, once with a bank open and a rank powered down and once with a bank open and a rank in self-refresh, each found in random traffic within 40,000 cycles. ``cfg.start`` is held low for five cycles with no picks, after which the bank table must be closed and no rank powered down or in self-refresh, and the MRW of both ranks must become legal within 2000 cycles of ``cfg.start`` rising. The reference model does not follow a stop, so a reset follows each one.
 
 Every set keeps tRFC1 and tRFC2 apart, so a REFab timed with the value of the wrong mode is seen. A seed fails on any mismatch, on a kind of command that it never issued, or when a set does not quiesce within 20,000 cycles, and a watchdog ends it after 200,000 cycles. A mismatch is printed with its seed, set, cycle, bank or rank, kind, expected and seen values, and the rule that binds in the model. ``dv/unit/timing_engine/seeds`` lists the seeds that ``make test-unit`` runs.
 

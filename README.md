@@ -133,7 +133,7 @@ Layout and gate-level sign-off is incomplete:
 
 Weaknesses found and left:
 
-- Clearing CTRL.START resets the power and refresh units but not the timing engine or the command queue. A rank left powered down or in self-refresh stays so in the engine, so the next power-up waits for ever on its first MRW, and rows left open stay in the bank table after the DRAM has been reset (doc/design_review.rst, B3). A reset through rst_n is not affected.
+- CTRL.START may be cleared only while no request has DRAM commands in progress (Register map, CTRL). A request caught in flight by a stop may never complete, and the controller does not detect it.
 - `make coverage` has been run on three unit testbenches only. The top-level coverage build has not finished on a shared machine, the cover points decerr_read and port_idle_return are not hit (the second only by the known failure qos_idle_return), so the target is not yet in `make ci`.
 - Age order within one priority tier of stage one is a descending rotation from the entry last served in the bank group, not exact age. Escalated entries go first, which bounds every wait.
 - Stage one refreshes the CAS winner of a bank group every second cycle and its miss winner every fourth, because one pick tree serves two or four groups in turn. This costs up to three cycles of idle read latency (doc/design.rst, Latencies).
