@@ -92,7 +92,7 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_qos_admit | 19808 | +304.5 |
 | qs_cmd_queue | 151285, before the summary change (not measured since) | +721.8 |
 | qs_scheduler | 118223 (budget 100,000, missed) | -2203.2 (missed) |
-| qs_timing_engine | 39986 (budget 40,000) | +688.3 |
+| qs_timing_engine | 39785 (budget 40,000) | +721.6 |
 | qs_issue_loop (flat) | 53559, loop path 1777.6 ps against 2.5 ns | +922.1 |
 | qs_refresh_rh | 54859 | +786.6 |
 | qs_init_power | 2932 | +1168.9 |
