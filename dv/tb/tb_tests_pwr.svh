@@ -577,6 +577,16 @@
     $display("METRIC pwr_restart_in_states %s traffic %0d lines done at cycle %0d", label, lines.size(), tb_cycle());
   endtask
 
+  function automatic int open_banks(bit in_engine);
+    int count = 0;
+    if (in_engine)
+      return $countones(u_dut.g_sc[0].u_subchannel.u_issue_loop.u_timing_engine.te_cq_bank_open) +
+          $countones(u_dut.g_sc[1].u_subchannel.u_issue_loop.u_timing_engine.te_cq_bank_open);
+    for (int s = 0; s < 2; s++)
+      for (int b = 0; b < NUM_BANKS; b++) count += int'(pwr_model(1'(s)).bank_open[b]);
+    return count;
+  endfunction
+
   task automatic test_pwr_restart_in_states();
     localparam int PD_IDLE = 300;
     bit [33:0] lines[$];
@@ -590,7 +600,9 @@
     for (int i = 0; i < 24; i++)
       lines.push_back(coord_line(1'(i % 2), 1'b0, 3'(i / 3), 2'(i % 4), 18'(700 + i % 5), 7'(i)));
 
-    // rows left open on rank 0 while rank 1 powers down
+    // Rows left open on rank 0 while rank 1 powers down. Refreshes are not pulled in, because a
+    // refresh of idle rank 0 would close its rows.
+    cfg.pullin_max = 0;
     bring_up();
     apb_drv.write_ok(REG_PWR_PD, 32'(PD_IDLE));
     restart_traffic("first run", lines);
@@ -600,13 +612,12 @@
       read_line(0, lines[$urandom_range(lines.size() - 1)], t);
       apb_drv.read_ok(ADDR_PWR_STATUS, v);
       if (tb_cycle() - t0 > 20000)
-        tb_fail("rank 1 power-down before the stop", "PWR_STATUS with rank 1 of both subchannels in power-down",
-                $sformatf("0x%02h", v[7:0]));
-    end while (v[3:2] != 2'd1 || v[7:6] != 2'd1);
-    open_count = $countones(u_dut.g_sc[0].u_subchannel.u_issue_loop.u_timing_engine.te_cq_bank_open) +
-        $countones(u_dut.g_sc[1].u_subchannel.u_issue_loop.u_timing_engine.te_cq_bank_open);
-    $display("METRIC pwr_restart_in_states power-down stop with %0d banks open, PWR_STATUS 0x%02h", open_count, v[7:0]);
-    if (open_count == 0) tb_fail("rows open at the stop", "at least one open bank", "none");
+        tb_fail("state before the stop", "rank 1 of both subchannels in power-down and a bank open",
+                $sformatf("PWR_STATUS 0x%02h, %0d banks open", v[7:0], open_banks(1'b1)));
+      open_count = open_banks(1'b1);
+    end while (v[3:2] != 2'd1 || v[7:6] != 2'd1 || open_count == 0 || open_banks(1'b0) == 0);
+    $display("METRIC pwr_restart_in_states power-down stop with %0d banks open in the engines and %0d in the devices, PWR_STATUS 0x%02h",
+             open_count, open_banks(1'b0), v[7:0]);
     stop_controller("in power-down");
 
     // the second power-up must reach every rank, and the open rows must be opened again
