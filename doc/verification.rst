@@ -317,7 +317,7 @@ The ECC and RAS tests live in ``tb_tests_ras.svh`` and the power tests in ``tb_t
    * - pwr_reset_in_states
      - Reset while subchannel 0 rank 0 is in power-down, while every rank is in self-refresh, and two cycles after SR_REQ with 32 writes still draining. Each time a full-line write is offered in the first cycle after reset, and it must complete and read back after power-up. CTRL must read START only afterwards.
    * - pwr_restart_in_states
-     - PD_IDLE of 300 cycles. Writes and reads of 24 lines of rank 0 on both subchannels run until rank 1 of both subchannels is powered down, and at least one bank must be open in a bank table. CTRL.START is then cleared, ``dfi_reset_n`` must be low on both subchannels within eight cycles of the write, and four cycles later every bank table must be closed, no rank powered down or in self-refresh in either timing engine, and PWR_STATUS 0. START is set again, power-up must finish, and the 24 lines are written and read back. The same stop follows with every rank in self-refresh after SR_REQ, with a write offered while START is clear that must complete and read back after the next power-up.
+     - PD_IDLE of 300 cycles and PULLIN_MAX 0, so that no refresh is pulled in on idle rank 0. Writes and reads of 24 lines of rank 0 on both subchannels run until rank 1 of both subchannels is powered down and a bank is open both in the timing engines and in the device models, within 20,000 cycles. CTRL.START is then cleared, ``dfi_reset_n`` must be low on both subchannels within eight cycles of the write, and four cycles later every bank table must be closed, no rank powered down or in self-refresh in either timing engine, and PWR_STATUS 0. START is set again, power-up must finish, and the 24 lines are written and read back. The same stop follows with every rank in self-refresh after SR_REQ, with a write offered while START is clear that must complete and read back after the next power-up.
    * - pwr_sr_postponed
      - tREFI1 of 3000 nCK, POSTPONE_MAX 8 and PULLIN_MAX 1. Saturating traffic over both subchannels and ranks runs until the device model shows a credit of at least 3 on subchannel 0 rank 0, and SR_REQ is then set. Every rank must reach self-refresh within 30,000 cycles, and at least one must enter with a credit of 1 or more, or the test fails as not having reached its case. Traffic restarts 1000 cycles later, SR_REQ is cleared 200 cycles after that, so every rank leaves with queued work, and traffic runs for POSTPONE_MAX + 2 intervals. The device model flags the carried refreshes if they are not sent within the postponement limit.
    * - pwr_mr_under_traffic
