@@ -22,11 +22,14 @@ module qs_refresh_rh
 
     output logic rh_refab_pulse,
     output logic rh_refsb_pulse,
-    output logic rh_rfm_pulse
+    output logic rh_rfm_pulse,
+
+    output logic [NUM_RANKS-1:0] rh_ip_sre_block
 );
 
   localparam int unsigned CREDIT_W = 6;
   localparam int unsigned NCK_PER_CYCLE = 8;
+  localparam int unsigned SRE_GUARD_CYCLES = 4;
   localparam int unsigned RAA_W = 10;
   localparam int unsigned EST_W = 16;
   localparam int unsigned TRACKER_ENTRIES = 4;
@@ -480,7 +483,39 @@ module qs_refresh_rh
     end
   end
 
+  // self-refresh entry block
+  // SRE is kept back while a credit of the rank is at POSTPONE_MAX, and from SRE_GUARD_CYCLES
+  // before a boundary that would bring one there, because a credit that enters self-refresh at the
+  // limit passes it at the first boundary after SRX
+  logic [REFI_W+1:0] phase_ahead;
+  logic boundary_soon;
+  logic [NUM_RANKS-1:0] sre_block_d;
+  logic [NUM_RANKS-1:0] sre_block_q;
+
+  assign phase_ahead = (REFI_W + 2)'(phase_q) + (REFI_W + 2)'(NCK_PER_CYCLE * SRE_GUARD_CYCLES);
+  assign boundary_soon = refi_short_q || (phase_ahead >= (REFI_W + 2)'(refi_less_cycle_q));
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      sre_block_d[r] = 1'b0;
+      for (int unsigned i = 0; i < NUM_BA; i++) begin
+        logic signed [CREDIT_W:0] credit_next;
+        credit_next = $signed({credit_q[r][i][CREDIT_W-1], credit_q[r][i]}) +
+                      $signed({{CREDIT_W{1'b0}}, boundary_soon});
+        if (index_present[i] && (credit_next >= $signed({postpone_limit[CREDIT_W-1], postpone_limit})))
+          sre_block_d[r] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sre_block_q <= '0;
+    else if (!ip_rh_run) sre_block_q <= '0;
+    else sre_block_q <= sre_block_d;
+  end
+
   assign rh_sch_maint = req_q;
+  assign rh_ip_sre_block = sre_block_q;
   assign rh_sch_act_block = act_block_q;
   assign rh_refab_pulse = refab_pulse_q;
   assign rh_refsb_pulse = refsb_pulse_q;

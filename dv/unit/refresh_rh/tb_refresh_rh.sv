@@ -41,6 +41,7 @@ module tb_refresh_rh;
   logic rh_refab_pulse;
   logic rh_refsb_pulse;
   logic rh_rfm_pulse;
+  logic [NUM_RANKS-1:0] rh_ip_sre_block;
 
   qs_refresh_rh u_dut (
       .clk              (clk),
@@ -57,7 +58,8 @@ module tb_refresh_rh;
       .rh_qa_service    (rh_qa_service),
       .rh_refab_pulse   (rh_refab_pulse),
       .rh_refsb_pulse   (rh_refsb_pulse),
-      .rh_rfm_pulse     (rh_rfm_pulse)
+      .rh_rfm_pulse     (rh_rfm_pulse),
+      .rh_ip_sre_block  (rh_ip_sre_block)
   );
 
   initial clk = 1'b0;
