@@ -130,8 +130,9 @@ module qs_ip_rank
       end else if (ack_pdx) begin
         state_q <= RK_ACTIVE;
       end else if (ack_sre) begin
+        // an SRE still sent after its entry was abandoned leaves at once, as after SR_REQ
         state_q <= RK_SR;
-        soft_q  <= soft_q || sr_req;
+        soft_q  <= soft_q || sr_req || (state_q != RK_SR_DRAIN);
       end else if (ack_srx) begin
         state_q <= RK_SR_REFRESH;
       end else if (ack_refab && state_q == RK_SR_REFRESH) begin
