@@ -47,6 +47,7 @@ module tb_gate_init_power;
       .cq_rank_busy     ('0),
       .te_all_idle      (1'b1),
       .rh_ip_maint      ('0),
+      .rh_ip_sre_block  ('0),
       .ip_rh_rank_asleep(ip_rh_rank_asleep),
       .ip_sch_act_block (ip_sch_act_block),
       .reg_sc_mr_req    ('0),

@@ -29,6 +29,7 @@ module qs_init_power
 
     // refresh requests seen before the power gate, and the refresh hold
     input  qs_maint_req_t                 rh_ip_maint,
+    input  logic          [NUM_RANKS-1:0] rh_ip_sre_block,
     output logic          [NUM_RANKS-1:0] ip_rh_rank_asleep,
     output logic          [NUM_BANKS-1:0] ip_sch_act_block,
 
@@ -74,6 +75,8 @@ module qs_init_power
   qs_maint_req_t maint_next;
   logic maint_load;
   logic maint_ack;
+  logic maint_withdraw;
+  logic withdrawn_q;
 
   logic dfi_reset_n_q;
   logic dfi_init_start_q;
@@ -118,7 +121,10 @@ module qs_init_power
   assign zq_round = (WAIT_W + 1)'(cfg.timing.zqcal) + ZQ_ROUND_UP;
   assign zq_cycles = WAIT_W'(zq_round >> 3);
 
-  assign maint_ack = maint_q.valid && sch_ip_maint_ack;
+  // an SRE withdrawn for an urgent refresh can still be acknowledged in the next cycle
+  assign maint_ack = (maint_q.valid || withdrawn_q) && sch_ip_maint_ack;
+  assign maint_withdraw = maint_q.valid && !sch_ip_maint_ack && (state_q == IP_RUN) &&
+      !maint_mailbox_q && (maint_q.cmd == CMD_SRE) && rh_ip_sre_block[maint_q.rank];
 
   // per-rank power and zq
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
@@ -145,6 +151,7 @@ module qs_init_power
         .rank_busy         (cq_rank_busy[r]),
         .refresh_wanted    (refresh_wanted[r]),
         .mailbox_wanted    (mailbox_wanted[r]),
+        .sre_block         (rh_ip_sre_block[r]),
         .ip_rank_req_valid (rank_req_valid[r]),
         .ip_rank_req_level (rank_req_level[r]),
         .ip_rank_req_cmd   (rank_req_cmd[r]),
@@ -237,6 +244,7 @@ module qs_init_power
       rank_q           <= '0;
       maint_q          <= '0;
       maint_mailbox_q  <= 1'b0;
+      withdrawn_q      <= 1'b0;
       dfi_reset_n_q    <= 1'b0;
       dfi_init_start_q <= 1'b0;
       run_q            <= 1'b0;
@@ -245,14 +253,16 @@ module qs_init_power
       state_q          <= IP_IDLE;
       maint_q          <= '0;
       maint_mailbox_q  <= 1'b0;
+      withdrawn_q      <= 1'b0;
       dfi_reset_n_q    <= 1'b0;
       dfi_init_start_q <= 1'b0;
       run_q            <= 1'b0;
       init_done_q      <= 1'b0;
     end else begin
-      if (maint_ack) begin
+      withdrawn_q <= maint_withdraw;
+      if (maint_ack || maint_withdraw) begin
         maint_q.valid <= 1'b0;
-      end else if (!maint_q.valid && maint_load) begin
+      end else if (!maint_q.valid && !withdrawn_q && maint_load) begin
         maint_q         <= maint_next;
         maint_mailbox_q <= (state_q == IP_RUN) && run_pick_mailbox;
       end
@@ -355,7 +365,7 @@ module qs_init_power
         mb_issued_q    <= 1'b0;
         mb_wait_data_q <= 1'b0;
       end else if (state_q == IP_RUN) begin
-        if (maint_load && run_pick_mailbox && !maint_q.valid) mb_issued_q <= 1'b1;
+        if (maint_load && run_pick_mailbox && !maint_q.valid && !withdrawn_q) mb_issued_q <= 1'b1;
         if (mb_issued_q && maint_ack) begin
           mb_pending_q <= 1'b0;
           mb_issued_q  <= 1'b0;

@@ -23,6 +23,7 @@ module qs_ip_rank
     input logic rank_busy,
     input logic refresh_wanted,
     input logic mailbox_wanted,
+    input logic sre_block,
 
     // command wanted by the rank and its acknowledgement
     output logic               ip_rank_req_valid,
@@ -245,7 +246,7 @@ module qs_ip_rank
           ip_rank_req_level  = LVL_IP_ZQ_LATCH;
           ip_rank_req_cmd    = CMD_MPC;
           ip_rank_req_mpc_op = MPC_ZQCAL_LATCH;
-        end else if (drain_done) begin
+        end else if (drain_done && !sre_block) begin
           ip_rank_req_valid = 1'b1;
           ip_rank_req_level = LVL_IP_ENTRY;
           ip_rank_req_cmd   = CMD_SRE;

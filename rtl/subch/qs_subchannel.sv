@@ -102,6 +102,7 @@ module qs_subchannel
   logic                              rh_refab_pulse;
   logic                              rh_refsb_pulse;
   logic                              rh_rfm_pulse;
+  logic           [NUM_RANKS-1:0]    rh_ip_sre_block;
   qs_service_t                       sch_qa_service;
   // only the rfm fields are driven
   /* verilator lint_off UNUSEDSIGNAL */
@@ -244,7 +245,8 @@ module qs_subchannel
       .rh_qa_service   (rh_qa_service),
       .rh_refab_pulse  (rh_refab_pulse),
       .rh_refsb_pulse  (rh_refsb_pulse),
-      .rh_rfm_pulse    (rh_rfm_pulse)
+      .rh_rfm_pulse    (rh_rfm_pulse),
+      .rh_ip_sre_block (rh_ip_sre_block)
   );
 
   qs_init_power #(
@@ -264,6 +266,7 @@ module qs_subchannel
       .cq_rank_busy     (cq_rank_busy),
       .te_all_idle      (te_all_idle),
       .rh_ip_maint      (rh_sch_maint),
+      .rh_ip_sre_block  (rh_ip_sre_block),
       .ip_rh_rank_asleep(ip_rh_rank_asleep),
       .ip_sch_act_block (ip_sch_act_block),
       .reg_sc_mr_req    (reg_sc_mr_req),

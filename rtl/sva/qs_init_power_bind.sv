@@ -15,5 +15,7 @@ bind qs_init_power qs_init_power_chk u_init_power_chk (
     .ip_sch_act_block(ip_sch_act_block),
     .ip_sr_entry_pulse(ip_sr_entry_pulse),
     .ip_sr_exit_pulse(ip_sr_exit_pulse),
-    .mr_rsp_done     (sc_reg_mr_rsp.done)
+    .mr_rsp_done     (sc_reg_mr_rsp.done),
+    .rh_ip_sre_block (rh_ip_sre_block),
+    .maint_withdraw  (maint_withdraw)
 );

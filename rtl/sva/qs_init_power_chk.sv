@@ -21,7 +21,9 @@ module qs_init_power_chk
     input logic [NUM_BANKS-1:0] ip_sch_act_block,
     input logic ip_sr_entry_pulse,
     input logic ip_sr_exit_pulse,
-    input logic mr_rsp_done
+    input logic mr_rsp_done,
+    input logic [NUM_RANKS-1:0] rh_ip_sre_block,
+    input logic maint_withdraw
 );
 
   // dfi init handshake
@@ -33,13 +35,29 @@ module qs_init_power_chk
     else $error("maintenance request before the dfi init handshake ended");
 
   // maintenance handshake
-  // a stop withdraws the request, so an ack may still arrive in the next cycle
+  // a stop or an SRE withdrawal drops the request, so an ack may still arrive in the next cycle
   a_ack_with_request: assert property (@(posedge clk) disable iff (!rst_n)
-      sch_ip_maint_ack |-> ip_sch_maint.valid || !$past(start))
+      sch_ip_maint_ack |-> ip_sch_maint.valid || !$past(start) || $past(maint_withdraw))
     else $error("ack without a request");
   a_hold_until_ack: assert property (@(posedge clk) disable iff (!rst_n)
-      ip_sch_maint.valid && !sch_ip_maint_ack && start |=> !start || $stable(ip_sch_maint))
+      ip_sch_maint.valid && !sch_ip_maint_ack && start |=>
+      !start || $stable(ip_sch_maint) || $past(maint_withdraw))
     else $error("request changed before its ack");
+
+  // self-refresh entry waits out a refresh credit at the limit
+  a_withdraw_only_sre: assert property (@(posedge clk) disable iff (!rst_n)
+      maint_withdraw |-> ip_sch_maint.valid && ip_sch_maint.cmd == CMD_SRE &&
+      rh_ip_sre_block[ip_sch_maint.rank])
+    else $error("maintenance request withdrawn that is not a blocked SRE");
+  a_withdraw_drops: assert property (@(posedge clk) disable iff (!rst_n)
+      maint_withdraw && start |=> !ip_sch_maint.valid)
+    else $error("withdrawn SRE still requested");
+  logic [NUM_RANKS-1:0] sre_block_prev_q;
+  always_ff @(posedge clk) sre_block_prev_q <= rh_ip_sre_block;
+  a_no_sre_load_blocked: assert property (@(posedge clk) disable iff (!rst_n)
+      ip_sch_maint.valid && ip_sch_maint.cmd == CMD_SRE && !$past(ip_sch_maint.valid) |->
+      !sre_block_prev_q[ip_sch_maint.rank])
+    else $error("SRE requested while its rank's refresh credit blocks entry");
   a_drop_after_ack: assert property (@(posedge clk) disable iff (!rst_n)
       ip_sch_maint.valid && sch_ip_maint_ack |=> !ip_sch_maint.valid)
     else $error("request held after its ack");

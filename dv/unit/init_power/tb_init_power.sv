@@ -31,6 +31,7 @@ module tb_init_power;
   logic ip_sr_active;
   logic [NUM_RANKS-1:0] cq_rank_busy;
   qs_maint_req_t rh_ip_maint;
+  logic [NUM_RANKS-1:0] rh_ip_sre_block;
   logic [NUM_RANKS-1:0] ip_rh_rank_asleep;
   logic [NUM_BANKS-1:0] ip_sch_act_block;
   qs_pwr_state_e [NUM_RANKS-1:0] ip_rank_pwr;
@@ -54,6 +55,7 @@ module tb_init_power;
       .cq_rank_busy     (cq_rank_busy),
       .te_all_idle      (te_all_idle),
       .rh_ip_maint      (rh_ip_maint),
+      .rh_ip_sre_block  (rh_ip_sre_block),
       .ip_rh_rank_asleep(ip_rh_rank_asleep),
       .ip_sch_act_block (ip_sch_act_block),
       .reg_sc_mr_req    (reg_sc_mr_req),
@@ -104,6 +106,8 @@ module tb_init_power;
   qs_maint_req_t maint_prev;
   logic ack_prev;
   logic start_prev;
+  logic [NUM_RANKS-1:0] sre_block_prev;
+  int unsigned withdraw_count;
   int unsigned init_start_cycles;
   int unsigned mrr_countdown;
   logic mrr_armed;
@@ -133,6 +137,7 @@ module tb_init_power;
       maint_prev <= '0;
       ack_prev <= 1'b0;
       start_prev <= 1'b0;
+      sre_block_prev <= '0;
       mrr_armed <= 1'b0;
       phy_ip_mrr_valid <= 1'b0;
     end else begin
@@ -159,9 +164,18 @@ module tb_init_power;
       end
       if (ip_run != ip_init_done) $fatal(1, "ip_run and ip_init_done differ");
 
-      // handshake
-      if (start_prev && maint_prev.valid && !ack_prev && ip_sch_maint != maint_prev)
-        $fatal(1, "request changed before its ack");
+      // handshake, where only an SRE whose rank's entry is blocked may be withdrawn
+      if (start_prev && maint_prev.valid && !ack_prev && ip_sch_maint != maint_prev) begin
+        if (maint_prev.cmd != CMD_SRE || !sre_block_prev[maint_prev.rank] || ip_sch_maint.valid)
+          $fatal(1, "request changed before its ack");
+        withdraw_count++;
+      end
+      if (start_prev && maint_prev.valid && !ack_prev && !sch_ip_maint_ack && maint_prev.cmd == CMD_SRE &&
+          sre_block_prev[maint_prev.rank] && ip_sch_maint.valid)
+        $fatal(1, "SRE to rank %0d still requested the cycle after its entry was blocked", maint_prev.rank);
+      if (ip_sch_maint.valid && ip_sch_maint.cmd == CMD_SRE && (!maint_prev.valid || ack_prev) &&
+          sre_block_prev[ip_sch_maint.rank])
+        $fatal(1, "SRE to rank %0d requested while its entry was blocked", ip_sch_maint.rank);
       if (maint_prev.valid && ack_prev && ip_sch_maint.valid)
         $fatal(1, "request still valid the cycle after its ack");
       if (ip_sch_maint.valid && !ip_sch_maint.urgent) $fatal(1, "init request not urgent");
@@ -194,6 +208,7 @@ module tb_init_power;
       maint_prev <= ip_sch_maint;
       ack_prev <= sch_ip_maint_ack;
       start_prev <= cfg.start;
+      sre_block_prev <= rh_ip_sre_block;
 
       // mrr data from the phy
       phy_ip_mrr_valid <= 1'b0;
@@ -389,6 +404,7 @@ module tb_init_power;
   int unsigned srx_count;
   int unsigned entry_pulses;
   int unsigned exit_pulses;
+  int unsigned late_ack_count;
   logic exp_entry_pulse;
   logic exp_exit_pulse;
   logic run_prev;
@@ -497,8 +513,14 @@ module tb_init_power;
         endcase
       end
 
-      // acknowledgements move the model
-      if (sch_ip_maint_ack && ip_sch_maint.valid) begin
+      // acknowledgements move the model, and a withdrawn SRE may still be acknowledged a cycle late
+      if (sch_ip_maint_ack && !ip_sch_maint.valid && maint_prev.valid && maint_prev.cmd == CMD_SRE) begin
+        r = int'(maint_prev.rank);
+        m_state[r] = M_SR;
+        exp_entry_pulse = 1'b1;
+        sre_count++;
+        late_ack_count++;
+      end else if (sch_ip_maint_ack && ip_sch_maint.valid) begin
         case (ip_sch_maint.cmd)
           CMD_PDE: begin
             m_state[r] = M_PD;
@@ -566,6 +588,7 @@ module tb_init_power;
     cfg.pwr = '0;
     cq_rank_busy = '0;
     rh_ip_maint = '0;
+    rh_ip_sre_block = '0;
   endtask
 
   // every rank back to active with everything disabled
@@ -813,14 +836,66 @@ module tb_init_power;
     check_sequence();
   endtask
 
+  // Self-refresh entry is held back while the refresh unit blocks it. A blocked rank stays active
+  // under SR_REQ, an SRE already requested is withdrawn, and entry follows once the block drops. The
+  // block is raised at random points around the SRE request and its acknowledge, so some SREs are
+  // acknowledged in the cycle of their withdrawal and still enter.
+  task automatic scenario_sr_block();
+    int unsigned sres;
+    int unsigned delay_saved;
+    sres = sre_count;
+    @(negedge clk);
+    rh_ip_sre_block[0] = 1'b1;
+    cfg.pwr.sr_req = 1'b1;
+    repeat ($urandom_range(400, 100)) @(posedge clk);
+    if (m_state[0] != M_ACTIVE) $fatal(1, "rank 0 entered self-refresh while its entry was blocked");
+    if (cfg.rank2 && m_state[1] != M_SR) $fatal(1, "rank 1 held back by the block of rank 0");
+    @(negedge clk);
+    rh_ip_sre_block[0] = 1'b0;
+    wait_state(0, M_SR, WAKE_BOUND, "SR_REQ after the block dropped");
+    @(negedge clk);
+    cfg.pwr.sr_req = 1'b0;
+    for (int r = 0; r < ranks_present(); r++) wait_state(r, M_ACTIVE, WAKE_BOUND, "SR_REQ clear");
+    repeat (20) @(posedge clk);
+
+    // block raised while the SRE waits for the scheduler
+    delay_saved = max_pick_delay;
+    max_pick_delay = 12;
+    for (int k = 0; k < 24; k++) begin
+      int unsigned n;
+      @(negedge clk);
+      cfg.pwr.sr_req = 1'b1;
+      n = 0;
+      while (!(ip_sch_maint.valid && ip_sch_maint.cmd == CMD_SRE && ip_sch_maint.rank == 0)) begin
+        @(negedge clk);
+        if (++n > WAKE_BOUND) $fatal(1, "no SRE request to rank 0");
+      end
+      repeat ($urandom_range(12, 0)) @(negedge clk);
+      rh_ip_sre_block[0] = 1'b1;
+      repeat ($urandom_range(40, 3)) @(negedge clk);
+      if (m_state[0] == M_ACTIVE && ip_sch_maint.valid && ip_sch_maint.cmd == CMD_SRE && ip_sch_maint.rank == 0)
+        $fatal(1, "SRE to rank 0 requested under the block");
+      rh_ip_sre_block[0] = 1'b0;
+      wait_state(0, M_SR, WAKE_BOUND, "SRE after the block dropped");
+      @(negedge clk);
+      cfg.pwr.sr_req = 1'b0;
+      for (int r = 0; r < ranks_present(); r++) wait_state(r, M_ACTIVE, WAKE_BOUND, "SR_REQ clear");
+      repeat ($urandom_range(20, 1)) @(posedge clk);
+    end
+    max_pick_delay = delay_saved;
+    if (sre_count - sres < 25) $fatal(1, "%0d SREs in the block scenario", sre_count - sres);
+    power_quiet();
+  endtask
+
   task automatic power_scenario(int unsigned iter);
-    case (iter % 6)
+    case (iter % 7)
       0: scenario_zq();
       1: scenario_sr_request();
       2: scenario_sr_idle();
       3: scenario_pd();
       4: scenario_pd_refresh();
-      default: scenario_reset(iter / 6 + $urandom_range(3, 0));
+      5: scenario_sr_block();
+      default: scenario_reset(iter / 7 + $urandom_range(3, 0));
     endcase
   endtask
 
@@ -834,6 +909,7 @@ module tb_init_power;
     cq_empty = 1'b1;
     cq_rank_busy = '0;
     rh_ip_maint = '0;
+    rh_ip_sre_block = '0;
     te_all_idle = 1'b1;
     reg_sc_mr_req = '0;
     phy_ip_mrr_data = '0;
@@ -860,7 +936,9 @@ module tb_init_power;
     pde_count = 0;
     sre_count = 0;
     srx_count = 0;
-    for (int iter = 0; iter < 18; iter++) begin
+    late_ack_count = 0;
+    withdraw_count = 0;
+    for (int iter = 0; iter < 21; iter++) begin
       @(negedge clk);
       randomize_cfg(iter < 2);
       monitor_clear();
@@ -914,7 +992,10 @@ module tb_init_power;
 
     $display("power: %0d PDE, %0d SRE, %0d SRX, %0d entry and %0d exit pulses", pde_count, sre_count,
              srx_count, entry_pulses, exit_pulses);
+    $display("blocked SRE: %0d withdrawn, %0d acknowledged in the cycle after the withdrawal", withdraw_count,
+             late_ack_count);
     if (pde_count == 0 || sre_count == 0 || srx_count == 0) $fatal(1, "power scenarios did not run");
+    if (withdraw_count == 0) $fatal(1, "no SRE was withdrawn");
     $display("TEST PASSED");
     $finish;
   end
