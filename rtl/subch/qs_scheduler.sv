@@ -88,6 +88,7 @@ module qs_scheduler
   logic [MISS_PHASE_W-1:0] miss_phase_q;
   logic [NUM_BANKS-1:0][HIT_W-1:0] hits_q;
   logic [NUM_BANKS-1:0] pre_want_q;
+  logic [NUM_BANKS-1:0] bank_work_q;
   logic [NUM_BANKS-1:0] pre_urgent_q;
   logic [NUM_BANK_GROUPS-1:0][LEAF_W-1:0] last_cas_q;
   logic [NUM_BANK_GROUPS-1:0][LEAF_W-1:0] last_act_q;
@@ -536,6 +537,18 @@ module qs_scheduler
           pre_win_d[g] = '{valid: 1'b1, forced: 1'b1, urgent: 1'b1, ba: BA_W'(a - 1)};
         end
       end
+
+      // under HOLD a row with nothing queued for its bank closes next, ahead of the misses, so
+      // that quiescence does not wait for a refresh
+      if (!pre_win_d[g].valid && cfg.hold) begin
+        for (int unsigned a = NUM_BA; a > 0; a--) begin
+          logic [BANK_W-1:0] b;
+          b = {BANK_GROUP_W'(g), BA_W'(a - 1)};
+          if (!bank_work_q[b] && te_cq_bank_open[b] && te_sch_pre_rdy[b] && !bank_blocked[b]) begin
+            pre_win_d[g] = '{valid: 1'b1, forced: 1'b0, urgent: 1'b1, ba: BA_W'(a - 1)};
+          end
+        end
+      end
       if (!pre_win_d[g].valid && miss_next.valid && miss_open &&
           (miss_next.prio[PRIO_W-1] ? bank_pre_urgent_ok[miss_bank] : bank_pre_ok[miss_bank])) begin
         pre_win_d[g] = '{
@@ -620,6 +633,7 @@ module qs_scheduler
   logic dep_wr_ready;
   logic dep_rd_ready;
   logic [NUM_RANKS-1:0][NUM_BA-1:0] work;
+  logic [NUM_BANKS-1:0] bank_work;
 
   always_comb begin
     wocc = '0;
@@ -629,12 +643,14 @@ module qs_scheduler
     dep_wr_ready = 1'b0;
     dep_rd_ready = 1'b0;
     work = '0;
+    bank_work = '0;
     for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
       /* verilator lint_off UNUSEDSIGNAL */
       qs_cq_entry_t rd;
       /* verilator lint_on UNUSEDSIGNAL */
       rd = cq_sch_rd_entry[i];
       if (rd.valid) work[rd.addr.rank][rd.addr.ba] = 1'b1;
+      if (rd.valid) bank_work[{rd.addr.rank, rd.addr.bg, rd.addr.ba}] = 1'b1;
       if (rd.valid && rd.rd_dep && rd.cas_ok && rd.row_hit) dep_rd_ready = 1'b1;
       if (rd.valid && !rd.rd_blocked) begin
         rd_pending = 1'b1;
@@ -647,6 +663,7 @@ module qs_scheduler
       /* verilator lint_on UNUSEDSIGNAL */
       wr = cq_sch_wr_entry[j];
       if (wr.valid) work[wr.addr.rank][wr.addr.ba] = 1'b1;
+      if (wr.valid) bank_work[{wr.addr.rank, wr.addr.bg, wr.addr.ba}] = 1'b1;
       if (wr.valid && !wr.need_rd && wr.wr_dep && wr.cas_ok && wr.row_hit) dep_wr_ready = 1'b1;
       if (wr.valid && !wr.rd_blocked) begin
         wocc = wocc + 1'b1;
@@ -706,6 +723,7 @@ module qs_scheduler
       batch_q <= '0;
       wr_prev_q <= 1'b0;
       sch_il_work <= '0;
+      bank_work_q <= '0;
       hold_rd_q <= 1'b0;
       hold_wr_q <= 1'b0;
     end else begin
@@ -717,6 +735,7 @@ module qs_scheduler
       cut_hold_q <= cut_hold_d;
       wr_prev_q <= wr_done;
       sch_il_work <= work;
+      bank_work_q <= bank_work;
 
       // a continuous stream in the batch direction leaves no turnaround gap, so a dependency
       // whose row is open stops that stream until it has issued
