@@ -1038,15 +1038,16 @@ package qs_tb_pkg;
           rank_pdx[r] = self;
         end
 
-        // A boundary at or before the SRE counts and one up to the SRX is skipped. Postponed refreshes
-        // stay owed across self-refresh, so the upper bound keeps applying to the frozen credit.
+        // Self-refresh skips the boundaries after CK 8E and up to CK 8X, E and X being the cycles
+        // of the SRE and the SRX, whatever slot carries them. Postponed refreshes stay owed across
+        // self-refresh, so the upper bound keeps applying to the frozen credit.
         CMD_SRE: begin
           check_rank_rules(c, t, r, all_ba);
           need_precharged(c, t, r, all_ba);
           if (!rank_self_refresh[r]) begin
             for (int i = 0; i < NUM_BA; i++)
-              refresh_frozen[r][i] = (refresh_origin[r] == NEVER) ? 0 : refresh_credit(r, i, t);
-            if (refresh_origin[r] != NEVER) sre_credit[r].push_back(worst_credit(r, t));
+              refresh_frozen[r][i] = (refresh_origin[r] == NEVER) ? 0 : refresh_credit(r, i, t - t % 8);
+            if (refresh_origin[r] != NEVER) sre_credit[r].push_back(worst_credit(r, t - t % 8));
           end
           rank_self_refresh[r] = 1'b1;
           rank_sre[r] = self;
@@ -1056,7 +1057,8 @@ package qs_tb_pkg;
           check_rank_rules(c, t, r, all_ba);
           if (rank_self_refresh[r]) begin
             for (int i = 0; i < NUM_BA; i++)
-              refresh_done[r][i] = intervals_at(r, t) - ((refresh_frozen[r][i] > 0) ? refresh_frozen[r][i] : 0);
+              refresh_done[r][i] = intervals_at(r, t - t % 8) -
+                                   ((refresh_frozen[r][i] > 0) ? refresh_frozen[r][i] : 0);
             refresh_after_srx[r] = 1'b1;
           end
           rank_self_refresh[r] = 1'b0;

@@ -241,6 +241,7 @@ module tb_ddr5_model;
 
   int unsigned seed;
   longint latch_ck;
+  longint probe_ck;
   int unsigned cases_passed;
   int unsigned start_violations;
   int unsigned start_rule_count;
@@ -342,6 +343,25 @@ module tb_ddr5_model;
     c.timing.ccd_s = 10;
     c.timing.faw = 40;
     return c;
+  endfunction
+
+  // tREFI of 643 nCK moves each boundary 3 nCK later in its cycle, and a short tXS fits an SRE, SRX and
+  // the refreshes after it into one interval
+  function automatic tb_dram_cfg_t slot_refi_cfg();
+    tb_dram_cfg_t c;
+    c = tb_default_dram_cfg(tb_stress_short_refi());
+    c.timing.refi1 = 643;
+    c.timing.xs = 64;
+    return c;
+  endfunction
+
+  // first nCK of the cycle that holds boundary k, from the origin the model takes at the ZQ latch of rank 1
+  function automatic longint boundary_cycle_ck(int k);
+    longint origin;
+    longint boundary;
+    origin = (latch_ck + 1) - (latch_ck + 1) % 8;
+    boundary = origin + longint'(k) * longint'(case_cfg.timing.refi1);
+    return boundary - boundary % 8;
   endfunction
 
   function automatic tb_dram_cfg_t mode_cfg(qs_ref_mode_e mode);
@@ -976,6 +996,63 @@ module tb_ddr5_model;
         end
       end
 
+      // Self-refresh edges in every slot of the SRE and SRX cycles. The boundaries fall 3 nCK later
+      // in the cycle at each interval, so seven intervals place one in each slot from 1 to 7. Rank 1
+      // stays in self-refresh so that only rank 0 is refreshed.
+      73: begin
+        c = slot_refi_cfg();
+        header("boundary in the SRE cycle skipped, slots 1 to 7", c);
+        if (plan) begin
+          cmd(0, CMD_SRE, 1);
+          for (int k = 1; k <= 7; k++) begin
+            at = boundary_cycle_ck(k) + 2 - stream.base;
+            cmd(at, CMD_SRE, 0);
+            cmd(at + 200, CMD_SRX, 0);
+            cmd(at + 200 + longint'(c.timing.xs), CMD_REFAB, 0);
+          end
+        end
+      end
+      74: begin
+        c = slot_refi_cfg();
+        header("boundary in the SRX cycle counted, slots 1 to 7", c);
+        if (plan) begin
+          cmd(0, CMD_SRE, 1);
+          for (int k = 1; k <= 7; k++) begin
+            at = boundary_cycle_ck(k) + 2 - stream.base;
+            cmd(at - 200, CMD_SRE, 0);
+            cmd(at, CMD_SRX, 0);
+            cmd(at + longint'(c.timing.xs), CMD_REFAB, 0);
+            cmd(at + longint'(c.timing.xs) + longint'(c.timing.rfc1), CMD_REFAB, 0);
+            probe_ck = stream.base + at + longint'(c.timing.xs) + longint'(c.timing.rfc1) + 8;
+          end
+        end
+      end
+      75: begin
+        c = slot_refi_cfg();
+        header("credit carried into self-refresh at the limit passes it after SRX", c, "refresh_postpone", 1);
+        if (plan) begin
+          cmd(0, CMD_SRE, 1);
+          at = boundary_cycle_ck(int'(c.postpone_max)) + 8 + 2 - stream.base;
+          cmd(at, CMD_SRE, 0);
+          at = boundary_cycle_ck(int'(c.postpone_max) + 1) - 64 + 2 - stream.base;
+          cmd(at, CMD_SRX, 0);
+          cmd(at + longint'(c.timing.xs), CMD_REFAB, 0);
+        end
+      end
+      76: begin
+        c = slot_refi_cfg();
+        header("credit carried into self-refresh at the limit, refreshed after SRX in time", c);
+        if (plan) begin
+          cmd(0, CMD_SRE, 1);
+          at = boundary_cycle_ck(int'(c.postpone_max)) + 8 + 2 - stream.base;
+          cmd(at, CMD_SRE, 0);
+          at = boundary_cycle_ck(int'(c.postpone_max) + 1) - 400 + 2 - stream.base;
+          cmd(at, CMD_SRX, 0);
+          cmd(at + longint'(c.timing.xs), CMD_REFAB, 0);
+          cmd(at + longint'(c.timing.xs) + longint'(c.timing.rfc1), CMD_REFAB, 0);
+        end
+      end
+
       // activation counting
       90: begin
         header("row at the threshold", hammer_cfg(4, 0));
@@ -1431,7 +1508,20 @@ module tb_ddr5_model;
   function automatic void after_case(int id);
     tb_burst_t stored;
     longint unsigned busy;
+    longint credit;
     case (id)
+      73: begin
+        if (u_dev.device.sre_credit[0].size() != 7)
+          fail("SREs to rank 0", "7", $sformatf("%0d", u_dev.device.sre_credit[0].size()));
+        foreach (u_dev.device.sre_credit[0][k])
+          if (u_dev.device.sre_credit[0][k] != 0)
+            fail($sformatf("credit frozen by the SRE with the boundary in slot %0d", 3 * (k + 1) % 8), "0",
+                 $sformatf("%0d", u_dev.device.sre_credit[0][k]));
+      end
+      74: begin
+        credit = u_dev.device.worst_credit(0, probe_ck);
+        if (credit != 0) fail("rank 0 credit after seven SRX cycles holding a boundary", "0", $sformatf("%0d", credit));
+      end
       111: begin
         u_dev.backdoor_read(1, 6, 0, 60, 4, stored);
         if (stored !== stream.expect_memory[burst_key(1, 6, 0, 4)])
