@@ -1519,6 +1519,11 @@ module tb_ddr5_model;
                  $sformatf("%0d", u_dev.device.sre_credit[0][k]));
       end
       74: begin
+        // each SRE shows the credit left by the previous exit, before SRX raises a negative one to zero
+        foreach (u_dev.device.sre_credit[0][k])
+          if (u_dev.device.sre_credit[0][k] != 0)
+            fail($sformatf("credit at SRE %0d, after an SRX with the boundary in slot %0d", k + 1, 3 * k % 8), "0",
+                 $sformatf("%0d", u_dev.device.sre_credit[0][k]));
         credit = u_dev.device.worst_credit(0, probe_ck);
         if (credit != 0) fail("rank 0 credit after seven SRX cycles holding a boundary", "0", $sformatf("%0d", credit));
       end
