@@ -1798,6 +1798,7 @@
       default: begin
         bit known;
         run_loop_test(name, known);
+        if (!known) run_pwr_test(name, known);
         if (!known) tb_fail("test name", "a known test", name);
       end
     endcase

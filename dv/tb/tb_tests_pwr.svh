@@ -518,3 +518,370 @@
     apb_drv.read_ok(REG_ERR_FIRST_INFO, v);
     check_reg("ERR_FIRST_INFO after mailbox reads", v, 32'h0, 32'h1);
   endtask
+
+  // self-refresh entry around interval boundaries
+
+  localparam bit [31:0] CTRL_HOLD = 32'h2;
+
+  // controller credit of rank r, index i, read from the refresh unit of subchannel s
+  function automatic longint ctrl_credit(bit s, int r, int i);
+    logic [5:0] raw;
+    if (s == 1'b0) raw = u_dut.g_sc[0].u_subchannel.u_refresh_rh.credit_q[r][i];
+    else raw = u_dut.g_sc[1].u_subchannel.u_refresh_rh.credit_q[r][i];
+    return longint'($signed(raw));
+  endfunction
+
+  function automatic longint boundary_ck(int k);
+    return pwr_model(1'b0).refresh_origin[0] + longint'(k) * pwr_model(1'b0).refresh_interval();
+  endfunction
+
+  // index of the first boundary after CK ck
+  function automatic int boundary_after(longint ck);
+    return int'((ck - pwr_model(1'b0).refresh_origin[0]) / pwr_model(1'b0).refresh_interval()) + 1;
+  endfunction
+
+  // every rank of both subchannels, model credit against the controller's
+  function automatic void compare_credits(string when);
+    for (int s = 0; s < 2; s++)
+      for (int r = 0; r < 2; r++)
+        for (int i = 0; i < int'(NUM_BA); i++) begin
+          tb_ddr5_device m = pwr_model(1'(s));
+          longint model_credit = m.refresh_credit(r, i, 8 * m.cycle - 1);
+          longint own = ctrl_credit(1'(s), r, i);
+          if (model_credit != own)
+            tb_fail($sformatf("refresh credit %s", when), $sformatf("sc%0d rank %0d index %0d as counted by the device model, %0d",
+                                                                      s, r, i, model_credit), $sformatf("%0d in the controller", own));
+        end
+  endfunction
+
+  // cycles until model cycle reaches target
+  task automatic wait_model_cycle(longint target);
+    while (pwr_model(1'b0).cycle < target) @(posedge clk);
+  endtask
+
+  task automatic wait_sre_all(int sre_seen[2][2], int timeout_cycles);
+    longint t0 = tb_cycle();
+    for (int s = 0; s < 2; s++)
+      for (int r = 0; r < 2; r++)
+        while (pwr_model(1'(s)).sre_credit[r].size() <= sre_seen[s][r]) begin
+          @(posedge clk);
+          if (tb_cycle() - t0 > timeout_cycles)
+            tb_fail("self-refresh entry", $sformatf("SRE to sc%0d rank %0d within %0d cycles of SR_REQ", s, r, timeout_cycles),
+                    "none");
+        end
+  endtask
+
+  // SR_REQ is written so that the SRE of sc0 rank 0 would fall offset cycles from the cycle of an interval boundary,
+  // and cleared so that the SRX falls exit_offset cycles from the cycle of a later boundary. Each entry must leave
+  // every rank with a credit below POSTPONE_MAX, the device model and the controller must agree on every credit in
+  // self-refresh and after it, and the device model flags any credit past POSTPONE_MAX at the end of the test.
+  int sweep_seen_offset[$];
+  int sweep_seen_slot[$];
+
+  task automatic sre_boundary_sweep(string label, int offsets[$], int exit_offsets[$]);
+    longint sre_latency, srx_latency, t_write, sre_cycle, srx_cycle, b_cycle;
+    int k, sre_seen[2][2];
+    bit [31:0] v;
+    tb_ddr5_device m0 = pwr_model(1'b0);
+
+    // entry and exit latencies from the APB write, measured in the middle of an interval
+    k = boundary_after(8 * m0.cycle) + 1;
+    wait_model_cycle(boundary_ck(k) / 8 + m0.refresh_interval() / 16);
+    for (int s = 0; s < 2; s++) for (int r = 0; r < 2; r++) sre_seen[s][r] = pwr_model(1'(s)).sre_credit[r].size();
+    t_write = m0.cycle;
+    apb_drv.write_ok(REG_CTRL, CTRL_START | CTRL_SR_REQ);
+    wait_sre_all(sre_seen, 2000);
+    sre_latency = m0.rank_sre[0].ck / 8 - t_write;
+    repeat (50) @(posedge clk);
+    t_write = m0.cycle;
+    apb_drv.write_ok(REG_CTRL, CTRL_START);
+    poll_reg("STATUS.SR_ACTIVE clear", REG_STATUS, 32'h0, 32'h10, 5000, v);
+    srx_latency = m0.rank_srx[0].ck / 8 - t_write;
+    $display("METRIC %s sre_latency %0d srx_latency %0d cycles", label, sre_latency, srx_latency);
+
+    foreach (offsets[n]) begin
+      // three intervals per step, so that the boundary moves through every slot of its cycle
+      k = boundary_after(8 * m0.cycle) + 1;
+      b_cycle = boundary_ck(k) / 8;
+      compare_credits($sformatf("before entry %0d", n));
+      for (int s = 0; s < 2; s++) for (int r = 0; r < 2; r++) sre_seen[s][r] = pwr_model(1'(s)).sre_credit[r].size();
+      wait_model_cycle(b_cycle + offsets[n] - sre_latency);
+      apb_drv.write_ok(REG_CTRL, CTRL_START | CTRL_SR_REQ);
+      wait_sre_all(sre_seen, 3000);
+      sre_cycle = m0.rank_sre[0].ck / 8;
+      sweep_seen_offset.push_back(int'(sre_cycle - b_cycle));
+      sweep_seen_slot.push_back(int'(boundary_ck(k) % 8));
+      repeat (4) @(posedge clk);
+      compare_credits($sformatf("in self-refresh, entry %0d", n));
+      for (int s = 0; s < 2; s++)
+        for (int r = 0; r < 2; r++) begin
+          longint at_sre = pwr_model(1'(s)).sre_credit[r][$];
+          if (at_sre >= longint'(cfg.postpone_max))
+            tb_fail("credit at SRE", $sformatf("sc%0d rank %0d below POSTPONE_MAX %0d at its SRE (entry %0d, aimed %0d cycles from the boundary)",
+                                               s, r, cfg.postpone_max, n, offsets[n]), $sformatf("%0d", at_sre));
+        end
+      $display("METRIC %s entry %0d aimed %0d placed %0d cycles from the boundary in slot %0d, credit at SRE %0d %0d %0d %0d",
+               label, n, offsets[n], sre_cycle - b_cycle, boundary_ck(k) % 8, pwr_model(1'b0).sre_credit[0][$],
+               pwr_model(1'b0).sre_credit[1][$], pwr_model(1'b1).sre_credit[0][$], pwr_model(1'b1).sre_credit[1][$]);
+
+      // exit near the next boundary, where a credit carried at the limit would pass it
+      b_cycle = boundary_ck(k + 1) / 8;
+      wait_model_cycle(b_cycle + exit_offsets[n % exit_offsets.size()] - srx_latency);
+      apb_drv.write_ok(REG_CTRL, CTRL_START);
+      poll_reg("STATUS.SR_ACTIVE clear", REG_STATUS, 32'h0, 32'h10, 5000, v);
+      srx_cycle = m0.rank_srx[0].ck / 8;
+      $display("METRIC %s exit %0d placed %0d cycles from the boundary in slot %0d", label, n, srx_cycle - b_cycle,
+               boundary_ck(k + 1) % 8);
+      // three quarters into the interval the refreshes after the exit are done
+      wait_model_cycle(boundary_ck(k + 1) / 8 + m0.refresh_interval() * 3 / 32);
+      compare_credits($sformatf("after exit %0d", n));
+    end
+  endtask
+
+  function automatic void sre_sweep_cfg(int postpone);
+    max_cycles = 400000;
+    cfg.timing = tb_stress_short_refi();
+    // 2003 nCK moves each boundary by 3 nCK in its cycle, and three intervals by one nCK
+    cfg.timing.refi1 = 2003;
+    cfg.postpone_max = 4'(postpone);
+    cfg.pullin_max = 0;
+  endfunction
+
+  // A boundary that brings a credit to POSTPONE_MAX just before the SRE must not be carried into self-refresh.
+  // With POSTPONE_MAX of 1 and no pull-in, every boundary does so, and SRE is aimed from 12 cycles before to 12
+  // after it.
+  task automatic test_pwr_sre_credit_limit();
+    int offsets[$];
+    int exits[$] = '{-30, -20, -10};
+    sre_sweep_cfg(1);
+    bring_up();
+    refresh_check_on = 1'b0;
+    for (int d = -12; d <= 12; d++) offsets.push_back(d);
+    sre_boundary_sweep("pwr_sre_credit_limit", offsets, exits);
+  endtask
+
+  // With POSTPONE_MAX of 2 the entry is not held back, so the SRE and the SRX fall in the cycle of a boundary,
+  // in every slot from 1 to 7, and the device model must count the boundary as the controller does.
+  task automatic test_pwr_sre_slot_edges();
+    int offsets[$];
+    int exits[$] = '{0};
+    bit covered[8];
+    sre_sweep_cfg(2);
+    bring_up();
+    refresh_check_on = 1'b0;
+    for (int n = 0; n < 24; n++) offsets.push_back((n < 16) ? 0 : ((n % 2 == 0) ? -1 : 1));
+    sre_boundary_sweep("pwr_sre_slot_edges", offsets, exits);
+    foreach (sweep_seen_offset[n]) if (sweep_seen_offset[n] == 0) covered[sweep_seen_slot[n]] = 1'b1;
+    for (int s = 1; s < 8; s++)
+      if (!covered[s])
+        tb_fail("slot coverage", $sformatf("an SRE in the cycle of a boundary in slot %0d", s), "none placed there");
+  endtask
+
+  // Under HOLD every open bank with nothing queued is closed within HOLD_CLOSE_BOUND cycles of the later of
+  // the HOLD write and its earliest legal PRE, measured here on the device model of each subchannel.
+  localparam int HOLD_CLOSE_BOUND = 80;
+
+  function automatic longint earliest_pre_cycle(tb_ddr5_device m, int b);
+    longint ck = m.bank_act[b].ck + longint'(cfg.timing.ras);
+    if (m.bank_rd[b].ck >= m.bank_act[b].ck && m.bank_rd[b].ck + longint'(cfg.timing.rtp) > ck)
+      ck = m.bank_rd[b].ck + longint'(cfg.timing.rtp);
+    if (m.bank_wr[b].ck >= m.bank_act[b].ck &&
+        m.bank_wr[b].ck + longint'(cfg.timing.cwl) + 8 + longint'(cfg.timing.wr) > ck)
+      ck = m.bank_wr[b].ck + longint'(cfg.timing.cwl) + 8 + longint'(cfg.timing.wr);
+    return (ck + 7) / 8;
+  endfunction
+
+  function automatic bit bank_queued(bit s, int b);
+    if (s == 1'b0) return u_dut.g_sc[0].u_subchannel.u_scheduler.bank_work_q[b];
+    return u_dut.g_sc[1].u_subchannel.u_scheduler.bank_work_q[b];
+  endfunction
+
+  // Every bank is watched from the HOLD write until all are closed. A bank's delay runs from the latest of the
+  // HOLD write, its earliest legal PRE and the last cycle with a request for it in the queue.
+  task automatic hold_close_watch(string label, longint hold_cycle, bit expect_quiescent, output int worst,
+                                  output int closes);
+    bit was_open[2][NUM_BANKS];
+    longint due[2][NUM_BANKS];
+    longint t0 = tb_cycle();
+    bit any_open;
+    bit [31:0] v;
+    worst = 0;
+    closes = 0;
+    for (int s = 0; s < 2; s++)
+      for (int b = 0; b < int'(NUM_BANKS); b++) begin
+        was_open[s][b] = pwr_model(1'(s)).bank_open[b];
+        if (was_open[s][b]) due[s][b] = earliest_pre_cycle(pwr_model(1'(s)), b);
+      end
+    do begin
+      @(posedge clk);
+      any_open = 1'b0;
+      for (int s = 0; s < 2; s++) begin
+        tb_ddr5_device m = pwr_model(1'(s));
+        for (int b = 0; b < int'(NUM_BANKS); b++) begin
+          if (m.bank_open[b]) begin
+            any_open = 1'b1;
+            due[s][b] = earliest_pre_cycle(m, b);
+            if (bank_queued(1'(s), b) && m.cycle + 1 > due[s][b]) due[s][b] = m.cycle + 1;
+          end else if (was_open[s][b]) begin
+            longint start = (due[s][b] > hold_cycle) ? due[s][b] : hold_cycle;
+            int delay = int'(m.bank_pre[b].ck / 8 - start);
+            closes++;
+            if (delay > worst) worst = delay;
+            if (delay > HOLD_CLOSE_BOUND)
+              tb_fail($sformatf("%s close under HOLD", label),
+                      $sformatf("sc%0d bank %0d precharged within %0d cycles of HOLD or of its earliest PRE", s, b,
+                                HOLD_CLOSE_BOUND), $sformatf("%0d cycles", delay));
+          end
+          was_open[s][b] = m.bank_open[b];
+        end
+      end
+      if (tb_cycle() - t0 > 20000) tb_fail($sformatf("%s close under HOLD", label), "every bank closed", "banks still open");
+    end while (any_open);
+    if (expect_quiescent) poll_reg("STATUS.QUIESCENT under HOLD", REG_STATUS, 32'h4, 32'h4, 200, v);
+  endtask
+
+  task automatic hold_close_test(qs_page_policy_e policy, string label);
+    int worst, closes;
+    longint hold_cycle, queued;
+    bit [31:0] v;
+    cfg.page_policy = policy;
+    wide_raa();
+    bring_up();
+    build_pool(2048, 1024);
+    set_outstanding(16, 16);
+
+    // nothing queued: reads to many banks leave rows open under the open and adaptive policies. They are sent
+    // just after an interval boundary, when the pull-in refreshes that would close the rows are done.
+    repeat (1000) @(posedge clk);
+    wait_model_cycle(boundary_ck(boundary_after(8 * pwr_model(1'b0).cycle)) / 8 + 200);
+    for (int i = 0; i < 64; i++) begin
+      tb_axi_txn r;
+      bit [33:0] l = coord_line(1'(i), 1'(i / 2), 3'(i / 4), 2'(i / 32), 18'(40 + i), 7'(i));
+      preload_line(l, random_line_data());
+      read_line(i % 4, l, r, 0);
+    end
+    wait_all_idle();
+    repeat (100) @(posedge clk);
+    hold_cycle = pwr_model(1'b0).cycle;
+    apb_drv.write_ok(REG_CTRL, CTRL_START | CTRL_HOLD);
+    hold_close_watch($sformatf("%s idle", label), hold_cycle, 1'b1, worst, closes);
+    $display("METRIC %s idle closes %0d worst %0d cycles bound %0d", label, closes, worst, HOLD_CLOSE_BOUND);
+    if (policy == PAGE_OPEN && closes == 0) tb_fail("open rows before HOLD", "rows left open by the reads", "none");
+    apb_drv.write_ok(REG_CTRL, CTRL_START);
+
+    // traffic queued when HOLD is set
+    for (int round = 0; round < 3; round++) begin
+      start_pool_traffic(30);
+      repeat (1500) @(posedge clk);
+      queued = u_dut.g_sc[0].u_subchannel.u_cmd_queue.cq_empty ? 0 : 1;
+      hold_cycle = pwr_model(1'b0).cycle;
+      apb_drv.write_ok(REG_CTRL, CTRL_START | CTRL_HOLD);
+      ras_stop = 1;
+      hold_close_watch($sformatf("%s loaded", label), hold_cycle, 1'b0, worst, closes);
+      $display("METRIC %s loaded round %0d queued %0d closes %0d worst %0d cycles bound %0d", label, round, queued,
+               closes, worst, HOLD_CLOSE_BOUND);
+      if (queued == 0) tb_fail("traffic queued at HOLD", "sc0 queue not empty", "empty");
+      apb_drv.write_ok(REG_CTRL, CTRL_START);
+      wait_all_idle();
+    end
+    apb_drv.read_ok(REG_STATUS, v);
+  endtask
+
+  task automatic test_pwr_hold_close_open();
+    hold_close_test(PAGE_OPEN, "pwr_hold_close_open");
+  endtask
+
+  task automatic test_pwr_hold_close_closed();
+    hold_close_test(PAGE_CLOSED, "pwr_hold_close_closed");
+  endtask
+
+  task automatic test_pwr_hold_close_adaptive();
+    hold_close_test(PAGE_ADAPTIVE, "pwr_hold_close_adaptive");
+  endtask
+
+  task automatic run_pwr_test(string name, output bit known);
+    known = 1'b1;
+    case (name)
+      "pwr_sre_credit_limit": test_pwr_sre_credit_limit();
+      "pwr_sre_slot_edges": test_pwr_sre_slot_edges();
+      "pwr_hold_close_open": test_pwr_hold_close_open();
+      "pwr_hold_close_closed": test_pwr_hold_close_closed();
+      "pwr_hold_close_adaptive": test_pwr_hold_close_adaptive();
+      "qos_escalated_write": test_qos_escalated_write();
+      default: known = 1'b0;
+    endcase
+  endtask
+
+  // Port 3 has weight 0 and no write reserve, so once charged it is out of profile and loses every admission
+  // to the in-profile ports until its request escalates. Its write wait at admission must then stay within
+  // ESC_AGE plus the ten cycles a requester of the winning tier can wait for its turn. Every port keeps at
+  // most 12 writes outstanding, so the write queue never fills and the bound applies to every request.
+  localparam int ESC_AGE_CYCLES = 128;
+
+  task automatic test_qos_escalated_write();
+    int weight[NUM_PORTS] = '{4, 2, 1, 0};
+    int wait_now[2];
+    int worst[2];
+    int escalated[2];
+    int admitted[2];
+    int out_of_profile = 0;
+    int samples = 0;
+    int bound = ESC_AGE_CYCLES + 10;
+    bit [31:0] v;
+    longint t0;
+
+    max_cycles = 200000;
+    set_weights(weight);
+    cfg.qos_port[3][20:16] = 5'd0;
+    cfg.sched1 = {16'(ESC_AGE_CYCLES), cfg.sched1[15:0]};
+    bring_up();
+    preload_streams();
+    set_outstanding(12, 12);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_mode[p] = PM_WRITE;
+      port_depth[p] = 4;
+    end
+    start_drivers();
+    repeat (2000) @(posedge clk);
+
+    wait_now = '{0, 0};
+    worst = '{0, 0};
+    escalated = '{0, 0};
+    admitted = '{0, 0};
+    t0 = tb_cycle();
+    while (tb_cycle() - t0 < 20000) begin
+      @(posedge clk);
+      for (int s = 0; s < 2; s++) begin
+        if (u_dut.hp_qa_wr_valid[3][s] && u_dut.hp_qa_wr_ready[3][s]) begin
+          admitted[s]++;
+          if (wait_now[s] >= ESC_AGE_CYCLES) escalated[s]++;
+          wait_now[s] = 0;
+        end else if (u_dut.hp_qa_wr_valid[3][s]) begin
+          wait_now[s]++;
+          if (wait_now[s] > worst[s]) worst[s] = wait_now[s];
+        end else begin
+          wait_now[s] = 0;
+        end
+      end
+      if ((tb_cycle() - t0) % 500 == 0) begin
+        samples++;
+        if (!u_dut.qa_reg_in_profile[3]) out_of_profile++;
+      end
+    end
+    stop_drivers();
+    apb_drv.read_ok(REG_QOS_STATUS, v);
+
+    for (int s = 0; s < 2; s++) begin
+      $display("METRIC qos_escalated_write sc%0d port3 writes admitted %0d escalated %0d worst wait %0d cycles bound %0d",
+               s, admitted[s], escalated[s], worst[s], bound);
+      if (worst[s] > bound)
+        note_fail("escalated write wait", $sformatf("port 3 write wait at sc%0d admission within ESC_AGE + 10 = %0d cycles",
+                                                    s, bound), $sformatf("%0d cycles", worst[s]));
+    end
+    $display("METRIC qos_escalated_write port3 out of profile in %0d of %0d samples", out_of_profile, samples);
+    if (escalated[0] + escalated[1] == 0)
+      note_fail("escalation reached", "port 3 writes admitted only after escalating", "none escalated");
+    if (out_of_profile * 2 < samples)
+      note_fail("port 3 out of profile", "in at least half of the samples", $sformatf("%0d of %0d", out_of_profile, samples));
+    end_checks();
+  endtask
