@@ -520,7 +520,7 @@ Each tree (``qs_sch_group_pick``) serves one bank group in a cycle. It selects t
 
 A group that is not served in a cycle keeps its record from the previous cycle. A held CAS record is dropped when its entry's CAS issued, its bank is blocked, the batch turned or a hold covers its direction. A held miss record is dropped when its ACT issued or its bank is blocked. A CAS tree serves each group every second cycle, which costs no bandwidth because tCCD_L keeps a group from taking a CAS in two consecutive cycles. The crossing winner replaces its group's record unless that record is escalated and the crossing one is not.
 
-Every cycle each record is checked again against the current bank conditions, and only a record whose bank is ready leaves as a winner. The miss record becomes the ACT winner when its bank is closed and ACT ready, and the PRE winner when its bank is open and PRE ready. A bank that maintenance asks to close, that is open and whose PRE soon bit is set takes the PRE winner's place with the forced flag. The CAS winner's row is the timing engine's open row of its bank, and its column and source come from the tree.
+Every cycle each record is checked again against the current bank conditions, and only a record whose bank is ready leaves as a winner. The miss record becomes the ACT winner when its bank is closed and ACT ready, and the PRE winner when its bank is open and PRE ready. A bank that maintenance asks to close, that is open and whose PRE soon bit is set takes the PRE winner's place with the forced flag. While CTRL.HOLD is set, an open bank with PRE soon and no entry of either queue takes the place next, as an urgent PRE without the forced flag, so rows left open by the open-page policy close without waiting for a refresh. The per-bank queue bits behind it are registered from the summary, like the work bits of the maintenance choice. The CAS winner's row is the timing engine's open row of its bank, and its column and source come from the tree.
 
 The page policy sets auto-precharge on the CAS winner: always when closed and never when open. When adaptive, it is set when the winner was the only CAS leaf of its group in that tree. An RMW RD never carries auto-precharge, and a crossing WR carries it only under the closed policy.
 
@@ -1189,7 +1189,7 @@ After power-up each rank has a ``qs_ip_rank`` instance that holds its power stat
    * - ACTIVE
      - ZQCAL latch, ZQCAL start, or PDE once the idle count reaches PD_IDLE. A self-refresh cause moves the rank to SR_DRAIN.
    * - SR_DRAIN
-     - Raises the admission hold and loads a settle counter of six cycles. SRE once the counter is zero, the rank has no queued work and no ZQ is in progress.
+     - Raises the admission hold and loads a settle counter of six cycles. SRE once the counter is zero, the rank has no queued work, no ZQ is in progress and the refresh unit does not block entry. A requested SRE is withdrawn when the block rises.
    * - PD
      - PDX when work, a refresh request, a mailbox command, an owed ZQ or a self-refresh cause appears.
    * - SR
@@ -1198,6 +1198,8 @@ After power-up each rank has a ``qs_ip_rank`` instance that holds its power stat
      - REFab, with the ACT block still set. Its acknowledge returns the rank to ACTIVE.
 
 The refresh unit treats a rank in self-refresh as absent (no intervals, refresh or RFM requests) and holds its credits, and it withdraws a loaded request for a rank that falls asleep, even an urgent one. The subchannel hides a refresh request for a powered-down rank from the maintenance choice, because an urgent refresh wins maintenance selection and the timing engine would veto it for as long as the rank stays down. The power logic still sees the ungated request and sends PDX, after which the refresh goes through.
+
+The refresh unit registers the block per rank. It is set while a credit of the rank is at POSTPONE_MAX, and while a credit is one below it and the interval timer is within four cycles of a boundary. The four cycles cover the registered block, the withdrawal in the power unit and the maintenance choice, which selects one cycle ahead, so an SRE issued before the block takes effect lies before the boundary and the boundary falls in self-refresh. A withdrawn SRE may still be acknowledged in the cycle after its withdrawal, and is then taken as placed.
 
 The hold uses one settle counter instead of a handshake with admission. Six cycles cover the path from ``ip_qa_hold`` through admission to ``cq_rank_busy`` with margin, and a request that slips through is drained like any other before SRE.
 
@@ -1215,7 +1217,7 @@ Setting the start bit runs a three-cycle configuration check. When it passes, ``
 * a zero value of tRCD, tRP, tRAS, tRC, tCCD_S, tCCD_L, tRFC1 or tREFI1,
 * read or write reserves that sum to more than the queue depth less four.
 
-A write to a quiescent-only register during the check restarts it. The block reports quiescent when the hold bit is set, admission and all ports are idle, and both subchannels have an empty queue, all banks closed and idle timers, and an idle PHY interface and ECC. Note that admission stops at hold but nothing precharges open banks, so with the open page policy quiescence waits for the next refresh to close them. Interrupt causes are sticky, cleared by writing ones, and gated by the enable register.
+A write to a quiescent-only register during the check restarts it. The block reports quiescent when the hold bit is set, admission and all ports are idle, and both subchannels have an empty queue, all banks closed and idle timers, and an idle PHY interface and ECC. Open banks with nothing queued are closed by the scheduler while the hold bit is set (Scheduler), so with the open page policy quiescence does not wait for a refresh. Interrupt causes are sticky, cleared by writing ones, and gated by the enable register.
 
 RAS manager
 -----------

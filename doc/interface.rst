@@ -550,7 +550,7 @@ A device model that checks row activations counts, for each row, the ACTs since 
      - the neighbours of every row of bank i of every bank group of the rank
      - RAAIMT subtracted in those banks
 
-The model flags an ACT that takes a bank's RAA count past RAAMMT, and a credit outside the bounds above.
+The model flags an ACT that takes a bank's RAA count past RAAMMT, and a credit outside the bounds above. It skips the interval boundaries of self-refresh by the DFI cycles E and X that carry the SRE and the SRX (Self-refresh exit), whatever slots carry the commands.
 
 ECC
 ---
@@ -948,9 +948,10 @@ A rank enters self-refresh when CTRL.SR_REQ is set or when its idle count reache
 #. Admission hold. From the second cycle after the entry decision, admission accepts no new request of any port or of the patrol scrub for the subchannel, whatever its rank. Requests wait at admission, and AXI flow control applies as for any full admission path.
 #. Drain. After at least four held cycles, the controller waits until no request for the rank is in the queue. Queued reads and writes to the rank, including writes waiting for a drain batch, are served in the usual way, and requests to the other rank continue.
 #. Close. SRE needs closed banks, so the scheduler sends PREab to the rank if any bank is open.
+#. Refresh. SRE waits while any refresh credit of the rank is at POSTPONE_MAX, and from four cycles before an interval boundary that would raise one to POSTPONE_MAX. An SRE already requested is withdrawn in that case. The urgent refresh is sent first, so no rank enters self-refresh with a credit at POSTPONE_MAX. With tREFI of 40 nCK or less and POSTPONE_MAX + PULLIN_MAX of 1 this step never ends, because a boundary is always that close.
 #. SRE is sent, and the rank is in self-refresh from then on.
 
-The admission hold ends at most two cycles after the SRE has been acknowledged, unless another rank of the subchannel is still in entry. If CTRL.SR_REQ is cleared during entry before SRE has been requested, entry is abandoned and the rank stays active. A requested SRE is always sent, and the rank then exits at once if it has no cause to stay.
+The admission hold ends at most two cycles after the SRE has been acknowledged, unless another rank of the subchannel is still in entry. If CTRL.SR_REQ is cleared during entry before SRE has been requested, entry is abandoned and the rank stays active. A requested SRE is sent unless the refresh step withdraws it, and the rank then exits at once if it has no cause to stay. A withdrawn SRE can still be placed in the cycle of its withdrawal, because the scheduler takes it one cycle ahead, and the rank then enters normally.
 
 While a rank is in self-refresh, new requests for it are admitted and wait in the queue. A mailbox command for it waits until the rank has exited and its refresh has been sent.
 
@@ -967,7 +968,7 @@ The DRAM refreshes itself in self-refresh, so no refresh or RFM is requested for
 * At the SRX each credit of the rank becomes the larger of its value at the SRE and zero. Refreshes postponed before the SRE are therefore still owed after the SRX, and refreshes pulled in before the SRE are forfeited.
 * The REFab sent after the SRX is not subtracted from the credit.
 
-A rank enters self-refresh with whatever credit it has, and no refresh is sent to it as part of entry.
+A rank enters self-refresh with a credit below POSTPONE_MAX (Self-refresh entry), and no refresh is sent to it as part of entry otherwise.
 
 Status and interrupts
 ^^^^^^^^^^^^^^^^^^^^^

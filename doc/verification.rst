@@ -320,6 +320,14 @@ The ECC and RAS tests live in ``tb_tests_ras.svh`` and the power tests in ``tb_t
      - tREFI1 of 3000 nCK, POSTPONE_MAX 8 and PULLIN_MAX 1. Saturating traffic over both subchannels and ranks runs until the device model shows a credit of at least 3 on subchannel 0 rank 0, and SR_REQ is then set. Every rank must reach self-refresh within 30,000 cycles, and at least one must enter with a credit of 1 or more, or the test fails as not having reached its case. Traffic restarts 1000 cycles later, SR_REQ is cleared 200 cycles after that, so every rank leaves with queued work, and traffic runs for POSTPONE_MAX + 2 intervals. The device model flags the carried refreshes if they are not sent within the postponement limit.
    * - pwr_mr_under_traffic
      - Saturating traffic on subchannel 0 rank 0 and both ranks of subchannel 1. The power-up MR table is read back from subchannel 0 rank 1, then 24 mailbox commands (one MRW to two MRR) go to mode registers 32 to 39 of that rank, whose values in the device models differ by subchannel and rank. Each command must raise cause 6 with MR_STATUS.BUSY clear, each MRW must set the device model's register, and each MRR must return its value in MR_STATUS.DATA. Every MRW and MRR on the DFI must go to subchannel 0 rank 1, and none may raise an ECC event (causes 0 and 1, ERR_FIRST_INFO). Traffic keeps flowing: over the command sequence, subchannel 0 rank 0 keeps at least half of its CAS rate and subchannel 1 at least 0.8 of its utilization, each against 3000 cycles before the commands. The device model checks tMRD, tMRR and the read-data phases of the MRR bursts.
+   * - pwr_sre_credit_limit
+     - Short refresh timing with tREFI1 of 2003 nCK, POSTPONE_MAX 1 and PULLIN_MAX 0, so that every interval boundary raises each credit to POSTPONE_MAX. The latencies from the APB write of SR_REQ to the SRE and from its clearing to the SRX are measured once in the middle of an interval. SR_REQ is then written 25 times, aimed so that the SRE of subchannel 0 rank 0 falls from 12 cycles before to 12 cycles after the cycle of a boundary, and cleared so that the SRX falls 10 to 30 cycles before the next boundary, where a credit carried at the limit has no time to be refreshed. Every rank of both subchannels must enter with a credit below POSTPONE_MAX, the device model's credits must equal the refresh unit's before each entry, in self-refresh and after each exit, and the device model must flag nothing.
+   * - pwr_sre_slot_edges
+     - As pwr_sre_credit_limit with POSTPONE_MAX 2, so that entry is not held back. Sixteen entries are aimed at the cycle of a boundary and eight at the cycles next to it, three intervals apart, so that the boundary falls in each slot of the SRE cycle. The SRX is aimed at the cycle of the next boundary. The credits are compared as in pwr_sre_credit_limit, and an SRE must have been placed in the cycle of a boundary in each slot from 1 to 7.
+   * - pwr_hold_close_open, pwr_hold_close_closed, pwr_hold_close_adaptive
+     - One page policy each. Single reads to 32 banks of each subchannel are sent just after an interval boundary, when the pull-in refreshes are done, and HOLD is set 100 cycles after the last answer. Every bank open at HOLD must be precharged within the bound of Registers (CTRL.HOLD), counted from the later of the HOLD write and the bank's earliest legal PRE, and STATUS.QUIESCENT must read 1 within 200 cycles after the last close. Under the open policy some bank must be open at HOLD. Then three times, random traffic from four ports (30% writes) runs for 1500 cycles and HOLD is set with requests queued. Every close after HOLD must meet the bound, counted also from the last cycle with a request for the bank in the queue, until every bank is closed. HOLD is then cleared and the waiting requests complete.
+   * - qos_escalated_write
+     - Four ports write 1 KB bursts over their own regions with weights 4, 2, 1 and 0, port 3 with no write reserve, ESC_AGE 128 and at most 12 writes outstanding per port, so the write queues never fill. Over 20,000 cycles the wait of port 3's write requester at the admission of each subchannel, counted as the specification counts it, must stay within ESC_AGE + 10 cycles. Port 3 must be out of profile in at least half of 40 samples of QOS_STATUS.IN_PROFILE, and some of its writes must be admitted only after escalating, or the test fails as not having reached its case.
 
 Tests that drive saturating random rows (ecc_device_fail_midburst, ecc_device_fail_automark, ras_patrol_scrub, pwr_pd_bursty, pwr_zq_interval) program RAAIMT 80 and RAAMMT 480, the largest values JEDEC allows, so that their results do not depend on RFM. The device model checks RAA against those values as usual. The self-refresh tests turn the DFI monitor's refresh-credit check off, because it counts time in self-refresh as owed refresh. The device model's own refresh check, which follows the self-refresh rule above, stays on.
 
@@ -611,5 +619,5 @@ The coverage and formal results are given in their own sections above. The tests
 
 After the reference model took several writes of one line in flight and the generator took the hot lines, the ordering tests on their seeds of ``top_tests.txt``, rand_rw on seeds 1 to 3, and partial_writes, narrow_wrap_fixed, decerr, raw_during_drain, waw_two_ports_drain, reset_mid_traffic and qos_reserves on seed 1 were run again and passed, from a build with the flags of ``make test-top`` except that the C++ was compiled without optimization. The other tests have not been run with the new model.
 
-The limits of the checks that pass or are reached on this design were tightened once in a scratch copy to confirm that they fire: POSTPONE_MAX and PULLIN_MAX of the device model (ref_never_late_refab), the 90% isolation floor (qos_hammer_isolation), the refresh count in the streak (ref_streak_refsb), the ACT_BILL sum (rh_billing_bystander), the miscorrection bound, the RUSER watch, DEV_CNT, the no-mark check and the write-back-disabled check, and every illegal command sequence of the power checker. The self-refresh rules of an earlier form of the device model (credit restarted at zero at SRX) were driven once by a scratch command sequence outside the testbench, which showed ``srx_refresh``, ``refresh_pullin`` and ``refresh_postpone`` firing. The device model's own unit test now sends an ACT between SRX and its REFab and requires ``srx_refresh``. The frozen and carried credit has not been driven by a directed sequence. pwr_sr_postponed showed ``refresh_postpone`` raised by a carried credit after an exit on a controller that did not yet carry the credit.
+The limits of the checks that pass or are reached on this design were tightened once in a scratch copy to confirm that they fire: POSTPONE_MAX and PULLIN_MAX of the device model (ref_never_late_refab), the 90% isolation floor (qos_hammer_isolation), the refresh count in the streak (ref_streak_refsb), the ACT_BILL sum (rh_billing_bystander), the miscorrection bound, the RUSER watch, DEV_CNT, the no-mark check and the write-back-disabled check, and every illegal command sequence of the power checker. The self-refresh rules of an earlier form of the device model (credit restarted at zero at SRX) were driven once by a scratch command sequence outside the testbench, which showed ``srx_refresh``, ``refresh_pullin`` and ``refresh_postpone`` firing. The device model's own unit test now sends an ACT between SRX and its REFab and requires ``srx_refresh``. The device model's unit test now places interval boundaries in each slot from 1 to 7 of an SRE cycle and of an SRX cycle and requires the frozen and the resumed credit to skip and to count them as the specification says, carries a credit at POSTPONE_MAX into self-refresh and requires ``refresh_postpone`` after the exit, and refreshes it in time without a flag. The first two cases failed on the earlier model, which counted a boundary in slot 1 or 2 by the command's own slot. pwr_sr_postponed showed ``refresh_postpone`` raised by a carried credit after an exit on a controller that did not yet carry the credit.
 
