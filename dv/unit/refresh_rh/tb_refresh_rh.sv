@@ -98,6 +98,7 @@ module tb_refresh_rh;
   longint issued_ab[NUM_RANKS];
   longint issued_sb[NUM_RANKS][NUM_BA];
   longint max_credit[NUM_RANKS];
+  longint sre_block_cycles;
   longint min_credit[NUM_RANKS];
   int refi_nck;
   int postpone_max;
@@ -399,8 +400,13 @@ module tb_refresh_rh;
     end
   endfunction
 
+  // self-refresh entry block expected in the next cycle
+  bit sre_expect_valid;
+  logic [NUM_RANKS-1:0] sre_expect;
+
   task automatic model_clear();
     run_cycles = 0;
+    sre_expect_valid = 1'b0;
     for (int r = 0; r < NUM_RANKS; r++) begin
       issued_ab[r] = 0;
       for (int i = 0; i < NUM_BA; i++) issued_sb[r][i] = 0;
@@ -465,6 +471,28 @@ module tb_refresh_rh;
         if (credit > max_credit[r]) max_credit[r] = credit;
         if (credit < min_credit[r]) min_credit[r] = credit;
       end
+    end
+
+    // self-refresh entry block, registered from the credits and the interval timer of the cycle before. A
+    // boundary is near when one falls within this cycle and the next four.
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (sre_expect_valid && rank_present(r) && rh_ip_sre_block[r] !== sre_expect[r])
+        $fatal(1, "rank %0d self-refresh block %b, expected %b", r, rh_ip_sre_block[r], sre_expect[r]);
+    end
+    begin
+      bit soon;
+      soon = ((run_cycles + 5) * 8) / longint'(refi_nck) != (run_cycles * 8) / longint'(refi_nck);
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        sre_expect[r] = 1'b0;
+        for (int i = 0; i < num_index(); i++) begin
+          longint credit;
+          credit = model_credit(r, i);
+          if (credit >= longint'(postpone_max) || (soon && credit + 1 >= longint'(postpone_max)))
+            sre_expect[r] = 1'b1;
+        end
+      end
+      sre_expect_valid = 1'b1;
+      if (sre_expect != '0) sre_block_cycles++;
     end
 
     // rolling counts
@@ -1207,6 +1235,7 @@ module tb_refresh_rh;
     loads_checked = 0;
     withdraws_seen = 0;
     blocks_seen = 0;
+    sre_block_cycles = 0;
     cfg = '0;
     refi_nck = 1000;
     model_clear();
@@ -1251,6 +1280,8 @@ module tb_refresh_rh;
       $fatal(1, "a billing case was never exercised");
     if (refsb_seen == 0 || rfm_seen == 0 || bills_seen == 0 || unbilled_seen == 0 || withdraws_seen == 0)
       $fatal(1, "a feature was never exercised");
+    $display("cycles with self-refresh entry blocked %0d", sre_block_cycles);
+    if (sre_block_cycles == 0) $fatal(1, "self-refresh entry was never blocked");
     $display("TEST PASSED");
     $finish;
   end
