@@ -1799,6 +1799,7 @@
       default: begin
         bit known;
         run_loop_test(name, known);
+        if (!known) run_pwr_test(name, known);
         if (!known) tb_fail("test name", "a known test", name);
       end
     endcase
