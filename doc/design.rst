@@ -248,7 +248,7 @@ Inside a subchannel the units exchange the following.
    * - ``rh_sch_maint``, ``sch_rh_maint_ack``
      - rh
      - il
-     - Refresh or RFM request and its registered acknowledge. Urgent requests are held until acknowledged, others may be withdrawn.
+     - Refresh or RFM request and its registered acknowledge. Urgent requests are held until acknowledged, except a ready REFsb whose index is no longer ready, and others may be withdrawn.
    * - ``rh_sch_act_block``
      - rh
      - sch, il
@@ -261,6 +261,14 @@ Inside a subchannel the units exchange the following.
      - sch
      - rh
      - Banks with queued high-class work, for the REFsb index choice.
+   * - ``sch_il_work``
+     - sch
+     - rh
+     - The same rank and bank indexes with queued work, for the due REFsb.
+   * - ``te_rh_refsb_ready``
+     - il
+     - rh
+     - REFsb legal bits of the timing engine, for the ready REFsb.
    * - ``rh_qa_service``
      - rh
      - qa
@@ -879,6 +887,12 @@ Refresh and row hammer
    * - ``sch_rh_hi_work``
      - in
      - The bank has queued high-class work, registered in the scheduler.
+   * - ``sch_rh_work``
+     - in
+     - Queued work per rank and bank index, registered in the scheduler (``sch_il_work``).
+   * - ``te_rh_refsb_ready``
+     - in
+     - REFsb legal bit of each rank and bank index for the current cycle, from the timing engine.
    * - ``sch_rh_act``
      - in
      - ACT issued in the previous cycle, with bank, row and source.
@@ -902,7 +916,9 @@ An interval timer advances eight nCK per cycle and ticks once per tREFI (tREFI1 
 
 The credit is a six-bit signed count per rank and bank index, eight in all. A tick adds one to every present index, and an acknowledged REFab subtracts one from every index of its rank, a REFsb from its own index. Indexes absent with 8 Gb devices and the absent rank stay at zero. While ``ip_rh_rank_asleep`` is set for a rank (self-refresh), its credits are held and do not tick, and a negative credit is raised to zero, so the rank leaves self-refresh with max(credit, 0). Rank 1 adds one to its credit for the urgency and due tests in the second half of the interval, which staggers the ranks by half an interval.
 
-Each rank computes a request kind and a bank index from its credits, ``cq_rank_busy`` and the OR of ``sch_rh_hi_work`` over the eight bank groups of each index. The kinds rank as in the specification: urgent refresh, blocking RFM, due REFsb, RFM, pull-in. In REFsb mode the index is found by a rotating find-first over four bits, starting after the rank's last REFsb, on the candidates without high-class work if there are any.
+Each rank computes a request kind and a bank index from its credits, ``cq_rank_busy``, ``sch_rh_work``, ``te_rh_refsb_ready`` and the OR of ``sch_rh_hi_work`` over the eight bank groups of each index. The kinds rank: urgent refresh, blocking RFM, ready REFsb, RFM, due REFsb, pull-in. A ready REFsb is sent as urgent, so that the issue loop takes it although its index holds queued work, and a due REFsb is sent as not urgent, so that the issue loop takes it only while no work is queued to its index. In REFsb mode the index is found by a rotating find-first over four bits, starting after the rank's last REFsb, on the candidates without high-class work if there are any.
+
+While a ready REFsb is in the request register, and in the cycle it is loaded, the ACT block covers the eight banks of its index, so that from the next cycle no ACT reaches the index before the REFsb. The readiness seen when the request was chosen is a cycle old, so an ACT issued in that cycle can still take the index. The legal bit then falls, and the request is withdrawn in the next cycle whatever its urgent flag. The issue loop cannot issue it in between, because it issues only on the same legal bit.
 
 RFM choice
 ~~~~~~~~~~
@@ -912,7 +928,7 @@ Per-bank needs from the RAA counts and the trackers are ORed over the bank group
 Request and acknowledge
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The best of the rank choices and the RFM choice is loaded into the request register when it is empty. The issue loop acknowledges, one cycle later, the request that it saw in the cycle the command issued, so the acknowledge always refers to the request register's contents, which are kept after the valid bit falls. A request that is not urgent is withdrawn when a better kind appears. Nothing is loaded in the cycle after a withdrawal, because the withdrawn request may still be acknowledged then, nor in the cycle of an acknowledge, because the credits and counts have not yet seen it. Urgent requests stay until acknowledged.
+The best of the rank choices and the RFM choice is loaded into the request register when it is empty. The issue loop acknowledges, one cycle later, the request that it saw in the cycle the command issued, so the acknowledge always refers to the request register's contents, which are kept after the valid bit falls. A request that is not urgent is withdrawn when a better kind appears, and a ready REFsb when its index is no longer ready. Nothing is loaded in the cycle after a withdrawal, because the withdrawn request may still be acknowledged then, nor in the cycle of an acknowledge, because the credits and counts have not yet seen it. Other urgent requests stay until acknowledged.
 
 An acknowledge produces a mask of the covered banks (a rank, or a rank and index), which drives the credit update, the RAA decrement, the tracker clear, the billing and the rotation pointers.
 
@@ -977,7 +993,7 @@ Every refresh and RFM acknowledge loads stage 0 with the covered banks of its ra
 ACT block
 ~~~~~~~~~
 
-``rh_sch_act_block`` is registered from three sources: a bank whose RAA count is at RAAMMT, every bank of a target whose tracker has reached ROW_THRESHOLD, and the banks in the tracker pipeline. For an ACT issued in cycle P the scheduler masks the bank in P + 1, the pipeline covers P + 2 to P + 4, and a threshold flag set by that ACT blocks from P + 5.
+``rh_sch_act_block`` is registered from four sources: a bank whose RAA count is at RAAMMT, every bank of a target whose tracker has reached ROW_THRESHOLD, the banks in the tracker pipeline, and the banks of the index of a ready REFsb held in the request register. For an ACT issued in cycle P the scheduler masks the bank in P + 1, the pipeline covers P + 2 to P + 4, and a threshold flag set by that ACT blocks from P + 5.
 
 ECC
 ---

@@ -444,9 +444,12 @@ In the REFsb mode each bank index of a rank is in one of these states, checked i
    * - urgent
      - credit at POSTPONE_MAX
      - refreshed as an urgent refresh
+   * - ready
+     - credit at least 1, and every bank of the index closed and ready for a REFsb (its precharge, the index's tRFCsb and the rank's rules met), as the timing engine reports it for that cycle
+     - refreshed at once, as an urgent refresh with nothing to close
    * - due
-     - credit at least 1, and no bank of the index in any bank group holds queued high-class work
-     - refreshed at once, with the close-out of an urgent refresh
+     - credit at least 1, and no queued work targets the index
+     - refreshed when no queued work targets the index, after its open banks are closed
    * - pull-in
      - the rank has no queued work
      - refreshed when no queued work targets the index
@@ -454,7 +457,9 @@ In the REFsb mode each bank index of a rank is in one of these states, checked i
      - any other case
      - waits
 
-An index is refreshed only while its credit is above -PULLIN_MAX, so that the REFsb leaves it at -PULLIN_MAX or above. An index whose banks hold queued high-class work is thus postponed until it becomes urgent or its high-class work has been served. When several indexes of a rank are in the same state, an index without queued high-class work is chosen before one with it, and among those the first in cyclic order after the index of the rank's previous REFsb (starting at index 0).
+An index is refreshed only while its credit is above -PULLIN_MAX, so that the REFsb leaves it at -PULLIN_MAX or above. When several indexes of a rank are in the same state, an index without queued high-class work is chosen before one with it, and among those the first in cyclic order after the index of the rank's previous REFsb (starting at index 0).
+
+A ready index refuses ACTs only for tRFCsb, because its banks are already closed, so a due refresh waits for readiness rather than closing banks that hold queued work. While the request for a ready index waits to issue, ACTs to the banks of that index are held. If an ACT reaches the index first, so that the index is no longer ready, the request is withdrawn and the index returns to the states above. An index that holds queued work and never becomes ready is refreshed when it becomes urgent, with the close-out of an urgent refresh.
 
 Rank stagger
 ~~~~~~~~~~~~

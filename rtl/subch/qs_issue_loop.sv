@@ -40,7 +40,10 @@ module qs_issue_loop
     // bank table
     output logic [NUM_BANKS-1:0]            te_cq_bank_open,
     output logic [NUM_BANKS-1:0][ROW_W-1:0] te_cq_open_row,
-    output logic                            te_all_idle
+    output logic                            te_all_idle,
+
+    // same-bank refresh readiness for the refresh unit
+    output logic [NUM_RANKS-1:0][NUM_BA-1:0] te_rh_refsb_ready
 );
 
   // the loop: stage two picks into the timing engine and back through its legal bits
@@ -73,6 +76,10 @@ module qs_issue_loop
   always_comb begin
     il_sch_issue = issue_q;
     il_sch_issue.close = close_q;
+  end
+
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_refsb_ready
+    assign te_rh_refsb_ready[r] = te_il_maint_legal[r].refsb;
   end
 
   // maintenance choice, registered a cycle ahead

@@ -12,6 +12,8 @@ module qs_refresh_rh
 
     input logic        [NUM_RANKS-1:0] cq_rank_busy,
     input logic        [NUM_BANKS-1:0] sch_rh_hi_work,
+    input logic        [NUM_RANKS-1:0][NUM_BA-1:0] sch_rh_work,
+    input logic        [NUM_RANKS-1:0][NUM_BA-1:0] te_rh_refsb_ready,
     input qs_act_evt_t                 sch_rh_act,
 
     output qs_maint_req_t                 rh_sch_maint,
@@ -39,10 +41,11 @@ module qs_refresh_rh
   typedef enum logic [2:0] {
     LVL_NONE      = 3'd0,
     LVL_PULLIN    = 3'd1,
-    LVL_RFM       = 3'd2,
-    LVL_EARLY_SB  = 3'd3,
-    LVL_RFM_BLOCK = 3'd4,
-    LVL_URGENT    = 3'd5
+    LVL_DUE_SB    = 3'd2,
+    LVL_RFM       = 3'd3,
+    LVL_READY_SB  = 3'd4,
+    LVL_RFM_BLOCK = 3'd5,
+    LVL_URGENT    = 3'd6
   } level_e;
 
   logic [REFI_W-1:0] refi;
@@ -222,17 +225,22 @@ module qs_refresh_rh
   level_e [NUM_RANKS-1:0] rank_level;
   logic [NUM_RANKS-1:0][BA_W-1:0] rank_index;
 
+  // a due index whose banks are closed and timing-ready goes at once, because it then refuses
+  // acts for tRFCsb alone; a due index with no queued work waits for the scheduler to close its
+  // idle banks; any other due index waits for readiness or for its urgency
   always_comb begin
     for (int unsigned r = 0; r < NUM_RANKS; r++) begin
       logic [NUM_BA-1:0] urgent_mask;
-      logic [NUM_BA-1:0] early_mask;
+      logic [NUM_BA-1:0] ready_mask;
+      logic [NUM_BA-1:0] idle_mask;
       logic [NUM_BA-1:0] pull_mask;
       logic [NUM_BA-1:0] cand;
       logic [NUM_BA-1:0] quiet;
       logic all_allowed;
 
       urgent_mask = idx_allowed[r] & idx_late[r];
-      early_mask = idx_due[r] & ~idx_hi[r];
+      ready_mask = idx_due[r] & te_rh_refsb_ready[r];
+      idle_mask = idx_due[r] & ~sch_rh_work[r];
       pull_mask = cq_rank_busy[r] ? '0 : idx_allowed[r];
       all_allowed = rank_present[r] && ((idx_allowed[r] | ~idx_present[r]) == '1);
 
@@ -247,9 +255,12 @@ module qs_refresh_rh
         if (urgent_mask != '0) begin
           rank_level[r] = LVL_URGENT;
           cand = urgent_mask;
-        end else if (early_mask != '0) begin
-          rank_level[r] = LVL_EARLY_SB;
-          cand = early_mask;
+        end else if (ready_mask != '0) begin
+          rank_level[r] = LVL_READY_SB;
+          cand = ready_mask;
+        end else if (idle_mask != '0) begin
+          rank_level[r] = LVL_DUE_SB;
+          cand = idle_mask;
         end else if (pull_mask != '0) begin
           rank_level[r] = LVL_PULLIN;
           cand = pull_mask;
@@ -331,17 +342,20 @@ module qs_refresh_rh
       best_req.rank = ref_rank;
       best_req.ba = rank_index[ref_rank];
     end
-    best_req.urgent = best_level inside {LVL_EARLY_SB, LVL_RFM_BLOCK, LVL_URGENT};
+    best_req.urgent = best_level inside {LVL_READY_SB, LVL_RFM_BLOCK, LVL_URGENT};
   end
 
   // one request at a time
-  // a request that is not urgent is withdrawn for a better one; an acknowledgement may
-  // still arrive in the cycle after, so nothing is loaded in that cycle
+  // a request that is not urgent is withdrawn for a better one, and a ready REFsb once its index
+  // is no longer ready (an act reached it first); an acknowledgement may still arrive in the
+  // cycle after, so nothing is loaded in that cycle
   logic withdraw;
   logic load;
+  logic ready_lost;
 
+  assign ready_lost = (req_level_q == LVL_READY_SB) && !te_rh_refsb_ready[req_q.rank][req_q.ba];
   assign withdraw = req_q.valid && !sch_rh_maint_ack &&
-      ((!req_q.urgent && (best_level > req_level_q)) || ip_rh_rank_asleep[req_q.rank]);
+      ((!req_q.urgent && (best_level > req_level_q)) || ready_lost || ip_rh_rank_asleep[req_q.rank]);
   assign load = !req_q.valid && !sch_rh_maint_ack && !withdrawn_q && (best_level != LVL_NONE);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -450,7 +464,25 @@ module qs_refresh_rh
       .rh_qa_service(rh_qa_service)
   );
 
-  // act block: rolling count at RAAMMT, a covering rfm owed by a tracker, or an update in flight
+  // act block: rolling count at RAAMMT, a covering rfm owed by a tracker, an update in flight,
+  // or a ready REFsb held in the next cycle, so that no act takes its index before it issues
+  logic ready_next;
+  logic [RANK_W-1:0] ready_rank;
+  logic [BA_W-1:0] ready_index;
+
+  always_comb begin
+    ready_next = 1'b0;
+    ready_rank = req_q.rank;
+    ready_index = req_q.ba;
+    if (req_q.valid && !sch_rh_maint_ack && !withdraw) begin
+      ready_next = (req_level_q == LVL_READY_SB);
+    end else if (load) begin
+      ready_next = (best_level == LVL_READY_SB);
+      ready_rank = best_req.rank;
+      ready_index = best_req.ba;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       act_block_q <= '0;
@@ -459,10 +491,12 @@ module qs_refresh_rh
         logic [RANK_W-1:0] r;
         logic [BA_W-1:0] i;
         logic owed;
+        logic held;
         r = RANK_W'(b >> (BG_W + BA_W));
         i = BA_W'(b);
         owed = sb_mode ? idx_trk_block[r][i] : (idx_trk_block[r] != '0);
-        act_block_q[b] <= raa_block[b] || trk_busy[b] || owed;
+        held = ready_next && ip_rh_run && (ready_rank == r) && (ready_index == i);
+        act_block_q[b] <= raa_block[b] || trk_busy[b] || owed || held;
       end
     end
   end

@@ -171,6 +171,7 @@ module qs_subchannel
   qs_sch_pre_win_t [NUM_BANK_GROUPS-1:0] sch_il_pre_win;
   logic sch_il_drain;
   logic [NUM_RANKS-1:0][NUM_BA-1:0] sch_il_work;
+  logic [NUM_RANKS-1:0][NUM_BA-1:0] te_rh_refsb_ready;
   qs_sch_issue_t il_sch_issue;
 
   qs_scheduler u_scheduler (
@@ -226,7 +227,8 @@ module qs_subchannel
       .il_phy_slots        (il_phy_slots),
       .te_cq_bank_open     (te_cq_bank_open),
       .te_cq_open_row      (te_cq_open_row),
-      .te_all_idle         (te_all_idle)
+      .te_all_idle         (te_all_idle),
+      .te_rh_refsb_ready   (te_rh_refsb_ready)
   );
 
   qs_refresh_rh u_refresh_rh (
@@ -237,6 +239,8 @@ module qs_subchannel
       .ip_rh_rank_asleep(ip_rh_rank_asleep),
       .cq_rank_busy    (cq_rank_busy),
       .sch_rh_hi_work  (sch_rh_hi_work),
+      .sch_rh_work     (sch_il_work),
+      .te_rh_refsb_ready(te_rh_refsb_ready),
       .sch_rh_act      (sch_rh_act),
       .rh_sch_maint    (rh_sch_maint),
       .sch_rh_maint_ack(sch_rh_maint_ack),

@@ -9,6 +9,8 @@ bind qs_refresh_rh qs_refresh_rh_chk u_refresh_rh_chk (
     .credit          (credit_q),
     .raa_block       (raa_block),
     .withdrawn       (withdrawn_q),
+    .ready_level     (req_level_q == LVL_READY_SB),
+    .te_rh_refsb_ready(te_rh_refsb_ready),
     .rh_sch_maint    (rh_sch_maint),
     .sch_rh_maint_ack(sch_rh_maint_ack),
     .sch_rh_act      (sch_rh_act),

@@ -15,6 +15,8 @@ module qs_refresh_rh_chk
     input logic [NUM_RANKS-1:0][NUM_BA-1:0][5:0] credit,
     input logic [NUM_BANKS-1:0] raa_block,
     input logic withdrawn,
+    input logic ready_level,
+    input logic [NUM_RANKS-1:0][NUM_BA-1:0] te_rh_refsb_ready,
     input qs_maint_req_t rh_sch_maint,
     input logic sch_rh_maint_ack,
     input qs_act_evt_t sch_rh_act,
@@ -28,6 +30,8 @@ module qs_refresh_rh_chk
   logic [NUM_BANKS-1:0] raa_block_prev_q;
   qs_maint_req_t maint_prev_q;
   logic run_prev_q;
+  logic ready_level_prev_q;
+  logic [NUM_RANKS-1:0][NUM_BA-1:0] refsb_ready_prev_q;
   logic ack_prev_q;
   logic rfm_pulse_prev_q;
   logic rfm_pulse_prev2_q;
@@ -44,6 +48,8 @@ module qs_refresh_rh_chk
     raa_block_prev_q  <= raa_block;
     maint_prev_q      <= rh_sch_maint;
     run_prev_q        <= ip_rh_run;
+    ready_level_prev_q <= ready_level;
+    refsb_ready_prev_q <= te_rh_refsb_ready;
     ack_prev_q        <= sch_rh_maint_ack;
     rfm_pulse_prev_q  <= rh_rfm_pulse;
     rfm_pulse_prev2_q <= rfm_pulse_prev_q;
@@ -88,11 +94,19 @@ module qs_refresh_rh_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sch_rh_maint_ack |-> rh_sch_maint.valid || withdrawn || !run_prev_q)
   else $error("ack without a request");
+  // only a ready REFsb may leave before its ack, and only once its index is no longer ready
   a_urgent_held :
   assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
       maint_prev_q.valid && maint_prev_q.urgent && run_prev_q && !ack_prev_q
-      |-> rh_sch_maint == maint_prev_q)
+      |-> rh_sch_maint == maint_prev_q ||
+          (withdrawn && ready_level_prev_q && !refsb_ready_prev_q[maint_prev_q.rank][maint_prev_q.ba]))
   else $error("urgent request changed before its ack");
+  a_ready_request :
+  assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
+      rh_sch_maint.valid && ready_level |->
+          rh_sch_maint.cmd == CMD_REFSB && rh_sch_maint.urgent &&
+          refsb_ready_prev_q[rh_sch_maint.rank][rh_sch_maint.ba])
+  else $error("ready REFsb held for an index that was not ready");
   a_drop_after_ack :
   assert property (@(posedge clk) disable iff (!rst_n)
       rh_sch_maint.valid && sch_rh_maint_ack |=> !rh_sch_maint.valid)
@@ -106,6 +120,19 @@ module qs_refresh_rh_chk
   assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
       act_block_check && sch_rh_act.valid |-> !block_prev_q[act_bank])
   else $error("act to blocked bank %0d", act_bank);
+  logic ready_index_blocked;
+
+  always_comb begin
+    ready_index_blocked = 1'b1;
+    for (int unsigned g = 0; g < NUM_BG; g++) begin
+      if (!rh_sch_act_block[{rh_sch_maint.rank, BG_W'(g), rh_sch_maint.ba}]) ready_index_blocked = 1'b0;
+    end
+  end
+
+  a_block_covers_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
+      rh_sch_maint.valid && ready_level |-> ready_index_blocked)
+  else $error("act not blocked for the ready REFsb");
   a_block_covers_raa :
   assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
       (rh_sch_act_block & raa_block_prev_q) == raa_block_prev_q)

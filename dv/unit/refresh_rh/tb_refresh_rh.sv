@@ -19,10 +19,11 @@ module tb_refresh_rh;
   // request levels, highest first in the specification's order
   localparam int LVL_NONE = 0;
   localparam int LVL_PULLIN = 1;
-  localparam int LVL_RFM = 2;
-  localparam int LVL_EARLY_SB = 3;
-  localparam int LVL_RFM_BLOCK = 4;
-  localparam int LVL_URGENT = 5;
+  localparam int LVL_DUE_SB = 2;
+  localparam int LVL_RFM = 3;
+  localparam int LVL_READY_SB = 4;
+  localparam int LVL_RFM_BLOCK = 5;
+  localparam int LVL_URGENT = 6;
 
   logic clk;
   // the testbench samples the reset in clocked processes
@@ -33,6 +34,8 @@ module tb_refresh_rh;
   logic ip_rh_run;
   logic [NUM_RANKS-1:0] cq_rank_busy;
   logic [NUM_BANKS-1:0] sch_rh_hi_work;
+  logic [NUM_RANKS-1:0][NUM_BA-1:0] sch_rh_work;
+  logic [NUM_RANKS-1:0][NUM_BA-1:0] te_rh_refsb_ready;
   qs_act_evt_t sch_rh_act;
   qs_maint_req_t rh_sch_maint;
   logic sch_rh_maint_ack;
@@ -50,6 +53,8 @@ module tb_refresh_rh;
       .ip_rh_rank_asleep('0),
       .cq_rank_busy     (cq_rank_busy),
       .sch_rh_hi_work   (sch_rh_hi_work),
+      .sch_rh_work      (sch_rh_work),
+      .te_rh_refsb_ready(te_rh_refsb_ready),
       .sch_rh_act       (sch_rh_act),
       .rh_sch_maint     (rh_sch_maint),
       .sch_rh_maint_ack (sch_rh_maint_ack),
@@ -87,6 +92,9 @@ module tb_refresh_rh;
   int unsigned act_kind;
   int unsigned act_chance;
   int unsigned hi_flip_chance;
+  int unsigned work_flip_chance;
+  int unsigned ready_flip_chance;
+  bit ready_always;
   int unsigned row_span;
   logic [ROW_W-1:0] row_base;
   logic [NUM_BANKS-1:0] act_bank_mask;
@@ -150,6 +158,9 @@ module tb_refresh_rh;
   int unsigned loads_checked;
   int unsigned withdraws_seen;
   int unsigned blocks_seen;
+  int unsigned ready_refsb_seen;
+  int unsigned ready_lost_seen;
+  int unsigned due_refsb_seen;
 
   // responder and monitor state
   int unsigned pick_delay;
@@ -163,6 +174,8 @@ module tb_refresh_rh;
   int req_level;
   logic [NUM_BANKS-1:0] block_prev;
   logic hold_busy;
+  logic [NUM_RANKS-1:0][NUM_BA-1:0] ready_prev;
+  int acked_level;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -244,6 +257,8 @@ module tb_refresh_rh;
       bit late[NUM_BA];
       bit due[NUM_BA];
       bit hi[NUM_BA];
+      bit ready[NUM_BA];
+      bit work[NUM_BA];
       bit all_allowed;
       bit any_late;
       bit cand[NUM_BA];
@@ -264,6 +279,8 @@ module tb_refresh_rh;
         due[i] = allowed[i] && eff >= 1;
         hi[i] = 1'b0;
         for (int g = 0; g < NUM_BG; g++) if (sch_rh_hi_work[bank_of(r, g, i)]) hi[i] = 1'b1;
+        ready[i] = te_rh_refsb_ready[r][i];
+        work[i] = sch_rh_work[r][i];
         if (!allowed[i]) all_allowed = 1'b0;
         if (late[i]) any_late = 1'b1;
       end
@@ -282,12 +299,18 @@ module tb_refresh_rh;
         rank_level[r] = LVL_URGENT;
       end else begin
         for (int i = 0; i < num_index(); i++) begin
-          cand[i] = due[i] && !hi[i];
+          cand[i] = due[i] && ready[i];
           if (cand[i]) any_cand = 1'b1;
         end
-        if (any_cand) begin
-          rank_level[r] = LVL_EARLY_SB;
-        end else if (!cq_rank_busy[r]) begin
+        if (any_cand) rank_level[r] = LVL_READY_SB;
+        if (!any_cand) begin
+          for (int i = 0; i < num_index(); i++) begin
+            cand[i] = due[i] && !work[i];
+            if (cand[i]) any_cand = 1'b1;
+          end
+          if (any_cand) rank_level[r] = LVL_DUE_SB;
+        end
+        if (!any_cand && !cq_rank_busy[r]) begin
           for (int i = 0; i < num_index(); i++) begin
             cand[i] = allowed[i];
             if (cand[i]) any_cand = 1'b1;
@@ -368,7 +391,7 @@ module tb_refresh_rh;
       req.rank = RANK_W'(ref_rank);
       req.ba = BA_W'(rank_index[ref_rank]);
     end
-    req.urgent = (level == LVL_EARLY_SB) || (level == LVL_RFM_BLOCK) || (level == LVL_URGENT);
+    req.urgent = (level == LVL_READY_SB) || (level == LVL_RFM_BLOCK) || (level == LVL_URGENT);
     if (level == LVL_NONE) req = '0;
   endfunction
 
@@ -490,18 +513,21 @@ module tb_refresh_rh;
         );
     end
 
-    // act block against the state of the previous cycle
+    // act block against the state of the previous cycle, and against a ready REFsb held now
     for (int b = 0; b < NUM_BANKS; b++) begin
       bit must;
       bit may;
       bit owed;
+      int level_now;
+      level_now = (req.valid && !maint_prev.valid) ? choice_level_prev : req_level;
       owed = 1'b0;
       for (int o = 0; o < NUM_BANKS; o++) begin
         if (!trk_blk_prev[o] || rank_of(o) != rank_of(b)) continue;
         if (!sb_mode() || index_of(o) == index_of(b)) owed = 1'b1;
       end
       must = owed || (cfg.rh.raammt != 0 && raa_prev[b] >= int'(cfg.rh.raammt));
-      may  = must;
+      if (req.valid && level_now == LVL_READY_SB && covers(req, b)) must = 1'b1;
+      may = must;
       if (hist_act[0] == b) must = 1'b1;
       if (hist_act[1] == b && !hist_clear[1][b]) must = 1'b1;
       if (hist_act[2] == b && !hist_clear[2][b] && !hist_clear[1][b]) must = 1'b1;
@@ -540,11 +566,14 @@ module tb_refresh_rh;
       loads_checked++;
     end else if (maint_prev.valid && !ack_prev && ip_rh_run) begin
       bit better;
+      bit lost;
       better = !maint_prev.urgent && choice_level_prev > req_level;
-      if (better && req.valid) $fatal(1, "request not withdrawn for a better one");
-      if (!better && !req.valid) $fatal(1, "request withdrawn without a better one");
-      if (!better && req != maint_prev) $fatal(1, "request changed before its ack");
-      if (better) withdraws_seen++;
+      lost = req_level == LVL_READY_SB && !ready_prev[maint_prev.rank][maint_prev.ba];
+      if ((better || lost) && req.valid) $fatal(1, "request not withdrawn for a better one");
+      if (!(better || lost) && !req.valid) $fatal(1, "request withdrawn without a better one");
+      if (!(better || lost) && req != maint_prev) $fatal(1, "request changed before its ack");
+      if (better || lost) withdraws_seen++;
+      if (lost) ready_lost_seen++;
     end
     if (maint_prev.valid && ack_prev && req.valid) $fatal(1, "request still valid after its ack");
 
@@ -674,6 +703,8 @@ module tb_refresh_rh;
           issued_sb[acked.rank][acked.ba]++;
           sb_next[acked.rank] = (int'(acked.ba) + 1) % NUM_BA;
           refsb_seen++;
+          if (acked_level == LVL_READY_SB) ready_refsb_seen++;
+          if (acked_level == LVL_DUE_SB) due_refsb_seen++;
         end
         CMD_RFMAB, CMD_RFMSB: begin
           bill_t bill;
@@ -745,6 +776,9 @@ module tb_refresh_rh;
       pick_armed <= 1'b0;
       maint_prev <= '0;
       ack_prev <= 1'b0;
+      ready_prev <= '0;
+      te_rh_refsb_ready <= '0;
+      acked_level = LVL_NONE;
       choice_level_prev = LVL_NONE;
       choice_req_prev = '0;
       req_level = LVL_NONE;
@@ -762,25 +796,47 @@ module tb_refresh_rh;
       choice_level_prev = choice_level;
       choice_req_prev = choice_req;
 
-      // pick, then ack one cycle later
+      // pick, then ack one cycle later; a ready REFsb issues only while its index is ready, and
+      // a request that is not urgent only while its target has no queued work
       ack_next = 1'b0;
       if (rh_sch_maint.valid && !sch_rh_maint_ack) begin
+        bit quiet;
+        quiet = sb_mode() ? !sch_rh_work[rh_sch_maint.rank][rh_sch_maint.ba] :
+                            !cq_rank_busy[rh_sch_maint.rank];
         if (!pick_armed || rh_sch_maint != maint_prev) begin
           pick_armed <= 1'b1;
-          pick_delay <= $urandom_range(MAX_URGENT_DELAY, 0);
+          pick_delay <= (req_level == LVL_READY_SB) ? $urandom_range(2, 0) :
+                                                      $urandom_range(MAX_URGENT_DELAY, 0);
+        end else if (req_level == LVL_READY_SB && resp_kind != RESP_HOLD) begin
+          if (pick_delay != 0) pick_delay <= pick_delay - 1;
+          else if (te_rh_refsb_ready[rh_sch_maint.rank][rh_sch_maint.ba]) ack_next = 1'b1;
         end else if (resp_kind == RESP_ALL || (resp_kind == RESP_REAL && rh_sch_maint.urgent)) begin
           if (pick_delay == 0) ack_next = 1'b1;
           else pick_delay <= pick_delay - 1;
-        end else if (resp_kind == RESP_REAL && !cq_rank_busy[rh_sch_maint.rank] && $urandom_range(
-                99, 0
-            ) < pullin_chance) begin
+        end else if (resp_kind == RESP_REAL && quiet && $urandom_range(99, 0) < pullin_chance) begin
           ack_next = 1'b1;
         end
       end
-      if (ack_next) pick_armed <= 1'b0;
+      if (ack_next) begin
+        pick_armed <= 1'b0;
+        acked_level = req_level;
+      end
       sch_rh_maint_ack <= ack_next;
       maint_prev <= rh_sch_maint;
       ack_prev <= sch_rh_maint_ack;
+      ready_prev <= te_rh_refsb_ready;
+
+      // readiness flips at random and ends with a refresh of the index
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        for (int i = 0; i < NUM_BA; i++) begin
+          if (ack_next && rh_sch_maint.cmd == CMD_REFSB && rh_sch_maint.rank == RANK_W'(r) &&
+              rh_sch_maint.ba == BA_W'(i))
+            te_rh_refsb_ready[r][i] <= 1'b0;
+          else if (ready_always) te_rh_refsb_ready[r][i] <= 1'b1;
+          else if ($urandom_range(9999, 0) < ready_flip_chance)
+            te_rh_refsb_ready[r][i] <= ~te_rh_refsb_ready[r][i];
+        end
+      end
 
       // random acts to unblocked banks, never to a bank of this cycle or one being refreshed
       if (act_kind == ACT_RANDOM) begin
@@ -828,6 +884,15 @@ module tb_refresh_rh;
     if (hi_flip_chance != 0) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         if ($urandom_range(9999, 0) < hi_flip_chance) sch_rh_hi_work[b] <= ~sch_rh_hi_work[b];
+      end
+    end
+
+    // queued work per index only in a busy rank
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      for (int i = 0; i < NUM_BA; i++) begin
+        if (!cq_rank_busy[r]) sch_rh_work[r][i] <= 1'b0;
+        else if (busy_kind == BUSY_ALL && work_flip_chance == 0) sch_rh_work[r][i] <= 1'b1;
+        else if ($urandom_range(9999, 0) < work_flip_chance) sch_rh_work[r][i] <= ~sch_rh_work[r][i];
       end
     end
   end
@@ -934,8 +999,8 @@ module tb_refresh_rh;
     stop_run(stop_kind);
   endtask
 
-  // REFsb index choice with fixed high-class work: quiet indexes go as soon as they are due,
-  // the others only when urgent
+  // REFsb index choice under queued work in every index: with no index ready every index waits
+  // for its urgency, and with every index ready each goes as soon as it is due, quiet ones first
   task automatic refsb_choice();
     int unsigned interval_cycles;
     logic [NUM_BA-1:0] hi_index;
@@ -957,11 +1022,30 @@ module tb_refresh_rh;
       if (max_credit[r] != peak)
         $fatal(1, "rank %0d with high-class work peaked at %0d, not %0d", r, max_credit[r], peak);
     end
+    ready_always = 1'b1;
+    run_phase(BUSY_ALL, interval_cycles * 2);
+    for (int r = 0; r < NUM_RANKS; r++) max_credit[r] = -100;
+    run_phase(BUSY_ALL, interval_cycles * 12);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (max_credit[r] > 1)
+        $fatal(1, "rank %0d with every index ready reached credit %0d, not at most 1", r,
+               max_credit[r]);
+    end
+    ready_always = 1'b0;
+    ready_flip_chance = 40;
     hi_flip_chance = 30;
+    run_phase(BUSY_ALL, interval_cycles * 10);
+    work_flip_chance = 20;
     run_phase(BUSY_RANDOM, interval_cycles * 20);
+    work_flip_chance = 0;
+    ready_flip_chance = 0;
     hi_flip_chance = 0;
     sch_rh_hi_work <= '0;
     stop_run(0);
+    $display("refsb choice: ready REFsb %0d, lost readiness %0d, due REFsb %0d", ready_refsb_seen,
+             ready_lost_seen, due_refsb_seen);
+    if (ready_refsb_seen == 0 || ready_lost_seen == 0 || due_refsb_seen == 0)
+      $fatal(1, "a REFsb pull-in case was never exercised");
   endtask
 
   // directed rolling-count cases: RAAIMT request, RAAMMT block, REF and RFM decrement, floor
@@ -1164,11 +1248,15 @@ module tb_refresh_rh;
     row_base = ROW_W'($urandom_range(1000, 0));
     row_span = $urandom_range(12, 1);
     hi_flip_chance = $urandom_range(40, 0);
+    work_flip_chance = $urandom_range(100, 0);
+    ready_flip_chance = $urandom_range(60, 0);
     busy_flip_chance = $urandom_range(100, 1);
     busy_kind = BUSY_RANDOM;
     start_run();
     repeat (cycles) @(posedge clk);
     hi_flip_chance = 0;
+    work_flip_chance = 0;
+    ready_flip_chance = 0;
     stop_run($urandom_range(1, 0));
   endtask
 
@@ -1182,6 +1270,13 @@ module tb_refresh_rh;
     ip_rh_run = 1'b0;
     cq_rank_busy = '0;
     sch_rh_hi_work <= '0;
+    sch_rh_work <= '0;
+    work_flip_chance = 0;
+    ready_flip_chance = 0;
+    ready_always = 1'b0;
+    ready_refsb_seen = 0;
+    ready_lost_seen = 0;
+    due_refsb_seen = 0;
     busy_kind = BUSY_NONE;
     busy_flip_chance = 10;
     pullin_chance = 30;

@@ -92,7 +92,8 @@ module tb_scheduler;
       .il_phy_slots        (slots),
       .te_cq_bank_open     (bank_open),
       .te_cq_open_row      (open_row),
-      .te_all_idle         (all_idle)
+      .te_all_idle         (all_idle),
+      .te_rh_refsb_ready   ()
   );
 
   // the device model checks every programmed rule on the slots
