@@ -242,6 +242,8 @@ package qs_pkg;
     logic [SRC_W-1:0]      cas_src;
     logic                  act_valid;
     logic [SRC_W-1:0]      act_src;
+    logic                  new_row_valid;
+    logic [SRC_W-1:0]      new_row_src;
     logic                  turn_valid;
     logic [SRC_W-1:0]      turn_src;
     logic [TURN_COST_W-1:0] turn_cycles;

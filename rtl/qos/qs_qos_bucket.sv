@@ -40,12 +40,21 @@ module qs_qos_bucket
   logic [NUM_SRC-1:0][WEIGHT_W-1:0] weight_d;
   logic [WEIGHT_SUM_W-1:0] weight_sum_d;
 
+  logic [NUM_SRC-1:0][WEIGHT_W-1:0] cfg_weight_prev_q;
+  logic [NUM_SRC-1:0] active_prev_q;
+  logic weight_change_d;
+  logic [NUM_SRC-1:0] returned_d;
+  logic weight_change_q;
+  logic [NUM_SRC-1:0] returned_q;
+
   logic [NUM_SRC-1:0][COST_W-1:0] cost_q;
   logic [NUM_PORTS-1:0][COST_W-1:0] hammer_q;
   logic [COST_W-1:0] total_q;
   logic [NUM_SRC-1:0][WEIGHT_W-1:0] weight_q;
   logic [WEIGHT_SUM_W-1:0] weight_sum_q;
 
+  // the share buckets pay the act cost only for a row new to its source, the hammer buckets for
+  // every act
   function automatic logic [COST_W-1:0] billed(logic valid, logic [SRC_W-1:0] src,
                                                logic [SRC_W-1:0] s, logic [COST_W-1:0] cycles);
     return (valid && (src == s)) ? cycles : '0;
@@ -62,7 +71,17 @@ module qs_qos_bucket
           SRC_W'(s),
           COST_W'(service_q[sc].rfm_cycles)
         );
-        cost_part[s][sc] = hammer_part[s][sc] + billed(
+        cost_part[s][sc] = billed(
+          service_q[sc].new_row_valid,
+          service_q[sc].new_row_src,
+          SRC_W'(s),
+          COST_W'(cfg_act_cost)
+        ) + billed(
+          service_q[sc].rfm_valid,
+          service_q[sc].rfm_src,
+          SRC_W'(s),
+          COST_W'(service_q[sc].rfm_cycles)
+        ) + billed(
           service_q[sc].cas_valid, service_q[sc].cas_src, SRC_W'(s), COST_W'(1)
         ) + billed(
           service_q[sc].turn_valid,
@@ -73,7 +92,7 @@ module qs_qos_bucket
       end
       total_part[sc] =
           COST_W'(service_q[sc].cas_valid && (service_q[sc].cas_src < SRC_W'(NUM_SRC))) +
-          ((service_q[sc].act_valid && (service_q[sc].act_src < SRC_W'(NUM_SRC))) ?
+          ((service_q[sc].new_row_valid && (service_q[sc].new_row_src < SRC_W'(NUM_SRC))) ?
                COST_W'(cfg_act_cost) : '0) +
           ((service_q[sc].turn_valid && (service_q[sc].turn_src < SRC_W'(NUM_SRC))) ?
                COST_W'(service_q[sc].turn_cycles) : '0) +
@@ -94,6 +113,10 @@ module qs_qos_bucket
       hammer_d[p] = '0;
       for (int unsigned sc = 0; sc < NUM_SC; sc++) hammer_d[p] = hammer_d[p] + hammer_part[p][sc];
     end
+
+    // a new weight setting, and sources active again after at least one inactive cycle
+    weight_change_d = (cfg_weight != cfg_weight_prev_q);
+    returned_d = src_active_q & ~active_prev_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -103,7 +126,15 @@ module qs_qos_bucket
       total_q <= '0;
       weight_q <= '0;
       weight_sum_q <= '0;
+      cfg_weight_prev_q <= '0;
+      active_prev_q <= '0;
+      weight_change_q <= 1'b0;
+      returned_q <= '0;
     end else begin
+      cfg_weight_prev_q <= cfg_weight;
+      active_prev_q <= src_active_q;
+      weight_change_q <= weight_change_d;
+      returned_q <= returned_d;
       cost_q <= cost_d;
       hammer_q <= hammer_d;
       total_q <= total_d;
@@ -116,13 +147,19 @@ module qs_qos_bucket
   logic [  NUM_SRC-1:0][  EARN_W-1:0] earn_q;
   logic [  NUM_SRC-1:0][CHARGE_W-1:0] charge_q;
   logic [NUM_PORTS-1:0][  COST_W-1:0] hammer_charge_q;
+  logic                               zero_all_q;
+  logic [  NUM_SRC-1:0]               drop_credit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       earn_q <= '0;
       charge_q <= '0;
       hammer_charge_q <= '0;
+      zero_all_q <= 1'b0;
+      drop_credit_q <= '0;
     end else begin
+      zero_all_q <= weight_change_q;
+      drop_credit_q <= returned_q;
       for (int unsigned s = 0; s < NUM_SRC; s++) begin
         earn_q[s]   <= EARN_W'(weight_q[s]) * EARN_W'(total_q);
         charge_q[s] <= CHARGE_W'(cost_q[s]) * CHARGE_W'(weight_sum_q);
@@ -132,13 +169,19 @@ module qs_qos_bucket
   end
 
   // stage three: share levels, two's complement
+  // the first report priced with new weights starts every level from zero, because stored levels
+  // hold the old proportions; the first report in which a source is active again starts its
+  // level from zero if it was positive, so idling keeps debt and drops credit
   logic [NUM_SRC-1:0][LEVEL_W-1:0] level_q;
+  logic [NUM_SRC-1:0][LEVEL_W-1:0] level_base;
   logic [NUM_SRC-1:0][LEVEL_SUM_W-1:0] level_sum;
   logic [NUM_SRC-1:0][LEVEL_W-1:0] level_d;
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_SRC; s++) begin
-      level_sum[s] = {{(LEVEL_SUM_W - LEVEL_W) {level_q[s][LEVEL_W-1]}}, level_q[s]} +
+      if (zero_all_q || (drop_credit_q[s] && !level_q[s][LEVEL_W-1])) level_base[s] = '0;
+      else level_base[s] = level_q[s];
+      level_sum[s] = {{(LEVEL_SUM_W - LEVEL_W) {level_base[s][LEVEL_W-1]}}, level_base[s]} +
           LEVEL_SUM_W'(earn_q[s]) - LEVEL_SUM_W'(charge_q[s]);
       if (!level_sum[s][LEVEL_SUM_W-1] && (level_sum[s][LEVEL_SUM_W-2:LEVEL_W-1] != '0)) begin
         level_d[s] = LEVEL_W'(LEVEL_MAX);

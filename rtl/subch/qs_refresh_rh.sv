@@ -433,6 +433,7 @@ module qs_refresh_rh
   );
 
   // rfm billing
+  qs_service_t rfm_service;
   logic [NCK_LONG_W-1:0] rfm_nck;
   logic [  NCK_LONG_W:0] rfm_round;
   logic [RFM_COST_W-1:0] rfm_cycles;
@@ -461,8 +462,30 @@ module qs_refresh_rh
       .ack_banks    (ack_banks),
       .ack_trigger  (ack_trigger),
       .rfm_cycles   (rfm_cycles),
-      .rh_qa_service(rh_qa_service)
+      .rh_qa_service(rfm_service)
   );
+
+  // act cost for the share buckets, waived when a source reopens its own last row of the bank
+  logic new_row_valid;
+  logic [SRC_W-1:0] new_row_src;
+
+  qs_rh_row_bill u_row_bill (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .run          (ip_rh_run),
+      .act_valid    (sch_rh_act.valid),
+      .act_bank     (qs_bank_index(sch_rh_act.bank)),
+      .act_row      (sch_rh_act.row),
+      .act_src      (sch_rh_act.src),
+      .new_row_valid(new_row_valid),
+      .new_row_src  (new_row_src)
+  );
+
+  always_comb begin
+    rh_qa_service = rfm_service;
+    rh_qa_service.new_row_valid = new_row_valid;
+    rh_qa_service.new_row_src = new_row_src;
+  end
 
   // act block: rolling count at RAAMMT, a covering rfm owed by a tracker, an update in flight,
   // or a ready REFsb held in the next cycle, so that no act takes its index before it issues

@@ -103,7 +103,7 @@ module qs_subchannel
   logic                              rh_refsb_pulse;
   logic                              rh_rfm_pulse;
   qs_service_t                       sch_qa_service;
-  // only the rfm fields are driven
+  // only the rfm and new-row fields are driven
   /* verilator lint_off UNUSEDSIGNAL */
   qs_service_t                       rh_qa_service;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -352,6 +352,8 @@ module qs_subchannel
     sc_qa_service.rfm_valid  = rh_qa_service.rfm_valid;
     sc_qa_service.rfm_src    = rh_qa_service.rfm_src;
     sc_qa_service.rfm_cycles = rh_qa_service.rfm_cycles;
+    sc_qa_service.new_row_valid = rh_qa_service.new_row_valid;
+    sc_qa_service.new_row_src = rh_qa_service.new_row_src;
   end
 
   always_comb begin

@@ -35,6 +35,9 @@ module qs_refresh_rh_chk
   logic ack_prev_q;
   logic rfm_pulse_prev_q;
   logic rfm_pulse_prev2_q;
+  qs_act_evt_t act_prev_q;
+  qs_act_evt_t act_prev2_q;
+  logic run_prev2_q;
 
   // the unit testbench clears this while it drives acts to blocked banks to exercise the bypass
   bit act_block_check;
@@ -53,6 +56,9 @@ module qs_refresh_rh_chk
     ack_prev_q        <= sch_rh_maint_ack;
     rfm_pulse_prev_q  <= rh_rfm_pulse;
     rfm_pulse_prev2_q <= rfm_pulse_prev_q;
+    act_prev_q        <= sch_rh_act;
+    act_prev2_q       <= act_prev_q;
+    run_prev2_q       <= run_prev_q;
   end
 
   // credit bounds, which hold only if the scheduler serves an urgent refresh within tREFI
@@ -145,6 +151,11 @@ module qs_refresh_rh_chk
       rh_qa_service.cas_src == '0 && rh_qa_service.act_src == '0 && rh_qa_service.turn_src == '0 &&
       rh_qa_service.turn_cycles == '0)
   else $error("service fields other than rfm set");
+  a_new_row_after_act :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rh_qa_service.new_row_valid |-> act_prev2_q.valid && run_prev_q && run_prev2_q &&
+          act_prev2_q.src == rh_qa_service.new_row_src && rh_qa_service.new_row_src < SRC_W'(NUM_SRC))
+  else $error("new-row bill without an act of its source");
   a_bill_after_rfm :
   assert property (@(posedge clk) disable iff (!rst_n)
       rh_qa_service.rfm_valid |-> rfm_pulse_prev2_q && rh_qa_service.rfm_src < SRC_W'(NUM_SRC) &&

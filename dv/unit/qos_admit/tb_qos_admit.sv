@@ -86,6 +86,7 @@ module tb_qos_admit;
   int request_percent[NUM_SC][NUM_QUEUES][NUM_SRC];
   int serve_percent;
   int act_percent[NUM_SRC];
+  int new_row_percent[NUM_SRC];
   int rfm_every[NUM_SRC];
   int rfm_cycles;
   bit random_reports;
@@ -109,6 +110,11 @@ module tb_qos_admit;
   int depth[NUM_QUEUES];
   int occ[NUM_SC][NUM_QUEUES][NUM_SRC];
   longint level[NUM_SRC];
+  longint flag_level[NUM_SRC];
+  logic [NUM_SRC-1:0][15:0] dut_level_prev;
+  longint level_zeroings;
+  longint credit_drops;
+  longint levels_checked;
   int hammer[NUM_PORTS];
   bit throttled[NUM_PORTS];
   bit in_profile[NUM_SRC];
@@ -265,6 +271,7 @@ module tb_qos_admit;
     end
     for (int s = 0; s < NUM_SRC; s++) begin
       level[s] = 0;
+      flag_level[s] = 0;
       in_profile[s] = 1'b1;
       src_tier[s] = 0;
       rfm_count[s] = 0;
@@ -300,12 +307,16 @@ module tb_qos_admit;
     busy_sc_cycles = 0;
   endtask
 
-  // cost of one subchannel's report for source s
+  // cost of one subchannel's report for source s: the hammer bucket pays ACT_COST per ACT, the
+  // share bucket per ACT to a row new to its source
   function automatic longint report_cost(qs_service_t r, int s, qs_cfg_t c, bit hammer_only);
     longint cost = 0;
-    if (r.act_valid && int'(r.act_src) == s) cost += c.qos.act_cost;
     if (r.rfm_valid && int'(r.rfm_src) == s) cost += r.rfm_cycles;
-    if (hammer_only) return cost;
+    if (hammer_only) begin
+      if (r.act_valid && int'(r.act_src) == s) cost += c.qos.act_cost;
+      return cost;
+    end
+    if (r.new_row_valid && int'(r.new_row_src) == s) cost += c.qos.act_cost;
     if (r.cas_valid && int'(r.cas_src) == s) cost += 1;
     if (r.turn_valid && int'(r.turn_src) == s) cost += r.turn_cycles;
     return cost;
@@ -321,6 +332,7 @@ module tb_qos_admit;
     longint weight_sum;
     longint hammer_charge[NUM_PORTS];
     longint sum;
+    bit weights_changed;
     int rank;
     int recover;
     int refill;
@@ -330,6 +342,7 @@ module tb_qos_admit;
 
     // flags seen in n + 1 come from the levels of n
     for (int s = 0; s < NUM_SRC; s++) begin
+      flag_level[s] = level[s];
       rank = 0;
       for (int o = 0; o < NUM_SRC; o++) if ((level[o] >>> 8) > (level[s] >>> 8)) rank++;
       in_profile[s] = (level[s] >= 0);
@@ -367,8 +380,21 @@ module tb_qos_admit;
         cost_total += cost[s];
         if (active_hist[(n-3)%HIST][s]) weight_sum += weight_of(price_cfg, s);
       end
+      // new weights start every level from zero, and a source active again after an inactive
+      // cycle drops a positive level
+      weights_changed = 1'b0;
+      for (int s = 0; s < NUM_SRC; s++)
+        if (n >= 4 && weight_of(price_cfg, s) != weight_of(cfg_hist[(n-3)%HIST], s)) weights_changed = 1'b1;
+      if (weights_changed) level_zeroings++;
       for (int s = 0; s < NUM_SRC; s++) begin
-        sum = level[s] - cost[s] * weight_sum;
+        longint base;
+        base = level[s];
+        if (weights_changed) base = 0;
+        else if (active_hist[(n-3)%HIST][s] && (n < 4 || !active_hist[(n-4)%HIST][s]) && base > 0) begin
+          base = 0;
+          credit_drops++;
+        end
+        sum = base - cost[s] * weight_sum;
         if (active_hist[(n-3)%HIST][s]) sum += weight_of(price_cfg, s) * cost_total;
         if (sum > LEVEL_MAX) sum = LEVEL_MAX;
         if (sum < LEVEL_MIN) sum = LEVEL_MIN;
@@ -385,6 +411,9 @@ module tb_qos_admit;
       hammer[p] = int'(sum);
     end
   endtask
+
+  // the levels behind the registered flags, read from the design for comparison only
+  always @(posedge clk) dut_level_prev <= u_dut.u_bucket.level_q;
 
   task automatic check_cycle();
     bit el[NUM_QUEUES][NUM_SRC];
@@ -404,6 +433,11 @@ module tb_qos_admit;
 
     // registered outputs
     if (qa_reg_idle !== exp_idle) $fatal(1, "cycle %0d: qa_reg_idle %0d, expected %0d", n, qa_reg_idle, exp_idle);
+    for (int s = 0; s < NUM_SRC; s++) begin
+      if (longint'($signed(dut_level_prev[s])) != flag_level[s])
+        $fatal(1, "cycle %0d: share level[%0d] %0d, model %0d", n, s, $signed(dut_level_prev[s]), flag_level[s]);
+      levels_checked++;
+    end
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (qa_reg_in_profile[p] !== in_profile[p])
         $fatal(1, "cycle %0d: in_profile[%0d] %0d, model %0d (level %0d)", n, p, qa_reg_in_profile[p], in_profile[p], level[p]);
@@ -657,6 +691,10 @@ module tb_qos_admit;
           if ($urandom_range(0, 99) < act_percent[e.src]) begin
             service[sc].act_valid = 1'b1;
             service[sc].act_src = SRC_W'(e.src);
+            if ($urandom_range(0, 99) < new_row_percent[e.src]) begin
+              service[sc].new_row_valid = 1'b1;
+              service[sc].new_row_src = SRC_W'(e.src);
+            end
           end
           if (rfm_every[e.src] != 0 && ++rfm_count[e.src] >= rfm_every[e.src]) begin
             rfm_count[e.src] = 0;
@@ -682,6 +720,10 @@ module tb_qos_admit;
         if ($urandom_range(0, 9) == 0) begin
           service[sc].act_valid = 1'b1;
           service[sc].act_src = SRC_W'($urandom_range(0, 7));
+        end
+        if ($urandom_range(0, 9) == 0) begin
+          service[sc].new_row_valid = 1'b1;
+          service[sc].new_row_src = SRC_W'($urandom_range(0, 7));
         end
         if ($urandom_range(0, 19) == 0) begin
           service[sc].turn_valid = 1'b1;
@@ -740,6 +782,7 @@ module tb_qos_admit;
       for (int q = 0; q < NUM_QUEUES; q++) for (int s = 0; s < NUM_SRC; s++) request_percent[sc][q][s] = 0;
     for (int s = 0; s < NUM_SRC; s++) begin
       act_percent[s] = 0;
+      new_row_percent[s] = 100;
       rfm_every[s] = 0;
     end
     rfm_cycles = 0;
@@ -1033,6 +1076,101 @@ module tb_qos_admit;
     if (max_admit_wait[3] < esc || urgent_inserts == 0 || admitted[3] == 0) $fatal(1, "escalation: nothing escalated");
   endtask
 
+  // two equal ports that ACT on every burst: one opens new rows, the other reopens its own, so
+  // only the first pays ACT_COST in its share bucket and gets a third of the other's bursts,
+  // while both hammer buckets pay every ACT
+  task automatic test_new_row();
+    qs_cfg_t c;
+    real ratio;
+    default_knobs();
+    c = base_cfg();
+    c.qos.act_cost = 8'd2;
+    c.qos.hammer_budget = 16'd4000;
+    c.qos.hammer_refill = 8'd255;
+    saturate_reads(0, 100);
+    saturate_reads(1, 100);
+    act_percent[0] = 100;
+    act_percent[1] = 100;
+    new_row_percent[0] = 100;
+    new_row_percent[1] = 0;
+    do_reset(c);
+    repeat (5000) @(negedge clk);
+    clear_measurements();
+    repeat (40000) @(negedge clk);
+    ratio = real'(served[1]) / real'(served[0]);
+    $display("new row: port 0 (new rows) served %0d, port 1 (own row reopened) %0d, ratio %0.3f against 3", served[0],
+             served[1], ratio);
+    if (ratio < 2.85 || ratio > 3.15) $fatal(1, "new row: burst ratio %0.3f, not 3 within 5%%", ratio);
+    if (hammer[0] > hammer[1] + 64 || hammer[1] > hammer[0] + 64)
+      $fatal(1, "new row: hammer levels %0d and %0d differ, both pay every ACT", hammer[0], hammer[1]);
+  endtask
+
+  // a weight write sets every share level to zero, whatever debt or credit it held
+  task automatic test_weight_zero();
+    qs_cfg_t c;
+    longint zeroings;
+    default_knobs();
+    c = base_cfg();
+    for (int p = 0; p < 3; p++) saturate_reads(p, 100);
+    rfm_every[1] = 1;
+    rfm_cycles = 100;
+    do_reset(c);
+    wait_level(1, -8000, 1'b0, "weight zero");
+    zeroings = level_zeroings;
+    rfm_every[1] = 0;
+    cfg.qos.port[2].weight = 4'd3;
+    repeat (6) @(negedge clk);
+    $display("weight zero: levels %0d %0d %0d %0d after the write", flag_level[0], flag_level[1], flag_level[2],
+             flag_level[3]);
+    if (level_zeroings != zeroings + 1) $fatal(1, "weight zero: %0d zeroings for one write", level_zeroings - zeroings);
+    for (int s = 0; s < NUM_SRC; s++)
+      if (flag_level[s] < -2048 || flag_level[s] > 2048) $fatal(1, "weight zero: level %0d is %0d", s, flag_level[s]);
+  endtask
+
+  task automatic wait_level(int s, longint bound, bit above, string name);
+    for (int k = 0; k < 40000; k++) begin
+      if (above ? (flag_level[s] > bound) : (flag_level[s] < bound)) return;
+      @(negedge clk);
+    end
+    $fatal(1, "%s: level of source %0d stayed at %0d, bound %0d", name, s, flag_level[s], bound);
+  endtask
+
+  // a port that idles keeps its debt and drops its credit when it returns
+  task automatic test_return_credit();
+    qs_cfg_t c;
+    longint debt;
+    default_knobs();
+    c = base_cfg();
+    c.qos.port[0].weight = 4'd4;
+    for (int p = 1; p < NUM_PORTS; p++) saturate_reads(p, 100);
+    for (int sc = 0; sc < NUM_SC; sc++) request_percent[sc][0][0] = 5;
+    do_reset(c);
+    wait_level(0, 8000, 1'b1, "return");
+    for (int sc = 0; sc < NUM_SC; sc++) request_percent[sc][0][0] = 0;
+    repeat (400) @(negedge clk);
+    if (flag_level[0] < 8000) $fatal(1, "return: port 0 lost its credit while idle (level %0d)", flag_level[0]);
+    saturate_reads(0, 100);
+    repeat (8) @(negedge clk);
+    $display("return: port 0 level %0d after its return", flag_level[0]);
+    if (flag_level[0] > 256) $fatal(1, "return: port 0 kept credit %0d", flag_level[0]);
+
+    // debt survives an idle period
+    saturate_reads(0, 0);
+    rfm_every[1] = 1;
+    rfm_cycles = 100;
+    wait_level(1, -8000, 1'b0, "return");
+    rfm_every[1] = 0;
+    saturate_reads(1, 0);
+    repeat (400) @(negedge clk);
+    debt = flag_level[1];
+    if (debt > -4000) $fatal(1, "return: port 1 built no debt (level %0d)", debt);
+    saturate_reads(1, 100);
+    repeat (8) @(negedge clk);
+    $display("return: port 1 level %0d after its return, %0d before", flag_level[1], debt);
+    if (flag_level[1] < debt - 1024 || flag_level[1] > debt + 1024)
+      $fatal(1, "return: port 1 level %0d, its debt was %0d", flag_level[1], debt);
+  endtask
+
   // a hammering port is throttled and recovers, and the others keep going
   task automatic test_hammer();
     qs_cfg_t c;
@@ -1091,6 +1229,9 @@ module tb_qos_admit;
     urgent_inserts = 0;
     reserve_only_cycles = 0;
     limit_refusals = 0;
+    level_zeroings = 0;
+    credit_drops = 0;
+    levels_checked = 0;
     default_knobs();
     idle_inputs();
     model_reset();
@@ -1105,6 +1246,9 @@ module tb_qos_admit;
     test_work_conserving();
     test_escalation();
     test_hammer();
+    test_new_row();
+    test_weight_zero();
+    test_return_credit();
 
     // drain to idle
     default_knobs();
@@ -1114,7 +1258,10 @@ module tb_qos_admit;
     $display("decisions: class %0d, profile %0d, level %0d, escalation %0d; throttle blocks %0d, rises %0d, falls %0d; reserve-only grants %0d; quarter-limit refusals %0d",
              decided_by_class, decided_by_profile, decided_by_level, decided_by_escalation, throttle_blocked,
              throttle_rises, throttle_falls, reserve_only_cycles, limit_refusals);
+    $display("share levels checked %0d, zeroed by weight writes %0d, credit dropped on return %0d", levels_checked,
+             level_zeroings, credit_drops);
     if (throttle_blocked == 0 || reserve_only_cycles == 0 || limit_refusals == 0) $fatal(1, "stimulus too weak");
+    if (level_zeroings == 0 || credit_drops == 0) $fatal(1, "stimulus too weak for the level rules");
     $display("TEST PASSED");
     $finish;
   end

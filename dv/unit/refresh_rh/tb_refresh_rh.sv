@@ -140,6 +140,13 @@ module tb_refresh_rh;
   } bill_t;
   bill_t pending_bills[$];
 
+  // model: last row opened per bank and source, and the share-bucket ACT bills it gives
+  localparam int unsigned ROW_BILL_LAG = 2;
+  int last_row[NUM_BANKS][NUM_SRC];
+  bill_t pending_row_bills[$];
+  int unsigned new_rows_seen;
+  int unsigned reopens_seen;
+
   // act and clear history for the block check, newest first
   int hist_act[4];
   logic [NUM_BANKS-1:0] hist_clear[4];
@@ -442,6 +449,8 @@ module tb_refresh_rh;
     end
     pending_flags.delete();
     pending_bills.delete();
+    pending_row_bills.delete();
+    for (int b = 0; b < NUM_BANKS; b++) for (int s = 0; s < NUM_SRC; s++) last_row[b][s] = -1;
     for (int h = 0; h < 4; h++) begin
       hist_act[h]   = -1;
       hist_clear[h] = '0;
@@ -602,7 +611,19 @@ module tb_refresh_rh;
       $fatal(1, "rfm billing without an rfm");
     end
     if (rh_qa_service.cas_valid || rh_qa_service.act_valid || rh_qa_service.turn_valid)
-      $fatal(1, "service fields other than rfm set");
+      $fatal(1, "service fields other than rfm and new row set");
+
+    // share-bucket ACT bills: a row new to its source, not a reopen of the source's own last row
+    if (pending_row_bills.size() != 0 && pending_row_bills[0].due == longint'(cycle)) begin
+      bill_t bill;
+      bill = pending_row_bills.pop_front();
+      if (rh_qa_service.new_row_valid !== bill.billed ||
+          (bill.billed && int'(rh_qa_service.new_row_src) != bill.src))
+        $fatal(1, "new-row bill %0d src %0d, model %0d src %0d", rh_qa_service.new_row_valid,
+               rh_qa_service.new_row_src, bill.billed, bill.src);
+    end else if (rh_qa_service.new_row_valid) begin
+      $fatal(1, "new-row bill without an act");
+    end
   endtask
 
   // apply the act and acknowledgement of one cycle to the model
@@ -638,6 +659,15 @@ module tb_refresh_rh;
       flag.blk = cfg.rh.row_threshold != 0 && est >= int'(cfg.rh.row_threshold);
       pending_flags.push_back(flag);
       if (int'(sch_rh_act.src) < NUM_SRC) begin
+        bill_t row_bill;
+        row_bill.due = longint'(cycle) + ROW_BILL_LAG;
+        row_bill.src = int'(sch_rh_act.src);
+        row_bill.cycles = 0;
+        row_bill.billed = last_row[act_bank][sch_rh_act.src] != int'(sch_rh_act.row);
+        last_row[act_bank][sch_rh_act.src] = int'(sch_rh_act.row);
+        pending_row_bills.push_back(row_bill);
+        if (row_bill.billed) new_rows_seen++;
+        else reopens_seen++;
         if (act_count[act_bank][sch_rh_act.src] == ACT_COUNT_MAX) begin
           halve_counts(act_bank);
           saturation_halvings++;
@@ -1277,6 +1307,8 @@ module tb_refresh_rh;
     ready_refsb_seen = 0;
     ready_lost_seen = 0;
     due_refsb_seen = 0;
+    new_rows_seen = 0;
+    reopens_seen = 0;
     busy_kind = BUSY_NONE;
     busy_flip_chance = 10;
     pullin_chance = 30;
@@ -1342,6 +1374,8 @@ module tb_refresh_rh;
         bills_moved, ties_rotated, count_halvings, saturation_halvings);
     if (bills_moved == 0 || ties_rotated == 0 || count_halvings == 0 || saturation_halvings == 0)
       $fatal(1, "a billing case was never exercised");
+    $display("new-row bills %0d, reopens of the source's own row %0d", new_rows_seen, reopens_seen);
+    if (new_rows_seen == 0 || reopens_seen == 0) $fatal(1, "a new-row billing case was never exercised");
     if (refsb_seen == 0 || rfm_seen == 0 || bills_seen == 0 || unbilled_seen == 0 || withdraws_seen == 0)
       $fatal(1, "a feature was never exercised");
     $display("TEST PASSED");
