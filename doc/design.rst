@@ -272,7 +272,7 @@ Inside a subchannel the units exchange the following.
    * - ``rh_qa_service``
      - rh
      - qa
-     - RFM billing, merged into the subchannel's service record.
+     - RFM billing and the new-row bill, merged into the subchannel's service record.
    * - ``ip_sch_maint``, ``sch_ip_maint_ack``, ``ip_run``
      - ip
      - il
@@ -350,11 +350,11 @@ Billing pipeline
    * - Stage
      - Work
    * - 1
-     - Per source, the cost of the report (bursts, ACT_COST per ACT, turnaround and RFM cycles) and its ACT and RFM part for the hammer bucket. The total cost C of the cycle. The weight of each active source and their sum W, from the registered activity flags.
+     - Per source, the cost of the report (bursts, ACT_COST per new-row bill, turnaround and RFM cycles) and the hammer part (ACT_COST per ACT, RFM cycles). The total cost C of the cycle. The weight of each active source and their sum W, from the registered activity flags. A compare of the weights with last cycle's, and the sources active now but not in the previous cycle.
    * - 2
      - Earnings w(s) * C (4 x 11 bits) and charges cost(s) * W (11 x 7 bits) into flops.
    * - 3
-     - Share levels: a 20-bit sum of the 16-bit level, the earning and the negated charge, saturated to 16 bits. Hammer levels: a 19-bit sum of the 17-bit level, the refill and the negated charge, clamped to plus or minus the budget.
+     - Share levels: a 20-bit sum of the 16-bit level, the earning and the negated charge, saturated to 16 bits. The level enters the sum as zero when the weights changed with this report, and as zero when it is positive and its source has just become active. Both flags are carried from stage 1 beside the report. Hammer levels: a 19-bit sum of the 17-bit level, the refill and the negated charge, clamped to plus or minus the budget.
    * - 4
      - Flags: in profile (sign of the level), throttled (level at or below zero sets it, a quarter of the budget rounded up clears it), and the tier of each source.
 
@@ -870,7 +870,7 @@ The bound checker ``qs_timing_engine_chk`` asserts that every pick and every iss
 Refresh and row hammer
 ----------------------
 
-``qs_refresh_rh`` holds the refresh credits and the request to the scheduler. Three parts sit beside it: ``qs_rh_raa`` (RAA counts), ``qs_rh_tracker`` (row trackers) and ``qs_rh_bill`` (RFM billing). Every output is registered.
+``qs_refresh_rh`` holds the refresh credits and the request to the scheduler. Four parts sit beside it: ``qs_rh_raa`` (RAA counts), ``qs_rh_tracker`` (row trackers), ``qs_rh_bill`` (RFM billing) and ``qs_rh_row_bill`` (the new-row bill for the share buckets). Every output is registered.
 
 .. list-table:: Ports of ``qs_refresh_rh``
    :header-rows: 1
@@ -904,7 +904,7 @@ Refresh and row hammer
      - Per-bank ACT block.
    * - ``rh_qa_service``
      - out
-     - RFM billing, only the RFM fields set.
+     - RFM billing and the new-row bill, only those fields set.
    * - ``rh_refab_pulse``, ``rh_refsb_pulse``, ``rh_rfm_pulse``
      - out
      - One cycle per acknowledged command, for the statistics counters.
@@ -989,6 +989,8 @@ Every refresh and RFM acknowledge loads stage 0 with the covered banks of its ra
      - The four index sums added per source, the largest total found, and among the sources with that total the first after the last source billed, by a rotating find-first over five bits. ``rh_qa_service`` and the last source billed are registered.
 
 ``rh_qa_service`` carries the bill three cycles after the acknowledge. A zero total leaves ``rfm_valid`` low and the last source billed unchanged. Two acknowledges are at least two cycles apart, so the halving of one is always done before the next reads the counts. The subchannel merges the RFM fields into the scheduler's service record field by field.
+
+``qs_rh_row_bill`` keeps the row that each source last activated in each bank in a 64 x 90 ``qs_ram_1r1w`` (five 18-bit rows a word), and a valid bit per bank and source in flops, which a stop clears. An ACT of a known source reads its bank's word in the cycle it is reported. In the next cycle the source's field is compared with the ACT's row, the field is replaced and the word written back, and the valid bit is set. The bill, ``new_row_valid`` with the source, is registered, so it follows the ACT report by two cycles and the scheduler's ACT report by one. A bank takes no ACT while its previous ACT's tracker update is in flight, but a word written in the cycle of a read to the same bank is still forwarded from a register, as in the tracker.
 
 ACT block
 ~~~~~~~~~

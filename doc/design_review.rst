@@ -360,8 +360,8 @@ The serial placement of rows 1, 3, L3 and L5 could not meet the clock, so the is
    * - I5
      - An urgent REFsb first closes up to eight open banks, so a bank index refuses ACTs for tRFCsb plus 9 to 30 cycles, over the latency budget.
      - medium
-     - A due REFsb is pulled in as soon as an index is closed and ready, preferring one without queued high-class work. Not built yet.
-     - not covered. The latency target test qos_hi_latency is a known failure.
+     - A due REFsb is requested at once, as urgent, when the timing engine reports its index closed and ready, preferring an index without queued high-class work. ACTs to the index are held while the request waits, and the request is withdrawn if an ACT reaches the index first. A due REFsb whose index has no queued work waits for the issue loop to close its idle banks, and any other waits for readiness or urgency (Refresh, Postponement, pull-in and urgency).
+     - the refresh unit test (ready, lost-readiness and due cases against a model of the choice) and the refresh checker. The latency target test qos_hi_latency measures the REFsb figure and reports the REFab one beside it.
    * - F1
      - Maintenance commands sit in slot 2, but their readiness was described with the per-bank PRE (slot 5) and ACT (slot 6) rules. PREab 12 cycles after an ACT is 92 nCK (tRAS 93), PREab 17 cycles after a WR breaks write recovery by 3 nCK, and REFab 6 cycles after a PRE is 45 nCK (tRP 47).
      - high
@@ -477,3 +477,59 @@ A second reviewer who had no part in the rebuild read the RTL of the timing engi
      - low
      - None yet. The design issues each entry once (F7), but the checker would not see a regression.
      - not covered
+
+Review of the shared-row billing rule
+-------------------------------------
+
+The share buckets billed ACT_COST to the source whose request opened a row, so when several ports streamed through rows of one bank, the cost of a row fell on whichever port missed first and the burst shares drifted. A proposed rule billed a row only when it served fewer than a programmed number of bursts, to its opener and at the bank's next ACT. It also set every level to zero on a weight change and held an inactive source's level at zero. The proposal went to one reviewer who had no part in it, with the requirements, the plan, the specification and the bucket RTL, who worked the cases below by hand in stated simple models. Cases that showed no fault were a thrasher in rows of its own, several ports streaming through the same rows in step, the settling arithmetic for levels within a few steps, and the state and timing of the table. The rule as built is the one in Quality of service, Cost of service.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - Ports with disjoint data that share banks cut each other's rows. Under the proposal the rows of the busier pair reach the burst count and become free while the lighter pair's stay short and billed, so the shares drift further (in qos_share_mix, port 1 from 15% to 20% below its share).
+     - high
+     - The share bucket pays ACT_COST when an ACT opens a row new to its source. A table of the last row each source activated in each bank (64 x 5 rows per subchannel) makes a reopen of the source's own row free. The hammer bucket still pays every ACT.
+     - the refresh unit test (new-row bills against a model of the table) and its checker, the admission unit test of a port reopening its own row against one opening new rows (burst ratio 3 within 5%), top test qos_share_mix
+   * - Q2
+     - A hammerer reading four lines per row dodged the threshold, and the rows it cut short were billed to its victims.
+     - medium
+     - The fix of Q1. Every ACT of a port that alternates rows opens a row new to it, and a victim's reopen is free.
+     - top test qos_hammer_isolation
+   * - Q3
+     - Holding an inactive level at zero let a tenant shed its debt every round. A port that waits for its data before its next request is inactive for a cycle each round, and a high-class one took about twice its share. RFM charges that landed while it was inactive were lost.
+     - high
+     - A returning source drops a positive level and keeps a negative one, and an inactive source is still charged.
+     - the admission unit test of a port returning with credit and with debt, and the per-cycle comparison of every share level with the testbench's model; top test qos_idle_return
+   * - Q4
+     - The proposal's deferred bill could wait without bound and exceed the level range, so a window edge could move a weight-1 port's share by about 9.5%.
+     - medium
+     - The fix of Q1, which bills at the ACT.
+     - as Q1
+   * - Q5
+     - The proposal depended on the open page policy and on HIT_CAP of at least the burst count. Under the adaptive policy a lightly queued streamer paid on every row.
+     - medium
+     - The fix of Q1, which does not depend on row length.
+     - as Q1
+   * - Q6
+     - Zeroing the levels on a weight change forgives the charges still in the bucket pipeline, up to two RFM charges, and every debt, and a change of W by a source going idle is not covered.
+     - low
+     - Kept. The forgiveness is stated in Run-time changes, and a change of W alone keeps the levels, whose order stays meaningful.
+     - the admission unit test of a weight write over a deep debt; top test qos_runtime_change
+   * - Q7
+     - The settling argument assumed every queued entry is served at 0.5 bursts per cycle, but writes below the drain watermark can wait until ESC_AGE.
+     - low
+     - The settling time is stated as ESC_AGE + 576 cycles (Run-time changes).
+     - top tests qos_runtime_change and qos_idle_return, which judge later than that
+   * - Q8
+     - A row closed by a refresh, an RFM close-out or a write drain was billed, when short, to its opener.
+     - low
+     - Under the rule as built such a row is billed like any other: its reopen by the same source is free.
+     - not covered by a test of its own
+

@@ -726,8 +726,12 @@ Service is counted in data-bus cycles. Each subchannel reports the service of a 
      - no
    * - act_valid, act_src
      - QOS_COST.ACT_COST
+     - no
      - yes
+   * - new_row_valid, new_row_src
+     - QOS_COST.ACT_COST
      - yes
+     - no
    * - turn_valid, turn_src, turn_cycles
      - turn_cycles
      - yes
@@ -737,7 +741,9 @@ Service is counted in data-bus cycles. Each subchannel reports the service of a 
      - yes
      - yes
 
-An ACT is billed to the source of the request that caused it. Every RFM is billed to at most one source, chosen by the rule given under RFM billing in the Refresh section. The data-bus turnaround lost when a write issues outside a write drain, because a read of the same line waits for it, is billed to the source of that read. Source numbers 5 to 7 are ignored. Source 4 has no hammer bucket, so its ACT and RFM costs reach only its share bucket.
+An ACT is reported on act_valid with the source of the request that caused it, and every ACT is charged to that source's hammer bucket. Its cost reaches the share bucket only when the ACT opens a row that is new to its source. Each subchannel keeps, for each of its 64 banks and each of the five sources, the row that the source last activated in that bank, a table of 64 x 5 rows that is cleared while the subchannel is not running. new_row_valid is reported with the ACT's source unless that source's previous ACT to the bank opened the same row, one cycle after the ACT's own report. A source that reopens its own row after another source's ACT, a refresh, an RFM close-out or a write drain closed it therefore pays no ACT cost in its share bucket, and a source that moves between rows of a bank, or to a new row, pays for every such ACT. Two sources that take turns in one bank, each rereading its own row, pay no ACT cost in their share buckets, but their hammer buckets and the RFM billing still charge them.
+
+Every RFM is billed to at most one source, chosen by the rule given under RFM billing in the Refresh section. The data-bus turnaround lost when a write issues outside a write drain, because a read of the same line waits for it, is billed to the source of that read. Source numbers 5 to 7 are ignored. Source 4 has no hammer bucket, so its ACT and RFM costs reach only its share bucket.
 
 Let cost(s) be the sum over both subchannels of the costs billed to source s in one cycle, and C the sum of cost(s) over the five sources.
 
@@ -753,7 +759,7 @@ Let A be the set of sources active in cycle t, w(s) the weight of source s, and 
    L(s) = clamp(L(s) + w(s) * C - cost(s) * W, -32768, 32767)    for s in A
    L(s) = clamp(L(s) - cost(s) * W, -32768, 32767)               for s not in A
 
-Every unit of service therefore earns tokens for the active sources in proportion to their weights, and the source served spends its cost. The level is counted in units of 1/W data-bus cycle, which avoids a divider. An inactive source earns nothing, so a port that returns from idle holds no credit beyond the level it had when it went idle. When W is zero, no bucket changes. A source of weight zero never earns, so once it has been charged it is served only out of profile. A source is in profile while its level is at or above zero, and every level is zero after reset.
+Every unit of service therefore earns tokens for the active sources in proportion to their weights, and the source served spends its cost. The level is counted in units of 1/W data-bus cycle, which avoids a divider. An inactive source earns nothing and is still charged for service reported for it. When a source is active in cycle t after being inactive in cycle t - 1, a positive level is set to zero before the report of cycle t is added, and a negative level is kept, so a port that returns from idle holds no credit and keeps its debt. When W is zero, no bucket changes. A source of weight zero never earns, so once it has been charged it is served only out of profile. A source is in profile while its level is at or above zero, and every level is zero after reset.
 
 Admission order
 ~~~~~~~~~~~~~~~
@@ -830,6 +836,8 @@ Admission registers its settings, its service input and its decision state, so e
      - H(c) + refill of cycle c - charge of the report of cycle c - 3, clamped with the budget of cycle c
    * - hammer level of cycle c
      - throttled state of cycle c + 1, with the budget of cycle c
+   * - weights of cycle c that differ from those of cycle c - 1
+     - every share level is set to zero before the report of cycle c - 1, the first priced with the new weights, is added, giving the levels of cycle c + 3
    * - ESC_AGE, reserves and CTRL.HOLD of cycle c
      - admission of cycle c + 1, including the shared size and its quarter
    * - THROTTLE_INTERVAL of cycle c
@@ -840,8 +848,9 @@ Run-time changes
 
 Weights, classes, ACT_COST, the hammer settings, ESC_AGE and the reserves can be written while traffic runs, without a quiesce. Nothing is reset by such a write.
 
-* A weight change applies to later reports. The levels keep their values, so the new shares are reached as the levels move. A change in the active weight sum changes the scale of a stored level by the same ratio, and the level bounds limit the effect.
+* A weight change applies to later reports and sets every share level to zero, as given in the table above. The reports priced with the old weights are all in the levels when they are cleared, so their charges, up to two RFM charges still in the bucket pipeline at the write, are forgiven with the rest of the debt and credit. Firmware that rewrites weights often therefore forgives debt at each write. A change of the active weight sum W without a weight write (a source becoming active or inactive) keeps the levels, whose order stays meaningful because all of them share one W.
 * A class change moves the port to its new tier in the next cycle.
+* The shares settle after a weight change, or after a port returns from idle, within ESC_AGE + 576 cycles, 832 cycles with the reset ESC_AGE of 256. Entries admitted before the event are served first. A subchannel holds at most 96 reads and 64 writes, which take at most 320 cycles at the 0.5 bursts per cycle per subchannel that saturating ports keep, and writes below the drain watermark can wait ESC_AGE cycles until they escalate. From levels of zero the sources then separate into their tiers once their levels differ by one step of 256 units, which a source of weight 1 reaches within 256 cycles at one burst per cycle over both subchannels. After that, the cost delivered to a source over any window differs from its share by the change of its level across the window divided by W.
 * A lower HAMMER_BUDGET clamps the levels into the new range at the next update, and a higher one is reached by refill only. A budget written to zero releases every throttled port.
 * A new THROTTLE_INTERVAL applies from the next admission of each port, so a running gap is not shortened.
 * A new ESC_AGE compares with the waits and ages that are already counted, so requests older than the new value escalate at once.
