@@ -846,7 +846,7 @@ Admission registers its settings, its service input and its decision state, so e
 Run-time changes
 ~~~~~~~~~~~~~~~~
 
-Weights, classes, ACT_COST, the hammer settings, ESC_AGE and the reserves can be written while traffic runs, without a quiesce. Nothing is reset by such a write.
+Weights, classes, ACT_COST, the hammer settings, ESC_AGE and the reserves can be written while traffic runs, without a quiesce. Nothing is reset by such a write, except the share levels on a weight change.
 
 * A weight change applies to later reports and sets every share level to zero, as given in the table above. The reports priced with the old weights are all in the levels when they are cleared, so their charges, up to two RFM charges still in the bucket pipeline at the write, are forgiven with the rest of the debt and credit. Firmware that rewrites weights often therefore forgives debt at each write. A change of the active weight sum W without a weight write (a source becoming active or inactive) keeps the levels, whose order stays meaningful because all of them share one W.
 * A class change moves the port to its new tier in the next cycle.
