@@ -266,7 +266,7 @@ In qos_turnaround the cost of a forced turnaround is billed to the share bucket 
 
 The bound of qos_reserves follows from Interface specification, Quality of service. A probe port holds none of its reserved entries, and the flooding port can take no reserved entry of another source, so the queue of a probe request is never at its depth and the probe is eligible in every cycle. The flood can hold a higher tier, but a probe that waits SCHED1.ESC_AGE cycles is escalated into the top tier, where the requesters take turns and an eligible one is admitted within ten cycles. B is sent once the line is queued, so under the flood a probe write's time from AWVALID to B may exceed the largest time measured with the controller idle (eight writes per probe port) by at most ESC_AGE + 10 cycles, 266 cycles more at the reset ESC_AGE. The specification bounds admission but not the order in which the scheduler serves urgent entries, so a probe read's time to its first R beat is reported and not judged. A port holds at most 64 read entries per subchannel, the size of its reorder buffer, so the flood fills the write queue up to what the reserves of the other sources leave, but it cannot fill the read queue.
 
-The specification gives no time within which shares follow a weight change, so qos_runtime_change uses this bound. The swap keeps W at 8, so a stored level keeps its scale. Right after the change, ports 0 and 3 still receive their old rates, so the level of port 0 falls and that of port 3 rises by 3R per cycle, where R is the service cost per cycle, which is at least the number of bursts per cycle measured over 6,000 cycles before the change. A level lies between -32768 and 32767, so after 32768 / (3R) cycles both levels have crossed every value at which the old order held. The test waits that time, rounded up to whole thousands (6,000 cycles at the 1.97 bursts per cycle measured with seed 1) and reported in four parts, then judges the new shares over 12,000 cycles.
+qos_runtime_change waits longer than the settling time that the specification gives (Interface specification, Quality of service, Run-time changes), by a bound that does not rely on the levels being cleared at a weight change. The swap keeps W at 8, so a stored level keeps its scale. Right after the change, ports 0 and 3 still receive their old rates, so the level of port 0 falls and that of port 3 rises by 3R per cycle, where R is the service cost per cycle, which is at least the number of bursts per cycle measured over 6,000 cycles before the change. A level lies between -32768 and 32767, so after 32768 / (3R) cycles both levels have crossed every value at which the old order held. The test waits that time, rounded up to whole thousands (6,000 cycles at the 1.97 bursts per cycle measured with seed 1) and reported in four parts, then judges the new shares over 12,000 cycles.
 
 Read latency runs from the first cycle in which the master holds ARVALID to the first R beat, so a wait at AR counts. The latency from the AR handshake is reported beside it. In qos_hi_latency the idle median comes from 300 reads and the 99th percentile under load from 800 reads, after 2,000 cycles of warm-up, and ports 1 to 3 must saturate while the loaded reads are sampled. The REFab figures come from 200 and 400 reads.
 
