@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # usage: run_mutants.sh BUILD [TABLE] [PARALLEL]
 # Applies each row of the mutant table to its own copy of the tree and runs the row's unit test.
-# A row is killed only when the test fails or its cycle watchdog fires; a build error or a
-# wall-clock time-out is reported and counts as not killed.
+# A row is killed only when the test fails, a bound checker reports %Error, or its cycle watchdog
+# fires; a build error or a wall-clock time-out is reported and counts as not killed.
 set -u
 build=${1:-build/mutants}
 table=${2:-dv/mutants/mutants.tsv}
@@ -49,7 +49,7 @@ PY
       outcome=timeout
       break
     fi
-    if ! grep -q '^TEST PASSED' "$work/run$seed.log"; then
+    if ! grep -q '^TEST PASSED' "$work/run$seed.log" || grep -q '%Error' "$work/run$seed.log"; then
       outcome="killed seed $seed"
       break
     fi

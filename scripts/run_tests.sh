@@ -12,12 +12,13 @@ failed=0
 expected_fail=0
 unexpected_pass=0
 
-# one simulation; its verdict goes into LOG.verdict
+# one simulation; its verdict goes into LOG.verdict. The raised error limit lets a run go on past a
+# failed assertion, which then only prints %Error and still ends with status 0, so the log is searched too.
 run_one() {
   local exe=$1 log=$2
   shift 2
   if timeout 900 "$exe" +verilator+rand+reset+2 +verilator+error+limit+100000 "$@" > "$log" 2>&1 &&
-    grep -q '^TEST PASSED' "$log"; then
+    grep -q '^TEST PASSED' "$log" && ! grep -q '%Error' "$log"; then
     echo pass > "$log.verdict"
   else
     echo fail > "$log.verdict"
@@ -52,7 +53,7 @@ if [ "$kind" = unit ]; then
       passed=$((passed + 1))
     else
       echo "FAIL unit $unit seed $seed ($log)"
-      tail -n 5 "$log" 2>/dev/null | sed 's/^/    /'
+      { grep -m 3 '%Error' "$log"; tail -n 5 "$log"; } 2>/dev/null | sed 's/^/    /'
       failed=$((failed + 1))
     fi
   done
@@ -89,7 +90,7 @@ else
       expected_fail=$((expected_fail + 1))
     else
       echo "FAIL top $test seed $seed ($log)"
-      tail -n 8 "$log" 2>/dev/null | sed 's/^/    /'
+      { grep -m 3 '%Error' "$log"; tail -n 8 "$log"; } 2>/dev/null | sed 's/^/    /'
       failed=$((failed + 1))
     fi
   done
