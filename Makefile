@@ -59,7 +59,7 @@ $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 test-unit: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb_$(u))
 	scripts/run_tests.sh unit $(BUILD) $(UNITS)
 
-$(BUILD)/top/Vtb_top: $(RTL_SRCS) $(SVA_SRCS) dv/tb/tb.f $(wildcard dv/tb/*.sv dv/tb/*.svh)
+$(BUILD)/top/Vtb_top: $(RTL_SRCS) $(SVA_SRCS) dv/tb/tb.f $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(SIM_FLAGS) $(dir $@)obj --top-module tb_top -o ../Vtb_top \
 	  -Idv/tb --timescale 1ps/1ps --output-split-cfuncs 3000 dv/tb/tb.vlt \
@@ -85,7 +85,7 @@ $(COV_BUILD)/unit/$(1)/Vtb_$(1): $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vl
 endef
 $(foreach u,$(UNITS),$(eval $(call cov_unit_rule,$(u))))
 
-$(COV_BUILD)/top/Vtb_top: $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vlt dv/tb/tb.f $(wildcard dv/tb/*.sv dv/tb/*.svh)
+$(COV_BUILD)/top/Vtb_top: $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vlt dv/tb/tb.f $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(SIM_FLAGS) $(dir $@)obj $(COV_FLAGS) --top-module tb_top -o ../Vtb_top.bin \
 	  -Idv/tb --timescale 1ps/1ps --output-split-cfuncs 3000 dv/tb/tb.vlt \

@@ -7,3 +7,4 @@ dv/tb/tb_dfi_monitor.sv
 dv/tb/tb_power_checker.sv
 dv/tb/tb_coverage.sv
 dv/tb/tb_top.sv
+dv/tb/tb_coverage_flush.cpp

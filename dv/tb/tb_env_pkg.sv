@@ -78,10 +78,14 @@ package tb_env_pkg;
     return longint'($time / CLK_PERIOD_PS);
   endfunction
 
+  // a failing run still writes its coverage data, which $fatal would skip
+  import "DPI-C" function void tb_coverage_flush();
+
   function automatic void tb_fail(string check, string expected, string seen);
     $display("FAIL seed=%0d test=%s cycle=%0d check=%s", tb_seed, tb_test_name, tb_cycle(), check);
     $display("  expected: %s", expected);
     $display("  seen:     %s", seen);
+    tb_coverage_flush();
     $fatal(1, "%s", check);
   endfunction
 
@@ -1181,6 +1185,8 @@ package tb_env_pkg;
     longint      b_count;
     longint      r_count;
     longint      resp_count[4];
+    longint      rd_decerr;
+    longint      wr_decerr;
 
     function new(int index, tb_ref_model model, tb_line_lock lock_table);
       port = index;
@@ -1242,6 +1248,7 @@ package tb_env_pkg;
       wr_bytes += (int'(t.len) + 1) * t.nbytes();
       foreach (t.lines[i]) if (t.lines[i].in_range) wr_lines++;
       resp_count[resp]++;
+      if (resp == RESP_DECERR) wr_decerr++;
       b_count++;
     endfunction
 
@@ -1281,6 +1288,7 @@ package tb_env_pkg;
           if (resp != RESP_DECERR || user || data != '0)
             tb_fail($sformatf("port %0d R", port), $sformatf("DECERR, RUSER 0 and zero data for %s", t.describe()),
                     $sformatf("RRESP %0d RUSER %0d %s data", resp, user, (data == '0) ? "zero" : "nonzero"));
+          rd_decerr++;
         end
         resp_count[resp]++;
         rd_lines++;

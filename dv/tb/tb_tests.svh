@@ -173,8 +173,15 @@
     run_traffic(150);
   endtask
 
+  function automatic longint decerr_total(bit is_read);
+    longint n = 0;
+    for (int p = 0; p < NUM_PORTS; p++) n += is_read ? sb[p].rd_decerr : sb[p].wr_decerr;
+    return n;
+  endfunction
+
   task automatic test_decerr();
     longint rd_before, wr_before;
+    longint rd_decerr_before, wr_decerr_before;
     cfg.rank2 = 0;
     cfg.set_default_map();
     bring_up();
@@ -190,9 +197,17 @@
     quiesce("decerr quiescent before counting");
     rd_before = cmd_total(CMD_RD);
     wr_before = cmd_total(CMD_WR);
+    rd_decerr_before = decerr_total(1'b1);
+    wr_decerr_before = decerr_total(1'b0);
     traffic.decerr_pct = 100;
     run_traffic(30);
     repeat (200) @(posedge clk);
+
+    // the scoreboard checks each dropped line for DECERR, RUSER 0 and zero data
+    if (decerr_total(1'b1) == rd_decerr_before || decerr_total(1'b0) == wr_decerr_before)
+      tb_fail("decerr", "reads and writes beyond the capacity, each answered with DECERR",
+              $sformatf("%0d read lines and %0d writes with DECERR", decerr_total(1'b1) - rd_decerr_before,
+                        decerr_total(1'b0) - wr_decerr_before));
     quiesce("decerr quiescent after the dropped bursts");
     if (cmd_total(CMD_RD) != rd_before || cmd_total(CMD_WR) != wr_before)
       tb_fail("decerr", "no RD or WR command for lines beyond the capacity",
@@ -203,6 +218,7 @@
     traffic.write_pct = 0;
     run_traffic(40);
     u_cov.hit(u_cov.SCN_DECERR_WRITE);
+    u_cov.hit(u_cov.SCN_DECERR_READ);
   endtask
 
   task automatic test_ecc_correct();
@@ -1280,6 +1296,92 @@
     end_checks();
   endtask
 
+  // an inactive source earns nothing, so port 3's share level may fall but never rise while it idles
+  localparam int LEVEL_IDLE_CYCLES = 8000;
+  localparam int LEVEL_RETURN_CYCLES = 3000;
+
+  bit level_watch_on;
+  longint level_rises;
+  longint level_idle_requests;
+  logic signed [15:0] level_went_idle;
+  logic signed [15:0] level_highest;
+
+  function automatic logic signed [15:0] port_level(int port);
+    return $signed(u_dut.u_qos_admit.u_bucket.level_q[port]);
+  endfunction
+
+  task automatic level_watch(int port);
+    while (level_watch_on) begin
+      @(posedge clk);
+      if (port_level(port) > level_highest) level_highest = port_level(port);
+      if (port_level(port) > level_went_idle) level_rises++;
+      if (arvalid[port] || awvalid[port] || wvalid[port]) level_idle_requests++;
+    end
+  endtask
+
+  task automatic test_qos_idle_level();
+    int weight[NUM_PORTS] = '{4, 2, 1, 1};
+    longint idle_count[NUM_PORTS];
+    longint back_count[NUM_PORTS];
+    longint others = 0;
+    longint t0;
+    set_weights(weight);
+    bring_up();
+    start_service_watch();
+    preload_streams();
+    set_outstanding(16, 16);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_mode[p] = PM_READ;
+      port_depth[p] = 4;
+    end
+    start_drivers();
+    repeat (SHARE_WARM) @(posedge clk);
+
+    // port 3 stops, and its level is taken once its last read has returned and been billed
+    port_mode[3] = PM_IDLE;
+    t0 = tb_cycle();
+    while (masters[3].queued() != 0 || sb[3].open_count() != 0) begin
+      if (tb_cycle() - t0 > 20000) tb_fail("idle_level drain", "port 3 reads answered within 20000 cycles", "still open");
+      @(posedge clk);
+    end
+    repeat (16) @(posedge clk);
+    level_went_idle = port_level(3);
+    level_highest = level_went_idle;
+    level_rises = 0;
+    level_idle_requests = 0;
+    level_watch_on = 1'b1;
+    fork
+      level_watch(3);
+    join_none
+    count_window(LEVEL_IDLE_CYCLES, idle_count);
+    level_watch_on = 1'b0;
+    @(posedge clk);
+    for (int p = 0; p < 3; p++) others += idle_count[p];
+    $display("METRIC idle_level p3 went idle at %0d, highest %0d while idle, %0d bursts to ports 0 to 2",
+             level_went_idle, level_highest, others);
+    if (level_idle_requests != 0)
+      tb_fail("idle_level port 3", "no request from port 3 while it idles", $sformatf("%0d cycles with a request",
+                                                                                        level_idle_requests));
+    if (others < LEVEL_IDLE_CYCLES / 2)
+      tb_fail("idle_level service", $sformatf("at least %0d bursts to ports 0 to 2 while port 3 idles",
+                                              LEVEL_IDLE_CYCLES / 2), $sformatf("%0d", others));
+    if (level_rises != 0)
+      tb_fail("idle_level port 3", $sformatf("share level at most %0d, its level when it went idle", level_went_idle),
+              $sformatf("%0d in %0d cycles", level_highest, level_rises));
+
+    // on its return the port is served again from the level it kept
+    port_mode[3] = PM_READ;
+    count_window(LEVEL_RETURN_CYCLES, back_count);
+    $display("METRIC idle_level return p0 %0d p1 %0d p2 %0d p3 %0d bursts", back_count[0], back_count[1],
+             back_count[2], back_count[3]);
+    if (back_count[3] == 0)
+      tb_fail("idle_level return", $sformatf("bursts to port 3 within %0d cycles of its return", LEVEL_RETURN_CYCLES),
+              "none");
+    u_cov.hit(u_cov.SCN_PORT_IDLE_RETURN);
+    stop_drivers();
+    end_checks();
+  endtask
+
   // port 3 streams like the others, then cycles rows of one bank with single-line reads
   localparam int HAMMER_WINDOW = 8000;
 
@@ -1759,6 +1861,7 @@
       "qos_share_write": test_qos_share_write();
       "qos_share_mix": test_qos_share_mix();
       "qos_idle_return": test_qos_idle_return();
+      "qos_idle_level": test_qos_idle_level();
       "qos_hammer_isolation": test_qos_hammer_isolation();
       "qos_hi_latency": test_qos_hi_latency();
       "qos_turnaround": test_qos_turnaround();
