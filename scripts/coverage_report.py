@@ -56,6 +56,72 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def verdict(run):
+    # the log beside a data file holds run_tests.sh's verdict for that run
+    name = os.path.basename(run)[:-len(".dat")]
+    folder = os.path.dirname(os.path.dirname(run))
+    match = re.fullmatch(r"Vtb_top\.(.+)\.seed(\d+)", name)
+    if match:
+        log = os.path.join(folder, "logs", f"{match.group(1)}.{match.group(2)}.log.verdict")
+    else:
+        match = re.fullmatch(r"Vtb_\w+\.seed(\d+)", name)
+        if not match:
+            fail(f"{run}: data file name names no test and seed")
+        log = os.path.join(folder, f"seed{match.group(1)}.log.verdict")
+    if not os.path.exists(log):
+        fail(f"{run}: no verdict {log}")
+    with open(log) as text:
+        return text.read().strip()
+
+
+def count_points(runs, merged):
+    subprocess.run(["verilator_coverage", "--write", merged] + runs, check=True)
+    # one point per source position, summed over instances
+    counts = defaultdict(int)
+    for fields, count in parse(merged):
+        name = os.path.normpath(fields["f"])
+        if fields["t"] == "covergroup":
+            label = fields.get("h", "")
+        else:
+            label = fields.get("o", "")
+        key = (name, int(fields["l"]), fields.get("n", ""), fields["t"], label)
+        counts[key] += count
+    return counts
+
+
+def tally(counts, shipped, exclusions):
+    per_file = {name: {"line": [0, 0], "branch": [0, 0]} for name in shipped}
+    missed = defaultdict(list)
+    cover_points = {}
+    for rule in exclusions:
+        rule[4] = 0
+    for (name, line, column, kind, comment), count in sorted(counts.items()):
+        if kind in ("user", "covergroup") and name == COVER_FILE:
+            cover_points[(line, comment)] = count
+            continue
+        if name not in per_file or kind not in ("line", "branch"):
+            continue
+        rule = next((r for r in exclusions if r[0] == name and r[1] <= line <= r[2]), None)
+        if rule:
+            rule[4] += 1
+            continue
+        per_file[name][kind][1] += 1
+        if count:
+            per_file[name][kind][0] += 1
+        else:
+            missed[name].append(f"{line}:{kind}:{comment}")
+    return per_file, missed, cover_points
+
+
+def design_total(per_file):
+    total = {"line": [0, 0], "branch": [0, 0]}
+    for figures in per_file.values():
+        for kind in total:
+            total[kind][0] += figures[kind][0]
+            total[kind][1] += figures[kind][1]
+    return total
+
+
 build, file_list, exclusion_path = sys.argv[1:4]
 
 runs = sorted(glob.glob(f"{build}/unit/*/coverage/*.dat") + glob.glob(f"{build}/top/coverage/*.dat"))
@@ -63,46 +129,25 @@ if not runs:
     fail(f"no coverage data under {build}")
 for run in runs:
     parse(run)
-merged = os.path.join(build, "merged.dat")
-subprocess.run(["verilator_coverage", "--write", merged] + runs, check=True)
-print(f"coverage: merged {len(runs)} runs into {merged}")
+passing = [run for run in runs if verdict(run) == "pass"]
+failing = [run for run in runs if run not in passing]
+if not passing:
+    fail(f"no passing run under {build}")
+print(f"coverage: {len(passing)} passing runs judged, {len(failing)} failing runs reported beside them")
+for run in failing:
+    print(f"coverage: failing run, not judged: {run}")
 
 with open(file_list) as listing:
     shipped = [os.path.normpath(re.sub(r"#.*", "", text).strip()) for text in listing]
 shipped = [name for name in shipped if name != "."]
 exclusions = read_exclusions(exclusion_path)
 
-# one point per source position, summed over instances
-counts = defaultdict(int)
-for fields, count in parse(merged):
-    name = os.path.normpath(fields["f"])
-    if fields["t"] == "covergroup":
-        label = fields.get("h", "")
-    elif fields["t"] == "user":
-        label = fields.get("o", "")
-    else:
-        label = fields.get("o", "")
-    key = (name, int(fields["l"]), fields.get("n", ""), fields["t"], label)
-    counts[key] += count
-
-per_file = {name: {"line": [0, 0], "branch": [0, 0]} for name in shipped}
-missed = defaultdict(list)
-cover_points = []
-for (name, line, column, kind, comment), count in sorted(counts.items()):
-    if kind in ("user", "covergroup") and name == COVER_FILE:
-        cover_points.append((line, comment, count))
-        continue
-    if name not in per_file or kind not in ("line", "branch"):
-        continue
-    rule = next((r for r in exclusions if r[0] == name and r[1] <= line <= r[2]), None)
-    if rule:
-        rule[4] += 1
-        continue
-    per_file[name][kind][1] += 1
-    if count:
-        per_file[name][kind][0] += 1
-    else:
-        missed[name].append(f"{line}:{kind}:{comment}")
+# the target is judged on passing runs only, so a known failure can add nothing to it
+every_run = bool(failing)
+if every_run:
+    per_file_all, _, cover_points_all = tally(count_points(runs, os.path.join(build, "merged_all.dat")), shipped,
+                                              exclusions)
+per_file, missed, cover_points = tally(count_points(passing, os.path.join(build, "merged.dat")), shipped, exclusions)
 
 status = 0
 for rule in exclusions:
@@ -110,8 +155,7 @@ for rule in exclusions:
         print(f"coverage: exclusion {rule[0]}:{rule[1]} matches no point")
         status = 1
 
-print(f"{'file':44} {'lines':>15} {'branches':>15}")
-total = {"line": [0, 0], "branch": [0, 0]}
+print(f"{'file':44} {'lines':>17} {'branches':>17}")
 below = []
 for name in shipped:
     figures = per_file[name]
@@ -124,18 +168,21 @@ for name in shipped:
     row = []
     for kind in ("line", "branch"):
         hit, points = figures[kind]
-        total[kind][0] += hit
-        total[kind][1] += points
         row.append(f"{hit:5}/{points:<5} {percent(hit, points):5.1f}")
         if percent(hit, points) < TARGET:
             below.append(f"{name} {kind} {percent(hit, points):.1f}%")
-    print(f"{name:44} {row[0]:>15} {row[1]:>15}")
+    print(f"{name:44} {row[0]:>17} {row[1]:>17}")
+total = design_total(per_file)
 line_figure = percent(*total["line"])
 branch_figure = percent(*total["branch"])
 print(f"{'design':44} {total['line'][0]:5}/{total['line'][1]:<5} {line_figure:5.1f}"
       f" {total['branch'][0]:5}/{total['branch'][1]:<5} {branch_figure:5.1f}")
 print(f"METRIC coverage_line design {line_figure:.1f} target {TARGET:.0f}")
 print(f"METRIC coverage_branch design {branch_figure:.1f} target {TARGET:.0f}")
+if every_run:
+    total_all = design_total(per_file_all)
+    print(f"METRIC coverage_line design_with_failing_runs {percent(*total_all['line']):.1f} (not judged)")
+    print(f"METRIC coverage_branch design_with_failing_runs {percent(*total_all['branch']):.1f} (not judged)")
 for entry in below:
     print(f"coverage: below {TARGET:.0f}%: {entry}")
 if line_figure < TARGET or branch_figure < TARGET:
@@ -150,10 +197,12 @@ with open(os.path.join(build, "missed.txt"), "w") as report:
 if not cover_points:
     print(f"coverage: no cover points from {COVER_FILE}")
     status = 1
-never = [point for point in cover_points if point[2] == 0]
-print(f"coverage: {len(cover_points) - len(never)} of {len(cover_points)} cover points hit")
-for line, comment, _ in never:
-    print(f"coverage: cover point never hit: {COVER_FILE}:{line} {comment}")
+never = [key for key, count in cover_points.items() if count == 0]
+print(f"coverage: {len(cover_points) - len(never)} of {len(cover_points)} cover points hit by passing runs")
+for line, comment in sorted(never):
+    only_failing = every_run and cover_points_all.get((line, comment), 0) > 0
+    note = " (hit only by failing runs)" if only_failing else ""
+    print(f"coverage: cover point never hit: {COVER_FILE}:{line} {comment}{note}")
     status = 1
 
 sys.exit(status)
