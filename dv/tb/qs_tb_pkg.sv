@@ -201,6 +201,7 @@ package qs_tb_pkg;
     tb_dram_cfg_t cfg;
     int unsigned sc_id;
     int unsigned violations;
+    bit violations_expected;
     bit init_complete;
     bit ready;
     qs_dfi_cmd_t [NUM_SLOTS-1:0] cmd_in;
@@ -362,8 +363,11 @@ package qs_tb_pkg;
       if (rule_count.exists(rule)) rule_count[rule]++;
       else rule_count[rule] = 1;
       last_rule = rule;
-      $error("sc%0d cycle %0d nCK %0d: %s broken by %s%s", sc_id, t / 8, t, rule, cmd_text(c),
-             text);
+      // a testbench that breaks the rules on purpose counts the flags itself, and %Error fails any run
+      if (violations_expected)
+        $display("VIOLATION sc%0d cycle %0d nCK %0d: %s broken by %s%s", sc_id, t / 8, t, rule, cmd_text(c), text);
+      else
+        $error("sc%0d cycle %0d nCK %0d: %s broken by %s%s", sc_id, t / 8, t, rule, cmd_text(c), text);
     endfunction
 
     function event_t no_event();

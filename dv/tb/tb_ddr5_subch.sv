@@ -54,6 +54,10 @@ module tb_ddr5_subch
 
   // api for the testbench
 
+  function automatic void expect_violations();
+    model().violations_expected = 1'b1;
+  endfunction
+
   function automatic void check_enable(bit timing, bit refresh, bit hammer);
     model().check_enable(timing, refresh, hammer);
   endfunction

@@ -1604,6 +1604,7 @@ module tb_ddr5_model;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("case=%d", only)) only = -1;
     void'($urandom(seed));
+    u_dev.expect_violations();
 
     check_timing_sets();
     for (int id = 0; id < 160; id++) begin
