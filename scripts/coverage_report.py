@@ -160,10 +160,16 @@ below = []
 for name in shipped:
     figures = per_file[name]
     if figures["line"][1] + figures["branch"][1] == 0:
+        # verilator counts procedural code only, so a file of continuous assignments has no points
         with open(name) as source:
-            if re.search(r"^\s*module\s", source.read(), re.M):
-                print(f"coverage: {name} has no points, it was not built into any run")
-                status = 1
+            text = source.read()
+        if not re.search(r"^\s*module\s", text, re.M):
+            continue
+        if re.search(r"\b(always|always_ff|always_comb|always_latch|initial|function|task)\b", text):
+            print(f"coverage: {name} has no points, it was not built into any run")
+            status = 1
+        else:
+            print(f"coverage: {name} has no procedural code, so no points")
         continue
     row = []
     for kind in ("line", "branch"):
