@@ -11,4 +11,4 @@ Every row of mutants.tsv is a deliberate test bug: a one-line change to an RTL f
 | test | the unit test that must catch the fault (dv/unit/TEST, its seed list) |
 | old, new | the line before and after the change |
 
-A row counts as killed only when the test fails or its cycle watchdog fires. A build error or a wall-clock time-out is not a kill. waivers.txt lists at most two rows that are not killed, each with its reason.
+A row counts as killed only when the test fails, a bound checker prints `%Error`, or its cycle watchdog fires. A build error or a wall-clock time-out is not a kill. waivers.txt lists at most two rows that are not killed, each with its reason.
