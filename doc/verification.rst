@@ -156,7 +156,7 @@ Scoreboard rules
    * - reset
      - while ``rst_n`` is low, AXI ready and valid outputs, PREADY, irq, DFI command slots, ``dfi_wrdata_en`` and ``dfi_reset_n`` are low
 
-Any failed check, assertion or device-model violation stops the test with ``$fatal``. The first lines of the log then give the seed, the test, the cycle, the expected value and the value seen.
+Any failed check of the testbench or device-model violation stops the test with ``$fatal``. The first lines of the log then give the seed, the test, the cycle, the expected value and the value seen. The runs use ``+verilator+error+limit+100000``, under which a failed assertion of a bound checker prints ``%Error`` and the run goes on, so ``scripts/run_tests.sh`` fails every run whose log holds ``%Error``, whatever it prints at the end.
 
 Tests
 -----
@@ -175,7 +175,7 @@ Tests
    * - partial_writes
      - read-modify-write on a small set of hot lines with random strobes, mixed with reads of the same lines
    * - decerr
-     - one rank, so N is 29, with bursts beyond the capacity. The DFI commands are counted from a point where HOLD has brought the controller to STATUS.QUIESCENT, because earlier writes are answered at admission and may still be queued. No RD or WR command may appear up to the next quiescent point, and the lines that dropped writes alias onto keep their data.
+     - one rank, so N is 29, with bursts beyond the capacity. The DFI commands are counted from a point where HOLD has brought the controller to STATUS.QUIESCENT, because earlier writes are answered at admission and may still be queued. No RD or WR command may appear up to the next quiescent point, at least one read line and one write of that phase must be answered with DECERR, and the lines that dropped writes alias onto keep their data.
    * - ecc_correct
      - one symbol, one whole device and eight devices in error on all four subchannel and rank combinations. Data returns corrected with OKAY, DEV_CNT counts each corrected symbol, ERR_FIRST and ERR_LAST log the first and latest event, and INT_STATUS bit 0 raises ``irq``.
    * - ecc_uncorr
@@ -212,6 +212,8 @@ Tests
      - weights 4:2:1:1, four ports saturating with 1 KB bursts of reads, of writes, or of both at random, each port over its own lines. Every port's share is judged over the window, and the shares of each quarter are reported.
    * - qos_idle_return
      - weights 4:2:1:1, port 3 idle for 40,000 cycles while the others saturate with reads, then saturating as well. The shares of ports 0 to 2 are judged over the last 12,000 idle cycles. From the return, the share of port 3 is judged in each quarter of the next 12,000 cycles, and all four shares over the whole.
+   * - qos_idle_level
+     - weights 4:2:1:1 and four ports saturating with reads for 3,000 cycles, then port 3 idle for 8,000 cycles while the others go on, then reading again. Port 3 must present no request while it idles, ports 0 to 2 must receive at least 4,000 bursts, and the share level of port 3 in ``qs_qos_bucket`` must never rise above its value 16 cycles after the port's last read returned. Port 3 must receive bursts within 3,000 cycles of its return.
    * - qos_hammer_isolation
      - weights 4:2:1:1 and mixed 1 KB bursts on every port. Port 3 then reads one line of each of eight rows of one bank in turn, so every read is a row miss. Ports 0 to 2 must keep at least 90% of the bursts they received in the same run while port 3 streamed, and RFMs must issue. RH_RAA_DEC is 16. RFM_BILL and ACT_BILL are reported from the start of the hammering until the ranks are idle, and RFM_BILL_3 and the sum of the RFM_BILL registers must match the billing model below.
    * - qos_hi_latency
@@ -256,7 +258,7 @@ A port's delivered bandwidth is the number of data bursts that the DRAM transfer
 
 A port's measured share is its count divided by the sum of the counts of the ports measured together, and its configured share is its weight divided by the sum of their weights. A share passes when the measured share m and the configured share s satisfy \|m - s\| <= 0.05 s, so a configured share of 0.125 must measure between 0.11875 and 0.13125. The windows are 12,000 cycles after 3,000 cycles of warm-up, which at full load is about 20,000 bursts, so the smallest share is judged on about 2,500 bursts. Each window is also reported in four parts of 3,000 cycles. A port whose share is measured must saturate: its master holds ARVALID, AWVALID or WVALID high in at least 98% of the cycles of the window, so that no share is set by the testbench running out of requests. The masters allow 16 bursts of each direction outstanding, more than the reorder buffer and the write buffer of a port can hold. The fraction of cycles in which a port takes an R beat (r_busy) and in which its ARVALID waits for ARREADY (ar_wait) are reported as well. An ar_wait near 1 means that the port's reads are held by its own reorder buffer.
 
-An idle port that wrongly earned tokens would reach the upper level bound of 32767 within 32767 / (w C) cycles, about 18,000 cycles for weight 1 at two bursts per cycle. qos_idle_return therefore idles port 3 for 40,000 cycles, which shows the largest hoard that the levels can hold.
+An idle port that wrongly earned tokens would reach the upper level bound of 32767 within 32767 / (w C) cycles, about 18,000 cycles for weight 1 at two bursts per cycle. qos_idle_return therefore idles port 3 for 40,000 cycles, which shows the largest hoard that the levels can hold. qos_idle_level reads the level itself, which no register shows, so any earning of the idle port fails it in the cycle it happens and a shorter idle stretch suffices. The 16 cycles before the level is taken let the port's last retirement and charges reach the level, which follows a report by four cycles. A later RFM billed to port 3 can only lower the level.
 
 Interface specification, Quality of service, does not say how bandwidth that the DRAM loses to a hammering port's RFMs is shared among the other ports. qos_hammer_isolation therefore judges each other port against the bursts it received in an 8,000-cycle window of the same run, before the hammering began, in which port 3 streamed at the same weight. The hammering window is also 8,000 cycles, after 3,000 cycles of warm-up.
 
@@ -459,9 +461,9 @@ Verilator returns 0 from ``get_coverage()``, so the hits are read from the cover
 Coverage
 --------
 
-``make coverage`` builds every unit testbench and ``tb_top`` with ``--coverage-line`` and ``--coverage-user`` into ``$(BUILD)/cov`` and runs the seeds and tests of ``make test`` through the same runner, so every check fails the target as it fails ``make test`` and ``known_failures.txt`` applies in the same way. The target is not yet part of ``make ci``, for the reasons under Current results. Each simulator is built as ``<name>.bin`` behind ``scripts/coverage_exec.sh``, which gives every run its own data file under ``coverage/`` beside the simulator. A run that passes without writing its file fails. A test that fails writes no file, so its coverage is lost.
+``make coverage`` builds every unit testbench and ``tb_top`` with ``--coverage-line`` and ``--coverage-user`` into ``$(BUILD)/cov`` and runs the seeds and tests of ``make test`` through the same runner, so every check fails the target as it fails ``make test`` and ``known_failures.txt`` applies in the same way. ``make ci`` runs it in place of ``make test``, so each test runs once. Each simulator is built as ``<name>.bin`` behind ``scripts/coverage_exec.sh``, which gives every run its own data file under ``coverage/`` beside the simulator. A run that passes without writing its file fails. ``tb_fail`` writes the data file of a top-level run before its ``$fatal`` (``dv/tb/tb_coverage_flush.cpp``), so a failing test keeps its coverage up to the failed check. A run stopped by its time-out writes none.
 
-``scripts/coverage_report.py`` merges the files with ``verilator_coverage --write`` into ``$(BUILD)/cov/merged.dat`` and sums each point over instances. A line is one of Verilator's ``line`` points (a statement block, or an arm of an ``if`` chain or ``case``), and a branch is one of its ``branch`` points (each side of an ``if`` without ``else`` and of a ``?:``). Only the files of ``rtl/qs.f`` are counted. The bound checkers and the testbench are not instrumented (``dv/coverage/coverage.vlt``), except ``tb_coverage.sv``, whose covergroup bins and cover properties are the cover points. Toggle coverage is not collected.
+``scripts/coverage_report.py`` merges the files of the passing runs with ``verilator_coverage --write`` into ``$(BUILD)/cov/merged.dat`` and sums each point over instances. The target is judged on that merge alone, so a known failure cannot meet it. When some runs failed, all files are also merged into ``merged_all.dat``, its design figures are printed as not judged, and a cover point that only failing runs hit is named as such. Each run's verdict is read from the ``.verdict`` file that ``scripts/run_tests.sh`` leaves beside its log. A line is one of Verilator's ``line`` points (a statement block, or an arm of an ``if`` chain or ``case``), and a branch is one of its ``branch`` points (each side of an ``if`` without ``else`` and of a ``?:``). Only the files of ``rtl/qs.f`` are counted. The bound checkers and the testbench are not instrumented (``dv/coverage/coverage.vlt``), except ``tb_coverage.sv``, whose covergroup bins and cover properties are the cover points. Toggle coverage is not collected.
 
 The target fails when lines or branches over the design are below 90%, when a cover point was never hit, when a shipped module has no points at all, when an exclusion matches no point, or when a data file is missing or has a line that cannot be parsed. A file below 90% is listed with its figures but does not fail the target. The points that were missed are written to ``$(BUILD)/cov/missed.txt``.
 
@@ -474,10 +476,42 @@ Every exclusion is a line of ``dv/coverage/exclusions.txt`` (``FILE:LINE`` or ``
      - Reason
    * - ``rtl/ret/qs_read_return.sv`` line 379
      - default arm of a case that lists all four values of the two-bit ``qs_line_status_e``
+   * - ``rtl/ecc/qs_ecc_bm.sv`` line 137, ``rtl/ecc/qs_ecc_chien.sv`` line 146, ``rtl/subch/qs_init_power.sv`` line 324, ``rtl/subch/qs_ip_rank.sv`` line 159
+     - default arm of a state machine whose register resets to a listed state and is only assigned listed states
+   * - ``rtl/subch/qs_init_power.sv`` line 227
+     - default arm of a case that lists all nine values of ``qs_ip_state_e``
+   * - ``rtl/subch/qs_cmd_queue.sv`` line 310
+     - empty default arm of the bank-event kind, which has three values, each listed, and which ``qs_issue_loop`` drives with a fixed kind per event slot
 
-Verilator counts line points in procedural code only, so continuous assignments carry no points and a file's figures count its ``always`` blocks and functions.
+Verilator counts line points in procedural code only, so continuous assignments carry no points and a file's figures count its ``always`` blocks and functions. Verilator 5.052 also never counts an arm whose body ends in ``return``: a ``case`` arm or ``if`` branch of a function that returns a value directly keeps a count of zero however often it runs, as a twenty-line example shows, while the same function written with a result variable is counted. Such arms are live, so they are not excluded and count as missed. Most of them are in the register tables of ``qs_regs.sv`` (``store_word``, ``store_mask`` and ``store_reset``), whose values the regs unit test and apb_regs check register by register.
 
-The whole target has not yet been run on this tree. Its ``tb_top`` build did not finish within 40 minutes on a shared machine and was stopped, so there is no figure over the design and no cover-point result yet, and the cover properties of ``g_corner`` have not been seen to fire. The command queue, scheduler, timing engine and issue loop, which are being rebuilt, will change the design figures when they land. The unit tests of three units were run with the coverage builds of ``make coverage`` (``make BUILD=<folder> <folder>/cov/unit/<unit>/Vtb_<unit>``, then ``scripts/run_tests.sh unit <folder>/cov <unit>`` and ``scripts/coverage_report.py``), on the seeds of ``make test``, and gave the figures below for the files they reach. The report then fails as it should, because no run carried the cover points.
+Results of one run of the steps of ``make coverage`` on this tree, on a shared machine: the coverage simulators of the unit testbenches and of ``tb_top``, the unit tests on the seeds of ``make test``, every line of ``top_tests.txt`` with ``known_failures.txt``, then ``scripts/coverage_report.py``. The coverage builds of the scheduler and timing-engine unit testbenches had not finished when the report was taken, so their unit runs are not in the figures, and the scheduler, issue-loop and timing-engine files are counted from the top-level runs only. The target is not met.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Passing runs (judged)
+     - All runs (not judged)
+   * - Lines over the design
+     - 90%
+     - 802 of 898 (89.3%)
+     - 802 of 898 (89.3%)
+   * - Branches over the design
+     - 90%
+     - 1111 of 1134 (98.0%)
+     - 1111 of 1134 (98.0%)
+   * - Cover points hit
+     - all 92
+     - 89
+     - 91
+
+Six top-level tests that are not known failures failed in this run, and the target fails on them as ``make test`` does: apb_regs, b2b_bank_hits, ccd_l_bank_pair, maintenance_pairs, qos_share_read and rh_billing_bystander. qos_share_mix, a known failure, passed. The cover points that no passing run hits are ``cg_apb.cp_err.slverr`` and ``cg_scenario.cp_scenario.running_q_refused``, which only apb_regs reaches before it fails, and ``cg_scenario.cp_scenario.quiescent_write``, which apb_regs does not reach. decerr hits ``decerr_read`` and qos_idle_level hits ``port_idle_return``. The five cover properties of ``g_corner`` fire.
+
+The lines miss the target because of the ``return`` arms described above, which make 90 of the 96 missed line points (85 in ``qs_regs.sv``, 5 in ``class_tier`` of ``qs_qos_bucket.sv``). All other line points but six were hit. Writing those functions with a result variable would change no logic and make them countable.
+
+Files below 90% over the passing runs:
 
 .. list-table::
    :header-rows: 1
@@ -485,34 +519,29 @@ The whole target has not yet been run on this tree. Its ``tb_top`` build did not
    * - File
      - Lines
      - Branches
-   * - ``qs_read_return.sv``
+     - Missed points
+   * - ``qs_regs.sv``
+     - 65 of 150 (43.3%)
+     - 68 of 76 (89.5%)
+     - the ``return`` arms of ``store_word``, ``store_mask`` and ``store_reset``
+   * - ``qs_qos_bucket.sv``
+     - 39 of 44 (88.6%)
      - 26 of 26
-     - 54 of 54
-   * - ``qs_refresh_rh.sv``
-     - 43 of 44 (97.7%)
-     - 57 of 60 (95.0%)
-   * - ``qs_rh_tracker.sv``
-     - 15 of 15
-     - 19 of 20 (95.0%)
-   * - ``qs_rh_bill.sv``
-     - 20 of 20
-     - 21 of 22 (95.5%)
-   * - ``qs_rh_raa.sv``
+     - the ``return`` arms of ``class_tier``
+   * - ``qs_il_maint.sv``
+     - 26 of 29 (89.7%)
+     - 32 of 32
+     - the RFMsb arm of ``kind_bit``, its arm for commands that are not maintenance, and its default
+   * - ``qs_sch_prio_pick.sv``
+     - 11 of 11
+     - 5 of 6 (83.3%)
+     - line 49, a candidate index at or above the number of candidates in the last segment
+   * - ``qs_te_cfg.sv``
      - 3 of 3
-     - 8 of 8
-   * - ``qs_host_port.sv``, ``qs_host_split.sv``, ``qs_host_bresp.sv``, ``qs_host_wbuf.sv``, ``qs_host_amap.sv``
-     - 38 of 38
-     - 64 of 65 (98.5%)
-   * - ``qs_fifo.sv``, ``qs_rr_arb.sv``, ``qs_ram_1r1w.sv``
-     - 8 of 8
-     - 26 of 26
-   * - the files above together
-     - 153 of 154 (99.4%)
-     - 240 of 246 (97.6%)
+     - 7 of 8 (87.5%)
+     - line 41, tCCD_L_WR at or below tCCD_L
 
-The unit tests miss the self-refresh arm of the refresh credit in ``qs_refresh_rh.sv`` (lines 209 to 213), which only the power tests of ``tb_top`` reach, an unknown source in ``qs_rh_bill.sv`` (line 80), a transfer size above the bus width in ``qs_host_split.sv`` (line 101) and the saturation of a 16-bit tracker estimate (``qs_rh_tracker.sv`` line 126). The formal harness of the tracker reaches that saturation with 3-bit estimates.
-
-Two cover points cannot be hit on this tree, so ``make coverage`` will fail on them when it runs in full. No test reports ``SCN_DECERR_READ`` (``cg_scenario.cp_scenario.decerr_read``), although ``cg_resp`` sees DECERR on R, and only qos_idle_return reports ``SCN_PORT_IDLE_RETURN``, a known failure that stops before port 3 returns and, like every failing test, writes no coverage data.
+The other points missed by the passing runs are listed in ``$(BUILD)/cov/missed.txt``. Among them are the self-refresh arm of the refresh credit in ``qs_refresh_rh.sv`` (line 213), an unknown source in ``qs_rh_bill.sv`` (line 80), the saturation of a 16-bit tracker estimate (``qs_rh_tracker.sv`` line 126), which the formal harness of the tracker reaches with 3-bit estimates, and the ``age_tier`` arms of ``qs_cmd_queue.sv``, which end in ``return``.
 
 Formal proofs
 -------------
