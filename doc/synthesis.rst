@@ -30,8 +30,10 @@ Constraints
      - 2778 ps (360 MHz)
    * - Maximum input and output delay
      - 694.5 ps (a quarter of the period) on every port except ``clk``
-   * - Minimum input and output delay
-     - 20 ps on every port except ``clk``
+   * - Minimum input delay
+     - 270 ps on every input except ``clk`` (20 ps and an assumed clock insertion delay of 250 ps)
+   * - Minimum output delay
+     - 20 ps on every output
    * - ``rst_n``
      - false path
    * - Setup corner
@@ -39,7 +41,7 @@ Constraints
    * - Hold corner
      - BC (FF libraries and ``fakeregfile_64x64``)
 
-The quarter-period budget assumes that unit outputs are registered. The issue loop is the exception. It lies inside ``qs_issue_loop``, which holds the scheduler's second stage, the maintenance choice and ``qs_timing_engine``, so the loop is timed by synthesizing that module (``make synth UNIT=qs_issue_loop``). Its ports to ``qs_scheduler`` are registered on both sides. For ``qs_issue_loop`` the summary is followed by a ``LOOP`` line, the worst path through the picks and the maintenance command handed to the timing engine (nets ``il_te_*``), with its start, end, arrival and slack. The loop budget is 2.5 ns of arrival. When ``qs_timing_engine`` is synthesized alone, its pick and maintenance inputs carry the quarter-period input delay, which stands for stage two, and its outputs are registered. ``rst_n`` is released by the synchronizer in the top level, and its tree is unbuffered before placement, so it is not timed here.
+The quarter-period budget assumes that unit outputs are registered. The register that drives a unit input from a neighbouring unit sits on the same clock tree as the capturing register, so the earliest arrival at an input includes the insertion delay of that tree. The minimum input delay therefore adds 250 ps, the insertion delay assumed for a unit's clock tree at BC, to the 20 ps of the port. Layout compares that figure with the insertion delay of each tree it builds (see Layout results). The issue loop is the exception. It lies inside ``qs_issue_loop``, which holds the scheduler's second stage, the maintenance choice and ``qs_timing_engine``, so the loop is timed by synthesizing that module (``make synth UNIT=qs_issue_loop``). Its ports to ``qs_scheduler`` are registered on both sides. For ``qs_issue_loop`` the summary is followed by a ``LOOP`` line, the worst path through the picks and the maintenance command handed to the timing engine (nets ``il_te_*``), with its start, end, arrival and slack. The loop budget is 2.5 ns of arrival. When ``qs_timing_engine`` is synthesized alone, its pick and maintenance inputs carry the quarter-period input delay, which stands for stage two, and its outputs are registered. ``rst_n`` is released by the synchronizer in the top level, and its tree is unbuffered before placement, so it is not timed here.
 
 Results
 -------
@@ -156,7 +158,7 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
 
 The worst path of ``qs_cmd_queue`` runs from an input port to an output port without a register, so it uses the input and the output budget in one cycle. ``qs_regs`` had such a path from ``paddr`` to ``prdata`` (715.3 ps of slack), through the decode of a transfer whose setup phase fell in reset. Its response registers now load in every setup phase, in reset as well, and the figure above is measured after that change. ``qs_cmd_queue``, ``qs_scheduler``, ``qs_issue_loop``, ``qs_refresh_rh``, ``qs_ecc_rd``, ``qs_ecc``, ``qs_read_return``, ``qs_phy_if`` and ``qs_ras`` are past the 40,000 cells that one layout run can take.
 
-Before placement the hold check at BC fails by about 30 ps on ``qs_host_port``, ``qs_read_return``, ``qs_phy_if`` and ``qs_refresh_rh``, and by 2 ps on ``qs_ecc``. In each case a port drives a macro pin through little or no logic, with only the 20 ps minimum input delay in front of it. The figure is given for completeness, because hold is repaired after clock tree synthesis.
+With the earlier minimum input delay of 20 ps, the hold check at BC before placement failed by about 30 ps on ``qs_host_port``, ``qs_read_return``, ``qs_phy_if`` and ``qs_refresh_rh``, and by 2 ps on ``qs_ecc``. In each case a port drives a macro pin through little or no logic. These units have not been synthesized again with the 270 ps minimum input delay, and hold before placement matters little, because hold is repaired after clock tree synthesis.
 
 Layout
 ------
@@ -169,7 +171,11 @@ After the flow, ``syn/pnr_report.tcl`` reads the final database with the parasit
 
    PNR qs_init_power cells 3686 area_um2 403.5 wns_ps 1121.2 tns_ps 0.0 hold_ps 6.2 drc 0 routed 1 pass
 
-Cells and area exclude tap, filler and decap cells and include macros. WNS and TNS are setup figures at WC, and the hold figure is the worst hold slack at BC, all with propagated clocks. ``drc`` counts the violations in the router's final report, which must agree with the last count in the routing log, and ``routed`` is 1 when every net is routed. A unit passes when every net is routed, no violation remains and neither slack is negative. The script fails, and prints no line, when a report is missing, a line of the violation report cannot be read, or a corner has no constrained path. ``reports/asap7/<unit>/base/pnr_paths.rpt`` holds the worst setup and hold endpoints and paths.
+Cells and area exclude tap, filler and decap cells and include macros. WNS and TNS are setup figures at WC, and the hold figure is the worst hold slack at BC, all with propagated clocks. ``drc`` counts the violations in the router's final report, which must agree with the last count in the routing log, and ``routed`` is 1 when every net is routed. A unit passes when every net is routed, no violation remains and neither slack is negative. The script fails, and prints no line, when a report is missing, a line of the violation report cannot be read, or a corner has no constrained path. A second line gives the insertion delay of the clock tree that the layout built, the earliest and the latest arrival of the rising clock edge at a register or macro clock pin, at BC and at WC, in picoseconds::
+
+   CLOCK qs_host_port bc_min_ps 210.6 bc_max_ps 289.1 wc_min_ps 304.5 wc_max_ps 392.2
+
+The script fails when either corner has no clock latency. The minimum input delay holds only while its assumed 250 ps does not exceed ``bc_min_ps`` of the unit that launches the input. ``reports/asap7/<unit>/base/pnr_paths.rpt`` holds the worst setup and hold endpoints and paths and the full clock latency reports.
 
 Gate-level checks
 -----------------

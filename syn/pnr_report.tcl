@@ -78,13 +78,42 @@ foreach {name value} [list wns $wns tns $tns hold $hold] {
   }
 }
 
+# insertion delay of the built tree at each corner, rising edge, for the
+# launching-unit assumption in the minimum input delay
+set latency_text ""
+foreach scene {BC WC} {
+  sta::redirect_string_begin
+  report_clock_latency -clocks clk -scenes $scene
+  set text [sta::redirect_string_end]
+  append latency_text "corner $scene\n$text\n"
+  set found 0
+  set rising 0
+  foreach line [split $text "\n"] {
+    if { [regexp {^rise -> rise} $line] } {
+      set rising 1
+    } elseif { $rising && [regexp {^\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency$} $line -> low high] } {
+      set latency($scene) [list $low $high]
+      set found 1
+      break
+    }
+  }
+  if { !$found } {
+    fail "no rising clock latency at $scene"
+  }
+}
+
 report_checks -path_delay max -scenes WC -group_path_count 10 -format end > $path_file
 report_checks -path_delay max -scenes WC -group_path_count 3 -fields {fanout cap slew} >> $path_file
 report_checks -path_delay min -scenes BC -group_path_count 10 -format end >> $path_file
 report_checks -path_delay min -scenes BC -group_path_count 3 >> $path_file
+set handle [open $path_file a]
+puts $handle $latency_text
+close $handle
 
 set pass [expr { $routed && $drc_count == 0 && $wns >= 0 && $hold >= 0 }]
 set out [open $report_file w]
 puts $out [format "PNR %s cells %d area_um2 %.1f wns_ps %.1f tns_ps %.1f hold_ps %.1f drc %d routed %d %s" \
   $unit $cells $area $wns $tns $hold $drc_count $routed [expr { $pass ? "pass" : "fail" }]]
+puts $out [format "CLOCK %s bc_min_ps %.1f bc_max_ps %.1f wc_min_ps %.1f wc_max_ps %.1f" $unit \
+  {*}$latency(BC) {*}$latency(WC)]
 close $out

@@ -78,7 +78,13 @@ case $stage in
       echo "PNR $unit failed: malformed summary '$line'"
       exit 1
     fi
+    clock=$(grep '^CLOCK ' pnr_report.rpt || true)
+    if ! [[ $clock =~ ^CLOCK\ $unit(\ (bc|wc)_(min|max)_ps\ $num){4}$ ]]; then
+      echo "PNR $unit failed: malformed clock latency line '$clock'"
+      exit 1
+    fi
     echo "$line"
+    echo "$clock"
     [[ $line == *' pass' ]]
     ;;
   *)
