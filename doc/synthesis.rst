@@ -235,7 +235,7 @@ The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasit
      - 0
      - pass
      - 50 min
-   * - qs_host_port
+   * - qs_host_port, first attempt (20 ps minimum input delay)
      - whole
      - 40
      - not reached
@@ -246,8 +246,38 @@ The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasit
      - not reached
      - fail
      - 88 min to the failure
+   * - qs_host_port, second attempt (270 ps minimum input delay)
+     - whole
+     - 40
+     - not reached
+     - not reached
+     - 825.0 after global routing
+     - 0.0 after global routing
+     - 1.0 after global routing
+     - not reached
+     - not finished, detailed routing killed for memory
+     - 23 min to global routing
 
-The first attempt at ``qs_host_port`` stopped in clock tree synthesis. Hold repair inserted 5686 buffers, reached the flow's limit on inserted buffers and left a worst hold slack of -256.6 ps (hold TNS -200,338 ps) at ``u_ar_split/offset_q[2]``, a register loaded from the AR inputs. The input ports carry the 20 ps minimum delay against an ideal clock, while the capturing registers see the propagated clock with its insertion delay, so hold on every input path is short by about that delay. At the top level the launching registers sit on the same clock tree, so the minimum input delay of a unit should include the insertion delay. That change to the constraint file and a second attempt have not been made.
+The first attempt at ``qs_host_port`` stopped in clock tree synthesis. Hold repair inserted 5686 buffers, reached the flow's limit on inserted buffers and left a worst hold slack of -256.6 ps (hold TNS -200,338 ps) at ``u_ar_split/offset_q[2]``, a register loaded from the AR inputs. The input ports carry the 20 ps minimum delay against an ideal clock, while the capturing registers see the propagated clock with its insertion delay, so hold on every input path is short by about that delay. At the top level the launching registers sit on the same clock tree, so the minimum input delay of a unit should include the insertion delay. The minimum input delay was then raised to 270 ps, 20 ps plus an assumed insertion delay of 250 ps (see Constraints).
+
+The second attempt passed clock tree synthesis. Hold repair there inserted 581 buffers and left +0.005 ps, and repair after global routing inserted 13 more. Global routing left no setup or hold violation. The figures in the table above are read from the global-route database with the flow's global-route parasitics, because detailed routing never finished. The detailed router grew to between 5.6 and 7.9 GB and was killed by the kernel for lack of memory five times, each time while other jobs on the machine held 15 to 21 GB. It was resumed from the global-route database each time, with two router threads once, which did not lower its memory by much. The unit has therefore no ``PNR`` line, and the run must be repeated on a machine with at least 10 GB free (``make pnr PNR_UNITS=qs_host_port``).
+
+The clock tree that the second attempt built has the following insertion delay (rising edge at a register or macro clock pin, read with ``report_clock_latency`` from the global-route database):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Earliest (ps)
+     - Latest (ps)
+   * - BC
+     - 163.0
+     - 235.6
+   * - WC
+     - 253.3
+     - 340.6
+
+The assumed 250 ps does not match the tree at BC, where hold is checked. It is 14 ps above the latest and 87 ps above the earliest clock pin at BC, and it is close to the earliest pin at WC instead. The hold check at the unit's inputs is therefore optimistic. With 163 ps, the earliest BC insertion delay, in place of 250 ps, the same global-route database has a worst hold slack of -21.9 ps at BC (TNS -935.5 ps), on write data inputs of the write-buffer macros. The constraint has not been changed, because every layout result here would have to be repeated with it.
 
 Gate-level results
 ------------------

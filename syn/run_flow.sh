@@ -50,7 +50,11 @@ case $stage in
     "${flow[@]}" synth 2>&1 | tee flow.log
     stat=reports/asap7/$unit/base/synth_stat.txt
     [[ -f $stat ]] || { echo "PNR $unit failed: no synthesis statistics"; exit 1; }
-    area=$(awk '/Chip area for top module/ { print $NF }' "$stat")
+    # yosys names the top module in the area line only when the unit has no submodules
+    area=$(awk -v flat="Chip area for module '\\\\$unit':" '
+      /Chip area for top module/ { top = $NF }
+      index($0, flat) { own = $NF }
+      END { print (top != "" ? top : own) }' "$stat")
     pins=$(awk -v top="=== $unit ===" '$0 == top { found = 1 } found && / port bits$/ { print $1; exit }' "$stat")
     [[ -n $area && -n $pins ]] || { echo "PNR $unit failed: no area or port count in $stat"; exit 1; }
 
