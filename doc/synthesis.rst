@@ -203,12 +203,12 @@ Every flop of a netlist starts unknown. The checks are:
 Full-size synthesis
 -------------------
 
-``make synth UNIT=qs_ddrc BUILD=<build folder>`` synthesizes and times the whole controller at 2778 ps, with the issue-loop units as they are in the tree. From the unit figures above it comes to about 1.7 million cells. With ``NUM_CORES=2`` on a shared machine the flow's canonicalization took 6 min 35 s with a peak of 0.93 GB, and the main synthesis step was still in Yosys's generic memory passes (``memory_dff``), at 0.94 GB, when the run was killed (exit status 137) 1 h 38 min after it started, while other jobs had filled the machine's memory. No cell count or WNS of the whole design has therefore been measured, and the run must be repeated on a machine of its own. The slowest part is Yosys's single-threaded generic optimization, which comes before technology mapping and ABC.
+``make synth UNIT=qs_ddrc BUILD=<build folder>`` synthesizes and times the whole controller at 2778 ps, with the issue-loop units as they are in the tree. From the unit figures above it comes to about 1.7 million cells. With ``NUM_CORES=2`` on a shared machine the flow's canonicalization took 6 min 35 s with a peak of 0.93 GB, and the main synthesis step was still in Yosys's generic memory passes (``memory_dff``), at 0.94 GB, when the run was killed (exit status 137) 1 h 38 min after it started, while other jobs had filled the machine's memory. No cell count or WNS of the whole design has therefore been measured, and the run must be repeated on a machine of its own. It was not repeated during the later layout runs, because a layout was running or being resumed for the whole time and other jobs held 15 to 21 GB of the machine's 23 GB. The slowest part is Yosys's single-threaded generic optimization, which comes before technology mapping and ABC.
 
 Layout results
 --------------
 
-The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasitic extraction, on a machine that ran many other jobs at the same time, so the run times are long. Every unit listed went whole.
+The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasitic extraction, on a machine that ran many other jobs at the same time, so the run times are long. Every unit listed went whole. ``qs_init_power`` and the first attempt at ``qs_host_port`` ran with the earlier minimum input delay of 20 ps, and every other run with 270 ps.
 
 .. list-table::
    :header-rows: 1
@@ -298,4 +298,4 @@ Gate-level results
      - pass, every output known for the 413 sampled cycles, 16 of them in reset
    * - ``tb_gate_reset``
      - ``qs_ddrc``
-     - not run, because the full-size netlist was not produced (see Full-size synthesis). The target fails while the netlist is missing.
+     - not run, because the full-size netlist was not produced (see Full-size synthesis). The target fails while the netlist is missing. No top-level test has been run on a synthesized netlist either.

@@ -110,7 +110,8 @@ Layout at 2778 ps, `make pnr`, each unit from the same config and SDC. Cells and
 | Unit | Size | Cells | Area (um²) | WNS (ps) | TNS (ps) | Hold (ps) | Router violations | Result |
 |---|---|---|---|---|---|---|---|---|
 | qs_init_power | whole | 3686 | 403.5 | +1121.2 | 0.0 | +6.2 | 0 | pass |
-| qs_host_port | whole | stopped in clock tree synthesis: hold repair reached its buffer limit with -256.6 ps of hold slack left | | | | -256.6 | | fail |
+| qs_host_port, first attempt | whole | stopped in clock tree synthesis: hold repair reached its buffer limit with -256.6 ps of hold slack left | | | | -256.6 | | fail |
+| qs_host_port, second attempt | whole | not finished: detailed routing killed for memory five times on a shared machine | | +825.0 after global routing | 0.0 | +1.0 after global routing | | not finished |
 
 Gate level, `make gate`: the synthesized qs_ecc_enc netlist matches galois on all 256 codewords, and the qs_init_power netlist, started from unknown state in Icarus, keeps every output known through a 16-cycle reset and 400 cycles after it. The same check of the whole controller has not run, because its netlist does not exist yet.
 
@@ -128,7 +129,7 @@ Missed budgets, after two attempts each:
 
 Layout and gate-level sign-off is incomplete:
 
-- Layout has passed for qs_init_power only. qs_host_port failed at its first attempt (hold at its inputs after clock tree synthesis, doc/synthesis.rst), and qs_regs, qs_read_return, qs_ras (at RECORD_DEVS 3) and qs_ecc_dec have not been laid out. qs_refresh_rh and qs_cmd_queue have no size parameter for a reduced layout, and qs_timing_engine, qs_scheduler, qs_issue_loop and qs_phy_if have not been taken through layout.
+- Layout has passed for qs_init_power only, and that run used the earlier 20 ps minimum input delay. qs_host_port failed at its first attempt (hold at its inputs after clock tree synthesis). Its second attempt, with the clock insertion delay of the launching unit in the minimum input delay, was clean through global routing, but detailed routing was killed for memory five times (`make pnr PNR_UNITS=qs_host_port`, doc/synthesis.rst). qs_regs, qs_read_return, qs_ras (at RECORD_DEVS 3) and qs_ecc_dec have not been laid out. qs_refresh_rh and qs_cmd_queue have no size parameter for a reduced layout, and qs_timing_engine, qs_scheduler, qs_issue_loop and qs_phy_if have not been taken through layout.
 - Full-size synthesis of qs_ddrc did not finish (doc/synthesis.rst, Full-size synthesis), so the whole design has no cell count or WNS, and its gate-level reset check has not run.
 
 Weaknesses found and left:
@@ -145,7 +146,7 @@ Weaknesses found and left:
 - An RFMsb holds every rank-wide command for tRFMsb, but a REFsb holds only ACTs of its index and REFab, RFMab and SRE (doc/interface.rst, Timing rules), as the device model checks them.
 - An escalated request is exempt from the out-of-profile admission limit, but no test reaches the limit with an escalated request (doc/design_review.rst, A1). Out-of-profile writers held to a quarter of the shared write entries stay below WQ_HIGH (A2), and an escalated write now starts a drain, which no test yet measures. The relief after a cycle without a burst also fires during refresh (A3).
 - Scheduler rules that served high-class reads ahead of other ports' streaks and drains lowered the high-class latency to 86 cycles, but a review showed that they let one tenant take bandwidth beyond its share, so they are not in the design (doc/design_review.rst, H1 to H6). Withdrawing a due same-bank refresh when high-class work appears on its index is not built.
-- Hold slack at the fast corner is about -30 ps before clock-tree synthesis where a port drives a RAM macro pin directly.
+- The minimum input delay of the unit constraints assumes 250 ps of clock insertion delay in the launching unit, but the tree built for qs_host_port has 163 to 236 ps at the fast corner. The unit-level hold check at inputs is therefore optimistic by up to 87 ps, and with 163 ps qs_host_port would have -21.9 ps of hold slack after global routing (doc/synthesis.rst, Layout results).
 - qs_cmd_queue drives its read and write tags combinationally from the registered CAS record.
 - Simulation applies an asynchronous reset held from time zero only at the first clock edge, so the reset checks skip that edge.
 - STATUS.QUIESCENT can wait up to one tREFI for refresh to close idle banks under the open page policy, and the specification gives no bound for it.
