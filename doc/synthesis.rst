@@ -31,9 +31,9 @@ Constraints
    * - Maximum input and output delay
      - 694.5 ps (a quarter of the period) on every port except ``clk``
    * - Minimum input delay
-     - 270 ps on every port except ``clk``, the 20 ps of the output side plus 250 ps assumed for the clock-tree insertion delay of the launching unit
+     - 270 ps on every input except ``clk`` (20 ps and an assumed clock insertion delay of 250 ps)
    * - Minimum output delay
-     - 20 ps on every port
+     - 20 ps on every output
    * - ``rst_n``
      - false path
    * - Setup corner
@@ -41,7 +41,7 @@ Constraints
    * - Hold corner
      - BC (FF libraries and ``fakeregfile_64x64``)
 
-The quarter-period budget assumes that unit outputs are registered. The issue loop is the exception. It lies inside ``qs_issue_loop``, which holds the scheduler's second stage, the maintenance choice and ``qs_timing_engine``, so the loop is timed by synthesizing that module (``make synth UNIT=qs_issue_loop``). Its ports to ``qs_scheduler`` are registered on both sides. For ``qs_issue_loop`` the summary is followed by a ``LOOP`` line, the worst path through the picks and the maintenance command handed to the timing engine (nets ``il_te_*``), with its start, end, arrival and slack. The loop budget is 2.5 ns of arrival. When ``qs_timing_engine`` is synthesized alone, its pick and maintenance inputs carry the quarter-period input delay, which stands for stage two, and its outputs are registered. ``rst_n`` is released by the synchronizer in the top level, and its tree is unbuffered before placement, so it is not timed here.
+The quarter-period budget assumes that unit outputs are registered. The register that drives a unit input from a neighbouring unit sits on the same clock tree as the capturing register, so the earliest arrival at an input includes the insertion delay of that tree. The minimum input delay therefore adds 250 ps, the insertion delay assumed for a unit's clock tree at BC, to the 20 ps of the port. Layout compares that figure with the insertion delay of each tree it builds (see Layout results). The issue loop is the exception. It lies inside ``qs_issue_loop``, which holds the scheduler's second stage, the maintenance choice and ``qs_timing_engine``, so the loop is timed by synthesizing that module (``make synth UNIT=qs_issue_loop``). Its ports to ``qs_scheduler`` are registered on both sides. For ``qs_issue_loop`` the summary is followed by a ``LOOP`` line, the worst path through the picks and the maintenance command handed to the timing engine (nets ``il_te_*``), with its start, end, arrival and slack. The loop budget is 2.5 ns of arrival. When ``qs_timing_engine`` is synthesized alone, its pick and maintenance inputs carry the quarter-period input delay, which stands for stage two, and its outputs are registered. ``rst_n`` is released by the synchronizer in the top level, and its tree is unbuffered before placement, so it is not timed here.
 
 Results
 -------
@@ -158,7 +158,7 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
 
 The worst path of ``qs_cmd_queue`` runs from an input port to an output port without a register, so it uses the input and the output budget in one cycle. ``qs_regs`` had such a path from ``paddr`` to ``prdata`` (715.3 ps of slack), through the decode of a transfer whose setup phase fell in reset. Its response registers now load in every setup phase, in reset as well, and the figure above is measured after that change. ``qs_cmd_queue``, ``qs_scheduler``, ``qs_issue_loop``, ``qs_refresh_rh``, ``qs_ecc_rd``, ``qs_ecc``, ``qs_read_return``, ``qs_phy_if`` and ``qs_ras`` are past the 40,000 cells that one layout run can take.
 
-With a minimum input delay of 20 ps, the hold check at BC before placement failed by about 30 ps on ``qs_host_port``, ``qs_read_return``, ``qs_phy_if`` and ``qs_refresh_rh``, and by 2 ps on ``qs_ecc``. In each case a port drives a macro pin through little or no logic. The minimum input delay now includes the launching unit's clock-tree insertion delay, and ``qs_phy_if``, the one unit synthesized again since, shows +30.6 ps of hold slack at BC. Hold is repaired after clock tree synthesis in any case.
+With the earlier minimum input delay of 20 ps, the hold check at BC before placement failed by about 30 ps on ``qs_host_port``, ``qs_read_return``, ``qs_phy_if`` and ``qs_refresh_rh``, and by 2 ps on ``qs_ecc``. In each case a port drives a macro pin through little or no logic. These units have not been synthesized again with the 270 ps minimum input delay, and hold before placement matters little, because hold is repaired after clock tree synthesis.
 
 Layout
 ------
@@ -171,7 +171,11 @@ After the flow, ``syn/pnr_report.tcl`` reads the final database with the parasit
 
    PNR qs_init_power cells 3686 area_um2 403.5 wns_ps 1121.2 tns_ps 0.0 hold_ps 6.2 drc 0 routed 1 pass
 
-Cells and area exclude tap, filler and decap cells and include macros. WNS and TNS are setup figures at WC, and the hold figure is the worst hold slack at BC, all with propagated clocks. ``drc`` counts the violations in the router's final report, which must agree with the last count in the routing log, and ``routed`` is 1 when every net is routed. A unit passes when every net is routed, no violation remains and neither slack is negative. The script fails, and prints no line, when a report is missing, a line of the violation report cannot be read, or a corner has no constrained path. ``reports/asap7/<unit>/base/pnr_paths.rpt`` holds the worst setup and hold endpoints and paths.
+Cells and area exclude tap, filler and decap cells and include macros. WNS and TNS are setup figures at WC, and the hold figure is the worst hold slack at BC, all with propagated clocks. ``drc`` counts the violations in the router's final report, which must agree with the last count in the routing log, and ``routed`` is 1 when every net is routed. A unit passes when every net is routed, no violation remains and neither slack is negative. The script fails, and prints no line, when a report is missing, a line of the violation report cannot be read, or a corner has no constrained path. A second line gives the insertion delay of the clock tree that the layout built, the earliest and the latest arrival of the rising clock edge at a register or macro clock pin, at BC and at WC, in picoseconds::
+
+   CLOCK qs_host_port bc_min_ps 210.6 bc_max_ps 289.1 wc_min_ps 304.5 wc_max_ps 392.2
+
+The script fails when either corner has no clock latency. The minimum input delay holds only while its assumed 250 ps does not exceed ``bc_min_ps`` of the unit that launches the input. ``reports/asap7/<unit>/base/pnr_paths.rpt`` holds the worst setup and hold endpoints and paths and the full clock latency reports.
 
 Gate-level checks
 -----------------
@@ -199,12 +203,12 @@ Every flop of a netlist starts unknown. The checks are:
 Full-size synthesis
 -------------------
 
-``make synth UNIT=qs_ddrc BUILD=<build folder>`` synthesizes and times the whole controller at 2778 ps, with the issue-loop units as they are in the tree. From the unit figures above it comes to about 1.7 million cells. With ``NUM_CORES=2`` on a shared machine the flow's canonicalization took 6 min 35 s with a peak of 0.93 GB, and the main synthesis step was still in Yosys's generic memory passes (``memory_dff``), at 0.94 GB, when the run was killed (exit status 137) 1 h 38 min after it started, while other jobs had filled the machine's memory. No cell count or WNS of the whole design has therefore been measured, and the run must be repeated on a machine of its own. The slowest part is Yosys's single-threaded generic optimization, which comes before technology mapping and ABC.
+``make synth UNIT=qs_ddrc BUILD=<build folder>`` synthesizes and times the whole controller at 2778 ps, with the issue-loop units as they are in the tree. From the unit figures above it comes to about 1.7 million cells. With ``NUM_CORES=2`` on a shared machine the flow's canonicalization took 6 min 35 s with a peak of 0.93 GB, and the main synthesis step was still in Yosys's generic memory passes (``memory_dff``), at 0.94 GB, when the run was killed (exit status 137) 1 h 38 min after it started, while other jobs had filled the machine's memory. No cell count or WNS of the whole design has therefore been measured, and the run must be repeated on a machine of its own. It was not repeated during the later layout runs, because a layout was running or being resumed for the whole time and other jobs held 15 to 21 GB of the machine's 23 GB. The slowest part is Yosys's single-threaded generic optimization, which comes before technology mapping and ABC.
 
 Layout results
 --------------
 
-The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasitic extraction, on a machine that ran many other jobs at the same time, so the run times are long. Every unit listed went whole.
+The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasitic extraction, on a machine that ran many other jobs at the same time, so the run times are long. Every unit listed went whole. ``qs_init_power`` and the first attempt at ``qs_host_port`` ran with the earlier minimum input delay of 20 ps, and every other run with 270 ps.
 
 .. list-table::
    :header-rows: 1
@@ -231,7 +235,7 @@ The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasit
      - 0
      - pass
      - 50 min
-   * - qs_host_port
+   * - qs_host_port, first attempt (20 ps minimum input delay)
      - whole
      - 40
      - not reached
@@ -242,8 +246,38 @@ The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasit
      - not reached
      - fail
      - 88 min to the failure
+   * - qs_host_port, second attempt (270 ps minimum input delay)
+     - whole
+     - 40
+     - not reached
+     - not reached
+     - 825.0 after global routing
+     - 0.0 after global routing
+     - 1.0 after global routing
+     - not reached
+     - not finished, detailed routing killed for memory
+     - 23 min to global routing
 
-The first attempt at ``qs_host_port`` stopped in clock tree synthesis. Hold repair inserted 5686 buffers, reached the flow's limit on inserted buffers and left a worst hold slack of -256.6 ps (hold TNS -200,338 ps) at ``u_ar_split/offset_q[2]``, a register loaded from the AR inputs. The input ports carry the 20 ps minimum delay against an ideal clock, while the capturing registers see the propagated clock with its insertion delay, so hold on every input path is short by about that delay. At the top level the launching registers sit on the same clock tree, so the minimum input delay of a unit should include the insertion delay. That change to the constraint file and a second attempt have not been made.
+The first attempt at ``qs_host_port`` stopped in clock tree synthesis. Hold repair inserted 5686 buffers, reached the flow's limit on inserted buffers and left a worst hold slack of -256.6 ps (hold TNS -200,338 ps) at ``u_ar_split/offset_q[2]``, a register loaded from the AR inputs. The input ports carry the 20 ps minimum delay against an ideal clock, while the capturing registers see the propagated clock with its insertion delay, so hold on every input path is short by about that delay. At the top level the launching registers sit on the same clock tree, so the minimum input delay of a unit should include the insertion delay. The minimum input delay was then raised to 270 ps, 20 ps plus an assumed insertion delay of 250 ps (see Constraints).
+
+The second attempt passed clock tree synthesis. Hold repair there inserted 581 buffers and left +0.005 ps, and repair after global routing inserted 13 more. Global routing left no setup or hold violation. The figures in the table above are read from the global-route database with the flow's global-route parasitics, because detailed routing never finished. The detailed router grew to between 5.6 and 7.9 GB and was killed by the kernel for lack of memory five times, each time while other jobs on the machine held 15 to 21 GB. It was resumed from the global-route database each time, with two router threads once, which did not lower its memory by much. The unit has therefore no ``PNR`` line, and the run must be repeated on a machine with at least 10 GB free (``make pnr PNR_UNITS=qs_host_port``).
+
+The clock tree that the second attempt built has the following insertion delay (rising edge at a register or macro clock pin, read with ``report_clock_latency`` from the global-route database):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Earliest (ps)
+     - Latest (ps)
+   * - BC
+     - 163.0
+     - 235.6
+   * - WC
+     - 253.3
+     - 340.6
+
+The assumed 250 ps does not match the tree at BC, where hold is checked. It is 14 ps above the latest and 87 ps above the earliest clock pin at BC, and it is close to the earliest pin at WC instead. The hold check at the unit's inputs is therefore optimistic. With 163 ps, the earliest BC insertion delay, in place of 250 ps, the same global-route database has a worst hold slack of -21.9 ps at BC (TNS -935.5 ps), on write data inputs of the write-buffer macros. The constraint has not been changed, because every layout result here would have to be repeated with it.
 
 Gate-level results
 ------------------
@@ -264,4 +298,4 @@ Gate-level results
      - pass, every output known for the 413 sampled cycles, 16 of them in reset
    * - ``tb_gate_reset``
      - ``qs_ddrc``
-     - not run, because the full-size netlist was not produced (see Full-size synthesis). The target fails while the netlist is missing.
+     - not run, because the full-size netlist was not produced (see Full-size synthesis). The target fails while the netlist is missing. No top-level test has been run on a synthesized netlist either.
