@@ -637,6 +637,7 @@
     read_line(3, held_line, held);
     restart_traffic("after self-refresh stop", lines);
     reg_expect(REG_CTRL, 32'h1, 32'h7);
+  endtask
 
   // self-refresh entry around interval boundaries
 
