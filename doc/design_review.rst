@@ -471,7 +471,7 @@ A second reviewer who had no part in the rebuild read the RTL of the timing engi
      - Clearing CTRL.START does not return the timing engine to its reset state. A rank left powered down or in self-refresh keeps that state, so the MRW of the next power-up is never legal, and banks left open keep their rows in the bank table after the DRAM has been reset.
      - high
      - START may be cleared only while no request has DRAM commands in progress (Register map, CTRL). In the second cycle of a stop the timing engine closes its bank table through the PREab path of every rank and clears every rank's power state, the command queue holds every row hit clear, and ``dfi_reset_n`` falls only after the commands already chosen have left the DFI. Queued requests are kept and start again with an ACT. Rule timers run out on their own.
-     - top test pwr_restart_in_states (its first version failed on its own precondition, with every bank already closed at the stop, and the revised version has not yet been run), the stop case of the timing-engine unit test (a copy with the engine before the fix fails it, with the bank table and a power state kept and the MRW never legal), the stop case of the queue unit test
+     - top test pwr_restart_in_states, the stop case of the timing-engine unit test (a copy with the engine before the fix fails it, with the bank table and a power state kept and the MRW never legal), the stop case of the queue unit test
    * - B4
      - The scheduler checker compares only back-to-back CASes of one entry, so a second CAS several cycles later to a freed and refilled entry would pass it.
      - low
