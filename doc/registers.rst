@@ -54,7 +54,7 @@ Control and status
 
 ``HOLD`` stops admission of new host requests and stops the patrol scrub from issuing new reads. Queued requests and pending write-backs still complete, banks are precharged and refresh continues. ``STATUS.QUIESCENT`` is 1 while ``HOLD`` is set, nothing is waiting at admission or queued, nothing is in flight to or from DRAM, and every bank is precharged.
 
-While ``HOLD`` is set, an open bank with no request for it in the command queue is precharged within 80 cycles of the latest of the ``HOLD`` write, the last cycle in which a request for the bank was queued, and the bank's earliest legal PRE, under every page policy. The 80 cycles are 16 for the path from the register to the PRE slot and one PRE per cycle for each of the 64 banks of a subchannel. A powered-down rank is not woken for this, so its rows stay open until it leaves power-down.
+While ``HOLD`` is set, an open bank with no request for it in the command queue is precharged within 80 cycles of the latest of the ``HOLD`` write, the last cycle in which a request for the bank was queued, and the bank's earliest legal PRE, under every page policy. The 80 cycles allow 16 for the path from the register to the PRE slot and one PRE per cycle for each of the 64 banks of a subchannel. A powered-down rank is not woken for this, so its rows stay open until it leaves power-down.
 
 ``irq`` is high while any bit of ``INT_STATUS & INT_ENABLE`` is set.
 

@@ -601,7 +601,7 @@ One test can be built with the testbench lint on and run alone with the Makefile
 Current results
 ---------------
 
-Every line of ``top_tests.txt`` was run once with the binary and flags of ``make test-top`` on seed 1, from random initial state with assertions on. The figures of the performance and QoS tests are in the README's results table.
+Every line of ``top_tests.txt`` was run once with the binary and flags of ``make test-top`` on seed 1, from random initial state with assertions on, except pwr_sre_credit_limit, pwr_sre_slot_edges, pwr_hold_close_open, pwr_hold_close_closed, pwr_hold_close_adaptive and qos_escalated_write. Those were added later and have not run, because their build was stopped by an outside signal during C++ compilation, after Verilator had accepted the testbench. The figures of the performance and QoS tests are in the README's results table.
 
 .. list-table::
    :header-rows: 1
