@@ -41,7 +41,7 @@ module qs_qos_bucket
   logic [WEIGHT_SUM_W-1:0] weight_sum_d;
 
   logic [NUM_SRC-1:0][WEIGHT_W-1:0] cfg_weight_prev_q;
-  logic [NUM_SRC-1:0] active_prev_q;
+  logic [NUM_SRC-1:0][IDLE_W-1:0] idle_q;
   logic weight_change_d;
   logic [NUM_SRC-1:0] returned_d;
   logic weight_change_q;
@@ -114,9 +114,10 @@ module qs_qos_bucket
       for (int unsigned sc = 0; sc < NUM_SC; sc++) hammer_d[p] = hammer_d[p] + hammer_part[p][sc];
     end
 
-    // a new weight setting, and sources active again after at least one inactive cycle
+    // a new weight setting, and sources active again after a long idle period; a shorter gap, as
+    // between the requests of a port that waits for its data, keeps the level
     weight_change_d = (cfg_weight != cfg_weight_prev_q);
-    returned_d = src_active_q & ~active_prev_q;
+    for (int unsigned s = 0; s < NUM_SRC; s++) returned_d[s] = src_active_q[s] && (idle_q[s] == '1);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -127,12 +128,15 @@ module qs_qos_bucket
       weight_q <= '0;
       weight_sum_q <= '0;
       cfg_weight_prev_q <= '0;
-      active_prev_q <= '0;
+      idle_q <= '0;
       weight_change_q <= 1'b0;
       returned_q <= '0;
     end else begin
       cfg_weight_prev_q <= cfg_weight;
-      active_prev_q <= src_active_q;
+      for (int unsigned s = 0; s < NUM_SRC; s++) begin
+        if (src_active_q[s]) idle_q[s] <= '0;
+        else if (idle_q[s] != '1) idle_q[s] <= idle_q[s] + 1'b1;
+      end
       weight_change_q <= weight_change_d;
       returned_q <= returned_d;
       cost_q <= cost_d;

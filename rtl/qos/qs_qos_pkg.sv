@@ -33,6 +33,9 @@ package qs_qos_pkg;
   localparam int unsigned HAMMER_SUM_W = HAMMER_W + 3;
   localparam int unsigned REFILL_PERIOD_W = 6;
 
+  // inactive cycles after which a returning source drops its credit
+  localparam int unsigned IDLE_W = 10;
+
   // admission wait and throttle gap, as wide as their settings
   localparam int unsigned WAIT_W = 16;
   localparam int unsigned GAP_W = 16;

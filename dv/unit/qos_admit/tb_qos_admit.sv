@@ -113,6 +113,8 @@ module tb_qos_admit;
   longint flag_level[NUM_SRC];
   logic [NUM_SRC-1:0][15:0] dut_level_prev;
   longint level_zeroings;
+  int idle_run[NUM_SRC];
+  localparam int IDLE_RETURN = 1023;
   longint credit_drops;
   longint levels_checked;
   int hammer[NUM_PORTS];
@@ -272,6 +274,7 @@ module tb_qos_admit;
     for (int s = 0; s < NUM_SRC; s++) begin
       level[s] = 0;
       flag_level[s] = 0;
+      idle_run[s] = 0;
       in_profile[s] = 1'b1;
       src_tier[s] = 0;
       rfm_count[s] = 0;
@@ -390,7 +393,7 @@ module tb_qos_admit;
         longint base;
         base = level[s];
         if (weights_changed) base = 0;
-        else if (active_hist[(n-3)%HIST][s] && (n < 4 || !active_hist[(n-4)%HIST][s]) && base > 0) begin
+        else if (active_hist[(n-3)%HIST][s] && idle_run[s] >= IDLE_RETURN && base > 0) begin
           base = 0;
           credit_drops++;
         end
@@ -399,6 +402,8 @@ module tb_qos_admit;
         if (sum > LEVEL_MAX) sum = LEVEL_MAX;
         if (sum < LEVEL_MIN) sum = LEVEL_MIN;
         level[s] = sum;
+        if (active_hist[(n-3)%HIST][s]) idle_run[s] = 0;
+        else if (idle_run[s] < IDLE_RETURN) idle_run[s]++;
       end
     end
 
@@ -1147,8 +1152,15 @@ module tb_qos_admit;
     do_reset(c);
     wait_level(0, 8000, 1'b1, "return");
     for (int sc = 0; sc < NUM_SC; sc++) request_percent[sc][0][0] = 0;
-    repeat (400) @(negedge clk);
+    repeat (300) @(negedge clk);
     if (flag_level[0] < 8000) $fatal(1, "return: port 0 lost its credit while idle (level %0d)", flag_level[0]);
+    for (int sc = 0; sc < NUM_SC; sc++) request_percent[sc][0][0] = 100;
+    repeat (8) @(negedge clk);
+    $display("return: port 0 level %0d after a short idle gap", flag_level[0]);
+    if (flag_level[0] < 7000) $fatal(1, "return: port 0 lost its credit after a short gap (level %0d)", flag_level[0]);
+    for (int sc = 0; sc < NUM_SC; sc++) request_percent[sc][0][0] = 0;
+    repeat (1400) @(negedge clk);
+    if (flag_level[0] < 6000) $fatal(1, "return: port 0 lost its credit while idle (level %0d)", flag_level[0]);
     saturate_reads(0, 100);
     repeat (8) @(negedge clk);
     $display("return: port 0 level %0d after its return", flag_level[0]);
@@ -1161,7 +1173,7 @@ module tb_qos_admit;
     wait_level(1, -8000, 1'b0, "return");
     rfm_every[1] = 0;
     saturate_reads(1, 0);
-    repeat (400) @(negedge clk);
+    repeat (1400) @(negedge clk);
     debt = flag_level[1];
     if (debt > -4000) $fatal(1, "return: port 1 built no debt (level %0d)", debt);
     saturate_reads(1, 100);
