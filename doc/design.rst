@@ -354,7 +354,7 @@ Billing pipeline
    * - 2
      - Earnings w(s) * C (4 x 11 bits) and charges cost(s) * W (11 x 7 bits) into flops.
    * - 3
-     - Share levels: a 20-bit sum of the 16-bit level, the earning and the negated charge, saturated to 16 bits. The level enters the sum as zero when the weights changed with this report, and as zero when it is positive and its source has just become active. Both flags are carried from stage 1 beside the report. Hammer levels: a 19-bit sum of the 17-bit level, the refill and the negated charge, clamped to plus or minus the budget.
+     - Share levels: a 20-bit sum of the 16-bit level, the earning and the negated charge, saturated to 16 bits. The level enters the sum as zero when the weights changed with this report, and as zero when it is positive and its source has just become active after 1,023 inactive cycles, which a saturating 10-bit counter per source measures. Both flags are carried from stage 1 beside the report. Hammer levels: a 19-bit sum of the 17-bit level, the refill and the negated charge, clamped to plus or minus the budget.
    * - 4
      - Flags: in profile (sign of the level), throttled (level at or below zero sets it, a quarter of the budget rounded up clears it), and the tier of each source.
 

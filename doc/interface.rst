@@ -759,7 +759,7 @@ Let A be the set of sources active in cycle t, w(s) the weight of source s, and 
    L(s) = clamp(L(s) + w(s) * C - cost(s) * W, -32768, 32767)    for s in A
    L(s) = clamp(L(s) - cost(s) * W, -32768, 32767)               for s not in A
 
-Every unit of service therefore earns tokens for the active sources in proportion to their weights, and the source served spends its cost. The level is counted in units of 1/W data-bus cycle, which avoids a divider. An inactive source earns nothing and is still charged for service reported for it. When a source is active in cycle t after being inactive in cycle t - 1, a positive level is set to zero before the report of cycle t is added, and a negative level is kept, so a port that returns from idle holds no credit and keeps its debt. When W is zero, no bucket changes. A source of weight zero never earns, so once it has been charged it is served only out of profile. A source is in profile while its level is at or above zero, and every level is zero after reset.
+Every unit of service therefore earns tokens for the active sources in proportion to their weights, and the source served spends its cost. The level is counted in units of 1/W data-bus cycle, which avoids a divider. An inactive source earns nothing and is still charged for service reported for it. When a source is active in cycle t after being inactive in each of the 1,023 cycles before it, a positive level is set to zero before the report of cycle t is added, and a negative level is kept, so a port that returns from idle holds no credit and keeps its debt. A shorter gap keeps the level, so a port that waits for its data between requests keeps the credit that holds it in profile and in its class tier. When W is zero, no bucket changes. A source of weight zero never earns, so once it has been charged it is served only out of profile. A source is in profile while its level is at or above zero, and every level is zero after reset.
 
 Admission order
 ~~~~~~~~~~~~~~~
