@@ -35,7 +35,7 @@ The specification is doc/interface.rst, with the register map in doc/registers.r
 
 | Target | What it runs |
 |---|---|
-| `make ci` | the test command: `lint`, `coverage`, `elab`, `mutants` and `formal` (`coverage` runs every test of `make test` once) |
+| `make ci` | the test command: `lint`, `test`, `elab`, `mutants` and `formal` |
 | `make lint` | Verilator `-Wall` and slang on the shipped build, with the waivers of rtl/lint/verilator.vlt, each with its reason |
 | `make test` | the unit testbenches of dv/unit on fixed seeds, then the top-level tests of dv/tests/cases/top_tests.txt |
 | `make elab` | Yosys (read_slang) elaboration of the whole design, failing on a latch, a combinational loop, an undriven or a multiply driven net |
