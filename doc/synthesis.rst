@@ -64,11 +64,11 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``u_wbuf/beat_q[5]`` to ``hp_reg_idle``
    * - qs_qos_admit
-     - 19808
+     - 19759
      - 0
-     - 304.5
+     - 362.4
      - 0.0
-     - ``sc_qa_hold[0]`` to ``hp_qa_rd_ready[4]``
+     - ``sc_qa_hold[1]`` to ``hp_qa_wr_ready[5]``, an input-to-output path
    * - qs_cmd_queue
      - 151285
      - 0
@@ -163,7 +163,7 @@ With the earlier minimum input delay of 20 ps, the hold check at BC before place
 Layout
 ------
 
-``make pnr BUILD=<build folder>`` takes each unit of ``PNR_UNITS`` through the stock flow to a routed layout, from the same configuration and constraint file as synthesis. The units of the subchannel go one by one, because a subchannel is far past the 40,000 cells that one layout run can take. A unit past that size is laid out at a reduced size, which ``UNIT_PARAMS`` sets through the flow's ``VERILOG_TOP_PARAMS`` as a list of parameter names and values (``UNIT_PARAMS="RECORD_DEVS 3"``). ``make pnr`` takes the reduced size of a unit from ``PNR_PARAMS_<unit>`` in the Makefile. ``qs_ras`` goes with ``RECORD_DEVS`` at 3, which keeps the marking records of devices 0 to 2 of each subchannel and rank, 12 of the 40, and ties the others off. ``qs_read_return`` (44,733 cells) has no size parameter and is listed whole. ``make pnr PNR_UNITS=qs_regs`` lays out one unit, and the flow may be given ``NUM_CORES``.
+``make pnr BUILD=<build folder>`` takes each unit of ``PNR_UNITS`` through the stock flow to a routed layout, from the same configuration and constraint file as synthesis. The units of the subchannel go one by one, because a subchannel is far past the 40,000 cells that one layout run can take. A unit past that size is laid out at a reduced size, which ``UNIT_PARAMS`` sets through the flow's ``VERILOG_TOP_PARAMS`` as a list of parameter names and values (``UNIT_PARAMS="RECORD_DEVS 3"``). ``make pnr`` takes the reduced size of a unit from ``PNR_PARAMS_<unit>`` in the Makefile. ``qs_ras`` goes with ``RECORD_DEVS`` at 3, which keeps the marking records of devices 0 to 2 of each subchannel and rank, 12 of the 40, and ties the others off. ``qs_read_return`` (44,733 cells) has no size parameter and is listed whole, although it is past that size. It has not been laid out, because the detailed router of the 27,000-cell ``qs_host_port`` alone grew past 7.9 GB on a shared machine. A parameter for the entries per bank would let it go at a reduced size. ``make pnr PNR_UNITS=qs_regs`` lays out one unit, and the flow may be given ``NUM_CORES``.
 
 The die is square. Its core utilization is 40% unless the unit has many ports for its area, in which case ``syn/run_flow.sh`` lowers it so that every port bit fits on the die edge at about eight pin slots per micron, from the port count and area in the synthesis statistics. The configuration bundle alone gives ``qs_init_power`` 1179 input bits for about 350 um² of logic, so at 40% its ports would not fit on the edge and pin placement would fail. ``CORE_UTILIZATION`` set in the environment overrides the derived value.
 
@@ -173,9 +173,9 @@ After the flow, ``syn/pnr_report.tcl`` reads the final database with the parasit
 
 Cells and area exclude tap, filler and decap cells and include macros. WNS and TNS are setup figures at WC, and the hold figure is the worst hold slack at BC, all with propagated clocks. ``drc`` counts the violations in the router's final report, which must agree with the last count in the routing log, and ``routed`` is 1 when every net is routed. A unit passes when every net is routed, no violation remains and neither slack is negative. The script fails, and prints no line, when a report is missing, a line of the violation report cannot be read, or a corner has no constrained path. A second line gives the insertion delay of the clock tree that the layout built, the earliest and the latest arrival of the rising clock edge at a register or macro clock pin, at BC and at WC, in picoseconds::
 
-   CLOCK qs_host_port bc_min_ps 210.6 bc_max_ps 289.1 wc_min_ps 304.5 wc_max_ps 392.2
+   CLOCK qs_host_port bc_min_ps 163.0 bc_max_ps 235.6 wc_min_ps 253.3 wc_max_ps 340.6
 
-The script fails when either corner has no clock latency. The minimum input delay holds only while its assumed 250 ps does not exceed ``bc_min_ps`` of the unit that launches the input. ``reports/asap7/<unit>/base/pnr_paths.rpt`` holds the worst setup and hold endpoints and paths and the full clock latency reports.
+The script fails when either corner has no clock latency. No layout has yet finished with this line, so the figures in the example were read the same way from the global-route database of ``qs_host_port``. The minimum input delay holds only while its assumed 250 ps does not exceed ``bc_min_ps`` of the unit that launches the input. ``reports/asap7/<unit>/base/pnr_paths.rpt`` holds the worst setup and hold endpoints and paths and the full clock latency reports.
 
 Gate-level checks
 -----------------
@@ -257,12 +257,25 @@ The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasit
      - not reached
      - not finished, detailed routing killed for memory
      - 23 min to global routing
+   * - qs_regs
+     - whole
+     - 40
+     - not reached
+     - not reached
+     - 1063.1 after global routing
+     - 0.0 after global routing
+     - 40.5 after global routing
+     - not reached
+     - not finished, detailed routing killed for memory
+     - 15 min to global routing
 
 The first attempt at ``qs_host_port`` stopped in clock tree synthesis. Hold repair inserted 5686 buffers, reached the flow's limit on inserted buffers and left a worst hold slack of -256.6 ps (hold TNS -200,338 ps) at ``u_ar_split/offset_q[2]``, a register loaded from the AR inputs. The input ports carry the 20 ps minimum delay against an ideal clock, while the capturing registers see the propagated clock with its insertion delay, so hold on every input path is short by about that delay. At the top level the launching registers sit on the same clock tree, so the minimum input delay of a unit should include the insertion delay. The minimum input delay was then raised to 270 ps, 20 ps plus an assumed insertion delay of 250 ps (see Constraints).
 
 The second attempt passed clock tree synthesis. Hold repair there inserted 581 buffers and left +0.005 ps, and repair after global routing inserted 13 more. Global routing left no setup or hold violation. The figures in the table above are read from the global-route database with the flow's global-route parasitics, because detailed routing never finished. The detailed router grew to between 5.6 and 7.9 GB and was killed by the kernel for lack of memory five times, each time while other jobs on the machine held 15 to 21 GB. It was resumed from the global-route database each time, with two router threads once, which did not lower its memory by much. The unit has therefore no ``PNR`` line, and the run must be repeated on a machine with at least 10 GB free (``make pnr PNR_UNITS=qs_host_port``).
 
-The clock tree that the second attempt built has the following insertion delay (rising edge at a register or macro clock pin, read with ``report_clock_latency`` from the global-route database):
+``qs_regs`` had no hold violation after clock tree synthesis or after global routing, and no setup violation at either step. Its detailed router was killed by the kernel for lack of memory three times, at 5.4 GB once and at under 2 GB the last time, when other jobs held about 22 GB. ``qs_qos_admit`` was synthesized for layout (19,759 cells) but not started, because no detailed route could live on the machine at the time, and ``qs_read_return`` was not run for its size (see Layout). Neither unit has a layout result.
+
+The clock tree that the second attempt at ``qs_host_port`` built has the following insertion delay (rising edge at a register or macro clock pin, read with ``report_clock_latency`` from the global-route database):
 
 .. list-table::
    :header-rows: 1
