@@ -255,7 +255,7 @@ The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasit
      - 0.0 after global routing
      - 1.0 after global routing
      - not reached
-     - not finished, detailed routing killed for memory
+     - not finished, detailed routing stopped five times
      - 23 min to global routing
    * - qs_regs
      - whole
@@ -271,9 +271,9 @@ The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasit
 
 The first attempt at ``qs_host_port`` stopped in clock tree synthesis. Hold repair inserted 5686 buffers, reached the flow's limit on inserted buffers and left a worst hold slack of -256.6 ps (hold TNS -200,338 ps) at ``u_ar_split/offset_q[2]``, a register loaded from the AR inputs. The input ports carry the 20 ps minimum delay against an ideal clock, while the capturing registers see the propagated clock with its insertion delay, so hold on every input path is short by about that delay. At the top level the launching registers sit on the same clock tree, so the minimum input delay of a unit should include the insertion delay. The minimum input delay was then raised to 270 ps, 20 ps plus an assumed insertion delay of 250 ps (see Constraints).
 
-The second attempt passed clock tree synthesis. Hold repair there inserted 581 buffers and left +0.005 ps, and repair after global routing inserted 13 more. Global routing left no setup or hold violation. The figures in the table above are read from the global-route database with the flow's global-route parasitics, because detailed routing never finished. The detailed router grew to between 5.6 and 7.9 GB and was killed by the kernel for lack of memory five times, each time while other jobs on the machine held 15 to 21 GB. It was resumed from the global-route database each time, with two router threads once, which did not lower its memory by much. The unit has therefore no ``PNR`` line, and the run must be repeated on a machine with at least 10 GB free (``make pnr PNR_UNITS=qs_host_port``).
+The second attempt passed clock tree synthesis. Hold repair there inserted 581 buffers and left +0.005 ps, and repair after global routing inserted 13 more. Global routing left no setup or hold violation. The figures in the table above are read from the global-route database with the flow's global-route parasitics, because detailed routing never finished. Detailed routing was stopped five times. Four times the kernel killed the router for lack of memory, at 5.6 to 7.9 GB, while other jobs on the machine held 15 to 21 GB. Once, with two router threads, it was ended at 3.6 GB by a termination signal from outside the flow. It was resumed from the global-route database each time. The unit has therefore no ``PNR`` line, and the run must be repeated on a machine with at least 10 GB free (``make pnr PNR_UNITS=qs_host_port``).
 
-``qs_regs`` had no hold violation after clock tree synthesis or after global routing, and no setup violation at either step. Its detailed router was killed by the kernel for lack of memory three times, at 5.4 GB once and at under 2 GB the last time, when other jobs held about 22 GB. ``qs_qos_admit`` was synthesized for layout (19,759 cells) but not started, because no detailed route could live on the machine at the time, and ``qs_read_return`` was not run for its size (see Layout). Neither unit has a layout result.
+``qs_regs`` had no hold violation after clock tree synthesis or after global routing, and no setup violation at either step. Its detailed router was killed by the kernel for lack of memory twice, at 5.4 GB and then, after a resume, at 1.8 GB, when other jobs held about 22 GB. ``qs_qos_admit`` was synthesized for layout (19,759 cells) but not started, because no detailed route could live on the machine at the time, and ``qs_read_return`` was not run for its size (see Layout). Neither unit has a layout result.
 
 The clock tree that the second attempt at ``qs_host_port`` built has the following insertion delay (rising edge at a register or macro clock pin, read with ``report_clock_latency`` from the global-route database):
 

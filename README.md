@@ -111,8 +111,8 @@ Layout at 2778 ps, `make pnr`, each unit from the same config and SDC. Cells and
 |---|---|---|---|---|---|---|---|---|
 | qs_init_power | whole | 3686 | 403.5 | +1121.2 | 0.0 | +6.2 | 0 | pass |
 | qs_host_port, first attempt | whole | stopped in clock tree synthesis: hold repair reached its buffer limit with -256.6 ps of hold slack left | | | | -256.6 | | fail |
-| qs_host_port, second attempt | whole | not finished: detailed routing killed for memory five times on a shared machine | | +825.0 after global routing | 0.0 | +1.0 after global routing | | not finished |
-| qs_regs | whole | not finished: detailed routing killed for memory three times on a shared machine | | +1063.1 after global routing | 0.0 | +40.5 after global routing | | not finished |
+| qs_host_port, second attempt | whole | not finished: detailed routing stopped five times on a shared machine, four times by the kernel for memory | | +825.0 after global routing | 0.0 | +1.0 after global routing | | not finished |
+| qs_regs | whole | not finished: detailed routing killed twice by the kernel for memory on a shared machine | | +1063.1 after global routing | 0.0 | +40.5 after global routing | | not finished |
 
 Gate level, `make gate`: the synthesized qs_ecc_enc netlist matches galois on all 256 codewords, and the qs_init_power netlist, started from unknown state in Icarus, keeps every output known through a 16-cycle reset and 400 cycles after it. The same check of the whole controller has not run, because its netlist does not exist yet.
 
@@ -130,7 +130,7 @@ Missed budgets, after two attempts each:
 
 Layout and gate-level sign-off is incomplete:
 
-- Layout has passed for qs_init_power only, and that run used the earlier 20 ps minimum input delay. qs_host_port failed at its first attempt (hold at its inputs after clock tree synthesis). Its second attempt, with the clock insertion delay of the launching unit in the minimum input delay, was clean through global routing, but detailed routing was killed for memory five times (`make pnr PNR_UNITS=qs_host_port`, doc/synthesis.rst). qs_regs was clean through global routing and its detailed routing was killed three times (`make pnr PNR_UNITS=qs_regs`). qs_qos_admit, qs_read_return, qs_ras (at RECORD_DEVS 3) and qs_ecc_dec have not been laid out, and qs_read_return is past the layout size with no size parameter. qs_refresh_rh and qs_cmd_queue have no size parameter for a reduced layout, and qs_timing_engine, qs_scheduler, qs_issue_loop and qs_phy_if have not been taken through layout.
+- Layout has passed for qs_init_power only, and that run used the earlier 20 ps minimum input delay. qs_host_port failed at its first attempt (hold at its inputs after clock tree synthesis). Its second attempt, with the clock insertion delay of the launching unit in the minimum input delay, was clean through global routing, but detailed routing was stopped five times, four of them by the kernel for memory (`make pnr PNR_UNITS=qs_host_port`, doc/synthesis.rst). qs_regs was clean through global routing and its detailed routing was killed twice for memory (`make pnr PNR_UNITS=qs_regs`). qs_qos_admit, qs_read_return, qs_ras (at RECORD_DEVS 3) and qs_ecc_dec have not been laid out, and qs_read_return is past the layout size with no size parameter. qs_refresh_rh and qs_cmd_queue have no size parameter for a reduced layout, and qs_timing_engine, qs_scheduler, qs_issue_loop and qs_phy_if have not been taken through layout.
 - Full-size synthesis of qs_ddrc did not finish (doc/synthesis.rst, Full-size synthesis), so the whole design has no cell count or WNS, its gate-level reset check has not run, and no top-level test has run on a synthesized netlist.
 
 Weaknesses found and left:
