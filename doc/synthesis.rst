@@ -74,23 +74,23 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sch_cq_cas[1]`` to ``cq_phy_rd_tag[10]``, an input-to-output path. Measured before the summary gained the ``high``, ``tier`` and ``dep_src`` fields, and not measured since.
    * - qs_scheduler
-     - 118223
+     - 121448
      - 0
-     - -2203.2
-     - not recorded
-     - the drain flop (fanout 524, unbuffered before placement) through the direction multiplexer of the batch view into a pick tree
+     - -2391.7
+     - -3116392.9
+     - the drain flop (unbuffered before placement) through the direction multiplexer of the batch view and a pick tree to ``sch_il_pre_win``
    * - qs_timing_engine
-     - 39986
+     - 39931
      - 0
-     - 688.3
+     - 983.3
      - 0.0
      - ``il_te_maint`` to ``te_all_idle``
    * - qs_issue_loop (flat)
-     - 53559
+     - 53085
      - 0
-     - 922.1
+     - 829.4
      - 0.0
-     - not recorded. The loop line reports 1777.6 ps of arrival through the ``il_te_*`` nets.
+     - ``sch_il_act_win`` to ``te_all_idle``. The loop line reports 1876.3 ps of arrival through the ``il_te_*`` nets, from ``sch_il_cas_win`` to a maintenance legal bit.
    * - qs_refresh_rh
      - 54859
      - 3
@@ -152,7 +152,7 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sc_reg_status[0]`` to an event counter register
 
-``qs_timing_engine`` meets its cell and slack budgets. Its worst path starts at the maintenance command input, whose quarter-period input delay stands for stage two. ``qs_issue_loop``, synthesized flat, meets its slack budget and the 2.5 ns loop budget. That run used the timing engine one edit before the version in the tree and has not been repeated on the final version. ``qs_scheduler`` misses both its budgets after two attempts. The first attempt on the rebuilt stage one gave 162,216 cells and -2677.2 ps, and the second, whose RTL is in the tree, gives the figures above. The drain flop of its critical path selects the read or the write table for every leaf of the batch view.
+``qs_timing_engine`` meets its cell and slack budgets. Its worst path starts at the maintenance command input, whose quarter-period input delay stands for stage two. ``qs_issue_loop``, synthesized flat, meets its slack budget and the 2.5 ns loop budget. ``qs_scheduler`` misses both its budgets after two attempts. The first attempt on the rebuilt stage one gave 162,216 cells and -2677.2 ps, and the second gave 118,223 cells and -2203.2 ps. The figures above are for the RTL in the tree, which adds the previous soon bits of stage one (128 flops) and moves the worst path to ``sch_il_pre_win``. The drain flop of its critical path selects the read or the write table for every leaf of the batch view.
 
 The worst path of ``qs_cmd_queue`` runs from an input port to an output port without a register, so it uses the input and the output budget in one cycle. ``qs_regs`` had such a path from ``paddr`` to ``prdata`` (715.3 ps of slack), through the decode of a transfer whose setup phase fell in reset. Its response registers now load in every setup phase, in reset as well, and the figure above is measured after that change. ``qs_cmd_queue``, ``qs_scheduler``, ``qs_issue_loop``, ``qs_refresh_rh``, ``qs_ecc_rd``, ``qs_ecc``, ``qs_read_return``, ``qs_phy_if`` and ``qs_ras`` are past the 40,000 cells that one layout run can take.
 
