@@ -340,8 +340,8 @@ The serial placement of rows 1, 3, L3 and L5 could not meet the clock, so the is
    * - I1
      - Stage-one winners are a cycle old at bank-group, rank and bus scope. A RD at t and a hit to another bank of its group at t + 1 are 8 nCK apart against tCCD_L 15, a write let out of its batch followed by a read-batch RD breaks tWTR_S, and an ACT chosen before a refresh turned urgent meets the REFab.
      - high
-     - Stage two ANDs every winner with the current legal bit of its bank and kind, and the maintenance command issues only while its own legal bit is set.
-     - the timing-engine unit test (every legal bit compared with a model written from the specification, nine timing sets a seed), the issue-loop checker (every pick had its legal bit), top tests ccd_l_bank_pair, wtr_dependency_write and refresh_urgent_act
+     - Stage two ANDs every winner with the current legal bit of its bank and kind, and the maintenance command issues only while its own legal bit is set. The first top-level runs showed two costs of that AND. A winner of the other rank was never legal while one rank streamed, so row misses of the other rank waited for escalation, and stage two now holds the streaming rank's CAS while the other rank has a better winner. A tCCD_L of three cycles cost a fourth when it ended on the off turn of the CAS tree, and stage one now counts a bank's soon bit of the cycle before in the cycle after a CAS to its group.
+     - the timing-engine unit test (every legal bit compared with a model written from the specification, nine timing sets a seed), the issue-loop checker (every pick had its legal bit), the scheduler unit test's cases of row misses beside a hit stream on the other rank and of tCCD_L 17, top tests ccd_l_bank_pair, wtr_dependency_write, refresh_urgent_act and rh_billing_bystander
    * - I2
      - Same-cycle exclusion only at bank scope: a REFsb and an ACT to another bank of its rank in one cycle break tREFSBRD, and a PDE and a RD to its rank in one cycle reach a rank that is powering down.
      - high
