@@ -76,11 +76,11 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sch_cq_cas[1]`` to ``cq_phy_rd_tag[10]``, an input-to-output path. Measured before the summary gained the ``high``, ``tier`` and ``dep_src`` fields, and not measured since.
    * - qs_scheduler
-     - 118223
+     - 121448
      - 0
-     - -2203.2
-     - not recorded
-     - the drain flop (fanout 524, unbuffered before placement) through the direction multiplexer of the batch view into a pick tree
+     - -2391.7
+     - -3116392.9
+     - the drain flop (unbuffered before placement) through the direction multiplexer of the batch view and a pick tree to ``sch_il_pre_win``
    * - qs_timing_engine
      - 39785
      - 0
@@ -88,11 +88,11 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``il_te_maint`` to ``te_all_idle``
    * - qs_issue_loop (flat)
-     - 53559
+     - 53085
      - 0
-     - 922.1
+     - 829.4
      - 0.0
-     - not recorded. The loop line reports 1777.6 ps of arrival through the ``il_te_*`` nets.
+     - ``sch_il_act_win`` to ``te_all_idle``. The loop line reports 1876.3 ps of arrival through the ``il_te_*`` nets, from ``sch_il_cas_win`` to a maintenance legal bit.
    * - qs_refresh_rh
      - 54859
      - 3
