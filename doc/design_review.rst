@@ -505,7 +505,7 @@ The share buckets billed ACT_COST to the source whose request opened a row, so w
    * - Q3
      - Holding an inactive level at zero let a tenant shed its debt every round. A port that waits for its data before its next request is inactive for a cycle each round, and a high-class one took about twice its share. RFM charges that landed while it was inactive were lost.
      - high
-     - A source that returns after 1,023 or more inactive cycles drops a positive level and keeps a negative one, and an inactive source is still charged. Dropping the credit after any gap, as first built, took a latency-bound port out of profile after each request, because its charges land after it went inactive, and qos_hi_latency and rh_billing_bystander showed it.
+     - A source that returns after 1,023 or more inactive cycles drops a positive level and keeps a negative one, and an inactive source is still charged. Dropping the credit after any gap, as first built, can take a latency-bound port out of profile after each request, because its charges land after it went inactive. This is the likely cause of the higher qos_hi_latency figures and the rh_billing_bystander failure of that build, not yet confirmed by a run of the corrected build.
      - the admission unit test of a port returning with credit and with debt, and the per-cycle comparison of every share level with the testbench's model; top test qos_idle_return
    * - Q4
      - The proposal's deferred bill could wait without bound and exceed the level range, so a window edge could move a weight-1 port's share by about 9.5%.

@@ -602,10 +602,14 @@ Every line of ``top_tests.txt`` was run once with the binary and flags of ``make
      - Tests
    * - pass
      - smoke, rand_rw, narrow_wrap_fixed, partial_writes, decerr, ecc_correct, ecc_uncorr, reset_idle, reset_mid_traffic, reset_first_cycle, apb_regs, raw_during_drain, refresh_in_hit_streak, b2b_bank_hits, adaptive_hit_before_rda, waw_two_ports_drain, max_phy_rdlat, partial_write_then_read, perf_seq_read, perf_rand_read, perf_seq_read_refsb, qos_share_read, qos_share_write, qos_hammer_isolation, qos_reserves, rh_four_port_hammer, rh_four_port_hammer_fast, rh_rfm_under_load, rh_billing_bystander, ref_never_late_refsb, ref_never_late_refab, ecc_device_fail_midburst, ecc_device_fail_automark, ecc_erasure_plus4, ecc_two_device_rate, ras_stuck_cell_no_mark, ras_writeback_poison, ras_dead_plus_stuck, ras_poison_writeback, ras_scrub_load, pwr_sr_writes_pending, pwr_sr_idle, pwr_pd_bursty, pwr_zq_interval, pwr_reset_in_states, pwr_mr_under_traffic, ref_streak_refsb, ras_patrol_scrub, pwr_sr_postponed
-   * - shares outside 5% of the configured share, while admission holds the shares of billed cost
-     - qos_share_mix (port 1 at 0.2355 against 0.25), qos_idle_return (port 0 at 0.5261 against 0.5714 while port 3 idles), qos_turnaround (port 2 at 0.1703 against 0.1429), qos_runtime_change (port 0 at 0.1021 against 0.125)
+   * - shares outside 5% of the configured share
+     - qos_idle_return (port 0 at 0.5172 against 0.5714 while port 3 idles), qos_runtime_change (ports 1 and 3 at 0.0353 and 0.0616 in the window after settling)
    * - target missed
-     - qos_hi_latency (p99 96 cycles from ARVALID against 81 in the REFsb mode, 67 cycles reported in the REFab mode, idle median 27)
+     - qos_hi_latency (p99 129 cycles from ARVALID against 93 in the REFsb mode, 104 cycles reported in the REFab mode, idle median 31)
+   * - fail
+     - rh_billing_bystander, apb_regs
+
+After the same-bank refresh pull-in, the new-row ACT rule and the share-level rules were built, the QoS, refresh, row-hammer, apb_regs and smoke tests were run again on seed 1, and the five QoS tests named in dv/tests/known_failures.txt also on seeds 2 and 3, from a build with the flags of ``make test-top`` except that the C++ was compiled without optimization. qos_share_mix and qos_turnaround passed on all three seeds, and the rows above come from that run. The rest of ``top_tests.txt`` was not run again on that build.
 
 The coverage and formal results are given in their own sections above. The tests of Command placement tests, and the device model's power-down entry minimums and MRR bus rules, were added after that run. The device model's unit test, with a case that breaks each new rule by one nCK, passes on seeds 1 to 3.
 

@@ -61,17 +61,17 @@ Top-level figures come from `make test-top` on seed 1 with the performance timin
 | The same in the 2x REFsb mode | 90% per subchannel | 94.2% (sc0), 94.3% (sc1) | `make test-top`, perf_seq_read_refsb |
 | Utilization at the largest supported PHY read latency (16 cycles) | 90% | 92.3% (sc0), 92.4% (sc1) | `make test-top`, max_phy_rdlat |
 | Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 82.7% (sc0 and sc1) | `make test-top`, perf_rand_read |
-| Delivered bandwidth with weights 4:2:1:1, all ports saturating with reads, counted on the DFI | within 5% of each share | 0.511, 0.243, 0.122, 0.124 against 0.5, 0.25, 0.125, 0.125 | `make test-top`, qos_share_read |
-| The same with writes | within 5% of each share | 0.515, 0.238, 0.126, 0.121 | `make test-top`, qos_share_write |
-| The same with a mix | within 5% of each share | 0.516, 0.236, 0.130, 0.119, missed for port 1 | `make test-top`, qos_share_mix |
-| Shares of ports 0 to 2 at 4:2:1 while port 3 idles for 40,000 cycles | within 5% of each share | port 0 at 0.526 against 0.571, missed, so the test stops before port 3 returns | `make test-top`, qos_idle_return |
-| Shares of three reading ports at 4:2:1 while a fourth loops on one-byte writes and reads | within 5% of each share | 0.527, 0.303, 0.170 against 0.571, 0.286, 0.143, missed | `make test-top`, qos_turnaround |
-| Shares 6,000 cycles after the weights are swapped to 1:2:1:4 under load | within 5% of each share | 0.102, 0.264, 0.111, 0.524, missed | `make test-top`, qos_runtime_change |
+| Delivered bandwidth with weights 4:2:1:1, all ports saturating with reads, counted on the DFI | within 5% of each share | 0.503, 0.252, 0.123, 0.122 against 0.5, 0.25, 0.125, 0.125 | `make test-top`, qos_share_read |
+| The same with writes | within 5% of each share | 0.500, 0.252, 0.125, 0.123 | `make test-top`, qos_share_write |
+| The same with a mix | within 5% of each share | 0.506, 0.251, 0.124, 0.120 (seed 1), and within 5% on seeds 2 and 3 | `make test-top`, qos_share_mix |
+| Shares of ports 0 to 2 at 4:2:1 while port 3 idles for 40,000 cycles | within 5% of each share | port 0 at 0.517 against 0.571, missed, because 4/7 of the DRAM's 1.87 lines per cycle is more than one AXI port takes; 0.488, 0.233, 0.102, 0.176 after port 3 returns | `make test-top`, qos_idle_return |
+| Shares of three reading ports at 4:2:1 while a fourth loops on one-byte writes and reads | within 5% of each share | 0.559, 0.293, 0.149 against 0.571, 0.286, 0.143 | `make test-top`, qos_turnaround |
+| Shares 6,000 cycles after the weights are swapped to 1:2:1:4 under load | within 5% of each share | held in the settling parts (port 3 at 0.468 to 0.514), then 0.451, 0.035, 0.452, 0.062 over the next 12,000 cycles, missed | `make test-top`, qos_runtime_change |
 | Time from AWVALID to B of a port's write while another port floods the queues | at most idle + ESC_AGE + 10 (271 cycles) | at most 217 cycles | `make test-top`, qos_reserves |
-| Other ports' share while one port hammers one bank | at least 90% | 98.0%, 114.0% and 123.8% of their bursts before the hammering | `make test-top`, qos_hammer_isolation |
+| Other ports' share while one port hammers one bank | at least 90% | 100.8%, 106.2% and 120.5% of their bursts before the hammering | `make test-top`, qos_hammer_isolation |
 | RFM time billed to the hammering port | every RFM that its ACTs triggered (535 cycles by the test's billing model) | 535 cycles, none to the other ports | `make test-top`, qos_hammer_isolation |
-| High-priority 99th-percentile read latency from ARVALID, other ports saturating, 2x REFsb | at most three times idle (81 cycles) | 96 cycles against an idle median of 27, missed | `make test-top`, qos_hi_latency |
-| The same in REFab mode | reported | 67 cycles against 27 | `make test-top`, qos_hi_latency |
+| High-priority 99th-percentile read latency from ARVALID, other ports saturating, 2x REFsb | at most three times idle (81 cycles) | 129 cycles against an idle median of 31, missed (123 and 112 on seeds 2 and 3) | `make test-top`, qos_hi_latency |
+| The same in REFab mode | reported | 104 cycles against 31 | `make test-top`, qos_hi_latency |
 | Rows past the activation threshold, four ports hammering one bank | none | none, at most 33 ACTs to a row against 64 | `make test-top`, rh_four_port_hammer |
 | RFM time billed to a bystander making occasional ACTs to the hammered bank | near zero | 0 cycles, against 2568 for the hammerer | `make test-top`, rh_billing_bystander |
 | Utilization after a device fails mid-burst and is marked | more than half of the healthy figure | 92.3% (sc0) and 92.7% (sc1) of it, all data correct | `make test-top`, ecc_device_fail_midburst |
@@ -118,8 +118,10 @@ Gate level, `make gate`: the synthesized qs_ecc_enc netlist matches galois on al
 
 Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 
-- qos_share_mix, qos_idle_return, qos_turnaround and qos_runtime_change: the configured shares are not held within 5% (figures above). Admission holds the shares of billed cost, but ACT_COST is billed at different rates per burst to ports that stream in shared rows, so the shares of bursts drift. Two attempts have been made at these targets.
-- qos_hi_latency: the high-priority latency target is missed (figures above), after two attempts. The slowest high-class reads wait for a same-bank refresh of their bank index that was chosen just before they were queued, then for its tRFCsb.
+- qos_idle_return: while port 3 idles, port 0's share of 4/7 is 1.07 lines per cycle, more than one AXI port can take, so the shares of ports 0 to 2 miss. After port 3 returns, ports 1 and 2 still carry the debt of the share that port 0 could not use, and port 3 gets 0.176 against 0.125.
+- qos_runtime_change: the new shares hold in the four settling parts after the swap, but in the following window ports 1 and 3 receive no burst for 6,000 cycles, cause not found.
+- qos_hi_latency: the high-priority latency target is missed (figures above). The figures were measured on a build whose share levels dropped a returning port's credit after any inactive cycle; the corrected rule has not been run at the top level yet.
+- rh_billing_bystander and apb_regs fail on the same build (dv/tests/known_failures.txt). The first is likely the credit rule above, and the second has not been traced.
 
 Missed budgets, after two attempts each:
 
