@@ -608,6 +608,21 @@ Results of one ``make formal`` run on this tree, with the wall time of each task
 
 The read-return and write-buffer harnesses are bounded because their buffers (two banks of 64 lines, two buffers of 64 slots) hold far more state than k-induction or PDR closes without invariants over every entry. A run of ``host_wbuf`` at depth 12 was stopped after step 10 had waited five minutes for the solver. A depth of 10 covers two allocations of one ID, both completions, the pick, the RAM read and the output queue of a two-beat line, and the reuse of a released slot, as the cover tasks show. Three faults were planted in scratch copies to confirm that the harnesses fire: without the stage-three bypass of the tracker, ``rh_tracker`` in bmc mode fails at step 5 on the bypass assertion, and with every line of ``qs_read_return`` made a head at once instead of waiting for the older line of its ID, ``read_return`` fails at step 8 on the order assertion, and with a stored line's slot left in the free list, ``host_wbuf`` fails at step 4 when the slot is handed out a second time.
 
+Planted faults
+--------------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the tree and runs the row's unit test on its seeds (``dv/mutants/README.md``). The table holds 44 rows, 23 on control lines, and none of them has lost its line to the rebuilt issue loop. After that rebuild the rows were run again with ``make mutants`` on a shared machine, which had reached the rows listed below when the run was cut short. Every row that ran was killed. The other rows have not been run against this tree, and row 55 keeps its waiver.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Result
+   * - 1, 2, 3, 4, 5, 7, 8, 10, 11, 12, 13, 14, 15, 16, 17, 18, 20, 21, 24, 25, 31, 32, 33, 34, 36
+     - killed
+   * - 37, 38, 43, 44, 45, 46, 47, 48, 49, 50, 52 to 60
+     - not run against this tree
+
 Running
 -------
 
