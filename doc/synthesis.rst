@@ -64,11 +64,11 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``u_wbuf/beat_q[5]`` to ``hp_reg_idle``
    * - qs_qos_admit
-     - 19759
+     - 20103
      - 0
-     - 362.4
+     - 335.7
      - 0.0
-     - ``sc_qa_hold[1]`` to ``hp_qa_wr_ready[5]``, an input-to-output path
+     - ``sc_qa_hold[1]`` to ``ras_qa_rd_ready[0]``, an input-to-output path
    * - qs_cmd_queue
      - 151285
      - 0
@@ -82,27 +82,27 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - -3116392.9
      - the drain flop (unbuffered before placement) through the direction multiplexer of the batch view and a pick tree to ``sch_il_pre_win``
    * - qs_timing_engine
-     - 39785
+     - 39800
      - 0
-     - 721.6
+     - 714.0
      - 0.0
-     - ``il_te_maint`` to ``te_all_idle``
+     - ``il_te_maint[59]`` to ``te_all_idle``
    * - qs_issue_loop (flat)
-     - 53085
+     - 52250
      - 0
-     - 829.4
+     - 920.0
      - 0.0
-     - ``sch_il_act_win`` to ``te_all_idle``. The loop line reports 1876.3 ps of arrival through the ``il_te_*`` nets, from ``sch_il_cas_win`` to a maintenance legal bit.
+     - ``sch_il_drain`` to ``te_all_idle``. The loop line reports 1785.7 ps of arrival through the ``il_te_*`` nets, from ``sch_il_cas_win`` to ``te_all_idle``.
    * - qs_refresh_rh
-     - 54859
-     - 3
-     - 786.6
+     - 58370
+     - 5
+     - 589.1
      - 0.0
-     - ``u_bill/s2_q`` (the billing index sums) through the per-source totals, the largest total and the rotating tie pick to ``rh_qa_service``
+     - ``cfg[598]`` to the ACT block register (``rh_sch_act_block``)
    * - qs_init_power
-     - 2932
+     - 2978
      - 0
-     - 1168.9
+     - 1125.3
      - 0.0
      - ``cfg[294]`` to the maintenance request register (``ip_sch_maint``)
    * - qs_ecc_dec
@@ -154,7 +154,7 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sc_reg_status[0]`` to an event counter register
 
-``qs_timing_engine`` meets its cell and slack budgets. Its worst path starts at the maintenance command input, whose quarter-period input delay stands for stage two. ``qs_issue_loop``, synthesized flat, meets its slack budget and the 2.5 ns loop budget. That run used an earlier timing engine, without the stop, and has not been repeated on the version in the tree. ``qs_scheduler`` misses both its budgets after two attempts. The first attempt on the rebuilt stage one gave 162,216 cells and -2677.2 ps, and the second, whose RTL is in the tree, gives the figures above. The drain flop of its critical path selects the read or the write table for every leaf of the batch view.
+``qs_timing_engine`` meets its cell and slack budgets. Its worst path starts at the maintenance command input, whose quarter-period input delay stands for stage two. ``qs_issue_loop``, synthesized flat, meets its slack budget and the 2.5 ns loop budget. Both figures come from the sources in the tree. ``qs_scheduler`` misses both its budgets after two attempts. The first attempt on the rebuilt stage one gave 162,216 cells and -2677.2 ps, and the second, whose RTL is in the tree, gives the figures above. The drain flop of its critical path selects the read or the write table for every leaf of the batch view.
 
 The worst path of ``qs_cmd_queue`` runs from an input port to an output port without a register, so it uses the input and the output budget in one cycle. ``qs_regs`` had such a path from ``paddr`` to ``prdata`` (715.3 ps of slack), through the decode of a transfer whose setup phase fell in reset. Its response registers now load in every setup phase, in reset as well, and the figure above is measured after that change. ``qs_cmd_queue``, ``qs_scheduler``, ``qs_issue_loop``, ``qs_refresh_rh``, ``qs_ecc_rd``, ``qs_ecc``, ``qs_read_return``, ``qs_phy_if`` and ``qs_ras`` are past the 40,000 cells that one layout run can take.
 

@@ -89,13 +89,13 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | Unit | Cells | WNS (ps) |
 |---|---|---|
 | qs_host_port | 21589 | +1371.0 |
-| qs_qos_admit | 19759 | +362.4 |
+| qs_qos_admit | 20103 | +335.7 |
 | qs_cmd_queue | 151285, before the summary change (not measured since) | +721.8 |
 | qs_scheduler | 118223 (budget 100,000, missed) | -2203.2 (missed) |
-| qs_timing_engine | 39785 (budget 40,000) | +721.6 |
-| qs_issue_loop (flat) | 53559, loop path 1777.6 ps against 2.5 ns | +922.1 |
-| qs_refresh_rh | 54859 | +786.6 |
-| qs_init_power | 2932 | +1168.9 |
+| qs_timing_engine | 39800 (budget 40,000) | +714.0 |
+| qs_issue_loop (flat) | 52250, loop path 1785.7 ps against 2.5 ns | +920.0 |
+| qs_refresh_rh | 58370 | +589.1 |
+| qs_init_power | 2978 | +1125.3 |
 | qs_ecc | 111319 | +1309.0 |
 | qs_ecc_rd | 93497 | +1266.3 |
 | qs_ecc_dec | 33806 | +1647.6 |
