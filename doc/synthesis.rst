@@ -70,16 +70,16 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sc_qa_hold[1]`` to ``ras_qa_rd_ready[0]``, an input-to-output path
    * - qs_cmd_queue
-     - 151285
+     - 151863
      - 0
-     - 721.8
+     - 730.9
      - 0.0
-     - ``sch_cq_cas[1]`` to ``cq_phy_rd_tag[10]``, an input-to-output path. Measured before the summary gained the ``high``, ``tier`` and ``dep_src`` fields, and not measured since.
+     - ``sch_cq_cas[0]`` to ``cq_phy_rd_tag[24]``, an input-to-output path
    * - qs_scheduler
-     - 121448
+     - 133254
      - 0
-     - -2391.7
-     - -3116392.9
+     - -2435.8
+     - -3127277.3
      - the drain flop (unbuffered before placement) through the direction multiplexer of the batch view and a pick tree to ``sch_il_pre_win``
    * - qs_timing_engine
      - 39800
@@ -154,7 +154,7 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sc_reg_status[0]`` to an event counter register
 
-``qs_timing_engine`` meets its cell and slack budgets. Its worst path starts at the maintenance command input, whose quarter-period input delay stands for stage two. ``qs_issue_loop``, synthesized flat, meets its slack budget and the 2.5 ns loop budget. Both figures come from the sources in the tree. ``qs_scheduler`` misses both its budgets after two attempts. The first attempt on the rebuilt stage one gave 162,216 cells and -2677.2 ps, and the second, whose RTL is in the tree, gives the figures above. The drain flop of its critical path selects the read or the write table for every leaf of the batch view.
+``qs_timing_engine`` meets its cell and slack budgets. Its worst path starts at the maintenance command input, whose quarter-period input delay stands for stage two. ``qs_issue_loop``, synthesized flat, meets its slack budget and the 2.5 ns loop budget. Both figures come from the sources in the tree. ``qs_scheduler`` misses both its budgets after two attempts. The first attempt on the rebuilt stage one gave 162,216 cells and -2677.2 ps and the second 118,223 cells and -2203.2 ps. The fixes found by the first top-level runs (the ready bit of the cycle after a CAS to a bank group) and the closing of idle banks under HOLD then added flops and a per-bank OR over every queue entry, which gives the figures above for the RTL in the tree. The drain flop of its critical path selects the read or the write table for every leaf of the batch view.
 
 The worst path of ``qs_cmd_queue`` runs from an input port to an output port without a register, so it uses the input and the output budget in one cycle. ``qs_regs`` had such a path from ``paddr`` to ``prdata`` (715.3 ps of slack), through the decode of a transfer whose setup phase fell in reset. Its response registers now load in every setup phase, in reset as well, and the figure above is measured after that change. ``qs_cmd_queue``, ``qs_scheduler``, ``qs_issue_loop``, ``qs_refresh_rh``, ``qs_ecc_rd``, ``qs_ecc``, ``qs_read_return``, ``qs_phy_if`` and ``qs_ras`` are past the 40,000 cells that one layout run can take.
 

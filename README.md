@@ -90,8 +90,8 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 |---|---|---|
 | qs_host_port | 21589 | +1371.0 |
 | qs_qos_admit | 20103 | +335.7 |
-| qs_cmd_queue | 151285, before the summary change (not measured since) | +721.8 |
-| qs_scheduler | 118223 (budget 100,000, missed) | -2203.2 (missed) |
+| qs_cmd_queue | 151863 | +730.9 |
+| qs_scheduler | 133254 (budget 100,000, missed) | -2435.8 (missed) |
 | qs_timing_engine | 39800 (budget 40,000) | +714.0 |
 | qs_issue_loop (flat) | 52250, loop path 1785.7 ps against 2.5 ns | +920.0 |
 | qs_refresh_rh | 58370 | +589.1 |
@@ -127,7 +127,7 @@ Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 
 Missed budgets, after two attempts each:
 
-- qs_scheduler: 118,223 cells and WNS -2203.2 ps against 100,000 cells and WNS of at least zero (`make synth UNIT=qs_scheduler`; the first attempt on the rebuilt stage one gave 162,216 cells and -2677.2 ps). The critical path starts at the drain flop, which fans out to 524 loads unbuffered before placement, and runs through the batch-direction multiplexer into a pick tree.
+- qs_scheduler: 133,254 cells and WNS -2435.8 ps against 100,000 cells and WNS of at least zero (`make synth UNIT=qs_scheduler`). The two attempts on the rebuilt stage one gave 162,216 cells and -2677.2 ps, then 118,223 cells and -2203.2 ps, and the fixes made after the first top-level runs added the rest. The critical path starts at the drain flop, which fans out to 524 loads unbuffered before placement, and runs through the batch-direction multiplexer into a pick tree.
 - The idle read overhead counted from the RTL is 13 cycles against the planned 12 (doc/design.rst, Latencies).
 
 Layout and gate-level sign-off is incomplete:
