@@ -38,9 +38,10 @@ module qs_te_rank
   // The REFab that follows an SRX must reach the rank before any other command, so the rank
   // takes nothing else until that REFab has issued.
   always_comb begin
-    power_down_d = cmd.pde || (power_down_q && !cmd.pdx);
-    self_refresh_d = cmd.sre || (self_refresh_q && !cmd.srx);
-    refresh_owed_d = cmd.srx || (refresh_owed_q && !cmd.refab);
+    // a stop wakes the rank in the same next state that the legal bits are formed from
+    power_down_d = !stop && (cmd.pde || (power_down_q && !cmd.pdx));
+    self_refresh_d = !stop && (cmd.sre || (self_refresh_q && !cmd.srx));
+    refresh_owed_d = !stop && (cmd.srx || (refresh_owed_q && !cmd.refab));
     active_d = !power_down_d && !self_refresh_d;
     awake_d = active_d && !refresh_owed_d;
     power_en = cmd.pde || cmd.pdx || cmd.sre || cmd.srx || cmd.refab || stop;
@@ -52,9 +53,9 @@ module qs_te_rank
       self_refresh_q <= 1'b0;
       refresh_owed_q <= 1'b0;
     end else if (power_en) begin
-      power_down_q   <= power_down_d && !stop;
-      self_refresh_q <= self_refresh_d && !stop;
-      refresh_owed_q <= refresh_owed_d && !stop;
+      power_down_q   <= power_down_d;
+      self_refresh_q <= self_refresh_d;
+      refresh_owed_q <= refresh_owed_d;
     end
   end
 
