@@ -82,9 +82,9 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - -3127277.3
      - the drain flop (unbuffered before placement) through the direction multiplexer of the batch view and a pick tree to ``sch_il_pre_win``
    * - qs_timing_engine
-     - 39800
+     - 39782
      - 0
-     - 714.0
+     - 714.5
      - 0.0
      - ``il_te_maint[59]`` to ``te_all_idle``
    * - qs_issue_loop (flat)

@@ -92,7 +92,7 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_qos_admit | 20103 | +335.7 |
 | qs_cmd_queue | 151863 | +730.9 |
 | qs_scheduler | 133254 (budget 100,000, missed) | -2435.8 (missed) |
-| qs_timing_engine | 39800 (budget 40,000) | +714.0 |
+| qs_timing_engine | 39782 (budget 40,000) | +714.5 |
 | qs_issue_loop (flat) | 52250, loop path 1785.7 ps against 2.5 ns | +920.0 |
 | qs_refresh_rh | 58370 | +589.1 |
 | qs_init_power | 2978 | +1125.3 |
