@@ -93,7 +93,7 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_cmd_queue | 151863 | +730.9 |
 | qs_scheduler | 133254 (budget 100,000, missed) | -2435.8 (missed) |
 | qs_timing_engine | 39782 (budget 40,000) | +714.5 |
-| qs_issue_loop (flat) | 52250, loop path 1785.7 ps against 2.5 ns | +920.0 |
+| qs_issue_loop (flat) | 52676, loop path 1808.3 ps against 2.5 ns | +906.0 |
 | qs_refresh_rh | 58370 | +589.1 |
 | qs_init_power | 2978 | +1125.3 |
 | qs_ecc | 111319 | +1309.0 |
