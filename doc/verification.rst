@@ -649,27 +649,34 @@ One test can be built with the testbench lint on and run alone with the Makefile
 Current results
 ---------------
 
-Every line of ``top_tests.txt`` was run once with the binary and flags of ``make test-top`` on seed 1, from random initial state with assertions on, except pwr_sre_credit_limit, pwr_sre_slot_edges, pwr_hold_close_open, pwr_hold_close_closed, pwr_hold_close_adaptive and qos_escalated_write. Those were added later and have not run, because their build was stopped by an outside signal during C++ compilation, after Verilator had accepted the testbench. The figures of the performance and QoS tests are in the README's results table.
+The whole of ``top_tests.txt`` was run once on the first build of the rebuilt issue loop, with the binary and flags of ``make test-top`` on seed 1, from random initial state with assertions on, and with a run failing on any ``%Error`` in its log. 68 tests passed and qos_share_mix, then a known failure, passed as well. qos_hi_latency, qos_idle_return, qos_runtime_change and qos_turnaround failed as listed. Six tests that had passed on the earlier issue loop failed.
 
 .. list-table::
    :header-rows: 1
 
-   * - Result
-     - Tests
-   * - pass
-     - smoke, rand_rw, narrow_wrap_fixed, partial_writes, decerr, ecc_correct, ecc_uncorr, reset_idle, reset_mid_traffic, reset_first_cycle, apb_regs, raw_during_drain, refresh_in_hit_streak, b2b_bank_hits, adaptive_hit_before_rda, waw_two_ports_drain, max_phy_rdlat, partial_write_then_read, perf_seq_read, perf_rand_read, perf_seq_read_refsb, qos_share_read, qos_share_write, qos_hammer_isolation, qos_reserves, rh_four_port_hammer, rh_four_port_hammer_fast, rh_rfm_under_load, rh_billing_bystander, ref_never_late_refsb, ref_never_late_refab, ecc_device_fail_midburst, ecc_device_fail_automark, ecc_erasure_plus4, ecc_two_device_rate, ras_stuck_cell_no_mark, ras_writeback_poison, ras_dead_plus_stuck, ras_poison_writeback, ras_scrub_load, pwr_sr_writes_pending, pwr_sr_idle, pwr_pd_bursty, pwr_zq_interval, pwr_reset_in_states, pwr_mr_under_traffic, ref_streak_refsb, ras_patrol_scrub, pwr_sr_postponed
-   * - shares outside 5% of the configured share
-     - qos_idle_return (port 0 at 0.5172 against 0.5714 while port 3 idles), qos_runtime_change (ports 1 and 3 at 0.0353 and 0.0616 in the window after settling)
-   * - target missed
-     - qos_hi_latency (p99 129 cycles from ARVALID against 93 in the REFsb mode, 104 cycles reported in the REFab mode, idle median 31)
-   * - fail
-     - rh_billing_bystander, apb_regs
+   * - Test
+     - Failure on the first build
+     - Resolution
+   * - apb_regs
+     - a quiescent-only write refused right after STATUS.QUIESCENT read 1, because a pulled-in refresh's tRFC cleared it
+     - the timing engine's idle flag leaves out the rules of refresh, mode-register, ZQ and power commands
+   * - ccd_l_bank_pair
+     - at tCCD_L of 17 nCK only 7 read pairs of one bank group at the legal three cycles
+     - stage one keeps a bank's ready bit from the cycle after a CAS to its group
+   * - rh_billing_bystander
+     - row misses on one rank served about once per ESC_AGE while the other rank streamed row hits, so no RFM was needed
+     - stage two holds the streaming rank's CAS while the other rank has a better winner
+   * - qos_share_read
+     - port 1 at 0.2260 against 0.25 and port 2 at 0.1343 against 0.125
+     - the new-row ACT rule and the rank hold
+   * - maintenance_pairs
+     - a refresh credit past POSTPONE_MAX after self-refresh exit (1x) and after power-up (2x REFsb)
+     - open, listed in ``known_failures.txt``
+   * - b2b_bank_hits
+     - the last read to a bank before a refresh's PREab returns another stored line's data
+     - open, listed in ``known_failures.txt``
 
-After the same-bank refresh pull-in, the new-row ACT rule and the share-level rules were built, the QoS, refresh, row-hammer, apb_regs and smoke tests were run again on seed 1, and the five QoS tests named in dv/tests/known_failures.txt also on seeds 2 and 3, from a build with the flags of ``make test-top`` except that the C++ was compiled without optimization. qos_share_mix and qos_turnaround passed on all three seeds, and the rows above come from that run. The rest of ``top_tests.txt`` was not run again on that build.
-
-The coverage and formal results are given in their own sections above. The tests of Command placement tests, and the device model's power-down entry minimums and MRR bus rules, were added after that run. The device model's unit test, with a case that breaks each new rule by one nCK, passes on seeds 1 to 3.
-
-After the reference model took several writes of one line in flight and the generator took the hot lines, the ordering tests on their seeds of ``top_tests.txt``, rand_rw on seeds 1 to 3, and partial_writes, narrow_wrap_fixed, decerr, raw_during_drain, waw_two_ports_drain, reset_mid_traffic and qos_reserves on seed 1 were run again and passed, from a build with the flags of ``make test-top`` except that the C++ was compiled without optimization. The other tests have not been run with the new model.
+SUBSET_PLACEHOLDER
 
 The limits of the checks that pass or are reached on this design were tightened once in a scratch copy to confirm that they fire: POSTPONE_MAX and PULLIN_MAX of the device model (ref_never_late_refab), the 90% isolation floor (qos_hammer_isolation), the refresh count in the streak (ref_streak_refsb), the ACT_BILL sum (rh_billing_bystander), the miscorrection bound, the RUSER watch, DEV_CNT, the no-mark check and the write-back-disabled check, and every illegal command sequence of the power checker. The self-refresh rules of an earlier form of the device model (credit restarted at zero at SRX) were driven once by a scratch command sequence outside the testbench, which showed ``srx_refresh``, ``refresh_pullin`` and ``refresh_postpone`` firing. The device model's own unit test now sends an ACT between SRX and its REFab and requires ``srx_refresh``. The device model's unit test now places interval boundaries in each slot from 1 to 7 of an SRE cycle and of an SRX cycle and requires the frozen and the resumed credit to skip and to count them as the specification says, carries a credit at POSTPONE_MAX into self-refresh and requires ``refresh_postpone`` after the exit, and refreshes it in time without a flag. The first two cases failed on the earlier model, which counted a boundary in slot 1 or 2 by the command's own slot. pwr_sr_postponed showed ``refresh_postpone`` raised by a carried credit after an exit on a controller that did not yet carry the credit.
 

@@ -53,14 +53,14 @@ A top-level test that fails on the design as it stands is listed with its short 
 
 ## Measured results
 
-Top-level figures come from `make test-top` on seed 1 with the performance timing set, refresh on and two ranks of 16 Gb devices, unit figures from `make test-unit`.
+Top-level figures come from the tests of `make test-top` on seed 1 with the performance timing set, refresh on and two ranks of 16 Gb devices, unit figures from `make test-unit`. The utilization, row-hammer and ECC figures were measured on the first build of the rebuilt issue loop, and the QoS figures on a build that had the QoS and refresh changes but not the loop fixes that followed the first run. Neither set has been measured again on the tree as it stands.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 92.5% (sc0 and sc1) | `make test-top`, perf_seq_read |
-| The same in the 2x REFsb mode | 90% per subchannel | 94.2% (sc0), 94.3% (sc1) | `make test-top`, perf_seq_read_refsb |
-| Utilization at the largest supported PHY read latency (16 cycles) | 90% | 92.3% (sc0), 92.4% (sc1) | `make test-top`, max_phy_rdlat |
-| Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 82.7% (sc0 and sc1) | `make test-top`, perf_rand_read |
+| Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 93.8% (sc0), 93.9% (sc1); 92.5% before the rebuild | `make test-top`, perf_seq_read |
+| The same in the 2x REFsb mode | 90% per subchannel | 98.1% (sc0), 97.9% (sc1); 94.2% and 94.3% before the rebuild | `make test-top`, perf_seq_read_refsb |
+| Utilization at the largest supported PHY read latency (16 cycles) | 90% | 93.3% (sc0 and sc1); 92.3% and 92.4% before the rebuild | `make test-top`, max_phy_rdlat |
+| Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 78.2% (sc0), 79.0% (sc1); 82.7% before the rebuild | `make test-top`, perf_rand_read |
 | Delivered bandwidth with weights 4:2:1:1, all ports saturating with reads, counted on the DFI | within 5% of each share | 0.503, 0.252, 0.123, 0.122 against 0.5, 0.25, 0.125, 0.125 | `make test-top`, qos_share_read |
 | The same with writes | within 5% of each share | 0.500, 0.252, 0.125, 0.123 | `make test-top`, qos_share_write |
 | The same with a mix | within 5% of each share | 0.506, 0.251, 0.124, 0.120 (seed 1), and within 5% on seeds 2 and 3 | `make test-top`, qos_share_mix |
@@ -70,7 +70,8 @@ Top-level figures come from `make test-top` on seed 1 with the performance timin
 | Time from AWVALID to B of a port's write while another port floods the queues | at most idle + ESC_AGE + 10 (271 cycles) | at most 217 cycles | `make test-top`, qos_reserves |
 | Other ports' share while one port hammers one bank | at least 90% | 100.8%, 106.2% and 120.5% of their bursts before the hammering | `make test-top`, qos_hammer_isolation |
 | RFM time billed to the hammering port | every RFM that its ACTs triggered (535 cycles by the test's billing model) | 535 cycles, none to the other ports | `make test-top`, qos_hammer_isolation |
-| High-priority 99th-percentile read latency from ARVALID, other ports saturating, 2x REFsb | at most three times idle (81 cycles) | 129 cycles against an idle median of 31, missed (123 and 112 on seeds 2 and 3) | `make test-top`, qos_hi_latency |
+| Idle read latency of a high-class port from ARVALID, median | reported, before and after the rebuild | 31 cycles in the 2x REFsb mode and 32 in the REFab mode, against 27 before the rebuild | `make test-top`, qos_hi_latency |
+| High-priority 99th-percentile read latency from ARVALID, other ports saturating, 2x REFsb | at most three times idle (93 cycles) | 129 cycles against an idle median of 31, missed (123 and 112 on seeds 2 and 3) | `make test-top`, qos_hi_latency |
 | The same in REFab mode | reported | 104 cycles against 31 | `make test-top`, qos_hi_latency |
 | Rows past the activation threshold, four ports hammering one bank | none | none, at most 33 ACTs to a row against 64 | `make test-top`, rh_four_port_hammer |
 | RFM time billed to a bystander making occasional ACTs to the hammered bank | near zero | 0 cycles, against 2568 for the hammerer | `make test-top`, rh_billing_bystander |
@@ -137,13 +138,17 @@ Layout and gate-level sign-off is incomplete:
 
 Weaknesses found and left:
 
+- b2b_bank_hits returns another stored line's data for the last read to a bank before a refresh's PREab, with tCCD_L at 8 nCK, on every seed. Command column, queue entry and read tag of that read agree, and the bound checkers of the PHY interface and the reorder buffer stay silent. The faulty stage has not been found (dv/tests/known_failures.txt).
+- The C++ file of the top-level testbench's test tasks takes over an hour to compile at -O1 on this machine, which dominates the time of `make test` and `make ci`.
+- Stage two holds the streaming rank's CAS while the other rank has a better winner. In the scheduler unit test two ranks saturated with random row hits fall from 0.99 to about 0.87 CAS per cycle, because the earlier figure came from starving one rank.
+- wtr_dependency_write reaches tWTR_S at its boundary but never places a write and a read of one bank group at tWTR_L.
+- qos_hammer_isolation checks the other ports and the bill, not the hammering port's own progress (104 bursts in 8,000 cycles in the first run).
 - CTRL.START may be cleared only while no request has DRAM commands in progress (Register map, CTRL). A request caught in flight by a stop may never complete, and the controller does not detect it.
-- `make coverage` misses its target: lines 89.3% against 90%, and three cover points (APB SLVERR, a refused quiescent-only write, a quiescent write) are hit only by apb_regs, which fails on this tree. 90 of the 96 missed line points are `return` arms of functions, which Verilator 5.052 never counts (doc/verification.rst, Coverage). Six top-level tests that are not known failures fail on this tree: apb_regs, b2b_bank_hits (read data differs from every allowed value), ccd_l_bank_pair, maintenance_pairs, qos_share_read and rh_billing_bystander.
+- Coverage is not part of `make ci`. The last `make coverage` run, on the tree before the fixes that followed the first top-level runs, gave 89.3% of lines against 90% and three cover points hit only by apb_regs, which then failed. 90 of the 96 missed line points were `return` arms of functions, which Verilator 5.052 never counts, and the qs_regs functions behind 85 of them now have one return each. The scheduler and timing-engine unit runs were not in that run. The coverage build of the top-level testbench takes about an hour, and the target has not been measured on the tree as it stands.
 - Age order within one priority tier of stage one is a descending rotation from the entry last served in the bank group, not exact age. Escalated entries go first, which bounds every wait.
 - Stage one refreshes the CAS winner of a bank group every second cycle and its miss winner every fourth, because one pick tree serves two or four groups in turn. This costs up to three cycles of idle read latency (doc/design.rst, Latencies).
 - The turnaround bill goes to the source of the first read that waits on the write (``dep_src`` in the write entry's summary). When several reads of different ports wait on one write, only the first is billed.
 - In self-refresh entry the admission hold stops every rank of the subchannel.
-- An interval boundary that raises a rank's credit to POSTPONE_MAX within about five cycles before its SRE is placed can carry the urgent refresh into self-refresh, because the urgent request reaches maintenance selection only after the SRE. After the SRX that refresh waits for tXS and the uncounted REFab, and a boundary in that time takes the credit past POSTPONE_MAX.
 - qs_cmd_queue, qs_scheduler, qs_issue_loop, qs_ecc, qs_ecc_rd, qs_phy_if, qs_ras, qs_read_return and qs_refresh_rh are past the 40,000-cell layout size.
 - The legal bits of the timing engine are exact only while tRRD_L, tCCD_L and tWTR_L are at least tRRD_S, tCCD_S and tWTR_S, as every DDR5 device has them. No start-time check refuses other settings.
 - An RFMsb holds every rank-wide command for tRFMsb, but a REFsb holds only ACTs of its index and REFab, RFMab and SRE (doc/interface.rst, Timing rules), as the device model checks them.
@@ -152,5 +157,4 @@ Weaknesses found and left:
 - The minimum input delay of the unit constraints assumes 250 ps of clock insertion delay in the launching unit, but the tree built for qs_host_port has 163 to 236 ps at the fast corner. The unit-level hold check at inputs is therefore optimistic by up to 87 ps, and with 163 ps qs_host_port would have -21.9 ps of hold slack after global routing (doc/synthesis.rst, Layout results).
 - qs_cmd_queue drives its read and write tags combinationally from the registered CAS record.
 - Simulation applies an asynchronous reset held from time zero only at the first clock edge, so the reset checks skip that edge.
-- STATUS.QUIESCENT can wait up to one tREFI for refresh to close idle banks under the open page policy, and the specification gives no bound for it.
 - The Murphi pipeline model's deadlock check relies on rumur's stuttering detection because the liveness check did not finish in five minutes.
