@@ -481,7 +481,7 @@ A second reviewer who had no part in the rebuild read the RTL of the timing engi
      - An interval boundary that raised a rank's credit to POSTPONE_MAX a few cycles before its SRE was placed carried the urgent refresh into self-refresh, because the urgent request reached maintenance selection after the SRE had been chosen. After the SRX that refresh waited for tXS and the uncounted REFab, and a boundary in that time took the credit past POSTPONE_MAX.
      - high
      - The refresh unit blocks SRE to a rank while a credit of the rank is at POSTPONE_MAX, and from four cycles before a boundary that would bring one there. The power unit requests no SRE under the block and withdraws one already requested (Self-refresh entry).
-     - the blocked-entry scenario of the init and power unit test, the block check of the refresh unit test, and device model cases that carry a credit at the limit across self-refresh with and without a refresh in time. Top test pwr_sre_credit_limit is written but has not run yet
+     - the blocked-entry scenario of the init and power unit test, the block check of the refresh unit test, and device model cases that carry a credit at the limit across self-refresh with and without a refresh in time, and top test pwr_sre_credit_limit (passes on seed 1)
    * - B6
      - An SRE requested before SR_REQ was cleared was still sent, as specified, but the rank then stayed in self-refresh until work arrived instead of leaving at once, because it counted as an idle-timer entry.
      - medium
@@ -491,17 +491,17 @@ A second reviewer who had no part in the rebuild read the RTL of the timing engi
      - Under the open-page policy an idle open bank was closed only by a refresh, so STATUS.QUIESCENT could wait up to one tREFI after HOLD.
      - medium
      - While HOLD is set, the scheduler's PRE choice closes an open bank with nothing queued for it, ahead of the misses of its bank group, within the bound given in Registers (CTRL.HOLD).
-     - top tests pwr_hold_close_open, pwr_hold_close_closed and pwr_hold_close_adaptive, written but not run yet, so the bound of 80 cycles has not been measured
+     - top tests pwr_hold_close_open, pwr_hold_close_closed and pwr_hold_close_adaptive, which pass on seed 1 with a worst close of 56 cycles against the bound of 80
    * - B8
      - The device model skipped the boundaries from the slot of the SRE to the slot of the SRX, while the controller skips those after CK 8E and up to CK 8X. A boundary in slot 1 or 2 of either cycle was counted differently, so the model's credit could differ from the controller's by one.
      - medium
      - The model counts self-refresh by the cycles of the SRE and the SRX (Device model contract).
-     - device model cases with a boundary in each slot from 1 to 7 of the SRE cycle and of the SRX cycle (both failed on the old model). Top test pwr_sre_slot_edges is written but has not run yet
+     - device model cases with a boundary in each slot from 1 to 7 of the SRE cycle and of the SRX cycle (both failed on the old model). Top test pwr_sre_slot_edges passes on seed 1.
    * - B9
      - No test reached the out-of-profile admission limit with an escalated request (A1), so the escalation bound was not measured.
      - low
      - No design change.
-     - top test qos_escalated_write, written but not run yet
+     - top test qos_escalated_write, which fails on seed 1 (a wait of 198 cycles against 138) and is listed as a known failure
 
 Review of the shared-row billing rule
 -------------------------------------

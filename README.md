@@ -53,14 +53,14 @@ A top-level test that fails on the design as it stands is listed with its short 
 
 ## Measured results
 
-Top-level figures come from the tests of `make test-top` on seed 1 with the performance timing set, refresh on and two ranks of 16 Gb devices, unit figures from `make test-unit`. The utilization, row-hammer and ECC figures were measured on the first build of the rebuilt issue loop, and the QoS figures on a build that had the QoS and refresh changes but not the loop fixes that followed the first run. Neither set has been measured again on the tree as it stands.
+Top-level figures come from the tests of `make test-top` on seed 1 with the performance timing set, refresh on and two ranks of 16 Gb devices, unit figures from `make test-unit`. The utilization figures were measured on the tree as it stands, with the tests' C++ compiled without optimization, which changes the run time only. The row-hammer and ECC figures were measured on the first build of the rebuilt issue loop, and the QoS figures on a build that had the QoS and refresh changes but not the loop fixes that followed the first run.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 93.8% (sc0), 93.9% (sc1); 92.5% before the rebuild | `make test-top`, perf_seq_read |
-| The same in the 2x REFsb mode | 90% per subchannel | 98.1% (sc0), 97.9% (sc1); 94.2% and 94.3% before the rebuild | `make test-top`, perf_seq_read_refsb |
-| Utilization at the largest supported PHY read latency (16 cycles) | 90% | 93.3% (sc0 and sc1); 92.3% and 92.4% before the rebuild | `make test-top`, max_phy_rdlat |
-| Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 78.2% (sc0), 79.0% (sc1); 82.7% before the rebuild | `make test-top`, perf_rand_read |
+| Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 87.6% (sc0 and sc1), missed; 93.8% and 93.9% on the first build of the rebuilt loop, 92.5% before the rebuild | `make test-top`, perf_seq_read |
+| The same in the 2x REFsb mode | 90% per subchannel | 95.1% (sc0), 95.0% (sc1); 98.1% and 97.9% on the first build, 94.2% and 94.3% before the rebuild | `make test-top`, perf_seq_read_refsb |
+| Utilization at the largest supported PHY read latency (16 cycles) | 90% | 90.1% (sc0), 90.2% (sc1); 93.3% on the first build, 92.3% and 92.4% before the rebuild | `make test-top`, max_phy_rdlat |
+| Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 75.0% (sc0), 75.8% (sc1); 78.2% and 79.0% on the first build, 82.7% before the rebuild | `make test-top`, perf_rand_read |
 | Delivered bandwidth with weights 4:2:1:1, all ports saturating with reads, counted on the DFI | within 5% of each share | 0.503, 0.252, 0.123, 0.122 against 0.5, 0.25, 0.125, 0.125 | `make test-top`, qos_share_read |
 | The same with writes | within 5% of each share | 0.500, 0.252, 0.125, 0.123 | `make test-top`, qos_share_write |
 | The same with a mix | within 5% of each share | 0.506, 0.251, 0.124, 0.120 (seed 1), and within 5% on seeds 2 and 3 | `make test-top`, qos_share_mix |
@@ -124,7 +124,12 @@ Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 - qos_idle_return: while port 3 idles, port 0's share of 4/7 is 1.07 lines per cycle, more than one AXI port can take, so the shares of ports 0 to 2 miss. After port 3 returns, ports 1 and 2 still carry the debt of the share that port 0 could not use, and port 3 gets 0.176 against 0.125.
 - qos_runtime_change: the new shares hold in the four settling parts after the swap, but in the following window ports 1 and 3 receive no burst for 6,000 cycles, cause not found.
 - qos_hi_latency: the high-priority latency target is missed (figures above). The figures were measured on a build whose share levels dropped a returning port's credit after any inactive cycle; the corrected rule has not been run at the top level yet.
-- rh_billing_bystander and apb_regs fail on the same build (dv/tests/known_failures.txt). The first is likely the credit rule above, and the second has not been traced.
+- b2b_bank_hits: with tCCD_L at 8 nCK, the last read to a bank before a refresh's PREab returns another stored line's data on every seed. The root cause has not been found.
+- maintenance_pairs: after a self-refresh exit the refresh unit's one request stays on the rank that is still waiting out tXS, so the other rank's urgent refresh is late, and the device model flags the credit. The test's timing set also has tXS + tRFC1 above tREFI1, which no controller can always meet after an exit.
+- partial_writes on seed 2: the reference model reaches its limit of 256 distinct images of one line in flight. This is a limit of the testbench, and no data mismatch was seen.
+- perf_seq_read: 87.6% data-bus utilization against 90%. It was 93.8% on the first build of the rebuilt loop. The likely cause, not confirmed, is stage two's hold of the streaming rank's CAS while the other rank has a better winner, which was added to stop the starvation of row misses on the other rank (rh_billing_bystander).
+- qos_turnaround: port 0 at 0.535 against 0.571. It passed on three seeds before the loop fixes.
+- qos_escalated_write: an escalated write of an out-of-profile port waited 198 cycles at admission against the bound of ESC_AGE + 10 (138 cycles in the test).
 
 Missed budgets, after two attempts each:
 
@@ -152,7 +157,7 @@ Weaknesses found and left:
 - qs_cmd_queue, qs_scheduler, qs_issue_loop, qs_ecc, qs_ecc_rd, qs_phy_if, qs_ras, qs_read_return and qs_refresh_rh are past the 40,000-cell layout size.
 - The legal bits of the timing engine are exact only while tRRD_L, tCCD_L and tWTR_L are at least tRRD_S, tCCD_S and tWTR_S, as every DDR5 device has them. No start-time check refuses other settings.
 - An RFMsb holds every rank-wide command for tRFMsb, but a REFsb holds only ACTs of its index and REFab, RFMab and SRE (doc/interface.rst, Timing rules), as the device model checks them.
-- An escalated request is exempt from the out-of-profile admission limit, but no test reaches the limit with an escalated request (doc/design_review.rst, A1). Out-of-profile writers held to a quarter of the shared write entries stay below WQ_HIGH (A2), and an escalated write now starts a drain, which no test yet measures. The relief after a cycle without a burst also fires during refresh (A3).
+- Out-of-profile writers held to a quarter of the shared write entries stay below WQ_HIGH (doc/design_review.rst, A2). The relief after a cycle without a burst also fires during refresh (A3).
 - Scheduler rules that served high-class reads ahead of other ports' streaks and drains lowered the high-class latency to 86 cycles, but a review showed that they let one tenant take bandwidth beyond its share, so they are not in the design (doc/design_review.rst, H1 to H6). Withdrawing a due same-bank refresh when high-class work appears on its index is not built.
 - The minimum input delay of the unit constraints assumes 250 ps of clock insertion delay in the launching unit, but the tree built for qs_host_port has 163 to 236 ps at the fast corner. The unit-level hold check at inputs is therefore optimistic by up to 87 ps, and with 163 ps qs_host_port would have -21.9 ps of hold slack after global routing (doc/synthesis.rst, Layout results).
 - qs_cmd_queue drives its read and write tags combinationally from the registered CAS record.
