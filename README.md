@@ -71,8 +71,8 @@ Top-level figures come from the tests of `make test-top` on seed 1 with the perf
 | Other ports' share while one port hammers one bank | at least 90% | 100.8%, 106.2% and 120.5% of their bursts before the hammering | `make test-top`, qos_hammer_isolation |
 | RFM time billed to the hammering port | every RFM that its ACTs triggered (535 cycles by the test's billing model) | 535 cycles, none to the other ports | `make test-top`, qos_hammer_isolation |
 | Idle read latency of a high-class port from ARVALID, median | reported, before and after the rebuild | 31 cycles in the 2x REFsb mode and 32 in the REFab mode, against 27 before the rebuild | `make test-top`, qos_hi_latency |
-| High-priority 99th-percentile read latency from ARVALID, other ports saturating, 2x REFsb | at most three times idle (93 cycles) | 129 cycles against an idle median of 31, missed (123 and 112 on seeds 2 and 3) | `make test-top`, qos_hi_latency |
-| The same in REFab mode | reported | 104 cycles against 31 | `make test-top`, qos_hi_latency |
+| High-priority 99th-percentile read latency from ARVALID, other ports saturating, 2x REFsb | at most three times idle (93 cycles) | 96 cycles against an idle median of 31, missed, on the tree as it stands (129 on the QoS build, and 123 and 112 on its seeds 2 and 3) | `make test-top`, qos_hi_latency |
+| The same in REFab mode | reported | 64 cycles against an idle median of 32 on the tree as it stands (104 on the QoS build) | `make test-top`, qos_hi_latency |
 | Rows past the activation threshold, four ports hammering one bank | none | none, at most 33 ACTs to a row against 64 | `make test-top`, rh_four_port_hammer |
 | RFM time billed to a bystander making occasional ACTs to the hammered bank | near zero | 0 cycles, against 2568 for the hammerer | `make test-top`, rh_billing_bystander |
 | Utilization after a device fails mid-burst and is marked | more than half of the healthy figure | 92.3% (sc0) and 92.7% (sc1) of it, all data correct | `make test-top`, ecc_device_fail_midburst |
@@ -123,7 +123,7 @@ Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 
 - qos_idle_return: while port 3 idles, port 0's share of 4/7 is 1.07 lines per cycle, more than one AXI port can take, so the shares of ports 0 to 2 miss. After port 3 returns, ports 1 and 2 still carry the debt of the share that port 0 could not use, and port 3 gets 0.176 against 0.125.
 - qos_runtime_change: the new shares hold in the four settling parts after the swap, but in the following window ports 1 and 3 receive no burst for 6,000 cycles, cause not found.
-- qos_hi_latency: the high-priority latency target is missed (figures above). The figures were measured on a build whose share levels dropped a returning port's credit after any inactive cycle; the corrected rule has not been run at the top level yet.
+- qos_hi_latency: the high-priority p99 is 96 cycles against 93 in the 2x REFsb mode (figures above).
 - b2b_bank_hits: with tCCD_L at 8 nCK, the last read to a bank before a refresh's PREab returns another stored line's data on every seed. The root cause has not been found.
 - maintenance_pairs: after a self-refresh exit the refresh unit's one request stays on the rank that is still waiting out tXS, so the other rank's urgent refresh is late, and the device model flags the credit. The test's timing set also has tXS + tRFC1 above tREFI1, which no controller can always meet after an exit.
 - partial_writes on seed 2: the reference model reaches its limit of 256 distinct images of one line in flight. This is a limit of the testbench, and no data mismatch was seen.
