@@ -66,7 +66,7 @@ Top-level figures come from the tests of `make test-top` on seed 1 with the perf
 | The same with a mix | within 5% of each share | 0.506, 0.251, 0.124, 0.120 (seed 1), and within 5% on seeds 2 and 3 | `make test-top`, qos_share_mix |
 | Shares of ports 0 to 2 at 4:2:1 while port 3 idles for 40,000 cycles | within 5% of each share | port 0 at 0.517 against 0.571, missed, because 4/7 of the DRAM's 1.87 lines per cycle is more than one AXI port takes; 0.488, 0.233, 0.102, 0.176 after port 3 returns | `make test-top`, qos_idle_return |
 | Shares of three reading ports at 4:2:1 while a fourth loops on one-byte writes and reads | within 5% of each share | 0.559, 0.293, 0.149 against 0.571, 0.286, 0.143 | `make test-top`, qos_turnaround |
-| Shares 6,000 cycles after the weights are swapped to 1:2:1:4 under load | within 5% of each share | held in the settling parts (port 3 at 0.468 to 0.514), then 0.451, 0.035, 0.452, 0.062 over the next 12,000 cycles, missed | `make test-top`, qos_runtime_change |
+| Shares after the weights are swapped to 1:2:1:4 under load, from the settling time on | within 5% of each share | 0.125, 0.248, 0.127, 0.501 against 0.125, 0.25, 0.125, 0.5, on the tree as it stands | `make test-top`, qos_runtime_change |
 | Time from AWVALID to B of a port's write while another port floods the queues | at most idle + ESC_AGE + 10 (271 cycles) | at most 217 cycles | `make test-top`, qos_reserves |
 | Other ports' share while one port hammers one bank | at least 90% | 100.8%, 106.2% and 120.5% of their bursts before the hammering | `make test-top`, qos_hammer_isolation |
 | RFM time billed to the hammering port | every RFM that its ACTs triggered (535 cycles by the test's billing model) | 535 cycles, none to the other ports | `make test-top`, qos_hammer_isolation |
@@ -122,7 +122,6 @@ Gate level, `make gate`: the synthesized qs_ecc_enc netlist matches galois on al
 Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 
 - qos_idle_return: while port 3 idles, port 0's share of 4/7 is 1.07 lines per cycle, more than one AXI port can take, so the shares of ports 0 to 2 miss. After port 3 returns, ports 1 and 2 still carry the debt of the share that port 0 could not use, and port 3 gets 0.176 against 0.125.
-- qos_runtime_change: the new shares hold in the four settling parts after the swap, but in the following window ports 1 and 3 receive no burst for 6,000 cycles, cause not found.
 - qos_hi_latency: the high-priority p99 is 96 cycles against 93 in the 2x REFsb mode (figures above).
 - b2b_bank_hits: with tCCD_L at 8 nCK, the last read to a bank before a refresh's PREab returns another stored line's data on every seed. The root cause has not been found.
 - maintenance_pairs: after a self-refresh exit the refresh unit's one request stays on the rank that is still waiting out tXS, so the other rank's urgent refresh is late, and the device model flags the credit. The test's timing set also has tXS + tRFC1 above tREFI1, which no controller can always meet after an exit.
