@@ -65,7 +65,7 @@ Top-level figures come from the tests of `make test-top` on seed 1 with the perf
 | The same with writes | within 5% of each share | 0.500, 0.252, 0.125, 0.123 | `make test-top`, qos_share_write |
 | The same with a mix | within 5% of each share | 0.506, 0.251, 0.124, 0.120 (seed 1), and within 5% on seeds 2 and 3 | `make test-top`, qos_share_mix |
 | Shares of ports 0 to 2 at 4:2:1 while port 3 idles for 40,000 cycles | within 5% of each share | port 0 at 0.517 against 0.571, missed, because 4/7 of the DRAM's 1.87 lines per cycle is more than one AXI port takes; 0.488, 0.233, 0.102, 0.176 after port 3 returns | `make test-top`, qos_idle_return |
-| Shares of three reading ports at 4:2:1 while a fourth loops on one-byte writes and reads | within 5% of each share | 0.559, 0.293, 0.149 against 0.571, 0.286, 0.143 | `make test-top`, qos_turnaround |
+| Shares of three reading ports at 4:2:1 while a fourth loops on one-byte writes and reads | within 5% of each share | 0.535, 0.309, 0.156 against 0.571, 0.286, 0.143, missed, on the tree as it stands (0.559, 0.293, 0.149 on the QoS build) | `make test-top`, qos_turnaround |
 | Shares after the weights are swapped to 1:2:1:4 under load, from the settling time on | within 5% of each share | 0.125, 0.248, 0.127, 0.501 against 0.125, 0.25, 0.125, 0.5, on the tree as it stands | `make test-top`, qos_runtime_change |
 | Time from AWVALID to B of a port's write while another port floods the queues | at most idle + ESC_AGE + 10 (271 cycles) | at most 217 cycles | `make test-top`, qos_reserves |
 | Other ports' share while one port hammers one bank | at least 90% | 100.8%, 106.2% and 120.5% of their bursts before the hammering | `make test-top`, qos_hammer_isolation |
