@@ -59,9 +59,11 @@ $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 test-unit: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb_$(u))
 	scripts/run_tests.sh unit $(BUILD) $(UNITS)
 
+# The top-level C++ is compiled without optimization. The file of the test tasks takes over an
+# hour at -O1, against minutes at -O0, and the whole test list still runs in minutes.
 $(BUILD)/top/Vtb_top: $(RTL_SRCS) $(SVA_SRCS) dv/tb/tb.f $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) $(dir $@)obj --top-module tb_top -o ../Vtb_top \
+	$(VERILATOR) $(SIM_FLAGS) $(dir $@)obj -CFLAGS -O0 --top-module tb_top -o ../Vtb_top \
 	  -Idv/tb --timescale 1ps/1ps --output-split-cfuncs 3000 dv/tb/tb.vlt \
 	  -f $(RTL_F) -f $(SVA_F) -f dv/tb/tb.f > $(dir $@)build.log 2>&1 || \
 	  { tail -n 40 $(dir $@)build.log; exit 1; }

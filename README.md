@@ -53,7 +53,7 @@ A top-level test that fails on the design as it stands is listed with its short 
 
 ## Measured results
 
-Top-level figures come from the tests of `make test-top` on seed 1 with the performance timing set, refresh on and two ranks of 16 Gb devices, unit figures from `make test-unit`. The utilization figures were measured on the tree as it stands, with the tests' C++ compiled without optimization, which changes the run time only. The row-hammer and ECC figures were measured on the first build of the rebuilt issue loop, and the QoS figures on a build that had the QoS and refresh changes but not the loop fixes that followed the first run.
+Top-level figures come from the tests of `make test-top` on seed 1 with the performance timing set, refresh on and two ranks of 16 Gb devices, unit figures from `make test-unit`. The utilization figures were measured on the tree as it stands. The row-hammer and ECC figures were measured on the first build of the rebuilt issue loop, and the QoS figures on a build that had the QoS and refresh changes but not the loop fixes that followed the first run.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -143,7 +143,7 @@ Layout and gate-level sign-off is incomplete:
 Weaknesses found and left:
 
 - b2b_bank_hits returns another stored line's data for the last read to a bank before a refresh's PREab, with tCCD_L at 8 nCK, on every seed. Command column, queue entry and read tag of that read agree, and the bound checkers of the PHY interface and the reorder buffer stay silent. The faulty stage has not been found (dv/tests/known_failures.txt).
-- The C++ file of the top-level testbench's test tasks takes over an hour to compile at -O1 on this machine, which dominates the time of `make test` and `make ci`.
+- The C++ file of the top-level testbench's test tasks takes over an hour to compile at -O1 on this machine, so `make test-top` compiles the top-level C++ at -O0.
 - Stage two holds the streaming rank's CAS while the other rank has a better winner. In the scheduler unit test two ranks saturated with random row hits fall from 0.99 to about 0.87 CAS per cycle, because the earlier figure came from starving one rank.
 - wtr_dependency_write reaches tWTR_S at its boundary but never places a write and a read of one bank group at tWTR_L.
 - qos_hammer_isolation checks the other ports and the bill, not the hammering port's own progress (104 bursts in 8,000 cycles in the first run).
