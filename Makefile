@@ -25,7 +25,7 @@ UNITS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
 
 all: ci
 
-ci: lint test elab mutants formal
+ci: lint coverage elab mutants formal
 
 # lint
 
@@ -87,9 +87,10 @@ $(COV_BUILD)/unit/$(1)/Vtb_$(1): $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vl
 endef
 $(foreach u,$(UNITS),$(eval $(call cov_unit_rule,$(u))))
 
+# compiled at -O0 like the plain top build, for the same reason
 $(COV_BUILD)/top/Vtb_top: $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vlt dv/tb/tb.f $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) $(dir $@)obj $(COV_FLAGS) --top-module tb_top -o ../Vtb_top.bin \
+	$(VERILATOR) $(SIM_FLAGS) $(dir $@)obj $(COV_FLAGS) -CFLAGS -O0 --top-module tb_top -o ../Vtb_top.bin \
 	  -Idv/tb --timescale 1ps/1ps --output-split-cfuncs 3000 dv/tb/tb.vlt \
 	  -f $(RTL_F) -f $(SVA_F) -f dv/tb/tb.f > $(dir $@)build.log 2>&1 || \
 	  { tail -n 40 $(dir $@)build.log; exit 1; }
