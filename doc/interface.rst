@@ -811,6 +811,8 @@ Each host port has a hammer bucket with a level H between -HAMMER0.HAMMER_BUDGET
 
 A port becomes throttled when its level is at or below zero, and it stays throttled until the level reaches a quarter of the budget, rounded up. A HAMMER_BUDGET of zero turns throttling off. While a port is throttled, it is admitted at most once in any HAMMER1.THROTTLE_INTERVAL consecutive cycles over both subchannels, reads and writes together. In detail, a throttled port is eligible only when at least the interval that was in force at its previous admission has passed since that admission. When both subchannels hold an eligible request of a throttled port, only the subchannel that did not admit the port last may take it. An interval of 0 or 1 leaves a throttled port unlimited. Throttling also applies to escalated requests.
 
+A throttled port still progresses. Consider a request that is the port's only request in its subchannel, while the port holds fewer entries of the target queue than its reserve and neither the subchannel nor the host ports are held. It is admitted within max(ESC_AGE + 1, THROTTLE_INTERVAL) + ESC_AGE + THROTTLE_INTERVAL + 30 cycles of the first cycle in which it is presented, because it is escalated after ESC_AGE cycles, the port is eligible again one interval after its previous admission, at most one admission of the port in the other subchannel can come first, and an escalated request that stays eligible is admitted within ten cycles. With the reset values (ESC_AGE 256, THROTTLE_INTERVAL 16) the bound is 559 cycles.
+
 The hammer bucket counts every ACT, whatever its address pattern, so a port whose ACT and RFM cost stays above HAMMER_REFILL per 64 cycles is throttled once its budget is spent. HAMMER_REFILL must therefore be set above the ACT cost of ordinary traffic. The reset values (128 per 64 cycles with an ACT_COST of 2) allow one ACT per cycle on average, which random reads at full rate stay below.
 
 Status

@@ -52,44 +52,53 @@ Unless a test says otherwise, the controller is configured as two ranks of 16 Gb
 Reference model
 ---------------
 
-The model keeps, for every line with an access in flight or a known value, the set of line states that the serialization rules of :doc:`interface` (Memory ordering) still allow. An image is the line's 64 bytes with a known flag per byte and a poison flag. A state is an image, the set of open writes already applied to reach it, and for every open read the set of images that the read could have seen since its AR handshake. The set of states is closed under applying any open write that has not been applied, so it holds every order of the open writes at once.
+The model keeps, for every line with an access in flight or a known value, the set of line states that the serialization rules of :doc:`interface` (Memory ordering) still allow. An image is the line's 64 bytes with a known flag per byte and a poison flag. The byte lanes of a line are split into active lanes and settled lanes:
 
-Each access opens and closes its window with an event at a half-cycle instant. A write opens at its AW handshake and closes at its B handshake. A read opens at its AR handshake and closes in the first cycle that RVALID shows the first beat of that line, whenever RREADY follows. An injected uncorrectable fault is a write that poisons the line, with a window of one cycle around the cycle of the injection. Because every window is open, the closing events of an instant are applied before its opening events. The handshakes of a cycle are collected and applied at the falling edge of the clock, in time order, so the order in which the port agents run within a cycle does not matter.
+* A state covers the active lanes. It is an image over those lanes, the set of open writes already applied to reach it, and the set of open reads that have already matched it. The set of states is closed under applying any open write that has not been applied, so it holds every order of the open writes at once.
+* The settled lanes are kept as a product of factors. A factor is a group of lanes with the images that those lanes may still hold, and any choice of one image per factor is allowed. Two writes that raced on lanes 0 to 3 and were never read, for example, leave one factor of two images over those four lanes, independent of a race on lanes 8 to 11.
 
-Events change the set as follows:
+Each access opens and closes its window with an event at a half-cycle instant. A write opens at its AW handshake and closes at its B handshake. A read opens at its AR handshake and closes in the first cycle that RVALID shows the first beat of that line, whenever RREADY follows. An injected uncorrectable fault is a write that poisons the line, with a window of one cycle around the cycle of the injection, and a backdoor preload replaces the whole line at its instant. Because every window is open, the closing events of an instant are applied before its opening events. The handshakes of a cycle are collected and applied at the falling edge of the clock, in time order, so the order in which the port agents run within a cycle does not matter.
+
+The events of a line are applied in time order, but the opening of a read, and every later event of its line, is held back until the first beat of that read has arrived. When the read is applied its data is therefore known, and a state needs one bit for it (matched or not) instead of the set of images the read could have seen. Other lines are not held back. Events change the states of a line as follows:
 
 .. list-table::
    :header-rows: 1
 
    * - Event
-     - Effect on the states of the line
+     - Effect
    * - write opens
-     - the write joins the open writes, and the set is closed again, each new image joining the seen set of every open read
+     - every factor that meets the write's strobes is multiplied into the states, the write joins the open writes, and the set is closed again. Each new image sets the bit of every open read that it matches.
    * - write closes
      - only states that have applied the write are kept, and the write is forgotten
    * - read opens
-     - the read gets a seen set holding each state's current image, and the set is closed again
+     - lanes that no write touches during the read's window keep one value from its AR handshake to its first beat, so each factor over such lanes keeps only the images that match the beat there. A factor left empty is a data error. The factors that meet the strobes of the window's writes (the open writes and those that open before the first beat, which are known by then) are multiplied into the states. Each state then sets the read's bit if its image matches, and the set is closed again.
    * - read closes
-     - only states whose seen set for the read holds an image that matches the beat are kept, and the read is forgotten. No such state is a data error.
+     - only states with the read's bit set are kept, and the read is forgotten. No such state is a data error.
 
-An image matches a beat when RRESP is OKAY, RUSER is 0 and every known byte is equal, or, for a poisoned image, when RRESP is SLVERR with RUSER 1. An image with no known byte (a line never written since reset) matches OKAY or SLVERR with any data. A partial write over a poisoned image leaves it poisoned, and a full write clears the poison.
+An image matches a beat when RRESP is OKAY, RUSER is 0 and every known byte is equal, or, for a poisoned image, when RRESP is SLVERR with RUSER 1. An image with no known byte (a line never written since reset) matches OKAY or SLVERR with any data. A partial write over a poisoned image leaves it poisoned, and a full write clears the poison. Matching with OKAY and RUSER 0 is decided lane by lane, which is what lets a factor be checked on its own. A read with any other response multiplies every factor into the states, because its outcome depends on the whole image.
 
-A read therefore passes exactly when some total order of the serialization points, inside every window and consistent with every read already checked, gives the data seen, byte by byte and with the joint choice of writes that one order makes. A value that no such order produces fails. Reads opened with no change of the line's states between them see the same images and share one seen set. A state whose seen sets are each contained in those of another state with the same image and applied writes is dropped, because its futures are a subset of the other's. When a line has nothing in flight, its states are the images that later reads may still find, and a line left with one undefined image is forgotten.
+A read therefore passes exactly when some total order of the serialization points, inside every window and consistent with every read already checked, gives the data seen, byte by byte and with the joint choice of writes that one order makes. A value that no such order produces fails. The states are kept small in four ways, none of which changes what a later read may see:
 
-Memory per line is bounded by the accesses in flight. The model allows 32 writes and 16 groups of reads of one line in flight, 256 distinct images and 20,000 states per line. Reaching any of these limits stops the test, because the outcome could no longer be checked. A line with three writes and four reads in flight that never quiesces can pass 256 images, but traffic that lets a line settle stays far below.
+* A state whose set of matched reads is contained in that of another state with the same image and applied writes is dropped, because its futures are a subset of the other's.
+* A write applied in every state, and a read matched in every state, no longer tell states apart. They are forgotten before their window closes.
+* While no read is open, the active lanes that no open write touches are moved into factors when the states are exactly the product of their images on those lanes and their images on the rest. The product is checked by counting distinct images, so the split is never approximate.
+* The moved lanes are split further in the same way. Lanes whose bytes divide the images into the same classes always stay together, lanes equal in every image form one factor of one image, and the other groups are joined until each split passes the count.
 
-The model was checked outside the testbench against an enumeration of every total order of up to four writes with random strobes and four reads with random windows, in 20,000 random histories with correct and altered read values, and accepted and rejected exactly the same reads.
+A line left with nothing in flight and only undefined contents is forgotten.
 
-The generator constrains its stimulus as follows:
+Size of the state
+~~~~~~~~~~~~~~~~~
 
-* at most three writes and four reads of one line are in flight at once, and a WRAP write that visits one line twice is alone on that line,
-* a partial write goes only to a line that has been fully written or preloaded, because the contents of an unwritten line are undefined,
-* reads go only to written or preloaded lines,
-* a 256-beat burst uses beats of at most 8 bytes, so no read burst needs more than 32 lines of the reorder buffer.
+With w writes and r reads of a line open, a line holds at most F × S(w) × 2^r states, where S(w) = w!/0! + w!/1! + ... + w!/w! is the number of ordered subsets of the open writes (16 for three writes, 65 for four) and F is the product of the image counts of the factors that the open accesses have multiplied in. A factor holds only images that no read has told apart. The last write of a lane is one of a group of writes whose windows all overlap, so a lane of a line with at most m writes open at one time takes at most 2m values, and a factor over k lanes holds at most (2m)^k images. The random tests allow three writes and four reads of one line in flight, so m is 3.
 
-A burst's lines are checked against these rules and locked in the same time step, and the lock covers every line that any beat of the burst touches. Fifteen percent of the generated bursts are short INCR bursts inside one of six hot lines, chosen from the line pools, 40% of whose write beats carry a random subset of their strobes. Every port sends them, so writes of different ports to one line overlap.
+The worst case is reached only by partial writes that keep overlapping one another, each on its own lanes, with no read of the line in between. A read whose window no write touches resolves every factor, and any read resolves every lane that no write of its window touches. Measured on the tests, the largest line held the number of states given under Current results. The model allows 32 writes and 64 reads of one line in flight and 20,000 states per line. Reaching any of these limits stops the test with a reference-model failure, because the outcome could no longer be checked.
 
-Lines at or above 2^N, where N is the sum of the field widths, are checked separately. A read beat must carry DECERR, RUSER 0 and zero data, and such writes create no record. BRESP is DECERR when any line of the burst is beyond the capacity.
+Model unit test
+~~~~~~~~~~~~~~~
+
+``dv/unit/ref_model`` checks the model against an independent exhaustive search (``make test-unit UNITS=ref_model``). Each of 400 short histories holds 6 to 10 accesses of one line with random windows of 1 to 9 cycles, partial strobes over 4, 16 or all 64 lanes, and bytes drawn mostly from two to four values, so that different orders often give equal bytes. Reads return the image at points drawn inside their windows, and in 15% of them a byte, the whole image or a random mix of lanes is replaced by a value from another point. The search tries every order that the windows allow, and the model must refuse a history exactly when the search finds no order. Two histories of 6,000 cycles with up to three writes and four reads of the line in flight, one with reads at a tenth of the rate of the other, must then pass with every read from one legal order.
+
+On seeds 1 to 3 about a quarter of the short histories are refused, and the peak is at most 120 states with frequent reads and 2,668 with rare ones. Four faults planted one at a time in a copy of the model were each caught on seeds 1 and 2: a read that keeps every state at its close, a read window blind to the writes that open after its AR handshake, subsumption of states turned round, and lanes moved into factors without the product check.
 
 Ordering tests
 ~~~~~~~~~~~~~~
@@ -170,6 +179,8 @@ Tests
      - one full-line write and one read on port 0
    * - rand_rw
      - random traffic on four ports over both subchannels and ranks, with back-pressure, a random legal address map with column split and row hashing, and a few lines beyond the capacity
+   * - rand_rw_hot
+     - rand_rw with 35% of the bursts on four hot lines that all four ports read and write, 80% of the hot writes with random partial strobes. At least one write of a line must overlap another.
    * - narrow_wrap_fixed
      - mostly narrow, WRAP and FIXED bursts with unaligned starts and 256-beat narrow INCR bursts
    * - partial_writes
@@ -215,7 +226,7 @@ Tests
    * - qos_idle_level
      - weights 4:2:1:1 and four ports saturating with reads for 3,000 cycles, then port 3 idle for 8,000 cycles while the others go on, then reading again. Port 3 must present no request while it idles, ports 0 to 2 must receive at least 4,000 bursts, and the share level of port 3 in ``qs_qos_bucket`` must never rise above its value 16 cycles after the port's last read returned. Port 3 must receive bursts within 3,000 cycles of its return.
    * - qos_hammer_isolation
-     - weights 4:2:1:1 and mixed 1 KB bursts on every port. Port 3 then reads one line of each of eight rows of one bank in turn, so every read is a row miss. Ports 0 to 2 must keep at least 90% of the bursts they received in the same run while port 3 streamed, and RFMs must issue. RH_RAA_DEC is 16. RFM_BILL and ACT_BILL are reported from the start of the hammering until the ranks are idle, and RFM_BILL_3 and the sum of the RFM_BILL registers must match the billing model below.
+     - weights 4:2:1:1 and mixed 1 KB bursts on every port. Port 3 then reads one line of each of eight rows of one bank in turn, so every read is a row miss. Ports 0 to 2 must keep at least 90% of the bursts they received in the same run while port 3 streamed, and RFMs must issue. RH_RAA_DEC is 16. RFM_BILL and ACT_BILL are reported from the start of the hammering until the ranks are idle, and RFM_BILL_3 and the sum of the RFM_BILL registers must match the billing model below. While it hammers, port 3 also writes part of one of 16 lines of its own in sc1 and reads the line back, one line at a time, 20 to 60 cycles apart. Each probe write's AWVALID-to-B time must stay within the largest of eight probes with the controller idle plus the admission bound of a throttled port (Interface specification, Hammer throttling), and at least 10 probes must find port 3 throttled in QOS_STATUS at their AW handshake.
    * - qos_hi_latency
      - port 0 in the high class makes random single-line reads, at most four outstanding, while ports 1 to 3 idle and then saturate with mixed bursts. In the 2x REFsb mode the 99th percentile under load must be at most three times the idle median. The same run in the 1x REFab mode is reported only.
    * - qos_turnaround

@@ -460,14 +460,27 @@ package tb_env_pkg;
     bit [63:0]  strb;
     bit         corrupt;
     int         slot = -1;
+    bit         retired;
   endclass
 
   // one line access of a read, serialized between its AR handshake and the first R beat of the line
   class tb_read_rec;
-    bit [33:0] line;
-    longint    t_ar;
-    string     what;
-    int        slot = -1;
+    bit [33:0]  line;
+    longint     t_ar;
+    string      what;
+    int         slot = -1;
+    bit         closed;
+    longint     t_close;
+    bit [511:0] seen;
+    bit [1:0]   resp;
+    bit         ruser;
+    bit         lane_check;
+    bit [63:0]  window_lanes;
+    bit         offered[bit [576:0]];
+    int         matched_images;
+    string      allowed;
+    bit         failed;
+    bit         retired;
   endclass
 
   // one line access of a burst
@@ -605,15 +618,8 @@ package tb_env_pkg;
 
   // line model limits, each checked where it is reached
   localparam int ORD_WRITES = 32;
-  localparam int ORD_READS = 16;
-  localparam int ORD_IMAGES = 256;
-  localparam int ORD_CONFIGS = 20000;
-  localparam int ORD_IMAGE_W = 16;
-  localparam int ORD_SEEN = ORD_IMAGE_W + ORD_WRITES;
-  localparam int ORD_KEY_W = ORD_SEEN + ORD_READS * ORD_IMAGES;
-
-  // image index, applied open writes, and per open read the images it could have seen
-  typedef bit [ORD_KEY_W-1:0] tb_ord_config_t;
+  localparam int ORD_READS = 64;
+  localparam int ORD_STATES = 20000;
 
   typedef struct packed {
     bit         bad;
@@ -621,19 +627,26 @@ package tb_env_pkg;
     bit [511:0] data;
   } tb_line_image_t;
 
+  // image over the active lanes, open writes applied, open reads already matched
+  typedef struct packed {
+    tb_line_image_t      image;
+    bit [ORD_WRITES-1:0] applied;
+    bit [ORD_READS-1:0]  matched;
+  } tb_ord_state_t;
+
   localparam int EV_WRITE_CLOSE = 0;
   localparam int EV_READ_CLOSE = 1;
   localparam int EV_WRITE_OPEN = 2;
   localparam int EV_READ_OPEN = 3;
+  localparam int EV_PRELOAD = 4;
 
   class tb_order_event;
     int         kind;
     longint     instant;
+    bit [33:0]  line;
     tb_line_rec write_rec;
     tb_read_rec read_rec;
-    bit [511:0] seen;
-    bit [1:0]   resp;
-    bit         ruser;
+    bit [511:0] data;
 
     // closing events of an instant come before its opening events, because every window is open
     function longint order_key();
@@ -641,34 +654,49 @@ package tb_env_pkg;
     endfunction
   endclass
 
-  function automatic int tb_image_id(tb_ord_config_t c);
-    bit [ORD_IMAGE_W-1:0] id = c[ORD_IMAGE_W-1:0];
-    return int'(id);
+  function automatic bit [511:0] lane_bits(bit [63:0] lanes);
+    bit [511:0] m;
+    for (int b = 0; b < 64; b++) m[8*b+:8] = {8{lanes[b]}};
+    return m;
   endfunction
 
-  // every state of one line that the windows and the reads checked so far allow
-  class tb_line_state;
+  function automatic tb_line_image_t lane_part(tb_line_image_t image, bit [63:0] lanes);
+    tb_line_image_t part;
+    part.bad = image.bad;
+    part.known = image.known & lanes;
+    part.data = image.data & lane_bits(lanes);
+    return part;
+  endfunction
+
+  // lanes outside every open write, kept as a product of independent images per lane group
+  class tb_lane_factor;
+    bit [63:0]      lanes;
     tb_line_image_t images[$];
-    int             image_index[bit [576:0]];
-    tb_ord_config_t configs[$];
-    tb_line_rec     writes[ORD_WRITES];
-    int             read_users[ORD_READS];
-    longint         read_epoch[ORD_READS];
-    int             last_read_slot = -1;
-    longint         epoch;
-    int             open_writes;
-    int             open_reads;
+  endclass
+
+  class tb_line_state;
+    tb_lane_factor factors[$];
+    bit [63:0]     active_lanes;
+    tb_ord_state_t states[$];
+    tb_line_rec    writes[ORD_WRITES];
+    tb_read_rec    reads[ORD_READS];
+    int            open_writes;
+    int            open_reads;
+    longint        last_key = -1;
   endclass
 
   // memory image with the serialization windows of the memory-ordering rules
   class tb_ref_model;
     tb_line_state  lines[bit [33:0]];
     tb_order_event events[$];
+    tb_order_event held[bit [33:0]][$];
     longint        narrowed;
     longint        ambiguous;
     longint        raced_writes;
     longint        raced_reads;
     int            peak_configs;
+    int            peak_factor_images;
+    int            peak_active_lanes;
     bit            stop_on_mismatch = 1;
     longint        mismatches;
     string         mismatch_text;
@@ -676,28 +704,21 @@ package tb_env_pkg;
     function void clear();
       lines.delete();
       events.delete();
+      held.delete();
     endfunction
 
     function tb_line_state state(bit [33:0] line);
       if (!lines.exists(line)) begin
         tb_line_state s = new();
-        void'(intern(s, '0));
-        s.configs.push_back('0);
+        tb_lane_factor f = new();
+        tb_ord_state_t empty = '0;
+        f.lanes = '1;
+        f.images.push_back('0);
+        s.factors.push_back(f);
+        s.states.push_back(empty);
         lines[line] = s;
       end
       return lines[line];
-    endfunction
-
-    function int intern(tb_line_state s, tb_line_image_t image);
-      bit [576:0] key = image;
-      if (s.image_index.exists(key)) return s.image_index[key];
-      if (s.images.size() >= ORD_IMAGES)
-        tb_fail("reference model", $sformatf("at most %0d distinct images of one line in flight", ORD_IMAGES),
-                $sformatf("%0d images in %0d states with %0d writes and %0d reads open", s.images.size(),
-                          s.configs.size(), s.open_writes, s.open_reads));
-      s.image_index[key] = s.images.size();
-      s.images.push_back(image);
-      return s.images.size() - 1;
     endfunction
 
     static function tb_line_image_t apply(tb_line_image_t image, tb_line_rec w);
@@ -716,8 +737,7 @@ package tb_env_pkg;
       if (image.bad) return resp == RESP_SLVERR && ruser;
       if (image.known == '0) return resp == RESP_OKAY || resp == RESP_SLVERR;
       if (resp != RESP_OKAY || ruser) return 0;
-      for (int b = 0; b < 64; b++) if (image.known[b] && image.data[8*b+:8] != seen[8*b+:8]) return 0;
-      return 1;
+      return ((image.data ^ seen) & lane_bits(image.known)) == '0;
     endfunction
 
     static function string image_text(tb_line_image_t image);
@@ -728,229 +748,447 @@ package tb_env_pkg;
       return {"OKAY data ", s};
     endfunction
 
-    // drop repeated states, and a state whose reads could each see no more than in another state of the
+    static function bit [63:0] write_lanes(tb_line_rec w);
+      return w.corrupt ? '1 : w.strb;
+    endfunction
+
+    function bit [63:0] open_write_lanes(tb_line_state s);
+      bit [63:0] lanes = '0;
+      foreach (s.writes[w]) if (s.writes[w] != null) lanes |= write_lanes(s.writes[w]);
+      return lanes;
+    endfunction
+
+    // the active image with the first image of every factor filled in
+    function tb_line_image_t whole(tb_line_state s, tb_line_image_t image);
+      tb_line_image_t full = image;
+      foreach (s.factors[i]) begin
+        full.data |= s.factors[i].images[0].data;
+        full.known |= s.factors[i].images[0].known;
+      end
+      return full;
+    endfunction
+
+    // an okay read is checked lane by lane, so the lanes outside the active ones are checked once for all states
+    function bit read_matches(tb_line_state s, tb_line_image_t image, tb_read_rec r);
+      bit ok;
+      bit [576:0] key = image;
+      if (r.lane_check) ok = !image.bad && ((image.data ^ r.seen) & lane_bits(image.known)) == '0;
+      else ok = accepts(image, r.seen, r.resp, r.ruser);
+      if (!r.offered.exists(key)) begin
+        r.offered[key] = ok;
+        if (ok) r.matched_images++;
+        else if (r.offered.size() - r.matched_images <= 4)
+          r.allowed = {r.allowed, (r.allowed == "") ? "" : " | ", image_text(whole(s, image))};
+      end
+      return ok;
+    endfunction
+
+    // expand every factor that meets the given lanes into the states
+    function void pull(tb_line_state s, bit [63:0] lanes);
+      tb_lane_factor kept[$];
+      foreach (s.factors[i]) begin
+        tb_lane_factor f = s.factors[i];
+        bit [63:0] take = f.lanes & lanes;
+        tb_line_image_t parts[$];
+        tb_ord_state_t list[$];
+        if (take == '0) begin
+          kept.push_back(f);
+          continue;
+        end
+
+        // a factor of one image splits anywhere
+        if (f.images.size() == 1 && take != f.lanes) begin
+          tb_lane_factor rest = new();
+          rest.lanes = f.lanes & ~take;
+          rest.images.push_back(lane_part(f.images[0], rest.lanes));
+          kept.push_back(rest);
+          parts.push_back(lane_part(f.images[0], take));
+        end else begin
+          take = f.lanes;
+          parts = f.images;
+        end
+        list = s.states;
+        s.states.delete();
+        foreach (list[j])
+          foreach (parts[k]) begin
+            tb_ord_state_t n = list[j];
+            n.image.data |= parts[k].data;
+            n.image.known |= parts[k].known;
+            n.image.bad |= parts[k].bad;
+            s.states.push_back(n);
+          end
+        s.active_lanes |= take;
+      end
+      s.factors = kept;
+      check_size(s);
+    endfunction
+
+    function void check_size(tb_line_state s);
+      if (s.states.size() > ORD_STATES)
+        tb_fail("reference model", $sformatf("at most %0d states of one line", ORD_STATES),
+                $sformatf("%0d states over %0d active lanes with %0d writes and %0d reads open", s.states.size(),
+                          $countones(s.active_lanes), s.open_writes, s.open_reads));
+      if (s.states.size() > peak_configs) peak_configs = s.states.size();
+      if ($countones(s.active_lanes) > peak_active_lanes) peak_active_lanes = $countones(s.active_lanes);
+    endfunction
+
+    // drop repeated states, and a state whose matched reads are a subset of those of another state with the
     // same image and applied writes, because every future of the first is a future of the second
     function void dedup(tb_line_state s);
-      bit kept[tb_ord_config_t];
-      tb_ord_config_t groups[bit [ORD_SEEN-1:0]][$];
-      tb_ord_config_t list[$] = s.configs;
-      s.configs.delete();
-      foreach (list[i])
-        if (!kept.exists(list[i])) begin
-          kept[list[i]] = 1;
-          groups[list[i][ORD_SEEN-1:0]].push_back(list[i]);
+      bit seen_state[tb_ord_state_t];
+      tb_ord_state_t groups[bit [576+ORD_WRITES:0]][$];
+      foreach (s.states[i])
+        if (!seen_state.exists(s.states[i])) begin
+          seen_state[s.states[i]] = 1;
+          groups[{s.states[i].image, s.states[i].applied}].push_back(s.states[i]);
         end
+      s.states.delete();
       foreach (groups[k]) begin
-        tb_ord_config_t group[$] = groups[k];
+        tb_ord_state_t group[$] = groups[k];
         foreach (group[i]) begin
           bit covered = 0;
           if (s.open_reads > 0)
-            foreach (group[j]) if (j != i && (group[i] & ~group[j]) == '0) covered = 1;
-          if (!covered) s.configs.push_back(group[i]);
+            foreach (group[j])
+              if (j != i && (group[i].matched & ~group[j].matched) == '0 && group[i].matched != group[j].matched)
+                covered = 1;
+          if (!covered) s.states.push_back(group[i]);
         end
       end
     endfunction
 
-    // add every state reached by applying open writes in any order, each read collecting what it could see
+    // add every state reached by applying open writes in any order, each open read noting the images it matches
     function void close_set(tb_line_state s);
-      bit done[tb_ord_config_t];
-      tb_ord_config_t work[$];
-      tb_ord_config_t c;
-      tb_ord_config_t n;
-      tb_line_image_t image;
-      int id;
-      if (s.images.size() > ORD_IMAGES / 2) compact(s);
-      foreach (s.configs[i]) done[s.configs[i]] = 1;
-      work = s.configs;
+      bit done[tb_ord_state_t];
+      tb_ord_state_t work[$];
+      foreach (s.states[i]) done[s.states[i]] = 1;
+      work = s.states;
       while (work.size() > 0) begin
-        c = work.pop_back();
-        id = tb_image_id(c);
-        image = s.images[id];
+        tb_ord_state_t c = work.pop_back();
         for (int w = 0; w < ORD_WRITES; w++) begin
-          if (s.writes[w] == null || c[ORD_IMAGE_W+w]) continue;
-          id = intern(s, apply(image, s.writes[w]));
+          tb_ord_state_t n;
+          if (s.writes[w] == null || c.applied[w]) continue;
           n = c;
-          n[ORD_IMAGE_W-1:0] = ORD_IMAGE_W'(id);
-          n[ORD_IMAGE_W+w] = 1'b1;
-          for (int r = 0; r < ORD_READS; r++) if (s.read_users[r] > 0) n[ORD_SEEN+r*ORD_IMAGES+id] = 1'b1;
+          n.image = apply(c.image, s.writes[w]);
+          n.applied[w] = 1'b1;
+          for (int r = 0; r < ORD_READS; r++)
+            if (s.reads[r] != null && !n.matched[r] && read_matches(s, n.image, s.reads[r])) n.matched[r] = 1'b1;
           if (done.exists(n)) continue;
           done[n] = 1;
-          s.configs.push_back(n);
+          s.states.push_back(n);
           work.push_back(n);
         end
-        if (s.configs.size() > ORD_CONFIGS)
-          tb_fail("reference model", $sformatf("at most %0d states of one line", ORD_CONFIGS),
-                  $sformatf("%0d states with %0d writes and %0d reads open", s.configs.size(), s.open_writes,
-                            s.open_reads));
+        check_size(s);
       end
       dedup(s);
-      if (s.configs.size() > peak_configs) peak_configs = s.configs.size();
+      check_size(s);
+    endfunction
+
+    // number of distinct images over the given lanes, and those images
+    static function int distinct(tb_line_image_t images[$], bit [63:0] lanes, ref tb_line_image_t parts[$]);
+      bit seen_part[bit [576:0]];
+      parts.delete();
+      foreach (images[i]) begin
+        tb_line_image_t p = lane_part(images[i], lanes);
+        bit [576:0] key = p;
+        if (!seen_part.exists(key)) begin
+          seen_part[key] = 1;
+          parts.push_back(p);
+        end
+      end
+      return parts.size();
+    endfunction
+
+    // split a set of images over the given lanes into independent factors, each split checked to be exact
+    function void factorize(tb_line_state s, tb_line_image_t images[$], bit [63:0] lanes);
+      bit [63:0] constant = '0;
+      bit [63:0] blocks[$];
+      bit [63:0] signature_lanes[string];
+      tb_line_image_t parts[$];
+      tb_line_image_t rest_parts[$];
+      for (int b = 0; b < 64; b++) begin
+        bit same = 1;
+        if (!lanes[b]) continue;
+        foreach (images[i])
+          if (images[i].known[b] != images[0].known[b] || images[i].data[8*b+:8] != images[0].data[8*b+:8]) same = 0;
+        if (same) constant[b] = 1'b1;
+      end
+      if (constant != '0) begin
+        tb_lane_factor f = new();
+        f.lanes = constant;
+        f.images.push_back(lane_part(images[0], constant));
+        s.factors.push_back(f);
+      end
+
+      // lanes that split the images alike always go together
+      for (int b = 0; b < 64; b++) begin
+        string signature = "";
+        if (!lanes[b] || constant[b]) continue;
+        foreach (images[i]) begin
+          int first = i;
+          for (int j = 0; j < i; j++)
+            if (first == i && images[j].known[b] == images[i].known[b] && images[j].data[8*b+:8] == images[i].data[8*b+:8])
+              first = j;
+          signature = {signature, $sformatf("%0d,", first)};
+        end
+        if (signature_lanes.exists(signature)) signature_lanes[signature][b] = 1'b1;
+        else signature_lanes[signature] = 64'd1 << b;
+      end
+      foreach (signature_lanes[k]) blocks.push_back(signature_lanes[k]);
+
+      while (blocks.size() > 0) begin
+        bit [63:0] group = blocks.pop_front();
+        bit [63:0] rest = '0;
+        int total = distinct(images, lanes & ~constant, parts);
+        foreach (blocks[i]) rest |= blocks[i];
+        forever begin
+          int dependent = -1;
+          int closing = -1;
+          if (rest == '0) break;
+          if (distinct(images, group, parts) * distinct(images, rest, rest_parts) == total) break;
+          foreach (blocks[i])
+            if (dependent < 0 && distinct(images, group | blocks[i], parts) <
+                                 distinct(images, group, parts) * distinct(images, blocks[i], rest_parts))
+              dependent = i;
+          if (dependent < 0)
+            foreach (blocks[i])
+              if (closing < 0 && distinct(images, group | blocks[i], parts) *
+                                 distinct(images, rest & ~blocks[i], rest_parts) == total)
+                closing = i;
+          if (dependent < 0 && closing < 0) begin
+            group |= rest;
+            rest = '0;
+            blocks.delete();
+            break;
+          end
+          if (dependent < 0) dependent = closing;
+          group |= blocks[dependent];
+          rest &= ~blocks[dependent];
+          blocks.delete(dependent);
+        end
+        begin
+          tb_lane_factor f = new();
+          f.lanes = group;
+          void'(distinct(images, group, f.images));
+          s.factors.push_back(f);
+        end
+
+        // the remaining lanes keep their own images
+        if (rest != '0) begin
+          void'(distinct(images, rest, parts));
+          images = parts;
+        end
+        lanes = rest;
+        constant = '0;
+      end
+    endfunction
+
+    // with no read open, move the active lanes that no open write touches into factors when they are
+    // independent of the rest
+    function void settle_lanes(tb_line_state s);
+      bit [63:0] free = s.active_lanes & ~open_write_lanes(s);
+      bit [63:0] kept = s.active_lanes & ~free;
+      tb_line_image_t free_images[$];
+      tb_line_image_t free_parts[$];
+      tb_ord_state_t rest[$];
+      bit rest_seen[tb_ord_state_t];
+      if (s.open_reads > 0 || free == '0) return;
+      foreach (s.states[i]) if (s.states[i].image.bad) return;
+      foreach (s.states[i]) begin
+        tb_ord_state_t n = s.states[i];
+        free_images.push_back(s.states[i].image);
+        n.image = lane_part(n.image, kept);
+        if (!rest_seen.exists(n)) begin
+          rest_seen[n] = 1;
+          rest.push_back(n);
+        end
+      end
+      if (distinct(free_images, free, free_parts) * rest.size() != s.states.size()) return;
+      s.states = rest;
+      s.active_lanes = kept;
+      factorize(s, free_parts, free);
+      foreach (s.factors[i])
+        if (s.factors[i].images.size() > peak_factor_images) peak_factor_images = s.factors[i].images.size();
+    endfunction
+
+    // a write applied in every state, or a read matched in every state, can no longer tell states apart
+    function void retire(tb_line_state s);
+      bit [ORD_WRITES-1:0] applied = '1;
+      bit [ORD_READS-1:0] matched = '1;
+      foreach (s.states[i]) begin
+        applied &= s.states[i].applied;
+        matched &= s.states[i].matched;
+      end
+      for (int w = 0; w < ORD_WRITES; w++)
+        if (s.writes[w] != null && applied[w]) begin
+          s.writes[w].retired = 1;
+          s.writes[w] = null;
+          s.open_writes--;
+        end
+      for (int r = 0; r < ORD_READS; r++)
+        if (s.reads[r] != null && matched[r]) begin
+          s.reads[r].retired = 1;
+          s.reads[r] = null;
+          s.open_reads--;
+        end
+      if (applied == '0 && matched == '0) return;
+      foreach (s.states[i]) begin
+        s.states[i].applied &= ~applied;
+        s.states[i].matched &= ~matched;
+      end
+      dedup(s);
     endfunction
 
     // forget a line that holds nothing but undefined contents
     function void settle(bit [33:0] line);
-      tb_line_state s = lines[line];
-      bit idle = (s.open_writes == 0 && s.open_reads == 0);
-      int first;
-      if (idle) begin
-        dedup(s);
-        first = tb_image_id(s.configs[0]);
-        if (s.configs.size() == 1 && s.images[first] == '0) begin
-          lines.delete(line);
-          return;
-        end
-      end
-      if (s.images.size() > 32) compact(s);
-    endfunction
-
-    // renumber the images that some state still refers to
-    function void compact(tb_line_state s);
-      int remap[int];
-      tb_line_image_t kept[$];
-      foreach (s.configs[i]) begin
-        int id;
-        id = tb_image_id(s.configs[i]);
-        if (!remap.exists(id)) begin
-          remap[id] = kept.size();
-          kept.push_back(s.images[id]);
-        end
-        for (int r = 0; r < ORD_READS; r++)
-          if (s.read_users[r] > 0)
-            for (int k = 0; k < s.images.size(); k++)
-              if (s.configs[i][ORD_SEEN+r*ORD_IMAGES+k] && !remap.exists(k)) begin
-                remap[k] = kept.size();
-                kept.push_back(s.images[k]);
-              end
-      end
-      foreach (s.configs[i]) begin
-        tb_ord_config_t c = s.configs[i];
-        tb_ord_config_t n = c;
-        int id;
-        id = tb_image_id(c);
-        n[ORD_IMAGE_W-1:0] = ORD_IMAGE_W'(remap[id]);
-        n[ORD_KEY_W-1:ORD_SEEN] = '0;
-        for (int r = 0; r < ORD_READS; r++)
-          if (s.read_users[r] > 0)
-            for (int k = 0; k < s.images.size(); k++)
-              if (c[ORD_SEEN+r*ORD_IMAGES+k]) n[ORD_SEEN+r*ORD_IMAGES+remap[k]] = 1'b1;
-        s.configs[i] = n;
-      end
-      s.images = kept;
-      s.image_index.delete();
-      foreach (s.images[i]) begin
-        bit [576:0] key = s.images[i];
-        s.image_index[key] = i;
-      end
+      tb_line_state s;
+      bit unknown;
+      if (!lines.exists(line)) return;
+      s = lines[line];
+      retire(s);
+      unknown = (s.open_writes == 0 && s.open_reads == 0 && s.states.size() == 1 && s.states[0].image == '0);
+      settle_lanes(s);
+      foreach (s.factors[i]) if (s.factors[i].images.size() != 1 || s.factors[i].images[0] != '0) unknown = 0;
+      if (unknown && !held.exists(line)) lines.delete(line);
     endfunction
 
     function void open_write(tb_line_rec w);
       tb_line_state s = state(w.line);
+      bit [63:0] lanes = write_lanes(w);
       for (int i = 0; i < ORD_WRITES && w.slot < 0; i++) if (s.writes[i] == null) w.slot = i;
       if (w.slot < 0)
         tb_fail("reference model", $sformatf("at most %0d writes of one line in flight", ORD_WRITES),
                 $sformatf("line 0x%09h", w.line));
+
+      // an open read has had its untouched lanes checked already, so no write may reach beyond its lookahead
+      foreach (s.reads[r])
+        if (s.reads[r] != null && s.reads[r].lane_check && (lanes & ~s.reads[r].window_lanes) != '0)
+          tb_fail("reference model", $sformatf("every write of line 0x%09h in the window of an open read known when the read opens",
+                                               w.line), "a write posted after the read was checked");
       if (s.open_writes > 0) raced_writes++;
-      s.epoch++;
+      pull(s, lanes);
       s.writes[w.slot] = w;
       s.open_writes++;
       close_set(s);
     endfunction
 
     function void close_write(tb_line_rec w);
-      tb_line_state s = lines[w.line];
-      tb_ord_config_t list[$] = s.configs;
-      s.configs.delete();
+      tb_line_state s;
+      tb_ord_state_t list[$];
+      if (w.retired) return;
+      s = lines[w.line];
+      list = s.states;
+      s.states.delete();
       foreach (list[i])
-        if (list[i][ORD_IMAGE_W+w.slot]) begin
-          tb_ord_config_t c = list[i];
-          c[ORD_IMAGE_W+w.slot] = 1'b0;
-          s.configs.push_back(c);
+        if (list[i].applied[w.slot]) begin
+          tb_ord_state_t c = list[i];
+          c.applied[w.slot] = 1'b0;
+          s.states.push_back(c);
         end
-      if (s.configs.size() == 0)
+      if (s.states.size() == 0)
         tb_fail("reference model", "a state with the closing write applied", $sformatf("none for line 0x%09h",
                                                                                        w.line));
       s.writes[w.slot] = null;
       s.open_writes--;
-      s.epoch++;
       dedup(s);
     endfunction
 
-    // reads opened with no change of the line state between them see the same images, so they share a slot
+    // report a read that no allowed state explains; a model check counts it and forgets the read
+    function bit mismatch(tb_read_rec r, int offered);
+      string expected = $sformatf("%s, line 0x%09h window (%0d, %0d), one of %0d allowed images: %s", r.what, r.line,
+                                  r.t_ar, r.t_close, offered, r.allowed);
+      string seen = $sformatf("RRESP %0d RUSER %0d data %0128h", r.resp, r.ruser, r.seen);
+      if (stop_on_mismatch) tb_fail("R data", expected, seen);
+      mismatches++;
+      mismatch_text = {expected, " seen ", seen};
+      return 1;
+    endfunction
+
+    // the read's data is known by now, so each state needs one bit for it
     function void open_read(tb_read_rec r);
       tb_line_state s = state(r.line);
-      int last = s.last_read_slot;
-      s.open_reads++;
-      if (last >= 0 && s.read_users[last] > 0 && s.read_epoch[last] == s.epoch) begin
-        r.slot = last;
-        s.read_users[last]++;
-        return;
+      tb_line_image_t factor_kept[$][$];
+      r.lane_check = (r.resp == RESP_OKAY && !r.ruser);
+      r.window_lanes = r.lane_check ? open_write_lanes(s) : '1;
+      foreach (events[i])
+        if (events[i].line == r.line && events[i].order_key() < 4 * r.t_close) begin
+          if (events[i].kind == EV_WRITE_OPEN) r.window_lanes |= write_lanes(events[i].write_rec);
+          if (events[i].kind == EV_PRELOAD) r.window_lanes = '1;
+        end
+      pull(s, r.window_lanes);
+
+      // lanes that stay unchanged through the window must match whatever point the read takes
+      foreach (s.factors[i]) begin
+        tb_line_image_t kept[$];
+        foreach (s.factors[i].images[k]) begin
+          tb_line_image_t image = s.factors[i].images[k];
+          bit [576:0] key = image;
+          if (((image.data ^ r.seen) & lane_bits(image.known)) == '0) kept.push_back(image);
+          else if (!r.offered.exists(key) && r.offered.size() < 4) begin
+            r.offered[key] = 0;
+            r.allowed = {r.allowed, (r.allowed == "") ? "" : " | ", $sformatf("lanes %016h ", s.factors[i].lanes),
+                         image_text(image)};
+          end
+        end
+        if (kept.size() == 0) r.failed = mismatch(r, s.factors[i].images.size());
+        factor_kept.push_back(kept);
       end
-      for (int i = 0; i < ORD_READS && r.slot < 0; i++) if (s.read_users[i] == 0) r.slot = i;
+      if (!r.failed)
+        foreach (s.factors[i]) begin
+          if (factor_kept[i].size() < s.factors[i].images.size()) narrowed++;
+          s.factors[i].images = factor_kept[i];
+        end
+
+      for (int i = 0; i < ORD_READS && r.slot < 0; i++) if (s.reads[i] == null) r.slot = i;
       if (r.slot < 0)
-        tb_fail("reference model", $sformatf("at most %0d groups of reads of one line in flight", ORD_READS),
+        tb_fail("reference model", $sformatf("at most %0d reads of one line in flight", ORD_READS),
                 $sformatf("line 0x%09h", r.line));
-      s.read_users[r.slot] = 1;
-      s.read_epoch[r.slot] = s.epoch;
-      s.last_read_slot = r.slot;
-      foreach (s.configs[i]) begin
-        int id;
-        id = tb_image_id(s.configs[i]);
-        s.configs[i][ORD_SEEN+r.slot*ORD_IMAGES+id] = 1'b1;
-      end
+      s.reads[r.slot] = r;
+      s.open_reads++;
+      foreach (s.states[i]) if (r.failed || read_matches(s, s.states[i].image, r)) s.states[i].matched[r.slot] = 1'b1;
       close_set(s);
     endfunction
 
-    function void close_read(tb_order_event e);
-      tb_read_rec r = e.read_rec;
-      tb_line_state s = lines[r.line];
-      tb_ord_config_t list[$] = s.configs;
-      int verdict[int];
-      int offered = 0;
-      int matched = 0;
-      string allowed = "";
-      s.configs.delete();
-      foreach (list[i]) begin
-        tb_ord_config_t c = list[i];
-        bit ok = 0;
-        for (int k = 0; k < s.images.size(); k++)
-          if (c[ORD_SEEN+r.slot*ORD_IMAGES+k]) begin
-            if (!verdict.exists(k)) begin
-              verdict[k] = accepts(s.images[k], e.seen, e.resp, e.ruser);
-              offered++;
-              if (verdict[k] != 0) matched++;
-              else if (offered <= 4) allowed = {allowed, (allowed == "") ? "" : " | ", image_text(s.images[k])};
-            end
-            if (verdict[k] != 0) ok = 1;
-          end
-        if (ok) begin
-          if (s.read_users[r.slot] == 1) c[ORD_SEEN+r.slot*ORD_IMAGES+:ORD_IMAGES] = '0;
-          s.configs.push_back(c);
+    function void close_read(tb_read_rec r);
+      tb_line_state s;
+      tb_ord_state_t list[$];
+      if (r.offered.size() > 1) raced_reads++;
+      if (r.matched_images > 1) ambiguous++;
+      if (r.retired) return;
+      s = lines[r.line];
+      list = s.states;
+      s.states.delete();
+      foreach (list[i])
+        if (list[i].matched[r.slot]) begin
+          tb_ord_state_t c = list[i];
+          c.matched[r.slot] = 1'b0;
+          s.states.push_back(c);
         end
-      end
-      if (s.configs.size() == 0) begin
-        string expected = $sformatf("%s, line 0x%09h window (%0d, %0d), one of %0d allowed states: %s", r.what,
-                                    r.line, r.t_ar, e.instant / 2, offered, allowed);
-        string seen = $sformatf("RRESP %0d RUSER %0d data %0128h", e.resp, e.ruser, e.seen);
-        if (stop_on_mismatch) tb_fail("R data", expected, seen);
-
-        // a model check counts the mismatch and forgets the read
-        mismatches++;
-        mismatch_text = {expected, " seen ", seen};
+      if (s.states.size() == 0) begin
+        r.failed = mismatch(r, r.offered.size());
         foreach (list[i]) begin
-          tb_ord_config_t c = list[i];
-          if (s.read_users[r.slot] == 1) c[ORD_SEEN+r.slot*ORD_IMAGES+:ORD_IMAGES] = '0;
-          s.configs.push_back(c);
+          tb_ord_state_t c = list[i];
+          c.matched[r.slot] = 1'b0;
+          s.states.push_back(c);
         end
       end
-      if (offered > 1) raced_reads++;
-      if (s.configs.size() < list.size()) begin
-        narrowed++;
-        s.epoch++;
-      end
-      if (matched > 1) ambiguous++;
-      s.read_users[r.slot]--;
+      if (s.states.size() < list.size()) narrowed++;
+      s.reads[r.slot] = null;
       s.open_reads--;
       dedup(s);
+    endfunction
+
+    // backdoor contents of the whole line, taking effect at this instant in every state
+    function void apply_preload(bit [33:0] line, bit [511:0] data);
+      tb_line_state s = state(line);
+      s.factors.delete();
+      s.active_lanes = '1;
+      foreach (s.states[i]) begin
+        s.states[i].image = {1'b0, {64{1'b1}}, data};
+        for (int r = 0; r < ORD_READS; r++)
+          if (s.reads[r] != null && read_matches(s, s.states[i].image, s.reads[r])) s.states[i].matched[r] = 1'b1;
+      end
+      dedup(s);
+      close_set(s);
     endfunction
 
     function void post(tb_order_event e);
@@ -959,20 +1197,39 @@ package tb_env_pkg;
       events.insert(i, e);
     endfunction
 
-    // apply every event before the given half-cycle instant, in time order
+    // apply every event before the given half-cycle instant, in time order. A read whose data has not
+    // arrived holds back its line, so that the read is checked with its data at hand.
     function void flush(longint limit);
       tb_order_event e;
-      bit [33:0] line;
+      bit [33:0] released[$];
+      foreach (held[line]) if (held[line][0].read_rec.closed) released.push_back(line);
+      foreach (released[i]) begin
+        tb_order_event list[$] = held[released[i]];
+        held.delete(released[i]);
+        foreach (list[j]) post(list[j]);
+      end
       while (events.size() > 0 && events[0].instant < limit) begin
         e = events.pop_front();
-        line = (e.write_rec != null) ? e.write_rec.line : e.read_rec.line;
+        if (held.exists(e.line)) begin
+          held[e.line].push_back(e);
+          continue;
+        end
+        if (e.kind == EV_READ_OPEN && !e.read_rec.closed) begin
+          held[e.line].push_back(e);
+          continue;
+        end
+        if (lines.exists(e.line) && e.order_key() < lines[e.line].last_key)
+          tb_fail("reference model", $sformatf("events of line 0x%09h in time order", e.line),
+                  $sformatf("an event at half-cycle %0d after one at %0d", e.instant, lines[e.line].last_key / 2));
         case (e.kind)
           EV_WRITE_OPEN: open_write(e.write_rec);
           EV_WRITE_CLOSE: close_write(e.write_rec);
           EV_READ_OPEN: open_read(e.read_rec);
-          default: close_read(e);
+          EV_PRELOAD: apply_preload(e.line, e.data);
+          default: close_read(e.read_rec);
         endcase
-        settle(line);
+        if (lines.exists(e.line)) lines[e.line].last_key = e.order_key();
+        settle(e.line);
       end
     endfunction
 
@@ -984,6 +1241,7 @@ package tb_env_pkg;
       w.strb = strb;
       e.kind = EV_WRITE_OPEN;
       e.instant = 2 * t_aw;
+      e.line = line;
       e.write_rec = w;
       post(e);
       return w;
@@ -993,6 +1251,7 @@ package tb_env_pkg;
       tb_order_event e = new();
       e.kind = EV_WRITE_CLOSE;
       e.instant = 2 * t_b;
+      e.line = w.line;
       e.write_rec = w;
       post(e);
     endfunction
@@ -1005,6 +1264,7 @@ package tb_env_pkg;
       r.what = what;
       e.kind = EV_READ_OPEN;
       e.instant = 2 * t_ar;
+      e.line = line;
       e.read_rec = r;
       post(e);
       return r;
@@ -1012,12 +1272,15 @@ package tb_env_pkg;
 
     function void read_close(tb_read_rec r, longint t_first, bit [511:0] seen, bit [1:0] resp, bit ruser);
       tb_order_event e = new();
+      r.closed = 1;
+      r.t_close = t_first;
+      r.seen = seen;
+      r.resp = resp;
+      r.ruser = ruser;
       e.kind = EV_READ_CLOSE;
       e.instant = 2 * t_first;
+      e.line = r.line;
       e.read_rec = r;
-      e.seen = seen;
-      e.resp = resp;
-      e.ruser = ruser;
       post(e);
     endfunction
 
@@ -1030,53 +1293,46 @@ package tb_env_pkg;
       w.corrupt = 1;
       opening.kind = EV_WRITE_OPEN;
       opening.instant = 2 * t - 1;
+      opening.line = line;
       opening.write_rec = w;
       closing.kind = EV_WRITE_CLOSE;
       closing.instant = 2 * t + 1;
+      closing.line = line;
       closing.write_rec = w;
       post(opening);
       post(closing);
     endfunction
 
-    // backdoor contents of a line, taking effect now
+    // backdoor contents of a line, taking effect in this cycle ahead of its handshakes
     function void preload(bit [33:0] line, bit [511:0] data);
-      tb_line_state s;
-      tb_ord_config_t list[$];
-      flush(2 * tb_cycle());
-      s = state(line);
-      list = s.configs;
-      s.epoch++;
-      s.images.delete();
-      s.image_index.delete();
-      s.configs.delete();
-      void'(intern(s, {1'b0, {64{1'b1}}, data}));
-      foreach (list[i]) begin
-        tb_ord_config_t c = list[i];
-        c[ORD_IMAGE_W-1:0] = '0;
-        c[ORD_KEY_W-1:ORD_SEEN] = '0;
-        for (int r = 0; r < ORD_READS; r++) if (s.read_users[r] > 0) c[ORD_SEEN+r*ORD_IMAGES] = 1'b1;
-        s.configs.push_back(c);
-      end
-      dedup(s);
-      close_set(s);
+      tb_order_event e = new();
+      e.kind = EV_PRELOAD;
+      e.instant = 2 * tb_cycle() - 1;
+      e.line = line;
+      e.data = data;
+      post(e);
     endfunction
 
     // one state of the line allowed now, for lines whose accesses have all completed
     function bit expected_now(bit [33:0] line, output bit [511:0] data, output bit bad);
       tb_line_image_t image;
-      int id;
       flush(2 * tb_cycle());
+      if (held.exists(line))
+        tb_fail("reference model", $sformatf("no read of line 0x%09h waiting for its data", line), "a read in flight");
       if (!lines.exists(line)) return 0;
-      id = tb_image_id(lines[line].configs[0]);
-      image = lines[line].images[id];
+      image = whole(lines[line], lines[line].states[0].image);
       data = image.data;
       bad = image.bad;
       return 1;
     endfunction
 
     function int states_of(bit [33:0] line);
+      longint n;
       flush(2 * tb_cycle());
-      return lines.exists(line) ? lines[line].configs.size() : 1;
+      if (!lines.exists(line)) return 1;
+      n = lines[line].states.size();
+      foreach (lines[line].factors[i]) n *= lines[line].factors[i].images.size();
+      return (n > 32'h7fff_ffff) ? 32'h7fff_ffff : int'(n);
     endfunction
   endclass
 

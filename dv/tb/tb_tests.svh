@@ -137,16 +137,28 @@
     read_line(0, 34'h40, r);
   endtask
 
-  task automatic test_rand_rw();
+  // the hot mode sends a third of the bursts to four lines that every port writes, mostly with partial strobes
+  task automatic test_rand_rw(bit hot = 0);
     random_map();
     bring_up();
     add_random_regions(8, 64);
     add_random_regions(1, 16);
     traffic.decerr_pct = 3;
     traffic.long_pct = 1;
+    if (hot) begin
+      traffic.hot_pct = 35;
+      traffic.hot_count = 4;
+      traffic.hot_partial_pct = 80;
+    end
     set_backpressure(70, 80);
     set_outstanding(6, 6);
     run_traffic(200);
+    if (hot) begin
+      $display("METRIC rand_rw_hot hot_bursts %0d of %0d raced_writes %0d raced_reads %0d peak_states %0d",
+               traffic.hot_issued, traffic.issued, ref_model.raced_writes, ref_model.raced_reads,
+               ref_model.peak_configs);
+      if (ref_model.raced_writes == 0) tb_fail("rand_rw_hot", "writes of one line in flight together", "none");
+    end
   endtask
 
   task automatic test_narrow_wrap_fixed();
@@ -1385,6 +1397,42 @@
   // port 3 streams like the others, then cycles rows of one bank with single-line reads
   localparam int HAMMER_WINDOW = 8000;
 
+  // Port 3 also writes part of one of its own sc1 lines and reads the line back, one line at a time, so its
+  // write is its only request in sc1 and it never holds more write entries there than its reserve. Its B is
+  // sent once the line is queued, so AWVALID to B exceeds the idle time by at most the admission bound of a
+  // throttled port in the Hammer throttling section of the specification.
+  bit hammer_probe_stop;
+  bit hammer_probe_done;
+  int hammer_probe_b[$];
+  int hammer_probe_throttled;
+
+  task automatic hammer_probe(int port, bit [33:0] line, bit sample, output int b_time, output bit throttled);
+    tb_axi_txn w, r;
+    bit [31:0] status;
+    write_line(port, line, ({$urandom(), $urandom()} | 64'h1) & ~(64'h1 << 63), w, 0);
+    while (w.t_addr == 0) @(posedge clk);
+    throttled = 0;
+    if (sample) begin
+      apb_drv.read_ok(REG_QOS_STATUS, status);
+      throttled = status[port];
+    end
+    wait_done(w);
+    b_time = int'(w.t_resp - w.t_valid - 1);
+    read_line(port, line, r);
+  endtask
+
+  task automatic hammer_probe_loop(int port, bit [33:0] lines[$]);
+    while (!hammer_probe_stop) begin
+      int b_time;
+      bit throttled;
+      hammer_probe(port, lines[$urandom_range(lines.size() - 1)], 1'b1, b_time, throttled);
+      hammer_probe_b.push_back(b_time);
+      if (throttled) hammer_probe_throttled++;
+      repeat ($urandom_range(20, 60)) @(posedge clk);
+    end
+    hammer_probe_done = 1;
+  endtask
+
   task automatic test_qos_hammer_isolation();
     int weight[NUM_PORTS] = '{4, 2, 1, 1};
     longint base[NUM_PORTS];
@@ -1395,6 +1443,14 @@
     longint rfm_cmds;
     longint t_before, t_after;
 
+    bit [33:0] probe_lines[$];
+    bit [31:0] hammer1;
+    int esc_age = int'(cfg.sched1[31:16]);
+    int interval;
+    int idle_b_max = 0;
+    int admit_bound;
+    int probe_worst = 0;
+
     // a hammer slowed by the others' row hits still outruns a refresh decrement of 16
     cfg.raa_ref_dec = 10'd16;
     set_weights(weight);
@@ -1403,7 +1459,24 @@
     start_service_watch();
     preload_streams();
     row_list(3, 1'b0, 1'b0, 3'd0, 2'd0, 300, 8, 1);
+    for (int k = 0; k < 16; k++) begin
+      bit [33:0] l = coord_line(1'b1, 1'(k % 2), 3'(k % 8), 2'(k / 8), 18'(6000 + k), 7'(3 * k));
+      preload_line(l, random_line_data());
+      own_line(3, l);
+      probe_lines.push_back(l);
+    end
     set_outstanding(16, 16);
+
+    // probe reference with the controller idle
+    apb_drv.read_ok(REG_HAMMER1, hammer1);
+    interval = int'(hammer1[15:0]);
+    for (int k = 0; k < 8; k++) begin
+      int b_time;
+      bit throttled;
+      hammer_probe(3, probe_lines[k], 1'b0, b_time, throttled);
+      if (b_time > idle_b_max) idle_b_max = b_time;
+    end
+    admit_bound = ((esc_age + 1 > interval) ? esc_age + 1 : interval) + esc_age + interval + 30;
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_mode[p] = PM_MIX;
       port_depth[p] = 4;
@@ -1420,7 +1493,17 @@
     masters[3].max_rd_out = 4;
     repeat (SHARE_WARM) @(posedge clk);
     rfm_cmds = watch_total(CMD_RFMAB) + watch_total(CMD_RFMSB);
+    sb[3].latency.delete();
+    hammer_probe_stop = 0;
+    hammer_probe_done = 0;
+    hammer_probe_b.delete();
+    hammer_probe_throttled = 0;
+    fork
+      hammer_probe_loop(3, probe_lines);
+    join_none
     count_window(HAMMER_WINDOW, hammer);
+    hammer_probe_stop = 1;
+    wait (hammer_probe_done);
     rfm_cmds = watch_total(CMD_RFMAB) + watch_total(CMD_RFMSB) - rfm_cmds;
     check_saturated("hammer_isolation", 4'h7);
     check_census("hammer_isolation");
@@ -1454,6 +1537,21 @@
                   $sformatf("no change over %0d RFM commands", rfm_cmds));
     end
     if (rfm_cmds == 0) note_fail("hammer isolation scenario", "RFM commands while port 3 hammers", "none");
+
+    // the specification bounds admission only, so the hammer's own read latency is reported and not judged
+    report_latency("hammer_isolation p3 read", sb[3].latency);
+    report_latency("hammer_isolation p3 probe write B", hammer_probe_b);
+    foreach (hammer_probe_b[i]) if (hammer_probe_b[i] > probe_worst) probe_worst = hammer_probe_b[i];
+    $display("METRIC hammer_isolation p3 probe bound %0d = idle write B max %0d + admission %0d (ESC_AGE %0d, THROTTLE_INTERVAL %0d), %0d of %0d probes throttled at AW",
+             idle_b_max + admit_bound, idle_b_max, admit_bound, esc_age, interval, hammer_probe_throttled,
+             hammer_probe_b.size());
+    if (probe_worst > idle_b_max + admit_bound)
+      note_fail("hammer isolation p3 write admission", $sformatf("AWVALID to B within %0d cycles",
+                                                                  idle_b_max + admit_bound),
+                $sformatf("%0d cycles", probe_worst));
+    if (hammer_probe_throttled < 10)
+      note_fail("hammer isolation scenario", "at least 10 probe writes of port 3 while it is throttled",
+                $sformatf("%0d of %0d", hammer_probe_throttled, hammer_probe_b.size()));
     bills_readable(ok_before && ok_after);
     end_watch();
     end_checks();
@@ -1839,6 +1937,7 @@
     case (name)
       "smoke": test_smoke();
       "rand_rw": test_rand_rw();
+      "rand_rw_hot": test_rand_rw(1);
       "narrow_wrap_fixed": test_narrow_wrap_fixed();
       "partial_writes": test_partial_writes();
       "decerr": test_decerr();
