@@ -1400,7 +1400,10 @@
   // Port 3 also writes part of one of its own sc1 lines and reads the line back, one line at a time, so its
   // write is its only request in sc1 and it never holds more write entries there than its reserve. Its B is
   // sent once the line is queued, so AWVALID to B exceeds the idle time by at most the admission bound of a
-  // throttled port in the Hammer throttling section of the specification.
+  // throttled port in the Hammer throttling section of the specification, which holds unthrottled as well.
+  // With the reset hammer settings port 3 spends no more of its hammer bucket than the streaming ports, so a
+  // second phase cuts every bucket to 64 with no refill and the interval to 64 cycles, and port 3 must then be
+  // seen throttled.
   bit hammer_probe_stop;
   bit hammer_probe_done;
   int hammer_probe_b[$];
@@ -1420,6 +1423,45 @@
     b_time = int'(w.t_resp - w.t_valid - 1);
     read_line(port, line, r);
   endtask
+
+  function automatic int throttled_admission_bound(int esc_age, int interval);
+    return ((esc_age + 1 > interval) ? esc_age + 1 : interval) + esc_age + interval + 30;
+  endfunction
+
+  task automatic hammer_probe_window(int port, bit [33:0] lines[$], int cycles);
+    hammer_probe_stop = 0;
+    hammer_probe_done = 0;
+    hammer_probe_b.delete();
+    hammer_probe_throttled = 0;
+    fork
+      hammer_probe_loop(port, lines);
+    join_none
+    repeat (cycles) @(posedge clk);
+    hammer_probe_stop = 1;
+    wait (hammer_probe_done);
+  endtask
+
+  function automatic void judge_hammer_probes(string phase, int idle_b_max, int esc_age, int interval,
+                                             int min_throttled);
+    int bound = idle_b_max + throttled_admission_bound(esc_age, interval);
+    int worst = 0;
+    report_latency($sformatf("hammer_isolation %s p3 probe write B", phase), hammer_probe_b);
+    foreach (hammer_probe_b[i]) if (hammer_probe_b[i] > worst) worst = hammer_probe_b[i];
+    $display("METRIC hammer_isolation %s p3 probe bound %0d = idle write B max %0d + admission %0d (ESC_AGE %0d, THROTTLE_INTERVAL %0d), %0d of %0d probes throttled at AW",
+             phase, bound, idle_b_max, bound - idle_b_max, esc_age, interval, hammer_probe_throttled,
+             hammer_probe_b.size());
+    if (hammer_probe_b.size() < 8)
+      note_fail($sformatf("hammer isolation %s p3 probes", phase), "at least 8 probe writes",
+                $sformatf("%0d", hammer_probe_b.size()));
+    if (worst > bound)
+      note_fail($sformatf("hammer isolation %s p3 write admission", phase), $sformatf("AWVALID to B within %0d cycles",
+                                                                                       bound),
+                $sformatf("%0d cycles", worst));
+    if (hammer_probe_throttled < min_throttled)
+      note_fail($sformatf("hammer isolation %s scenario", phase),
+                $sformatf("at least %0d probe writes of port 3 while it is throttled", min_throttled),
+                $sformatf("%0d of %0d", hammer_probe_throttled, hammer_probe_b.size()));
+  endfunction
 
   task automatic hammer_probe_loop(int port, bit [33:0] lines[$]);
     while (!hammer_probe_stop) begin
@@ -1448,8 +1490,7 @@
     int esc_age = int'(cfg.sched1[31:16]);
     int interval;
     int idle_b_max = 0;
-    int admit_bound;
-    int probe_worst = 0;
+    int read_p50, read_p99, read_worst;
 
     // a hammer slowed by the others' row hits still outruns a refresh decrement of 16
     cfg.raa_ref_dec = 10'd16;
@@ -1476,7 +1517,6 @@
       hammer_probe(3, probe_lines[k], 1'b0, b_time, throttled);
       if (b_time > idle_b_max) idle_b_max = b_time;
     end
-    admit_bound = ((esc_age + 1 > interval) ? esc_age + 1 : interval) + esc_age + interval + 30;
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_mode[p] = PM_MIX;
       port_depth[p] = 4;
@@ -1494,15 +1534,10 @@
     repeat (SHARE_WARM) @(posedge clk);
     rfm_cmds = watch_total(CMD_RFMAB) + watch_total(CMD_RFMSB);
     sb[3].latency.delete();
-    hammer_probe_stop = 0;
-    hammer_probe_done = 0;
-    hammer_probe_b.delete();
-    hammer_probe_throttled = 0;
     fork
-      hammer_probe_loop(3, probe_lines);
+      hammer_probe_window(3, probe_lines, HAMMER_WINDOW);
     join_none
     count_window(HAMMER_WINDOW, hammer);
-    hammer_probe_stop = 1;
     wait (hammer_probe_done);
     rfm_cmds = watch_total(CMD_RFMAB) + watch_total(CMD_RFMSB) - rfm_cmds;
     check_saturated("hammer_isolation", 4'h7);
@@ -1540,19 +1575,23 @@
 
     // the specification bounds admission only, so the hammer's own read latency is reported and not judged
     report_latency("hammer_isolation p3 read", sb[3].latency);
-    report_latency("hammer_isolation p3 probe write B", hammer_probe_b);
-    foreach (hammer_probe_b[i]) if (hammer_probe_b[i] > probe_worst) probe_worst = hammer_probe_b[i];
-    $display("METRIC hammer_isolation p3 probe bound %0d = idle write B max %0d + admission %0d (ESC_AGE %0d, THROTTLE_INTERVAL %0d), %0d of %0d probes throttled at AW",
-             idle_b_max + admit_bound, idle_b_max, admit_bound, esc_age, interval, hammer_probe_throttled,
-             hammer_probe_b.size());
-    if (probe_worst > idle_b_max + admit_bound)
-      note_fail("hammer isolation p3 write admission", $sformatf("AWVALID to B within %0d cycles",
-                                                                  idle_b_max + admit_bound),
-                $sformatf("%0d cycles", probe_worst));
-    if (hammer_probe_throttled < 10)
-      note_fail("hammer isolation scenario", "at least 10 probe writes of port 3 while it is throttled",
-                $sformatf("%0d of %0d", hammer_probe_throttled, hammer_probe_b.size()));
+    judge_hammer_probes("reset_settings", idle_b_max, esc_age, interval, 0);
     bills_readable(ok_before && ok_after);
+
+    // throttled phase
+    apb_drv.write_ok(REG_HAMMER1, 32'd64);
+    apb_drv.write_ok(REG_HAMMER0, 32'h0000_0040);
+    for (int p = 0; p < 3; p++) port_mode[p] = PM_MIX;
+    port_mode[3] = PM_LIST;
+    start_drivers();
+    repeat (SHARE_WARM) @(posedge clk);
+    sb[3].latency.delete();
+    hammer_probe_window(3, probe_lines, HAMMER_WINDOW);
+    stop_drivers();
+    latency_stats(sb[3].latency, read_p50, read_p99, read_worst);
+    $display("METRIC hammer_isolation throttled p3 reads %0d, latency p50 %0d p99 %0d max %0d cycles",
+             sb[3].latency.size(), read_p50, read_p99, read_worst);
+    judge_hammer_probes("throttled", idle_b_max, esc_age, 64, 5);
     end_watch();
     end_checks();
   endtask
