@@ -96,7 +96,7 @@ The worst case is reached only by partial writes that keep overlapping one anoth
 Model unit test
 ~~~~~~~~~~~~~~~
 
-``dv/unit/ref_model`` checks the model against an independent exhaustive search (``make test-unit UNITS=ref_model``). Each of 400 short histories holds 6 to 10 accesses of one line with random windows of 1 to 9 cycles, partial strobes over 4, 16 or all 64 lanes, and bytes drawn mostly from two to four values, so that different orders often give equal bytes. Reads return the image at points drawn inside their windows, and in 15% of them a byte, the whole image or a random mix of lanes is replaced by a value from another point. The search tries every order that the windows allow, and the model must refuse a history exactly when the search finds no order. Two histories of 6,000 cycles with up to three writes and four reads of the line in flight, one with reads at a tenth of the rate of the other, must then pass with every read from one legal order.
+``dv/unit/ref_model`` checks the model against an independent exhaustive search (``make test-unit UNITS=ref_model``). Each of 400 short histories holds 6 to 10 accesses of one line with random windows of 1 to 9 cycles, partial strobes over 4, 16 or all 64 lanes, and bytes drawn mostly from two to four values, so that different orders often give equal bytes. One history in five also holds injected faults, whose reads must answer SLVERR with RUSER until a full write. Reads return the image at points drawn inside their windows, and in 15% of them a byte, the whole image or a random mix of lanes is replaced by a value from another point. The search tries every order that the windows allow, and the model must refuse a history exactly when the search finds no order. Two histories of 6,000 cycles with up to three writes and four reads of the line in flight, one with reads at a tenth of the rate of the other, must then pass with every read from one legal order.
 
 On seeds 1 to 3 about a quarter of the short histories are refused, and the peak is at most 120 states with frequent reads and 2,668 with rare ones. Four faults planted one at a time in a copy of the model were each caught on seeds 1 and 2: a read that keeps every state at its close, a read window blind to the writes that open after its AR handshake, subsumption of states turned round, and lanes moved into factors without the product check.
 
