@@ -226,7 +226,7 @@ Tests
    * - qos_idle_level
      - weights 4:2:1:1 and four ports saturating with reads for 3,000 cycles, then port 3 idle for 8,000 cycles while the others go on, then reading again. Port 3 must present no request while it idles, ports 0 to 2 must receive at least 4,000 bursts, and the share level of port 3 in ``qs_qos_bucket`` must never rise above its value 16 cycles after the port's last read returned. Port 3 must receive bursts within 3,000 cycles of its return.
    * - qos_hammer_isolation
-     - weights 4:2:1:1 and mixed 1 KB bursts on every port. Port 3 then reads one line of each of eight rows of one bank in turn, so every read is a row miss. Ports 0 to 2 must keep at least 90% of the bursts they received in the same run while port 3 streamed, and RFMs must issue. RH_RAA_DEC is 16. RFM_BILL and ACT_BILL are reported from the start of the hammering until the ranks are idle, and RFM_BILL_3 and the sum of the RFM_BILL registers must match the billing model below. While it hammers, port 3 also writes part of one of 16 lines of its own in sc1 and reads the line back, one line at a time, 20 to 60 cycles apart, so the write is its only request in sc1 and stays within its reserve. Each probe write's AWVALID-to-B time must stay within the largest of eight probes with the controller idle plus the admission bound of a throttled port (Interface specification, Hammer throttling), and at least 8 probes must complete. With the reset hammer settings port 3 is not throttled, so a second phase of 8,000 cycles, after the bills are read, sets HAMMER_BUDGET to 64 with no refill and THROTTLE_INTERVAL to 64 while all four ports run again. Every port with ACTs is then throttled, the probes are judged against the bound with the new interval, and at least 5 of them must find port 3 throttled in QOS_STATUS at their AW handshake.
+     - weights 4:2:1:1 and mixed 1 KB bursts on every port. Port 3 then reads one line of each of eight rows of one bank in turn, so every read is a row miss. Ports 0 to 2 must keep at least 90% of the bursts they received in the same run while port 3 streamed, and RFMs must issue. RH_RAA_DEC is 16. RFM_BILL and ACT_BILL are reported from the start of the hammering until the ranks are idle, and RFM_BILL_3 and the sum of the RFM_BILL registers must match the billing model below. While it hammers, port 3 also writes part of one of 16 lines of its own in sc1 and reads the line back, one line at a time, 20 to 60 cycles apart, so the write is its only request in sc1 and stays within its reserve. Each probe write's AWVALID-to-B time must stay within the largest of eight probes with the controller idle plus the admission bound of a throttled port (Interface specification, Hammer throttling), and at least 8 probes must complete. The reset refill of 128 per 64 cycles outruns port 3's ACT and RFM bills, so port 3 is not throttled in the isolation window, and a second phase of 8,000 cycles, after the bills are read, sets HAMMER_BUDGET to 64 with no refill and THROTTLE_INTERVAL to 64 while all four ports run again. Every port with ACTs is then throttled, the probes are judged against the bound with the new interval, and at least 5 of them must find port 3 throttled in QOS_STATUS at their AW handshake.
    * - qos_hi_latency
      - port 0 in the high class makes random single-line reads, at most four outstanding, while ports 1 to 3 idle and then saturate with mixed bursts. In the 2x REFsb mode the 99th percentile under load must be at most three times the idle median. The same run in the 1x REFab mode is reported only.
    * - qos_turnaround

@@ -1401,9 +1401,8 @@
   // write is its only request in sc1 and it never holds more write entries there than its reserve. Its B is
   // sent once the line is queued, so AWVALID to B exceeds the idle time by at most the admission bound of a
   // throttled port in the Hammer throttling section of the specification, which holds unthrottled as well.
-  // With the reset hammer settings port 3 spends no more of its hammer bucket than the streaming ports, so a
-  // second phase cuts every bucket to 64 with no refill and the interval to 64 cycles, and port 3 must then be
-  // seen throttled.
+  // The reset refill of 128 per 64 cycles outruns port 3's ACT and RFM bills, so a second phase cuts every
+  // bucket to 64 with no refill and the interval to 64 cycles, and port 3 must then be seen throttled.
   bit hammer_probe_stop;
   bit hammer_probe_done;
   int hammer_probe_b[$];

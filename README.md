@@ -146,7 +146,7 @@ Weaknesses found and left:
 - The C++ file of the top-level testbench's test tasks takes over an hour to compile at -O1 on this machine, so `make test-top` compiles the top-level C++ at -O0.
 - Stage two holds the streaming rank's CAS while the other rank has a better winner. In the scheduler unit test two ranks saturated with random row hits fall from 0.99 to about 0.87 CAS per cycle, because the earlier figure came from starving one rank.
 - wtr_dependency_write reaches tWTR_S at its boundary but never places a write and a read of one bank group at tWTR_L.
-- qos_hammer_isolation checks the other ports and the bill, not the hammering port's own progress (104 bursts in 8,000 cycles in the first run).
+- qos_hammer_isolation judges the hammering port's progress through its probe writes, whose B marks admission. Its reads are reported and not judged, because the specification bounds admission and not the time the scheduler takes to serve an admitted entry. With the reset hammer settings the hammering port cannot be throttled, because its ACT and RFM bills (about 590 cycles of cost over 11,000 cycles in the first run) stay far below the refill of 128 per 64 cycles, so its throttled progress is checked in a second phase in which every port is throttled.
 - CTRL.START may be cleared only while no request has DRAM commands in progress (Register map, CTRL). A request caught in flight by a stop may never complete, and the controller does not detect it.
 - Coverage is not part of `make ci`. The last `make coverage` run, on the tree before the fixes that followed the first top-level runs, gave 89.3% of lines against 90% and three cover points hit only by apb_regs, which then failed. 90 of the 96 missed line points were `return` arms of functions, which Verilator 5.052 never counts, and the qs_regs functions behind 85 of them now have one return each. The scheduler and timing-engine unit runs were not in that run. The coverage build of the top-level testbench takes about an hour, and the target has not been measured on the tree as it stands.
 - Age order within one priority tier of stage one is a descending rotation from the entry last served in the bank group, not exact age. Escalated entries go first, which bounds every wait.
