@@ -1586,6 +1586,9 @@
     repeat (SHARE_WARM) @(posedge clk);
     sb[3].latency.delete();
     hammer_probe_window(3, probe_lines, HAMMER_WINDOW);
+
+    // a zero budget releases every port, so the queued bursts drain at full rate
+    apb_drv.write_ok(REG_HAMMER0, 32'h0);
     stop_drivers();
     latency_stats(sb[3].latency, read_p50, read_p99, read_worst);
     $display("METRIC hammer_isolation throttled p3 reads %0d, latency p50 %0d p99 %0d max %0d cycles",
