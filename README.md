@@ -125,7 +125,6 @@ Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 - qos_hi_latency: the high-priority p99 is 96 cycles against 93 in the 2x REFsb mode (figures above).
 - b2b_bank_hits: with tCCD_L at 8 nCK, the last read to a bank before a refresh's PREab returns another stored line's data on every seed. The root cause has not been found.
 - maintenance_pairs: after a self-refresh exit the refresh unit's one request stays on the rank that is still waiting out tXS, so the other rank's urgent refresh is late, and the device model flags the credit. The test's timing set also has tXS + tRFC1 above tREFI1, which no controller can always meet after an exit.
-- partial_writes on seed 2: the reference model reaches its limit of 256 distinct images of one line in flight. This is a limit of the testbench, and no data mismatch was seen.
 - perf_seq_read: 87.6% data-bus utilization against 90%. It was 93.8% on the first build of the rebuilt loop. The likely cause, not confirmed, is stage two's hold of the streaming rank's CAS while the other rank has a better winner, which was added to stop the starvation of row misses on the other rank (rh_billing_bystander).
 - qos_turnaround: port 0 at 0.535 against 0.571. It passed on three seeds before the loop fixes.
 - qos_escalated_write: an escalated write of an out-of-profile port waited 198 cycles at admission against the bound of ESC_AGE + 10 (138 cycles in the test).
