@@ -689,7 +689,9 @@ The whole of ``top_tests.txt`` was run once on the first build of the rebuilt is
 
 After the loop fixes, the QoS and refresh changes, the power and stop fixes and the new tests were merged, the whole of ``top_tests.txt`` was run once more on seed 1 with the top-level C++ compiled without optimization, as ``make test-top`` now builds it. The failures of that run are the lines of ``known_failures.txt``: b2b_bank_hits, maintenance_pairs, perf_seq_read (0.876 against 0.90), qos_turnaround, qos_escalated_write, partial_writes on seed 2 (the reference model's image limit) and the QoS tests listed there. apb_regs, ccd_l_bank_pair, rh_billing_bystander, qos_share_read, the HOLD close tests, the self-refresh entry tests, pwr_restart_in_states, qos_idle_level and qos_runtime_change pass. Of 86 lines, 78 passed.
 
-The reference model with factored lanes was run on seeds 1 to 5 of partial_writes, which had stopped at the model's former limit of 256 images on seed 2, and all five pass. rand_rw_hot passes on seeds 1 to 3 with 242 to 268 of its 800 bursts on the hot lines, 87 to 163 writes that opened while another write of their line was open, and at most 44 states of one line. These runs used a simulator built from a copy of the tree whose scoreboard also held the two faults below, each enabled only by its own plusarg. With the first, byte 5 of the 41st read line of partial_writes seed 1 is changed, and the run stops with an R data failure in the same cycle. With the second, a read returns the data of the line's previous read although a write of the line opened after that read and received its B before the new AR handshake, and the run stops with an R data failure naming the one allowed image.
+The reference model with factored lanes was run on seeds 1 to 5 of partial_writes, which had stopped at the model's former limit of 256 images on seed 2, and all five pass. rand_rw_hot passes on seeds 1 to 3 with 242 to 268 of its 800 bursts on the hot lines, 87 to 163 writes that opened while another write of their line was open, and at most 44 states of one line. These runs used a simulator built from a copy of the tree whose scoreboard also held the two faults below, each enabled only by its own plusarg. With the first, byte 5 of the 41st read line of partial_writes seed 1 is changed, and the run stops with an R data failure in the same cycle. With the second, a read returns the data of the line's previous read although a write of the line opened after that read and received its B before the new AR handshake, and the run stops with an R data failure naming the one allowed image. rand_rw on seeds 1 to 3, smoke, narrow_wrap_fixed and raw_during_drain on seed 1 pass with the same simulator.
+
+qos_hammer_isolation passes on seeds 1 to 3 with the probe writes. With the reset hammer settings none of the 15 to 17 probes of a run found port 3 throttled, and the longest took 6 cycles from AWVALID to B. In the throttled phase every probe found port 3 throttled (18, 19 and 18 probes), and the longest took 84 cycles against the bound of 612. Port 3's own reads took at most 544 cycles from AR to the first R beat in the isolation window and 498 in the throttled phase, which the test reports and does not judge.
 
 The limits of the checks that pass or are reached on this design were tightened once in a scratch copy to confirm that they fire: POSTPONE_MAX and PULLIN_MAX of the device model (ref_never_late_refab), the 90% isolation floor (qos_hammer_isolation), the refresh count in the streak (ref_streak_refsb), the ACT_BILL sum (rh_billing_bystander), the miscorrection bound, the RUSER watch, DEV_CNT, the no-mark check and the write-back-disabled check, and every illegal command sequence of the power checker. The self-refresh rules of an earlier form of the device model (credit restarted at zero at SRX) were driven once by a scratch command sequence outside the testbench, which showed ``srx_refresh``, ``refresh_pullin`` and ``refresh_postpone`` firing. The device model's own unit test now sends an ACT between SRX and its REFab and requires ``srx_refresh``. The device model's unit test now places interval boundaries in each slot from 1 to 7 of an SRE cycle and of an SRX cycle and requires the frozen and the resumed credit to skip and to count them as the specification says, carries a credit at POSTPONE_MAX into self-refresh and requires ``refresh_postpone`` after the exit, and refreshes it in time without a flag. The first two cases failed on the earlier model, which counted a boundary in slot 1 or 2 by the command's own slot. pwr_sr_postponed showed ``refresh_postpone`` raised by a carried credit after an exit on a controller that did not yet carry the credit.
 
