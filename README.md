@@ -125,7 +125,6 @@ Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 - qos_hi_latency: the high-priority p99 is 96 cycles against 93 in the 2x REFsb mode (figures above).
 - b2b_bank_hits: with tCCD_L at 8 nCK, the last read to a bank before a refresh's PREab returns another stored line's data on every seed. The root cause has not been found.
 - maintenance_pairs: after a self-refresh exit the refresh unit's one request stays on the rank that is still waiting out tXS, so the other rank's urgent refresh is late, and the device model flags the credit. The test's timing set also has tXS + tRFC1 above tREFI1, which no controller can always meet after an exit.
-- partial_writes on seed 2: the reference model reaches its limit of 256 distinct images of one line in flight. This is a limit of the testbench, and no data mismatch was seen.
 - perf_seq_read: 87.6% data-bus utilization against 90%. It was 93.8% on the first build of the rebuilt loop. The likely cause, not confirmed, is stage two's hold of the streaming rank's CAS while the other rank has a better winner, which was added to stop the starvation of row misses on the other rank (rh_billing_bystander).
 - qos_turnaround: port 0 at 0.535 against 0.571. It passed on three seeds before the loop fixes.
 - qos_escalated_write: an escalated write of an out-of-profile port waited 198 cycles at admission against the bound of ESC_AGE + 10 (138 cycles in the test).
@@ -146,7 +145,7 @@ Weaknesses found and left:
 - The C++ file of the top-level testbench's test tasks takes over an hour to compile at -O1 on this machine, so `make test-top` compiles the top-level C++ at -O0.
 - Stage two holds the streaming rank's CAS while the other rank has a better winner. In the scheduler unit test two ranks saturated with random row hits fall from 0.99 to about 0.87 CAS per cycle, because the earlier figure came from starving one rank.
 - wtr_dependency_write reaches tWTR_S at its boundary but never places a write and a read of one bank group at tWTR_L.
-- qos_hammer_isolation checks the other ports and the bill, not the hammering port's own progress (104 bursts in 8,000 cycles in the first run).
+- qos_hammer_isolation judges the hammering port's progress through its probe writes, whose B marks admission. Its reads are reported and not judged, because the specification bounds admission and not the time the scheduler takes to serve an admitted entry. With the reset hammer settings the hammering port cannot be throttled, because its ACT and RFM bills (about 590 cycles of cost over 11,000 cycles in the first run) stay far below the refill of 128 per 64 cycles, so its throttled progress is checked in a second phase in which every port is throttled.
 - CTRL.START may be cleared only while no request has DRAM commands in progress (Register map, CTRL). A request caught in flight by a stop may never complete, and the controller does not detect it.
 - Coverage is not part of `make ci`. The last `make coverage` run, on the tree before the fixes that followed the first top-level runs, gave 89.3% of lines against 90% and three cover points hit only by apb_regs, which then failed. 90 of the 96 missed line points were `return` arms of functions, which Verilator 5.052 never counts, and the qs_regs functions behind 85 of them now have one return each. The scheduler and timing-engine unit runs were not in that run. The coverage build of the top-level testbench takes about an hour, and the target has not been measured on the tree as it stands.
 - Age order within one priority tier of stage one is a descending rotation from the entry last served in the bank group, not exact age. Escalated entries go first, which bounds every wait.
