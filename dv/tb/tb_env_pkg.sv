@@ -658,6 +658,7 @@ package tb_env_pkg;
     longint         epoch;
     int             open_writes;
     int             open_reads;
+    longint         preload_cycle = -1;
   endclass
 
   // memory image with the serialization windows of the memory-ordering rules
@@ -908,6 +909,10 @@ package tb_env_pkg;
       int offered = 0;
       int matched = 0;
       string allowed = "";
+      if (e.instant <= 2 * s.preload_cycle)
+        tb_fail("reference model order", $sformatf("%s, line 0x%09h, closed before the preload of cycle %0d", r.what,
+                                                   r.line, s.preload_cycle),
+                $sformatf("first R beat in cycle %0d, closed after the preload", e.instant / 2));
       s.configs.delete();
       foreach (list[i]) begin
         tb_ord_config_t c = list[i];
@@ -1038,13 +1043,15 @@ package tb_env_pkg;
       post(closing);
     endfunction
 
-    // backdoor contents of a line, taking effect now
+    // backdoor contents of a line, taking effect now. The handshakes already seen in this cycle go
+    // first, because the R beat that let the test find its ports idle is one of them.
     function void preload(bit [33:0] line, bit [511:0] data);
       tb_line_state s;
       tb_ord_config_t list[$];
-      flush(2 * tb_cycle());
+      flush(2 * tb_cycle() + 1);
       s = state(line);
       list = s.configs;
+      s.preload_cycle = tb_cycle();
       s.epoch++;
       s.images.delete();
       s.image_index.delete();
