@@ -15,18 +15,18 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 1
      - Commands picked in one cycle were checked only against history. A refresh at its postpone limit during a row-hit streak put the last RD in slots 1 and 2 and the PREab in slot 3 (tRTP broken), and an RFM and an ACT to a covered bank could share a cycle.
      - high
-     - The timing engine places the picks of a cycle in slot order, each applying its constraints before the next is placed. A two-slot command that spills into the next cycle reserves slot 0 there.
-     - top test refresh_in_hit_streak (performance set and a small-tRTP, short-tREFI set), the scheduler unit test's urgent REFab in a row-hit streak, the timing-engine unit test over five timing sets, and the timing-engine checker. The picks are placed in request order (CAS, ACT, PRE, maintenance), each checked against the ones already placed.
+     - Each command kind has a fixed slot (CAS 0, maintenance 2, PRE 5, ACT 6), and every rule is applied in whole cycles through the timing engine's registered legal bits, so commands of one cycle never depend on each other through a rule. A PREab shares a cycle with no CAS, ACT or PRE of its rank, and a REFab, RFMab, REFsb or RFMsb with no ACT of its rank. With the performance set the last RD of a streak and the PREab that closes it are three cycles apart (26 nCK against tRTP 22).
+     - top test refresh_in_hit_streak (performance set and a set with tRTP of 2 nCK, tRCD of 8 nCK and a short tREFI), the scheduler unit test's urgent REFab in a row-hit streak, the timing-engine unit test (every legal bit against a model written from the specification), the timing-engine checker (every pick and maintenance command had its legal bit, and the picks of a cycle keep to the same-cycle table) and the device model's tRTP check
    * - 2
      - Stage one's per-bank summary lagged one cycle, so an entry could issue its CAS twice, and a CAS could follow a PRE or an auto-precharge to its bank in the next cycle.
      - high
-     - The issuing entry and every bank that received a command are masked from stage two until the queue summary reflects them. The timing engine keeps each bank's state and vetoes commands the state forbids.
-     - top tests b2b_bank_hits and adaptive_hit_before_rda, the scheduler unit test of back-to-back hits with tCCD_L = 8, the scheduler checker (each CAS once) and the device model's bank-state check
+     - Stage two masks the entry of the previous cycle's CAS and every bank that received a command in that cycle. Stage one drops a held winner whose entry issued and masks the same entry and banks, and the queue summary shows an issue from the second cycle after it. A CAS is offered only while the registered RD or WR legal bit of its bank is set, and that bit requires the bank open in the timing engine's bank table, so no CAS follows a PRE, a PREab or an auto-precharge to its bank.
+     - top tests b2b_bank_hits and adaptive_hit_before_rda, the scheduler unit test of back-to-back hits with tCCD_L = 8, the scheduler checker (each entry's CAS once per allocation, see B4 below) and the device model's bank-state check. b2b_bank_hits had failed on every seed in the reference model, which closed the last read of its first phase after the preload of the second phase in the same cycle. The reference model now closes the reads answered in a cycle before a preload of that cycle, and fails a read closed after a later preload of its line.
    * - 3
      - The issue loop (counter compare, 64-bank rotating pick, slot placement, counter reload) was about 3.2 ns against 2.78 ns and crossed two unit boundaries.
      - high
-     - Stage one picks a winner per bank group with eligibility computed a cycle ahead, stage two picks among 16, and the loop is the one allowed boundary crossing, budgeted at 2.5 ns.
-     - ``make synth`` of the timing engine (55,018 cells, WNS -1125.8 ps) and of the scheduler (208,722 cells on an earlier version). ``make synth UNIT=qs_issue_loop`` measures the loop at 6198 ps against 2.5 ns, missed. See L3 and L6 below.
+     - Stage one picks a winner per bank group with eligibility computed a cycle ahead, stage two picks among 16, and the loop is the one allowed boundary crossing, budgeted at 2.5 ns. The loop itself was rebuilt on fixed slots (I0 below).
+     - ``make synth UNIT=qs_issue_loop``: loop arrival 1808.3 ps, WNS +906.0 ps. ``make synth UNIT=qs_timing_engine``: 39,782 cells, WNS +714.5 ps. ``make synth UNIT=qs_scheduler``: 133,254 cells, WNS -2435.8 ps, so the scheduler still misses its budgets (L6).
    * - 4
      - A row-tracker estimate at the threshold only requested an RFM, so with RAAMMT above the threshold the row was activated again before the RFM issued.
      - high
@@ -130,8 +130,8 @@ The rebuilt scheduler stage one, stage two in ``qs_issue_loop`` and the decoded 
    * - L3
      - The issue loop as described is about 60 logic levels, about 5 ns against the 2.5 ns budget.
      - high
-     - The timing engine turns every counter into a slot mask before the picks arrive and places on a 9-bit busy vector, and stage two masks from registered data. The loop still misses its budget.
-     - ``make synth UNIT=qs_issue_loop``: the loop arrives at 6198 ps, WNS -3591.8 ps, so the budget is missed. ``make synth UNIT=qs_timing_engine``: WNS -1125.8 ps
+     - The slot placement was removed (I0 below). Stage two reads only registers, the legal bits are registered, and the picks only decode to one-hot load enables that select between successors prepared before the picks, so no compare, add or placement follows them.
+     - ``make synth UNIT=qs_issue_loop``: loop arrival 1808.3 ps against 2.5 ns, WNS +906.0 ps. The serial placement measured 6198 ps.
    * - L4
      - An MRR's data burst was not in the data-bus counters, so a RD to one rank in slot 0 and an MRR to the other in slot 2 returned overlapping bursts.
      - high
@@ -140,8 +140,8 @@ The rebuilt scheduler stage one, stage two in ``qs_issue_loop`` and the decoded 
    * - L5
      - Maintenance was placed after the highest busy slot, so a stream of CASes to the other rank in slots 6 and 7 kept an urgent REFab out indefinitely and refresh was postponed past its limit.
      - high
-     - Maintenance waits only behind picks of its own rank, REFsb and RFMsb may take any free slot, and after two refusals of urgent maintenance stage two offers no CAS, ACT or PRE for one cycle.
-     - the timing-engine unit test (about 100 early placements a seed), top test max_phy_rdlat
+     - Maintenance has its own slot (2), which no CAS, ACT or PRE can take, and the registered command issues in every cycle in which its own legal bit is set. Commands to the other rank do not touch that bit. An urgent refresh registers a close mask that keeps CAS and ACT off its banks and offers forced PREs for the open ones, so the traffic of its own rank cannot hold it either.
+     - the issue-loop checker (an urgent refresh or init command served within 4096 cycles), the scheduler unit test's urgent REFab in a row-hit streak, the device model's refresh-credit check in every top test, top test max_phy_rdlat
    * - L6
      - Stage one as described is several times its area budget (32 trees over 160 entries and 32 payload muxes).
      - high
