@@ -674,9 +674,9 @@ The whole of ``top_tests.txt`` was run once on the first build of the rebuilt is
      - open, listed in ``known_failures.txt``
    * - b2b_bank_hits
      - the last read to a bank before a refresh's PREab returns another stored line's data
-     - open, listed in ``known_failures.txt``
+     - the reference model, not the controller. The read is the last of the test's first phase, whose R beat falls in the cycle of the second phase's preload, and the preload applied only the events of earlier cycles, so the read was judged against the new image (the refresh follows because the rank has just gone idle). A preload now closes the reads answered in its cycle first, and a read closed after a preload of its line in or after the cycle of its first R beat fails as a reference-model order error.
 
-After the loop fixes, the QoS and refresh changes, the power and stop fixes and the new tests were merged, the whole of ``top_tests.txt`` was run once more on seed 1 with the top-level C++ compiled without optimization, as ``make test-top`` now builds it. The failures of that run are the lines of ``known_failures.txt``: b2b_bank_hits, maintenance_pairs, perf_seq_read (0.876 against 0.90), qos_turnaround, qos_escalated_write, partial_writes on seed 2 (the reference model's image limit) and the QoS tests listed there. apb_regs, ccd_l_bank_pair, rh_billing_bystander, qos_share_read, the HOLD close tests, the self-refresh entry tests, pwr_restart_in_states, qos_idle_level and qos_runtime_change pass. Of 86 lines, 78 passed.
+After the loop fixes, the QoS and refresh changes, the power and stop fixes and the new tests were merged, the whole of ``top_tests.txt`` was run once more on seed 1 with the top-level C++ compiled without optimization, as ``make test-top`` now builds it. The failures of that run were b2b_bank_hits, since traced to the reference model and fixed, and the lines of ``known_failures.txt``: maintenance_pairs, perf_seq_read (0.876 against 0.90), qos_turnaround, qos_escalated_write, partial_writes on seed 2 (the reference model's image limit) and the QoS tests listed there. apb_regs, ccd_l_bank_pair, rh_billing_bystander, qos_share_read, the HOLD close tests, the self-refresh entry tests, pwr_restart_in_states, qos_idle_level and qos_runtime_change pass. Of 86 lines, 78 passed.
 
-The limits of the checks that pass or are reached on this design were tightened once in a scratch copy to confirm that they fire: POSTPONE_MAX and PULLIN_MAX of the device model (ref_never_late_refab), the 90% isolation floor (qos_hammer_isolation), the refresh count in the streak (ref_streak_refsb), the ACT_BILL sum (rh_billing_bystander), the miscorrection bound, the RUSER watch, DEV_CNT, the no-mark check and the write-back-disabled check, and every illegal command sequence of the power checker. The self-refresh rules of an earlier form of the device model (credit restarted at zero at SRX) were driven once by a scratch command sequence outside the testbench, which showed ``srx_refresh``, ``refresh_pullin`` and ``refresh_postpone`` firing. The device model's own unit test now sends an ACT between SRX and its REFab and requires ``srx_refresh``. The device model's unit test now places interval boundaries in each slot from 1 to 7 of an SRE cycle and of an SRX cycle and requires the frozen and the resumed credit to skip and to count them as the specification says, carries a credit at POSTPONE_MAX into self-refresh and requires ``refresh_postpone`` after the exit, and refreshes it in time without a flag. The first two cases failed on the earlier model, which counted a boundary in slot 1 or 2 by the command's own slot. pwr_sr_postponed showed ``refresh_postpone`` raised by a carried credit after an exit on a controller that did not yet carry the credit.
+The limits of the checks that pass or are reached on this design were tightened once in a scratch copy to confirm that they fire: POSTPONE_MAX and PULLIN_MAX of the device model (ref_never_late_refab), the 90% isolation floor (qos_hammer_isolation), the refresh count in the streak (ref_streak_refsb), the ACT_BILL sum (rh_billing_bystander), the miscorrection bound, the RUSER watch, DEV_CNT, the no-mark check and the write-back-disabled check, and every illegal command sequence of the power checker. The self-refresh rules of an earlier form of the device model (credit restarted at zero at SRX) were driven once by a scratch command sequence outside the testbench, which showed ``srx_refresh``, ``refresh_pullin`` and ``refresh_postpone`` firing. The device model's own unit test now sends an ACT between SRX and its REFab and requires ``srx_refresh``. The device model's unit test now places interval boundaries in each slot from 1 to 7 of an SRE cycle and of an SRX cycle and requires the frozen and the resumed credit to skip and to count them as the specification says, carries a credit at POSTPONE_MAX into self-refresh and requires ``refresh_postpone`` after the exit, and refreshes it in time without a flag. The first two cases failed on the earlier model, which counted a boundary in slot 1 or 2 by the command's own slot. pwr_sr_postponed showed ``refresh_postpone`` raised by a carried credit after an exit on a controller that did not yet carry the credit. The reference model's preload-order check was driven once by a scratch harness outside the testbench, which closes a read in the cycle of a preload of its line. It fired against a copy of the reference model with the earlier preload, and the fixed model passed.
 
