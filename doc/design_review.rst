@@ -21,7 +21,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - Stage one's per-bank summary lagged one cycle, so an entry could issue its CAS twice, and a CAS could follow a PRE or an auto-precharge to its bank in the next cycle.
      - high
      - Stage two masks the entry of the previous cycle's CAS and every bank that received a command in that cycle. Stage one drops a held winner whose entry issued and masks the same entry and banks, and the queue summary shows an issue from the second cycle after it. A CAS is offered only while the registered RD or WR legal bit of its bank is set, and that bit requires the bank open in the timing engine's bank table, so no CAS follows a PRE, a PREab or an auto-precharge to its bank.
-     - top tests b2b_bank_hits and adaptive_hit_before_rda, the scheduler unit test of back-to-back hits with tCCD_L = 8, the scheduler checker (each entry's CAS once per allocation, see B4 below) and the device model's bank-state check. b2b_bank_hits had failed on every seed in the reference model, which closed the last read of its first phase after the preload of the second phase in the same cycle. The reference model now closes the reads answered in a cycle before a preload of that cycle, and fails a read closed after a later preload of its line.
+     - top tests b2b_bank_hits (seeds 1 to 5) and adaptive_hit_before_rda, the scheduler unit test of back-to-back hits with tCCD_L = 8, the scheduler checker (each entry's CAS once per allocation, see B4 below) and the device model's bank-state check. b2b_bank_hits had failed on every seed in the reference model, which closed the last read of its first phase after the preload of the second phase in the same cycle. The reference model now closes the reads answered in a cycle before a preload of that cycle, and fails a read closed after a later preload of its line.
    * - 3
      - The issue loop (counter compare, 64-bank rotating pick, slot placement, counter reload) was about 3.2 ns against 2.78 ns and crossed two unit boundaries.
      - high

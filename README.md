@@ -123,7 +123,6 @@ Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 
 - qos_idle_return: while port 3 idles, port 0's share of 4/7 is 1.07 lines per cycle, more than one AXI port can take, so the shares of ports 0 to 2 miss. After port 3 returns, ports 1 and 2 still carry the debt of the share that port 0 could not use, and port 3 gets 0.176 against 0.125.
 - qos_hi_latency: the high-priority p99 is 96 cycles against 93 in the 2x REFsb mode (figures above).
-- b2b_bank_hits: with tCCD_L at 8 nCK, the last read to a bank before a refresh's PREab returns another stored line's data on every seed. The root cause has not been found.
 - maintenance_pairs: after a self-refresh exit the refresh unit's one request stays on the rank that is still waiting out tXS, so the other rank's urgent refresh is late, and the device model flags the credit. The test's timing set also has tXS + tRFC1 above tREFI1, which no controller can always meet after an exit.
 - partial_writes on seed 2: the reference model reaches its limit of 256 distinct images of one line in flight. This is a limit of the testbench, and no data mismatch was seen.
 - perf_seq_read: 87.6% data-bus utilization against 90%. It was 93.8% on the first build of the rebuilt loop. The likely cause, not confirmed, is stage two's hold of the streaming rank's CAS while the other rank has a better winner, which was added to stop the starvation of row misses on the other rank (rh_billing_bystander).
@@ -142,7 +141,6 @@ Layout and gate-level sign-off is incomplete:
 
 Weaknesses found and left:
 
-- b2b_bank_hits returns another stored line's data for the last read to a bank before a refresh's PREab, with tCCD_L at 8 nCK, on every seed. Command column, queue entry and read tag of that read agree, and the bound checkers of the PHY interface and the reorder buffer stay silent. The faulty stage has not been found (dv/tests/known_failures.txt).
 - The C++ file of the top-level testbench's test tasks takes over an hour to compile at -O1 on this machine, so `make test-top` compiles the top-level C++ at -O0.
 - Stage two holds the streaming rank's CAS while the other rank has a better winner. In the scheduler unit test two ranks saturated with random row hits fall from 0.99 to about 0.87 CAS per cycle, because the earlier figure came from starving one rank.
 - wtr_dependency_write reaches tWTR_S at its boundary but never places a write and a read of one bank group at tWTR_L.
