@@ -685,9 +685,9 @@ The whole of ``top_tests.txt`` was run once on the first build of the rebuilt is
      - open, listed in ``known_failures.txt``
    * - b2b_bank_hits
      - the last read to a bank before a refresh's PREab returns another stored line's data
-     - open, listed in ``known_failures.txt``
+     - the reference model, not the controller. The read is the last of the test's first phase, whose R beat falls in the cycle of the second phase's preload, and the preload applied only the events of earlier cycles, so the read was judged against the new image (the refresh follows because the rank has just gone idle). A preload now takes effect after the handshakes of its own cycle, and the model's time-order check fails a read whose close would be applied after a later preload of its line.
 
-After the loop fixes, the QoS and refresh changes, the power and stop fixes and the new tests were merged, the whole of ``top_tests.txt`` was run once more on seed 1 with the top-level C++ compiled without optimization, as ``make test-top`` now builds it. The failures of that run are the lines of ``known_failures.txt``: b2b_bank_hits, maintenance_pairs, perf_seq_read (0.876 against 0.90), qos_turnaround, qos_escalated_write, partial_writes on seed 2 (the reference model's image limit) and the QoS tests listed there. apb_regs, ccd_l_bank_pair, rh_billing_bystander, qos_share_read, the HOLD close tests, the self-refresh entry tests, pwr_restart_in_states, qos_idle_level and qos_runtime_change pass. Of 86 lines, 78 passed.
+After the loop fixes, the QoS and refresh changes, the power and stop fixes and the new tests were merged, the whole of ``top_tests.txt`` was run once more on seed 1 with the top-level C++ compiled without optimization, as ``make test-top`` now builds it. The failures of that run were b2b_bank_hits, since traced to the reference model and fixed, and the lines of ``known_failures.txt``: maintenance_pairs, perf_seq_read (0.876 against 0.90), qos_turnaround, qos_escalated_write, partial_writes on seed 2 (the reference model's image limit) and the QoS tests listed there. apb_regs, ccd_l_bank_pair, rh_billing_bystander, qos_share_read, the HOLD close tests, the self-refresh entry tests, pwr_restart_in_states, qos_idle_level and qos_runtime_change pass. Of 86 lines, 78 passed.
 
 The reference model with factored lanes was run on seeds 1 to 5 of partial_writes, which had stopped at the model's former limit of 256 images on seed 2, and all five pass. rand_rw_hot passes on seeds 1 to 3 with 242 to 268 of its 800 bursts on the hot lines, 87 to 163 writes that opened while another write of their line was open, and at most 44 states of one line. These runs used a simulator built from a copy of the tree whose scoreboard also held the two faults below, each enabled only by its own plusarg. With the first, byte 5 of the 41st read line of partial_writes seed 1 is changed, and the run stops with an R data failure in the same cycle. With the second, a read returns the data of the line's previous read although a write of the line opened after that read and received its B before the new AR handshake, and the run stops with an R data failure naming the one allowed image. rand_rw on seeds 1 to 3, smoke, narrow_wrap_fixed and raw_during_drain on seed 1 pass with the same simulator.
 

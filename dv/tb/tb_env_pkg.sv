@@ -1303,11 +1303,12 @@ package tb_env_pkg;
       post(closing);
     endfunction
 
-    // backdoor contents of a line, taking effect in this cycle ahead of its handshakes
+    // backdoor contents of a line, taking effect after the handshakes of this cycle, because the R
+    // beat that let the test find its ports idle is one of them
     function void preload(bit [33:0] line, bit [511:0] data);
       tb_order_event e = new();
       e.kind = EV_PRELOAD;
-      e.instant = 2 * tb_cycle() - 1;
+      e.instant = 2 * tb_cycle() + 1;
       e.line = line;
       e.data = data;
       post(e);
