@@ -46,7 +46,7 @@ module tb_gate_init_power;
       .cq_empty         (1'b1),
       .cq_rank_busy     ('0),
       .te_all_idle      (1'b1),
-      .rh_ip_maint      ('0),
+      .rh_ip_rank_want  ('0),
       .rh_ip_sre_block  ('0),
       .ip_rh_rank_asleep(ip_rh_rank_asleep),
       .ip_sch_act_block (ip_sch_act_block),

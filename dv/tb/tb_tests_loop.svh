@@ -399,6 +399,7 @@
     t = tb_stress_tight_rc();
     t.refi1 = 640;
     t.rfc1 = 160;
+    t.xs = 192;
     t.rfmab = 160;
     urgent_phase(t, 4000, "tight_rc");
     apply_reset(4);
@@ -415,6 +416,8 @@
     qs_cmd_e seen_kinds[$];
     qs_timing_cfg_t t = tb_stress_short_refi();
     t.zqcal = 512;
+    t.refi1 = 1536;
+    t.refi2 = 768;
     cfg.timing = t;
     cfg.ref_mode = mode;
     cfg.postpone_max = 2;

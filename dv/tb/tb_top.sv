@@ -502,6 +502,7 @@ module tb_top;
     t.rfcsb = 80;
     t.refi1 = 2000;
     t.refi2 = 1000;
+    t.xs = 152;
     return t;
   endfunction
 

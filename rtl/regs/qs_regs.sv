@@ -123,13 +123,21 @@ module qs_regs
   localparam int EVT_RFM = 5;
 
   // start-time check causes, as bits of STATUS[15:8]
-  localparam int NUM_CAUSE = 6;
+  localparam int NUM_CAUSE = 8;
   localparam int CAUSE_OVERLAP = 0;
   localparam int CAUSE_COVER = 1;
   localparam int CAUSE_WRLAT = 2;
   localparam int CAUSE_ENCODING = 3;
   localparam int CAUSE_ZERO_TIMING = 4;
   localparam int CAUSE_RESERVED = 5;
+  localparam int CAUSE_SR_EXIT = 6;
+  localparam int CAUSE_SHORT_TRP = 7;
+
+  // refresh after a self-refresh exit, in controller cycles: the pipeline, and every refresh
+  // command that can fall due with it at four cycles each
+  localparam logic [5:0] EXIT_MARGIN_AB = 6'd8;
+  localparam logic [5:0] EXIT_MARGIN_SB = 6'd40;
+  localparam logic [7:0] TRP_MIN_NCK = 8'd9;
 
   // address-map runs for the check
   localparam int NUM_RUN = 7;
@@ -295,6 +303,9 @@ module qs_regs
   logic [APB_DATA_W-1:0] apb_rdata_q;
   logic apb_resp_err;
   logic apb_write_ok;
+  logic ctrl_clear_q;
+  logic ctrl_clear_refused;
+  logic ctrl_stop;
 
   logic ctrl_start;
   logic ctrl_hold;
@@ -312,6 +323,7 @@ module qs_regs
 
   logic status_quiescent;
   logic status_init_done;
+  logic init_done_any;
   logic status_sr_active;
   logic quiescent_access_ok;
   logic [APB_DATA_W-1:0] status_word;
@@ -371,6 +383,11 @@ module qs_regs
   logic [7:0] rsv_rd_sum;
   logic [7:0] rsv_wr_sum;
   logic [8:0] write_latency;
+  logic [11:0] exit_rfc;
+  logic [15:0] exit_refi;
+  logic [10:0] exit_need_s1_q;
+  logic [12:0] exit_interval_s1_q;
+  logic exit_no_postpone_s1_q;
 
   // apb decode
   assign apb_setup = psel && !penable;
@@ -487,12 +504,18 @@ module qs_regs
   // from registers like any other, and no path runs from the apb inputs to prdata.
   always_ff @(posedge clk) begin
     if (apb_setup) begin
-      apb_err_q   <= apb_err;
-      apb_rdata_q <= (pwrite || apb_err) ? '0 : apb_rdata;
+      apb_err_q    <= apb_err;
+      apb_rdata_q  <= (pwrite || apb_err) ? '0 : apb_rdata;
+      ctrl_clear_q <= pwrite && store_hit[R_CTRL] && pstrb[0] && !pwdata[0];
     end
   end
 
-  assign apb_resp_err = apb_err_q;
+  // A clear of START is refused while requests may have DRAM commands in progress, because a
+  // stop would leave them without an end. The status is taken in the access cycle, in which the
+  // write takes effect, so a power-up that ends in the setup cycle is not missed.
+  assign ctrl_clear_refused = ctrl_clear_q && ctrl_start && running_q && init_done_any
+      && !status_quiescent;
+  assign apb_resp_err = apb_err_q || ctrl_clear_refused;
 
   // pprot is ignored
   assign unused_pprot = ^pprot;
@@ -521,13 +544,13 @@ module qs_regs
   assign start_rise = ctrl_start && !ctrl_start_d_q;
 
   assign status_init_done = sc_reg_status[0].init_done && sc_reg_status[1].init_done;
+  assign init_done_any = sc_reg_status[0].init_done || sc_reg_status[1].init_done;
   assign status_sr_active = sc_reg_status[0].sr_active || sc_reg_status[1].sr_active;
   assign status_quiescent = ctrl_hold && qa_reg_idle && (&fe_reg_idle)
       && sc_reg_status[0].quiescent && sc_reg_status[1].quiescent;
 
   assign status_word = {
     16'h0,
-    2'b00,
     cfg_err_cause_q,
     3'b000,
     status_sr_active,
@@ -543,6 +566,10 @@ module qs_regs
   assign check_done = ctrl_start && !start_rise && check_busy_q && !quiescent_write
       && check_wait_q == '0;
 
+  // an accepted clear stops the controller in the edge of the write, so that a power-up ending
+  // in that edge runs for one cycle at most
+  assign ctrl_stop = apb_write_ok && store_hit[R_CTRL] && pstrb[0] && !pwdata[0];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_start_d_q  <= 1'b0;
@@ -553,7 +580,7 @@ module qs_regs
       cfg_err_cause_q <= '0;
     end else begin
       ctrl_start_d_q <= ctrl_start;
-      if (!ctrl_start) begin
+      if (!ctrl_start || ctrl_stop) begin
         check_busy_q <= 1'b0;
         running_q    <= 1'b0;
       end else if (start_rise || (check_busy_q && quiescent_write)) begin
@@ -604,11 +631,18 @@ module qs_regs
 
   assign write_latency = 9'(store_q[R_TIMING][15:8]) + 9'(store_q[R_PHY_LAT][5:0]);
 
+  // tXS, then the REFab after SRX and a counted refresh for each of two ranks, within one interval
+  assign exit_rfc = (dram_ref_mode == REF_1X_AB) ? store_q[R_TIMING+5][11:0] : store_q[R_TIMING+5][27:16];
+  assign exit_refi = (dram_ref_mode == REF_1X_AB) ? store_q[R_TIMING+7][15:0] : store_q[R_TIMING+7][31:16];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_mask_s1_q  <= '0;
       line_bits_s1_q <= '0;
       cause_s1_q     <= '0;
+      exit_need_s1_q <= '0;
+      exit_interval_s1_q <= '0;
+      exit_no_postpone_s1_q <= 1'b0;
     end else if (check_active) begin
       for (int r = 0; r < NUM_RUN; r++) begin
         run_mask_s1_q[r] <= run_mask(run_offset[r], run_width[r]);
@@ -618,7 +652,13 @@ module qs_regs
       )) + (RUN_W_W + 2)'(qs_row_bits(
           dram_density
       ));
+      exit_need_s1_q <= 11'((13'(store_q[R_TIMING+9][11:0]) + 13'd7) >> 3)
+          + 11'(((13'(exit_rfc) + 13'd7) >> 3) << 1)
+          + 11'((dram_ref_mode == REF_2X_SB) ? EXIT_MARGIN_SB : EXIT_MARGIN_AB);
+      exit_interval_s1_q <= exit_refi[15:3];
+      exit_no_postpone_s1_q <= (store_q[R_REF_CFG][3:0] == '0);
       cause_s1_q <= '0;
+      cause_s1_q[CAUSE_SHORT_TRP] <= (store_q[R_TIMING][31:24] < TRP_MIN_NCK);
       cause_s1_q[CAUSE_WRLAT] <= (write_latency < 9'd32);
       cause_s1_q[CAUSE_ENCODING] <= (store_q[R_DRAM_CFG][5:4] == 2'b11)
           || (store_q[R_DRAM_CFG][7:6] == 2'b11);
@@ -652,6 +692,8 @@ module qs_regs
       cause_s2_q[CAUSE_OVERLAP] <= map_overlap;
       cause_s2_q[CAUSE_COVER] <= (map_union != map_expect)
           || (line_bits_s1_q > (RUN_W_W + 2)'(LINE_ADDR_W));
+      cause_s2_q[CAUSE_SR_EXIT] <= exit_no_postpone_s1_q
+          || (13'(exit_need_s1_q) > exit_interval_s1_q);
     end
   end
 

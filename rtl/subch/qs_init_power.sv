@@ -27,8 +27,8 @@ module qs_init_power
     input logic [NUM_RANKS-1:0] cq_rank_busy,
     input logic                 te_all_idle,
 
-    // refresh requests seen before the power gate, and the refresh hold
-    input  qs_maint_req_t                 rh_ip_maint,
+    // ranks that want a refresh or rfm, and the refresh hold
+    input  logic          [NUM_RANKS-1:0] rh_ip_rank_want,
     input  logic          [NUM_RANKS-1:0] rh_ip_sre_block,
     output logic          [NUM_RANKS-1:0] ip_rh_rank_asleep,
     output logic          [NUM_BANKS-1:0] ip_sch_act_block,
@@ -130,7 +130,7 @@ module qs_init_power
   // per-rank power and zq
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
     assign rank_present[r] = (r == 0) || cfg.rank2;
-    assign refresh_wanted[r] = rh_ip_maint.valid && (rh_ip_maint.rank == RANK_W'(unsigned'(r)));
+    assign refresh_wanted[r] = rh_ip_rank_want[r];
     assign mailbox_wanted[r] = mb_pending_q && !mb_issued_q &&
                                (mb_req_q.rank == RANK_W'(unsigned'(r)));
     assign rank_ack[r] = maint_ack && !maint_mailbox_q && (state_q == IP_RUN) &&
@@ -414,9 +414,7 @@ module qs_init_power
   end
 
   // bank state and the queue total are not needed by the power decisions
-  assign unused_inputs = cq_empty ^ te_all_idle ^ mb_req_q.valid ^ mb_req_q.sc ^
-      (^rh_ip_maint.cmd) ^ rh_ip_maint.urgent ^ (^rh_ip_maint.bg) ^ (^rh_ip_maint.ba) ^
-      (^rh_ip_maint.mr_addr) ^ (^rh_ip_maint.mr_data) ^ (^rh_ip_maint.mpc_op);
+  assign unused_inputs = cq_empty ^ te_all_idle ^ mb_req_q.valid ^ mb_req_q.sc;
   assign ip_qa_hold = hold_q;
   assign ip_sr_active = (rank_asleep != '0);
   assign ip_rh_rank_asleep = rank_asleep;

@@ -9,6 +9,7 @@ module qs_refresh_rh
     /* verilator lint_on UNUSEDSIGNAL */
     input logic ip_rh_run,
     input logic [NUM_RANKS-1:0] ip_rh_rank_asleep,
+    input logic [NUM_RANKS-1:0] ip_rh_rank_ready,
 
     input logic        [NUM_RANKS-1:0] cq_rank_busy,
     input logic        [NUM_BANKS-1:0] sch_rh_hi_work,
@@ -26,7 +27,8 @@ module qs_refresh_rh
     output logic rh_refsb_pulse,
     output logic rh_rfm_pulse,
 
-    output logic [NUM_RANKS-1:0] rh_ip_sre_block
+    output logic [NUM_RANKS-1:0] rh_ip_sre_block,
+    output logic [NUM_RANKS-1:0] rh_ip_rank_want
 );
 
   localparam int unsigned CREDIT_W = 6;
@@ -62,6 +64,7 @@ module qs_refresh_rh
 
   logic sb_mode;
   logic [NUM_RANKS-1:0] rank_present;
+  logic [NUM_RANKS-1:0] rank_ready;
   logic [NUM_BA-1:0] index_present;
   logic signed [CREDIT_W-1:0] postpone_limit;
   logic signed [CREDIT_W-1:0] pullin_limit;
@@ -175,6 +178,7 @@ module qs_refresh_rh
     // a rank in self-refresh neither counts intervals nor asks for refresh or rfm, and its credit
     // is held
     assign rank_present[r] = ((r == 0) || cfg.rank2) && !ip_rh_rank_asleep[r];
+    assign rank_ready[r] = rank_present[r] && ip_rh_rank_ready[r];
     assign stagger = (r == 1) && late_half;
 
     for (genvar i = 0; i < NUM_BA; i++) begin : g_index
@@ -285,6 +289,7 @@ module qs_refresh_rh
   logic [NUM_RANKS-1:0][NUM_BA-1:0] idx_trk_block;
   logic [NUM_UNITS-1:0] unit_need;
   logic [NUM_UNITS-1:0] unit_must;
+  logic [NUM_UNITS-1:0] unit_ready;
   level_e rfm_level;
   logic [UNIT_W-1:0] rfm_unit;
 
@@ -316,31 +321,57 @@ module qs_refresh_rh
         unit_need[u] = (i == 0) && (idx_need[r] != '0) && rank_present[r];
         unit_must[u] = (i == 0) && (idx_must[r] != '0) && rank_present[r];
       end
+      unit_ready[u] = rank_ready[r];
     end
 
-    if (unit_must != '0) rfm_level = LVL_RFM_BLOCK;
-    else if (unit_need != '0) rfm_level = LVL_RFM;
+    if ((unit_must & unit_ready) != '0) rfm_level = LVL_RFM_BLOCK;
+    else if ((unit_need & unit_ready) != '0) rfm_level = LVL_RFM;
     else rfm_level = LVL_NONE;
-    rfm_unit = pick_unit((unit_must != '0) ? unit_must : unit_need, rfm_next_q);
+    rfm_unit = pick_unit(((unit_must & unit_ready) != '0) ? (unit_must & unit_ready) :
+                         (unit_need & unit_ready), rfm_next_q);
+  end
+
+  // ranks that want a refresh or rfm at any level, ready or not, so that a powered-down rank is
+  // woken for it
+  logic [NUM_RANKS-1:0] want_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      want_q <= '0;
+    end else if (!ip_rh_run) begin
+      want_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+        want_q[r] <= (rank_level[r] != LVL_NONE) || (unit_need[r*NUM_BA+:NUM_BA] != '0) ||
+                     (req_q.valid && req_q.rank == RANK_W'(r));
+      end
+    end
   end
 
   // best request of the cycle
   level_e best_level;
   qs_maint_req_t best_req;
 
+  // a rank that cannot take a command now takes no part in the choice, so that it never holds
+  // the refresh of the other rank
+  level_e [NUM_RANKS-1:0] ready_level;
+
   always_comb begin
     logic [RANK_W-1:0] ref_rank;
-    ref_rank = (rank_level[1] > rank_level[0]) ? '1 : '0;
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      ready_level[r] = rank_ready[r] ? rank_level[r] : LVL_NONE;
+    end
+    ref_rank = (ready_level[1] > ready_level[0]) ? '1 : '0;
 
     best_req = '0;
     best_req.valid = 1'b1;
-    if (rfm_level > rank_level[ref_rank]) begin
+    if (rfm_level > ready_level[ref_rank]) begin
       best_level = rfm_level;
       best_req.cmd = sb_mode ? CMD_RFMSB : CMD_RFMAB;
       best_req.rank = rfm_unit[UNIT_W-1:BA_W];
       best_req.ba = sb_mode ? rfm_unit[BA_W-1:0] : '0;
     end else begin
-      best_level = rank_level[ref_rank];
+      best_level = ready_level[ref_rank];
       best_req.cmd = sb_mode ? CMD_REFSB : CMD_REFAB;
       best_req.rank = ref_rank;
       best_req.ba = rank_index[ref_rank];
@@ -349,16 +380,16 @@ module qs_refresh_rh
   end
 
   // one request at a time
-  // a request that is not urgent is withdrawn for a better one, and a ready REFsb once its index
-  // is no longer ready (an act reached it first); an acknowledgement may still arrive in the
-  // cycle after, so nothing is loaded in that cycle
+  // a request that is not urgent is withdrawn for a better one, a ready REFsb once its index is
+  // no longer ready (an act reached it first), and any request once its rank is not ready; an
+  // acknowledgement may still arrive in the cycle after, so nothing is loaded in that cycle
   logic withdraw;
   logic load;
   logic ready_lost;
 
   assign ready_lost = (req_level_q == LVL_READY_SB) && !te_rh_refsb_ready[req_q.rank][req_q.ba];
   assign withdraw = req_q.valid && !sch_rh_maint_ack &&
-      ((!req_q.urgent && (best_level > req_level_q)) || ready_lost || ip_rh_rank_asleep[req_q.rank]);
+      ((!req_q.urgent && (best_level > req_level_q)) || ready_lost || !rank_ready[req_q.rank]);
   assign load = !req_q.valid && !sch_rh_maint_ack && !withdrawn_q && (best_level != LVL_NONE);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -573,6 +604,7 @@ module qs_refresh_rh
 
   assign rh_sch_maint = req_q;
   assign rh_ip_sre_block = sre_block_q;
+  assign rh_ip_rank_want = want_q;
   assign rh_sch_act_block = act_block_q;
   assign rh_refab_pulse = refab_pulse_q;
   assign rh_refsb_pulse = refsb_pulse_q;

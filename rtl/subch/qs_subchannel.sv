@@ -103,6 +103,8 @@ module qs_subchannel
   logic                              rh_refsb_pulse;
   logic                              rh_rfm_pulse;
   logic           [NUM_RANKS-1:0]    rh_ip_sre_block;
+  logic           [NUM_RANKS-1:0]    rh_ip_rank_want;
+  logic           [NUM_RANKS-1:0]    ip_rh_rank_ready;
   qs_service_t                       sch_qa_service;
   // only the rfm and new-row fields are driven
   /* verilator lint_off UNUSEDSIGNAL */
@@ -238,6 +240,7 @@ module qs_subchannel
       .cfg             (cfg),
       .ip_rh_run       (ip_run),
       .ip_rh_rank_asleep(ip_rh_rank_asleep),
+      .ip_rh_rank_ready(ip_rh_rank_ready),
       .cq_rank_busy    (cq_rank_busy),
       .sch_rh_hi_work  (sch_rh_hi_work),
       .sch_rh_work     (sch_il_work),
@@ -250,7 +253,8 @@ module qs_subchannel
       .rh_refab_pulse  (rh_refab_pulse),
       .rh_refsb_pulse  (rh_refsb_pulse),
       .rh_rfm_pulse    (rh_rfm_pulse),
-      .rh_ip_sre_block (rh_ip_sre_block)
+      .rh_ip_sre_block (rh_ip_sre_block),
+      .rh_ip_rank_want (rh_ip_rank_want)
   );
 
   qs_init_power #(
@@ -269,7 +273,7 @@ module qs_subchannel
       .cq_empty         (cq_empty),
       .cq_rank_busy     (cq_rank_busy),
       .te_all_idle      (te_all_idle),
-      .rh_ip_maint      (rh_sch_maint),
+      .rh_ip_rank_want  (rh_ip_rank_want),
       .rh_ip_sre_block  (rh_ip_sre_block),
       .ip_rh_rank_asleep(ip_rh_rank_asleep),
       .ip_sch_act_block (ip_sch_act_block),
@@ -290,6 +294,11 @@ module qs_subchannel
   // selection and the timing engine would veto it forever
   // between SRX and its REFab the rank's acts are blocked, and its refresh and
   // rfm wait too, so that the REFab after SRX is the rank's first command
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank_ready
+    assign ip_rh_rank_ready[r] = (ip_rank_pwr[r] == PWR_ACTIVE) &&
+        !ip_sch_act_block[r*NUM_BG*NUM_BA];
+  end
+
   always_comb begin
     rh_sch_maint_gated = rh_sch_maint;
     if (ip_rank_pwr[rh_sch_maint.rank] != PWR_ACTIVE) rh_sch_maint_gated.valid = 1'b0;

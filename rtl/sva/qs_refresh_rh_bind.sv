@@ -2,6 +2,7 @@ bind qs_refresh_rh qs_refresh_rh_chk u_refresh_rh_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .ip_rh_run       (ip_rh_run),
+    .rank_ready      (rank_ready),
     .rank2           (cfg.rank2),
     .ref_mode        (cfg.rh.ref_mode),
     .postpone_max    (cfg.rh.postpone_max),

@@ -8,6 +8,7 @@ module qs_refresh_rh_chk
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
     input logic ip_rh_run,
+    input logic [NUM_RANKS-1:0] rank_ready,
     input logic rank2,
     input qs_ref_mode_e ref_mode,
     input logic [3:0] postpone_max,
@@ -38,6 +39,7 @@ module qs_refresh_rh_chk
   qs_act_evt_t act_prev_q;
   qs_act_evt_t act_prev2_q;
   logic run_prev2_q;
+  logic [NUM_RANKS-1:0] rank_ready_prev_q;
 
   // the unit testbench clears this while it drives acts to blocked banks to exercise the bypass
   bit act_block_check;
@@ -59,6 +61,7 @@ module qs_refresh_rh_chk
     act_prev_q        <= sch_rh_act;
     act_prev2_q       <= act_prev_q;
     run_prev2_q       <= run_prev_q;
+    rank_ready_prev_q <= rank_ready;
   end
 
   // credit bounds, which hold only if the scheduler serves an urgent refresh within tREFI
@@ -100,13 +103,24 @@ module qs_refresh_rh_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sch_rh_maint_ack |-> rh_sch_maint.valid || withdrawn || !run_prev_q)
   else $error("ack without a request");
-  // only a ready REFsb may leave before its ack, and only once its index is no longer ready
+  // an urgent request leaves before its ack only once its rank cannot take it, or as a ready
+  // REFsb once its index is no longer ready
   a_urgent_held :
   assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
       maint_prev_q.valid && maint_prev_q.urgent && run_prev_q && !ack_prev_q
-      |-> rh_sch_maint == maint_prev_q ||
+      |-> rh_sch_maint == maint_prev_q || (withdrawn && !rank_ready_prev_q[maint_prev_q.rank]) ||
           (withdrawn && ready_level_prev_q && !refsb_ready_prev_q[maint_prev_q.rank][maint_prev_q.ba]))
   else $error("urgent request changed before its ack");
+  // a request is loaded only for a rank that can take it, and withdrawn once it cannot
+  a_load_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
+      rh_sch_maint.valid && !maint_prev_q.valid && run_prev_q |-> rank_ready_prev_q[rh_sch_maint.rank])
+  else $error("request loaded for a rank that is not ready");
+  a_unready_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
+      maint_prev_q.valid && !ack_prev_q && run_prev_q && !rank_ready_prev_q[maint_prev_q.rank]
+      |-> !rh_sch_maint.valid)
+  else $error("request kept for a rank that is not ready");
   a_ready_request :
   assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
       rh_sch_maint.valid && ready_level |->

@@ -9,6 +9,8 @@ bind qs_regs qs_regs_chk u_regs_chk (
     .start              (cfg.start),
     .ctrl_start         (ctrl_start),
     .running_q          (running_q),
+    .init_done_any      (init_done_any),
+    .status_quiescent   (status_quiescent),
     .cfg_err_q          (cfg_err_q),
     .check_busy_q       (check_busy_q),
     .quiescent_write    (quiescent_write),

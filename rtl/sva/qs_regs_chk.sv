@@ -15,6 +15,8 @@ module qs_regs_chk
     input logic start,
     input logic ctrl_start,
     input logic running_q,
+    input logic init_done_any,
+    input logic status_quiescent,
     input logic cfg_err_q,
     input logic check_busy_q,
     input logic quiescent_write,
@@ -51,6 +53,11 @@ module qs_regs_chk
   a_run_after_check: assert property (@(posedge clk) disable iff (!rst_n)
       $rose(running_q) |-> $past(check_busy_q))
     else $error("RUNNING set without the start-time checks");
+
+  // a stop only where no request can have DRAM commands in progress
+  a_stop_allowed: assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(ctrl_start) |-> $past(!running_q || !init_done_any || status_quiescent))
+    else $error("CTRL.START cleared while requests may be in progress");
 
   // quiescent-only protection
   a_quiescent_write: assert property (@(posedge clk) disable iff (!rst_n)

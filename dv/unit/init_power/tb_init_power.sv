@@ -30,7 +30,7 @@ module tb_init_power;
   logic ip_init_done;
   logic ip_sr_active;
   logic [NUM_RANKS-1:0] cq_rank_busy;
-  qs_maint_req_t rh_ip_maint;
+  logic [NUM_RANKS-1:0] rh_ip_rank_want;
   logic [NUM_RANKS-1:0] rh_ip_sre_block;
   logic [NUM_RANKS-1:0] ip_rh_rank_asleep;
   logic [NUM_BANKS-1:0] ip_sch_act_block;
@@ -54,7 +54,7 @@ module tb_init_power;
       .cq_empty         (cq_empty),
       .cq_rank_busy     (cq_rank_busy),
       .te_all_idle      (te_all_idle),
-      .rh_ip_maint      (rh_ip_maint),
+      .rh_ip_rank_want  (rh_ip_rank_want),
       .rh_ip_sre_block  (rh_ip_sre_block),
       .ip_rh_rank_asleep(ip_rh_rank_asleep),
       .ip_sch_act_block (ip_sch_act_block),
@@ -557,7 +557,7 @@ module tb_init_power;
 
       // a powered-down rank with work or a refresh request wakes within the bound
       for (int k = 0; k < NUM_RANKS; k++) begin
-        if (m_state[k] == M_PD && (cq_rank_busy[k] || rh_ip_maint.valid && rh_ip_maint.rank == k))
+        if (m_state[k] == M_PD && (cq_rank_busy[k] || rh_ip_rank_want[k]))
           wake_wait[k]++;
         else wake_wait[k] = 0;
         if (wake_wait[k] > WAKE_BOUND) $fatal(1, "powered-down rank %0d did not wake", k);
@@ -567,7 +567,7 @@ module tb_init_power;
       for (int k = 0; k < NUM_RANKS; k++) begin
         idle_run[k] = cq_rank_busy[k] ? 0 : idle_run[k] + 1;
         busy_prev[k] = cq_rank_busy[k];
-        rh_prev[k] = rh_ip_maint.valid && rh_ip_maint.rank == k;
+        rh_prev[k] = rh_ip_rank_want[k];
       end
     end
     run_prev = ip_run;
@@ -591,7 +591,7 @@ module tb_init_power;
     @(negedge clk);
     cfg.pwr = '0;
     cq_rank_busy = '0;
-    rh_ip_maint = '0;
+    rh_ip_rank_want = '0;
     rh_ip_sre_block = '0;
   endtask
 
@@ -675,14 +675,12 @@ module tb_init_power;
     // work and refresh requests do not wake a rank held by SR_REQ
     @(negedge clk);
     cq_rank_busy[0] = 1'b1;
-    rh_ip_maint = '0;
-    rh_ip_maint.valid = 1'b1;
-    rh_ip_maint.cmd = CMD_REFAB;
+    rh_ip_rank_want = '1;
     repeat ($urandom_range(300, 50)) @(posedge clk);
     for (int r = 0; r < ranks_present(); r++)
       if (m_state[r] != M_SR) $fatal(1, "rank %0d left self-refresh with SR_REQ set", r);
     @(negedge clk);
-    rh_ip_maint = '0;
+    rh_ip_rank_want = '0;
     cfg.pwr.sr_req = 1'b0;
     for (int r = 0; r < ranks_present(); r++) wait_state(r, M_ACTIVE, WAKE_BOUND, "SR_REQ clear");
     repeat (3) @(posedge clk);
@@ -753,14 +751,12 @@ module tb_init_power;
       wait_state(r, M_PD, 100 + WAKE_BOUND, "PD_IDLE");
       repeat ($urandom_range(50, 0)) @(posedge clk);
       @(negedge clk);
-      rh_ip_maint = '0;
-      rh_ip_maint.valid = 1'b1;
-      rh_ip_maint.cmd = CMD_REFAB;
-      rh_ip_maint.rank = RANK_W'(r);
+      rh_ip_rank_want = '0;
+      rh_ip_rank_want[r] = 1'b1;
       wait_state(r, M_ACTIVE, WAKE_BOUND, "refresh request");
       repeat ($urandom_range(20, 1)) @(posedge clk);
       @(negedge clk);
-      rh_ip_maint = '0;
+      rh_ip_rank_want = '0;
     end
 
     // mailbox command wakes the rank first
@@ -912,7 +908,7 @@ module tb_init_power;
     cfg = '0;
     cq_empty = 1'b1;
     cq_rank_busy = '0;
-    rh_ip_maint = '0;
+    rh_ip_rank_want = '0;
     rh_ip_sre_block = '0;
     te_all_idle = 1'b1;
     reg_sc_mr_req = '0;

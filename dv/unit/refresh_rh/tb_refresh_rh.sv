@@ -45,6 +45,8 @@ module tb_refresh_rh;
   logic rh_refsb_pulse;
   logic rh_rfm_pulse;
   logic [NUM_RANKS-1:0] rh_ip_sre_block;
+  logic [NUM_RANKS-1:0] ip_rh_rank_ready;
+  logic [NUM_RANKS-1:0] rh_ip_rank_want;
 
   qs_refresh_rh u_dut (
       .clk              (clk),
@@ -52,6 +54,7 @@ module tb_refresh_rh;
       .cfg              (cfg),
       .ip_rh_run        (ip_rh_run),
       .ip_rh_rank_asleep('0),
+      .ip_rh_rank_ready (ip_rh_rank_ready),
       .cq_rank_busy     (cq_rank_busy),
       .sch_rh_hi_work   (sch_rh_hi_work),
       .sch_rh_work      (sch_rh_work),
@@ -64,7 +67,8 @@ module tb_refresh_rh;
       .rh_refab_pulse   (rh_refab_pulse),
       .rh_refsb_pulse   (rh_refsb_pulse),
       .rh_rfm_pulse     (rh_rfm_pulse),
-      .rh_ip_sre_block  (rh_ip_sre_block)
+      .rh_ip_sre_block  (rh_ip_sre_block),
+      .rh_ip_rank_want  (rh_ip_rank_want)
   );
 
   initial clk = 1'b0;
@@ -169,6 +173,8 @@ module tb_refresh_rh;
   int unsigned withdraws_seen;
   int unsigned blocks_seen;
   int unsigned ready_refsb_seen;
+  int unsigned unready_withdraws_seen;
+  int unsigned skip_loads_seen;
   int unsigned ready_lost_seen;
   int unsigned due_refsb_seen;
 
@@ -186,6 +192,19 @@ module tb_refresh_rh;
   logic hold_busy;
   logic [NUM_RANKS-1:0][NUM_BA-1:0] ready_prev;
   int acked_level;
+
+  // ranks that cannot take a command for a while (exit timing, power-down, self-refresh)
+  int unsigned unready_chance;
+  int unsigned unready_max;
+  int unsigned unready_gap;
+  int unsigned unready_left[NUM_RANKS];
+  int unsigned unready_wait[NUM_RANKS];
+  logic [NUM_RANKS-1:0] rank_ready_prev;
+  logic [NUM_RANKS-1:0] want_expect;
+  bit want_expect_valid;
+  logic [NUM_RANKS-1:0] choice_want;
+  bit choice_skipped;
+  bit choice_skipped_prev;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -249,7 +268,8 @@ module tb_refresh_rh;
   endfunction
 
   // request choice of the specification
-  function automatic void model_choice(output int level, output qs_maint_req_t req);
+  function automatic void model_choice(output int level, output qs_maint_req_t req,
+                                       output logic [NUM_RANKS-1:0] want, output bit skipped);
     int rank_level[NUM_RANKS];
     int rank_index[NUM_RANKS];
     int ref_rank;
@@ -337,8 +357,6 @@ module tb_refresh_rh;
         if (cand[pos] && (!any_quiet || !hi[pos])) rank_index[r] = pos;
       end
     end
-    ref_rank = (rank_level[1] > rank_level[0]) ? 1 : 0;
-
     // rfm need per rank and bank index
     any_must = 1'b0;
     any_need = 1'b0;
@@ -377,6 +395,25 @@ module tb_refresh_rh;
           if (must[r][j]) unit_must[u] = 1'b1;
         end
       end
+    end
+
+    // a rank that wants anything is woken for it, but only a ready rank takes part in the choice
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      want[r] = rank_level[r] != LVL_NONE || (rh_sch_maint.valid && int'(rh_sch_maint.rank) == r);
+      for (int i = 0; i < NUM_BA; i++) if (unit_need[r*NUM_BA+i]) want[r] = 1'b1;
+    end
+    skipped = 1'b0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (ip_rh_rank_ready[r]) continue;
+      if (want[r]) skipped = 1'b1;
+      rank_level[r] = LVL_NONE;
+      for (int i = 0; i < NUM_BA; i++) begin
+        unit_need[r*NUM_BA+i] = 1'b0;
+        unit_must[r*NUM_BA+i] = 1'b0;
+      end
+    end
+    ref_rank = (rank_level[1] > rank_level[0]) ? 1 : 0;
+    for (int u = 0; u < NUM_RANKS * NUM_BA; u++) begin
       if (unit_need[u]) any_need = 1'b1;
       if (unit_must[u]) any_must = 1'b1;
     end
@@ -586,6 +623,10 @@ module tb_refresh_rh;
       if (rh_sch_act_block[b]) blocks_seen++;
     end
 
+    // ranks that want a refresh, registered from the cycle before
+    if (want_expect_valid && rh_ip_rank_want !== want_expect)
+      $fatal(1, "ranks wanting refresh %b, model %b", rh_ip_rank_want, want_expect);
+
     // request protocol and choice
     if (req.valid && !maint_prev.valid) begin
       if (req !== choice_req_prev)
@@ -603,16 +644,20 @@ module tb_refresh_rh;
         );
       req_level = choice_level_prev;
       loads_checked++;
+      if (choice_skipped_prev) skip_loads_seen++;
     end else if (maint_prev.valid && !ack_prev && ip_rh_run) begin
       bit better;
       bit lost;
+      bit unready;
       better = !maint_prev.urgent && choice_level_prev > req_level;
       lost = req_level == LVL_READY_SB && !ready_prev[maint_prev.rank][maint_prev.ba];
-      if ((better || lost) && req.valid) $fatal(1, "request not withdrawn for a better one");
-      if (!(better || lost) && !req.valid) $fatal(1, "request withdrawn without a better one");
-      if (!(better || lost) && req != maint_prev) $fatal(1, "request changed before its ack");
-      if (better || lost) withdraws_seen++;
+      unready = !rank_ready_prev[maint_prev.rank];
+      if ((better || lost || unready) && req.valid) $fatal(1, "request not withdrawn");
+      if (!(better || lost || unready) && !req.valid) $fatal(1, "request withdrawn without a cause");
+      if (!(better || lost || unready) && req != maint_prev) $fatal(1, "request changed before its ack");
+      if (better || lost || unready) withdraws_seen++;
       if (lost) ready_lost_seen++;
+      if (unready) unready_withdraws_seen++;
     end
     if (maint_prev.valid && ack_prev && req.valid) $fatal(1, "request still valid after its ack");
 
@@ -842,24 +887,38 @@ module tb_refresh_rh;
       choice_level_prev = LVL_NONE;
       choice_req_prev = '0;
       req_level = LVL_NONE;
+      ip_rh_rank_ready <= '1;
+      rank_ready_prev <= '1;
+      want_expect_valid = 1'b0;
+      choice_skipped_prev = 1'b0;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        unready_left[r] = 0;
+        unready_wait[r] = 0;
+      end
     end else begin
       logic ack_next;
       if (ip_rh_run) begin
         check_cycle();
-        model_choice(choice_level, choice_req);
+        model_choice(choice_level, choice_req, choice_want, choice_skipped);
       end else begin
         choice_level = LVL_NONE;
         choice_req   = '0;
+        choice_want  = '0;
+        choice_skipped = 1'b0;
       end
       if (ip_rh_run) model_step();
       if (ip_rh_run) run_cycles++;
       choice_level_prev = choice_level;
       choice_req_prev = choice_req;
+      choice_skipped_prev = choice_skipped;
+      want_expect = choice_want;
+      want_expect_valid = ip_rh_run;
 
       // pick, then ack one cycle later; a ready REFsb issues only while its index is ready, and
       // a request that is not urgent only while its target has no queued work
+      // the subchannel hides a request whose rank is not ready, so it is never acknowledged
       ack_next = 1'b0;
-      if (rh_sch_maint.valid && !sch_rh_maint_ack) begin
+      if (rh_sch_maint.valid && !sch_rh_maint_ack && ip_rh_rank_ready[rh_sch_maint.rank]) begin
         bit quiet;
         quiet = sb_mode() ? !sch_rh_work[rh_sch_maint.rank][rh_sch_maint.ba] :
                             !cq_rank_busy[rh_sch_maint.rank];
@@ -885,6 +944,21 @@ module tb_refresh_rh;
       maint_prev <= rh_sch_maint;
       ack_prev <= sch_rh_maint_ack;
       ready_prev <= te_rh_refsb_ready;
+      rank_ready_prev <= ip_rh_rank_ready;
+
+      // short spells in which a rank cannot take a command, each followed by a quiet gap
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (unready_left[r] != 0) begin
+          unready_left[r]--;
+          ip_rh_rank_ready[r] <= (unready_left[r] == 0);
+        end else if (unready_wait[r] != 0) begin
+          unready_wait[r]--;
+        end else if (ip_rh_run && $urandom_range(9999, 0) < unready_chance) begin
+          unready_left[r] = $urandom_range(unready_max, 1);
+          unready_wait[r] = unready_gap;
+          ip_rh_rank_ready[r] <= 1'b0;
+        end
+      end
 
       // readiness flips at random and ends with a refresh of the index
       for (int r = 0; r < NUM_RANKS; r++) begin
@@ -1289,6 +1363,31 @@ module tb_refresh_rh;
     stop_run(0);
   endtask
 
+  // Spells of a rank that cannot take a command. Every request for such a rank is withdrawn,
+  // urgent ones too, and the other rank's requests load meanwhile. The spells stay well inside an
+  // interval, as tXS and tXP do, so the credit bounds hold.
+  task automatic rank_ready_cases(qs_ref_mode_e mode);
+    int unsigned interval_cycles;
+    configure(2, 2, (mode == REF_2X_SB) ? $urandom_range(6000, 4000) : $urandom_range(3000, 1600),
+              1'b1, mode);
+    cfg.rh.raaimt = 10'd0;
+    cfg.rh.raammt = 10'd0;
+    interval_cycles = (refi_nck + 7) / 8;
+    resp_kind = RESP_REAL;
+    act_kind = ACT_NONE;
+    unready_max = interval_cycles / 4;
+    unready_gap = interval_cycles / 2;
+    unready_chance = 200;
+    start_run();
+    run_phase(BUSY_NONE, interval_cycles * 4);
+    run_phase(BUSY_ALL, interval_cycles * 12);
+    busy_flip_chance = $urandom_range(100, 1);
+    run_phase(BUSY_RANDOM, interval_cycles * 12);
+    unready_chance = 0;
+    run_phase(BUSY_RANDOM, unready_max + 2);
+    stop_run(0);
+  endtask
+
   // everything at once with random settings
   task automatic random_mix(int unsigned cycles);
     qs_ref_mode_e mode;
@@ -1312,11 +1411,16 @@ module tb_refresh_rh;
     ready_flip_chance = $urandom_range(60, 0);
     busy_flip_chance = $urandom_range(100, 1);
     busy_kind = BUSY_RANDOM;
+    unready_max = ((refi_nck + 7) / 8) / 4;
+    unready_gap = ((refi_nck + 7) / 8) / 2;
+    unready_chance = $urandom_range(100, 0);
     start_run();
     repeat (cycles) @(posedge clk);
     hi_flip_chance = 0;
     work_flip_chance = 0;
     ready_flip_chance = 0;
+    unready_chance = 0;
+    repeat (unready_max + 2) @(posedge clk);
     stop_run($urandom_range(1, 0));
   endtask
 
@@ -1336,6 +1440,11 @@ module tb_refresh_rh;
     ready_always = 1'b0;
     ready_refsb_seen = 0;
     ready_lost_seen = 0;
+    unready_withdraws_seen = 0;
+    skip_loads_seen = 0;
+    unready_chance = 0;
+    unready_max = 1;
+    unready_gap = 0;
     due_refsb_seen = 0;
     new_rows_seen = 0;
     reopens_seen = 0;
@@ -1388,6 +1497,12 @@ module tb_refresh_rh;
     end
 
     refsb_choice();
+    rank_ready_cases(REF_1X_AB);
+    rank_ready_cases(REF_2X_SB);
+    $display("rank not ready: withdrawals %0d, loads beside a skipped rank %0d", unready_withdraws_seen,
+             skip_loads_seen);
+    if (unready_withdraws_seen == 0 || skip_loads_seen == 0)
+      $fatal(1, "a rank that was not ready never had a request withdrawn or skipped");
     raa_cases();
     tracker_cases(REF_1X_AB);
     tracker_cases(REF_2X_SB);

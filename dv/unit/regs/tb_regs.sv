@@ -134,7 +134,7 @@ module tb_regs;
   // status model
   logic model_running;
   logic model_cfg_err;
-  logic [5:0] model_cause;
+  logic [7:0] model_cause;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -389,13 +389,21 @@ module tb_regs;
     return !model['h004][0] || (model['h004][1] && model_quiescent());
   endfunction
 
+  // a clear of START is taken only while stopped, before either subchannel has finished
+  // power-up, or while held and quiescent
+  function automatic logic clear_refused(int unsigned offset, logic [31:0] data, logic [3:0] strb);
+    return offset == 'h004 && strb[0] && !data[0] && model['h004][0] && model_running &&
+        (sc_reg_status[0].init_done || sc_reg_status[1].init_done) && !model_quiescent();
+  endfunction
+
   // write with the expected response and effect from the model
   task automatic reg_write(int unsigned offset, logic [31:0] data, logic [3:0] strb);
     int idx;
     logic expect_err;
     idx = find_reg(offset);
     if (idx < 0) $fatal(1, "test wrote unlisted offset %h", offset);
-    expect_err = (regs[idx].access == ACC_RO) || (regs[idx].access == ACC_Q && !q_open());
+    expect_err = (regs[idx].access == ACC_RO) || (regs[idx].access == ACC_Q && !q_open()) ||
+        clear_refused(offset, data, strb);
     apb_xfer(1'b1, APB_ADDR_W'(offset), data, strb);
     if (rsp_err != expect_err)
       $fatal(1, "write %h: PSLVERR %0d, expected %0d", offset, rsp_err, expect_err);
@@ -406,6 +414,7 @@ module tb_regs;
     if (!expect_err && offset == 'h00C && strb[0]) begin
       model['h00C][9:0] = model['h00C][9:0] & ~data[9:0];
     end
+    if (!expect_err && offset == 'h004 && strb[0] && !data[0]) model_running = 1'b0;
     maybe_idle();
   endtask
 
@@ -630,7 +639,7 @@ module tb_regs;
   task automatic check_status();
     logic [31:0] expected;
     apb_xfer(1'b0, 12'h008, '0, '0);
-    expected = {16'h0, 2'b00, model_cause, 3'b000,
+    expected = {16'h0, model_cause, 3'b000,
                 sc_reg_status[0].sr_active || sc_reg_status[1].sr_active,
                 sc_reg_status[0].init_done && sc_reg_status[1].init_done,
                 model_quiescent(), model_cfg_err, model_running};
@@ -639,7 +648,7 @@ module tb_regs;
   endtask
 
   // start attempt; returns with START set
-  task automatic start_and_check(logic [5:0] cause);
+  task automatic start_and_check(logic [7:0] cause);
     reg_write('h004, model['h004] | 32'h1, 4'h1);
     idle(8);
     model_running = (cause == '0);
@@ -790,9 +799,11 @@ module tb_regs;
       int unsigned zero_offset[8] = '{'h060, 'h060, 'h064, 'h068, 'h068, 'h06C, 'h074, 'h07C};
       logic [31:0] zero_mask[8] = '{32'h00FF_0000, 32'hFF00_0000, 32'h0000_00FF, 32'h0000_00FF,
                                     32'hFF00_0000, 32'h0000_00FF, 32'h0000_0FFF, 32'h0000_FFFF};
+      // a zero tRP is short as well, and a zero tREFI1 leaves no time for the refresh after an exit
+      logic [7:0] zero_cause[8] = '{8'h10, 8'h90, 8'h10, 8'h10, 8'h10, 8'h10, 8'h10, 8'h50};
       for (int i = 0; i < 8; i++) begin
         reg_write(zero_offset[i], model[zero_offset[i]] & ~zero_mask[i], 4'hF);
-        start_and_check(6'b01_0000);
+        start_and_check(zero_cause[i]);
         stop();
         restore_defaults();
       end
@@ -815,6 +826,17 @@ module tb_regs;
     stop();
     restore_defaults();
 
+    // tRP of 8 nCK refused, 9 accepted
+    reg_write('h060, (model['h060] & ~32'hFF00_0000) | (8 << 24), 4'h8);
+    start_and_check(8'h80);
+    stop();
+    reg_write('h060, (model['h060] & ~32'hFF00_0000) | (9 << 24), 4'h8);
+    start_and_check('0);
+    stop();
+    restore_defaults();
+
+    test_exit_checks();
+
     // random legal and random illegal maps
     for (int i = 0; i < 40; i++) begin
       density = $urandom_range(3, 0);
@@ -832,6 +854,159 @@ module tb_regs;
       stop();
     end
     restore_defaults();
+  endtask
+
+  // Refresh after a self-refresh exit, from the condition of the interface specification:
+  // POSTPONE_MAX >= 1 and ceil(tXS/8) + 2 ceil(tRFC/8) + K <= floor(tREFI/8), with tRFC1 and
+  // tREFI1 in 1x, tRFC2 and tREFI2 in the 2x modes, and K 8 (REFab) or 40 (REFsb).
+  function automatic logic exit_refused(int unsigned xs, int unsigned rfc1, int unsigned rfc2,
+                                        int unsigned refi1, int unsigned refi2, int unsigned mode,
+                                        int unsigned postpone);
+    int unsigned rfc;
+    int unsigned refi;
+    rfc = (mode == 0) ? rfc1 : rfc2;
+    refi = (mode == 0) ? refi1 : refi2;
+    return postpone == 0 || (xs + 7) / 8 + 2 * ((rfc + 7) / 8) + ((mode == 2) ? 40 : 8) > refi / 8;
+  endfunction
+
+  task automatic program_exit(int unsigned xs, int unsigned rfc1, int unsigned rfc2,
+                              int unsigned refi1, int unsigned refi2, int unsigned mode,
+                              int unsigned postpone);
+    reg_write('h020, (model['h020] & ~32'hC0) | (mode << 6), 4'h1);
+    reg_write('h074, (rfc2 << 16) | rfc1, 4'hF);
+    reg_write('h07C, (refi2 << 16) | refi1, 4'hF);
+    reg_write('h084, (model['h084] & ~32'hFFF) | xs, 4'h3);
+    reg_write('h090, (model['h090] & ~32'hF) | postpone, 4'h1);
+  endtask
+
+  task automatic exit_case(int unsigned xs, int unsigned rfc1, int unsigned rfc2,
+                           int unsigned refi1, int unsigned refi2, int unsigned mode,
+                           int unsigned postpone);
+    program_exit(xs, rfc1, rfc2, refi1, refi2, mode, postpone);
+    start_and_check(exit_refused(xs, rfc1, rfc2, refi1, refi2, mode, postpone) ? 8'h40 : 8'h00);
+    stop();
+  endtask
+
+  task automatic test_exit_checks();
+    // the short-interval set with the performance tXS is refused, and passes with tXS 192
+    exit_case(870, 160, 96, 640, 320, 0, 2);
+    if (!model_cfg_err) $fatal(1, "tXS 870 with tREFI1 640 accepted");
+    exit_case(192, 160, 96, 640, 320, 0, 2);
+    if (model_cfg_err) $fatal(1, "tXS 192 with tREFI1 640 refused");
+
+    // either side of the limit in each mode: 24 + 40 + 8 = 72 and 24 + 24 + 40 = 88 cycles
+    exit_case(192, 160, 96, 576, 320, 0, 2);
+    exit_case(192, 160, 96, 575, 320, 0, 2);
+    exit_case(192, 160, 96, 640, 320, 1, 2);
+    exit_case(192, 160, 96, 640, 640, 1, 2);
+    exit_case(192, 160, 96, 640, 704, 2, 2);
+    exit_case(192, 160, 96, 640, 703, 2, 2);
+
+    // no postponement never meets it
+    exit_case(870, 850, 461, 11232, 5616, 0, 0);
+    exit_case(870, 850, 461, 11232, 5616, 0, 1);
+
+    // random sets
+    for (int i = 0; i < 60; i++) begin
+      exit_case($urandom_range(1200, 1), $urandom_range(900, 1), $urandom_range(600, 1),
+                $urandom_range(4000, 100), $urandom_range(2000, 50), $urandom_range(2, 0),
+                $urandom_range(3, 0));
+    end
+    restore_defaults();
+  endtask
+
+  // a clear of CTRL.START with every kind of status
+  task automatic clear_case(string what, logic refused);
+    logic [31:0] ctrl_before;
+    ctrl_before = model['h004];
+    if (clear_refused('h004, ctrl_before & ~32'h1, 4'h1) != refused)
+      $fatal(1, "%s: model expects the clear %s", what, refused ? "taken" : "refused");
+    reg_write('h004, (ctrl_before & ~32'h1) ^ 32'h4, 4'h1);
+    apb_xfer(1'b0, 12'h004, '0, '0);
+    if (refused && rsp_data != ctrl_before)
+      $fatal(1, "%s: CTRL %h after a refused clear, expected %h", what, rsp_data, ctrl_before);
+    if (!refused && rsp_data[0]) $fatal(1, "%s: START still set after the clear", what);
+    if (cfg.start != model_running) $fatal(1, "%s: cfg.start %0d, expected %0d", what, cfg.start, model_running);
+    check_status();
+  endtask
+
+  task automatic start_held(logic hold);
+    reg_write('h004, hold ? 32'h3 : 32'h1, 4'h1);
+    idle(8);
+    model_running = 1'b1;
+    model_cfg_err = 1'b0;
+    model_cause = '0;
+    check_status();
+  endtask
+
+  task automatic test_start_clear();
+    restore_defaults();
+    set_idle_inputs(1'b0);
+
+    // traffic-like status: running, power-up done, not held
+    sc_reg_status[0].init_done = 1'b1;
+    sc_reg_status[1].init_done = 1'b1;
+    start_held(1'b0);
+    clear_case("running with power-up done", 1'b1);
+
+    // one subchannel done is enough to refuse
+    sc_reg_status[1].init_done = 1'b0;
+    clear_case("running with one subchannel done", 1'b1);
+
+    // held but not quiescent
+    sc_reg_status[1].init_done = 1'b1;
+    reg_write('h004, 32'h3, 4'h1);
+    clear_case("held, not quiescent", 1'b1);
+
+    // held and quiescent
+    set_idle_inputs(1'b1);
+    clear_case("held and quiescent", 1'b0);
+    reg_write('h004, 32'h0, 4'h1);
+
+    // before power-up has finished on either subchannel
+    set_idle_inputs(1'b0);
+    sc_reg_status[0].init_done = 1'b0;
+    sc_reg_status[1].init_done = 1'b0;
+    start_held(1'b0);
+    clear_case("before power-up has finished", 1'b0);
+
+    // a write that leaves byte 0 alone clears nothing
+    sc_reg_status[0].init_done = 1'b1;
+    sc_reg_status[1].init_done = 1'b1;
+    start_held(1'b0);
+    reg_write('h004, 32'h0, 4'h2);
+
+    // power-up ending between the setup and the access cycle is seen
+    @(negedge clk);
+    sc_reg_status[0].init_done = 1'b0;
+    sc_reg_status[1].init_done = 1'b0;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = 12'h004;
+    pwdata = 32'h0;
+    pstrb = 4'h1;
+    @(negedge clk);
+    penable = 1'b1;
+    sc_reg_status[0].init_done = 1'b1;
+    #1;
+    if (!pslverr) $fatal(1, "clear taken although power-up ended in its access cycle");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    idle(2);
+    apb_xfer(1'b0, 12'h004, '0, '0);
+    if (rsp_data != 32'h1) $fatal(1, "CTRL %h after the refused clear, expected 1", rsp_data);
+
+    // stop the way software does it: hold, wait for quiescence, clear
+    reg_write('h004, 32'h3, 4'h1);
+    set_idle_inputs(1'b1);
+    reg_write('h004, 32'h0, 4'h1);
+    check_status();
+    check_cfg(1'b0);
+    sc_reg_status[0].init_done = 1'b0;
+    sc_reg_status[1].init_done = 1'b0;
+    set_idle_inputs(1'b0);
   endtask
 
   // quiescent-only protection in every state of START, HOLD and QUIESCENT
@@ -1157,6 +1332,7 @@ module tb_regs;
     restore_defaults();
     test_start_checks();
     test_quiescent_only();
+    test_start_clear();
     test_interrupts();
     test_mailbox();
     test_ras_and_counters();
