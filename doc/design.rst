@@ -248,7 +248,7 @@ Inside a subchannel the units exchange the following.
    * - ``rh_sch_maint``, ``sch_rh_maint_ack``
      - rh
      - il
-     - Refresh or RFM request and its registered acknowledge. Urgent requests are held until acknowledged, except a ready REFsb whose index is no longer ready, and others may be withdrawn.
+     - Refresh or RFM request and its registered acknowledge. Urgent requests are held until acknowledged, except a ready REFsb whose index is no longer ready and any request whose rank can no longer take a command, and others may be withdrawn.
    * - ``rh_sch_act_block``
      - rh
      - sch, il
@@ -933,7 +933,7 @@ Per-bank needs from the RAA counts and the trackers are ORed over the bank group
 Request and acknowledge
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The best of the rank choices and the RFM choice is loaded into the request register when it is empty. The issue loop acknowledges, one cycle later, the request that it saw in the cycle the command issued, so the acknowledge always refers to the request register's contents, which are kept after the valid bit falls. A request that is not urgent is withdrawn when a better kind appears, and a ready REFsb when its index is no longer ready. Nothing is loaded in the cycle after a withdrawal, because the withdrawn request may still be acknowledged then, nor in the cycle of an acknowledge, because the credits and counts have not yet seen it. Other urgent requests stay until acknowledged.
+The best of the rank choices and the RFM choice is loaded into the request register when it is empty. Only ranks that the subchannel reports as ready take part (``ip_rh_rank_ready``: active in power terms and not between SRX and the REFab after it), so a rank waiting out tXS or powered down never holds the other rank's refresh. The ranks with a refresh or RFM wanted at any level, ready or not, are registered separately as ``rh_ip_rank_want`` for the power unit. The issue loop acknowledges, one cycle later, the request that it saw in the cycle the command issued, so the acknowledge always refers to the request register's contents, which are kept after the valid bit falls. A request that is not urgent is withdrawn when a better kind appears, a ready REFsb when its index is no longer ready, and any request when its rank stops being ready. Nothing is loaded in the cycle after a withdrawal, because the withdrawn request may still be acknowledged then, nor in the cycle of an acknowledge, because the credits and counts have not yet seen it. Other urgent requests stay until acknowledged.
 
 An acknowledge produces a mask of the covered banks (a rank, or a rank and index), which drives the credit update, the RAA decrement, the tracker clear, the billing and the rotation pointers.
 
@@ -1220,7 +1220,7 @@ After power-up each rank has a ``qs_ip_rank`` instance that holds its power stat
    * - SR_REFRESH
      - REFab, with the ACT block still set. Its acknowledge returns the rank to ACTIVE.
 
-The refresh unit treats a rank in self-refresh as absent (no intervals, refresh or RFM requests) and holds its credits, and it withdraws a loaded request for a rank that falls asleep, even an urgent one. The subchannel hides a refresh request for a powered-down rank from the maintenance choice, because an urgent refresh wins maintenance selection and the timing engine would veto it for as long as the rank stays down. The power logic still sees the ungated request and sends PDX, after which the refresh goes through.
+The refresh unit treats a rank in self-refresh as absent (no intervals, refresh or RFM requests) and holds its credits. It offers no request for a rank that is powered down, in self-refresh or between SRX and its REFab, and withdraws a loaded one when the rank enters one of these states, even an urgent one. The subchannel also hides such a request from the maintenance choice in the cycle the state changes, because an urgent refresh wins maintenance selection and the timing engine would veto it for as long as the rank stays down. The power logic wakes a powered-down rank on ``rh_ip_rank_want`` and sends PDX, after which the refresh is offered.
 
 The refresh unit registers the block per rank. It is set while a credit of the rank is at POSTPONE_MAX, and while a credit is one below it and the interval timer is within four cycles of a boundary. The four cycles cover the registered block, the withdrawal in the power unit and the maintenance choice, which selects one cycle ahead, so an SRE issued before the block takes effect lies before the boundary and the boundary falls in self-refresh. A withdrawn SRE may still be acknowledged in the cycle after its withdrawal, and is then taken as placed.
 
@@ -1470,7 +1470,7 @@ Each checker is a module in ``rtl/sva``, bound into its unit by a separate bind 
    * - ``qs_timing_engine_chk``
      - Every pick and every issued maintenance command had its legal bit, commands of one cycle to different banks and kept off the rank of a refresh, RFM, MRR or rank-wide command as the same-cycle rules require, no ACT legal or soon to an open bank and no RD, WR or PRE to a closed one, every bank closed while ``te_all_idle`` is set, the bank table following ACT, PRE and auto-precharge, one power state per rank with no bank command legal while asleep, PDX and SRX legal only while asleep, no ACT, RD or maintenance command legal for an absent rank, PDE and SRE entering their states, and after a cycle without commands or a stop legal bits equal to the soon bits of the cycle before, while the rules are steady.
    * - ``qs_refresh_rh_chk``
-     - Refresh credits within the postpone and pull-in limits, command kind matching the refresh mode, requests only to a present rank, urgent requests held until acknowledged and every request dropped after, nothing loaded in the cycle after a withdrawal, no ACT to a blocked bank, banks at RAAMMT blocked, billing only in the RFM fields and only after an RFM.
+     - Refresh credits within the postpone and pull-in limits, command kind matching the refresh mode, requests only to a present rank, urgent requests held until acknowledged unless their rank stops being ready, requests loaded only for a ready rank, and every request dropped after, nothing loaded in the cycle after a withdrawal, no ACT to a blocked bank, banks at RAAMMT blocked, billing only in the RFM fields and only after an RFM.
    * - ``qs_ecc_chk``
      - Control outputs known, credit bounds and RD issue only with credit, correction-buffer and forward FIFO room, decoded lines only in cycles free of DRAM data, every line through the erasure stage while a mark is set, a bypass only with the stage empty and in the same cycle, no line lost in the stage, write pipeline timing (fetch one cycle and burst four cycles after the tag), no merge fill and read on one slot in one cycle.
    * - ``qs_read_return_chk``

@@ -431,6 +431,8 @@ Postponement, pull-in and urgency
 
 In the REFab modes a rank with queued work postpones its refresh, and a rank with no queued work pulls refresh in while its credit is above -PULLIN_MAX. A refresh becomes urgent when the rank's credit reaches POSTPONE_MAX, a full interval before the limit would be passed.
 
+The refresh unit offers the scheduler one refresh or RFM at a time, chosen among the ranks that can take a command. A rank that is powered down, in self-refresh, or between its SRX and the REFab that follows it takes no part in the choice at any level, urgent included, and a request already offered for it is withdrawn in the cycle it stops being able to take it. The refresh of the other rank is therefore never held behind such a rank. A powered-down rank that needs a refresh or RFM is woken for it (Power-down), and its request is offered once the PDX has been sent. A request for a rank that has just left power-down can still wait up to tXP for its PDX rules.
+
 An urgent refresh stops new ACTs to the rank (REFab) or to the banks of the bank index (REFsb), for requests of every class. Open banks finish the access in progress and are closed, and the refresh is issued. A refresh that falls due during a long row-hit streak ends the streak this way.
 
 In the REFsb mode each bank index of a rank is in one of these states, checked in this order:
@@ -924,9 +926,9 @@ Each rank has a ZQ timer that is held at zero while ZQ_INTERVAL is 0. Otherwise 
 Power-down
 ^^^^^^^^^^
 
-PDE is sent to an active rank whose idle count has reached PD_IDLE, when none of the following holds for it: a ZQ calibration owed or in progress, a refresh or RFM requested by the refresh unit, a mailbox command waiting for it, or a self-refresh cause. Banks are not closed first, so the rank may enter power-down with rows open.
+PDE is sent to an active rank whose idle count has reached PD_IDLE, when none of the following holds for it: a ZQ calibration owed or in progress, a refresh or RFM that the refresh unit needs for the rank (at any level, pull-in included), a mailbox command waiting for it, or a self-refresh cause. Banks are not closed first, so the rank may enter power-down with rows open.
 
-PDX is sent to a powered-down rank as soon as any of those conditions holds or a request for it is queued. A request for a powered-down rank is admitted normally and waits in the queue until PDX and tXP have passed. A refresh requested for a powered-down rank reaches the scheduler only after its PDX. A PDE that has been requested is sent even if work for the rank arrives before it is placed, and PDX then follows, no earlier than tPD after the PDE. Because the idle count keeps running through power-down, a rank woken only for a refresh or a ZQ calibration returns to power-down once that command has been sent.
+PDX is sent to a powered-down rank as soon as any of those conditions holds or a request for it is queued. A request for a powered-down rank is admitted normally and waits in the queue until PDX and tXP have passed. The refresh or RFM itself is offered only after the PDX (Postponement, pull-in and urgency). A PDE that has been requested is sent even if work for the rank arrives before it is placed, and PDX then follows, no earlier than tPD after the PDE. Because the idle count keeps running through power-down, a rank woken only for a refresh or a ZQ calibration returns to power-down once that command has been sent.
 
 PDE is requested only after the conditions for it have held for three consecutive cycles, and it is placed no earlier than these times after earlier commands to the rank (nCK from the first slot of the earlier command):
 
@@ -983,6 +985,34 @@ The DRAM refreshes itself in self-refresh, so no refresh or RFM is requested for
 * The REFab sent after the SRX is not subtracted from the credit.
 
 A rank enters self-refresh with a credit below POSTPONE_MAX (Self-refresh entry), and no refresh is sent to it as part of entry otherwise.
+
+The controller keeps the refresh limit across an exit only with timing values that leave room for it, and the start-time checks refuse any other setting (STATUS cause bit 14). A rank can leave self-refresh with a credit of POSTPONE_MAX - 1 just before an interval boundary, so its credit reaches POSTPONE_MAX in the cycle after SRX and the next boundary can follow one interval later. Before that boundary the rank needs tXS, the REFab after SRX, its tRFC, and a counted refresh. When both ranks leave together, the REFab after SRX of the second rank can wait for the urgent refresh of the first, which waits for its own tRFC, so up to two tRFC fall in the window. The controller guarantees the limit after every exit when POSTPONE_MAX is at least 1 and
+
+   ceil(tXS / 8) + 2 * ceil(tRFC / 8) + K <= floor(tREFI / 8)
+
+with the values of the refresh mode in this table (all values in nCK, the result in controller cycles):
+
+.. list-table:: Refresh after a self-refresh exit
+   :header-rows: 1
+
+   * - REF_MODE
+     - tRFC
+     - tREFI
+     - K
+   * - 1x REFab
+     - tRFC1
+     - tREFI1
+     - 8
+   * - 2x REFab
+     - tRFC2
+     - tREFI2
+     - 8
+   * - 2x REFsb
+     - tRFC2
+     - tREFI2
+     - 40
+
+K covers the pipeline between the refresh unit and the scheduler and one refresh command every four cycles for each rank, or for each rank and bank index in the REFsb mode. With POSTPONE_MAX at zero the credit is at the limit at SRX, so a boundary that follows before any refresh passes it. The condition does not cover the close-out of open banks of the other rank when an urgent refresh or RFM of that rank is offered first. It leaves the rest of the interval for that.
 
 Status and interrupts
 ^^^^^^^^^^^^^^^^^^^^^

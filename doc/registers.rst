@@ -52,7 +52,13 @@ Control and status
 
 ``START`` asks the controller to run. On the rising edge of ``START`` the start-time checks below are evaluated on the current settings, which takes three cycles. ``STATUS.CFG_ERR`` and the cause bits are updated at every rising edge and kept when ``START`` is cleared. If any check fails, interrupt cause 5 is raised and the controller stays stopped, with the Q registers locked, until ``START`` is cleared and set again. Clearing ``START`` stops the controller, as described below, and setting it again reruns power-up. Otherwise ``STATUS.RUNNING`` is set, the power-up sequence runs, and ``STATUS.INIT_DONE`` is set when both subchannels have finished it. Host requests are accepted before ``INIT_DONE`` and wait in the queues.
 
-Software clears ``START`` only while no request has DRAM commands in progress. This holds while ``HOLD`` is set and ``STATUS.QUIESCENT`` reads 1, before ``INIT_DONE`` is set, and once every host request and mailbox command has completed while ``SCRUB_EN`` is clear. Banks may then be open and ranks powered down or in self-refresh. A request that has DRAM commands in progress when ``START`` is cleared may never complete. Commands already chosen are still sent, and ``dfi_reset_n`` is low within eight cycles of the write. From then on each subchannel is in its reset state: every bank is closed, every rank is active, and the power, refresh and ZQ state is cleared as given under Power states and Refresh credit in :doc:`interface`. Timing rules of commands sent before the stop keep counting, which can delay the first command of the next power-up but never makes it illegal. Requests that wait in the queues, and requests accepted while ``START`` is clear, are served after the next power-up, beginning with an ACT of their row.
+A write that clears ``START`` is accepted only if one of these holds in its access cycle:
+
+* ``STATUS.RUNNING`` is 0,
+* neither subchannel has finished power-up,
+* ``HOLD`` is set and ``STATUS.QUIESCENT`` is 1.
+
+Otherwise the write answers ``PSLVERR`` and changes no field of ``CTRL``. The status is taken by the register block in the cycle in which the write would take effect. No host request, patrol-scrub read or mailbox command receives a DRAM command before its subchannel has finished power-up, so none is cut off by an accepted clear. ``STATUS.INIT_DONE`` is set only when both subchannels have finished, so a clear in the cycles between the two is refused although ``INIT_DONE`` still reads 0. To stop a running controller, software sets ``HOLD``, waits for ``QUIESCENT``, and clears ``START``. Ranks may then be powered down or in self-refresh. An accepted clear drops ``STATUS.RUNNING`` in the cycle after the write, commands already chosen are still sent, and ``dfi_reset_n`` is low within eight cycles of the write. From then on each subchannel is in its reset state: every bank is closed, every rank is active, and the power, refresh and ZQ state is cleared as given under Power states and Refresh credit in :doc:`interface`. Timing rules of commands sent before the stop keep counting, which can delay the first command of the next power-up but never makes it illegal. Requests still queued when an accepted clear takes effect, which can happen only before power-up has finished, wait and are served after the next power-up, beginning with an ACT of their row. Requests accepted while ``START`` is clear wait likewise.
 
 ``HOLD`` stops admission of new host requests and stops the patrol scrub from issuing new reads. Queued requests and pending write-backs still complete, banks are precharged and refresh continues. ``STATUS.QUIESCENT`` is 1 while ``HOLD`` is set, nothing is waiting at admission or queued, no read or write data is in flight to or from DRAM, and every bank is precharged. A refresh, RFM or ZQ command whose rules are still running does not clear it, so a quiescent-only write that follows a read of ``QUIESCENT`` as 1 is accepted.
 
@@ -103,6 +109,10 @@ While ``HOLD`` is set, an open bank with no request for it in the command queue 
      - a timing value that must be nonzero is zero (tRCD, tRP, tRAS, tRC, tCCD_S, tCCD_L, tRFC1, tREFI1, and tRFC2 and tREFI2 in the 2x modes, tRFCsb with REFsb)
    * - 13
      - the reserved read or write entries of the four ports and the RAS manager exceed the queue size less four
+   * - 14
+     - the refresh limit cannot be kept after a self-refresh exit: POSTPONE_MAX is 0, or tXS, tRFC and tREFI of the refresh mode break the condition given under Self-refresh exit in :doc:`interface`
+   * - 15
+     - tRP is 8 nCK or less (a tRP of 0 sets bit 12 as well)
 
 DRAM configuration (quiescent-only)
 -----------------------------------

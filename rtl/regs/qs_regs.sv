@@ -566,8 +566,6 @@ module qs_regs
   assign check_done = ctrl_start && !start_rise && check_busy_q && !quiescent_write
       && check_wait_q == '0;
 
-  // an accepted clear stops the controller in the edge of the write, so that a power-up ending
-  // in that edge runs for one cycle at most
   assign ctrl_stop = apb_write_ok && store_hit[R_CTRL] && pstrb[0] && !pwdata[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -580,7 +578,7 @@ module qs_regs
       cfg_err_cause_q <= '0;
     end else begin
       ctrl_start_d_q <= ctrl_start;
-      if (!ctrl_start || ctrl_stop) begin
+      if (!ctrl_start) begin
         check_busy_q <= 1'b0;
         running_q    <= 1'b0;
       end else if (start_rise || (check_busy_q && quiescent_write)) begin
@@ -595,6 +593,13 @@ module qs_regs
           cfg_err_q       <= (cause_s2_q != '0);
           cfg_err_cause_q <= cause_s2_q;
         end
+      end
+
+      // an accepted clear stops the controller in the edge of the write, so that a power-up
+      // ending in that edge runs for one cycle at most
+      if (ctrl_stop) begin
+        check_busy_q <= 1'b0;
+        running_q    <= 1'b0;
       end
     end
   end
