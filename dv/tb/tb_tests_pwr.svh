@@ -529,7 +529,11 @@
     logic [1:0][NUM_RANKS-1:0] down;
     logic [1:0][NUM_RANKS-1:0] sleep;
 
+    // a running controller takes the clear only while held and quiescent
     refresh_check_on = 1'b0;
+    apb_drv.read_ok(REG_CTRL, v);
+    apb_drv.write_ok(REG_CTRL, v | 32'h2);
+    poll_reg($sformatf("STATUS.QUIESCENT before the stop %s", label), REG_STATUS, 32'h4, 32'h4, 20000, v);
     apb_drv.write_ok(REG_CTRL, 32'h0);
     t0 = tb_cycle();
     while (dfi_reset_n != '0) begin

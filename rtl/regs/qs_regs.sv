@@ -384,7 +384,7 @@ module qs_regs
   logic [7:0] rsv_wr_sum;
   logic [8:0] write_latency;
   logic [11:0] exit_rfc;
-  logic [15:0] exit_refi;
+  logic [12:0] exit_refi_cycles;
   logic [10:0] exit_need_s1_q;
   logic [12:0] exit_interval_s1_q;
   logic exit_no_postpone_s1_q;
@@ -637,8 +637,10 @@ module qs_regs
   assign write_latency = 9'(store_q[R_TIMING][15:8]) + 9'(store_q[R_PHY_LAT][5:0]);
 
   // tXS, then the REFab after SRX and a counted refresh for each of two ranks, within one interval
-  assign exit_rfc = (dram_ref_mode == REF_1X_AB) ? store_q[R_TIMING+5][11:0] : store_q[R_TIMING+5][27:16];
-  assign exit_refi = (dram_ref_mode == REF_1X_AB) ? store_q[R_TIMING+7][15:0] : store_q[R_TIMING+7][31:16];
+  assign exit_rfc = (dram_ref_mode == REF_1X_AB) ? store_q[R_TIMING+5][11:0] :
+      store_q[R_TIMING+5][27:16];
+  assign exit_refi_cycles = (dram_ref_mode == REF_1X_AB) ? store_q[R_TIMING+7][15:3] :
+      store_q[R_TIMING+7][31:19];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -660,7 +662,7 @@ module qs_regs
       exit_need_s1_q <= 11'((13'(store_q[R_TIMING+9][11:0]) + 13'd7) >> 3)
           + 11'(((13'(exit_rfc) + 13'd7) >> 3) << 1)
           + 11'((dram_ref_mode == REF_2X_SB) ? EXIT_MARGIN_SB : EXIT_MARGIN_AB);
-      exit_interval_s1_q <= exit_refi[15:3];
+      exit_interval_s1_q <= exit_refi_cycles;
       exit_no_postpone_s1_q <= (store_q[R_REF_CFG][3:0] == '0);
       cause_s1_q <= '0;
       cause_s1_q[CAUSE_SHORT_TRP] <= (store_q[R_TIMING][31:24] < TRP_MIN_NCK);
