@@ -80,7 +80,7 @@ package qs_tb_pkg;
     qs_timing_cfg_t t;
     t = tb_perf_timing();
     t.rcd = 4;
-    t.ras = 8;
+    t.ras = 7;
     t.rp = 9;
     t.rc = 16;
     t.rtp = 2;

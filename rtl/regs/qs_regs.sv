@@ -303,7 +303,6 @@ module qs_regs
   logic [APB_DATA_W-1:0] apb_rdata_q;
   logic apb_resp_err;
   logic apb_write_ok;
-  logic ctrl_clear_q;
   logic ctrl_clear_refused;
   logic ctrl_stop;
 
@@ -322,6 +321,8 @@ module qs_regs
   logic unused_pprot;
 
   logic status_quiescent;
+  logic quiet_now;
+  logic [1:0] quiet_run_q;
   logic status_init_done;
   logic init_done_any;
   logic status_sr_active;
@@ -437,9 +438,17 @@ module qs_regs
       || apb_word == W_ERR_CLEAR;
 
   assign quiescent_access_ok = !ctrl_start || (ctrl_hold && status_quiescent);
+
+  // A clear of START is refused while requests may have DRAM commands in progress, because a stop
+  // would leave them without an end. A power-up that ends between the setup and the access cycle
+  // lets at most an ACT through, because a CAS needs a cycle after its ACT to reach stage two.
+  assign ctrl_clear_refused = store_hit[R_CTRL] && pstrb[0] && !pwdata[0] && ctrl_start && running_q
+      && init_done_any && !status_quiescent;
+
   assign apb_err = !apb_aligned || !apb_hit_any
       || (pwrite && apb_hit_ro)
-      || (pwrite && apb_hit_quiescent_only && !quiescent_access_ok);
+      || (pwrite && apb_hit_quiescent_only && !quiescent_access_ok)
+      || (pwrite && ctrl_clear_refused);
 
   // read mux
   always_comb begin
@@ -504,18 +513,12 @@ module qs_regs
   // from registers like any other, and no path runs from the apb inputs to prdata.
   always_ff @(posedge clk) begin
     if (apb_setup) begin
-      apb_err_q    <= apb_err;
-      apb_rdata_q  <= (pwrite || apb_err) ? '0 : apb_rdata;
-      ctrl_clear_q <= pwrite && store_hit[R_CTRL] && pstrb[0] && !pwdata[0];
+      apb_err_q   <= apb_err;
+      apb_rdata_q <= (pwrite || apb_err) ? '0 : apb_rdata;
     end
   end
 
-  // A clear of START is refused while requests may have DRAM commands in progress, because a
-  // stop would leave them without an end. The status is taken in the access cycle, in which the
-  // write takes effect, so a power-up that ends in the setup cycle is not missed.
-  assign ctrl_clear_refused = ctrl_clear_q && ctrl_start && running_q && init_done_any
-      && !status_quiescent;
-  assign apb_resp_err = apb_err_q || ctrl_clear_refused;
+  assign apb_resp_err = apb_err_q;
 
   // pprot is ignored
   assign unused_pprot = ^pprot;
@@ -546,8 +549,17 @@ module qs_regs
   assign status_init_done = sc_reg_status[0].init_done && sc_reg_status[1].init_done;
   assign init_done_any = sc_reg_status[0].init_done || sc_reg_status[1].init_done;
   assign status_sr_active = sc_reg_status[0].sr_active || sc_reg_status[1].sr_active;
-  assign status_quiescent = ctrl_hold && qa_reg_idle && (&fe_reg_idle)
+  // QUIESCENT needs four quiet cycles in a row, because a write-back that RAS has decided on
+  // reaches admission up to two cycles after the read's data has left the subchannel
+  assign quiet_now = ctrl_hold && qa_reg_idle && (&fe_reg_idle) && !mr_busy_q
       && sc_reg_status[0].quiescent && sc_reg_status[1].quiescent;
+  assign status_quiescent = quiet_now && (quiet_run_q == 2'd3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) quiet_run_q <= '0;
+    else if (!quiet_now) quiet_run_q <= '0;
+    else if (quiet_run_q != 2'd3) quiet_run_q <= quiet_run_q + 2'd1;
+  end
 
   assign status_word = {
     16'h0,

@@ -231,6 +231,7 @@ module qs_refresh_rh
   // refresh choice per rank
   level_e [NUM_RANKS-1:0] rank_level;
   logic [NUM_RANKS-1:0][BA_W-1:0] rank_index;
+  logic [NUM_RANKS-1:0][NUM_BA-1:0] idx_urgent;
 
   // a due index whose banks are closed and timing-ready goes at once, because it then refuses
   // acts for tRFCsb alone; a due index with no queued work waits for the scheduler to close its
@@ -255,6 +256,8 @@ module qs_refresh_rh
       rank_index[r] = '0;
       cand = '0;
       quiet = '0;
+      idx_urgent[r] = sb_mode ? urgent_mask :
+          ({NUM_BA{all_allowed && idx_late[r] != '0}} & idx_present[r]);
       if (!sb_mode) begin
         if (all_allowed && idx_late[r] != '0) rank_level[r] = LVL_URGENT;
         else if (all_allowed && !cq_rank_busy[r]) rank_level[r] = LVL_PULLIN;
@@ -331,9 +334,32 @@ module qs_refresh_rh
                          (unit_need & unit_ready), rfm_next_q);
   end
 
-  // ranks that want a refresh or rfm at any level, ready or not, so that a powered-down rank is
-  // woken for it
+  // The rank that the choice would name if every rank were ready is woken for it, so a
+  // powered-down rank is woken for its refresh, but not for a pull-in that the other rank's
+  // request would keep waiting anyway.
+  level_e any_rfm_level;
+  logic [RANK_W-1:0] any_rfm_rank;
+  logic [RANK_W-1:0] any_ref_rank;
+  logic [RANK_W-1:0] any_rank;
+  logic any_valid;
   logic [NUM_RANKS-1:0] want_q;
+
+  always_comb begin
+    logic [UNIT_W-1:0] unit;
+    if (unit_must != '0) any_rfm_level = LVL_RFM_BLOCK;
+    else if (unit_need != '0) any_rfm_level = LVL_RFM;
+    else any_rfm_level = LVL_NONE;
+    unit = pick_unit((unit_must != '0) ? unit_must : unit_need, rfm_next_q);
+    any_rfm_rank = unit[UNIT_W-1:BA_W];
+    any_ref_rank = (rank_level[1] > rank_level[0]) ? '1 : '0;
+    if (any_rfm_level > rank_level[any_ref_rank]) begin
+      any_rank  = any_rfm_rank;
+      any_valid = 1'b1;
+    end else begin
+      any_rank  = any_ref_rank;
+      any_valid = rank_level[any_ref_rank] != LVL_NONE;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -342,7 +368,7 @@ module qs_refresh_rh
       want_q <= '0;
     end else begin
       for (int unsigned r = 0; r < NUM_RANKS; r++) begin
-        want_q[r] <= (rank_level[r] != LVL_NONE) || (unit_need[r*NUM_BA+:NUM_BA] != '0) ||
+        want_q[r] <= (any_valid && any_rank == RANK_W'(r)) ||
                      (req_q.valid && req_q.rank == RANK_W'(r));
       end
     end
@@ -522,7 +548,8 @@ module qs_refresh_rh
   end
 
   // act block: rolling count at RAAMMT, a covering rfm owed by a tracker, an update in flight,
-  // or a ready REFsb held in the next cycle, so that no act takes its index before it issues
+  // an urgent refresh of the rank or bank index, or a ready REFsb held in the next cycle, so that
+  // no act takes its index before it issues
   logic ready_next;
   logic [RANK_W-1:0] ready_rank;
   logic [BA_W-1:0] ready_index;
@@ -553,7 +580,8 @@ module qs_refresh_rh
         i = BA_W'(b);
         owed = sb_mode ? idx_trk_block[r][i] : (idx_trk_block[r] != '0);
         held = ready_next && ip_rh_run && (ready_rank == r) && (ready_index == i);
-        act_block_q[b] <= raa_block[b] || trk_busy[b] || owed || held;
+        act_block_q[b] <= raa_block[b] || trk_busy[b] || owed || held ||
+                          (ip_rh_run && idx_urgent[r][i]);
       end
     end
   end

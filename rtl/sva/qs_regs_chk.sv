@@ -56,7 +56,7 @@ module qs_regs_chk
 
   // a stop only where no request can have DRAM commands in progress
   a_stop_allowed: assert property (@(posedge clk) disable iff (!rst_n)
-      $fell(ctrl_start) |-> $past(!running_q || !init_done_any || status_quiescent))
+      $fell(ctrl_start) |-> $past(!running_q || !init_done_any || status_quiescent, 2))
     else $error("CTRL.START cleared while requests may be in progress");
 
   // quiescent-only protection

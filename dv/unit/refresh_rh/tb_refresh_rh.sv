@@ -203,6 +203,7 @@ module tb_refresh_rh;
   logic [NUM_RANKS-1:0] want_expect;
   bit want_expect_valid;
   logic [NUM_RANKS-1:0] choice_want;
+  bit urgent_idx[NUM_RANKS][NUM_BA];
   bit choice_skipped;
   bit choice_skipped_prev;
 
@@ -296,6 +297,7 @@ module tb_refresh_rh;
       bit any_quiet;
       rank_level[r] = LVL_NONE;
       rank_index[r] = 0;
+      for (int i = 0; i < NUM_BA; i++) urgent_idx[r][i] = 1'b0;
       if (!rank_present(r)) continue;
       all_allowed = 1'b1;
       any_late = 1'b0;
@@ -313,6 +315,9 @@ module tb_refresh_rh;
         work[i] = sch_rh_work[r][i];
         if (!allowed[i]) all_allowed = 1'b0;
         if (late[i]) any_late = 1'b1;
+      end
+      for (int i = 0; i < num_index(); i++) begin
+        urgent_idx[r][i] = sb_mode() ? (allowed[i] && late[i]) : (all_allowed && any_late);
       end
       if (!sb_mode()) begin
         if (all_allowed && any_late) rank_level[r] = LVL_URGENT;
@@ -397,15 +402,44 @@ module tb_refresh_rh;
       end
     end
 
-    // a rank that wants anything is woken for it, but only a ready rank takes part in the choice
-    for (int r = 0; r < NUM_RANKS; r++) begin
-      want[r] = rank_level[r] != LVL_NONE || (rh_sch_maint.valid && int'(rh_sch_maint.rank) == r);
-      for (int i = 0; i < NUM_BA; i++) if (unit_need[r*NUM_BA+i]) want[r] = 1'b1;
+    // the rank that the choice would name with every rank ready is woken for it, and only a ready
+    // rank takes part in the choice itself
+    begin
+      int any_level;
+      int any_rank;
+      bit a_must;
+      bit a_need;
+      int a_unit;
+      int a_ref;
+      a_must = 1'b0;
+      a_need = 1'b0;
+      for (int u = 0; u < NUM_RANKS * NUM_BA; u++) begin
+        if (unit_must[u]) a_must = 1'b1;
+        if (unit_need[u]) a_need = 1'b1;
+      end
+      a_unit = rfm_next;
+      for (int step = NUM_RANKS * NUM_BA - 1; step >= 0; step--) begin
+        int pos;
+        pos = (rfm_next + step) % (NUM_RANKS * NUM_BA);
+        if (a_must ? unit_must[pos] : unit_need[pos]) a_unit = pos;
+      end
+      a_ref = (rank_level[1] > rank_level[0]) ? 1 : 0;
+      any_level = a_must ? LVL_RFM_BLOCK : a_need ? LVL_RFM : LVL_NONE;
+      any_rank = a_ref;
+      if (any_level > rank_level[a_ref]) any_rank = a_unit / NUM_BA;
+      else any_level = rank_level[a_ref];
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        want[r] = (any_level != LVL_NONE && any_rank == r) ||
+                  (rh_sch_maint.valid && int'(rh_sch_maint.rank) == r);
+      end
     end
     skipped = 1'b0;
     for (int r = 0; r < NUM_RANKS; r++) begin
+      bit has;
       if (ip_rh_rank_ready[r]) continue;
-      if (want[r]) skipped = 1'b1;
+      has = rank_level[r] != LVL_NONE;
+      for (int i = 0; i < NUM_BA; i++) if (unit_need[r*NUM_BA+i]) has = 1'b1;
+      if (has) skipped = 1'b1;
       rank_level[r] = LVL_NONE;
       for (int i = 0; i < NUM_BA; i++) begin
         unit_need[r*NUM_BA+i] = 1'b0;
@@ -601,7 +635,8 @@ module tb_refresh_rh;
         if (!trk_blk_prev[o] || rank_of(o) != rank_of(b)) continue;
         if (!sb_mode() || index_of(o) == index_of(b)) owed = 1'b1;
       end
-      must = owed || (cfg.rh.raammt != 0 && raa_prev[b] >= int'(cfg.rh.raammt));
+      must = owed || (cfg.rh.raammt != 0 && raa_prev[b] >= int'(cfg.rh.raammt)) ||
+             urgent_idx[rank_of(b)][index_of(b)];
       if (req.valid && level_now == LVL_READY_SB && covers(req, b)) must = 1'b1;
       may = must;
       if (hist_act[0] == b) must = 1'b1;
@@ -905,6 +940,7 @@ module tb_refresh_rh;
         choice_req   = '0;
         choice_want  = '0;
         choice_skipped = 1'b0;
+        for (int r = 0; r < NUM_RANKS; r++) for (int i = 0; i < NUM_BA; i++) urgent_idx[r][i] = 1'b0;
       end
       if (ip_rh_run) model_step();
       if (ip_rh_run) run_cycles++;

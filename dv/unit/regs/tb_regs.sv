@@ -253,9 +253,13 @@ module tb_regs;
   endtask
 
   // status inputs
+  // QUIESCENT also needs the mailbox idle, and its inputs quiet for four cycles, which the tasks
+  // that change them wait out
+  bit mb_open;
+
   function automatic logic model_quiescent();
     return model['h004][1] && qa_reg_idle && (&fe_reg_idle) && sc_reg_status[0].quiescent
-        && sc_reg_status[1].quiescent;
+        && sc_reg_status[1].quiescent && !mb_open;
   endfunction
 
   function automatic logic [31:0] log_word(qs_err_log_t l, logic addr_word);
@@ -415,6 +419,7 @@ module tb_regs;
       model['h00C][9:0] = model['h00C][9:0] & ~data[9:0];
     end
     if (!expect_err && offset == 'h004 && strb[0] && !data[0]) model_running = 1'b0;
+    if (offset == 'h004) idle(4);
     maybe_idle();
   endtask
 
@@ -634,6 +639,7 @@ module tb_regs;
     sc_reg_status[1].quiescent = quiet || $urandom_range(1, 0) == 1;
     if (!quiet && qa_reg_idle && (&fe_reg_idle) && sc_reg_status[1].quiescent)
       sc_reg_status[0].quiescent = 1'b0;
+    idle(4);
   endtask
 
   task automatic check_status();
@@ -665,9 +671,8 @@ module tb_regs;
 
   task automatic stop();
     reg_write('h004, model['h004] & ~32'h1, 4'h1);
-    model_running = 1'b0;
     idle(2);
-    check_cfg(1'b0);
+    check_cfg(model_running);
   endtask
 
   task automatic clear_int_status();
@@ -976,10 +981,8 @@ module tb_regs;
     start_held(1'b0);
     reg_write('h004, 32'h0, 4'h2);
 
-    // power-up ending between the setup and the access cycle is seen
+    // the status of the setup cycle decides
     @(negedge clk);
-    sc_reg_status[0].init_done = 1'b0;
-    sc_reg_status[1].init_done = 1'b0;
     psel = 1'b1;
     penable = 1'b0;
     pwrite = 1'b1;
@@ -988,19 +991,46 @@ module tb_regs;
     pstrb = 4'h1;
     @(negedge clk);
     penable = 1'b1;
-    sc_reg_status[0].init_done = 1'b1;
+    sc_reg_status[0].init_done = 1'b0;
+    sc_reg_status[1].init_done = 1'b0;
     #1;
-    if (!pslverr) $fatal(1, "clear taken although power-up ended in its access cycle");
+    if (!pslverr) $fatal(1, "clear taken although power-up had finished in its setup cycle");
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
+    sc_reg_status[0].init_done = 1'b1;
+    sc_reg_status[1].init_done = 1'b1;
     idle(2);
     apb_xfer(1'b0, 12'h004, '0, '0);
     if (rsp_data != 32'h1) $fatal(1, "CTRL %h after the refused clear, expected 1", rsp_data);
 
+    // a mailbox command in progress keeps the controller from being quiescent
+    reg_write('h004, 32'h3, 4'h1);
+    set_idle_inputs(1'b1);
+    mr_min_delay = 40;
+    mb_open = 1'b1;
+    reg_write('h0F8, 32'h8001_0020, 4'hF);
+    clear_case("held and idle with a mailbox read open", 1'b1);
+    begin
+      int n;
+      n = 0;
+      do begin
+        apb_xfer(1'b0, 12'h0FC, '0, '0);
+        n++;
+        if (n > 100) $fatal(1, "BUSY stuck");
+      end while (rsp_data[0]);
+    end
+    model['h0FC] = 32'(mr_rsp_data_last) << 8;
+    mb_open = 1'b0;
+    idle(4);
+    mr_min_delay = 1;
+    reg_write('h00C, 32'h40, 4'h1);
+    model['h004] = 32'h3;
+
     // stop the way software does it: hold, wait for quiescence, clear
     reg_write('h004, 32'h3, 4'h1);
     set_idle_inputs(1'b1);
+    check_status();
     reg_write('h004, 32'h0, 4'h1);
     check_status();
     check_cfg(1'b0);
@@ -1314,6 +1344,7 @@ module tb_regs;
     mr_req_count = 0;
     mr_rsp_pending = 1'b0;
     mr_min_delay = 1;
+    mb_open = 1'b0;
     build_map();
     model_reset();
     model_status_reset();
