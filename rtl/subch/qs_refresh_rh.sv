@@ -344,13 +344,18 @@ module qs_refresh_rh
   logic any_valid;
   logic [NUM_RANKS-1:0] want_q;
 
+  // only the rank of the unit is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [UNIT_W-1:0] any_rfm_unit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign any_rfm_unit = pick_unit((unit_must != '0) ? unit_must : unit_need, rfm_next_q);
+
   always_comb begin
-    logic [UNIT_W-1:0] unit;
     if (unit_must != '0) any_rfm_level = LVL_RFM_BLOCK;
     else if (unit_need != '0) any_rfm_level = LVL_RFM;
     else any_rfm_level = LVL_NONE;
-    unit = pick_unit((unit_must != '0) ? unit_must : unit_need, rfm_next_q);
-    any_rfm_rank = unit[UNIT_W-1:BA_W];
+    any_rfm_rank = any_rfm_unit[UNIT_W-1:BA_W];
     any_ref_rank = (rank_level[1] > rank_level[0]) ? '1 : '0;
     if (any_rfm_level > rank_level[any_ref_rank]) begin
       any_rank  = any_rfm_rank;
