@@ -431,9 +431,9 @@ Postponement, pull-in and urgency
 
 In the REFab modes a rank with queued work postpones its refresh, and a rank with no queued work pulls refresh in while its credit is above -PULLIN_MAX. A refresh becomes urgent when the rank's credit reaches POSTPONE_MAX, a full interval before the limit would be passed.
 
-The refresh unit offers the scheduler one refresh or RFM at a time, chosen among the ranks that can take a command. A rank that is powered down, in self-refresh, or between its SRX and the REFab that follows it takes no part in the choice at any level, urgent included, and a request already offered for it is withdrawn in the cycle it stops being able to take it. The refresh of the other rank is therefore never held behind such a rank. A powered-down rank that needs a refresh or RFM is woken for it (Power-down), and its request is offered once the PDX has been sent. A request for a rank that has just left power-down can still wait up to tXP for its PDX rules.
+The refresh unit offers the scheduler one refresh or RFM at a time, chosen among the ranks that can take a command. A rank that is powered down, in self-refresh, or between its SRX and the REFab that follows it takes no part in the choice at any level, urgent included, and a request already offered for it is withdrawn in the cycle it stops being able to take it. The refresh of the other rank is therefore never held behind such a rank. A powered-down rank is woken (Power-down) when the refresh unit's choice, made as if every rank could take a command, would name it, and its request is offered once the PDX has been sent. A request for a rank that has just left power-down can still wait up to tXP for its PDX rules.
 
-An urgent refresh stops new ACTs to the rank (REFab) or to the banks of the bank index (REFsb), for requests of every class. Open banks finish the access in progress and are closed, and the refresh is issued. A refresh that falls due during a long row-hit streak ends the streak this way.
+An urgent refresh stops new ACTs to the rank (REFab) or to the banks of the bank index (REFsb), for requests of every class, from the cycle after the credit reaches POSTPONE_MAX and whether or not it is the request offered at the time. Open banks finish the access in progress and are closed, and the refresh is issued. A refresh that falls due during a long row-hit streak ends the streak this way.
 
 In the REFsb mode each bank index of a rank is in one of these states, checked in this order:
 
@@ -498,7 +498,7 @@ In the REFab modes the controller issues RFMab, which covers every bank of the r
 
 A target needs an RFM when one of its banks has an RAA count at or above RAAIMT or a tracker request. The need is blocking when a bank of the target has an RAA count at RAAMMT or a tracker at ROW_THRESHOLD. A blocking RFM is issued like an urgent refresh. Any other RFM is issued only when no queued work targets the covered banks. Among targets with a need, blocking ones are served first, then targets in cyclic order (rank 0 index 0 to 3, then rank 1 index 0 to 3, ranks alone in the REFab modes) after the target of the previous RFM.
 
-The controller has one refresh or RFM request outstanding per subchannel and chooses it in this order:
+The controller has one refresh or RFM request outstanding per subchannel and chooses it, among the ranks that can take a command (Postponement, pull-in and urgency), in this order:
 
 #. urgent refresh, rank 0 before rank 1,
 #. blocking RFM,
@@ -506,7 +506,7 @@ The controller has one refresh or RFM request outstanding per subchannel and cho
 #. RFM without a block,
 #. pulled-in refresh.
 
-A request of the last two kinds is withdrawn when a request of an earlier kind appears. Requests of the first three kinds are held until issued.
+A request of the last two kinds is withdrawn when a request of an earlier kind appears. Requests of the first three kinds are held until issued, unless their rank stops being able to take a command.
 
 RFM billing
 ~~~~~~~~~~~
@@ -876,6 +876,8 @@ Errors
      - line written poisoned, logged
    * - APB access to an unmapped address, or to a quiescent-only register while running
      - PSLVERR, no effect
+   * - write that clears CTRL.START while requests may have DRAM commands in progress
+     - PSLVERR, no effect (CTRL in :doc:`registers`)
    * - illegal configuration at start
      - start refused, STATUS.CFG_ERR set
    * - refresh credit at POSTPONE_MAX
@@ -926,7 +928,7 @@ Each rank has a ZQ timer that is held at zero while ZQ_INTERVAL is 0. Otherwise 
 Power-down
 ^^^^^^^^^^
 
-PDE is sent to an active rank whose idle count has reached PD_IDLE, when none of the following holds for it: a ZQ calibration owed or in progress, a refresh or RFM that the refresh unit needs for the rank (at any level, pull-in included), a mailbox command waiting for it, or a self-refresh cause. Banks are not closed first, so the rank may enter power-down with rows open.
+PDE is sent to an active rank whose idle count has reached PD_IDLE, when none of the following holds for it: a ZQ calibration owed or in progress, a refresh or RFM for which the refresh unit's choice, made as if every rank could take a command, names the rank or which it has offered for the rank, a mailbox command waiting for it, or a self-refresh cause. Banks are not closed first, so the rank may enter power-down with rows open.
 
 PDX is sent to a powered-down rank as soon as any of those conditions holds or a request for it is queued. A request for a powered-down rank is admitted normally and waits in the queue until PDX and tXP have passed. The refresh or RFM itself is offered only after the PDX (Postponement, pull-in and urgency). A PDE that has been requested is sent even if work for the rank arrives before it is placed, and PDX then follows, no earlier than tPD after the PDE. Because the idle count keeps running through power-down, a rank woken only for a refresh or a ZQ calibration returns to power-down once that command has been sent.
 
@@ -1012,7 +1014,7 @@ with the values of the refresh mode in this table (all values in nCK, the result
      - tREFI2
      - 40
 
-K covers the pipeline between the refresh unit and the scheduler and one refresh command every four cycles for each rank, or for each rank and bank index in the REFsb mode. With POSTPONE_MAX at zero the credit is at the limit at SRX, so a boundary that follows before any refresh passes it. The condition does not cover the close-out of open banks of the other rank when an urgent refresh or RFM of that rank is offered first. It leaves the rest of the interval for that.
+K covers the pipeline between the refresh unit and the scheduler and one refresh command every four cycles for each rank, or for each rank and bank index in the REFsb mode. Urgent indexes take no ACT, so no close-out falls between them. The same K and the factor 2 apply with one rank, which makes the check stricter than that case needs. With POSTPONE_MAX at zero the credit is at the limit at SRX, so a boundary that follows before any refresh passes it, and the check refuses POSTPONE_MAX of zero even where self-refresh is never used. The condition does not cover the close-out of open banks of the other rank when an urgent refresh or RFM of that rank is offered first. It leaves the rest of the interval for that.
 
 Status and interrupts
 ^^^^^^^^^^^^^^^^^^^^^

@@ -52,15 +52,15 @@ Control and status
 
 ``START`` asks the controller to run. On the rising edge of ``START`` the start-time checks below are evaluated on the current settings, which takes three cycles. ``STATUS.CFG_ERR`` and the cause bits are updated at every rising edge and kept when ``START`` is cleared. If any check fails, interrupt cause 5 is raised and the controller stays stopped, with the Q registers locked, until ``START`` is cleared and set again. Clearing ``START`` stops the controller, as described below, and setting it again reruns power-up. Otherwise ``STATUS.RUNNING`` is set, the power-up sequence runs, and ``STATUS.INIT_DONE`` is set when both subchannels have finished it. Host requests are accepted before ``INIT_DONE`` and wait in the queues.
 
-A write that clears ``START`` is accepted only if one of these holds in its access cycle:
+A write that clears ``START`` is accepted only if one of these holds in the setup cycle of its transfer:
 
 * ``STATUS.RUNNING`` is 0,
 * neither subchannel has finished power-up,
 * ``HOLD`` is set and ``STATUS.QUIESCENT`` is 1.
 
-Otherwise the write answers ``PSLVERR`` and changes no field of ``CTRL``. The status is taken by the register block in the cycle in which the write would take effect. No host request, patrol-scrub read or mailbox command receives a DRAM command before its subchannel has finished power-up, so none is cut off by an accepted clear. ``STATUS.INIT_DONE`` is set only when both subchannels have finished, so a clear in the cycles between the two is refused although ``INIT_DONE`` still reads 0. To stop a running controller, software sets ``HOLD``, waits for ``QUIESCENT``, and clears ``START``. Ranks may then be powered down or in self-refresh. An accepted clear drops ``STATUS.RUNNING`` in the cycle after the write, commands already chosen are still sent, and ``dfi_reset_n`` is low within eight cycles of the write. From then on each subchannel is in its reset state: every bank is closed, every rank is active, and the power, refresh and ZQ state is cleared as given under Power states and Refresh credit in :doc:`interface`. Timing rules of commands sent before the stop keep counting, which can delay the first command of the next power-up but never makes it illegal. Requests still queued when an accepted clear takes effect, which can happen only before power-up has finished, wait and are served after the next power-up, beginning with an ACT of their row. Requests accepted while ``START`` is clear wait likewise.
+Otherwise the write answers ``PSLVERR`` and changes no field of ``CTRL``. The register block takes the status itself in that cycle. No host request, patrol-scrub read or mailbox command receives a DRAM command before its subchannel has finished power-up, so none is cut off by an accepted clear. A subchannel that finishes power-up between the setup and the access cycle can place at most one ACT before it stops, because a CAS needs a cycle after its ACT. ``STATUS.INIT_DONE`` is set only when both subchannels have finished, so a clear in the cycles between the two is refused although ``INIT_DONE`` still reads 0. To stop a running controller, software sets ``HOLD``, waits for ``QUIESCENT``, and clears ``START``. Ranks may then be powered down or in self-refresh. An accepted clear drops ``STATUS.RUNNING`` in the cycle after the write, commands already chosen are still sent, and ``dfi_reset_n`` is low within eight cycles of the write. From then on each subchannel is in its reset state: every bank is closed, every rank is active, and the power, refresh and ZQ state is cleared as given under Power states and Refresh credit in :doc:`interface`. Timing rules of commands sent before the stop keep counting, which can delay the first command of the next power-up but never makes it illegal. Requests still queued when an accepted clear takes effect, which can happen only before power-up has finished, wait and are served after the next power-up, beginning with an ACT of their row. Requests accepted while ``START`` is clear wait likewise.
 
-``HOLD`` stops admission of new host requests and stops the patrol scrub from issuing new reads. Queued requests and pending write-backs still complete, banks are precharged and refresh continues. ``STATUS.QUIESCENT`` is 1 while ``HOLD`` is set, nothing is waiting at admission or queued, no read or write data is in flight to or from DRAM, and every bank is precharged. A refresh, RFM or ZQ command whose rules are still running does not clear it, so a quiescent-only write that follows a read of ``QUIESCENT`` as 1 is accepted.
+``HOLD`` stops admission of new host requests and stops the patrol scrub from issuing new reads. Queued requests and pending write-backs still complete, banks are precharged and refresh continues. ``STATUS.QUIESCENT`` is 1 once these conditions have held for four cycles in a row, and 0 in the first cycle in which one of them fails: ``HOLD`` is set, nothing is waiting at admission or queued, no read or write data is in flight to or from DRAM, no mailbox command is busy, and every bank is precharged. The four cycles cover the write-back of a corrected scrub read, which is still on its way through the RAS manager for up to two cycles after ECC has gone idle. A refresh, RFM or ZQ command whose rules are still running does not clear it, so a quiescent-only write that follows a read of ``QUIESCENT`` as 1 is accepted.
 
 While ``HOLD`` is set, an open bank with no request for it in the command queue is precharged within 80 cycles of the latest of the ``HOLD`` write, the last cycle in which a request for the bank was queued, and the bank's earliest legal PRE, under every page policy. The 80 cycles allow 16 for the path from the register to the PRE slot and one PRE per cycle for each of the 64 banks of a subchannel. A powered-down rank is not woken for this, so its rows stay open until it leaves power-down.
 
