@@ -1240,7 +1240,7 @@ Setting the start bit runs a three-cycle configuration check. When it passes, ``
 * a zero value of tRCD, tRP, tRAS, tRC, tCCD_S, tCCD_L, tRFC1 or tREFI1,
 * read or write reserves that sum to more than the queue depth less four.
 
-A write to a quiescent-only register during the check restarts it. The block reports quiescent when the hold bit is set, admission and all ports are idle, and both subchannels have an empty queue, all banks closed and idle timers, and an idle PHY interface and ECC. Open banks with nothing queued are closed by the scheduler while the hold bit is set (Scheduler), so with the open page policy quiescence does not wait for a refresh. Interrupt causes are sticky, cleared by writing ones, and gated by the enable register.
+A write to a quiescent-only register during the check restarts it. The block reports quiescent when the hold bit is set, admission and all ports are idle, no mailbox command is busy, and both subchannels have an empty queue, all banks closed and idle timers, and an idle PHY interface and ECC, and all of this has held for four cycles in a row, so that a write-back still inside the RAS manager is not missed. A write that clears CTRL.START is refused in its setup cycle, with the other PSLVERR causes, unless RUNNING is clear, no subchannel has finished power-up, or the block is held and quiescent. An accepted clear drops RUNNING in the edge of the write. Open banks with nothing queued are closed by the scheduler while the hold bit is set (Scheduler), so with the open page policy quiescence does not wait for a refresh. Interrupt causes are sticky, cleared by writing ones, and gated by the enable register.
 
 RAS manager
 -----------
@@ -1480,6 +1480,6 @@ Each checker is a module in ``rtl/sva``, bound into its unit by a separate bind 
    * - ``qs_init_power_chk``
      - Init handshake out of reset, no command in reset, maintenance request held until acknowledged, run only after start and only with init done, single response pulses, hold only while running, self-refresh status consistent with the refresh hold and the ACT block, only PDX or SRX requested for a sleeping rank, every rank active after a stop, single entry and exit pulses.
    * - ``qs_regs_chk``
-     - APB protocol from the master, ready in each access and error only in the access phase, start and running consistent with the check, quiescent-only writes refused while running, mailbox and mark pulses.
+     - APB protocol from the master, ready in each access and error only in the access phase, start and running consistent with the check, quiescent-only writes refused while running, a clear of START only when stopped, before power-up has finished or held and quiescent, mailbox and mark pulses.
    * - ``qs_ras_chk``
      - Outputs known, only the RAS interrupt causes, first error held until cleared, requests held until taken with only the scrub urgent bit rising, request kinds, both subchannels scrubbing one line, scrub addresses inside the configuration, marks name a valid device and change only by a software write or an automatic mark of an unmarked rank, device and dropped counters do not decrease, a drop raises cause 4.
