@@ -441,7 +441,7 @@ module qs_regs
 
   // A clear of START is refused while requests may have DRAM commands in progress, because a stop
   // would leave them without an end. A power-up that ends between the setup and the access cycle
-  // lets at most an ACT through, because a CAS needs a cycle after its ACT to reach stage two.
+  // lets only ACTs through, because the bank of an ACT takes no CAS in the next cycle.
   assign ctrl_clear_refused = store_hit[R_CTRL] && pstrb[0] && !pwdata[0] && ctrl_start && running_q
       && init_done_any && !status_quiescent;
 
