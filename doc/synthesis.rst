@@ -94,9 +94,9 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sch_il_drain`` to ``te_all_idle``. The loop line reports 1808.3 ps of arrival through the ``il_te_*`` nets, on the same path.
    * - qs_refresh_rh
-     - 58370
+     - 58769
      - 5
-     - 589.1
+     - 625.7
      - 0.0
      - ``cfg[598]`` to the ACT block register (``rh_sch_act_block``)
    * - qs_init_power
@@ -148,9 +148,9 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``cfg[387]`` to a marking count register
    * - qs_regs
-     - 17218
+     - 17376
      - 0
-     - 1263.6
+     - 1272.9
      - 0.0
      - ``sc_reg_status[0]`` to an event counter register
 

@@ -95,7 +95,7 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_scheduler | 133254 (budget 100,000, missed) | -2435.8 (missed) |
 | qs_timing_engine | 39782 (budget 40,000) | +714.5 |
 | qs_issue_loop (flat) | 52676, loop path 1808.3 ps against 2.5 ns | +906.0 |
-| qs_refresh_rh | 58370 | +589.1 |
+| qs_refresh_rh | 58769 | +625.7 |
 | qs_init_power | 2978 | +1125.3 |
 | qs_ecc | 111319 | +1309.0 |
 | qs_ecc_rd | 93497 | +1266.3 |
@@ -104,7 +104,7 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_phy_if | 65594 | +1357.0 |
 | qs_ras | 74635 | +380.5 |
 | qs_ras at RECORD_DEVS 3 (`UNIT_PARAMS="RECORD_DEVS 3"`), the layout size | 27799 | +1236.8 |
-| qs_regs | 17218 | +1263.6 |
+| qs_regs | 17376 | +1272.9 |
 
 Layout at 2778 ps, `make pnr`, each unit from the same config and SDC. Cells and area exclude tap, filler and decap cells, WNS and TNS are at the slow corner (WC) and hold at the fast corner (BC). doc/synthesis.rst gives the utilization and run time of each.
 
