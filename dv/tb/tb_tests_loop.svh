@@ -416,8 +416,8 @@
     qs_cmd_e seen_kinds[$];
     qs_timing_cfg_t t = tb_stress_short_refi();
     t.zqcal = 512;
-    t.refi1 = 1536;
-    t.refi2 = 768;
+    t.refi1 = 3072;
+    t.refi2 = 1536;
     cfg.timing = t;
     cfg.ref_mode = mode;
     cfg.postpone_max = 2;
