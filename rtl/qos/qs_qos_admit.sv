@@ -67,6 +67,8 @@ module qs_qos_admit
   logic [NUM_SC-1:0][NUM_SRC-1:0] src_valid;
   logic [NUM_SC-1:0][NUM_SRC-1:0] src_held;
   logic [NUM_SRC-1:0] src_active_q;
+  logic [NUM_SC-1:0][NUM_SRC-1:0] src_refused;
+  logic [NUM_SRC-1:0] src_refused_q;
   logic [NUM_SRC-1:0][TIER_W-1:0] bucket_tier_q;
   logic [NUM_SRC-1:0] bucket_in_profile_q;
   logic [NUM_PORTS-1:0] bucket_throttled_q;
@@ -142,6 +144,7 @@ module qs_qos_admit
       .cfg_hammer_refill  (cfg.qos.hammer_refill),
       .sc_qa_service      (sc_qa_service),
       .src_active_q       (src_active_q),
+      .src_refused_q      (src_refused_q),
       .bucket_tier_q      (bucket_tier_q),
       .bucket_in_profile_q(bucket_in_profile_q),
       .bucket_throttled_q (bucket_throttled_q)
@@ -400,7 +403,8 @@ module qs_qos_admit
     always_comb begin
       for (int unsigned s = 0; s < NUM_SRC; s++) begin
         src_valid[sc][s] = valid[Q_RD][s] || valid[Q_WR][s];
-        src_held[sc][s]  = (occ_q[Q_RD][s] != '0) || (occ_q[Q_WR][s] != '0);
+        src_held[sc][s] = (occ_q[Q_RD][s] != '0) || (occ_q[Q_WR][s] != '0);
+        src_refused[sc][s] = (valid[Q_RD][s] && !grant[Q_RD][s]) || (valid[Q_WR][s] && !grant[Q_WR][s]);
       end
     end
 
@@ -430,10 +434,12 @@ module qs_qos_admit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       src_active_q <= '0;
-      qa_reg_idle  <= 1'b0;
+      src_refused_q <= '0;
+      qa_reg_idle <= 1'b0;
     end else begin
       for (int unsigned s = 0; s < NUM_SRC; s++) begin
         src_active_q[s] <= src_valid[0][s] || src_valid[1][s] || src_held[0][s] || src_held[1][s];
+        src_refused_q[s] <= src_refused[0][s] || src_refused[1][s];
       end
       qa_reg_idle <= (sc_quiet == '1) && (sc_empty_d == '1);
     end

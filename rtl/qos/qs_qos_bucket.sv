@@ -14,8 +14,10 @@ module qs_qos_bucket
 
     input qs_service_t [NUM_SC-1:0] sc_qa_service,
 
-    // sources with a request waiting or an entry held, one cycle old
+    // sources with a request waiting or an entry held, and sources with a request refused, one
+    // cycle old
     input logic [NUM_SRC-1:0] src_active_q,
+    input logic [NUM_SRC-1:0] src_refused_q,
 
     output logic [  NUM_SRC-1:0][TIER_W-1:0] bucket_tier_q,
     output logic [  NUM_SRC-1:0]             bucket_in_profile_q,
@@ -37,11 +39,15 @@ module qs_qos_bucket
   logic [NUM_SRC-1:0][COST_W-1:0] cost_d;
   logic [NUM_PORTS-1:0][COST_W-1:0] hammer_d;
   logic [COST_W-1:0] total_d;
+  logic [COST_W-1:0] total_free_d;
   logic [NUM_SRC-1:0][WEIGHT_W-1:0] weight_d;
   logic [WEIGHT_SUM_W-1:0] weight_sum_d;
+  logic [WEIGHT_SUM_W-1:0] weight_free_sum_d;
+  logic [NUM_SRC-1:0] satisfied_d;
 
   logic [NUM_SRC-1:0][WEIGHT_W-1:0] cfg_weight_prev_q;
   logic [NUM_SRC-1:0][IDLE_W-1:0] idle_q;
+  logic [NUM_SRC-1:0][BACKLOG_W-1:0] backlog_q;
   logic weight_change_d;
   logic [NUM_SRC-1:0] returned_d;
   logic weight_change_q;
@@ -50,8 +56,14 @@ module qs_qos_bucket
   logic [NUM_SRC-1:0][COST_W-1:0] cost_q;
   logic [NUM_PORTS-1:0][COST_W-1:0] hammer_q;
   logic [COST_W-1:0] total_q;
+  logic [COST_W-1:0] total_free_q;
   logic [NUM_SRC-1:0][WEIGHT_W-1:0] weight_q;
   logic [WEIGHT_SUM_W-1:0] weight_sum_q;
+  logic [WEIGHT_SUM_W-1:0] weight_free_sum_q;
+  logic [NUM_SRC-1:0] satisfied_q;
+
+  // share levels, stage three
+  logic [NUM_SRC-1:0][LEVEL_W-1:0] level_q;
 
   // the share buckets pay the act cost only for a row new to its source, the hammer buckets for
   // every act
@@ -100,13 +112,25 @@ module qs_qos_bucket
                COST_W'(service_q[sc].rfm_cycles) : '0);
     end
 
+    // a source in the top half below the ceiling that is not kept waiting at admission takes
+    // less than its share, so the service of the others is divided among themselves as if it
+    // were not there. The half step keeps a source that is served two bursts in one cycle from
+    // leaving, because every such exit passes its clipped earnings to the others as debt.
     total_d = '0;
+    total_free_d = '0;
     weight_sum_d = '0;
+    weight_free_sum_d = '0;
     for (int unsigned s = 0; s < NUM_SRC; s++) begin
       cost_d[s] = '0;
       for (int unsigned sc = 0; sc < NUM_SC; sc++) cost_d[s] = cost_d[s] + cost_part[s][sc];
-      weight_d[s]  = src_active_q[s] ? cfg_weight[s] : '0;
+      satisfied_d[s] = !level_q[s][LEVEL_W-1] && (level_q[s] >= LEVEL_W'(LEVEL_SATISFIED)) &&
+                       !backlog_q[s][BACKLOG_W-1];
+      weight_d[s] = src_active_q[s] ? cfg_weight[s] : '0;
       weight_sum_d = weight_sum_d + WEIGHT_SUM_W'(weight_d[s]);
+      if (!satisfied_d[s]) begin
+        weight_free_sum_d = weight_free_sum_d + WEIGHT_SUM_W'(weight_d[s]);
+        total_free_d = total_free_d + cost_d[s];
+      end
     end
     for (int unsigned sc = 0; sc < NUM_SC; sc++) total_d = total_d + total_part[sc];
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -125,10 +149,14 @@ module qs_qos_bucket
       cost_q <= '0;
       hammer_q <= '0;
       total_q <= '0;
+      total_free_q <= '0;
       weight_q <= '0;
       weight_sum_q <= '0;
+      weight_free_sum_q <= '0;
+      satisfied_q <= '0;
       cfg_weight_prev_q <= '0;
       idle_q <= '0;
+      backlog_q <= '0;
       weight_change_q <= 1'b0;
       returned_q <= '0;
     end else begin
@@ -136,14 +164,19 @@ module qs_qos_bucket
       for (int unsigned s = 0; s < NUM_SRC; s++) begin
         if (src_active_q[s]) idle_q[s] <= '0;
         else if (idle_q[s] != '1) idle_q[s] <= idle_q[s] + 1'b1;
+        if (src_refused_q[s] && (backlog_q[s] != '1)) backlog_q[s] <= backlog_q[s] + 1'b1;
+        else if (!src_refused_q[s] && (backlog_q[s] != '0)) backlog_q[s] <= backlog_q[s] - 1'b1;
       end
       weight_change_q <= weight_change_d;
       returned_q <= returned_d;
       cost_q <= cost_d;
       hammer_q <= hammer_d;
       total_q <= total_d;
+      total_free_q <= total_free_d;
       weight_q <= weight_d;
       weight_sum_q <= weight_sum_d;
+      weight_free_sum_q <= weight_free_sum_d;
+      satisfied_q <= satisfied_d;
     end
   end
 
@@ -151,7 +184,6 @@ module qs_qos_bucket
   logic [  NUM_SRC-1:0][  EARN_W-1:0] earn_q;
   logic [  NUM_SRC-1:0][CHARGE_W-1:0] charge_q;
   logic [NUM_PORTS-1:0][  COST_W-1:0] hammer_charge_q;
-  logic                               zero_all_q;
   logic [  NUM_SRC-1:0]               drop_credit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -159,36 +191,38 @@ module qs_qos_bucket
       earn_q <= '0;
       charge_q <= '0;
       hammer_charge_q <= '0;
-      zero_all_q <= 1'b0;
       drop_credit_q <= '0;
     end else begin
-      zero_all_q <= weight_change_q;
-      drop_credit_q <= returned_q;
       for (int unsigned s = 0; s < NUM_SRC; s++) begin
-        earn_q[s]   <= EARN_W'(weight_q[s]) * EARN_W'(total_q);
-        charge_q[s] <= CHARGE_W'(cost_q[s]) * CHARGE_W'(weight_sum_q);
+        drop_credit_q[s] <= returned_q[s] || weight_change_q;
+        if (satisfied_q[s]) begin
+          earn_q[s]   <= EARN_W'(weight_q[s]) * EARN_W'(total_q);
+          charge_q[s] <= CHARGE_W'(cost_q[s]) * CHARGE_W'(weight_sum_q);
+        end else begin
+          earn_q[s]   <= EARN_W'(weight_q[s]) * EARN_W'(total_free_q);
+          charge_q[s] <= CHARGE_W'(cost_q[s]) * CHARGE_W'(weight_free_sum_q);
+        end
       end
       hammer_charge_q <= hammer_q;
     end
   end
 
   // stage three: share levels, two's complement
-  // the first report priced with new weights starts every level from zero, because stored levels
-  // hold the old proportions; the first report in which a source is active again starts its
-  // level from zero if it was positive, so idling keeps debt and drops credit
-  logic [NUM_SRC-1:0][LEVEL_W-1:0] level_q;
+  // the first report priced with new weights, and the first in which a source is active again
+  // after a long idle period, drop a positive level, so stored credit never carries over while
+  // debt does
   logic [NUM_SRC-1:0][LEVEL_W-1:0] level_base;
   logic [NUM_SRC-1:0][LEVEL_SUM_W-1:0] level_sum;
   logic [NUM_SRC-1:0][LEVEL_W-1:0] level_d;
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_SRC; s++) begin
-      if (zero_all_q || (drop_credit_q[s] && !level_q[s][LEVEL_W-1])) level_base[s] = '0;
+      if (drop_credit_q[s] && !level_q[s][LEVEL_W-1]) level_base[s] = '0;
       else level_base[s] = level_q[s];
       level_sum[s] = {{(LEVEL_SUM_W - LEVEL_W) {level_base[s][LEVEL_W-1]}}, level_base[s]} +
           LEVEL_SUM_W'(earn_q[s]) - LEVEL_SUM_W'(charge_q[s]);
-      if (!level_sum[s][LEVEL_SUM_W-1] && (level_sum[s][LEVEL_SUM_W-2:LEVEL_W-1] != '0)) begin
-        level_d[s] = LEVEL_W'(LEVEL_MAX);
+      if (!level_sum[s][LEVEL_SUM_W-1] && (level_sum[s] > LEVEL_SUM_W'(LEVEL_CEIL))) begin
+        level_d[s] = LEVEL_W'(LEVEL_CEIL);
       end else if (level_sum[s][LEVEL_SUM_W-1] && (level_sum[s][LEVEL_SUM_W-2:LEVEL_W-1] != '1)) begin
         level_d[s] = LEVEL_W'(LEVEL_MIN);
       end else begin

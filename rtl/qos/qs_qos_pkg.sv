@@ -14,7 +14,8 @@ package qs_qos_pkg;
   // share buckets, in units of 1/W data-bus cycles
   localparam int unsigned LEVEL_W = 16;
   localparam int unsigned LEVEL_SUM_W = 20;
-  localparam int signed LEVEL_MAX = 32767;
+  localparam int signed LEVEL_CEIL = 1024;
+  localparam int signed LEVEL_SATISFIED = 512;
   localparam int signed LEVEL_MIN = -32768;
 
   // billing widths: two subchannels of one burst, one ACT, one turnaround and
@@ -32,6 +33,9 @@ package qs_qos_pkg;
   localparam int unsigned HAMMER_LEVEL_W = HAMMER_W + 1;
   localparam int unsigned HAMMER_SUM_W = HAMMER_W + 3;
   localparam int unsigned REFILL_PERIOD_W = 6;
+
+  // refusal count that marks a source as backlogged, saturating at twice that
+  localparam int unsigned BACKLOG_W = 4;
 
   // inactive cycles after which a returning source drops its credit
   localparam int unsigned IDLE_W = 10;

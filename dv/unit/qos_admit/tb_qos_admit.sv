@@ -6,7 +6,8 @@ module tb_qos_admit;
   localparam int NUM_QUEUES = 2;
   localparam int NUM_REQ = NUM_QUEUES * NUM_SRC;
   localparam int HIST = 8;
-  localparam int LEVEL_MAX = 32767;
+  localparam int LEVEL_CEIL = 1024;
+  localparam int LEVEL_SATISFIED = 512;
   localparam int LEVEL_MIN = -32768;
   localparam int HAMMER_RESET = 65535;
   localparam int WAIT_MAX = 65535;
@@ -110,6 +111,7 @@ module tb_qos_admit;
   int depth[NUM_QUEUES];
   int occ[NUM_SC][NUM_QUEUES][NUM_SRC];
   longint level[NUM_SRC];
+  longint level_hist[HIST][NUM_SRC];
   longint flag_level[NUM_SRC];
   logic [NUM_SRC-1:0][15:0] dut_level_prev;
   longint level_zeroings;
@@ -129,6 +131,8 @@ module tb_qos_admit;
   int reserve_seen[NUM_QUEUES][NUM_SRC];
   qs_service_t [NUM_SC-1:0] service_hist[HIST];
   bit active_hist[HIST][NUM_SRC];
+  bit refused_hist[HIST][NUM_SRC];
+  int backlog[NUM_SRC];
   qs_cfg_t cfg_hist[HIST];
   bit exp_insert_valid[NUM_SC];
   qs_line_req_t exp_insert[NUM_SC];
@@ -273,6 +277,8 @@ module tb_qos_admit;
     end
     for (int s = 0; s < NUM_SRC; s++) begin
       level[s] = 0;
+      backlog[s] = 0;
+      for (int h = 0; h < HIST; h++) level_hist[h][s] = 0;
       flag_level[s] = 0;
       idle_run[s] = 0;
       in_profile[s] = 1'b1;
@@ -289,7 +295,10 @@ module tb_qos_admit;
     for (int h = 0; h < HIST; h++) begin
       service_hist[h] = '0;
       cfg_hist[h] = cfg;
-      for (int s = 0; s < NUM_SRC; s++) active_hist[h][s] = 1'b0;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        active_hist[h][s] = 1'b0;
+        refused_hist[h][s] = 1'b0;
+      end
     end
     hold_seen = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) for (int s = 0; s < NUM_SRC; s++) reserve_seen[q][s] = 0;
@@ -333,6 +342,9 @@ module tb_qos_admit;
     longint cost[NUM_SRC];
     longint cost_total;
     longint weight_sum;
+    longint cost_free;
+    longint weight_free;
+    bit satisfied[NUM_SRC];
     longint hammer_charge[NUM_PORTS];
     longint sum;
     bit weights_changed;
@@ -342,6 +354,7 @@ module tb_qos_admit;
     bit next_throttled[NUM_PORTS];
 
     now_cfg = cfg_hist[n%HIST];
+    for (int s = 0; s < NUM_SRC; s++) level_hist[n%HIST][s] = level[s];
 
     // flags seen in n + 1 come from the levels of n
     for (int s = 0; s < NUM_SRC; s++) begin
@@ -379,12 +392,28 @@ module tb_qos_admit;
           if (s < NUM_PORTS) hammer_charge[s] += report_cost(report[sc], s, price_cfg, 1'b1);
         end
       end
+      // weighted max-min: a source whose level was in the top half below the ceiling when the
+      // report was priced, and that was refused in fewer than half of its recent cycles, is
+      // satisfied, and the others share their own service among themselves. The refusal count
+      // seen in pricing cycle n - 2 ends with the refusals of cycle n - 4.
+      cost_free = 0;
+      weight_free = 0;
       for (int s = 0; s < NUM_SRC; s++) begin
+        if (n >= 4) begin
+          if (refused_hist[(n-4)%HIST][s]) begin
+            if (backlog[s] < 15) backlog[s]++;
+          end else if (backlog[s] > 0) backlog[s]--;
+        end
+        satisfied[s] = (n >= 2) && (level_hist[(n-2)%HIST][s] >= LEVEL_SATISFIED) && (backlog[s] < 8);
         cost_total += cost[s];
         if (active_hist[(n-3)%HIST][s]) weight_sum += weight_of(price_cfg, s);
+        if (!satisfied[s]) begin
+          cost_free += cost[s];
+          if (active_hist[(n-3)%HIST][s]) weight_free += weight_of(price_cfg, s);
+        end
       end
-      // new weights start every level from zero, and a source active again after an inactive
-      // cycle drops a positive level
+      // new weights, and a source active again after a long inactive period, drop a positive
+      // level and keep a negative one
       weights_changed = 1'b0;
       for (int s = 0; s < NUM_SRC; s++)
         if (n >= 4 && weight_of(price_cfg, s) != weight_of(cfg_hist[(n-3)%HIST], s)) weights_changed = 1'b1;
@@ -392,14 +421,19 @@ module tb_qos_admit;
       for (int s = 0; s < NUM_SRC; s++) begin
         longint base;
         base = level[s];
-        if (weights_changed) base = 0;
+        if (weights_changed && base > 0) base = 0;
         else if (active_hist[(n-3)%HIST][s] && idle_run[s] >= IDLE_RETURN && base > 0) begin
           base = 0;
           credit_drops++;
         end
-        sum = base - cost[s] * weight_sum;
-        if (active_hist[(n-3)%HIST][s]) sum += weight_of(price_cfg, s) * cost_total;
-        if (sum > LEVEL_MAX) sum = LEVEL_MAX;
+        if (satisfied[s]) begin
+          sum = base - cost[s] * weight_sum;
+          if (active_hist[(n-3)%HIST][s]) sum += weight_of(price_cfg, s) * cost_total;
+        end else begin
+          sum = base - cost[s] * weight_free;
+          if (active_hist[(n-3)%HIST][s]) sum += weight_of(price_cfg, s) * cost_free;
+        end
+        if (sum > LEVEL_CEIL) sum = LEVEL_CEIL;
         if (sum < LEVEL_MIN) sum = LEVEL_MIN;
         level[s] = sum;
         if (active_hist[(n-3)%HIST][s]) idle_run[s] = 0;
@@ -559,9 +593,11 @@ module tb_qos_admit;
     // active sources of this cycle, from valids and the held counts at its start
     for (int s = 0; s < NUM_SRC; s++) begin
       active_hist[n%HIST][s] = 1'b0;
+      refused_hist[n%HIST][s] = 1'b0;
       for (int sc = 0; sc < NUM_SC; sc++) begin
         for (int q = 0; q < NUM_QUEUES; q++) begin
           if (in_valid(sc, q, s) || occ[sc][q][s] != 0) active_hist[n%HIST][s] = 1'b1;
+          if (in_valid(sc, q, s) && !in_ready(sc, q, s)) refused_hist[n%HIST][s] = 1'b1;
         end
       end
     end
@@ -1110,26 +1146,76 @@ module tb_qos_admit;
       $fatal(1, "new row: hammer levels %0d and %0d differ, both pay every ACT", hammer[0], hammer[1]);
   endtask
 
-  // a weight write sets every share level to zero, whatever debt or credit it held
-  task automatic test_weight_zero();
+  // a weight write drops every credit and keeps every debt
+  task automatic test_weight_write();
     qs_cfg_t c;
     longint zeroings;
+    longint debt;
     default_knobs();
     c = base_cfg();
     for (int p = 0; p < 3; p++) saturate_reads(p, 100);
+    for (int sc = 0; sc < NUM_SC; sc++) request_percent[sc][0][3] = 5;
     rfm_every[1] = 1;
     rfm_cycles = 100;
     do_reset(c);
-    wait_level(1, -8000, 1'b0, "weight zero");
+    wait_level(1, -8000, 1'b0, "weight write");
+    wait_level(3, LEVEL_CEIL - 1, 1'b1, "weight write");
     zeroings = level_zeroings;
     rfm_every[1] = 0;
+    repeat (8) @(negedge clk);
+    debt = flag_level[1];
     cfg.qos.port[2].weight = 4'd3;
     repeat (6) @(negedge clk);
-    $display("weight zero: levels %0d %0d %0d %0d after the write", flag_level[0], flag_level[1], flag_level[2],
-             flag_level[3]);
-    if (level_zeroings != zeroings + 1) $fatal(1, "weight zero: %0d zeroings for one write", level_zeroings - zeroings);
-    for (int s = 0; s < NUM_SRC; s++)
-      if (flag_level[s] < -2048 || flag_level[s] > 2048) $fatal(1, "weight zero: level %0d is %0d", s, flag_level[s]);
+    $display("weight write: levels %0d %0d %0d %0d after the write, port 1 owed %0d before", flag_level[0],
+             flag_level[1], flag_level[2], flag_level[3], debt);
+    if (level_zeroings != zeroings + 1) $fatal(1, "weight write: %0d credit drops for one write", level_zeroings - zeroings);
+    if (flag_level[1] < debt - 1024 || flag_level[1] > debt + 1024)
+      $fatal(1, "weight write: port 1 level %0d, its debt was %0d", flag_level[1], debt);
+    if (flag_level[3] > 64) $fatal(1, "weight write: port 3 kept credit %0d", flag_level[3]);
+  endtask
+
+  // weighted max-min: port 0 offers less than its share, so ports 1 and 2 divide the rest by
+  // weight and carry no debt for it into the return of port 3
+  task automatic test_surplus();
+    qs_cfg_t c;
+    int weights[NUM_PORTS];
+    longint window;
+    real expect_share[NUM_PORTS];
+    real all;
+    default_knobs();
+    c = base_cfg();
+    weights = '{4, 2, 1, 1};
+    for (int p = 0; p < NUM_PORTS; p++) c.qos.port[p].weight = 4'(weights[p]);
+    saturate_reads(0, 40);
+    saturate_reads(1, 100);
+    saturate_reads(2, 100);
+    do_reset(c);
+    repeat (20000) @(negedge clk);
+    clear_measurements();
+    repeat (40000) @(negedge clk);
+    $display("surplus: port 3 idle, served %0d %0d %0d", served[0], served[1], served[2]);
+    if (real'(served[0]) < 0.95 * 0.8 * 40000.0) $fatal(1, "surplus: port 0 served %0d, below what it offered", served[0]);
+    if (real'(served[1]) < 1.9 * real'(served[2]) || real'(served[1]) > 2.1 * real'(served[2]))
+      $fatal(1, "surplus: ports 1 and 2 served %0d and %0d, not 2:1 within 5%%", served[1], served[2]);
+    for (int p = 1; p < 3; p++)
+      if (flag_level[p] < -LEVEL_CEIL - 256) $fatal(1, "surplus: port %0d carries debt %0d", p, flag_level[p]);
+
+    // port 0 stays below its share of 1.0 burst per cycle, so max-min gives 0.8 : 0.6 : 0.3 : 0.3
+    saturate_reads(3, 100);
+    repeat (1100) @(negedge clk);
+    expect_share = '{0.4, 0.3, 0.15, 0.15};
+    for (int k = 0; k < 2; k++) begin
+      window = (k == 0) ? 4000 : 40000;
+      clear_measurements();
+      repeat (window) @(negedge clk);
+      all = real'(served[0] + served[1] + served[2] + served[3]);
+      $display("surplus: %0d cycles from %0d after the return, served %0d %0d %0d %0d", window, 1100 + k * 4000,
+               served[0], served[1], served[2], served[3]);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (real'(served[p]) < 0.95 * expect_share[p] * all || real'(served[p]) > 1.05 * expect_share[p] * all)
+          $fatal(1, "surplus: port %0d served %0d of %0.0f, not %0.3f within 5%%", p, served[p], all, expect_share[p]);
+      end
+    end
   endtask
 
   task automatic wait_level(int s, longint bound, bit above, string name);
@@ -1150,17 +1236,17 @@ module tb_qos_admit;
     for (int p = 1; p < NUM_PORTS; p++) saturate_reads(p, 100);
     for (int sc = 0; sc < NUM_SC; sc++) request_percent[sc][0][0] = 5;
     do_reset(c);
-    wait_level(0, 8000, 1'b1, "return");
+    wait_level(0, LEVEL_CEIL - 1, 1'b1, "return");
     for (int sc = 0; sc < NUM_SC; sc++) request_percent[sc][0][0] = 0;
     repeat (300) @(negedge clk);
-    if (flag_level[0] < 8000) $fatal(1, "return: port 0 lost its credit while idle (level %0d)", flag_level[0]);
+    if (flag_level[0] < LEVEL_CEIL - 64) $fatal(1, "return: port 0 lost its credit while idle (level %0d)", flag_level[0]);
     for (int sc = 0; sc < NUM_SC; sc++) request_percent[sc][0][0] = 100;
     repeat (8) @(negedge clk);
     $display("return: port 0 level %0d after a short idle gap", flag_level[0]);
-    if (flag_level[0] < 7000) $fatal(1, "return: port 0 lost its credit after a short gap (level %0d)", flag_level[0]);
+    if (flag_level[0] < LEVEL_CEIL - 256) $fatal(1, "return: port 0 lost its credit after a short gap (level %0d)", flag_level[0]);
     for (int sc = 0; sc < NUM_SC; sc++) request_percent[sc][0][0] = 0;
     repeat (1400) @(negedge clk);
-    if (flag_level[0] < 6000) $fatal(1, "return: port 0 lost its credit while idle (level %0d)", flag_level[0]);
+    if (flag_level[0] < LEVEL_CEIL - 64) $fatal(1, "return: port 0 lost its credit while idle (level %0d)", flag_level[0]);
     saturate_reads(0, 100);
     repeat (8) @(negedge clk);
     $display("return: port 0 level %0d after its return", flag_level[0]);
@@ -1259,7 +1345,8 @@ module tb_qos_admit;
     test_escalation();
     test_hammer();
     test_new_row();
-    test_weight_zero();
+    test_weight_write();
+    test_surplus();
     test_return_credit();
 
     // drain to idle
@@ -1270,7 +1357,7 @@ module tb_qos_admit;
     $display("decisions: class %0d, profile %0d, level %0d, escalation %0d; throttle blocks %0d, rises %0d, falls %0d; reserve-only grants %0d; quarter-limit refusals %0d",
              decided_by_class, decided_by_profile, decided_by_level, decided_by_escalation, throttle_blocked,
              throttle_rises, throttle_falls, reserve_only_cycles, limit_refusals);
-    $display("share levels checked %0d, zeroed by weight writes %0d, credit dropped on return %0d", levels_checked,
+    $display("share levels checked %0d, weight writes priced %0d, credit dropped on return %0d", levels_checked,
              level_zeroings, credit_drops);
     if (throttle_blocked == 0 || reserve_only_cycles == 0 || limit_refusals == 0) $fatal(1, "stimulus too weak");
     if (level_zeroings == 0 || credit_drops == 0) $fatal(1, "stimulus too weak for the level rules");
