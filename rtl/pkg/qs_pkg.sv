@@ -245,7 +245,7 @@ package qs_pkg;
     logic                  new_row_valid;
     logic [SRC_W-1:0]      new_row_src;
     logic                  turn_valid;
-    logic [SRC_W-1:0]      turn_src;
+    logic [NUM_SRC-1:0]    turn_srcs;
     logic [TURN_COST_W-1:0] turn_cycles;
     logic                  rfm_valid;
     logic [SRC_W-1:0]      rfm_src;
@@ -501,7 +501,7 @@ package qs_pkg;
     logic                 high;
     logic [CQ_TIER_W-1:0] tier;
     logic [SRC_W-1:0]     src;
-    logic [SRC_W-1:0]     dep_src;
+    logic [NUM_SRC-1:0]   dep_srcs;
     qs_dram_addr_t        addr;
   } qs_cq_entry_t;
 

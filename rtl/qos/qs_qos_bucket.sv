@@ -35,7 +35,6 @@ module qs_qos_bucket
   // stage one: cost per source, total cost and active weights
   logic [NUM_SRC-1:0][NUM_SC-1:0][COST_W-1:0] cost_part;
   logic [NUM_SRC-1:0][NUM_SC-1:0][COST_W-1:0] hammer_part;
-  logic [NUM_SC-1:0][COST_W-1:0] total_part;
   logic [NUM_SRC-1:0][COST_W-1:0] cost_d;
   logic [NUM_PORTS-1:0][COST_W-1:0] hammer_d;
   logic [COST_W-1:0] total_d;
@@ -95,21 +94,9 @@ module qs_qos_bucket
           COST_W'(service_q[sc].rfm_cycles)
         ) + billed(
           service_q[sc].cas_valid, service_q[sc].cas_src, SRC_W'(s), COST_W'(1)
-        ) + billed(
-          service_q[sc].turn_valid,
-          service_q[sc].turn_src,
-          SRC_W'(s),
-          COST_W'(service_q[sc].turn_cycles)
-        );
+        ) + ((service_q[sc].turn_valid && service_q[sc].turn_srcs[s]) ?
+            COST_W'(service_q[sc].turn_cycles) : '0);
       end
-      total_part[sc] =
-          COST_W'(service_q[sc].cas_valid && (service_q[sc].cas_src < SRC_W'(NUM_SRC))) +
-          ((service_q[sc].new_row_valid && (service_q[sc].new_row_src < SRC_W'(NUM_SRC))) ?
-               COST_W'(cfg_act_cost) : '0) +
-          ((service_q[sc].turn_valid && (service_q[sc].turn_src < SRC_W'(NUM_SRC))) ?
-               COST_W'(service_q[sc].turn_cycles) : '0) +
-          ((service_q[sc].rfm_valid && (service_q[sc].rfm_src < SRC_W'(NUM_SRC))) ?
-               COST_W'(service_q[sc].rfm_cycles) : '0);
     end
 
     // a source in the top half below the ceiling that is not kept waiting at admission takes
@@ -132,7 +119,7 @@ module qs_qos_bucket
         total_free_d = total_free_d + cost_d[s];
       end
     end
-    for (int unsigned sc = 0; sc < NUM_SC; sc++) total_d = total_d + total_part[sc];
+    for (int unsigned s = 0; s < NUM_SRC; s++) total_d = total_d + cost_d[s];
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       hammer_d[p] = '0;
       for (int unsigned sc = 0; sc < NUM_SC; sc++) hammer_d[p] = hammer_d[p] + hammer_part[p][sc];

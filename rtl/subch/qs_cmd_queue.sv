@@ -127,7 +127,7 @@ module qs_cmd_queue
   logic         [   WQ_DEPTH-1:0]                  wr_dep_q;
   logic         [   WQ_DEPTH-1:0]                  wr_urgent_q;
   logic         [   WQ_DEPTH-1:0][  CQ_TIER_W-1:0] wr_tier_q;
-  logic         [   WQ_DEPTH-1:0][      SRC_W-1:0] wr_dep_src_q;
+  logic         [   WQ_DEPTH-1:0][    NUM_SRC-1:0] wr_dep_srcs_q;
 
   logic         [MERGE_DEPTH-1:0]                  merge_free_q;
   fwd_req_t                                        fwd_req_q;
@@ -333,6 +333,8 @@ module qs_cmd_queue
   logic [WQ_DEPTH-1:0] wr_rd_wait;
   logic [WQ_DEPTH-1:0] wr_dep_read;
   logic [WQ_DEPTH-1:0] wr_dep_first;
+  logic [WQ_DEPTH-1:0] wr_dep_join;
+  logic [NUM_SRC-1:0] ins_src_bit;
 
   always_comb begin
     wr_rd_wait  = '0;
@@ -341,11 +343,12 @@ module qs_cmd_queue
       if (rd_valid_q[i] && rd_next_valid_q[i]) wr_rd_wait[rd_next_wr_q[i]] = 1'b1;
       if (rd_valid_q[i] && (rd_state_q[i] == RD_BLOCKED)) wr_dep_read[rd_dep_q[i]] = 1'b1;
     end
-    // the first read to wait on a write names the source billed for its turnaround
-    wr_dep_first = '0;
-    if (ins_rd && (ins_rd_state == RD_BLOCKED) && !wr_dep_read[youngest_idx]) begin
-      wr_dep_first[youngest_idx] = 1'b1;
-    end
+    // every source with a read waiting on a write is billed for its turnaround, and the first
+    // such read starts a new set
+    wr_dep_join = '0;
+    if (ins_rd && (ins_rd_state == RD_BLOCKED)) wr_dep_join[youngest_idx] = 1'b1;
+    wr_dep_first = wr_dep_join & ~wr_dep_read;
+    ins_src_bit = (qa_cq_insert.src < SRC_W'(NUM_SRC)) ? NUM_SRC'(1) << qa_cq_insert.src : '0;
   end
 
   // release records
@@ -561,7 +564,7 @@ module qs_cmd_queue
       wr_dep_q <= '0;
       wr_urgent_q <= '0;
       wr_tier_q <= '0;
-      wr_dep_src_q <= '0;
+      wr_dep_srcs_q <= '0;
     end else begin
       wr_valid_q <= wr_valid_next;
       wr_prev_valid_q <= wr_prev_valid_next & wr_valid_next;
@@ -579,7 +582,7 @@ module qs_cmd_queue
         wr_urgent_q[j] <= (wr_insert[j] ? qa_cq_insert.urgent : wr_info_q[j].urgent) ||
             (wr_age_next[j] >= cfg.sched.esc_age);
         wr_tier_q[j] <= age_tier(wr_age_next[j]);
-        if (wr_dep_first[j]) wr_dep_src_q[j] <= qa_cq_insert.src;
+        if (wr_dep_join[j]) wr_dep_srcs_q[j] <= (wr_dep_first[j] ? '0 : wr_dep_srcs_q[j]) | ins_src_bit;
       end
     end
   end
@@ -670,7 +673,7 @@ module qs_cmd_queue
           high: rd_info_q[i].cls == CLS_HIGH,
           tier: rd_tier_q[i],
           src: rd_info_q[i].src,
-          dep_src: '0,
+          dep_srcs: '0,
           addr: rd_info_q[i].addr
       };
     end
@@ -687,7 +690,7 @@ module qs_cmd_queue
           high: wr_info_q[j].cls == CLS_HIGH,
           tier: wr_tier_q[j],
           src: wr_info_q[j].src,
-          dep_src: wr_dep_src_q[j],
+          dep_srcs: wr_dep_srcs_q[j],
           addr: wr_info_q[j].addr
       };
     end

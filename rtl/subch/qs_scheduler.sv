@@ -828,7 +828,7 @@ module qs_scheduler
   logic [TURN_COST_W-1:0] turn_cycles;
 
   always_comb begin
-    // a write let out of its batch for a waiting read costs the turnaround, billed to the read
+    // a write let out of its batch for waiting reads costs the turnaround, billed to each of their sources
     turn_idx = WQ_IDX_W'(issue.cas_entry - ENT_W'(RQ_DEPTH));
     turn_due = issue.cas_valid && !issue.cas_rd && (issue.cas_entry >= ENT_W'(RQ_DEPTH)) &&
                cas_turn_q[issue.cas_bank[BANK_W-1:BA_W]];
@@ -858,7 +858,7 @@ module qs_scheduler
       sch_qa_service.act_valid <= issue.act_valid;
       sch_qa_service.act_src <= act_src_q[issue.act_bank[BANK_W-1:BA_W]];
       sch_qa_service.turn_valid <= turn_due;
-      sch_qa_service.turn_src <= cq_sch_wr_entry[turn_idx].dep_src;
+      sch_qa_service.turn_srcs <= cq_sch_wr_entry[turn_idx].dep_srcs;
       sch_qa_service.turn_cycles <= turn_cycles;
       sch_qa_service.rfm_valid <= 1'b0;
       sch_qa_service.rfm_src <= '0;

@@ -148,7 +148,7 @@ module qs_refresh_rh_chk
   a_bill_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
       !rh_qa_service.cas_valid && !rh_qa_service.act_valid && !rh_qa_service.turn_valid &&
-      rh_qa_service.cas_src == '0 && rh_qa_service.act_src == '0 && rh_qa_service.turn_src == '0 &&
+      rh_qa_service.cas_src == '0 && rh_qa_service.act_src == '0 && rh_qa_service.turn_srcs == '0 &&
       rh_qa_service.turn_cycles == '0)
   else $error("service fields other than rfm set");
   a_new_row_after_act :

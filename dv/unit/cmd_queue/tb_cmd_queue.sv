@@ -672,10 +672,10 @@ module tb_cmd_queue;
     run_cycles(5);
     if (!cq_sch_rd_entry[0].rd_blocked || cq_sch_rd_entry[0].cas_ok)
       $fatal(1, "read behind a partial write is not blocked");
-    // the turnaround of the write is billed to the first read that waits on it
-    if (!cq_sch_wr_entry[0].wr_dep || cq_sch_wr_entry[0].dep_src != SRC_W'(1))
-      $fatal(1, "write with waiting reads shows wr_dep %0d and dep_src %0d, expected source 1",
-             cq_sch_wr_entry[0].wr_dep, cq_sch_wr_entry[0].dep_src);
+    // the turnaround of the write is billed to every source with a read waiting on it
+    if (!cq_sch_wr_entry[0].wr_dep || cq_sch_wr_entry[0].dep_srcs != NUM_SRC'('b01010))
+      $fatal(1, "write with waiting reads shows wr_dep %0d and dep_srcs %b, expected sources 1 and 3",
+             cq_sch_wr_entry[0].wr_dep, cq_sch_wr_entry[0].dep_srcs);
     drain(500);
     if (cycle - start > 200)
       $fatal(1, "read behind a partial write waited %0d cycles", cycle - start);

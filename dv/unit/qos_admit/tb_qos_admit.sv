@@ -330,7 +330,7 @@ module tb_qos_admit;
     end
     if (r.new_row_valid && int'(r.new_row_src) == s) cost += c.qos.act_cost;
     if (r.cas_valid && int'(r.cas_src) == s) cost += 1;
-    if (r.turn_valid && int'(r.turn_src) == s) cost += r.turn_cycles;
+    if (r.turn_valid && r.turn_srcs[s]) cost += r.turn_cycles;
     return cost;
   endfunction
 
@@ -768,7 +768,7 @@ module tb_qos_admit;
         end
         if ($urandom_range(0, 19) == 0) begin
           service[sc].turn_valid = 1'b1;
-          service[sc].turn_src = SRC_W'($urandom_range(0, 7));
+          service[sc].turn_srcs = NUM_SRC'($urandom());
           service[sc].turn_cycles = TURN_COST_W'($urandom());
         end
         if ($urandom_range(0, 99) == 0) begin

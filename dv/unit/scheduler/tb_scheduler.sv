@@ -180,7 +180,7 @@ module tb_scheduler;
   typedef struct {
     bit      valid;
     bit      is_write;
-    int      dep_src;
+    int      dep_srcs;
     bit      need_rd;
     bit      cas_ok;
     bit      wr_dep;
@@ -217,7 +217,7 @@ module tb_scheduler;
   bit credit_hold;
   int cas_order[$];
   int turn_events;
-  int turn_src_seen;
+  int turn_srcs_seen;
   int turn_cycles_seen;
   bit [NUM_BANKS-1:0] watch_banks;
   int watch_acts;
@@ -354,7 +354,7 @@ module tb_scheduler;
     s.rd_blocked = e.rd_blocked;
     s.urgent = e.urgent;
     s.high = (e.cls == CLS_HIGH);
-    s.dep_src = SRC_W'(e.dep_src);
+    s.dep_srcs = NUM_SRC'(e.dep_srcs);
     s.src = SRC_W'(e.src);
     s.tier = CQ_TIER_W'(age_tier(e.age));
     s.addr.rank = RANK_W'(e.rank);
@@ -393,7 +393,7 @@ module tb_scheduler;
     if (rst_n && cas.valid) cas_order.push_back(cas.is_write_q ? RQ_DEPTH + int'(cas.idx) : int'(cas.idx));
     if (rst_n && service.turn_valid) begin
       turn_events++;
-      turn_src_seen = int'(service.turn_src);
+      turn_srcs_seen = int'(service.turn_srcs);
       turn_cycles_seen = int'(service.turn_cycles);
     end
   end
@@ -1006,6 +1006,7 @@ module tb_scheduler;
     int r;
     int n;
     int expect_cycles;
+    int expect_srcs;
     reset_all(tb_perf_timing());
     cfg.sched.page_policy = PAGE_OPEN;
     credit_random = 0;
@@ -1017,8 +1018,9 @@ module tb_scheduler;
     rq[r].cas_ok = 0;
     rq[r].col = wq[w].col;
     rq[r].src = (wq[w].src + 1) % NUM_PORTS;
-    // the queue names the first read that waits on a write in the write's summary
-    wq[w].dep_src = rq[r].src;
+    // the queue names every source with a read waiting on a write in the write's summary
+    expect_srcs = (1 << rq[r].src) | (1 << int'(SRC_RAS));
+    wq[w].dep_srcs = expect_srcs;
     turn_events = 0;
     n = 0;
     while (wq[w].valid) begin
@@ -1033,8 +1035,8 @@ module tb_scheduler;
                      int'(cfg.timing.wtr_s) + int'(cfg.timing.cl) + NUM_SLOTS - 1) / NUM_SLOTS;
     if (expect_cycles > 15) expect_cycles = 15;
     if (turn_events != 1) $fatal(1, "turnaround: %0d bills, expected one", turn_events);
-    if (turn_src_seen != rq[r].src) $fatal(1, "turnaround: billed to %0d, the waiting read is from %0d", turn_src_seen,
-                                           rq[r].src);
+    if (turn_srcs_seen != expect_srcs)
+      $fatal(1, "turnaround: billed to sources %b, the waiting reads are from %b", turn_srcs_seen, expect_srcs);
     if (turn_cycles_seen != expect_cycles) $fatal(1, "turnaround: %0d cycles billed, expected %0d",
                                                   turn_cycles_seen, expect_cycles);
     rq[r].rd_blocked = 0;
