@@ -350,17 +350,19 @@ Billing pipeline
    * - Stage
      - Work
    * - 1
-     - Per source, the cost of the report (bursts, ACT_COST per new-row bill, turnaround and RFM cycles) and the hammer part (ACT_COST per ACT, RFM cycles). The total cost C of the cycle. The weight of each active source and their sum W, from the registered activity flags. A compare of the weights with last cycle's, and the sources active now but not in the previous cycle.
+     - Per source, the cost of the report (bursts, ACT_COST per new-row bill, turnaround and RFM cycles) and the hammer part (ACT_COST per ACT, RFM cycles). The satisfied flag of each source, from its current level (at least 512) and its refusal count (below 8). The total cost C of the cycle and the cost C_U of the sources that are not satisfied. The weight of each active source, their sum W and the sum W_U over the active sources that are not satisfied, from the registered activity flags. A compare of the weights with last cycle's, and the sources active now but not in the previous cycle.
    * - 2
-     - Earnings w(s) * C (4 x 11 bits) and charges cost(s) * W (11 x 7 bits) into flops.
+     - Earnings w(s) * C or w(s) * C_U (4 x 11 bits) and charges cost(s) * W or cost(s) * W_U (11 x 7 bits) into flops, the pair chosen by the source's satisfied flag.
    * - 3
-     - Share levels: a 20-bit sum of the 16-bit level, the earning and the negated charge, saturated to 16 bits. The level enters the sum as zero when the weights changed with this report, and as zero when it is positive and its source has just become active after 1,023 inactive cycles, which a saturating 10-bit counter per source measures. Both flags are carried from stage 1 beside the report. Hammer levels: a 19-bit sum of the 17-bit level, the refill and the negated charge, clamped to plus or minus the budget.
+     - Share levels: a 20-bit sum of the 16-bit level, the earning and the negated charge, clamped to -32768 and the ceiling of 1024. A positive level enters the sum as zero when the weights changed with this report, or when its source has just become active after 1,023 inactive cycles, which a saturating 10-bit counter per source measures. Both flags are carried from stage 1 beside the report. Hammer levels: a 19-bit sum of the 17-bit level, the refill and the negated charge, clamped to plus or minus the budget.
    * - 4
      - Flags: in profile (sign of the level), throttled (level at or below zero sets it, a quarter of the budget rounded up clears it), and the tier of each source.
 
 The out-of-profile tier needs the order of the five levels. Stage four compares every pair on the upper eight bits of the level (ten 8-bit comparisons with the sign bit inverted) and counts, for each source, the levels above its own. That count is the source's rank, and equal upper bits give equal ranks. Doing this once per cycle for five sources keeps level comparisons out of the per-subchannel arbiters, which only see a 4-bit tier. Ranking on the full level would let the highest source win every cycle until its charges arrive, about a queue residence later, so one port would fill the queue in long runs and leave the scheduler fewer streams to interleave. In steps of 256, close sources share a tier and take turns.
 
-A source is active when any of its four requesters is valid or any of its four held counts is nonzero, registered once. The refill timer is a free-running 6-bit counter from reset.
+A source is active when any of its four requesters is valid or any of its four held counts is nonzero, registered once. It is refused when any of its four requesters is valid and not granted, registered once, and a saturating 4-bit counter per source counts refused cycles up and other cycles down. The refill timer is a free-running 6-bit counter from reset.
+
+The satisfied flag needs both of its conditions. A saturating port also rises to the ceiling when another source pays large RFM charges, and if it then counted as satisfied the payer would be the only source left in the second sum and its charges would cancel, so a saturating port is kept out by its refusals. A port at its intake limit is still refused now and then when another source of its tier wins the round robin, and the band from 512 to the ceiling keeps it from dropping out for a single cycle, because every such exit hands its clipped earnings to the others as debt.
 
 Arbitration
 ~~~~~~~~~~~
@@ -416,7 +418,7 @@ Insert
 An insert takes the lowest free index of its table and compares its line address with every valid entry of both tables in the same cycle. A write entry whose WR is applied in that cycle is treated as gone.
 
 * A read whose youngest older write to the line is a full write enters FWD. Scrub reads do not forward, because they carry no reorder-buffer slot.
-* A read whose youngest older write is partial, or a scrub read behind any write, enters BLOCKED on that write. The first such read of a write writes its source into the write's ``dep_src``.
+* A read whose youngest older write is partial, or a scrub read behind any write, enters BLOCKED on that write and sets the bit of its source in the write's ``dep_srcs``. The first such read, found while no other read waits on the write, clears the other bits.
 * Any other read enters NEED_RD.
 * A write links every older read to the line that has no link yet, and it cannot issue its WR while any read links to it.
 * A write records the youngest older write to the line and cannot issue its RD or WR until that write's WR has issued. The older entry is marked as having a younger write, so later inserts find the youngest one.
@@ -454,8 +456,8 @@ The summary of each entry is registered. It is the state of the entry after this
      - Class HIGH.
    * - ``tier``
      - Age tier: 0 below 32 cycles, 1 from 32, 2 from 128 and 3 from 512 cycles.
-   * - ``dep_src``
-     - Source of the first read that entered BLOCKED on this write. Zero for read entries.
+   * - ``dep_srcs``
+     - One bit per source with a read in BLOCKED on this write, counted since the first of them. Zero for read entries.
    * - ``src``, ``addr``
      - Copied from the request.
 
@@ -640,7 +642,7 @@ Every result of the issue loop is registered and valid in the cycle after the co
 
 Hit counters per bank count CASes since the bank's last ACT.
 
-``qs_scheduler`` registers the service record for admission one cycle after the issue record, so two cycles after issue. A WR issued outside a drain for an entry with ``wr_dep`` bills the data-bus turnaround to the source of the read that waits for it (``dep_src``). The bill is ``ceil((rtw + cwl + wtr_s - 8) / 8)`` controller cycles, saturated at 15, with the programmed values in nCK and the BL16 burst of 8 nCK. It counts the idle data bus before the write burst (tRTW + CWL - CL - 8) and after it up to the next read burst of the same rank (tWTR_S + CL). This is the cost when the reads that follow are to the same rank. When the next read goes to the other rank less is lost, and the bill is an upper bound.
+``qs_scheduler`` registers the service record for admission one cycle after the issue record, so two cycles after issue. A WR issued outside a drain for an entry with ``wr_dep`` bills the data-bus turnaround to every source with a read that waits for it (``dep_srcs``, carried as the mask ``turn_srcs``). The bill is ``ceil((rtw + cwl + wtr_s - 8) / 8)`` controller cycles, saturated at 15, with the programmed values in nCK and the BL16 burst of 8 nCK. It counts the idle data bus before the write burst (tRTW + CWL - CL - 8) and after it up to the next read burst of the same rank (tWTR_S + CL). This is the cost when the reads that follow are to the same rank. When the next read goes to the other rank less is lost, and the bill is an upper bound.
 
 ``sch_rh_hi_work`` has one bit per bank, set when a valid entry of class HIGH targets the bank. Stage one gathers it over eight cycles, 20 entries a cycle, and updates the output every eight cycles, so it lags the queue by up to 16 cycles.
 

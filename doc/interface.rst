@@ -732,7 +732,7 @@ Service is counted in data-bus cycles. Each subchannel reports the service of a 
      - QOS_COST.ACT_COST
      - yes
      - no
-   * - turn_valid, turn_src, turn_cycles
+   * - turn_valid, turn_srcs, turn_cycles
      - turn_cycles
      - yes
      - no
@@ -743,7 +743,7 @@ Service is counted in data-bus cycles. Each subchannel reports the service of a 
 
 An ACT is reported on act_valid with the source of the request that caused it, and every ACT is charged to that source's hammer bucket. Its cost reaches the share bucket only when the ACT opens a row that is new to its source. Each subchannel keeps, for each of its 64 banks and each of the five sources, the row that the source last activated in that bank, a table of 64 x 5 rows that is cleared while the subchannel is not running. new_row_valid is reported with the ACT's source unless that source's previous ACT to the bank opened the same row, one cycle after the ACT's own report. A source that reopens its own row after another source's ACT, a refresh, an RFM close-out or a write drain closed it therefore pays no ACT cost in its share bucket, and a source that moves between rows of a bank, or to a new row, pays for every such ACT. Two sources that take turns in one bank, each rereading its own row, pay no ACT cost in their share buckets, but their hammer buckets and the RFM billing still charge them.
 
-Every RFM is billed to at most one source, chosen by the rule given under RFM billing in the Refresh section. The data-bus turnaround lost when a write issues outside a write drain, because a read of the same line waits for it, is billed to the source of that read. Source numbers 5 to 7 are ignored. Source 4 has no hammer bucket, so its ACT and RFM costs reach only its share bucket.
+Every RFM is billed to at most one source, chosen by the rule given under RFM billing in the Refresh section. The data-bus turnaround lost when a write issues outside a write drain, because reads of the same line wait for it, is billed in full to the source of each of those reads (turn_srcs has one bit per source), counted from the first read that waits while no other does. Source numbers 5 to 7 in the other fields are ignored. Source 4 has no hammer bucket, so its ACT and RFM costs reach only its share bucket.
 
 Let cost(s) be the sum over both subchannels of the costs billed to source s in one cycle, and C the sum of cost(s) over the five sources.
 
@@ -752,14 +752,22 @@ Share buckets
 
 A source is active in cycle t when it presents a request at either subchannel in cycle t, or when it holds an entry in either queue at the start of cycle t. Admission counts held entries as the requests it inserted before cycle t minus the retirements reported on ``sc_qa_retire`` before cycle t.
 
-Let A be the set of sources active in cycle t, w(s) the weight of source s, and W the sum of w(s) over A. The report of cycle t changes the level L(s) of every share bucket by
+A source is refused in cycle t when one of its requests is presented in cycle t and not admitted. Each source has a refusal count from 0 to 15, which rises by one in a cycle in which the source is refused and falls by one in any other cycle. A source is backlogged while its refusal count is 8 or more.
+
+Service is shared by weighted max-min fairness among the active sources. A host port takes at most one line per cycle, and a source may take less because it has fewer requests. Such a source receives what it takes, and the service it leaves is divided among the other active sources by their weights, again capped by what each takes. The levels track the division among the sources that want more than they receive, so service that a source takes because no other active source wanted it leaves no debt.
+
+The share level L(s) of a source lies between -32768 and 1024 (LEVEL_CEIL). A source is satisfied in cycle t when its level is at least 512 and it is not backlogged. Let A be the set of sources active in cycle t, w(s) the weight of source s and W the sum of w(s) over A. Let W_U be the sum of w(s) over the sources of A that are not satisfied, and C_U the sum of cost(s) over the sources that are not satisfied. The report of cycle t changes the level of every share bucket by
 
 .. code-block:: none
 
-   L(s) = clamp(L(s) + w(s) * C - cost(s) * W, -32768, 32767)    for s in A
-   L(s) = clamp(L(s) - cost(s) * W, -32768, 32767)               for s not in A
+   satisfied s:       L(s) = clamp(L(s) + a(s) * w(s) * C   - cost(s) * W,   -32768, 1024)
+   other sources s:   L(s) = clamp(L(s) + a(s) * w(s) * C_U - cost(s) * W_U, -32768, 1024)
 
-Every unit of service therefore earns tokens for the active sources in proportion to their weights, and the source served spends its cost. The level is counted in units of 1/W data-bus cycle, which avoids a divider. An inactive source earns nothing and is still charged for service reported for it. When a source is active in cycle t after being inactive in each of the 1,023 cycles before it, a positive level is set to zero before the report of cycle t is added, and a negative level is kept, so a port that returns from idle holds no credit and keeps its debt. A shorter gap keeps the level, so a port that waits for its data between requests keeps the credit that holds it in profile and in its class tier. When W is zero, no bucket changes. A source of weight zero never earns, so once it has been charged it is served only out of profile. A source is in profile while its level is at or above zero, and every level is zero after reset.
+where a(s) is 1 when s is in A and 0 otherwise. The sources that are not satisfied therefore divide their own service among themselves by weight, and the sum of their levels does not change except by clamping and by charges to inactive sources. A satisfied source is priced against all the service, so its level stays at the ceiling while it takes less than w(s) / W of C, and falls once it takes more. The level is counted in units of 1/W or 1/W_U of a data-bus cycle, which avoids a divider.
+
+An inactive source earns nothing and is still charged for service reported for it. When a source is active in cycle t after being inactive in each of the 1,023 cycles before it, a positive level is set to zero before the report of cycle t is added, and a negative level is kept, so a port that returns from idle holds no credit and keeps its debt. A shorter gap keeps the level, so a port that waits for its data between requests keeps the credit that holds it in profile and in its class tier. When the weight sum that applies to a source is zero, its level changes only by its own charges, which are then zero too. A source of weight zero never earns, so once it has been charged while other sources want service it is served only out of profile. A source is in profile while its level is at or above zero, and every level is zero after reset.
+
+For example, with weights 4:2:1:1, port 3 idle and 1.9 bursts per cycle delivered, the weighted share of port 0 is 1.09 lines per cycle, more than it can take. Port 0 receives about one line per cycle and rises to the ceiling, and ports 1 and 2 divide the other 0.9 bursts per cycle by 2:1 and keep levels near zero. When port 3 returns, the shares are 4:2:1:1 of the delivered service (port 0 then wants less than its limit) within the settling time given in Run-time changes.
 
 Admission order
 ~~~~~~~~~~~~~~~
@@ -829,7 +837,9 @@ Admission registers its settings, its service input and its decision state, so e
    * - Event
      - Takes effect
    * - report of cycle t
-     - priced with the weights and ACT_COST of cycle t + 1, shared among the sources active in cycle t, and included in the levels of cycle t + 4. Its ``cas_valid`` decides whether the quarter limit can apply in cycle t + 1
+     - priced with the weights and ACT_COST of cycle t + 1, shared among the sources active in cycle t, with the satisfied set formed from the levels of cycle t + 1 and the refusal counts of cycle t + 1, and included in the levels of cycle t + 4. Its ``cas_valid`` decides whether the quarter limit can apply in cycle t + 1
+   * - refusal of a source in cycle t
+     - its refusal count of cycle t + 2
    * - share level of cycle c
      - in-profile flag (for the tier and the quarter limit), tier and QOS_STATUS.IN_PROFILE of cycle c + 1, with the class of cycle c
    * - hammer level of cycle c + 1
@@ -837,7 +847,7 @@ Admission registers its settings, its service input and its decision state, so e
    * - hammer level of cycle c
      - throttled state of cycle c + 1, with the budget of cycle c
    * - weights of cycle c that differ from those of cycle c - 1
-     - every share level is set to zero before the report of cycle c - 1, the first priced with the new weights, is added, giving the levels of cycle c + 3
+     - every positive share level is set to zero, and every negative one kept, before the report of cycle c - 1, the first priced with the new weights, is added, giving the levels of cycle c + 3
    * - ESC_AGE, reserves and CTRL.HOLD of cycle c
      - admission of cycle c + 1, including the shared size and its quarter
    * - THROTTLE_INTERVAL of cycle c
@@ -846,11 +856,11 @@ Admission registers its settings, its service input and its decision state, so e
 Run-time changes
 ~~~~~~~~~~~~~~~~
 
-Weights, classes, ACT_COST, the hammer settings, ESC_AGE and the reserves can be written while traffic runs, without a quiesce. Nothing is reset by such a write, except the share levels on a weight change.
+Weights, classes, ACT_COST, the hammer settings, ESC_AGE and the reserves can be written while traffic runs, without a quiesce. Nothing is reset by such a write, except the credit in the share levels on a weight change.
 
-* A weight change applies to later reports and sets every share level to zero, as given in the table above. The reports priced with the old weights are all in the levels when they are cleared, so their charges, up to two RFM charges still in the bucket pipeline at the write, are forgiven with the rest of the debt and credit. Firmware that rewrites weights often therefore forgives debt at each write. A change of the active weight sum W without a weight write (a source becoming active or inactive) keeps the levels, whose order stays meaningful because all of them share one W.
+* A weight change applies to later reports, sets every positive share level to zero and keeps every negative one, as given in the table above. Stored credit was earned in the old proportions and is dropped, while a debt is service already received beyond the share and stays owed, so rewriting the weights gives no source service it has not paid for. A change of the active weight sum W without a weight write (a source becoming active or inactive) keeps the levels.
 * A class change moves the port to its new tier in the next cycle.
-* The shares settle after a weight change, or after a port returns from idle, within ESC_AGE + 576 cycles, 832 cycles with the reset ESC_AGE of 256. Entries admitted before the event are served first. A subchannel holds at most 96 reads and 64 writes, which take at most 320 cycles at the 0.5 bursts per cycle per subchannel that saturating ports keep, and writes below the drain watermark can wait ESC_AGE cycles until they escalate. From levels of zero the sources then separate into their tiers once their levels differ by one step of 256 units, which a source of weight 1 reaches within 256 cycles at one burst per cycle over both subchannels. After that, the cost delivered to a source over any window differs from its share by the change of its level across the window divided by W.
+* The shares settle after a weight change, or after a port returns from idle, within ESC_AGE + 1,600 cycles (1,856 cycles with the reset ESC_AGE of 256), provided that no share level is below -1024 at the event. Entries admitted before the event are served first. A subchannel holds at most 96 reads and 64 writes, which take at most 320 cycles at the 0.5 bursts per cycle per subchannel that saturating ports keep, and writes below the drain watermark can wait ESC_AGE cycles until they escalate. The sources that want more than they receive then hold levels between -1024 and 1024, which differ by at most eight steps of 256 units, and a source of weight 1 moves one step against the others within 160 cycles at the 1.6 bursts per cycle or more that saturating ports keep over both subchannels, so their tiers are in order after 1,280 cycles more. After that, the cost delivered to a source over any window differs from its max-min share by the change of its level across the window divided by W_U. A source that owes more than 1024 units receives less than its share until it has repaid the excess, which is the purpose of keeping debt.
 * A lower HAMMER_BUDGET clamps the levels into the new range at the next update, and a higher one is reached by refill only. A budget written to zero releases every throttled port.
 * A new THROTTLE_INTERVAL applies from the next admission of each port, so a running gap is not shortened.
 * A new ESC_AGE compares with the waits and ages that are already counted, so requests older than the new value escalate at once.
