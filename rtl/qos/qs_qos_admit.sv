@@ -59,6 +59,7 @@ module qs_qos_admit
   logic [NUM_QUEUES-1:0][SUM_W-1:0] reserve_sum;
   logic [NUM_QUEUES-1:0][Q_CNT_W-1:0] shared_cap_d;
   logic [NUM_QUEUES-1:0][Q_CNT_W-1:0] shared_cap_q;
+  logic [NUM_QUEUES-1:0][Q_CNT_W-1:0] plain_cap_q;
   logic [NUM_QUEUES-1:0][Q_CNT_W-1:0] out_cap_q;
   logic [NUM_SC-1:0] sc_quiet;
   logic [NUM_SC-1:0] sc_empty_d;
@@ -113,12 +114,17 @@ module qs_qos_admit
       hold_q <= 1'b0;
       reserve_q <= '0;
       shared_cap_q <= '0;
+      plain_cap_q <= '0;
       out_cap_q <= '0;
     end else begin
       hold_q <= cfg.hold;
       reserve_q <= reserve;
       shared_cap_q <= shared_cap_d;
-      for (int unsigned q = 0; q < NUM_QUEUES; q++) out_cap_q[q] <= shared_cap_d[q] >> 2;
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        out_cap_q[q] <= shared_cap_d[q] >> 2;
+        plain_cap_q[q] <= (shared_cap_d[q] > Q_CNT_W'(ESC_HEADROOM)) ?
+            shared_cap_d[q] - Q_CNT_W'(ESC_HEADROOM) : '0;
+      end
     end
   end
 
@@ -235,18 +241,21 @@ module qs_qos_admit
     // being reprogrammed. while a source in profile holds shared entries, a
     // source out of profile takes one only below a quarter of them or after a
     // cycle without a burst, unless its request is escalated. the short queue
-    // lets a port limited by its own outstanding lines reach its share, the idle
-    // cases keep the data bus fed when the sources in profile cannot use it, and
-    // the escalation exemption keeps the admission wait bounded by ESC_AGE
+    // lets a port limited by its own outstanding lines reach its share, and the
+    // idle cases keep the data bus fed when the sources in profile cannot use it.
+    // the last ESC_HEADROOM shared entries are left to escalated requests, which
+    // are also exempt from the quarter, so a full queue cannot hold an escalated
+    // request past ESC_AGE
     always_comb begin
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
         for (int unsigned s = 0; s < NUM_SRC; s++) begin
           open[q][s] = active_q && !sc_qa_hold[sc] && allowed[q][s] && valid[q][s]
               && (total_q[q] < queue_depth[q])
               && ((occ_q[q][s] < Q_CNT_W'(reserve_q[q][s]))
-                  || ((shared_q[q] < shared_cap_q[q])
+                  || (escalated[q][s] && (shared_q[q] < shared_cap_q[q]))
+                  || ((shared_q[q] < plain_cap_q[q])
                       && (bucket_in_profile_q[s] || !profile_over[q] || (shared_q[q] < out_cap_q[q])
-                          || bus_idle_q || escalated[q][s])));
+                          || bus_idle_q)));
         end
       end
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin

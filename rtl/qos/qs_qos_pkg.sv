@@ -40,6 +40,9 @@ package qs_qos_pkg;
   // inactive cycles after which a returning source drops its credit
   localparam int unsigned IDLE_W = 10;
 
+  // shared entries that only escalated requests may take
+  localparam int unsigned ESC_HEADROOM = 4;
+
   // admission wait and throttle gap, as wide as their settings
   localparam int unsigned WAIT_W = 16;
   localparam int unsigned GAP_W = 16;

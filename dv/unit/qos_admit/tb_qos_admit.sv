@@ -8,6 +8,7 @@ module tb_qos_admit;
   localparam int HIST = 8;
   localparam int LEVEL_CEIL = 1024;
   localparam int LEVEL_SATISFIED = 512;
+  localparam int ESC_HEADROOM = 4;
   localparam int LEVEL_MIN = -32768;
   localparam int HAMMER_RESET = 65535;
   localparam int WAIT_MAX = 65535;
@@ -225,9 +226,10 @@ module tb_qos_admit;
     if (s != int'(SRC_RAS) && hold_seen) return 1'b0;
     if (total(sc, q) >= depth[q]) return 1'b0;
     if (occ[sc][q][s] < reserve_seen[q][s]) return 1'b1;
-    if (shared_used(sc, q) >= shared_size(q)) return 1'b0;
+    if (req_escalated(sc, q, s)) return shared_used(sc, q) < shared_size(q);
+    if (shared_used(sc, q) >= shared_size(q) - ESC_HEADROOM) return 1'b0;
     return in_profile[s] || !profile_over(sc, q) || (shared_used(sc, q) < shared_size(q) / 4)
-        || !service_hist[(n-1)%HIST][sc].cas_valid || req_escalated(sc, q, s);
+        || !service_hist[(n-1)%HIST][sc].cas_valid;
   endfunction
 
   function automatic bit port_wants(int sc, int p);
@@ -1115,6 +1117,21 @@ module tb_qos_admit;
              max_admit_wait[3], esc, urgent_inserts);
     if (max_admit_wait[3] > esc + NUM_REQ) $fatal(1, "escalation: port 3 waited %0d cycles", max_admit_wait[3]);
     if (max_admit_wait[3] < esc || urgent_inserts == 0 || admitted[3] == 0) $fatal(1, "escalation: nothing escalated");
+
+    // the same with writes served at a third of the offered rate, so that the sources in profile
+    // keep the shared write entries full and only the headroom is left to the escalated port
+    default_knobs();
+    c.qos.port[3].rsv_wr = 5'd0;
+    for (int p = 0; p < NUM_PORTS; p++) for (int sc = 0; sc < NUM_SC; sc++) request_percent[sc][1][p] = 100;
+    serve_percent = 30;
+    do_reset(c);
+    repeat (5000) @(negedge clk);
+    clear_measurements();
+    repeat (40000) @(negedge clk);
+    $display("escalation: full write queue, port 3 waited at most %0d cycles with esc_age %0d, admitted %0d",
+             max_admit_wait[3], esc, admitted[3]);
+    if (max_admit_wait[3] > esc + NUM_REQ) $fatal(1, "escalation: port 3 waited %0d cycles at a full queue", max_admit_wait[3]);
+    if (max_admit_wait[3] < esc || admitted[3] == 0) $fatal(1, "escalation: port 3 did not wait for escalation");
   endtask
 
   // two equal ports that ACT on every burst: one opens new rows, the other reopens its own, so
