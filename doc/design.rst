@@ -334,7 +334,7 @@ Admission keeps, per subchannel, the number of read and write entries held by ea
 
 * the subchannel is not held (``sc_qa_hold``), and for a host port the registered hold is clear,
 * the queue total is below its depth,
-* the source holds fewer entries than its reserve, or the queue's shared use is below the shared capacity and, when the source's registered in-profile flag is clear, below a quarter of it. The quarter rule applies only while a source with its in-profile flag set holds more entries of the queue than its reserve (five compares of the registered counts), and it is skipped in a cycle that follows a service report without ``cas_valid``, registered per subchannel.
+* the source holds fewer entries than its reserve, or the request is escalated and the queue's shared use is below the shared capacity, or the shared use is below the shared capacity minus ``ESC_HEADROOM`` (4, registered beside the capacity) and, when the source's registered in-profile flag is clear, below a quarter of the capacity. The quarter rule applies only while a source with its in-profile flag set holds more entries of the queue than its reserve (five compares of the registered counts), and it is skipped in a cycle that follows a service report without ``cas_valid``, registered per subchannel.
 
 Retirements arrive one cycle after the command queue retires the entries, so occupancy can read one entry high for a cycle, never low.
 

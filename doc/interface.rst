@@ -776,7 +776,7 @@ A request is eligible when all of these hold:
 
 * the subchannel is not held (``sc_qa_hold``), and for a host port CTRL.HOLD is clear,
 * the target queue holds fewer entries than its depth (96 reads, 64 writes),
-* its source holds fewer entries of that queue than its reserve (QOS_PORTp.RSV_RD and RSV_WR, QOS_RAS.RSV_RD and RSV_WR), or the entries that all sources hold above their reserves (the shared use) are fewer than the queue depth minus the sum of the reserves (the shared size) and, for a source out of profile, also fewer than a quarter of the shared size rounded down. This quarter limit applies only while some source in profile holds more entries of that queue in that subchannel than its reserve, and not in a cycle that follows a report of the subchannel without a burst (``cas_valid`` clear), nor to an escalated request,
+* its source holds fewer entries of that queue than its reserve (QOS_PORTp.RSV_RD and RSV_WR, QOS_RAS.RSV_RD and RSV_WR), or the request is escalated and the entries that all sources hold above their reserves (the shared use) are fewer than the queue depth minus the sum of the reserves (the shared size), or the shared use is fewer than the shared size minus 4 and, for a source out of profile, also fewer than a quarter of the shared size rounded down. This quarter limit applies only while some source in profile holds more entries of that queue in that subchannel than its reserve, and not in a cycle that follows a report of the subchannel without a burst (``cas_valid`` clear),
 * its port is not throttled, or the throttle rule below admits it.
 
 Whenever a request of a subchannel is eligible, exactly one request is admitted into that subchannel in that cycle, so admission never idles while an eligible request waits. It is taken from the highest tier that holds an eligible request:
@@ -803,7 +803,7 @@ The step of a source is its level divided by 256 and rounded down (an arithmetic
 
 A reserve guarantees entries, not bandwidth. A source below its reserve is always eligible unless the subchannel or the host ports are held or the port is throttled, so no port can fill a queue.
 
-The quarter limit keeps sources that are out of profile from filling the queue. A host port keeps a bounded number of lines outstanding (its reorder buffer and write buffer), so its bandwidth is roughly its queued lines divided by the time they wait, and a queue filled by other ports would cap it below its share even while it is in profile. With the weights 4:2:1:1, read queues of 96 entries and the reset reserves (shared size 78), ports 1 to 3 out of profile stop taking shared read entries once 19 are in use, and port 0 in profile may take the rest. A source in profile may fill the whole shared size. When the sources in profile hold no shared entries, or the data bus of the subchannel was idle in the previous cycle, the sources in profile are not using the bus fully (for example a port whose few reads all miss in one bank), so the others may then take every shared entry. An escalated request is exempt from the limit, so escalation still bounds the wait of a source without a reserve, such as the patrol scrub with RSV_RD of zero.
+The quarter limit keeps sources that are out of profile from filling the queue. A host port keeps a bounded number of lines outstanding (its reorder buffer and write buffer), so its bandwidth is roughly its queued lines divided by the time they wait, and a queue filled by other ports would cap it below its share even while it is in profile. With the weights 4:2:1:1, read queues of 96 entries and the reset reserves (shared size 78), ports 1 to 3 out of profile stop taking shared read entries once 19 are in use, and port 0 in profile may take the rest. A source in profile may fill the whole shared size. When the sources in profile hold no shared entries, or the data bus of the subchannel was idle in the previous cycle, the sources in profile are not using the bus fully (for example a port whose few reads all miss in one bank), so the others may then take every shared entry. An escalated request is exempt from the limit, and the last four entries of the shared size are kept for escalated requests, so escalation still bounds the wait of a source without a reserve, such as the patrol scrub with RSV_RD of zero, while sources in profile keep the shared entries full.
 
 Escalation
 ~~~~~~~~~~
