@@ -43,6 +43,7 @@ module qs_qos_bucket
   logic [WEIGHT_SUM_W-1:0] weight_sum_d;
   logic [WEIGHT_SUM_W-1:0] weight_free_sum_d;
   logic [NUM_SRC-1:0] satisfied_d;
+  logic [NUM_SRC-1:0] rfm_billed;
 
   logic [NUM_SRC-1:0][WEIGHT_W-1:0] cfg_weight_prev_q;
   logic [NUM_SRC-1:0][IDLE_W-1:0] idle_q;
@@ -71,6 +72,36 @@ module qs_qos_bucket
     return (valid && (src == s)) ? cycles : '0;
   endfunction
 
+  // one turnaround is billed once, to the sources whose reads waited on the write in turn
+  logic [NUM_SC-1:0][SRC_W-1:0] turn_last_q;
+  logic [NUM_SC-1:0][NUM_SRC-1:0] turn_pick;
+
+  always_comb begin
+    for (int unsigned sc = 0; sc < NUM_SC; sc++) begin
+      turn_pick[sc] = '0;
+      for (int unsigned step = NUM_SRC; step > 0; step--) begin
+        logic [SRC_W:0] pos;
+        pos = {1'b0, turn_last_q[sc]} + (SRC_W + 1)'(step);
+        if (pos >= (SRC_W + 1)'(NUM_SRC)) pos = pos - (SRC_W + 1)'(NUM_SRC);
+        if (service_q[sc].turn_valid && service_q[sc].turn_srcs[SRC_W'(pos)]) begin
+          turn_pick[sc] = NUM_SRC'(1) << pos;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_last_q <= {NUM_SC{SRC_W'(NUM_SRC - 1)}};
+    end else begin
+      for (int unsigned sc = 0; sc < NUM_SC; sc++) begin
+        for (int unsigned s = 0; s < NUM_SRC; s++) begin
+          if (turn_pick[sc][s]) turn_last_q[sc] <= SRC_W'(s);
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned sc = 0; sc < NUM_SC; sc++) begin
       for (int unsigned s = 0; s < NUM_SRC; s++) begin
@@ -94,15 +125,15 @@ module qs_qos_bucket
           COST_W'(service_q[sc].rfm_cycles)
         ) + billed(
           service_q[sc].cas_valid, service_q[sc].cas_src, SRC_W'(s), COST_W'(1)
-        ) + ((service_q[sc].turn_valid && service_q[sc].turn_srcs[s]) ?
-            COST_W'(service_q[sc].turn_cycles) : '0);
+        ) + (turn_pick[sc][s] ? COST_W'(service_q[sc].turn_cycles) : '0);
       end
     end
 
     // a source in the top half below the ceiling that is not kept waiting at admission takes
     // less than its share, so the service of the others is divided among themselves as if it
     // were not there. The half step keeps a source that is served two bursts in one cycle from
-    // leaving, because every such exit passes its clipped earnings to the others as debt.
+    // leaving, because every such exit passes its clipped earnings to the others as debt. An
+    // RFM bill is always priced with the others, who lost its time, for the same reason.
     total_d = '0;
     total_free_d = '0;
     weight_sum_d = '0;
@@ -110,8 +141,12 @@ module qs_qos_bucket
     for (int unsigned s = 0; s < NUM_SRC; s++) begin
       cost_d[s] = '0;
       for (int unsigned sc = 0; sc < NUM_SC; sc++) cost_d[s] = cost_d[s] + cost_part[s][sc];
+      rfm_billed[s] = 1'b0;
+      for (int unsigned sc = 0; sc < NUM_SC; sc++) begin
+        if (service_q[sc].rfm_valid && (service_q[sc].rfm_src == SRC_W'(s))) rfm_billed[s] = 1'b1;
+      end
       satisfied_d[s] = !level_q[s][LEVEL_W-1] && (level_q[s] >= LEVEL_W'(LEVEL_SATISFIED)) &&
-                       !backlog_q[s][BACKLOG_W-1];
+                       !backlog_q[s][BACKLOG_W-1] && !rfm_billed[s];
       weight_d[s] = src_active_q[s] ? cfg_weight[s] : '0;
       weight_sum_d = weight_sum_d + WEIGHT_SUM_W'(weight_d[s]);
       if (!satisfied_d[s]) begin

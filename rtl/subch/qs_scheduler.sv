@@ -824,14 +824,16 @@ module qs_scheduler
   logic [NUM_BANK_GROUPS-1:0] cas_turn_q;
   logic [WQ_IDX_W-1:0] turn_idx;
   logic turn_due;
+  logic turn_open_q;
   logic [TURN_SUM_W-1:0] turn_nck;
   logic [TURN_COST_W-1:0] turn_cycles;
 
   always_comb begin
-    // a write let out of its batch for waiting reads costs the turnaround, billed to each of their sources
+    // a write let out of its batch for waiting reads costs the turnaround, billed to their
+    // sources. Writes let out with no read between them share one turnaround.
     turn_idx = WQ_IDX_W'(issue.cas_entry - ENT_W'(RQ_DEPTH));
     turn_due = issue.cas_valid && !issue.cas_rd && (issue.cas_entry >= ENT_W'(RQ_DEPTH)) &&
-               cas_turn_q[issue.cas_bank[BANK_W-1:BA_W]];
+               cas_turn_q[issue.cas_bank[BANK_W-1:BA_W]] && !turn_open_q;
 
     // bus idle before the write burst (tRTW + CWL - CL - BL/2) and after it up to the next
     // read burst of the rank (tWTR_S + CL), in whole cycles
@@ -846,8 +848,11 @@ module qs_scheduler
       cas_src_q <= '0;
       act_src_q <= '0;
       cas_turn_q <= '0;
+      turn_open_q <= 1'b0;
       sch_qa_service <= '0;
     end else begin
+      if (turn_due) turn_open_q <= 1'b1;
+      else if (issue.cas_valid && issue.cas_rd) turn_open_q <= 1'b0;
       for (int unsigned g = 0; g < NUM_BANK_GROUPS; g++) begin
         cas_src_q[g] <= cas_win_q[g].src;
         act_src_q[g] <= act_win_q[g].src;

@@ -287,6 +287,7 @@ module tb_qos_admit;
       src_tier[s] = 0;
       rfm_count[s] = 0;
     end
+    for (int sc = 0; sc < NUM_SC; sc++) turn_last[sc] = NUM_SRC - 1;
     for (int p = 0; p < NUM_PORTS; p++) begin
       hammer[p] = HAMMER_RESET;
       throttled[p] = 1'b0;
@@ -323,7 +324,24 @@ module tb_qos_admit;
 
   // cost of one subchannel's report for source s: the hammer bucket pays ACT_COST per ACT, the
   // share bucket per ACT to a row new to its source
-  function automatic longint report_cost(qs_service_t r, int s, qs_cfg_t c, bit hammer_only);
+  int turn_last[NUM_SC];
+  bit turn_pick[NUM_SC][NUM_SRC];
+
+  // one turnaround is billed to one source of its mask, the first set after the one billed last
+  task automatic pick_turn(qs_service_t r, int sc);
+    for (int s = 0; s < NUM_SRC; s++) turn_pick[sc][s] = 1'b0;
+    if (!r.turn_valid || r.turn_srcs == '0) return;
+    for (int step = 1; step <= NUM_SRC; step++) begin
+      int pos = (turn_last[sc] + step) % NUM_SRC;
+      if (r.turn_srcs[pos]) begin
+        turn_pick[sc][pos] = 1'b1;
+        turn_last[sc] = pos;
+        return;
+      end
+    end
+  endtask
+
+  function automatic longint report_cost(qs_service_t r, int sc, int s, qs_cfg_t c, bit hammer_only);
     longint cost = 0;
     if (r.rfm_valid && int'(r.rfm_src) == s) cost += r.rfm_cycles;
     if (hammer_only) begin
@@ -332,7 +350,7 @@ module tb_qos_admit;
     end
     if (r.new_row_valid && int'(r.new_row_src) == s) cost += c.qos.act_cost;
     if (r.cas_valid && int'(r.cas_src) == s) cost += 1;
-    if (r.turn_valid && r.turn_srcs[s]) cost += r.turn_cycles;
+    if (turn_pick[sc][s]) cost += r.turn_cycles;
     return cost;
   endfunction
 
@@ -389,9 +407,10 @@ module tb_qos_admit;
       report = service_hist[(n-3)%HIST];
       price_cfg = cfg_hist[(n-2)%HIST];
       for (int sc = 0; sc < NUM_SC; sc++) begin
+        pick_turn(report[sc], sc);
         for (int s = 0; s < NUM_SRC; s++) begin
-          cost[s] += report_cost(report[sc], s, price_cfg, 1'b0);
-          if (s < NUM_PORTS) hammer_charge[s] += report_cost(report[sc], s, price_cfg, 1'b1);
+          cost[s] += report_cost(report[sc], sc, s, price_cfg, 1'b0);
+          if (s < NUM_PORTS) hammer_charge[s] += report_cost(report[sc], sc, s, price_cfg, 1'b1);
         end
       end
       // weighted max-min: a source whose level was in the top half below the ceiling when the
@@ -406,7 +425,8 @@ module tb_qos_admit;
             if (backlog[s] < 15) backlog[s]++;
           end else if (backlog[s] > 0) backlog[s]--;
         end
-        satisfied[s] = (n >= 2) && (level_hist[(n-2)%HIST][s] >= LEVEL_SATISFIED) && (backlog[s] < 8);
+        satisfied[s] = (n >= 2) && (level_hist[(n-2)%HIST][s] >= LEVEL_SATISFIED) && (backlog[s] < 8) &&
+            !(report[0].rfm_valid && int'(report[0].rfm_src) == s) && !(report[1].rfm_valid && int'(report[1].rfm_src) == s);
         cost_total += cost[s];
         if (active_hist[(n-3)%HIST][s]) weight_sum += weight_of(price_cfg, s);
         if (!satisfied[s]) begin
@@ -548,7 +568,7 @@ module tb_qos_admit;
         else if (best >= T_SCRUB) decided_by_profile++;
         else decided_by_level++;
       end
-      if (grants == 1 && shared_used(sc, gq) >= shared_size(gq)) reserve_only_cycles++;
+      if (grants == 1 && shared_used(sc, gq) >= shared_size(gq) - ESC_HEADROOM) reserve_only_cycles++;
 
       // round robin inside the best tier
       for (int q = 0; q < NUM_QUEUES; q++) begin
