@@ -350,7 +350,7 @@ Billing pipeline
    * - Stage
      - Work
    * - 1
-     - Per source, the cost of the report (bursts, ACT_COST per new-row bill, turnaround and RFM cycles) and the hammer part (ACT_COST per ACT, RFM cycles). The satisfied flag of each source, from its current level (at least 512) and its refusal count (below 8). The total cost C of the cycle and the cost C_U of the sources that are not satisfied. The weight of each active source, their sum W and the sum W_U over the active sources that are not satisfied, from the registered activity flags. A compare of the weights with last cycle's, and the sources active now but not in the previous cycle.
+     - Per source, the cost of the report (bursts, ACT_COST per new-row bill, turnaround and RFM cycles) and the hammer part (ACT_COST per ACT, RFM cycles). The satisfied flag of each source, from its current level (at least 512), its refusal count (below 8) and the absence of an RFM bill for it in the report. The source billed for each turnaround, the first set bit of ``turn_srcs`` after the source billed last, kept per subchannel. The total cost C of the cycle and the cost C_U of the sources that are not satisfied. The weight of each active source, their sum W and the sum W_U over the active sources that are not satisfied, from the registered activity flags. A compare of the weights with last cycle's, and the sources active now but not in the previous cycle.
    * - 2
      - Earnings w(s) * C or w(s) * C_U (4 x 11 bits) and charges cost(s) * W or cost(s) * W_U (11 x 7 bits) into flops, the pair chosen by the source's satisfied flag.
    * - 3
@@ -642,7 +642,7 @@ Every result of the issue loop is registered and valid in the cycle after the co
 
 Hit counters per bank count CASes since the bank's last ACT.
 
-``qs_scheduler`` registers the service record for admission one cycle after the issue record, so two cycles after issue. A WR issued outside a drain for an entry with ``wr_dep`` bills the data-bus turnaround to every source with a read that waits for it (``dep_srcs``, carried as the mask ``turn_srcs``). The bill is ``ceil((rtw + cwl + wtr_s - 8) / 8)`` controller cycles, saturated at 15, with the programmed values in nCK and the BL16 burst of 8 nCK. It counts the idle data bus before the write burst (tRTW + CWL - CL - 8) and after it up to the next read burst of the same rank (tWTR_S + CL). This is the cost when the reads that follow are to the same rank. When the next read goes to the other rank less is lost, and the bill is an upper bound.
+``qs_scheduler`` registers the service record for admission one cycle after the issue record, so two cycles after issue. A WR issued outside a drain for an entry with ``wr_dep`` reports the data-bus turnaround with the mask of sources whose reads wait for it (``dep_srcs``, carried as ``turn_srcs``), and admission bills it to one of them in turn. A flag set by such a WR and cleared by the next RD keeps a second WR let out before any RD from reporting the same turnaround again. The bill is ``ceil((rtw + cwl + wtr_s - 8) / 8)`` controller cycles, saturated at 15, with the programmed values in nCK and the BL16 burst of 8 nCK. It counts the idle data bus before the write burst (tRTW + CWL - CL - 8) and after it up to the next read burst of the same rank (tWTR_S + CL). This is the cost when the reads that follow are to the same rank. When the next read goes to the other rank less is lost, and the bill is an upper bound.
 
 ``sch_rh_hi_work`` has one bit per bank, set when a valid entry of class HIGH targets the bank. Stage one gathers it over eight cycles, 20 entries a cycle, and updates the output every eight cycles, so it lags the queue by up to 16 cycles.
 

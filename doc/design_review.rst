@@ -558,3 +558,63 @@ The share buckets billed ACT_COST to the source whose request opened a row, so w
      - Under the rule as built such a row is billed like any other: its reopen by the same source is free.
      - not covered by a test of its own
 
+
+Review of the max-min sharing, billing and escalation rules
+------------------------------------------------------------
+
+Four rule changes went to one reviewer who had no part in them, with the requirements, the specification, the earlier rows of this table and the RTL: weighted max-min sharing of the share buckets with a ceiling on the levels, every ACT billed to the source whose request needed it, a rule for escalated requests and queue space, and turnarounds billed to every source that forces one. The reviewer worked the cases by hand with the register reset values. Cases that showed no fault were two ports taking turns in one bank beside two streaming ports, a port thrashing one row per burst, four ports streaming through shared rows in step, max-min with one port idle, a weight write under the new rule, and the reserves and the write drain under the escalation rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - Billing every ACT to its requester restores the faults of Q1 and Q2. Ports with their own lines in shared banks cut each other's rows, and the port with fewer hits per row pays ACT_COST more often per burst (port 1 of qos_share_mix 15% below its share under that rule). A port that spreads one-line reads over the banks where the others have rows open makes each victim pay a reopen per ACT, about 9.5% of their share.
+     - high
+     - Not built. The new-row bill stays. The rule chosen instead bills a reopen to the source whose ACT evicted the row (a field per bank and source beside the last row), and a reopen after a refresh, RFM or page-policy close to nobody. It has not been built yet, so two ports that take turns in one bank, each rereading its own row, still pay no ACT cost in their share buckets (Cost of service).
+     - not covered
+   * - W2
+     - A mask that kept non-escalated requests out of the shared entries while an escalated request was refused was also raised by a throttled escalated request, and by CTRL.HOLD. A hammering port with a long THROTTLE_INTERVAL would keep the other ports' writes to their reserves for most of each interval.
+     - high
+     - Not built. The last four shared entries of each queue are kept for escalated requests instead, and no state is raised by a refusal.
+     - the admission unit test's escalation cases, top test qos_escalated_write
+   * - W3
+     - The proposal did not say which stage held the escalated write of qos_escalated_write. Its port can hold no more than 12 writes outstanding, which seemed to bound the shared write use.
+     - medium
+     - B is sent when the last line of a burst is admitted, so outstanding bursts do not bound queued writes, and the ports in profile fill the shared write entries (46 of 50 under the new limit while port 3 waited). An escalated request then waited for an entry to retire and for its turn among other escalated requesters. The four entries kept for escalated requests remove that wait.
+     - top test qos_escalated_write (worst wait 128 cycles against 138 on seeds 1 to 3), the admission unit test's full write queue case (85 cycles against 74 with the headroom removed, 64 with it)
+   * - W4
+     - A satisfied source is priced against all the service, so an RFM bill that drops it below 512 was credited to nobody, and the others paid again while it climbed back. A port hammering with one read outstanding built about 5,900 units of debt on the other ports over 40,000 cycles.
+     - high
+     - A source billed an RFM in a report is priced with the sources that are not satisfied, which earn from it. An ordinary report can still take a source from the ceiling below 512, and each such pass leaves at most that report's charge, about 2 x (1 + ACT_COST + 15) x W units, with the others.
+     - the admission unit test's per-cycle comparison of every level with its model
+   * - W5
+     - The settling time did not follow from the ceiling (four steps take 1,024 cycles, not 256), and a debt kept across a weight write can take thousands of cycles to repay.
+     - medium
+     - Run-time changes gives ESC_AGE + 1,600 cycles from levels at or above -1024, and states that a source in deeper debt receives less than its share until the excess is repaid.
+     - specification text
+   * - W6
+     - A turnaround billed to every source in the mask is counted once per source, and two writes let out back to back already billed two turnarounds for one.
+     - medium
+     - The turnaround is billed once, to the sources of the mask in turn, and writes let out with no RD between them share one bill.
+     - the command-queue unit test (mask of two reading sources), the scheduler unit test's billing case, the admission unit test's model of the rotation
+   * - W7
+     - Billing a drain cut short by a high-class read to that read's source takes the latency port of qos_hi_latency out of profile, because cuts recur every 18 to 27 cycles.
+     - high
+     - Not built. Cuts are not billed.
+     - not applicable
+   * - W8
+     - Billing a drain started by an escalated write makes a light writer pay the turnaround for about one write per drain.
+     - medium
+     - Not built. Such drains are not billed.
+     - not applicable
+   * - W9
+     - The satisfied set that selects each source's pair of products must be the one that the second sums were formed with, or the second sums are not conserved.
+     - low
+     - The satisfied flags are registered in stage one beside C_U and W_U and select the products in stage two.
+     - the admission unit test's per-cycle comparison of every level with its model

@@ -743,7 +743,7 @@ Service is counted in data-bus cycles. Each subchannel reports the service of a 
 
 An ACT is reported on act_valid with the source of the request that caused it, and every ACT is charged to that source's hammer bucket. Its cost reaches the share bucket only when the ACT opens a row that is new to its source. Each subchannel keeps, for each of its 64 banks and each of the five sources, the row that the source last activated in that bank, a table of 64 x 5 rows that is cleared while the subchannel is not running. new_row_valid is reported with the ACT's source unless that source's previous ACT to the bank opened the same row, one cycle after the ACT's own report. A source that reopens its own row after another source's ACT, a refresh, an RFM close-out or a write drain closed it therefore pays no ACT cost in its share bucket, and a source that moves between rows of a bank, or to a new row, pays for every such ACT. Two sources that take turns in one bank, each rereading its own row, pay no ACT cost in their share buckets, but their hammer buckets and the RFM billing still charge them.
 
-Every RFM is billed to at most one source, chosen by the rule given under RFM billing in the Refresh section. The data-bus turnaround lost when a write issues outside a write drain, because reads of the same line wait for it, is billed in full to the source of each of those reads (turn_srcs has one bit per source), counted from the first read that waits while no other does. Source numbers 5 to 7 in the other fields are ignored. Source 4 has no hammer bucket, so its ACT and RFM costs reach only its share bucket.
+Every RFM is billed to at most one source, chosen by the rule given under RFM billing in the Refresh section. The data-bus turnaround lost when a write issues outside a write drain, because reads of the same line wait for it, is billed once. turn_srcs has a bit for the source of each of those reads, counted from the first read that waits while no other does, and the turnaround is billed to the first source of turn_srcs after the source billed last for a turnaround in that subchannel (in the order 0, 1, 2, 3, 4, 0, starting after 4 at reset). Writes that issue outside a drain with no RD between them share one turnaround, which the first of them reports. Source numbers 5 to 7 in the other fields are ignored. Source 4 has no hammer bucket, so its ACT and RFM costs reach only its share bucket.
 
 Let cost(s) be the sum over both subchannels of the costs billed to source s in one cycle, and C the sum of cost(s) over the five sources.
 
@@ -756,7 +756,7 @@ A source is refused in cycle t when one of its requests is presented in cycle t 
 
 Service is shared by weighted max-min fairness among the active sources. A host port takes at most one line per cycle, and a source may take less because it has fewer requests. Such a source receives what it takes, and the service it leaves is divided among the other active sources by their weights, again capped by what each takes. The levels track the division among the sources that want more than they receive, so service that a source takes because no other active source wanted it leaves no debt.
 
-The share level L(s) of a source lies between -32768 and 1024 (LEVEL_CEIL). A source is satisfied in cycle t when its level is at least 512 and it is not backlogged. Let A be the set of sources active in cycle t, w(s) the weight of source s and W the sum of w(s) over A. Let W_U be the sum of w(s) over the sources of A that are not satisfied, and C_U the sum of cost(s) over the sources that are not satisfied. The report of cycle t changes the level of every share bucket by
+The share level L(s) of a source lies between -32768 and 1024 (LEVEL_CEIL). A source is satisfied for the report of cycle t when its level in cycle t + 1 is at least 512, it is not backlogged, and the report bills it no RFM. An RFM bill is therefore always shared with the sources that lost its time. Let A be the set of sources active in cycle t, w(s) the weight of source s and W the sum of w(s) over A. Let W_U be the sum of w(s) over the sources of A that are not satisfied, and C_U the sum of cost(s) over the sources that are not satisfied. The report of cycle t changes the level of every share bucket by
 
 .. code-block:: none
 
