@@ -64,11 +64,11 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``u_wbuf/beat_q[5]`` to ``hp_reg_idle``
    * - qs_qos_admit
-     - 20103
+     - 23776
      - 0
-     - 335.7
+     - 293.7
      - 0.0
-     - ``sc_qa_hold[1]`` to ``ras_qa_rd_ready[0]``, an input-to-output path
+     - ``hp_qa_wr_req[357]`` (the urgent flag of a write request) to ``hp_qa_rd_ready[3]``, an input-to-output path
    * - qs_cmd_queue
      - 151863
      - 0
