@@ -84,7 +84,7 @@ module qs_qos_bucket
         pos = {1'b0, turn_last_q[sc]} + (SRC_W + 1)'(step);
         if (pos >= (SRC_W + 1)'(NUM_SRC)) pos = pos - (SRC_W + 1)'(NUM_SRC);
         if (service_q[sc].turn_valid && service_q[sc].turn_srcs[SRC_W'(pos)]) begin
-          turn_pick[sc] = NUM_SRC'(1) << pos;
+          turn_pick[sc] = NUM_SRC'(1'b1) << pos;
         end
       end
     end
@@ -92,7 +92,7 @@ module qs_qos_bucket
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      turn_last_q <= {NUM_SC{SRC_W'(NUM_SRC - 1)}};
+      for (int unsigned sc = 0; sc < NUM_SC; sc++) turn_last_q[sc] <= SRC_W'(NUM_SRC - 1);
     end else begin
       for (int unsigned sc = 0; sc < NUM_SC; sc++) begin
         for (int unsigned s = 0; s < NUM_SRC; s++) begin

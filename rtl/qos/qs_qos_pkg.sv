@@ -14,8 +14,8 @@ package qs_qos_pkg;
   // share buckets, in units of 1/W data-bus cycles
   localparam int unsigned LEVEL_W = 16;
   localparam int unsigned LEVEL_SUM_W = 20;
-  localparam int signed LEVEL_CEIL = 1024;
-  localparam int signed LEVEL_SATISFIED = 512;
+  localparam int unsigned LEVEL_CEIL = 1024;
+  localparam int unsigned LEVEL_SATISFIED = 512;
   localparam int signed LEVEL_MIN = -32768;
 
   // billing widths: two subchannels of one burst, one ACT, one turnaround and
