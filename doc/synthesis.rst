@@ -70,11 +70,11 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``hp_qa_wr_req[357]`` (the urgent flag of a write request) to ``hp_qa_rd_ready[3]``, an input-to-output path
    * - qs_cmd_queue
-     - 151863
+     - 152966
      - 0
-     - 730.9
+     - 660.5
      - 0.0
-     - ``sch_cq_cas[0]`` to ``cq_phy_rd_tag[24]``, an input-to-output path
+     - ``sch_cq_cas[0]`` to ``cq_phy_rd_tag[10]``, an input-to-output path
    * - qs_scheduler
      - 133254
      - 0
