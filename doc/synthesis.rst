@@ -76,10 +76,10 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sch_cq_cas[0]`` to ``cq_phy_rd_tag[10]``, an input-to-output path
    * - qs_scheduler
-     - 133254
+     - 132057
      - 0
-     - -2435.8
-     - -3127277.3
+     - -2415.3
+     - -3188880.6
      - the drain flop (unbuffered before placement) through the direction multiplexer of the batch view and a pick tree to ``sch_il_pre_win``
    * - qs_timing_engine
      - 39782
