@@ -64,22 +64,22 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``u_wbuf/beat_q[5]`` to ``hp_reg_idle``
    * - qs_qos_admit
-     - 20103
+     - 23776
      - 0
-     - 335.7
+     - 293.7
      - 0.0
-     - ``sc_qa_hold[1]`` to ``ras_qa_rd_ready[0]``, an input-to-output path
+     - ``hp_qa_wr_req[357]`` (the urgent flag of a write request) to ``hp_qa_rd_ready[3]``, an input-to-output path
    * - qs_cmd_queue
-     - 151863
+     - 152966
      - 0
-     - 730.9
+     - 660.5
      - 0.0
-     - ``sch_cq_cas[0]`` to ``cq_phy_rd_tag[24]``, an input-to-output path
+     - ``sch_cq_cas[0]`` to ``cq_phy_rd_tag[10]``, an input-to-output path
    * - qs_scheduler
-     - 133254
+     - 132057
      - 0
-     - -2435.8
-     - -3127277.3
+     - -2415.3
+     - -3188880.6
      - the drain flop (unbuffered before placement) through the direction multiplexer of the batch view and a pick tree to ``sch_il_pre_win``
    * - qs_timing_engine
      - 39782

@@ -14,7 +14,8 @@ package qs_qos_pkg;
   // share buckets, in units of 1/W data-bus cycles
   localparam int unsigned LEVEL_W = 16;
   localparam int unsigned LEVEL_SUM_W = 20;
-  localparam int signed LEVEL_MAX = 32767;
+  localparam int unsigned LEVEL_CEIL = 1024;
+  localparam int unsigned LEVEL_SATISFIED = 512;
   localparam int signed LEVEL_MIN = -32768;
 
   // billing widths: two subchannels of one burst, one ACT, one turnaround and
@@ -33,8 +34,14 @@ package qs_qos_pkg;
   localparam int unsigned HAMMER_SUM_W = HAMMER_W + 3;
   localparam int unsigned REFILL_PERIOD_W = 6;
 
+  // refusal count that marks a source as backlogged, saturating at twice that
+  localparam int unsigned BACKLOG_W = 4;
+
   // inactive cycles after which a returning source drops its credit
   localparam int unsigned IDLE_W = 10;
+
+  // shared entries that only escalated requests may take
+  localparam int unsigned ESC_HEADROOM = 4;
 
   // admission wait and throttle gap, as wide as their settings
   localparam int unsigned WAIT_W = 16;

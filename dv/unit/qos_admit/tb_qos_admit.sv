@@ -6,7 +6,9 @@ module tb_qos_admit;
   localparam int NUM_QUEUES = 2;
   localparam int NUM_REQ = NUM_QUEUES * NUM_SRC;
   localparam int HIST = 8;
-  localparam int LEVEL_MAX = 32767;
+  localparam int LEVEL_CEIL = 1024;
+  localparam int LEVEL_SATISFIED = 512;
+  localparam int ESC_HEADROOM = 4;
   localparam int LEVEL_MIN = -32768;
   localparam int HAMMER_RESET = 65535;
   localparam int WAIT_MAX = 65535;
@@ -110,6 +112,7 @@ module tb_qos_admit;
   int depth[NUM_QUEUES];
   int occ[NUM_SC][NUM_QUEUES][NUM_SRC];
   longint level[NUM_SRC];
+  longint level_hist[HIST][NUM_SRC];
   longint flag_level[NUM_SRC];
   logic [NUM_SRC-1:0][15:0] dut_level_prev;
   longint level_zeroings;
@@ -129,6 +132,8 @@ module tb_qos_admit;
   int reserve_seen[NUM_QUEUES][NUM_SRC];
   qs_service_t [NUM_SC-1:0] service_hist[HIST];
   bit active_hist[HIST][NUM_SRC];
+  bit refused_hist[HIST][NUM_SRC];
+  int backlog[NUM_SRC];
   qs_cfg_t cfg_hist[HIST];
   bit exp_insert_valid[NUM_SC];
   qs_line_req_t exp_insert[NUM_SC];
@@ -221,9 +226,10 @@ module tb_qos_admit;
     if (s != int'(SRC_RAS) && hold_seen) return 1'b0;
     if (total(sc, q) >= depth[q]) return 1'b0;
     if (occ[sc][q][s] < reserve_seen[q][s]) return 1'b1;
-    if (shared_used(sc, q) >= shared_size(q)) return 1'b0;
+    if (req_escalated(sc, q, s)) return shared_used(sc, q) < shared_size(q);
+    if (shared_used(sc, q) >= shared_size(q) - ESC_HEADROOM) return 1'b0;
     return in_profile[s] || !profile_over(sc, q) || (shared_used(sc, q) < shared_size(q) / 4)
-        || !service_hist[(n-1)%HIST][sc].cas_valid || req_escalated(sc, q, s);
+        || !service_hist[(n-1)%HIST][sc].cas_valid;
   endfunction
 
   function automatic bit port_wants(int sc, int p);
@@ -273,12 +279,15 @@ module tb_qos_admit;
     end
     for (int s = 0; s < NUM_SRC; s++) begin
       level[s] = 0;
+      backlog[s] = 0;
+      for (int h = 0; h < HIST; h++) level_hist[h][s] = 0;
       flag_level[s] = 0;
       idle_run[s] = 0;
       in_profile[s] = 1'b1;
       src_tier[s] = 0;
       rfm_count[s] = 0;
     end
+    for (int sc = 0; sc < NUM_SC; sc++) turn_last[sc] = NUM_SRC - 1;
     for (int p = 0; p < NUM_PORTS; p++) begin
       hammer[p] = HAMMER_RESET;
       throttled[p] = 1'b0;
@@ -289,7 +298,10 @@ module tb_qos_admit;
     for (int h = 0; h < HIST; h++) begin
       service_hist[h] = '0;
       cfg_hist[h] = cfg;
-      for (int s = 0; s < NUM_SRC; s++) active_hist[h][s] = 1'b0;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        active_hist[h][s] = 1'b0;
+        refused_hist[h][s] = 1'b0;
+      end
     end
     hold_seen = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) for (int s = 0; s < NUM_SRC; s++) reserve_seen[q][s] = 0;
@@ -312,7 +324,24 @@ module tb_qos_admit;
 
   // cost of one subchannel's report for source s: the hammer bucket pays ACT_COST per ACT, the
   // share bucket per ACT to a row new to its source
-  function automatic longint report_cost(qs_service_t r, int s, qs_cfg_t c, bit hammer_only);
+  int turn_last[NUM_SC];
+  bit turn_pick[NUM_SC][NUM_SRC];
+
+  // one turnaround is billed to one source of its mask, the first set after the one billed last
+  task automatic pick_turn(qs_service_t r, int sc);
+    for (int s = 0; s < NUM_SRC; s++) turn_pick[sc][s] = 1'b0;
+    if (!r.turn_valid || r.turn_srcs == '0) return;
+    for (int step = 1; step <= NUM_SRC; step++) begin
+      int pos = (turn_last[sc] + step) % NUM_SRC;
+      if (r.turn_srcs[pos]) begin
+        turn_pick[sc][pos] = 1'b1;
+        turn_last[sc] = pos;
+        return;
+      end
+    end
+  endtask
+
+  function automatic longint report_cost(qs_service_t r, int sc, int s, qs_cfg_t c, bit hammer_only);
     longint cost = 0;
     if (r.rfm_valid && int'(r.rfm_src) == s) cost += r.rfm_cycles;
     if (hammer_only) begin
@@ -321,7 +350,7 @@ module tb_qos_admit;
     end
     if (r.new_row_valid && int'(r.new_row_src) == s) cost += c.qos.act_cost;
     if (r.cas_valid && int'(r.cas_src) == s) cost += 1;
-    if (r.turn_valid && int'(r.turn_src) == s) cost += r.turn_cycles;
+    if (turn_pick[sc][s]) cost += r.turn_cycles;
     return cost;
   endfunction
 
@@ -333,6 +362,9 @@ module tb_qos_admit;
     longint cost[NUM_SRC];
     longint cost_total;
     longint weight_sum;
+    longint cost_free;
+    longint weight_free;
+    bit satisfied[NUM_SRC];
     longint hammer_charge[NUM_PORTS];
     longint sum;
     bit weights_changed;
@@ -342,6 +374,7 @@ module tb_qos_admit;
     bit next_throttled[NUM_PORTS];
 
     now_cfg = cfg_hist[n%HIST];
+    for (int s = 0; s < NUM_SRC; s++) level_hist[n%HIST][s] = level[s];
 
     // flags seen in n + 1 come from the levels of n
     for (int s = 0; s < NUM_SRC; s++) begin
@@ -374,17 +407,35 @@ module tb_qos_admit;
       report = service_hist[(n-3)%HIST];
       price_cfg = cfg_hist[(n-2)%HIST];
       for (int sc = 0; sc < NUM_SC; sc++) begin
+        pick_turn(report[sc], sc);
         for (int s = 0; s < NUM_SRC; s++) begin
-          cost[s] += report_cost(report[sc], s, price_cfg, 1'b0);
-          if (s < NUM_PORTS) hammer_charge[s] += report_cost(report[sc], s, price_cfg, 1'b1);
+          cost[s] += report_cost(report[sc], sc, s, price_cfg, 1'b0);
+          if (s < NUM_PORTS) hammer_charge[s] += report_cost(report[sc], sc, s, price_cfg, 1'b1);
         end
       end
+      // weighted max-min: a source whose level was in the top half below the ceiling when the
+      // report was priced, and that was refused in fewer than half of its recent cycles, is
+      // satisfied, and the others share their own service among themselves. The refusal count
+      // seen in pricing cycle n - 2 ends with the refusals of cycle n - 4.
+      cost_free = 0;
+      weight_free = 0;
       for (int s = 0; s < NUM_SRC; s++) begin
+        if (n >= 4) begin
+          if (refused_hist[(n-4)%HIST][s]) begin
+            if (backlog[s] < 15) backlog[s]++;
+          end else if (backlog[s] > 0) backlog[s]--;
+        end
+        satisfied[s] = (n >= 2) && (level_hist[(n-2)%HIST][s] >= LEVEL_SATISFIED) && (backlog[s] < 8) &&
+            !(report[0].rfm_valid && int'(report[0].rfm_src) == s) && !(report[1].rfm_valid && int'(report[1].rfm_src) == s);
         cost_total += cost[s];
         if (active_hist[(n-3)%HIST][s]) weight_sum += weight_of(price_cfg, s);
+        if (!satisfied[s]) begin
+          cost_free += cost[s];
+          if (active_hist[(n-3)%HIST][s]) weight_free += weight_of(price_cfg, s);
+        end
       end
-      // new weights start every level from zero, and a source active again after an inactive
-      // cycle drops a positive level
+      // new weights, and a source active again after a long inactive period, drop a positive
+      // level and keep a negative one
       weights_changed = 1'b0;
       for (int s = 0; s < NUM_SRC; s++)
         if (n >= 4 && weight_of(price_cfg, s) != weight_of(cfg_hist[(n-3)%HIST], s)) weights_changed = 1'b1;
@@ -392,14 +443,19 @@ module tb_qos_admit;
       for (int s = 0; s < NUM_SRC; s++) begin
         longint base;
         base = level[s];
-        if (weights_changed) base = 0;
+        if (weights_changed && base > 0) base = 0;
         else if (active_hist[(n-3)%HIST][s] && idle_run[s] >= IDLE_RETURN && base > 0) begin
           base = 0;
           credit_drops++;
         end
-        sum = base - cost[s] * weight_sum;
-        if (active_hist[(n-3)%HIST][s]) sum += weight_of(price_cfg, s) * cost_total;
-        if (sum > LEVEL_MAX) sum = LEVEL_MAX;
+        if (satisfied[s]) begin
+          sum = base - cost[s] * weight_sum;
+          if (active_hist[(n-3)%HIST][s]) sum += weight_of(price_cfg, s) * cost_total;
+        end else begin
+          sum = base - cost[s] * weight_free;
+          if (active_hist[(n-3)%HIST][s]) sum += weight_of(price_cfg, s) * cost_free;
+        end
+        if (sum > LEVEL_CEIL) sum = LEVEL_CEIL;
         if (sum < LEVEL_MIN) sum = LEVEL_MIN;
         level[s] = sum;
         if (active_hist[(n-3)%HIST][s]) idle_run[s] = 0;
@@ -512,7 +568,7 @@ module tb_qos_admit;
         else if (best >= T_SCRUB) decided_by_profile++;
         else decided_by_level++;
       end
-      if (grants == 1 && shared_used(sc, gq) >= shared_size(gq)) reserve_only_cycles++;
+      if (grants == 1 && shared_used(sc, gq) >= shared_size(gq) - ESC_HEADROOM) reserve_only_cycles++;
 
       // round robin inside the best tier
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -559,9 +615,11 @@ module tb_qos_admit;
     // active sources of this cycle, from valids and the held counts at its start
     for (int s = 0; s < NUM_SRC; s++) begin
       active_hist[n%HIST][s] = 1'b0;
+      refused_hist[n%HIST][s] = 1'b0;
       for (int sc = 0; sc < NUM_SC; sc++) begin
         for (int q = 0; q < NUM_QUEUES; q++) begin
           if (in_valid(sc, q, s) || occ[sc][q][s] != 0) active_hist[n%HIST][s] = 1'b1;
+          if (in_valid(sc, q, s) && !in_ready(sc, q, s)) refused_hist[n%HIST][s] = 1'b1;
         end
       end
     end
@@ -732,7 +790,7 @@ module tb_qos_admit;
         end
         if ($urandom_range(0, 19) == 0) begin
           service[sc].turn_valid = 1'b1;
-          service[sc].turn_src = SRC_W'($urandom_range(0, 7));
+          service[sc].turn_srcs = NUM_SRC'($urandom());
           service[sc].turn_cycles = TURN_COST_W'($urandom());
         end
         if ($urandom_range(0, 99) == 0) begin
@@ -1079,6 +1137,21 @@ module tb_qos_admit;
              max_admit_wait[3], esc, urgent_inserts);
     if (max_admit_wait[3] > esc + NUM_REQ) $fatal(1, "escalation: port 3 waited %0d cycles", max_admit_wait[3]);
     if (max_admit_wait[3] < esc || urgent_inserts == 0 || admitted[3] == 0) $fatal(1, "escalation: nothing escalated");
+
+    // the same with writes served at a third of the offered rate, so that the sources in profile
+    // keep the shared write entries full and only the headroom is left to the escalated port
+    default_knobs();
+    c.qos.port[3].rsv_wr = 5'd0;
+    for (int p = 0; p < NUM_PORTS; p++) for (int sc = 0; sc < NUM_SC; sc++) request_percent[sc][1][p] = 100;
+    serve_percent = 30;
+    do_reset(c);
+    repeat (5000) @(negedge clk);
+    clear_measurements();
+    repeat (40000) @(negedge clk);
+    $display("escalation: full write queue, port 3 waited at most %0d cycles with esc_age %0d, admitted %0d",
+             max_admit_wait[3], esc, admitted[3]);
+    if (max_admit_wait[3] > esc + NUM_REQ) $fatal(1, "escalation: port 3 waited %0d cycles at a full queue", max_admit_wait[3]);
+    if (max_admit_wait[3] < esc || admitted[3] == 0) $fatal(1, "escalation: port 3 did not wait for escalation");
   endtask
 
   // two equal ports that ACT on every burst: one opens new rows, the other reopens its own, so
@@ -1110,26 +1183,76 @@ module tb_qos_admit;
       $fatal(1, "new row: hammer levels %0d and %0d differ, both pay every ACT", hammer[0], hammer[1]);
   endtask
 
-  // a weight write sets every share level to zero, whatever debt or credit it held
-  task automatic test_weight_zero();
+  // a weight write drops every credit and keeps every debt
+  task automatic test_weight_write();
     qs_cfg_t c;
     longint zeroings;
+    longint debt;
     default_knobs();
     c = base_cfg();
     for (int p = 0; p < 3; p++) saturate_reads(p, 100);
+    for (int sc = 0; sc < NUM_SC; sc++) request_percent[sc][0][3] = 5;
     rfm_every[1] = 1;
     rfm_cycles = 100;
     do_reset(c);
-    wait_level(1, -8000, 1'b0, "weight zero");
+    wait_level(1, -8000, 1'b0, "weight write");
+    wait_level(3, LEVEL_CEIL - 1, 1'b1, "weight write");
     zeroings = level_zeroings;
     rfm_every[1] = 0;
+    repeat (8) @(negedge clk);
+    debt = flag_level[1];
     cfg.qos.port[2].weight = 4'd3;
     repeat (6) @(negedge clk);
-    $display("weight zero: levels %0d %0d %0d %0d after the write", flag_level[0], flag_level[1], flag_level[2],
-             flag_level[3]);
-    if (level_zeroings != zeroings + 1) $fatal(1, "weight zero: %0d zeroings for one write", level_zeroings - zeroings);
-    for (int s = 0; s < NUM_SRC; s++)
-      if (flag_level[s] < -2048 || flag_level[s] > 2048) $fatal(1, "weight zero: level %0d is %0d", s, flag_level[s]);
+    $display("weight write: levels %0d %0d %0d %0d after the write, port 1 owed %0d before", flag_level[0],
+             flag_level[1], flag_level[2], flag_level[3], debt);
+    if (level_zeroings != zeroings + 1) $fatal(1, "weight write: %0d credit drops for one write", level_zeroings - zeroings);
+    if (flag_level[1] < debt - 1024 || flag_level[1] > debt + 1024)
+      $fatal(1, "weight write: port 1 level %0d, its debt was %0d", flag_level[1], debt);
+    if (flag_level[3] > 64) $fatal(1, "weight write: port 3 kept credit %0d", flag_level[3]);
+  endtask
+
+  // weighted max-min: port 0 offers less than its share, so ports 1 and 2 divide the rest by
+  // weight and carry no debt for it into the return of port 3
+  task automatic test_surplus();
+    qs_cfg_t c;
+    int weights[NUM_PORTS];
+    longint window;
+    real expect_share[NUM_PORTS];
+    real all;
+    default_knobs();
+    c = base_cfg();
+    weights = '{4, 2, 1, 1};
+    for (int p = 0; p < NUM_PORTS; p++) c.qos.port[p].weight = 4'(weights[p]);
+    saturate_reads(0, 40);
+    saturate_reads(1, 100);
+    saturate_reads(2, 100);
+    do_reset(c);
+    repeat (20000) @(negedge clk);
+    clear_measurements();
+    repeat (40000) @(negedge clk);
+    $display("surplus: port 3 idle, served %0d %0d %0d", served[0], served[1], served[2]);
+    if (real'(served[0]) < 0.95 * 0.8 * 40000.0) $fatal(1, "surplus: port 0 served %0d, below what it offered", served[0]);
+    if (real'(served[1]) < 1.9 * real'(served[2]) || real'(served[1]) > 2.1 * real'(served[2]))
+      $fatal(1, "surplus: ports 1 and 2 served %0d and %0d, not 2:1 within 5%%", served[1], served[2]);
+    for (int p = 1; p < 3; p++)
+      if (flag_level[p] < -LEVEL_CEIL - 256) $fatal(1, "surplus: port %0d carries debt %0d", p, flag_level[p]);
+
+    // port 0 stays below its share of 1.0 burst per cycle, so max-min gives 0.8 : 0.6 : 0.3 : 0.3
+    saturate_reads(3, 100);
+    repeat (1100) @(negedge clk);
+    expect_share = '{0.4, 0.3, 0.15, 0.15};
+    for (int k = 0; k < 2; k++) begin
+      window = (k == 0) ? 4000 : 40000;
+      clear_measurements();
+      repeat (window) @(negedge clk);
+      all = real'(served[0] + served[1] + served[2] + served[3]);
+      $display("surplus: %0d cycles from %0d after the return, served %0d %0d %0d %0d", window, 1100 + k * 4000,
+               served[0], served[1], served[2], served[3]);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (real'(served[p]) < 0.95 * expect_share[p] * all || real'(served[p]) > 1.05 * expect_share[p] * all)
+          $fatal(1, "surplus: port %0d served %0d of %0.0f, not %0.3f within 5%%", p, served[p], all, expect_share[p]);
+      end
+    end
   endtask
 
   task automatic wait_level(int s, longint bound, bit above, string name);
@@ -1150,17 +1273,17 @@ module tb_qos_admit;
     for (int p = 1; p < NUM_PORTS; p++) saturate_reads(p, 100);
     for (int sc = 0; sc < NUM_SC; sc++) request_percent[sc][0][0] = 5;
     do_reset(c);
-    wait_level(0, 8000, 1'b1, "return");
+    wait_level(0, LEVEL_CEIL - 1, 1'b1, "return");
     for (int sc = 0; sc < NUM_SC; sc++) request_percent[sc][0][0] = 0;
     repeat (300) @(negedge clk);
-    if (flag_level[0] < 8000) $fatal(1, "return: port 0 lost its credit while idle (level %0d)", flag_level[0]);
+    if (flag_level[0] < LEVEL_CEIL - 64) $fatal(1, "return: port 0 lost its credit while idle (level %0d)", flag_level[0]);
     for (int sc = 0; sc < NUM_SC; sc++) request_percent[sc][0][0] = 100;
     repeat (8) @(negedge clk);
     $display("return: port 0 level %0d after a short idle gap", flag_level[0]);
-    if (flag_level[0] < 7000) $fatal(1, "return: port 0 lost its credit after a short gap (level %0d)", flag_level[0]);
+    if (flag_level[0] < LEVEL_CEIL - 256) $fatal(1, "return: port 0 lost its credit after a short gap (level %0d)", flag_level[0]);
     for (int sc = 0; sc < NUM_SC; sc++) request_percent[sc][0][0] = 0;
     repeat (1400) @(negedge clk);
-    if (flag_level[0] < 6000) $fatal(1, "return: port 0 lost its credit while idle (level %0d)", flag_level[0]);
+    if (flag_level[0] < LEVEL_CEIL - 64) $fatal(1, "return: port 0 lost its credit while idle (level %0d)", flag_level[0]);
     saturate_reads(0, 100);
     repeat (8) @(negedge clk);
     $display("return: port 0 level %0d after its return", flag_level[0]);
@@ -1259,7 +1382,8 @@ module tb_qos_admit;
     test_escalation();
     test_hammer();
     test_new_row();
-    test_weight_zero();
+    test_weight_write();
+    test_surplus();
     test_return_credit();
 
     // drain to idle
@@ -1270,7 +1394,7 @@ module tb_qos_admit;
     $display("decisions: class %0d, profile %0d, level %0d, escalation %0d; throttle blocks %0d, rises %0d, falls %0d; reserve-only grants %0d; quarter-limit refusals %0d",
              decided_by_class, decided_by_profile, decided_by_level, decided_by_escalation, throttle_blocked,
              throttle_rises, throttle_falls, reserve_only_cycles, limit_refusals);
-    $display("share levels checked %0d, zeroed by weight writes %0d, credit dropped on return %0d", levels_checked,
+    $display("share levels checked %0d, weight writes priced %0d, credit dropped on return %0d", levels_checked,
              level_zeroings, credit_drops);
     if (throttle_blocked == 0 || reserve_only_cycles == 0 || limit_refusals == 0) $fatal(1, "stimulus too weak");
     if (level_zeroings == 0 || credit_drops == 0) $fatal(1, "stimulus too weak for the level rules");
