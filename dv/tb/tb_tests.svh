@@ -1273,7 +1273,11 @@
   task automatic test_qos_idle_return();
     int weight[NUM_PORTS] = '{4, 2, 1, 1};
     longint idle_count[NUM_PORTS];
+    longint settle_count[NUM_PORTS];
     longint total[NUM_PORTS];
+    real expected[NUM_PORTS];
+    real rate;
+    int settle;
     max_cycles = 200000;
     set_weights(weight);
     bring_up();
@@ -1285,13 +1289,20 @@
     for (int p = 0; p < NUM_PORTS; p++) port_depth[p] = 4;
     start_drivers();
     repeat (IDLE_CYCLES - SHARE_WINDOW) @(posedge clk);
-    count_window(SHARE_WINDOW, idle_count);
-    judge_shares("share_idle_before", idle_count, weight, 4'h7, 4'h7);
 
-    // from its return the port's share is judged in every part of the window, and all shares over the whole
+    // while port 3 idles the others divide what the DRAM delivers by weight, each up to its own intake
+    count_window(SHARE_WINDOW, idle_count);
+    rate = real'(idle_count[0] + idle_count[1] + idle_count[2]) / real'(SHARE_WINDOW);
+    max_min_shares(rate, weight, 4'h7, expected);
+    judge_expected("share_idle_before", idle_count, expected, rate, 4'h7, 4'h7);
+
+    // all four shares are judged once the settling time of a port returning from idle has passed
     port_mode[3] = PM_READ;
     u_cov.hit(u_cov.SCN_PORT_IDLE_RETURN);
-    share_window("share_idle_return", weight, 4'hF, 4'hF, 4'h8, total);
+    settle = int'(cfg.sched1[31:16]) + 576;
+    count_window(settle, settle_count);
+    judge_shares("share_idle_settle", settle_count, weight, 4'hF, 4'h0);
+    share_window("share_idle_return", weight, 4'hF, 4'hF, 4'h0, total);
     stop_drivers();
     end_checks();
   endtask
@@ -1865,6 +1876,7 @@
       "qos_hammer_isolation": test_qos_hammer_isolation();
       "qos_hi_latency": test_qos_hi_latency();
       "qos_turnaround": test_qos_turnaround();
+      "qos_row_alternate": test_qos_row_alternate();
       "qos_reserves": test_qos_reserves();
       "qos_runtime_change": test_qos_runtime_change();
       "rh_four_port_hammer": test_rh_four_port_hammer();

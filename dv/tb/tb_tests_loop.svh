@@ -358,10 +358,135 @@
                  20);
   endtask
 
+  // RDs whose distance from the last WR to their bank group is below limit nCK, and those at exactly gap nCK
+  function automatic void group_wtr_gaps(longint limit, longint gap, output int short_count, output int at_gap);
+    short_count = 0;
+    at_gap = 0;
+    for (int s = 0; s < NUM_SC; s++) begin
+      longint last_wr[NUM_RANKS*NUM_BG];
+      bit seen_wr[NUM_RANKS*NUM_BG];
+      seen_wr = '{default: 1'b0};
+      for (int i = 0; i < trace[s].size(); i++) begin
+        qs_dfi_cmd_t c = trace[s][i].cmd;
+        int g = int'(c.rank) * NUM_BG + int'(c.bg);
+        if (c.cmd == CMD_WR) begin
+          last_wr[g] = trace[s][i].ck;
+          seen_wr[g] = 1'b1;
+        end else if (c.cmd == CMD_RD && seen_wr[g]) begin
+          if (trace[s][i].ck - last_wr[g] < limit) short_count++;
+          if (trace[s][i].ck - last_wr[g] == gap) at_gap++;
+        end
+      end
+    end
+  endfunction
+
+  // Reads stream over three banks of the written bank group only, so after each WR the next RD of the group
+  // waits for tWTR_L and nothing else. CAS commands share one slot, so the earliest RD lies at the rule
+  // rounded up to whole cycles. model_extra lengthens the device model's tWTR_L beyond the programmed value,
+  // and the model must then flag every RD placed within the longer rule, and only those.
+  task automatic wtr_edge_phase(int wtr_l, int model_extra, string label);
+    bit [33:0] readers[$];
+    bit [33:0] targets[$];
+    longint rule, earliest;
+    int short_count, at_gap, flags;
+    bit [2:0] group = 3'($urandom_range(NUM_BG - 1));
+    cfg.timing = tb_perf_timing();
+    cfg.timing.wtr_l = 8'(wtr_l);
+    bring_up();
+    if (model_extra != 0) begin
+      check_dram = 1'b0;
+      u_sc0_dram.expect_violations();
+      u_sc1_dram.expect_violations();
+      dram_cfg.timing.wtr_l = 8'(wtr_l + model_extra);
+    end
+    trace_start();
+    for (int s = 0; s < NUM_SC; s++) begin
+      for (int ba = 0; ba < NUM_BA; ba++) begin
+        if (ba == 1) continue;
+        for (int col = 0; col < 8; col++) begin
+          bit [33:0] l = coord_line(1'(s), 1'b0, group, 2'(ba), 18'(40 + ba), 7'(col));
+          preload_line(l, random_line_data());
+          readers.push_back(l);
+        end
+      end
+      for (int col = 0; col < 2; col++) begin
+        bit [33:0] l = coord_line(1'(s), 1'b0, group, 2'd1, 18'd41, 7'(col));
+        preload_line(l, random_line_data());
+        targets.push_back(l);
+      end
+    end
+    set_outstanding(8, 8);
+    perf_stop = 0;
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      automatic int port = p;
+      fork
+        while (!perf_stop) begin
+          tb_axi_txn t = line_txn(1'b0, readers[$urandom_range(readers.size() - 1)], '1, 8'($urandom_range(3)));
+          while (masters[port].queued() >= 3 && !perf_stop) @(posedge clk);
+          if (!perf_stop) masters[port].send(t);
+        end
+      join_none
+    end
+    repeat (300) @(posedge clk);
+    for (int i = 0; i < 40; i++) begin
+      tb_axi_txn w, r;
+      bit [33:0] l = targets[$urandom_range(targets.size() - 1)];
+      bit [63:0] strb = ({$urandom(), $urandom()} & ~64'h1) | 64'h2;
+      write_line(0, l, strb, w);
+      read_line(0, l, r);
+      repeat ($urandom_range(5, 30)) @(posedge clk);
+    end
+    perf_stop = 1;
+    wait_all_idle();
+    trace_on = 1'b0;
+
+    rule = longint'(cfg.timing.cwl) + 8 + longint'(wtr_l);
+    earliest = ceil_nck(rule);
+    group_wtr_gaps(rule + longint'(model_extra), earliest, short_count, at_gap);
+    $display("METRIC wtr_dependency_write %s tWTR_L %0d rule %0d nCK earliest %0d rd_at_earliest %0d", label, wtr_l,
+             rule, earliest, at_gap);
+    need_reached($sformatf("%s: RD of the written bank group exactly %0d nCK after its WR", label, earliest), at_gap,
+                 5);
+    if (model_extra != 0) begin
+      repeat (4) @(posedge clk);
+      flags = int'(dram_model(0).get_rule_count("tWTR_L") + dram_model(1).get_rule_count("tWTR_L"));
+      $display("METRIC wtr_dependency_write %s model tWTR_L %0d flags %0d expected %0d", label, wtr_l + model_extra,
+               flags, short_count);
+      if (flags != short_count || flags == 0)
+        note_fail($sformatf("%s: device model with tWTR_L one nCK longer", label),
+                  $sformatf("%0d tWTR_L flags, one per RD of the group within %0d nCK of its WR", short_count,
+                            rule + longint'(model_extra)), $sformatf("%0d", flags));
+      if (dram_model(0).violations + dram_model(1).violations != flags)
+        note_fail($sformatf("%s: device model with tWTR_L one nCK longer", label), "tWTR_L flags only",
+                  $sformatf("%0d flags, last rule %s", dram_model(0).violations + dram_model(1).violations,
+                            dram_model(0).last_rule));
+    end
+  endtask
+
+  // the device model's flags of a phase that broke a rule on purpose are dropped once the controller is in reset
+  task automatic clear_expected_violations();
+    for (int s = 0; s < NUM_SC; s++) begin
+      dram_model(s).violations = 0;
+      dram_model(s).violations_expected = 1'b0;
+      dram_model(s).rule_count.delete();
+    end
+    repeat (2) @(posedge clk);
+    check_dram = 1'b1;
+  endtask
+
   task automatic test_wtr_dependency_write();
     wtr_phase(tb_perf_timing(), "perf");
     apply_reset(4);
     wtr_phase(tb_stress_turnaround(), "turnaround");
+
+    // CWL + 8 + tWTR_L of 88 nCK is whole cycles, 89 is one nCK past them
+    apply_reset(4);
+    wtr_edge_phase(34, 0, "wtr_l_exact");
+    apply_reset(4);
+    wtr_edge_phase(34, 1, "wtr_l_exact_model_plus_one");
+    apply_reset(4);
+    clear_expected_violations();
+    wtr_edge_phase(35, 0, "wtr_l_one_over");
     end_checks();
   endtask
 
@@ -743,11 +868,169 @@
     end_checks();
   endtask
 
+  // row-hit streams on several banks with refresh falling due inside them
+
+  // consecutive CAS commands of a kind to one bank group of a rank, at most limit nCK apart
+  function automatic int same_group_runs(qs_cmd_e kind, longint limit);
+    int runs = 0;
+    for (int s = 0; s < NUM_SC; s++) begin
+      longint last_ck[NUM_RANKS*NUM_BG];
+      bit seen[NUM_RANKS*NUM_BG];
+      seen = '{default: 1'b0};
+      for (int i = 0; i < trace[s].size(); i++) begin
+        qs_dfi_cmd_t c = trace[s][i].cmd;
+        int g = int'(c.rank) * NUM_BG + int'(c.bg);
+        if (c.cmd != kind) continue;
+        if (seen[g] && trace[s][i].ck - last_ck[g] <= limit) runs++;
+        last_ck[g] = trace[s][i].ck;
+        seen[g] = 1'b1;
+      end
+    end
+    return runs;
+  endfunction
+
+  // refreshes of a kind that cover a bank which took a CAS at most window nCK before them
+  function automatic int refresh_in_streams(qs_cmd_e kind, longint window, output int total);
+    int covered = 0;
+    total = 0;
+    for (int s = 0; s < NUM_SC; s++)
+      for (int i = 0; i < trace[s].size(); i++) begin
+        qs_dfi_cmd_t r = trace[s][i].cmd;
+        bit near = 1'b0;
+        if (r.cmd != kind) continue;
+        total++;
+        for (int j = i - 1; j >= 0 && trace[s][i].ck - trace[s][j].ck <= window; j--) begin
+          qs_dfi_cmd_t c = trace[s][j].cmd;
+          if (!(c.cmd inside {CMD_RD, CMD_WR}) || c.rank != r.rank) continue;
+          if (kind == CMD_REFAB || c.ba == r.ba) near = 1'b1;
+        end
+        if (near) covered++;
+      end
+    return covered;
+  endfunction
+
+  bit stream_stop;
+
+  task automatic stream_port(int port, bit [33:0] pool[$], int write_pct);
+    while (!stream_stop) begin
+      tb_axi_txn t;
+      bit [33:0] l = pool[$urandom_range(pool.size() - 1)];
+      if ($urandom_range(99) < write_pct && !locks.wr_busy.exists(l)) begin
+        t = line_txn(1'b1, l, '1, 8'(port));
+        locks.take(t);
+      end else begin
+        t = line_txn(1'b0, l, '1, 8'($urandom_range(3)));
+      end
+      while (masters[port].queued() >= 2 && !stream_stop) @(posedge clk);
+      if (stream_stop) break;
+      masters[port].send(t);
+      repeat ($urandom_range(1)) @(posedge clk);
+    end
+  endtask
+
+  // Per subchannel, two banks of one bank group and two other banks, each with one open row of 32 lines.
+  // POSTPONE_MAX 1 makes every refresh urgent at its interval boundary, inside the streams.
+  task automatic stream_phase(qs_timing_cfg_t timing, qs_ref_mode_e mode, int cycles, string label);
+    bit [33:0] pool[$];
+    qs_cmd_e ref_kind = (mode == REF_2X_SB) ? CMD_REFSB : CMD_REFAB;
+    int runs, covered, total;
+    longint limit = ceil_nck(longint'(timing.ccd_l));
+    cfg.timing = timing;
+    cfg.ref_mode = mode;
+    cfg.postpone_max = 1;
+    cfg.pullin_max = 1;
+    bring_up();
+    trace_start();
+    for (int s = 0; s < NUM_SC; s++) begin
+      int banks[$];
+      int pair_rank = $urandom_range(1);
+      int pair_bg = $urandom_range(NUM_BG - 1);
+      int pair_ba = $urandom_range(NUM_BA - 1);
+      banks.push_back(bank_index(pair_rank, pair_bg, pair_ba));
+      banks.push_back(bank_index(pair_rank, pair_bg, (pair_ba + 1 + $urandom_range(NUM_BA - 2)) % NUM_BA));
+      while (banks.size() < 4) begin
+        int b = $urandom_range(NUM_BANKS - 1);
+        bit fresh = 1'b1;
+        foreach (banks[i]) if (banks[i] == b) fresh = 1'b0;
+        if (fresh) banks.push_back(b);
+      end
+      foreach (banks[i]) begin
+        bit [17:0] row = 18'($urandom_range(65535));
+        int first = $urandom_range(127);
+        for (int c = 0; c < 32; c++) begin
+          bit [33:0] l = coord_line(1'(s), 1'(banks[i] / (NUM_BG * NUM_BA)), 3'(banks[i] / NUM_BA % NUM_BG),
+                                    2'(banks[i] % NUM_BA), row, 7'((first + c) % 128));
+          preload_line(l, random_line_data());
+          pool.push_back(l);
+        end
+      end
+    end
+    set_outstanding(8, 16);
+    stream_stop = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      automatic int port = p;
+      fork
+        stream_port(port, pool, 0);
+      join_none
+    end
+    repeat (cycles / 2) @(posedge clk);
+    stream_stop = 1'b1;
+    wait_all_idle();
+
+    // the second half writes one line in five
+    stream_stop = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      automatic int port = p;
+      fork
+        stream_port(port, pool, 20);
+      join_none
+    end
+    repeat (cycles / 2) @(posedge clk);
+    stream_stop = 1'b1;
+    wait_all_idle();
+    trace_on = 1'b0;
+
+    runs = same_group_runs(CMD_RD, limit);
+    covered = refresh_in_streams(ref_kind, 128, total);
+    $display("METRIC %s tCCD_L %0d tCCD_S %0d rd_runs_within_%0d_nck %0d %s %0d inside_streams %0d preab %0d", label,
+             timing.ccd_l, timing.ccd_s, limit, runs, ref_kind.name(), total, covered, cmd_total(CMD_PREAB));
+    need_reached($sformatf("%s: RD pairs of one bank group within %0d nCK", label, limit), runs, 200);
+    need_reached($sformatf("%s: %s covering a bank with a CAS in the last 128 nCK", label, ref_kind.name()), covered,
+                 8);
+  endtask
+
+  function automatic qs_timing_cfg_t stream_timing(int ccd_s, int ccd_l);
+    qs_timing_cfg_t t = tb_stress_short_refi();
+    t.refi1 = 1600;
+    t.refi2 = 800;
+    t.ccd_s = 8'(ccd_s);
+    t.ccd_l = 8'(ccd_l);
+    t.ccd_l_wr = 16;
+    return t;
+  endfunction
+
+  task automatic streams_test(int ccd_s, int ccd_l, string label);
+    stream_phase(stream_timing(ccd_s, ccd_l), REF_1X_AB, 4000, {label, "_refab"});
+    apply_reset(4);
+    stream_phase(stream_timing(ccd_s, ccd_l), REF_2X_SB, 4000, {label, "_refsb"});
+    end_checks();
+  endtask
+
+  task automatic test_b2b_streams_ccd_l8();
+    streams_test(8, 8, "b2b_streams_ccd_l8");
+  endtask
+
+  task automatic test_b2b_streams_ccd_equal();
+    streams_test(12, 12, "b2b_streams_ccd_equal");
+  endtask
+
   task automatic run_loop_test(string name, output bit known);
     known = 1'b1;
     case (name)
       "ccd_l_bank_pair": test_ccd_l_bank_pair();
       "wtr_dependency_write": test_wtr_dependency_write();
+      "b2b_streams_ccd_l8": test_b2b_streams_ccd_l8();
+      "b2b_streams_ccd_equal": test_b2b_streams_ccd_equal();
       "refresh_urgent_act": test_refresh_urgent_act();
       "maintenance_pairs": test_maintenance_pairs();
       "mrr_read_traffic": test_mrr_read_traffic();

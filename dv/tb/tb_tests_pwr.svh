@@ -919,6 +919,263 @@
     hold_close_test(PAGE_ADAPTIVE, "pwr_hold_close_adaptive");
   endtask
 
+  // CTRL writes that clear START, under traffic and at the points where they are accepted
+
+  localparam int STOP_REFUSALS = 6;
+
+  // a refused write answers PSLVERR and leaves every CTRL field as it was
+  task automatic ctrl_write_expect(string what, bit [31:0] value, bit accepted, bit [31:0] prior);
+    bit err;
+    bit [31:0] v;
+    apb_drv.write(REG_CTRL, value, err);
+    if (err == accepted)
+      tb_fail($sformatf("CTRL write 0x%0h, %s", value, what), accepted ? "OKAY" : "PSLVERR",
+              accepted ? "PSLVERR" : "OKAY");
+    apb_drv.read_ok(REG_CTRL, v);
+    check_reg($sformatf("CTRL after the write of 0x%0h, %s", value, what), v, accepted ? value : prior, 32'h7);
+  endtask
+
+  task automatic wait_reset_low(string what);
+    longint t0 = tb_cycle();
+    while (dfi_reset_n != '0) begin
+      @(posedge clk);
+      if (tb_cycle() - t0 > STOP_RESET_CYCLES)
+        tb_fail(what, $sformatf("dfi_reset_n low within %0d cycles of the write", STOP_RESET_CYCLES),
+                $sformatf("dfi_reset_n %b", dfi_reset_n));
+    end
+  endtask
+
+  task automatic wait_init_done(string what);
+    bit [31:0] v;
+    poll_reg(what, REG_STATUS, 32'h9, 32'hB, 200000, v);
+  endtask
+
+  // full-line writes of fresh lines, one per port in turn
+  function automatic void fresh_writes(int count, int row, output tb_axi_txn w[$]);
+    w.delete();
+    for (int i = 0; i < count; i++) begin
+      tb_axi_txn t;
+      bit [33:0] l = coord_line(1'(i % 2), 1'(i / 2 % 2), 3'($urandom_range(7)), 2'($urandom_range(3)),
+                                18'(row + i), 7'($urandom_range(127)));
+      t = line_txn(1'b1, l, '1, 8'(8 + i % 4));
+      masters[i % NUM_PORTS].send(t);
+      w.push_back(t);
+    end
+  endfunction
+
+  task automatic read_back(tb_axi_txn w[$]);
+    tb_axi_txn r[$];
+    foreach (w[i]) wait_done(w[i], 40000);
+    foreach (w[i]) begin
+      tb_axi_txn t;
+      read_line((i + 1) % NUM_PORTS, w[i].lines[0].line, t, 0);
+      r.push_back(t);
+    end
+    foreach (r[i]) wait_done(r[i], 40000);
+  endtask
+
+  task automatic test_stop_under_traffic();
+    tb_axi_txn held, waiting[$];
+    bit [31:0] v;
+    bit [33:0] region[$];
+    int values[4] = '{0, 2, 4, 6};
+
+    max_cycles = 400000;
+
+    // not running yet, so a clear is accepted
+    fw.program_config();
+    ctrl_write_expect("before START", 32'h0, 1'b1, 32'h0);
+    fw.start();
+    refresh_check_on = 1'b1;
+
+    for (int i = 0; i < 6; i++) begin
+      bit [33:0] base = random_base(64);
+      preload_region(base, 64);
+      traffic.add_region(base, 64);
+      region.push_back(base);
+    end
+    set_backpressure(80, 90);
+    set_outstanding(6, 6);
+    traffic.stop = 0;
+    fork
+      traffic.run(100000);
+    join_none
+
+    // running with HOLD clear: every clear is refused, whatever else the write sets
+    for (int n = 0; n < STOP_REFUSALS; n++) begin
+      repeat ($urandom_range(200, 1500)) @(posedge clk);
+      ctrl_write_expect("running, HOLD clear", 32'(values[$urandom_range(3)]), 1'b0, 32'h1);
+    end
+
+    // HOLD set with a write waiting at admission, so STATUS.QUIESCENT cannot read 1
+    ctrl_write_expect("HOLD under traffic", 32'h3, 1'b1, 32'h1);
+    repeat (8) @(posedge clk);
+    held = line_txn(1'b1, coord_line(1'b0, 1'b1, 3'd6, 2'd3, 18'd3000, 7'd5), '1, 8'h30);
+    masters[$urandom_range(NUM_PORTS - 1)].send(held);
+    begin
+      longint t0 = tb_cycle();
+      while (held.t_addr == 0 || !held.w_done) begin
+        @(posedge clk);
+        if (tb_cycle() - t0 > 5000) tb_fail("write under HOLD", "AW and W handshakes within 5000 cycles", "missing");
+      end
+    end
+    ctrl_write_expect("HOLD set, write waiting", 32'h2, 1'b0, 32'h3);
+    ctrl_write_expect("HOLD set, write waiting", 32'h0, 1'b0, 32'h3);
+    ctrl_write_expect("HOLD cleared", 32'h1, 1'b1, 32'h3);
+    wait_done(held, 40000);
+    repeat ($urandom_range(500, 1500)) @(posedge clk);
+    traffic.stop = 1;
+    wait_all_idle(60000);
+    $display("METRIC stop_under_traffic refused %0d issued %0d", STOP_REFUSALS + 2, traffic.issued);
+
+    // held and quiescent: the clear is accepted and the DRAM is reset
+    ctrl_write_expect("HOLD when idle", 32'h3, 1'b1, 32'h1);
+    poll_reg("STATUS.QUIESCENT under HOLD", REG_STATUS, 32'h4, 32'h4, 20000, v);
+    refresh_check_on = 1'b0;
+    ctrl_write_expect("HOLD set and quiescent", 32'h2, 1'b1, 32'h3);
+    wait_reset_low("stop when quiescent");
+    ref_model.clear();
+    locks.clear();
+
+    // requests accepted while stopped wait for the next power-up
+    fresh_writes(8, 4000, waiting);
+    repeat ($urandom_range(20, 200)) @(posedge clk);
+    ctrl_write_expect("restart with HOLD", 32'h3, 1'b1, 32'h2);
+    wait_init_done("power-up after the stop");
+    refresh_check_on = 1'b1;
+    foreach (region[i]) preload_region(region[i], 64);
+    ctrl_write_expect("HOLD cleared after restart", 32'h1, 1'b1, 32'h3);
+    read_back(waiting);
+    run_traffic(150);
+    $display("METRIC stop_under_traffic restart done at cycle %0d", tb_cycle());
+
+    // a clear during power-up with requests queued: they are served after the power-up that follows
+    ctrl_write_expect("HOLD when idle", 32'h3, 1'b1, 32'h1);
+    poll_reg("STATUS.QUIESCENT under HOLD", REG_STATUS, 32'h4, 32'h4, 20000, v);
+    refresh_check_on = 1'b0;
+    ctrl_write_expect("HOLD set and quiescent", 32'h2, 1'b1, 32'h3);
+    wait_reset_low("stop when quiescent");
+    ref_model.clear();
+    locks.clear();
+    ctrl_write_expect("start", 32'h1, 1'b1, 32'h2);
+    fresh_writes(12, 5000, waiting);
+    repeat ($urandom_range(30, 150)) @(posedge clk);
+    apb_drv.read_ok(REG_STATUS, v);
+    if (v[STATUS_INIT_DONE])
+      tb_fail("clear during power-up (case not reached)", "STATUS.INIT_DONE clear before the write",
+              $sformatf("STATUS 0x%08h", v));
+    ctrl_write_expect("during power-up", 32'h0, 1'b1, 32'h1);
+    wait_reset_low("stop during power-up");
+    repeat ($urandom_range(20, 200)) @(posedge clk);
+    ctrl_write_expect("restart", 32'h1, 1'b1, 32'h0);
+    wait_init_done("power-up after the stop during power-up");
+    refresh_check_on = 1'b1;
+    read_back(waiting);
+    $display("METRIC stop_under_traffic power-up stop done at cycle %0d", tb_cycle());
+  endtask
+
+  // self-refresh exits beside a refresh that is due on the other rank
+
+  // credit of rank r of subchannel s in the device model, worst over the bank indexes, now
+  function automatic longint model_credit_now(bit s, int r);
+    tb_ddr5_device m = pwr_model(s);
+    return m.worst_credit(r, 8 * m.cycle - 1);
+  endfunction
+
+  function automatic int srx_count(bit s, int r);
+    return (s == 1'b0) ? u_sc0_pwr.srx_ck[r].size() : u_sc1_pwr.srx_ck[r].size();
+  endfunction
+
+  task automatic wait_rank_asleep(int r, int timeout_cycles);
+    longint t0 = tb_cycle();
+    while (!pwr_model(1'b0).rank_self_refresh[r] || !pwr_model(1'b1).rank_self_refresh[r]) begin
+      @(posedge clk);
+      if (tb_cycle() - t0 > timeout_cycles)
+        tb_fail("idle self-refresh entry", $sformatf("rank %0d of both subchannels in self-refresh within %0d cycles",
+                                                     r, timeout_cycles), "still active");
+    end
+  endtask
+
+  // The sleeping rank is woken by traffic once the active rank owes a refresh, so its SRX, tXS and REFab fall
+  // beside that refresh. The device model flags any credit past POSTPONE_MAX.
+  task automatic srx_due_phase(qs_ref_mode_e mode, string label);
+    localparam int SR_IDLE = 150;
+    localparam int EXITS = 6;
+    qs_timing_cfg_t t = tb_stress_short_refi();
+    int due_exits = 0;
+    int active = 0;
+    t.refi1 = 2400;
+    t.refi2 = 1200;
+    t.xs = 200;
+    cfg.timing = t;
+    cfg.ref_mode = mode;
+    cfg.postpone_max = 2;
+    cfg.pullin_max = 1;
+    wide_raa();
+    bring_up();
+    refresh_check_on = 1'b0;
+    build_rank_pools(256, 8, 4, 256);
+    apb_drv.write_ok(REG_PWR_SR, 32'(SR_IDLE));
+    set_outstanding(8, 8);
+    busy_ranks = 2'b01;
+    start_rank_traffic(10);
+    wait_rank_asleep(1, 20000);
+
+    for (int n = 0; n < EXITS; n++) begin
+      int sleeper = 1 - active;
+      int exits_before[2];
+      longint credit_at_srx[2];
+      longint t0 = tb_cycle();
+      for (int s = 0; s < 2; s++) exits_before[s] = srx_count(1'(s), sleeper);
+
+      // the active rank owes a refresh, then its partner is woken a few cycles later
+      while (model_credit_now(1'b0, active) < 1 && model_credit_now(1'b1, active) < 1) begin
+        @(posedge clk);
+        if (tb_cycle() - t0 > 20000)
+          tb_fail($sformatf("%s refresh due", label), $sformatf("rank %0d owing a refresh under traffic", active),
+                  "credit below 1");
+      end
+      repeat ($urandom_range(0, 12)) @(posedge clk);
+      busy_ranks = 2'b11;
+      credit_at_srx = '{-100, -100};
+      t0 = tb_cycle();
+      while (credit_at_srx[0] == -100 || credit_at_srx[1] == -100) begin
+        @(posedge clk);
+        for (int s = 0; s < 2; s++)
+          if (credit_at_srx[s] == -100 && srx_count(1'(s), sleeper) > exits_before[s])
+            credit_at_srx[s] = model_credit_now(1'(s), active);
+        if (tb_cycle() - t0 > 5000)
+          tb_fail($sformatf("%s self-refresh exit", label), $sformatf("SRX to rank %0d of both subchannels", sleeper),
+                  "missing");
+      end
+      for (int s = 0; s < 2; s++) begin
+        $display("METRIC %s exit %0d sc%0d rank %0d other rank credit at SRX %0d", label, n, s, sleeper,
+                 credit_at_srx[s]);
+        if (credit_at_srx[s] >= 1) due_exits++;
+      end
+
+      // both ranks busy for a while, then the active one idles into self-refresh
+      repeat ($urandom_range(100, 300)) @(posedge clk);
+      busy_ranks = 2'(1 << sleeper);
+      wait_rank_asleep(active, 20000);
+      active = sleeper;
+    end
+    stop_rank_traffic();
+    apb_drv.write_ok(REG_PWR_SR, 32'h0);
+    for (int s = 0; s < 2; s++)
+      $display("METRIC %s sc%0d credit max %0d limit %0d", label, s, pwr_model(1'(s)).stat_max_credit,
+               cfg.postpone_max);
+    need_reached($sformatf("%s: SRX while the other rank owes a refresh", label), due_exits, EXITS);
+  endtask
+
+  task automatic test_pwr_srx_refresh_due();
+    max_cycles = 300000;
+    srx_due_phase(REF_1X_AB, "pwr_srx_refresh_due_refab");
+    apply_reset(4);
+    srx_due_phase(REF_2X_SB, "pwr_srx_refresh_due_refsb");
+    end_checks();
+  endtask
+
   task automatic run_pwr_test(string name, output bit known);
     known = 1'b1;
     case (name)
@@ -928,6 +1185,8 @@
       "pwr_hold_close_closed": test_pwr_hold_close_closed();
       "pwr_hold_close_adaptive": test_pwr_hold_close_adaptive();
       "qos_escalated_write": test_qos_escalated_write();
+      "stop_under_traffic": test_stop_under_traffic();
+      "pwr_srx_refresh_due": test_pwr_srx_refresh_due();
       default: known = 1'b0;
     endcase
   endtask

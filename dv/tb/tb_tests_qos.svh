@@ -285,6 +285,144 @@
                 $sformatf("%0d", sum_seen));
   endfunction
 
+  // Weighted max-min shares of a delivered rate in lines per cycle: each port in among takes its weight's part,
+  // a port's AXI intake of one line per cycle caps it, and what a capped port cannot take goes to the others
+  // by weight. A port that exceeds its cap at one level exceeds it at every higher one, so all of them are
+  // capped together before the rest is shared again.
+  function automatic void max_min_shares(real rate, int weight[NUM_PORTS], bit [NUM_PORTS-1:0] among,
+                                         output real share[NUM_PORTS]);
+    bit [NUM_PORTS-1:0] open = among;
+    real left = rate;
+    real given[NUM_PORTS];
+    for (int p = 0; p < NUM_PORTS; p++) given[p] = 0.0;
+    for (int round = 0; round < NUM_PORTS && open != '0; round++) begin
+      int weight_sum = 0;
+      bit capped = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) if (open[p]) weight_sum += weight[p];
+      if (weight_sum == 0) break;
+      for (int p = 0; p < NUM_PORTS; p++)
+        if (open[p] && left * real'(weight[p]) / real'(weight_sum) > 1.0) begin
+          given[p] = 1.0;
+          open[p] = 1'b0;
+          capped = 1'b1;
+        end
+      if (capped) begin
+        left = rate;
+        for (int p = 0; p < NUM_PORTS; p++) if (among[p] && !open[p]) left -= given[p];
+        continue;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) if (open[p]) given[p] = left * real'(weight[p]) / real'(weight_sum);
+      open = '0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) share[p] = (rate <= 0.0) ? 0.0 : given[p] / rate;
+  endfunction
+
+  // as judge_shares, against shares given by the caller
+  function automatic void judge_expected(string metric, longint count[NUM_PORTS], real expected[NUM_PORTS], real rate,
+                                         bit [NUM_PORTS-1:0] among, bit [NUM_PORTS-1:0] judged);
+    longint total = 0;
+    $display("METRIC %s utilization sc0 %0.3f sc1 %0.3f lines_per_cycle %0.3f", metric, u_sc0_mon.utilization(),
+             u_sc1_mon.utilization(), rate);
+    for (int p = 0; p < NUM_PORTS; p++) if (among[p]) total += count[p];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      real measured;
+      if (!among[p]) continue;
+      measured = (total == 0) ? 0.0 : real'(count[p]) / real'(total);
+      $display("METRIC %s p%0d %0.4f share %0.4f bursts %0d offered %0.3f r_busy %0.3f ar_wait %0.3f", metric, p,
+               measured, expected[p], count[p], offered_fraction[p], real'(r_beats[p]) / real'(counted_cycles),
+               real'(ar_waits[p]) / real'(counted_cycles));
+      if (judged[p] && (measured - expected[p] > 0.05 * expected[p] || expected[p] - measured > 0.05 * expected[p]))
+        note_fail($sformatf("%s p%0d", metric, p), $sformatf("max-min share %0.4f within 5%% (%0.4f to %0.4f)",
+                                                             expected[p], 0.95 * expected[p], 1.05 * expected[p]),
+                  $sformatf("%0.4f (%0d of %0d bursts)", measured, count[p], total));
+    end
+    check_saturated(metric, among);
+    check_census(metric);
+  endfunction
+
+  // Ports 2 and 3 take turns in one bank, each rereading its own row with one read outstanding, so every access
+  // of either needs an ACT. Ports 0 and 1 stream, and each must keep at least 90% of its configured share of the
+  // bursts of all four ports.
+  localparam int ALT_BANK_SC = 0;
+  localparam int ALT_BANK_RANK = 0;
+  localparam int ALT_BANK_BG = 5;
+  localparam int ALT_BANK_BA = 2;
+  localparam int ALT_ROW = 4000;
+
+  task automatic test_qos_row_alternate();
+    int weight[NUM_PORTS] = '{4, 2, 1, 1};
+    longint count[NUM_PORTS];
+    longint total = 0;
+    int weight_sum = 0;
+    int alt_acts = 0;
+    int alt_reads = 0;
+    set_weights(weight);
+    bring_up();
+    start_service_watch();
+    preload_streams();
+    for (int p = 2; p < NUM_PORTS; p++) begin
+      port_list[p].delete();
+      for (int c = 0; c < 32; c++) begin
+        bit [33:0] l = coord_line(1'(ALT_BANK_SC), 1'(ALT_BANK_RANK), 3'(ALT_BANK_BG), 2'(ALT_BANK_BA),
+                                  18'(ALT_ROW + p), 7'(4 * c + p));
+        preload_line(l, random_line_data());
+        own_line(p, l);
+        port_list[p].push_back(l);
+      end
+    end
+    set_outstanding(16, 16);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_mode[p] = (p < 2) ? PM_READ : PM_LIST;
+      port_depth[p] = (p < 2) ? 4 : 1;
+    end
+    masters[2].max_rd_out = 1;
+    masters[3].max_rd_out = 1;
+    start_drivers();
+    repeat (SHARE_WARM) @(posedge clk);
+    trace_start();
+    count_window(SHARE_WINDOW, count);
+    trace_on = 1'b0;
+    stop_drivers();
+
+    // every read of the alternating rows comes after an ACT of its row
+    begin
+      bit [17:0] row_now = '1;
+      foreach (trace[ALT_BANK_SC][i]) begin
+        qs_dfi_cmd_t c = trace[ALT_BANK_SC][i].cmd;
+        bit alt_row;
+        if (int'(c.rank) != ALT_BANK_RANK || int'(c.bg) != ALT_BANK_BG || int'(c.ba) != ALT_BANK_BA) continue;
+        if (c.cmd == CMD_ACT) row_now = c.row;
+        alt_row = (row_now == 18'(ALT_ROW + 2)) || (row_now == 18'(ALT_ROW + 3));
+        if (c.cmd == CMD_ACT && alt_row) alt_acts++;
+        if (c.cmd == CMD_RD && alt_row) alt_reads++;
+      end
+    end
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      total += count[p];
+      weight_sum += weight[p];
+    end
+    $display("METRIC share_row_alternate utilization sc0 %0.3f sc1 %0.3f", u_sc0_mon.utilization(),
+             u_sc1_mon.utilization());
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      real measured = (total == 0) ? 0.0 : real'(count[p]) / real'(total);
+      real share = real'(weight[p]) / real'(weight_sum);
+      $display("METRIC share_row_alternate p%0d %0.4f share %0.4f bursts %0d per_cycle %0.3f offered %0.3f%s", p,
+               measured, share, count[p], real'(count[p]) / real'(SHARE_WINDOW), offered_fraction[p],
+               (p < 2) ? " target 0.90 of share" : "");
+      if (p < 2 && measured < 0.90 * share)
+        note_fail($sformatf("share_row_alternate p%0d", p), $sformatf("at least 0.90 of its share %0.4f, %0.4f", share,
+                                                                      0.90 * share),
+                  $sformatf("%0.4f (%0d of %0d bursts)", measured, count[p], total));
+    end
+    $display("METRIC share_row_alternate alternating reads %0d acts %0d", alt_reads, alt_acts);
+    check_saturated("share_row_alternate", 4'h3);
+    check_census("share_row_alternate");
+    need_reached("share_row_alternate: reads of the alternating rows in the window", alt_reads, 100);
+    need_reached("share_row_alternate: ACTs of the alternating rows, one per read", alt_acts, alt_reads * 9 / 10);
+    end_checks();
+  endtask
+
   function automatic void report_latency(string metric, int samples[$]);
     int p50, p99, worst;
     latency_stats(samples, p50, p99, worst);
