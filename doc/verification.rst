@@ -211,7 +211,7 @@ Tests
    * - qos_share_read, qos_share_write, qos_share_mix
      - weights 4:2:1:1, four ports saturating with 1 KB bursts of reads, of writes, or of both at random, each port over its own lines. Every port's share is judged over the window, and the shares of each quarter are reported.
    * - qos_idle_return
-     - weights 4:2:1:1, port 3 idle for 40,000 cycles while the others saturate with reads, then saturating as well. The shares of ports 0 to 2 are judged over the last 12,000 idle cycles. From the return, the share of port 3 is judged in each quarter of the next 12,000 cycles, and all four shares over the whole.
+     - weights 4:2:1:1, port 3 idle for 40,000 cycles while the others saturate with reads, then saturating as well. The shares of ports 0 to 2 are judged over the last 12,000 idle cycles against their max-min shares below. After port 3 returns, the settling time of Interface specification, Quality of service (ESC_AGE + 576 cycles) is reported, and all four shares are then judged against 4:2:1:1 over 12,000 cycles.
    * - qos_idle_level
      - weights 4:2:1:1 and four ports saturating with reads for 3,000 cycles, then port 3 idle for 8,000 cycles while the others go on, then reading again. Port 3 must present no request while it idles, ports 0 to 2 must receive at least 4,000 bursts, and the share level of port 3 in ``qs_qos_bucket`` must never rise above its value 16 cycles after the port's last read returned. Port 3 must receive bursts within 3,000 cycles of its return.
    * - qos_hammer_isolation
@@ -220,6 +220,8 @@ Tests
      - port 0 in the high class makes random single-line reads, at most four outstanding, while ports 1 to 3 idle and then saturate with mixed bursts. In the 2x REFsb mode the 99th percentile under load must be at most three times the idle median. The same run in the 1x REFab mode is reported only.
    * - qos_turnaround
      - weights 4:2:1:1. Port 3 loops on eight lines at once, each a one-byte write followed by a read of the same line, while ports 0 to 2 saturate with reads. The shares of ports 0 to 2 among themselves (4:2:1) are judged, and port 3 must complete at least one loop and cause at least one write-to-read switch of the data bus per 1,000 cycles.
+   * - qos_row_alternate
+     - weights 4:2:1:1. Ports 2 and 3 read one bank, each its own row with one read outstanding, so every read of either needs an ACT, while ports 0 and 1 saturate with reads. Over 12,000 cycles ports 0 and 1 must each keep at least 90% of their configured share (0.5 and 0.25) of the bursts of all four ports, and at least 90% of the 100 or more reads of the two rows must follow an ACT of their row.
    * - qos_reserves
      - port 0, class high at weight 4, floods both queues of both subchannels with 1 KB reads and writes that miss the row. Ports 1 to 3, class normal at weight 1, each write a line and then read one, with short gaps, for 16,000 cycles. Every probe write must reach its B within the bound below.
    * - qos_runtime_change
@@ -263,6 +265,8 @@ An idle port that wrongly earned tokens would reach the upper level bound of 327
 Interface specification, Quality of service, does not say how bandwidth that the DRAM loses to a hammering port's RFMs is shared among the other ports. qos_hammer_isolation therefore judges each other port against the bursts it received in an 8,000-cycle window of the same run, before the hammering began, in which port 3 streamed at the same weight. The hammering window is also 8,000 cycles, after 3,000 cycles of warm-up.
 
 The billing model of qos_hammer_isolation follows the DFI and the RFM billing rule of Interface specification, Refresh. It keeps the RAA count of every bank and, for every bank and port, a lower and an upper bound of the billing count. An ACT raises both bounds of a port when its row holds lines of that port only, and the upper bound of each port with lines in the row otherwise. Every REF or RFM covering a bank halves both bounds, as it halves the counts. At each RFM the triggering banks are the covered banks at or above RAAIMT. The RFM is billed to port 3 for certain when the lower bound of port 3, summed over the triggering banks, exceeds the upper bound of every other port, because ties rotate. The expected growth of RFM_BILL_3 is the billed time (tRFMab rounded up to cycles, 107 with the performance set) for every such RFM, plus at most that for every RFM that the model cannot decide, and an RFM close to a register read may fall on either side of it. The sum of the four RFM_BILL registers must grow by the billed time of every RFM whose triggering banks had an ACT. Row-tracker requests are not modelled. An estimate never exceeds the ACTs to its bank since the bank's last RFM, and with RAAMMT 96 the hammered bank reaches RAAMMT after about 150 ACTs in this test, far below ROW_REQ_LEVEL (768), so every RFM is triggered by an RAA count. An RFM that finds no covered bank at RAAIMT or above is counted as undecided.
+
+While a port idles, the other ports share what the DRAM delivers by weight, but a port cannot take more than one line per cycle through its AXI port. The expected shares of qos_idle_return are therefore weighted max-min shares of the delivered rate R, the bursts of ports 0 to 2 on the DFI per cycle of the window. Each port is given R times its weight over the weights of the ports not yet capped. A port whose part is above one line per cycle is capped at one, and the rest of R is shared again among the others. The expected share of a port is its part over R. With R of about 1.9, port 0 is capped at one line per cycle and ports 1 and 2 share the rest 2:1.
 
 In qos_turnaround the cost of a forced turnaround is billed to the share bucket of port 3, but no register shows a share level or the turnaround cycles billed, so the billing itself is not checked at the top level.
 
@@ -330,6 +334,10 @@ The ECC and RAS tests live in ``tb_tests_ras.svh`` and the power tests in ``tb_t
      - As pwr_sre_credit_limit with POSTPONE_MAX 2, so that entry is not held back. Sixteen entries are aimed at the cycle of a boundary and eight at the cycles next to it, three intervals apart, so that the boundary falls in each slot of the SRE cycle. The SRX is aimed at the cycle of the next boundary. The credits are compared as in pwr_sre_credit_limit, and an SRE must have been placed in the cycle of a boundary in each slot from 1 to 7.
    * - pwr_hold_close_open, pwr_hold_close_closed, pwr_hold_close_adaptive
      - One page policy each. Single reads to 32 banks of each subchannel are sent just after an interval boundary, when the pull-in refreshes are done, and HOLD is set 100 cycles after the last answer. Every bank open at HOLD must be precharged within the bound of Registers (CTRL.HOLD), counted from the later of the HOLD write and the bank's earliest legal PRE, and STATUS.QUIESCENT must read 1 within 200 cycles after the last close. Under the open policy some bank must be open at HOLD. Then three times, random traffic from four ports (30% writes) runs for 1500 cycles and HOLD is set with requests queued. Every close after HOLD must meet the bound, counted also from the last cycle with a request for the bank in the queue, until every bank is closed. HOLD is then cleared and the waiting requests complete.
+   * - stop_under_traffic
+     - CTRL writes that clear START, with the rule of Registers (CTRL). A clear before START is accepted. Under random traffic, six writes at random times with START clear and HOLD, SR_REQ or neither set must answer PSLVERR and leave CTRL at 0x1, and so must two such writes once the traffic has stopped and HOLD was set while a write waits at admission. After HOLD, STATUS.QUIESCENT and a clear, which must be accepted with ``dfi_reset_n`` low within eight cycles, eight writes are offered while stopped, START is set with HOLD, HOLD is cleared after power-up, the writes are read back and random traffic continues. Then START is cleared during power-up with twelve writes queued or waiting, power-up reruns, and every line is read back. Every response is checked by the scoreboard.
+   * - pwr_srx_refresh_due
+     - tREFI1 2400 nCK, tRFC1 160, tXS 200, POSTPONE_MAX 2 and PULLIN_MAX 1, SR_IDLE of 150 cycles, traffic to one rank at a time. The idle rank enters self-refresh and is woken by traffic once the busy rank owes a refresh, six times with the ranks taking turns, in the 1x REFab and the 2x REFsb modes. The device model's refresh-postponement check must stay silent, and the busy rank must owe a refresh at the SRX in at least half of the exits.
    * - qos_escalated_write
      - Four ports write 1 KB bursts over their own regions with weights 4, 2, 1 and 0, port 3 with no write reserve, ESC_AGE 128 and at most 12 writes outstanding per port, so the write queues never fill. Over 20,000 cycles the wait of port 3's write requester at the admission of each subchannel, counted as the specification counts it, must stay within ESC_AGE + 10 cycles. Port 3 must be out of profile in at least half of 40 samples of QOS_STATUS.IN_PROFILE, and some of its writes must be admitted only after escalating, or the test fails as not having reached its case.
 
@@ -360,7 +368,9 @@ These tests live in ``tb_tests_loop.svh``. They drive the AXI ports so that comm
    * - ccd_l_bank_pair
      - four ports read, and in the second half of the run also write one line in five, 48 lines in two banks of one bank group of rank 0 on each subchannel, all row hits, so a CAS to one bank is followed at once by a row hit to the other. Runs with the performance set (tCCD_L 15 nCK) and with tCCD_L of 9 and 17 nCK (tCCD_L_WR 17 and 25), just above a whole cycle. Each run must show at least 20 RD pairs to the two banks at most tCCD_L + 8 nCK apart.
    * - wtr_dependency_write
-     - ports 1 to 3 stream row-hit reads over all bank groups of rank 0 while port 0 writes a partial line in bank 1 of one of the groups and reads it as soon as the B arrives, 40 times. The write queue stays below its watermark and reads are pending, so the write is served outside a drain and the read batch resumes at once. Runs with the performance set and with the turnaround stress set (tWTR_S 32, tWTR_L 64). Each run must show at least 20 WRs followed by a RD of the same rank within CWL + 8 + tWTR_L + 64 nCK.
+     - ports 1 to 3 stream row-hit reads over all bank groups of rank 0 while port 0 writes a partial line in bank 1 of one of the groups and reads it as soon as the B arrives, 40 times. The write queue stays below its watermark and reads are pending, so the write is served outside a drain and the read batch resumes at once. Runs with the performance set and with the turnaround stress set (tWTR_S 32, tWTR_L 64). Each run must show at least 20 WRs followed by a RD of the same rank within CWL + 8 + tWTR_L + 64 nCK. Three more runs read only the three other banks of the written bank group, so the next RD of the group waits for tWTR_L alone. With tWTR_L 34, CWL + 8 + tWTR_L is 88 nCK, and at least five RDs must lie exactly 88 nCK after the last WR of their group. The same run is repeated with the device model told tWTR_L 35, and the model must flag tWTR_L once for every RD within 89 nCK of its group's WR and for nothing else. With tWTR_L 35 at least five RDs must lie at 96 nCK, the next whole cycle.
+   * - b2b_streams_ccd_l8, b2b_streams_ccd_equal
+     - four ports read, and in the second half also write one line in five, 32 lines of one row in each of four banks per subchannel, two of them in one bank group, so every access after the first ACT is a row hit. tREFI1 1600 and tREFI2 800 nCK with POSTPONE_MAX 1, so each refresh turns urgent at its boundary inside the streams, 4,000 cycles in the 1x REFab mode and 4,000 in the 2x REFsb mode. b2b_streams_ccd_l8 runs with tCCD_S and tCCD_L of 8 nCK and b2b_streams_ccd_equal with both at 12. The scoreboard checks every read and the device model every command. Each run must show at least 200 RDs that follow a RD to the same bank group within tCCD_L rounded up to whole cycles, and at least eight refreshes covering a bank that took a CAS in the 128 nCK before them.
    * - refresh_urgent_act
      - POSTPONE_MAX 1 and PULLIN_MAX 1, so a refresh turns urgent at each interval boundary, under random reads of four ports over 1024 rows of both ranks. Runs of 4,000 cycles with tREFI1 640 nCK (tRFC1 160), with the same intervals and the tRC of two cycles, and a run of 6,000 cycles with the performance set. Each run must show at least four REFabs that follow an ACT to their rank by at most tRC + 64 nCK.
    * - maintenance_pairs

@@ -1007,8 +1007,12 @@
       ctrl_write_expect("running, HOLD clear", 32'(values[$urandom_range(3)]), 1'b0, 32'h1);
     end
 
+    traffic.stop = 1;
+    wait_all_idle(60000);
+    $display("METRIC stop_under_traffic refused %0d issued %0d", STOP_REFUSALS, traffic.issued);
+
     // HOLD set with a write waiting at admission, so STATUS.QUIESCENT cannot read 1
-    ctrl_write_expect("HOLD under traffic", 32'h3, 1'b1, 32'h1);
+    ctrl_write_expect("HOLD when idle", 32'h3, 1'b1, 32'h1);
     repeat (8) @(posedge clk);
     held = line_txn(1'b1, coord_line(1'b0, 1'b1, 3'd6, 2'd3, 18'd3000, 7'd5), '1, 8'h30);
     masters[$urandom_range(NUM_PORTS - 1)].send(held);
@@ -1019,14 +1023,12 @@
         if (tb_cycle() - t0 > 5000) tb_fail("write under HOLD", "AW and W handshakes within 5000 cycles", "missing");
       end
     end
+    repeat (4) @(posedge clk);
     ctrl_write_expect("HOLD set, write waiting", 32'h2, 1'b0, 32'h3);
     ctrl_write_expect("HOLD set, write waiting", 32'h0, 1'b0, 32'h3);
     ctrl_write_expect("HOLD cleared", 32'h1, 1'b1, 32'h3);
     wait_done(held, 40000);
-    repeat ($urandom_range(500, 1500)) @(posedge clk);
-    traffic.stop = 1;
-    wait_all_idle(60000);
-    $display("METRIC stop_under_traffic refused %0d issued %0d", STOP_REFUSALS + 2, traffic.issued);
+    run_traffic(100);
 
     // held and quiescent: the clear is accepted and the DRAM is reset
     ctrl_write_expect("HOLD when idle", 32'h3, 1'b1, 32'h1);
@@ -1061,6 +1063,13 @@
     fresh_writes(12, 5000, waiting);
     repeat ($urandom_range(30, 150)) @(posedge clk);
     apb_drv.read_ok(REG_STATUS, v);
+    begin
+      int answered = 0;
+      foreach (waiting[i]) if (waiting[i].t_resp != 0) answered++;
+      $display("METRIC stop_under_traffic writes answered before the clear during power-up %0d of %0d", answered,
+               waiting.size());
+      need_reached("stop_under_traffic: writes queued when START is cleared during power-up", answered, 1);
+    end
     if (v[STATUS_INIT_DONE])
       tb_fail("clear during power-up (case not reached)", "STATUS.INIT_DONE clear before the write",
               $sformatf("STATUS 0x%08h", v));
@@ -1072,6 +1081,7 @@
     refresh_check_on = 1'b1;
     read_back(waiting);
     $display("METRIC stop_under_traffic power-up stop done at cycle %0d", tb_cycle());
+    end_checks();
   endtask
 
   // self-refresh exits beside a refresh that is due on the other rank
