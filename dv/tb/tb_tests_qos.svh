@@ -340,14 +340,25 @@
     check_census(metric);
   endfunction
 
-  // Ports 2 and 3 take turns in one bank, each rereading its own row with one read outstanding, so every access
-  // of either needs an ACT. Ports 0 and 1 stream, and each must keep at least 90% of its configured share of the
+  // Ports 2 and 3 take turns in one bank, each rereading its own row, one read at a time, so every access of
+  // either needs an ACT. Ports 0 and 1 stream, and each must keep at least 90% of its configured share of the
   // bursts of all four ports.
   localparam int ALT_BANK_SC = 0;
   localparam int ALT_BANK_RANK = 0;
   localparam int ALT_BANK_BG = 5;
   localparam int ALT_BANK_BA = 2;
   localparam int ALT_ROW = 4000;
+
+  task automatic alternate_rows();
+    int k = 0;
+    while (!perf_stop) begin
+      for (int p = 2; p < NUM_PORTS; p++) begin
+        tb_axi_txn t;
+        read_line(p, port_list[p][k%port_list[p].size()], t);
+      end
+      k++;
+    end
+  endtask
 
   task automatic test_qos_row_alternate();
     int weight[NUM_PORTS] = '{4, 2, 1, 1};
@@ -372,12 +383,13 @@
     end
     set_outstanding(16, 16);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      port_mode[p] = (p < 2) ? PM_READ : PM_LIST;
-      port_depth[p] = (p < 2) ? 4 : 1;
+      port_mode[p] = (p < 2) ? PM_READ : PM_IDLE;
+      port_depth[p] = 4;
     end
-    masters[2].max_rd_out = 1;
-    masters[3].max_rd_out = 1;
     start_drivers();
+    fork
+      alternate_rows();
+    join_none
     repeat (SHARE_WARM) @(posedge clk);
     trace_start();
     count_window(SHARE_WINDOW, count);
