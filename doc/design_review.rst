@@ -618,3 +618,93 @@ Four rule changes went to one reviewer who had no part in them, with the require
      - low
      - The satisfied flags are registered in stage one beside C_U and W_U and select the products in stage two.
      - the admission unit test's per-cycle comparison of every level with its model
+
+Review of the per-rank refresh choice and the refused stop
+----------------------------------------------------------
+
+The refresh choice that leaves out a rank which cannot take a command, the start-time condition for refresh after a self-refresh exit, the refused clear of ``CTRL.START`` and the start-time check of tRP went to one reviewer who had no part in them, with the requirements, the plan, the specification and the RTL. The reviewer worked the cases by hand. Cases that showed no fault were the order of two exits, REFab in the 1x and 2x modes with two exits in turn, power-down with both ranks urgent, a withdrawal in the cycle of an acknowledgement, and a clear in the cycle that power-up ends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - In the REFsb mode an urgent bank index that is not the loaded request still took ACTs. After one REFsb the next urgent index was loaded only two cycles later, so an ACT to it in between held the index for tRAS and tRP, and the last index of a rank leaving self-refresh passed POSTPONE_MAX under a set that the proposed condition accepted.
+     - high
+     - ACTs are blocked to every rank (REFab) or bank index (REFsb) whose refresh is urgent, whether or not its request is loaded, as Postponement states.
+     - refresh-unit test (rank-ready cases), top tests maintenance_pairs, pwr_srx_refresh_due, ref_streak_refsb
+   * - V2
+     - HOLD and QUIESCENT did not cover the mailbox. A clear accepted while a mailbox MRR was between its choice and its data left the MRR's read tag in the PHY interface, and after the next power-up every read would take the tag of the one before it.
+     - high
+     - QUIESCENT requires the mailbox to be idle. The read-tag FIFO of the PHY interface is still cleared by ``rst_n`` only, so no accepted clear may leave a tag behind, which the refused clear now ensures.
+     - register unit test (a clear under HOLD with a mailbox read open), top test stop_under_traffic
+   * - V3
+     - QUIESCENT read 1 for two cycles while a write-back of a corrected scrub read was on its way to admission, so a clear in those cycles was accepted and the write-back ran after the next power-up.
+     - medium
+     - QUIESCENT rises only after its conditions have held for four cycles in a row.
+     - register unit test
+   * - V4
+     - When one subchannel never finishes power-up (its PHY never raises ``dfi_init_complete``) and the other does, the clear is refused, and QUIESCENT never reads 1 while requests wait in the unfinished subchannel. Only ``rst_n`` stops the controller then.
+     - medium
+     - Not fixed. The rule is not evaluated per subchannel. Listed under known issues.
+     - not covered
+   * - V5
+     - A per-rank wake signal set at every refresh level kept an idle rank out of power-down while a pull-in that could never load was pending beside the other rank's held RFM.
+     - medium
+     - A rank is woken only when the choice made as if every rank could take a command would name it.
+     - refresh-unit test (the wake signal compared with its model every cycle)
+   * - V6
+     - The refused clear breaks a stop with rows open on a powered-down rank, which pwr_restart_in_states drove, and the earlier third accepted case of CTRL (every request complete with the scrub off) was dropped.
+     - medium
+     - Accepted as the rule decided. pwr_restart_in_states now stops through HOLD and QUIESCENT, so its rows-open stop can no longer be produced. Registers states the three accepted cases.
+     - top test pwr_restart_in_states
+   * - V7
+     - refresh_urgent_act kept tXS 870 in its tight-tRC phase, which the new start-time condition refuses.
+     - medium
+     - tXS 192 in that phase.
+     - top test refresh_urgent_act
+   * - V8
+     - The stress set moved from tRP 8 to 9 with tRAS 8 and tRC 16 breaks the device model's own rule tRAS + tRP at most tRC.
+     - medium
+     - tRAS 7 with tRP 9, which keeps ACT to ACT at two cycles.
+     - device-model unit test
+   * - V9
+     - The start-time condition is stricter than needed. It applies the two-rank term to one rank, counts REFsb in series with the second rank's tRFC2, and refuses POSTPONE_MAX of zero even where self-refresh is never used.
+     - low
+     - Kept conservative, with its costs stated in Self-refresh exit.
+     - register unit test (refused and accepted sets)
+   * - V10
+     - Deciding PSLVERR of a clearing write in its access cycle made a combinational path from status across several units to ``pslverr``.
+     - low
+     - The clear is decided in the setup cycle from that cycle's status and registered with the other PSLVERR causes. An accepted clear drops RUNNING in the edge of the write, and a power-up ending between the setup and the access cycle lets only ACTs through before the stop.
+     - register unit test
+   * - V11
+     - The specification did not say that the refresh order applies among ready ranks, nor describe the wake rule, the refused clear in the error table or the two new cause bits.
+     - low
+     - Interface and Registers text added.
+     - specification text
+
+Review of a changed rank hold in stage two
+------------------------------------------
+
+A rank hold that compares the other rank's best live winner with the best live winner of the streaming rank, with a stated bound on a row miss's wait, went to one reviewer who had no part in it. The change was built and measured (two saturated ranks at 0.970 CAS per cycle against 0.875), but max_phy_rdlat fell from 0.901 to 0.891 with it, so it is not in the design. The one finding that applies to the rank hold as built is kept here. The others (a bound that leaves out drains and refresh, a hold spent on a masked winner, crossing winners without a tier, an unbilled rank switch of a high-class trickle, and a figure of the proposal) concern the proposal or its stated bound, which is not part of the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - With TIMING4.tRTRS above 8 nCK (any value from 9 to 255), RD to RD of the other rank takes three cycles, so while one rank issues a CAS at least every second cycle the other rank's soon bits are never set. Stage one then registers no CAS winner for that rank and an escalated read there waits until the streaming rank pauses, which in the REFsb mode nothing bounds.
+     - high
+     - Not fixed in the design. The change above paused a rank that had streamed for 128 cycles for the rank gap when the other rank had queued work. A start-time check that refuses such tRTRS, tRTW and write-to-read settings is the smaller alternative. Listed under known issues.
+     - not covered
