@@ -100,9 +100,9 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``cfg[598]`` to the ACT block register (``rh_sch_act_block``)
    * - qs_init_power
-     - 2978
+     - 2920
      - 0
-     - 1125.3
+     - 1134.8
      - 0.0
      - ``cfg[294]`` to the maintenance request register (``ip_sch_maint``)
    * - qs_ecc_dec
