@@ -1284,7 +1284,8 @@ package tb_env_pkg;
       post(e);
     endfunction
 
-    // an injected fault that makes the line uncorrectable at cycle t
+    // an injected fault that makes the line uncorrectable at cycle t. Its window opens after a preload
+    // of the same cycle, which tests call just before corrupting the line, so it closes a cycle later.
     function void add_fault(bit [33:0] line, longint t);
       tb_line_rec w = new();
       tb_order_event opening = new();
@@ -1292,11 +1293,11 @@ package tb_env_pkg;
       w.line = line;
       w.corrupt = 1;
       opening.kind = EV_WRITE_OPEN;
-      opening.instant = 2 * t - 1;
+      opening.instant = 2 * t + 1;
       opening.line = line;
       opening.write_rec = w;
       closing.kind = EV_WRITE_CLOSE;
-      closing.instant = 2 * t + 1;
+      closing.instant = 2 * t + 3;
       closing.line = line;
       closing.write_rec = w;
       post(opening);

@@ -35,7 +35,7 @@ The specification is doc/interface.rst, with the register map in doc/registers.r
 
 | Target | What it runs |
 |---|---|
-| `make ci` | the test command: `lint`, `test`, `elab`, `mutants` and `formal` |
+| `make ci` | the test command: `lint`, `coverage` (which runs every test of `make test` once), `elab`, `mutants` and `formal` |
 | `make lint` | Verilator `-Wall` and slang on the shipped build, with the waivers of rtl/lint/verilator.vlt, each with its reason |
 | `make test` | the unit testbenches of dv/unit on fixed seeds, then the top-level tests of dv/tests/cases/top_tests.txt |
 | `make elab` | Yosys (read_slang) elaboration of the whole design, failing on a latch, a combinational loop, an undriven or a multiply driven net |
@@ -121,41 +121,43 @@ Gate level, `make gate`: the synthesized qs_ecc_enc netlist matches galois on al
 
 Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 
-- qos_idle_return: while port 3 idles, port 0's share of 4/7 is 1.07 lines per cycle, more than one AXI port can take, so the shares of ports 0 to 2 miss. After port 3 returns, ports 1 and 2 still carry the debt of the share that port 0 could not use, and port 3 gets 0.176 against 0.125.
-- qos_hi_latency: the high-priority p99 is 96 cycles against 93 in the 2x REFsb mode (figures above).
-- maintenance_pairs: after a self-refresh exit the refresh unit's one request stays on the rank that is still waiting out tXS, so the other rank's urgent refresh is late, and the device model flags the credit. The test's timing set also has tXS + tRFC1 above tREFI1, which no controller can always meet after an exit.
-- perf_seq_read: 87.6% data-bus utilization against 90%. It was 93.8% on the first build of the rebuilt loop. The likely cause, not confirmed, is stage two's hold of the streaming rank's CAS while the other rank has a better winner, which was added to stop the starvation of row misses on the other rank (rh_billing_bystander).
-- qos_turnaround: port 0 at 0.535 against 0.571. It passed on three seeds before the loop fixes.
-- qos_escalated_write: an escalated write of an out-of-profile port waited 198 cycles at admission against the bound of ESC_AGE + 10 (138 cycles in the test).
+- perf_seq_read: 87.6% data-bus utilization against 90%. It was 93.8% on the first build of the rebuilt loop, before stage two began to hold the streaming rank's CAS for a better winner of the other rank. A rank hold that compares the best live winners of both ranks raised two saturated ranks in the scheduler unit test from 0.875 to 0.970 CAS per cycle and this test to 88.0%, but lowered max_phy_rdlat from 90.1% to 89.1%, so it is not in the design. The same streams reach 95% in the 2x REFsb mode, which points at the REFab time. No trace has confirmed it.
+- qos_hi_latency: the high-priority p99 in the 2x REFsb mode is 95 cycles against 93 on seed 1, and 126 and 99 on seeds 2 and 3 of the QoS build. The tail is reads whose bank index takes two to four catch-up REFsb in a row, about 49 cycles each.
+- qos_idle_return: after port 3 returns and the settling time, port 3 receives 0.117 of the bursts against 0.125 within 5%. The shares of ports 0 to 2 while port 3 idles now meet the weighted max-min rule.
+- qos_turnaround: port 0 receives 0.498 against 0.571 within 5% on seeds 1 to 3. Port 0 takes about 0.72 lines per cycle, limited by its outstanding lines, and is never refused at admission, so the max-min rule counts it as satisfied and ports 1 and 2 owe it nothing for the service they take beyond their shares. It was 0.535 before the max-min rule.
+- maintenance_pairs: seeds 3 and 6 never place a mailbox write within 64 nCK of a command to the other rank, a case the test requires. No refresh or timing check fires on seeds 1 to 6.
+- b2b_streams_ccd_l8: no data or timing error, but the test's own reached-case threshold of 200 same-group read pairs at tCCD_L of 8 nCK is not reached (16 to 118 per run), because the scheduler rotates over bank groups.
+- wtr_dependency_write: the new tWTR_L boundary phase places 4 reads of the written bank group exactly at 88 nCK against the 5 it requires. The device model flagged exactly the reads placed early in the phase that gives it a larger tWTR_L than the controller.
+- stop_under_traffic and qos_row_alternate: see the current results under Verification in doc/verification.rst.
 
-Missed budgets, after two attempts each:
+Missed budgets and targets, after two attempts each:
 
-- qs_scheduler: 133,254 cells and WNS -2435.8 ps against 100,000 cells and WNS of at least zero (`make synth UNIT=qs_scheduler`). The two attempts on the rebuilt stage one gave 162,216 cells and -2677.2 ps, then 118,223 cells and -2203.2 ps, and the fixes made after the first top-level runs added the rest. The critical path starts at the drain flop, which fans out to 524 loads unbuffered before placement, and runs through the batch-direction multiplexer into a pick tree.
+- qs_scheduler: 132,057 cells and WNS -2415.3 ps against 100,000 cells and WNS of at least zero (`make synth UNIT=qs_scheduler`). The critical path starts at the drain flop, which fans out to every leaf of the batch view. A third design of stage one, two cycles deep with the batch view registered and the direction flop replicated per leaf, gave 176,618 cells and -2710.4 ps in its last complete synthesis, its flat synthesis passed the 30-minute budget, and it raised the REFsb p99 of qos_hi_latency from 96 to 123 cycles, so it is not in the design.
+- Two ports that take turns in one bank, each rereading its own row, pay no ACT cost in their share buckets. The rule that bills a reopen to the source whose ACT evicted the row is specified in the review (doc/design_review.rst, W1) but not built.
 - The idle read overhead counted from the RTL is 13 cycles against the planned 12 (doc/design.rst, Latencies).
 
 Layout and gate-level sign-off is incomplete:
 
-- Layout has passed for qs_init_power only, and that run used the earlier 20 ps minimum input delay. qs_host_port failed at its first attempt (hold at its inputs after clock tree synthesis). Its second attempt, with the clock insertion delay of the launching unit in the minimum input delay, was clean through global routing, but detailed routing was stopped five times, four of them by the kernel for memory (`make pnr PNR_UNITS=qs_host_port`, doc/synthesis.rst). qs_regs was clean through global routing and its detailed routing was killed twice for memory (`make pnr PNR_UNITS=qs_regs`). qs_qos_admit, qs_read_return, qs_ras (at RECORD_DEVS 3) and qs_ecc_dec have not been laid out, and qs_read_return is past the layout size with no size parameter. qs_refresh_rh and qs_cmd_queue have no size parameter for a reduced layout, and qs_timing_engine, qs_scheduler, qs_issue_loop and qs_phy_if have not been taken through layout.
-- Full-size synthesis of qs_ddrc did not finish (doc/synthesis.rst, Full-size synthesis), so the whole design has no cell count or WNS, its gate-level reset check has not run, and no top-level test has run on a synthesized netlist.
+- Layout has passed for qs_init_power only, and that run used the earlier 20 ps minimum input delay. The minimum input delay now assumes 160 ps of insertion delay in the launching unit, at most the 163 ps measured at BC on the tree of qs_host_port. The third route of qs_host_port on that constraint was killed by the kernel for memory in detailed routing, after 50 minutes at 11.4 GB, while other builds ran beside it (`make pnr PNR_UNITS=qs_host_port`). qs_regs, qs_qos_admit, qs_read_return, qs_ras (at RECORD_DEVS 3) and qs_ecc_dec have no layout result, qs_refresh_rh, qs_cmd_queue and qs_read_return have no size parameter for a reduced layout, and qs_timing_engine, qs_scheduler, qs_issue_loop and qs_phy_if have not been taken through layout.
+- Full-size synthesis of qs_ddrc did not finish (doc/synthesis.rst, Full-size synthesis), and no bottom-up synthesis exists, so the whole design has no cell count or WNS, its gate-level reset check has not run, and no top-level test has run on a synthesized netlist.
 
 Weaknesses found and left:
 
-- The C++ file of the top-level testbench's test tasks takes over an hour to compile at -O1 on this machine, so `make test-top` compiles the top-level C++ at -O0.
-- Stage two holds the streaming rank's CAS while the other rank has a better winner. In the scheduler unit test two ranks saturated with random row hits fall from 0.99 to about 0.87 CAS per cycle, because the earlier figure came from starving one rank.
-- wtr_dependency_write reaches tWTR_S at its boundary but never places a write and a read of one bank group at tWTR_L.
-- qos_hammer_isolation judges the hammering port's progress through its probe writes, whose B marks admission. Its reads are reported and not judged, because the specification bounds admission and not the time the scheduler takes to serve an admitted entry. With the reset hammer settings the hammering port cannot be throttled, because its ACT and RFM bills (about 590 cycles of cost over 11,000 cycles in the first run) stay far below the refill of 128 per 64 cycles, so its throttled progress is checked in a second phase in which every port is throttled.
-- CTRL.START may be cleared only while no request has DRAM commands in progress (Register map, CTRL). A request caught in flight by a stop may never complete, and the controller does not detect it.
-- Coverage is not part of `make ci`. The last `make coverage` run, on the tree before the fixes that followed the first top-level runs, gave 89.3% of lines against 90% and three cover points hit only by apb_regs, which then failed. 90 of the 96 missed line points were `return` arms of functions, which Verilator 5.052 never counts, and the qs_regs functions behind 85 of them now have one return each. The scheduler and timing-engine unit runs were not in that run. The coverage build of the top-level testbench takes about an hour, and the target has not been measured on the tree as it stands.
+- With TIMING4.tRTRS above 8 nCK, a rank that issues a CAS at least every second cycle keeps the other rank's soon bits clear, so an escalated read of the other rank waits until the stream pauses, which nothing bounds in the REFsb mode (doc/design_review.rst, T1). No start-time check refuses such settings.
+- When one subchannel never finishes power-up and the other does, a clear of CTRL.START is refused and QUIESCENT never reads 1, so only rst_n stops the controller (doc/design_review.rst, V4).
+- The start-time condition for refresh after a self-refresh exit is conservative. It applies the two-rank term to one rank and refuses POSTPONE_MAX of zero even where self-refresh is never used.
+- The share levels' satisfied rule counts a port as satisfied when it is seldom refused at admission, so a port limited by its own outstanding lines takes service beyond its share without debt (qos_turnaround).
+- A stop of a running controller now needs HOLD and QUIESCENT, so a stop with rows open on a powered-down rank can no longer be made, and pwr_restart_in_states no longer covers it.
+- The reference model holds at most 20,000 states of one line. Partial writes that keep overlapping one another with no read between them can approach that limit (2,668 states were seen with rare reads), although the random tests stay below 130.
+- The C++ file of the top-level testbench's test tasks takes over an hour to compile at -O1 on this machine, so `make test-top` and the coverage build compile the top-level C++ at -O0.
+- qos_hammer_isolation judges the hammering port's progress through its probe writes, whose B marks admission. Its reads are reported and not judged, because the specification bounds admission and not the time the scheduler takes to serve an admitted request.
 - Age order within one priority tier of stage one is a descending rotation from the entry last served in the bank group, not exact age. Escalated entries go first, which bounds every wait.
 - Stage one refreshes the CAS winner of a bank group every second cycle and its miss winner every fourth, because one pick tree serves two or four groups in turn. This costs up to three cycles of idle read latency (doc/design.rst, Latencies).
-- The turnaround bill goes to the source of the first read that waits on the write (``dep_src`` in the write entry's summary). When several reads of different ports wait on one write, only the first is billed.
 - In self-refresh entry the admission hold stops every rank of the subchannel.
 - qs_cmd_queue, qs_scheduler, qs_issue_loop, qs_ecc, qs_ecc_rd, qs_phy_if, qs_ras, qs_read_return and qs_refresh_rh are past the 40,000-cell layout size.
 - The legal bits of the timing engine are exact only while tRRD_L, tCCD_L and tWTR_L are at least tRRD_S, tCCD_S and tWTR_S, as every DDR5 device has them. No start-time check refuses other settings.
 - An RFMsb holds every rank-wide command for tRFMsb, but a REFsb holds only ACTs of its index and REFab, RFMab and SRE (doc/interface.rst, Timing rules), as the device model checks them.
-- Out-of-profile writers held to a quarter of the shared write entries stay below WQ_HIGH (doc/design_review.rst, A2). The relief after a cycle without a burst also fires during refresh (A3).
-- Scheduler rules that served high-class reads ahead of other ports' streaks and drains lowered the high-class latency to 86 cycles, but a review showed that they let one tenant take bandwidth beyond its share, so they are not in the design (doc/design_review.rst, H1 to H6). Withdrawing a due same-bank refresh when high-class work appears on its index is not built.
-- The minimum input delay of the unit constraints assumes 250 ps of clock insertion delay in the launching unit, but the tree built for qs_host_port has 163 to 236 ps at the fast corner. The unit-level hold check at inputs is therefore optimistic by up to 87 ps, and with 163 ps qs_host_port would have -21.9 ps of hold slack after global routing (doc/synthesis.rst, Layout results).
+- Scheduler rules that served high-class reads ahead of other ports' streaks and drains lowered the high-class latency to 86 cycles, but a review showed that they let one tenant take bandwidth beyond its share, so they are not in the design (doc/design_review.rst, H1 to H6).
 - qs_cmd_queue drives its read and write tags combinationally from the registered CAS record.
 - Simulation applies an asynchronous reset held from time zero only at the first clock edge, so the reset checks skip that edge.
 - The Murphi pipeline model's deadlock check relies on rumur's stuttering detection because the liveness check did not finish in five minutes.
