@@ -699,6 +699,8 @@ The whole of ``top_tests.txt`` was run once on the first build of the rebuilt is
 
 After the loop fixes, the QoS and refresh changes, the power and stop fixes and the new tests were merged, the whole of ``top_tests.txt`` was run once more on seed 1 with the top-level C++ compiled without optimization, as ``make test-top`` now builds it. The failures of that run were b2b_bank_hits, since traced to the reference model and fixed, and the lines of ``known_failures.txt``: maintenance_pairs, perf_seq_read (0.876 against 0.90), qos_turnaround, qos_escalated_write, partial_writes on seed 2 (the reference model's image limit) and the QoS tests listed there. apb_regs, ccd_l_bank_pair, rh_billing_bystander, qos_share_read, the HOLD close tests, the self-refresh entry tests, pwr_restart_in_states, qos_idle_level and qos_runtime_change pass. Of 86 lines, 78 passed.
 
+After the refresh-choice and stop changes, the admission changes, the factored reference model and the new tests were merged, the whole of ``top_tests.txt`` (125 lines) was run on the binary of ``make test-top``. 109 lines passed and 14 failed as listed in ``known_failures.txt``. The two other failures, ecc_erasure_plus4 and ras_writeback_poison, came from the testbench: they preload a line and inject an uncorrectable fault in one cycle, and the preload, which now takes effect after the handshakes of its cycle, cleared the fault. An injected fault's window now opens after a preload of the same cycle, and both tests then passed on seed 1, with b2b_bank_hits, partial_writes on seed 2, stop_under_traffic, ecc_uncorr, ras_dead_plus_stuck and ras_poison_writeback. stop_under_traffic passed on seeds 1 to 5, qos_idle_return on seed 1 and qos_hi_latency on seed 3, and maintenance_pairs passed on seeds 1, 2, 4 and 5. The unit tests of ``make test-unit`` passed (44 runs).
+
 The reference model with factored lanes was run on seeds 1 to 5 of partial_writes, which had stopped at the model's former limit of 256 images on seed 2, and all five pass. rand_rw_hot passes on seeds 1 to 3 with 242 to 268 of its 800 bursts on the hot lines, 87 to 163 writes that opened while another write of their line was open, and at most 44 states of one line. These runs used a simulator built from a copy of the tree whose scoreboard also held the two faults below, each enabled only by its own plusarg. With the first, byte 5 of the 41st read line of partial_writes seed 1 is changed, and the run stops with an R data failure in the same cycle. With the second, a read returns the data of the line's previous read although a write of the line opened after that read and received its B before the new AR handshake, and the run stops with an R data failure naming the one allowed image. rand_rw on seeds 1 to 3, smoke, narrow_wrap_fixed and raw_during_drain on seed 1 pass with the same simulator.
 
 qos_hammer_isolation passes on seeds 1 to 3 with the probe writes. With the reset hammer settings none of the 15 to 17 probes of a run found port 3 throttled, and the longest took 6 cycles from AWVALID to B. In the throttled phase every probe found port 3 throttled (18, 19 and 18 probes), and the longest took 84 cycles against the bound of 612. Port 3's own reads took at most 544 cycles from AR to the first R beat in the isolation window and 498 in the throttled phase, which the test reports and does not judge.
