@@ -53,26 +53,28 @@ A top-level test that fails on the design as it stands is listed with its short 
 
 ## Measured results
 
-Top-level figures come from the tests of `make test-top` on seed 1 with the performance timing set, refresh on and two ranks of 16 Gb devices, unit figures from `make test-unit`. The utilization figures were measured on the tree as it stands. The row-hammer and ECC figures were measured on the first build of the rebuilt issue loop, and the QoS figures on a build that had the QoS and refresh changes but not the loop fixes that followed the first run.
+Top-level figures come from the tests of `make test-top` on seed 1 with the performance timing set, refresh on and two ranks of 16 Gb devices, unit figures from `make test-unit`. The utilization, QoS and latency figures were measured on the tree as it stands, except where a row says otherwise. The row-hammer and ECC figures were measured on the first build of the rebuilt issue loop.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 87.6% (sc0 and sc1), missed; 93.8% and 93.9% on the first build of the rebuilt loop, 92.5% before the rebuild | `make test-top`, perf_seq_read |
-| The same in the 2x REFsb mode | 90% per subchannel | 95.1% (sc0), 95.0% (sc1); 98.1% and 97.9% on the first build, 94.2% and 94.3% before the rebuild | `make test-top`, perf_seq_read_refsb |
-| Utilization at the largest supported PHY read latency (16 cycles) | 90% | 90.1% (sc0), 90.2% (sc1); 93.3% on the first build, 92.3% and 92.4% before the rebuild | `make test-top`, max_phy_rdlat |
-| Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 75.0% (sc0), 75.8% (sc1); 78.2% and 79.0% on the first build, 82.7% before the rebuild | `make test-top`, perf_rand_read |
-| Delivered bandwidth with weights 4:2:1:1, all ports saturating with reads, counted on the DFI | within 5% of each share | 0.503, 0.252, 0.123, 0.122 against 0.5, 0.25, 0.125, 0.125 | `make test-top`, qos_share_read |
-| The same with writes | within 5% of each share | 0.500, 0.252, 0.125, 0.123 | `make test-top`, qos_share_write |
-| The same with a mix | within 5% of each share | 0.506, 0.251, 0.124, 0.120 (seed 1), and within 5% on seeds 2 and 3 | `make test-top`, qos_share_mix |
-| Shares of ports 0 to 2 at 4:2:1 while port 3 idles for 40,000 cycles | within 5% of each share | port 0 at 0.517 against 0.571, missed, because 4/7 of the DRAM's 1.87 lines per cycle is more than one AXI port takes; 0.488, 0.233, 0.102, 0.176 after port 3 returns | `make test-top`, qos_idle_return |
-| Shares of three reading ports at 4:2:1 while a fourth loops on one-byte writes and reads | within 5% of each share | 0.535, 0.309, 0.156 against 0.571, 0.286, 0.143, missed, on the tree as it stands (0.559, 0.293, 0.149 on the QoS build) | `make test-top`, qos_turnaround |
+| Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 85.6% (sc0 and sc1), missed; 87.6% before the refresh and admission changes, 93.8% and 93.9% on the first build of the rebuilt loop | `make test-top`, perf_seq_read |
+| The same in the 2x REFsb mode | 90% per subchannel | 95.1% (sc0), 95.0% (sc1) | `make test-top`, perf_seq_read_refsb |
+| Utilization at the largest supported PHY read latency (16 cycles) | 90% | 91.3% (sc0), 91.1% (sc1) | `make test-top`, max_phy_rdlat |
+| Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 76.7% (sc0), 75.6% (sc1) | `make test-top`, perf_rand_read |
+| Delivered bandwidth with weights 4:2:1:1, all ports saturating with reads, counted on the DFI | within 5% of each share | 0.497, 0.252, 0.126 and port 3 within 5% in the first part, every part within 5% | `make test-top`, qos_share_read |
+| The same with writes | within 5% of each share | 0.499, 0.250, 0.126 and port 3 within 5% in the first part, every part within 5% | `make test-top`, qos_share_write |
+| The same with a mix | within 5% of each share | 0.493, 0.262, 0.120 and port 3 within 5% in the first part, every part within 5% | `make test-top`, qos_share_mix |
+| Shares of ports 0 to 2 while port 3 idles, against weighted max-min shares among the ports with requests, then all four after port 3 returns and the settling time | within 5% of each share | 0.574, 0.284, 0.142 against 0.571, 0.286, 0.143 while port 3 idles, then within 5% after the settling time (seed 1) | `make test-top`, qos_idle_return |
+| Shares of three reading ports at 4:2:1 while a fourth loops on one-byte writes and reads | within 5% of each share | 0.469, 0.363, 0.168 against 0.571, 0.286, 0.143, missed (seeds 1 to 3) | `make test-top`, qos_turnaround |
 | Shares after the weights are swapped to 1:2:1:4 under load, from the settling time on | within 5% of each share | 0.125, 0.248, 0.127, 0.501 against 0.125, 0.25, 0.125, 0.5, on the tree as it stands | `make test-top`, qos_runtime_change |
-| Time from AWVALID to B of a port's write while another port floods the queues | at most idle + ESC_AGE + 10 (271 cycles) | at most 217 cycles | `make test-top`, qos_reserves |
-| Other ports' share while one port hammers one bank | at least 90% | 100.8%, 106.2% and 120.5% of their bursts before the hammering | `make test-top`, qos_hammer_isolation |
+| Time from AWVALID to B of a port's write while another port floods the queues | at most idle + ESC_AGE + 10 (271 cycles) | at most 186 cycles | `make test-top`, qos_reserves |
+| Admission wait of an escalated write of an out-of-profile port | at most ESC_AGE + 10 (138 cycles in the test) | at most 128 cycles on seeds 1 to 3 | `make test-top`, qos_escalated_write |
+| Every accepted AXI transaction completes while CTRL.START is cleared at random times under traffic, or the clear is refused with PSLVERR | no watchdog expiry, no lost response | met on seeds 1 to 5 | `make test-top`, stop_under_traffic |
+| Other ports' share while one port hammers one bank | at least 90% | 104.7%, 102.7% and 104.5% of their bursts before the hammering | `make test-top`, qos_hammer_isolation |
 | RFM time billed to the hammering port | every RFM that its ACTs triggered (535 cycles by the test's billing model) | 535 cycles, none to the other ports | `make test-top`, qos_hammer_isolation |
-| Idle read latency of a high-class port from ARVALID, median | reported, before and after the rebuild | 31 cycles in the 2x REFsb mode and 32 in the REFab mode, against 27 before the rebuild | `make test-top`, qos_hi_latency |
-| High-priority 99th-percentile read latency from ARVALID, other ports saturating, 2x REFsb | at most three times idle (93 cycles) | 96 cycles against an idle median of 31, missed, on the tree as it stands (129 on the QoS build, and 123 and 112 on its seeds 2 and 3) | `make test-top`, qos_hi_latency |
-| The same in REFab mode | reported | 64 cycles against an idle median of 32 on the tree as it stands (104 on the QoS build) | `make test-top`, qos_hi_latency |
+| Idle read latency of a high-class port from ARVALID, median | reported | 31 cycles in the 2x REFsb mode and 32 in the REFab mode | `make test-top`, qos_hi_latency |
+| High-priority 99th-percentile read latency from ARVALID, other ports saturating, 2x REFsb | at most three times idle (93 cycles) | 95 cycles against an idle median of 31 on seed 1, missed, and within the target on seed 3 | `make test-top`, qos_hi_latency |
+| The same in REFab mode | reported | 61 cycles against an idle median of 32 | `make test-top`, qos_hi_latency |
 | Rows past the activation threshold, four ports hammering one bank | none | none, at most 33 ACTs to a row against 64 | `make test-top`, rh_four_port_hammer |
 | RFM time billed to a bystander making occasional ACTs to the hammered bank | near zero | 0 cycles, against 2568 for the hammerer | `make test-top`, rh_billing_bystander |
 | Utilization after a device fails mid-burst and is marked | more than half of the healthy figure | 92.3% (sc0) and 92.7% (sc1) of it, all data correct | `make test-top`, ecc_device_fail_midburst |
