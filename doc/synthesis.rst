@@ -31,7 +31,7 @@ Constraints
    * - Maximum input and output delay
      - 694.5 ps (a quarter of the period) on every port except ``clk``
    * - Minimum input delay
-     - 270 ps on every input except ``clk`` (20 ps and an assumed clock insertion delay of 250 ps)
+     - 180 ps on every input except ``clk`` (20 ps and an assumed clock insertion delay of 160 ps)
    * - Minimum output delay
      - 20 ps on every output
    * - ``rst_n``
@@ -41,7 +41,7 @@ Constraints
    * - Hold corner
      - BC (FF libraries and ``fakeregfile_64x64``)
 
-The quarter-period budget assumes that unit outputs are registered. The register that drives a unit input from a neighbouring unit sits on the same clock tree as the capturing register, so the earliest arrival at an input includes the insertion delay of that tree. The minimum input delay therefore adds 250 ps, the insertion delay assumed for a unit's clock tree at BC, to the 20 ps of the port. Layout compares that figure with the insertion delay of each tree it builds (see Layout results). The issue loop is the exception. It lies inside ``qs_issue_loop``, which holds the scheduler's second stage, the maintenance choice and ``qs_timing_engine``, so the loop is timed by synthesizing that module (``make synth UNIT=qs_issue_loop``). Its ports to ``qs_scheduler`` are registered on both sides. For ``qs_issue_loop`` the summary is followed by a ``LOOP`` line, the worst path through the picks and the maintenance command handed to the timing engine (nets ``il_te_*``), with its start, end, arrival and slack. The loop budget is 2.5 ns of arrival. When ``qs_timing_engine`` is synthesized alone, its pick and maintenance inputs carry the quarter-period input delay, which stands for stage two, and its outputs are registered. ``rst_n`` is released by the synchronizer in the top level, and its tree is unbuffered before placement, so it is not timed here.
+The quarter-period budget assumes that unit outputs are registered. The register that drives a unit input from a neighbouring unit sits on the same clock tree as the capturing register, so the earliest arrival at an input includes the insertion delay of that tree. The minimum input delay therefore adds 160 ps, the insertion delay assumed for a unit's clock tree at BC, to the 20 ps of the port. The figure is at most the earliest BC insertion delay measured on a laid-out unit's tree (163 ps on ``qs_host_port``), so the hold check at unit inputs is not optimistic for that tree. Layout compares that figure with the insertion delay of each tree it builds (see Layout results). The issue loop is the exception. It lies inside ``qs_issue_loop``, which holds the scheduler's second stage, the maintenance choice and ``qs_timing_engine``, so the loop is timed by synthesizing that module (``make synth UNIT=qs_issue_loop``). Its ports to ``qs_scheduler`` are registered on both sides. For ``qs_issue_loop`` the summary is followed by a ``LOOP`` line, the worst path through the picks and the maintenance command handed to the timing engine (nets ``il_te_*``), with its start, end, arrival and slack. The loop budget is 2.5 ns of arrival. When ``qs_timing_engine`` is synthesized alone, its pick and maintenance inputs carry the quarter-period input delay, which stands for stage two, and its outputs are registered. ``rst_n`` is released by the synchronizer in the top level, and its tree is unbuffered before placement, so it is not timed here.
 
 Results
 -------
@@ -291,6 +291,8 @@ The clock tree that the second attempt at ``qs_host_port`` built has the followi
      - 340.6
 
 The assumed 250 ps does not match the tree at BC, where hold is checked. It is 14 ps above the latest and 87 ps above the earliest clock pin at BC, and it is close to the earliest pin at WC instead. The hold check at the unit's inputs is therefore optimistic. With 163 ps, the earliest BC insertion delay, in place of 250 ps, the same global-route database has a worst hold slack of -21.9 ps at BC (TNS -935.5 ps), on write data inputs of the write-buffer macros. The constraint has not been changed, because every layout result here would have to be repeated with it.
+
+The constraint now assumes 160 ps. A third route of ``qs_host_port`` with it passed global routing and was killed by the kernel for memory in detailed routing, after 50 minutes at 11.4 GB, while simulator builds ran beside it, so no layout has been judged with the new figure yet.
 
 Gate-level results
 ------------------
