@@ -292,7 +292,7 @@ The clock tree that the second attempt at ``qs_host_port`` built has the followi
 
 The assumed 250 ps does not match the tree at BC, where hold is checked. It is 14 ps above the latest and 87 ps above the earliest clock pin at BC, and it is close to the earliest pin at WC instead. The hold check at the unit's inputs is therefore optimistic. With 163 ps, the earliest BC insertion delay, in place of 250 ps, the same global-route database has a worst hold slack of -21.9 ps at BC (TNS -935.5 ps), on write data inputs of the write-buffer macros. The constraint has not been changed, because every layout result here would have to be repeated with it.
 
-The constraint now assumes 160 ps. A third route of ``qs_host_port`` with it passed global routing and was killed by the kernel for memory in detailed routing, after 50 minutes at 11.4 GB, while simulator builds ran beside it, so no layout has been judged with the new figure yet.
+The constraint now assumes 160 ps. A third route of ``qs_host_port`` with it completed global routing and was killed by the kernel for memory in detailed routing, after 50 minutes at 11.4 GB, while simulator builds ran beside it, so no layout has been judged with the new figure yet.
 
 Gate-level results
 ------------------
