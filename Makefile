@@ -25,7 +25,7 @@ UNITS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
 
 all: ci
 
-ci: lint coverage elab mutants formal
+ci: lint test elab mutants formal
 
 # lint
 

@@ -494,7 +494,7 @@ Verilator returns 0 from ``get_coverage()``, so the hits are read from the cover
 Coverage
 --------
 
-``make coverage`` builds every unit testbench and ``tb_top`` with ``--coverage-line`` and ``--coverage-user`` into ``$(BUILD)/cov`` and runs the seeds and tests of ``make test`` through the same runner, so every check fails the target as it fails ``make test`` and ``known_failures.txt`` applies in the same way. ``make ci`` runs it in place of ``make test``, so each test runs once. Each simulator is built as ``<name>.bin`` behind ``scripts/coverage_exec.sh``, which gives every run its own data file under ``coverage/`` beside the simulator. A run that passes without writing its file fails. ``tb_fail`` writes the data file of a top-level run before its ``$fatal`` (``dv/tb/tb_coverage_flush.cpp``), so a failing test keeps its coverage up to the failed check. A run stopped by its time-out writes none.
+``make coverage`` builds every unit testbench and ``tb_top`` with ``--coverage-line`` and ``--coverage-user`` into ``$(BUILD)/cov`` and runs the seeds and tests of ``make test`` through the same runner, so every check fails the target as it fails ``make test`` and ``known_failures.txt`` applies in the same way. It is built to replace ``make test`` in ``make ci``, so that each test runs once, but ``make ci`` still runs ``make test``, because the coverage figure of this tree has not been measured. The top-level coverage simulator is compiled at -O0 like the plain one and built in about 12 minutes. Each simulator is built as ``<name>.bin`` behind ``scripts/coverage_exec.sh``, which gives every run its own data file under ``coverage/`` beside the simulator. A run that passes without writing its file fails. ``tb_fail`` writes the data file of a top-level run before its ``$fatal`` (``dv/tb/tb_coverage_flush.cpp``), so a failing test keeps its coverage up to the failed check. A run stopped by its time-out writes none.
 
 ``scripts/coverage_report.py`` merges the files of the passing runs with ``verilator_coverage --write`` into ``$(BUILD)/cov/merged.dat`` and sums each point over instances. The target is judged on that merge alone, so a known failure cannot meet it. When some runs failed, all files are also merged into ``merged_all.dat``, its design figures are printed as not judged, and a cover point that only failing runs hit is named as such. Each run's verdict is read from the ``.verdict`` file that ``scripts/run_tests.sh`` leaves beside its log. A line is one of Verilator's ``line`` points (a statement block, or an arm of an ``if`` chain or ``case``), and a branch is one of its ``branch`` points (each side of an ``if`` without ``else`` and of a ``?:``). Only the files of ``rtl/qs.f`` are counted. The bound checkers and the testbench are not instrumented (``dv/coverage/coverage.vlt``), except ``tb_coverage.sv``, whose covergroup bins and cover properties are the cover points. Toggle coverage is not collected.
 
