@@ -11,7 +11,7 @@ module tb_ref_model;
     bit [511:0] data;
   } tb_search_image_t;
 
-  // a fault poisons the line at one cycle, with the model's window of one cycle around it
+  // a fault poisons the line after the handshakes of its cycle, within the model's window of one cycle
   class tb_access;
     bit         is_write;
     bit         is_fault;
@@ -88,9 +88,9 @@ module tb_ref_model;
     a.is_fault = 1;
     a.open_cycle = cycle;
     a.close_cycle = cycle;
-    a.open_half = 2 * cycle - 1;
-    a.close_half = 2 * cycle + 1;
-    a.point = cycle - 0.499 + 0.998 * real'($urandom_range(999999)) / 1000000.0;
+    a.open_half = 2 * cycle + 1;
+    a.close_half = 2 * cycle + 3;
+    a.point = cycle + 0.501 + 0.998 * real'($urandom_range(999999)) / 1000000.0;
     return a;
   endfunction
 
