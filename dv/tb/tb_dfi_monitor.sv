@@ -25,6 +25,10 @@ module tb_dfi_monitor
   bit     ref_started[2];
   longint max_credit[2];
   longint min_credit[2];
+  bit     trace_on;
+
+  // +dfi_trace prints every command and the data-bus phases of each window cycle
+  initial trace_on = $test$plusargs("dfi_trace");
 
   function automatic void clear_counts();
     foreach (cmd_count[i]) cmd_count[i] = 0;
@@ -62,6 +66,27 @@ module tb_dfi_monitor
           end
           if (dfi_cmd[k].cmd == CMD_REFAB) refab_count[dfi_cmd[k].rank] = refab_count[dfi_cmd[k].rank] + 1;
         end
+      end
+
+      // command trace
+      if (trace_on && window_on) begin
+        automatic int queued[2] = '{0, 0};
+        automatic string line;
+        for (int e = 0; e < RQ_DEPTH; e++) begin
+          if (tb_top.u_dut.g_sc[SC_ID].u_subchannel.cq_sch_rd_entry[e].valid)
+            queued[tb_top.u_dut.g_sc[SC_ID].u_subchannel.cq_sch_rd_entry[e].addr.rank]++;
+        end
+        line = $sformatf("DFI sc%0d %0d bus %02h rq %0d %0d", SC_ID, cycle,
+                         dfi_wrdata_en | dfi_rddata_valid, queued[0], queued[1]);
+        for (int k = 0; k < NUM_SLOTS; k++) begin
+          if (dfi_cmd[k].valid) begin
+            line = {line, $sformatf(" | %0d %s r%0d g%0d b%0d row %0d col %0d%s", k,
+                                    dfi_cmd[k].cmd.name(), dfi_cmd[k].rank, dfi_cmd[k].bg,
+                                    dfi_cmd[k].ba, dfi_cmd[k].row, dfi_cmd[k].col,
+                                    dfi_cmd[k].ap ? " ap" : "")};
+          end
+        end
+        $display("%s", line);
       end
 
       // data-bus utilization
