@@ -429,7 +429,7 @@ A rank in self-refresh keeps its credits. An interval boundary that falls betwee
 Postponement, pull-in and urgency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In the REFab modes a rank with queued work postpones its refresh, and a rank with no queued work pulls refresh in while its credit is above -PULLIN_MAX. A refresh becomes urgent when the rank's credit reaches POSTPONE_MAX, a full interval before the limit would be passed.
+In the REFab modes a rank with queued work postpones its refresh, and a rank that has had no queued work for tRFC (tRFC1 in the 1x mode, tRFC2 in the 2x REFab mode, rounded up to whole controller cycles) pulls refresh in while its credit is above -PULLIN_MAX. The wait keeps a rank whose queue empties only between the bursts of a stream from being refreshed more often than its interval requires, because work that arrives during a pulled-in refresh waits up to tRFC. For power-down (Power-down) a refresh is wanted for a pull-in from the first cycle without queued work. A refresh becomes urgent when the rank's credit reaches POSTPONE_MAX, a full interval before the limit would be passed.
 
 The refresh unit offers the scheduler one refresh or RFM at a time, chosen among the ranks that can take a command. A rank that is powered down, in self-refresh, or between its SRX and the REFab that follows it takes no part in the choice at any level, urgent included, and a request already offered for it is withdrawn in the cycle it stops being able to take it. The refresh of the other rank is therefore never held behind such a rank. A powered-down rank is woken (Power-down) when the refresh unit's choice, made as if every rank could take a command, would name it, and its request is offered once the PDX has been sent. A request for a rank that has just left power-down can still wait up to tXP for its PDX rules.
 
@@ -453,7 +453,7 @@ In the REFsb mode each bank index of a rank is in one of these states, checked i
      - credit at least 1, and no queued work targets the index
      - refreshed when no queued work targets the index, after its open banks are closed
    * - pull-in
-     - the rank has no queued work
+     - the rank has had no queued work for tRFCsb, rounded up to whole controller cycles
      - refreshed when no queued work targets the index
    * - postponed
      - any other case

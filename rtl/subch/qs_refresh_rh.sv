@@ -41,6 +41,7 @@ module qs_refresh_rh
   localparam int unsigned UNIT_W = RANK_W + BA_W;
   localparam logic signed [CREDIT_W-1:0] CREDIT_ONE = 6'sd1;
   localparam logic signed [CREDIT_W-1:0] CREDIT_MAX = {1'b0, {(CREDIT_W - 1) {1'b1}}};
+  localparam int unsigned IDLE_W = NCK_LONG_W - 2;
 
   // request levels, a higher level may displace a pending request that is not urgent
   typedef enum logic [2:0] {
@@ -258,8 +259,43 @@ module qs_refresh_rh
     end
   end
 
+  // pull-in wait
+  // A rank is pulled in only after it has had no queued work for tRFC of the mode, because work
+  // that arrives during a pulled-in refresh waits up to tRFC, and a rank whose queue empties only
+  // between the bursts of a stream would otherwise be refreshed far more often than due.
+  logic [NCK_LONG_W-1:0] rfc_mode;
+  logic [IDLE_W-1:0] idle_wait_q;
+  logic [NUM_RANKS-1:0][IDLE_W-1:0] idle_count_q;
+  logic [NUM_RANKS-1:0] rank_idle;
+
+  always_comb begin
+    case (cfg.rh.ref_mode)
+      REF_1X_AB: rfc_mode = cfg.timing.rfc1;
+      REF_2X_AB: rfc_mode = cfg.timing.rfc2;
+      default:   rfc_mode = cfg.timing.rfcsb;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) idle_wait_q <= '0;
+    else idle_wait_q <= IDLE_W'(((NCK_LONG_W + 1)'(rfc_mode) + (NCK_LONG_W + 1)'(NCK_PER_CYCLE - 1)) >> 3);
+  end
+
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_idle
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) idle_count_q[r] <= '0;
+      else if (!ip_rh_run || cq_rank_busy[r]) idle_count_q[r] <= '0;
+      else if (idle_count_q[r] != '1) idle_count_q[r] <= idle_count_q[r] + 1'b1;
+    end
+
+    assign rank_idle[r] = !cq_rank_busy[r] && (idle_count_q[r] >= idle_wait_q);
+  end
+
   // refresh choice per rank
+  // the power unit is woken and held for a pull-in from the first idle cycle, so it takes the
+  // levels without the pull-in wait
   level_e [NUM_RANKS-1:0] rank_level;
+  level_e [NUM_RANKS-1:0] want_level;
   logic [NUM_RANKS-1:0][BA_W-1:0] rank_index;
   logic [NUM_RANKS-1:0][NUM_BA-1:0] idx_urgent;
 
@@ -279,10 +315,11 @@ module qs_refresh_rh
       urgent_mask = idx_allowed[r] & idx_late[r];
       ready_mask = idx_due[r] & te_rh_refsb_ready[r] & ~(idx_held_q[r] & sch_rh_work[r]);
       idle_mask = idx_due[r] & ~sch_rh_work[r];
-      pull_mask = cq_rank_busy[r] ? '0 : idx_allowed[r];
+      pull_mask = rank_idle[r] ? idx_allowed[r] : '0;
       all_allowed = rank_present[r] && ((idx_allowed[r] | ~idx_present[r]) == '1);
 
       rank_level[r] = LVL_NONE;
+      want_level[r] = LVL_NONE;
       rank_index[r] = '0;
       cand = '0;
       quiet = '0;
@@ -290,7 +327,9 @@ module qs_refresh_rh
           ({NUM_BA{all_allowed && idx_late[r] != '0}} & idx_present[r]);
       if (!sb_mode) begin
         if (all_allowed && idx_late[r] != '0) rank_level[r] = LVL_URGENT;
-        else if (all_allowed && !cq_rank_busy[r]) rank_level[r] = LVL_PULLIN;
+        else if (all_allowed && rank_idle[r]) rank_level[r] = LVL_PULLIN;
+        want_level[r] = rank_level[r];
+        if (all_allowed && idx_late[r] == '0 && !cq_rank_busy[r]) want_level[r] = LVL_PULLIN;
       end else begin
         if (urgent_mask != '0) begin
           rank_level[r] = LVL_URGENT;
@@ -305,6 +344,9 @@ module qs_refresh_rh
           rank_level[r] = LVL_PULLIN;
           cand = pull_mask;
         end
+        want_level[r] = rank_level[r];
+        if (rank_level[r] == LVL_NONE && !cq_rank_busy[r] && idx_allowed[r] != '0)
+          want_level[r] = LVL_PULLIN;
         quiet = cand & ~idx_hi[r];
         rank_index[r] = pick_index((quiet != '0) ? quiet : cand, sb_next_q[r]);
       end
@@ -386,13 +428,13 @@ module qs_refresh_rh
     else if (unit_need != '0) any_rfm_level = LVL_RFM;
     else any_rfm_level = LVL_NONE;
     any_rfm_rank = any_rfm_unit[UNIT_W-1:BA_W];
-    any_ref_rank = (rank_level[1] > rank_level[0]) ? '1 : '0;
-    if (any_rfm_level > rank_level[any_ref_rank]) begin
+    any_ref_rank = (want_level[1] > want_level[0]) ? '1 : '0;
+    if (any_rfm_level > want_level[any_ref_rank]) begin
       any_rank  = any_rfm_rank;
       any_valid = 1'b1;
     end else begin
       any_rank  = any_ref_rank;
-      any_valid = rank_level[any_ref_rank] != LVL_NONE;
+      any_valid = want_level[any_ref_rank] != LVL_NONE;
     end
   end
 

@@ -178,6 +178,8 @@ module tb_refresh_rh;
   int unsigned ready_lost_seen;
   // an index refreshed while work waits is not ready again until an act reaches it
   bit held[NUM_RANKS][NUM_BA];
+  // cycles without queued work per rank, for the pull-in wait of tRFC
+  int idle_run[NUM_RANKS];
   longint held_cycles;
   int unsigned due_refsb_seen;
 
@@ -262,6 +264,14 @@ module tb_refresh_rh;
     end
   endfunction
 
+  // pull-in wait: tRFC of the mode in whole cycles
+  function automatic int idle_wait();
+    int unsigned rfc;
+    rfc = (cfg.rh.ref_mode == REF_1X_AB) ? cfg.timing.rfc1 :
+          (cfg.rh.ref_mode == REF_2X_AB) ? cfg.timing.rfc2 : cfg.timing.rfcsb;
+    return int'((rfc + 7) / 8);
+  endfunction
+
   // refresh credit: intervals since run start minus the refreshes that covered the index
   function automatic longint model_credit(int r, int i);
     return (run_cycles * 8) / longint'(refi_nck) - issued_ab[r] - issued_sb[r][i];
@@ -275,6 +285,7 @@ module tb_refresh_rh;
   function automatic void model_choice(output int level, output qs_maint_req_t req,
                                        output logic [NUM_RANKS-1:0] want, output bit skipped);
     int rank_level[NUM_RANKS];
+    int want_level[NUM_RANKS];
     int rank_index[NUM_RANKS];
     int ref_rank;
     bit need[NUM_RANKS][NUM_BA];
@@ -298,7 +309,10 @@ module tb_refresh_rh;
       bit cand[NUM_BA];
       bit any_cand;
       bit any_quiet;
+      bit idle;
       rank_level[r] = LVL_NONE;
+      want_level[r] = LVL_NONE;
+      idle = !cq_rank_busy[r] && idle_run[r] >= idle_wait();
       rank_index[r] = 0;
       for (int i = 0; i < NUM_BA; i++) urgent_idx[r][i] = 1'b0;
       if (!rank_present(r)) continue;
@@ -325,7 +339,9 @@ module tb_refresh_rh;
       end
       if (!sb_mode()) begin
         if (all_allowed && any_late) rank_level[r] = LVL_URGENT;
-        else if (all_allowed && !cq_rank_busy[r]) rank_level[r] = LVL_PULLIN;
+        else if (all_allowed && idle) rank_level[r] = LVL_PULLIN;
+        want_level[r] = rank_level[r];
+        if (all_allowed && !any_late && !cq_rank_busy[r]) want_level[r] = LVL_PULLIN;
         continue;
       end
       any_cand = 1'b0;
@@ -354,8 +370,14 @@ module tb_refresh_rh;
             cand[i] = allowed[i];
             if (cand[i]) any_cand = 1'b1;
           end
-          if (any_cand) rank_level[r] = LVL_PULLIN;
+          if (any_cand) want_level[r] = LVL_PULLIN;
+          if (any_cand && idle) rank_level[r] = LVL_PULLIN;
+          if (!idle) begin
+            any_cand = 1'b0;
+            for (int i = 0; i < NUM_BA; i++) cand[i] = 1'b0;
+          end
         end
+        if (rank_level[r] != LVL_NONE) want_level[r] = rank_level[r];
       end
       any_quiet = 1'b0;
       for (int i = 0; i < num_index(); i++) if (cand[i] && !hi[i]) any_quiet = 1'b1;
@@ -427,11 +449,11 @@ module tb_refresh_rh;
         pos = (rfm_next + step) % (NUM_RANKS * NUM_BA);
         if (a_must ? unit_must[pos] : unit_need[pos]) a_unit = pos;
       end
-      a_ref = (rank_level[1] > rank_level[0]) ? 1 : 0;
+      a_ref = (want_level[1] > want_level[0]) ? 1 : 0;
       any_level = a_must ? LVL_RFM_BLOCK : a_need ? LVL_RFM : LVL_NONE;
       any_rank = a_ref;
-      if (any_level > rank_level[a_ref]) any_rank = a_unit / NUM_BA;
-      else any_level = rank_level[a_ref];
+      if (any_level > want_level[a_ref]) any_rank = a_unit / NUM_BA;
+      else any_level = want_level[a_ref];
       for (int r = 0; r < NUM_RANKS; r++) begin
         want[r] = (any_level != LVL_NONE && any_rank == r) ||
                   (rh_sch_maint.valid && int'(rh_sch_maint.rank) == r);
@@ -531,6 +553,7 @@ module tb_refresh_rh;
       for (int s = 0; s < NUM_SRC; s++) act_count[b][s] = 0;
     end
     for (int r = 0; r < NUM_RANKS; r++) for (int i = 0; i < NUM_BA; i++) held[r][i] = 1'b0;
+    for (int r = 0; r < NUM_RANKS; r++) idle_run[r] = 0;
     pending_flags.delete();
     pending_bills.delete();
     pending_row_bills.delete();
@@ -748,6 +771,7 @@ module tb_refresh_rh;
     int act_bank;
 
     if (!sb_mode()) for (int r = 0; r < NUM_RANKS; r++) for (int i = 0; i < NUM_BA; i++) held[r][i] = 1'b0;
+    for (int r = 0; r < NUM_RANKS; r++) idle_run[r] = cq_rank_busy[r] ? 0 : idle_run[r] + 1;
     for (int b = 0; b < NUM_BANKS; b++) begin
       raa_prev[b] = raa[b];
       trk_req_prev[b] = trk_req_vis[b];
@@ -955,6 +979,7 @@ module tb_refresh_rh;
         choice_want  = '0;
         choice_skipped = 1'b0;
         for (int r = 0; r < NUM_RANKS; r++) for (int i = 0; i < NUM_BA; i++) urgent_idx[r][i] = 1'b0;
+        for (int r = 0; r < NUM_RANKS; r++) idle_run[r] = 0;
       end
       if (ip_rh_run) model_step();
       if (ip_rh_run) run_cycles++;
@@ -1095,6 +1120,9 @@ module tb_refresh_rh;
     else cfg.timing.refi1 = REFI_W'($urandom_range(20000, 9));
     cfg.timing.rfmab = NCK_LONG_W'($urandom_range(4095, 1));
     cfg.timing.rfmsb = NCK_LONG_W'($urandom_range(1200, 1));
+    cfg.timing.rfc1 = NCK_LONG_W'($urandom_range(900, 0));
+    cfg.timing.rfc2 = NCK_LONG_W'($urandom_range(500, 0));
+    cfg.timing.rfcsb = NCK_LONG_W'($urandom_range(400, 0));
     postpone_max = int'(postpone);
     pullin_max = int'(pullin);
     refi_nck = int'(refi);
