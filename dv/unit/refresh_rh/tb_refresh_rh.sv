@@ -377,8 +377,8 @@ module tb_refresh_rh;
             for (int i = 0; i < NUM_BA; i++) cand[i] = 1'b0;
           end
         end
-        if (rank_level[r] != LVL_NONE) want_level[r] = rank_level[r];
       end
+      if (rank_level[r] != LVL_NONE) want_level[r] = rank_level[r];
       any_quiet = 1'b0;
       for (int i = 0; i < num_index(); i++) if (cand[i] && !hi[i]) any_quiet = 1'b1;
       rank_index[r] = sb_next[r];
