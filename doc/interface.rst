@@ -429,7 +429,7 @@ A rank in self-refresh keeps its credits. An interval boundary that falls betwee
 Postponement, pull-in and urgency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In the REFab modes a rank with queued work postpones its refresh, and a rank with no queued work pulls refresh in while its credit is above -PULLIN_MAX. A refresh becomes urgent when the rank's credit reaches POSTPONE_MAX, a full interval before the limit would be passed.
+In the REFab modes a rank with queued work postpones its refresh, and a rank that has had no queued work for tRFC (tRFC1 in the 1x mode, tRFC2 in the 2x REFab mode, rounded up to whole controller cycles) pulls refresh in while its credit is above -PULLIN_MAX. The wait keeps a rank whose queue empties only between the bursts of a stream from being refreshed more often than its interval requires, because work that arrives during a pulled-in refresh waits up to tRFC. For power-down (Power-down) a refresh is wanted for a pull-in from the first cycle without queued work. A refresh becomes urgent when the rank's credit reaches POSTPONE_MAX, a full interval before the limit would be passed.
 
 The refresh unit offers the scheduler one refresh or RFM at a time, chosen among the ranks that can take a command. A rank that is powered down, in self-refresh, or between its SRX and the REFab that follows it takes no part in the choice at any level, urgent included, and a request already offered for it is withdrawn in the cycle it stops being able to take it. The refresh of the other rank is therefore never held behind such a rank. A powered-down rank is woken (Power-down) when the refresh unit's choice, made as if every rank could take a command, would name it, and its request is offered once the PDX has been sent. A request for a rank that has just left power-down can still wait up to tXP for its PDX rules.
 
@@ -447,13 +447,13 @@ In the REFsb mode each bank index of a rank is in one of these states, checked i
      - credit at POSTPONE_MAX
      - refreshed as an urgent refresh
    * - ready
-     - credit at least 1, and every bank of the index closed and ready for a REFsb (its precharge, the index's tRFCsb and the rank's rules met), as the timing engine reports it for that cycle
+     - credit at least 1, every bank of the index closed and ready for a REFsb (its precharge, the index's tRFCsb and the rank's rules met), as the timing engine reports it for that cycle, and, while queued work targets the index, an ACT to the index since its last REFsb or RFMsb
      - refreshed at once, as an urgent refresh with nothing to close
    * - due
      - credit at least 1, and no queued work targets the index
      - refreshed when no queued work targets the index, after its open banks are closed
    * - pull-in
-     - the rank has no queued work
+     - the rank has had no queued work for tRFCsb, rounded up to whole controller cycles
      - refreshed when no queued work targets the index
    * - postponed
      - any other case
@@ -462,6 +462,8 @@ In the REFsb mode each bank index of a rank is in one of these states, checked i
 An index is refreshed only while its credit is above -PULLIN_MAX, so that the REFsb leaves it at -PULLIN_MAX or above. When several indexes of a rank are in the same state, an index without queued high-class work is chosen before one with it, and among those the first in cyclic order after the index of the rank's previous REFsb (starting at index 0).
 
 A ready index refuses ACTs only for tRFCsb, because its banks are already closed, so a due refresh waits for readiness rather than closing banks that hold queued work. While the request for a ready index waits to issue, ACTs to the banks of that index are held. If an ACT reaches the index first, so that the index is no longer ready, the request is withdrawn and the index returns to the states above. An index that holds queued work and never becomes ready is refreshed when it becomes urgent, with the close-out of an urgent refresh.
+
+After a REFsb or RFMsb, an index that holds queued work is not ready again until an ACT has reached one of its banks. Without this rule a postponed index would be ready again in the cycle its tRFCsb ends, which is also the first cycle its waiting ACT is legal, and a read could wait behind several REFsb of its index in a row. A queued request therefore waits behind at most one ready REFsb of its index for each ACT to the index that issues before its own, plus any urgent one. The rule does not apply to the urgent state, so the postponement limit holds as before.
 
 Rank stagger
 ~~~~~~~~~~~~

@@ -176,6 +176,11 @@ module tb_refresh_rh;
   int unsigned unready_withdraws_seen;
   int unsigned skip_loads_seen;
   int unsigned ready_lost_seen;
+  // an index refreshed while work waits is not ready again until an act reaches it
+  bit held[NUM_RANKS][NUM_BA];
+  // cycles without queued work per rank, for the pull-in wait of tRFC
+  int idle_run[NUM_RANKS];
+  longint held_cycles;
   int unsigned due_refsb_seen;
 
   // responder and monitor state
@@ -259,6 +264,14 @@ module tb_refresh_rh;
     end
   endfunction
 
+  // pull-in wait: tRFC of the mode in whole cycles
+  function automatic int idle_wait();
+    int unsigned rfc;
+    rfc = (cfg.rh.ref_mode == REF_1X_AB) ? cfg.timing.rfc1 :
+          (cfg.rh.ref_mode == REF_2X_AB) ? cfg.timing.rfc2 : cfg.timing.rfcsb;
+    return int'((rfc + 7) / 8);
+  endfunction
+
   // refresh credit: intervals since run start minus the refreshes that covered the index
   function automatic longint model_credit(int r, int i);
     return (run_cycles * 8) / longint'(refi_nck) - issued_ab[r] - issued_sb[r][i];
@@ -272,6 +285,7 @@ module tb_refresh_rh;
   function automatic void model_choice(output int level, output qs_maint_req_t req,
                                        output logic [NUM_RANKS-1:0] want, output bit skipped);
     int rank_level[NUM_RANKS];
+    int want_level[NUM_RANKS];
     int rank_index[NUM_RANKS];
     int ref_rank;
     bit need[NUM_RANKS][NUM_BA];
@@ -295,7 +309,10 @@ module tb_refresh_rh;
       bit cand[NUM_BA];
       bit any_cand;
       bit any_quiet;
+      bit idle;
       rank_level[r] = LVL_NONE;
+      want_level[r] = LVL_NONE;
+      idle = !cq_rank_busy[r] && idle_run[r] >= idle_wait();
       rank_index[r] = 0;
       for (int i = 0; i < NUM_BA; i++) urgent_idx[r][i] = 1'b0;
       if (!rank_present(r)) continue;
@@ -311,8 +328,9 @@ module tb_refresh_rh;
         due[i] = allowed[i] && eff >= 1;
         hi[i] = 1'b0;
         for (int g = 0; g < NUM_BG; g++) if (sch_rh_hi_work[bank_of(r, g, i)]) hi[i] = 1'b1;
-        ready[i] = te_rh_refsb_ready[r][i];
+        ready[i] = te_rh_refsb_ready[r][i] && !(held[r][i] && sch_rh_work[r][i]);
         work[i] = sch_rh_work[r][i];
+        if (sb_mode() && due[i] && te_rh_refsb_ready[r][i] && held[r][i] && work[i]) held_cycles++;
         if (!allowed[i]) all_allowed = 1'b0;
         if (late[i]) any_late = 1'b1;
       end
@@ -321,7 +339,9 @@ module tb_refresh_rh;
       end
       if (!sb_mode()) begin
         if (all_allowed && any_late) rank_level[r] = LVL_URGENT;
-        else if (all_allowed && !cq_rank_busy[r]) rank_level[r] = LVL_PULLIN;
+        else if (all_allowed && idle) rank_level[r] = LVL_PULLIN;
+        want_level[r] = rank_level[r];
+        if (all_allowed && !any_late && !cq_rank_busy[r]) want_level[r] = LVL_PULLIN;
         continue;
       end
       any_cand = 1'b0;
@@ -350,9 +370,15 @@ module tb_refresh_rh;
             cand[i] = allowed[i];
             if (cand[i]) any_cand = 1'b1;
           end
-          if (any_cand) rank_level[r] = LVL_PULLIN;
+          if (any_cand) want_level[r] = LVL_PULLIN;
+          if (any_cand && idle) rank_level[r] = LVL_PULLIN;
+          if (!idle) begin
+            any_cand = 1'b0;
+            for (int i = 0; i < NUM_BA; i++) cand[i] = 1'b0;
+          end
         end
       end
+      if (rank_level[r] != LVL_NONE) want_level[r] = rank_level[r];
       any_quiet = 1'b0;
       for (int i = 0; i < num_index(); i++) if (cand[i] && !hi[i]) any_quiet = 1'b1;
       rank_index[r] = sb_next[r];
@@ -423,11 +449,11 @@ module tb_refresh_rh;
         pos = (rfm_next + step) % (NUM_RANKS * NUM_BA);
         if (a_must ? unit_must[pos] : unit_need[pos]) a_unit = pos;
       end
-      a_ref = (rank_level[1] > rank_level[0]) ? 1 : 0;
+      a_ref = (want_level[1] > want_level[0]) ? 1 : 0;
       any_level = a_must ? LVL_RFM_BLOCK : a_need ? LVL_RFM : LVL_NONE;
       any_rank = a_ref;
-      if (any_level > rank_level[a_ref]) any_rank = a_unit / NUM_BA;
-      else any_level = rank_level[a_ref];
+      if (any_level > want_level[a_ref]) any_rank = a_unit / NUM_BA;
+      else any_level = want_level[a_ref];
       for (int r = 0; r < NUM_RANKS; r++) begin
         want[r] = (any_level != LVL_NONE && any_rank == r) ||
                   (rh_sch_maint.valid && int'(rh_sch_maint.rank) == r);
@@ -526,6 +552,8 @@ module tb_refresh_rh;
       trk_blk_prev[b] = 1'b0;
       for (int s = 0; s < NUM_SRC; s++) act_count[b][s] = 0;
     end
+    for (int r = 0; r < NUM_RANKS; r++) for (int i = 0; i < NUM_BA; i++) held[r][i] = 1'b0;
+    for (int r = 0; r < NUM_RANKS; r++) idle_run[r] = 0;
     pending_flags.delete();
     pending_bills.delete();
     pending_row_bills.delete();
@@ -742,6 +770,8 @@ module tb_refresh_rh;
     bit ack;
     int act_bank;
 
+    if (!sb_mode()) for (int r = 0; r < NUM_RANKS; r++) for (int i = 0; i < NUM_BA; i++) held[r][i] = 1'b0;
+    for (int r = 0; r < NUM_RANKS; r++) idle_run[r] = cq_rank_busy[r] ? 0 : idle_run[r] + 1;
     for (int b = 0; b < NUM_BANKS; b++) begin
       raa_prev[b] = raa[b];
       trk_req_prev[b] = trk_req_vis[b];
@@ -761,6 +791,7 @@ module tb_refresh_rh;
       flag_t flag;
       act_bank = int'(qs_bank_index(sch_rh_act.bank));
       hist_act[0] = act_bank;
+      held[rank_of(act_bank)][index_of(act_bank)] = 1'b0;
       if (raa[act_bank] < RAA_MAX) raa[act_bank]++;
       est = tracker_update(act_bank, int'(sch_rh_act.row));
       flag.due = longint'(cycle) + TRACKER_LAG;
@@ -842,6 +873,9 @@ module tb_refresh_rh;
         CMD_REFSB: begin
           issued_sb[acked.rank][acked.ba]++;
           sb_next[acked.rank] = (int'(acked.ba) + 1) % NUM_BA;
+          if (act_bank < 0 || rank_of(act_bank) != int'(acked.rank) ||
+              index_of(act_bank) != int'(acked.ba))
+            held[acked.rank][acked.ba] = 1'b1;
           refsb_seen++;
           if (acked_level == LVL_READY_SB) ready_refsb_seen++;
           if (acked_level == LVL_DUE_SB) due_refsb_seen++;
@@ -891,6 +925,10 @@ module tb_refresh_rh;
           end
           rfm_next = (int'(acked.rank) * NUM_BA + ((acked.cmd == CMD_RFMSB) ? int'(acked.ba) : NUM_BA - 1) + 1)
                      % (NUM_RANKS * NUM_BA);
+          if (acked.cmd == CMD_RFMSB &&
+              (act_bank < 0 || rank_of(act_bank) != int'(acked.rank) ||
+               index_of(act_bank) != int'(acked.ba)))
+            held[acked.rank][acked.ba] = 1'b1;
         end
         default: $fatal(1, "acknowledged command %0d", acked.cmd);
       endcase
@@ -941,6 +979,7 @@ module tb_refresh_rh;
         choice_want  = '0;
         choice_skipped = 1'b0;
         for (int r = 0; r < NUM_RANKS; r++) for (int i = 0; i < NUM_BA; i++) urgent_idx[r][i] = 1'b0;
+        for (int r = 0; r < NUM_RANKS; r++) idle_run[r] = 0;
       end
       if (ip_rh_run) model_step();
       if (ip_rh_run) run_cycles++;
@@ -1081,6 +1120,9 @@ module tb_refresh_rh;
     else cfg.timing.refi1 = REFI_W'($urandom_range(20000, 9));
     cfg.timing.rfmab = NCK_LONG_W'($urandom_range(4095, 1));
     cfg.timing.rfmsb = NCK_LONG_W'($urandom_range(1200, 1));
+    cfg.timing.rfc1 = NCK_LONG_W'($urandom_range(900, 0));
+    cfg.timing.rfc2 = NCK_LONG_W'($urandom_range(500, 0));
+    cfg.timing.rfcsb = NCK_LONG_W'($urandom_range(400, 0));
     postpone_max = int'(postpone);
     pullin_max = int'(pullin);
     refi_nck = int'(refi);
@@ -1192,16 +1234,33 @@ module tb_refresh_rh;
       if (max_credit[r] != peak)
         $fatal(1, "rank %0d with high-class work peaked at %0d, not %0d", r, max_credit[r], peak);
     end
+    // every index ready but no act: after its first REFsb an index is held and waits for urgency
     ready_always = 1'b1;
+    held_cycles = 0;
+    run_phase(BUSY_ALL, interval_cycles * 2);
+    for (int r = 0; r < NUM_RANKS; r++) max_credit[r] = -100;
+    run_phase(BUSY_ALL, interval_cycles * 12);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      longint peak;
+      peak = longint'(postpone_max) - ((r == 1) ? 1 : 0);
+      if (max_credit[r] != peak)
+        $fatal(1, "rank %0d with every index held peaked at %0d, not %0d", r, max_credit[r], peak);
+    end
+    if (held_cycles == 0) $fatal(1, "no ready index was held");
+
+    // acts release the hold, so each index goes again as soon as it is due
+    act_kind = ACT_RANDOM;
+    act_chance = 60;
     run_phase(BUSY_ALL, interval_cycles * 2);
     for (int r = 0; r < NUM_RANKS; r++) max_credit[r] = -100;
     run_phase(BUSY_ALL, interval_cycles * 12);
     for (int r = 0; r < NUM_RANKS; r++) begin
       if (max_credit[r] > 1)
-        $fatal(1, "rank %0d with every index ready reached credit %0d, not at most 1", r,
+        $fatal(1, "rank %0d with every index ready and acts reached credit %0d, not at most 1", r,
                max_credit[r]);
     end
     ready_always = 1'b0;
+    act_chance = 20;
     ready_flip_chance = 40;
     hi_flip_chance = 30;
     run_phase(BUSY_ALL, interval_cycles * 10);
@@ -1210,10 +1269,12 @@ module tb_refresh_rh;
     work_flip_chance = 0;
     ready_flip_chance = 0;
     hi_flip_chance = 0;
+    act_kind = ACT_NONE;
+    act_chance = 0;
     sch_rh_hi_work <= '0;
     stop_run(0);
-    $display("refsb choice: ready REFsb %0d, lost readiness %0d, due REFsb %0d", ready_refsb_seen,
-             ready_lost_seen, due_refsb_seen);
+    $display("refsb choice: ready REFsb %0d, lost readiness %0d, due REFsb %0d, held cycles %0d",
+             ready_refsb_seen, ready_lost_seen, due_refsb_seen, held_cycles);
     if (ready_refsb_seen == 0 || ready_lost_seen == 0 || due_refsb_seen == 0)
       $fatal(1, "a REFsb pull-in case was never exercised");
   endtask
