@@ -927,8 +927,6 @@ Each rank computes a request kind and a bank index from its credits, ``cq_rank_b
 
 A pull-in needs a rank that has been idle for the tRFC of the mode (tRFC1, tRFC2 or tRFCsb), rounded up to cycles and registered from the timing registers. A saturating count per rank of the cycles without ``cq_rank_busy`` is compared with it. The level that names a rank for ``rh_ip_rank_want`` is formed without the wait, so the power unit holds off PDE for a pull-in from the first idle cycle as before.
 
-A held bit per rank and index keeps a REFsb that has just been sent from being followed at once by another to the same index while work waits there. It is set by the acknowledge of a REFsb or RFMsb and cleared by an ACT report (``sch_rh_act``) for any bank of the index, and the ACT wins when both arrive in one cycle. A held index with ``sch_rh_work`` set is left out of the ready level only. The urgent level ignores the bit, so an index at POSTPONE_MAX is refreshed as before, and the due and pull-in levels already require the index to be free of queued work. The bits are cleared while ``ip_rh_run`` is low and outside the REFsb mode.
-
 While a ready REFsb is in the request register, and in the cycle it is loaded, the ACT block covers the eight banks of its index, so that from the next cycle no ACT reaches the index before the REFsb. The readiness seen when the request was chosen is a cycle old, so an ACT issued in that cycle can still take the index. The legal bit then falls, and the request is withdrawn in the next cycle whatever its urgent flag. The issue loop cannot issue it in between, because it issues only on the same legal bit.
 
 RFM choice

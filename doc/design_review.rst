@@ -712,7 +712,7 @@ A rank hold that compares the other rank's best live winner with the best live w
 Review of the REFsb catch-up hold
 ---------------------------------
 
-A postponed bank index in the REFsb mode became ready again in the cycle its tRFCsb ended, which is also the first cycle in which the ACT of a read waiting there is legal, so the read could wait behind two to four REFsb of its index in a row. The hold described in Refresh and row hammer (an index with queued work is not ready after a REFsb or RFMsb until an ACT reaches it) went to one reviewer who had no part in it, with the requirements, the plan, the specification and the proposal. The reviewer worked the cases with the performance timing set and the register reset values. Cases that showed no fault were an index at its postponement limit with its work blocked by the timing engine, RAAMMT, a tracker or a write drain, the set and the clear of the hold in adjacent cycles with a stress set, self-refresh entry and exit (STATUS cause bit 14), power-down, a refresh due in a row-hit streak, the REFab modes, absent indexes and a stop during power-up.
+A postponed bank index in the REFsb mode became ready again in the cycle its tRFCsb ended, which is also the first cycle in which the ACT of a read waiting there is legal, so the read could wait behind two to four REFsb of its index in a row. The hold described in Refresh and row hammer (an index with queued work is not ready after a REFsb or RFMsb until an ACT reaches it) went to one reviewer who had no part in it, with the requirements, the plan, the specification and the proposal. The hold was then built with the fixes below and measured on ``make test-top``: the high-class p99 of qos_hi_latency was 95, 96 and 108 cycles on seeds 1 to 3 against 93, no better on seed 1 than without it and worse on seed 3, so it is not in the design. The rows keep the findings and the fixes that were built with it. The reviewer worked the cases with the performance timing set and the register reset values. Cases that showed no fault were an index at its postponement limit with its work blocked by the timing engine, RAAMMT, a tracker or a write drain, the set and the clear of the hold in adjacent cycles with a stress set, self-refresh entry and exit (STATUS cause bit 14), power-down, a refresh due in a row-hit streak, the REFab modes, absent indexes and a stop during power-up.
 
 .. list-table::
    :header-rows: 1
@@ -726,35 +726,35 @@ A postponed bank index in the REFsb mode became ready again in the cycle its tRF
    * - C1
      - Index 2 of rank 0 with credit 3, a high-class read R and a normal read X queued to it, and R's ACT late behind escalated misses elsewhere. After the first REFsb, X's ACT releases the hold, X's row closes after its auto-precharge, the index is ready again and the next REFsb is loaded ahead of R. The proposal's bound (one REFsb before the read's ACT) fails whenever another request of the index is served first.
      - medium
-     - The release stays at the first ACT. The specification states the bound as one ready REFsb for each ACT to the index that issues before the request's own.
-     - top test qos_hi_latency (figure only)
+     - The release stayed at the first ACT, with the bound stated as one ready REFsb for each ACT to the index that issues before the request's own. Lapsed with the hold.
+     - not covered
    * - C2
      - With queued work to every index, the catch-up at the end of tRFCsb is what keeps an index below POSTPONE_MAX - 1. With the hold, the four indexes of a rank can reach the limit together at one boundary, every bank of the rank stops taking ACTs (row V1), and the last of four urgent REFsb refuses ACTs for 99 to 183 cycles.
      - medium
-     - Not changed. A phase of urgency per index was proposed and is not built. qos_hi_latency and perf_seq_read_refsb are the measures, and they are given under known issues.
-     - top tests qos_hi_latency, perf_seq_read_refsb
+     - Not built. A phase of urgency per index was proposed. Lapsed with the hold.
+     - not covered
    * - C3
      - Index 1 held after its REFsb and index 0 ready with a high-class read whose ACT would issue a cycle later. Without the hold index 1 is chosen, because it has no high-class work. With the hold only index 0 is ready, and the high-class read waits a REFsb and tRFCsb.
      - low
-     - Not fixed. The hold can move a catch-up REFsb onto an index with high-class work.
+     - Not fixed. Lapsed with the hold.
      - not covered
    * - C4
      - A blocking RFMsb closes an index, and when tRFMsb ends the REFsb of the index and the ACT of its queued read become legal in one cycle, so the REFsb wins as before.
      - low
-     - The RFMsb acknowledge sets the hold too.
-     - refresh unit test (model of the hold)
+     - The RFMsb acknowledge set the hold too. Lapsed with the hold.
+     - not covered
    * - C5
      - The proposal wrote the ready term with the name of the due state, which requires no queued work, so as written the ready level would never take an index with work.
      - low
-     - The ready level takes the credit test of the ready state, as the RTL does.
-     - refresh unit test
+     - The ready level took the credit test of the ready state. Lapsed with the hold.
+     - not covered
    * - C6
      - A read inserted in the cycle after a ready REFsb for a held index without work was loaded. The proposal did not say whether the loaded request is withdrawn when the held term clears readiness.
      - low
-     - The hold gates the choice of a new request only. A loaded ready REFsb is withdrawn, as before, only when its legal bit falls or its rank stops being ready.
-     - refresh unit test (withdrawal checks)
+     - The hold gated the choice of a new request only. Lapsed with the hold.
+     - not covered
    * - C7
      - The ready state is part of the specification, so the rule changes what is seen at the DFI.
      - low
-     - The REFsb state table and the paragraph on ready indexes in the interface specification, and the refresh choice in the design description, give the hold.
-     - specification text
+     - The specification and the design description gave the hold while it was built. Lapsed with the hold.
+     - not covered

@@ -447,7 +447,7 @@ In the REFsb mode each bank index of a rank is in one of these states, checked i
      - credit at POSTPONE_MAX
      - refreshed as an urgent refresh
    * - ready
-     - credit at least 1, every bank of the index closed and ready for a REFsb (its precharge, the index's tRFCsb and the rank's rules met), as the timing engine reports it for that cycle, and, while queued work targets the index, an ACT to the index since its last REFsb or RFMsb
+     - credit at least 1, and every bank of the index closed and ready for a REFsb (its precharge, the index's tRFCsb and the rank's rules met), as the timing engine reports it for that cycle
      - refreshed at once, as an urgent refresh with nothing to close
    * - due
      - credit at least 1, and no queued work targets the index
@@ -462,8 +462,6 @@ In the REFsb mode each bank index of a rank is in one of these states, checked i
 An index is refreshed only while its credit is above -PULLIN_MAX, so that the REFsb leaves it at -PULLIN_MAX or above. When several indexes of a rank are in the same state, an index without queued high-class work is chosen before one with it, and among those the first in cyclic order after the index of the rank's previous REFsb (starting at index 0).
 
 A ready index refuses ACTs only for tRFCsb, because its banks are already closed, so a due refresh waits for readiness rather than closing banks that hold queued work. While the request for a ready index waits to issue, ACTs to the banks of that index are held. If an ACT reaches the index first, so that the index is no longer ready, the request is withdrawn and the index returns to the states above. An index that holds queued work and never becomes ready is refreshed when it becomes urgent, with the close-out of an urgent refresh.
-
-After a REFsb or RFMsb, an index that holds queued work is not ready again until an ACT has reached one of its banks. Without this rule a postponed index would be ready again in the cycle its tRFCsb ends, which is also the first cycle its waiting ACT is legal, and a read could wait behind several REFsb of its index in a row. A queued request therefore waits behind at most one ready REFsb of its index for each ACT to the index that issues before its own, plus any urgent one. The rule does not apply to the urgent state, so the postponement limit holds as before.
 
 Rank stagger
 ~~~~~~~~~~~~

@@ -229,36 +229,6 @@ module qs_refresh_rh
     end
   end
 
-  // catch-up hold per rank and bank index
-  // After a REFsb or RFMsb, an index with queued work is not ready for a REFsb until an ACT has
-  // reached it. A postponed index would otherwise be ready again in the cycle that its waiting ACT
-  // becomes legal, and take several REFsb in a row ahead of that ACT.
-  logic [NUM_RANKS-1:0][NUM_BA-1:0] idx_held_q;
-  logic [BANK_W-1:0] act_bank;
-
-  assign act_bank = qs_bank_index(sch_rh_act.bank);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      idx_held_q <= '0;
-    end else if (!ip_rh_run || !sb_mode) begin
-      idx_held_q <= '0;
-    end else begin
-      for (int unsigned r = 0; r < NUM_RANKS; r++) begin
-        for (int unsigned i = 0; i < NUM_BA; i++) begin
-          logic act_here;
-          logic refsb_here;
-          act_here = sch_rh_act.valid && (RANK_W'(act_bank >> (BG_W + BA_W)) == RANK_W'(r)) &&
-                     (BA_W'(act_bank) == BA_W'(i));
-          refsb_here = ack && (req_q.cmd inside {CMD_REFSB, CMD_RFMSB}) &&
-                       (req_q.rank == RANK_W'(r)) && (req_q.ba == BA_W'(i));
-          if (act_here) idx_held_q[r][i] <= 1'b0;
-          else if (refsb_here) idx_held_q[r][i] <= 1'b1;
-        end
-      end
-    end
-  end
-
   // pull-in wait
   // A rank is pulled in only after it has had no queued work for tRFC of the mode, because work
   // that arrives during a pulled-in refresh waits up to tRFC, and a rank whose queue empties only
@@ -300,8 +270,8 @@ module qs_refresh_rh
   logic [NUM_RANKS-1:0][NUM_BA-1:0] idx_urgent;
 
   // a due index whose banks are closed and timing-ready goes at once, because it then refuses
-  // acts for tRFCsb alone, unless it is held; a due index with no queued work waits for the
-  // scheduler to close its idle banks; any other due index waits for readiness or for its urgency
+  // acts for tRFCsb alone; a due index with no queued work waits for the scheduler to close its
+  // idle banks; any other due index waits for readiness or for its urgency
   always_comb begin
     for (int unsigned r = 0; r < NUM_RANKS; r++) begin
       logic [NUM_BA-1:0] urgent_mask;
@@ -313,7 +283,7 @@ module qs_refresh_rh
       logic all_allowed;
 
       urgent_mask = idx_allowed[r] & idx_late[r];
-      ready_mask = idx_due[r] & te_rh_refsb_ready[r] & ~(idx_held_q[r] & sch_rh_work[r]);
+      ready_mask = idx_due[r] & te_rh_refsb_ready[r];
       idle_mask = idx_due[r] & ~sch_rh_work[r];
       pull_mask = rank_idle[r] ? idx_allowed[r] : '0;
       all_allowed = rank_present[r] && ((idx_allowed[r] | ~idx_present[r]) == '1);

@@ -176,11 +176,8 @@ module tb_refresh_rh;
   int unsigned unready_withdraws_seen;
   int unsigned skip_loads_seen;
   int unsigned ready_lost_seen;
-  // an index refreshed while work waits is not ready again until an act reaches it
-  bit held[NUM_RANKS][NUM_BA];
   // cycles without queued work per rank, for the pull-in wait of tRFC
   int idle_run[NUM_RANKS];
-  longint held_cycles;
   int unsigned due_refsb_seen;
 
   // responder and monitor state
@@ -328,9 +325,8 @@ module tb_refresh_rh;
         due[i] = allowed[i] && eff >= 1;
         hi[i] = 1'b0;
         for (int g = 0; g < NUM_BG; g++) if (sch_rh_hi_work[bank_of(r, g, i)]) hi[i] = 1'b1;
-        ready[i] = te_rh_refsb_ready[r][i] && !(held[r][i] && sch_rh_work[r][i]);
+        ready[i] = te_rh_refsb_ready[r][i];
         work[i] = sch_rh_work[r][i];
-        if (sb_mode() && due[i] && te_rh_refsb_ready[r][i] && held[r][i] && work[i]) held_cycles++;
         if (!allowed[i]) all_allowed = 1'b0;
         if (late[i]) any_late = 1'b1;
       end
@@ -552,7 +548,6 @@ module tb_refresh_rh;
       trk_blk_prev[b] = 1'b0;
       for (int s = 0; s < NUM_SRC; s++) act_count[b][s] = 0;
     end
-    for (int r = 0; r < NUM_RANKS; r++) for (int i = 0; i < NUM_BA; i++) held[r][i] = 1'b0;
     for (int r = 0; r < NUM_RANKS; r++) idle_run[r] = 0;
     pending_flags.delete();
     pending_bills.delete();
@@ -770,7 +765,6 @@ module tb_refresh_rh;
     bit ack;
     int act_bank;
 
-    if (!sb_mode()) for (int r = 0; r < NUM_RANKS; r++) for (int i = 0; i < NUM_BA; i++) held[r][i] = 1'b0;
     for (int r = 0; r < NUM_RANKS; r++) idle_run[r] = cq_rank_busy[r] ? 0 : idle_run[r] + 1;
     for (int b = 0; b < NUM_BANKS; b++) begin
       raa_prev[b] = raa[b];
@@ -791,7 +785,6 @@ module tb_refresh_rh;
       flag_t flag;
       act_bank = int'(qs_bank_index(sch_rh_act.bank));
       hist_act[0] = act_bank;
-      held[rank_of(act_bank)][index_of(act_bank)] = 1'b0;
       if (raa[act_bank] < RAA_MAX) raa[act_bank]++;
       est = tracker_update(act_bank, int'(sch_rh_act.row));
       flag.due = longint'(cycle) + TRACKER_LAG;
@@ -873,9 +866,6 @@ module tb_refresh_rh;
         CMD_REFSB: begin
           issued_sb[acked.rank][acked.ba]++;
           sb_next[acked.rank] = (int'(acked.ba) + 1) % NUM_BA;
-          if (act_bank < 0 || rank_of(act_bank) != int'(acked.rank) ||
-              index_of(act_bank) != int'(acked.ba))
-            held[acked.rank][acked.ba] = 1'b1;
           refsb_seen++;
           if (acked_level == LVL_READY_SB) ready_refsb_seen++;
           if (acked_level == LVL_DUE_SB) due_refsb_seen++;
@@ -925,10 +915,6 @@ module tb_refresh_rh;
           end
           rfm_next = (int'(acked.rank) * NUM_BA + ((acked.cmd == CMD_RFMSB) ? int'(acked.ba) : NUM_BA - 1) + 1)
                      % (NUM_RANKS * NUM_BA);
-          if (acked.cmd == CMD_RFMSB &&
-              (act_bank < 0 || rank_of(act_bank) != int'(acked.rank) ||
-               index_of(act_bank) != int'(acked.ba)))
-            held[acked.rank][acked.ba] = 1'b1;
         end
         default: $fatal(1, "acknowledged command %0d", acked.cmd);
       endcase
@@ -1234,33 +1220,16 @@ module tb_refresh_rh;
       if (max_credit[r] != peak)
         $fatal(1, "rank %0d with high-class work peaked at %0d, not %0d", r, max_credit[r], peak);
     end
-    // every index ready but no act: after its first REFsb an index is held and waits for urgency
     ready_always = 1'b1;
-    held_cycles = 0;
-    run_phase(BUSY_ALL, interval_cycles * 2);
-    for (int r = 0; r < NUM_RANKS; r++) max_credit[r] = -100;
-    run_phase(BUSY_ALL, interval_cycles * 12);
-    for (int r = 0; r < NUM_RANKS; r++) begin
-      longint peak;
-      peak = longint'(postpone_max) - ((r == 1) ? 1 : 0);
-      if (max_credit[r] != peak)
-        $fatal(1, "rank %0d with every index held peaked at %0d, not %0d", r, max_credit[r], peak);
-    end
-    if (held_cycles == 0) $fatal(1, "no ready index was held");
-
-    // acts release the hold, so each index goes again as soon as it is due
-    act_kind = ACT_RANDOM;
-    act_chance = 60;
     run_phase(BUSY_ALL, interval_cycles * 2);
     for (int r = 0; r < NUM_RANKS; r++) max_credit[r] = -100;
     run_phase(BUSY_ALL, interval_cycles * 12);
     for (int r = 0; r < NUM_RANKS; r++) begin
       if (max_credit[r] > 1)
-        $fatal(1, "rank %0d with every index ready and acts reached credit %0d, not at most 1", r,
+        $fatal(1, "rank %0d with every index ready reached credit %0d, not at most 1", r,
                max_credit[r]);
     end
     ready_always = 1'b0;
-    act_chance = 20;
     ready_flip_chance = 40;
     hi_flip_chance = 30;
     run_phase(BUSY_ALL, interval_cycles * 10);
@@ -1269,12 +1238,10 @@ module tb_refresh_rh;
     work_flip_chance = 0;
     ready_flip_chance = 0;
     hi_flip_chance = 0;
-    act_kind = ACT_NONE;
-    act_chance = 0;
     sch_rh_hi_work <= '0;
     stop_run(0);
-    $display("refsb choice: ready REFsb %0d, lost readiness %0d, due REFsb %0d, held cycles %0d",
-             ready_refsb_seen, ready_lost_seen, due_refsb_seen, held_cycles);
+    $display("refsb choice: ready REFsb %0d, lost readiness %0d, due REFsb %0d", ready_refsb_seen,
+             ready_lost_seen, due_refsb_seen);
     if (ready_refsb_seen == 0 || ready_lost_seen == 0 || due_refsb_seen == 0)
       $fatal(1, "a REFsb pull-in case was never exercised");
   endtask
