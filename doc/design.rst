@@ -350,7 +350,7 @@ Billing pipeline
    * - Stage
      - Work
    * - 1
-     - Per source, the cost of the report (bursts, ACT_COST per new-row bill, turnaround and RFM cycles) and the hammer part (ACT_COST per ACT, RFM cycles). The satisfied flag of each source, from its current level (at least 512), its refusal count (below 8) and the absence of an RFM bill for it in the report. The source billed for each turnaround, the first set bit of ``turn_srcs`` after the source billed last, kept per subchannel. The total cost C of the cycle and the cost C_U of the sources that are not satisfied. The weight of each active source, their sum W and the sum W_U over the active sources that are not satisfied, from the registered activity flags. A compare of the weights with last cycle's, and the sources active now but not in the previous cycle.
+     - Per source, the cost of the report (bursts, ACT_COST per new-row bill, turnaround and RFM cycles) and the hammer part (ACT_COST per ACT, RFM cycles). The satisfied flag of each source, from its current level (at least 512), its refusal count (below 8), its want count (below 16) and the absence of an RFM bill for it in the report. The source billed for each turnaround, the first set bit of ``turn_srcs`` after the source billed last, kept per subchannel. The total cost C of the cycle and the cost C_U of the sources that are not satisfied. The weight of each active source, their sum W and the sum W_U over the active sources that are not satisfied, from the registered activity flags. A compare of the weights with last cycle's, and the sources active now but not in the previous cycle.
    * - 2
      - Earnings w(s) * C or w(s) * C_U (4 x 11 bits) and charges cost(s) * W or cost(s) * W_U (11 x 7 bits) into flops, the pair chosen by the source's satisfied flag.
    * - 3
@@ -360,9 +360,9 @@ Billing pipeline
 
 The out-of-profile tier needs the order of the five levels. Stage four compares every pair on the upper eight bits of the level (ten 8-bit comparisons with the sign bit inverted) and counts, for each source, the levels above its own. That count is the source's rank, and equal upper bits give equal ranks. Doing this once per cycle for five sources keeps level comparisons out of the per-subchannel arbiters, which only see a 4-bit tier. Ranking on the full level would let the highest source win every cycle until its charges arrive, about a queue residence later, so one port would fill the queue in long runs and leave the scheduler fewer streams to interleave. In steps of 256, close sources share a tier and take turns.
 
-A source is active when any of its four requesters is valid or any of its four held counts is nonzero, registered once. It is refused when any of its four requesters is valid and not granted, registered once, and a saturating 4-bit counter per source counts refused cycles up and other cycles down. The refill timer is a free-running 6-bit counter from reset.
+A source is active when any of its four requesters is valid or any of its four held counts is nonzero, registered once. It is refused when any of its four requesters is valid and not granted, registered once, and a saturating 4-bit counter per source counts refused cycles up and other cycles down. A host port is short when one of its AXI AR, AW and W channels waits and neither subchannel grants it, registered once from the top-level valid and the host port's ready, and a 6-bit counter per port adds 8 up to 63 in a short cycle and subtracts one otherwise. The refill timer is a free-running 6-bit counter from reset.
 
-The satisfied flag needs both of its conditions. A saturating port also rises to the ceiling when another source pays large RFM charges, and if it then counted as satisfied the payer would be the only source left in the second sum and its charges would cancel, so a saturating port is kept out by its refusals. A port at its intake limit is still refused now and then when another source of its tier wins the round robin, and the band from 512 to the ceiling keeps it from dropping out for a single cycle, because every such exit hands its clipped earnings to the others as debt.
+The satisfied flag needs all of its conditions. A saturating port also rises to the ceiling when another source pays large RFM charges, and if it then counted as satisfied the payer would be the only source left in the second sum and its charges would cancel, so a saturating port is kept out by its refusals. A port at its intake limit is still refused now and then when another source of its tier wins the round robin, and the band from 512 to the ceiling keeps it from dropping out for a single cycle, because every such exit hands its clipped earnings to the others as debt. The want count covers a port that admission never refuses but that takes less than its intake limit, because its reorder buffer or write buffer is full and its AXI transfers wait. Such a port waits in runs of a few cycles between runs of admissions, so the count rises by 8 and saturates at 63 to carry it through a run of 16 admissions, and its threshold of 16 keeps the single wait of an AXI handshake from taking a light port out of the satisfied set.
 
 Arbitration
 ~~~~~~~~~~~
@@ -997,7 +997,9 @@ Every refresh and RFM acknowledge loads stage 0 with the covered banks of its ra
 
 ``rh_qa_service`` carries the bill three cycles after the acknowledge. A zero total leaves ``rfm_valid`` low and the last source billed unchanged. Two acknowledges are at least two cycles apart, so the halving of one is always done before the next reads the counts. The subchannel merges the RFM fields into the scheduler's service record field by field.
 
-``qs_rh_row_bill`` keeps the row that each source last activated in each bank in a 64 x 90 ``qs_ram_1r1w`` (five 18-bit rows a word), and a valid bit per bank and source in flops, which a stop clears. An ACT of a known source reads its bank's word in the cycle it is reported. In the next cycle the source's field is compared with the ACT's row, the field is replaced and the word written back, and the valid bit is set. The bill, ``new_row_valid`` with the source, is registered, so it follows the ACT report by two cycles and the scheduler's ACT report by one. A bank takes no ACT while its previous ACT's tracker update is in flight, but a word written in the cycle of a read to the same bank is still forwarded from a register, as in the tracker.
+``qs_rh_row_bill`` keeps one 113-bit word per bank in a 64-word ``qs_ram_1r1w``: the row that each source last activated in the bank (five 18-bit fields), the evictor of each source's row (five 3-bit sources with valid bits) and the source of the bank's last ACT. A valid bit per bank and source and the policy-close flag per bank are flops, which a stop clears. The policy-close flag is set from the issue loop's bank events (auto-precharge, PREab, and an explicit PRE while CTRL.HOLD is set) and from the unit's own REF and RFM acknowledges, and cleared when an ACT to the bank is written back, a set in the same cycle winning. An ACT of a known source reads its bank's word in the cycle it is reported. In the next cycle the row of the bank's last ACT is selected from the word, the five rows are compared with it to find the sources that lost it, and the ACT's row is compared with it and with the source's own field. The evictor fields are updated, the source's row and the last source replaced and the word written back, and the valid bit is set. The bill, ``new_row_valid`` with the source, is registered, so it follows the ACT report by two cycles and the scheduler's ACT report by one. A reopen takes its evictor from the word as read, gated by the policy-close flag and by the compare with the closed row, which keeps the victim compares off the bill path.
+
+The explicit PRE of a queued miss and the idle close under CTRL.HOLD are one bank event, so a miss PRE issued while HOLD is set counts as a policy close and frees the next reopen of that row. A bank takes no ACT while its previous ACT's tracker update is in flight, but a word written in the cycle of a read to the same bank is still forwarded from a register, as in the tracker.
 
 ACT block
 ~~~~~~~~~

@@ -743,7 +743,14 @@ Service is counted in data-bus cycles. Each subchannel reports the service of a 
      - yes
      - yes
 
-An ACT is reported on act_valid with the source of the request that caused it, and every ACT is charged to that source's hammer bucket. Its cost reaches the share bucket only when the ACT opens a row that is new to its source. Each subchannel keeps, for each of its 64 banks and each of the five sources, the row that the source last activated in that bank, a table of 64 x 5 rows that is cleared while the subchannel is not running. new_row_valid is reported with the ACT's source unless that source's previous ACT to the bank opened the same row, one cycle after the ACT's own report. A source that reopens its own row after another source's ACT, a refresh, an RFM close-out or a write drain closed it therefore pays no ACT cost in its share bucket, and a source that moves between rows of a bank, or to a new row, pays for every such ACT. Two sources that take turns in one bank, each rereading its own row, pay no ACT cost in their share buckets, but their hammer buckets and the RFM billing still charge them.
+An ACT is reported on act_valid with the source of the request that caused it, and every ACT is charged to that source's hammer bucket. Its cost reaches a share bucket through new_row_valid, which is reported one cycle after the ACT's own report. An ACT that opens a row new to its source, one that is not the row of that source's previous ACT to the bank, is billed to its source. An ACT by which a source reopens its own last row of the bank is billed to the source whose ACT evicted that row, or to nobody.
+
+Each subchannel keeps a table for this, which is cleared while the subchannel is not running. For each of its 64 banks and each of the five sources it holds the row that the source last activated in the bank and the source that evicted that row, if any. For each bank it holds the source of the bank's last ACT and a policy-close flag. The flag is set when the bank is closed by a CAS with auto-precharge, by a PREab of its rank, by a PRE issued while CTRL.HOLD is set, or by the acknowledge of a REFab, REFsb or RFM that covers it, and cleared by the next ACT to the bank. At an ACT by source t of row r, let P be the row of the bank's last ACT. The evictors change first:
+
+* If the policy-close flag is set, no source keeps an evictor in the bank, because such a close would have closed any row.
+* Otherwise every source whose last row in the bank is P has lost that row to this ACT, and its evictor becomes t, unless r is P, in which case it has none.
+
+The ACT is then billed as given above, a reopen to the reopening source's evictor. Two sources that take turns in one bank, each rereading its own row, therefore pay ACT_COST for every ACT of the other, which is one bill per ACT between them. Sources that stream through one row that they both activated are billed once for each eviction of that row, to the evictor, and a reopen after a refresh, an RFM or a page-policy close is billed to nobody. A source that moves to another row of a bank also evicts, so it pays for the next reopen of any row that it closed that way. A source that only hit a row and never activated it has no claim on it, so its first ACT of that row is billed to it as a new row.
 
 Every RFM is billed to at most one source, chosen by the rule given under RFM billing in the Refresh section. The data-bus turnaround lost when a write issues outside a write drain, because reads of the same line wait for it, is billed once. turn_srcs has a bit for the source of each of those reads, counted from the first read that waits while no other does, and the turnaround is billed to the first source of turn_srcs after the source billed last for a turnaround in that subchannel (in the order 0, 1, 2, 3, 4, 0, starting after 4 at reset). Writes that issue outside a drain with no RD between them share one turnaround, which the first of them reports. Source numbers 5 to 7 in the other fields are ignored. Source 4 has no hammer bucket, so its ACT and RFM costs reach only its share bucket.
 
@@ -756,9 +763,11 @@ A source is active in cycle t when it presents a request at either subchannel in
 
 A source is refused in cycle t when one of its requests is presented in cycle t and not admitted. Each source has a refusal count from 0 to 15, which rises by one in a cycle in which the source is refused and falls by one in any other cycle. A source is backlogged while its refusal count is 8 or more.
 
+A host port is short in cycle t when ARVALID, AWVALID or WVALID of its AXI port is asserted without the matching ready in cycle t, and none of its requests is admitted in either subchannel in cycle t. Each host port has a want count from 0 to 63, which rises by 8 (to at most 63) in a cycle in which the port is short and falls by one in any other cycle. A port is wanting while its want count is 16 or more, so a port that is short in more than one cycle in nine over a long run is wanting, and the single short cycle of an AXI handshake is not enough. A port whose reorder buffer or write buffer is full takes less than its intake limit while its AXI transfers wait, and is wanting. Source 4 is never wanting.
+
 Service is shared by weighted max-min fairness among the active sources. A host port takes at most one line per cycle, and a source may take less because it has fewer requests. Such a source receives what it takes, and the service it leaves is divided among the other active sources by their weights, again capped by what each takes. The levels track the division among the sources that want more than they receive, so service that a source takes because no other active source wanted it leaves no debt.
 
-The share level L(s) of a source lies between -32768 and 1024 (LEVEL_CEIL). A source is satisfied for the report of cycle t when its level in cycle t + 1 is at least 512, it is not backlogged, and the report bills it no RFM. An RFM bill is therefore always shared with the sources that lost its time. Let A be the set of sources active in cycle t, w(s) the weight of source s and W the sum of w(s) over A. Let W_U be the sum of w(s) over the sources of A that are not satisfied, and C_U the sum of cost(s) over the sources that are not satisfied. The report of cycle t changes the level of every share bucket by
+The share level L(s) of a source lies between -32768 and 1024 (LEVEL_CEIL). A source is satisfied for the report of cycle t when its level in cycle t + 1 is at least 512, it is neither backlogged nor wanting, and the report bills it no RFM. An RFM bill is therefore always shared with the sources that lost its time. Let A be the set of sources active in cycle t, w(s) the weight of source s and W the sum of w(s) over A. Let W_U be the sum of w(s) over the sources of A that are not satisfied, and C_U the sum of cost(s) over the sources that are not satisfied. The report of cycle t changes the level of every share bucket by
 
 .. code-block:: none
 
@@ -841,9 +850,11 @@ Admission registers its settings, its service input and its decision state, so e
    * - Event
      - Takes effect
    * - report of cycle t
-     - priced with the weights and ACT_COST of cycle t + 1, shared among the sources active in cycle t, with the satisfied set formed from the levels of cycle t + 1 and the refusal counts of cycle t + 1, and included in the levels of cycle t + 4. Its ``cas_valid`` decides whether the quarter limit can apply in cycle t + 1
+     - priced with the weights and ACT_COST of cycle t + 1, shared among the sources active in cycle t, with the satisfied set formed from the levels of cycle t + 1 and the refusal and want counts of cycle t + 1, and included in the levels of cycle t + 4. Its ``cas_valid`` decides whether the quarter limit can apply in cycle t + 1
    * - refusal of a source in cycle t
      - its refusal count of cycle t + 2
+   * - AXI valid and ready bits and admissions of cycle t
+     - the want count of cycle t + 2
    * - share level of cycle c
      - in-profile flag (for the tier and the quarter limit), tier and QOS_STATUS.IN_PROFILE of cycle c + 1, with the class of cycle c
    * - hammer level of cycle c + 1

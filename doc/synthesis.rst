@@ -64,11 +64,11 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``u_wbuf/beat_q[5]`` to ``hp_reg_idle``
    * - qs_qos_admit
-     - 23776
+     - 23315
      - 0
-     - 293.7
+     - 243.5
      - 0.0
-     - ``hp_qa_wr_req[357]`` (the urgent flag of a write request) to ``hp_qa_rd_ready[3]``, an input-to-output path
+     - ``hp_qa_rd_req[177]`` to ``hp_qa_rd_ready[0]``, an input-to-output path
    * - qs_cmd_queue
      - 152966
      - 0
@@ -94,11 +94,11 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sch_il_drain`` to ``te_all_idle``. The loop line reports 1808.3 ps of arrival through the ``il_te_*`` nets, on the same path.
    * - qs_refresh_rh
-     - 58769
+     - 60282
      - 5
-     - 625.7
+     - 645.3
      - 0.0
-     - ``cfg[598]`` to the ACT block register (``rh_sch_act_block``)
+     - ``u_bill/s2_q`` (an RFM bill's index sums) to the last source billed (``u_bill/last_src_q``)
    * - qs_init_power
      - 2920
      - 0

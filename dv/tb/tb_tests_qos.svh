@@ -5,6 +5,7 @@
   bit [17:0] open_row[NUM_SC][NUM_BANKS];
   bit service_running;
   longint service_count[NUM_PORTS];
+  longint act_count[NUM_PORTS];
   longint service_foreign;
   longint window_foreign;
   longint offered_cycles[NUM_PORTS];
@@ -32,8 +33,11 @@
   function automatic void service_command(int s, qs_dfi_cmd_t c);
     int b = bank_index(int'(c.rank), int'(c.bg), int'(c.ba));
     if (c.cmd == CMD_ACT) begin
+      bit [24:0] k = row_key(1'(s), c.rank, c.bg, c.ba, c.row);
       open_row[s][b] = c.row;
       bill_act(s, c);
+      if (window_on && row_owners.exists(k) && $countones(row_owners[k]) == 1)
+        for (int p = 0; p < NUM_PORTS; p++) if (row_owners[k][p]) act_count[p]++;
     end
     if (c.cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB}) bill_maintenance(s, c);
     if (c.cmd inside {CMD_RD, CMD_WR}) begin
@@ -340,30 +344,41 @@
     check_census(metric);
   endfunction
 
-  // Ports 2 and 3 take turns in one bank, each rereading its own row, one read at a time, so every access of
-  // either needs an ACT. Ports 0 and 1 stream, and each must keep at least 90% of its configured share of the
-  // bursts of all four ports.
-  localparam int ALT_BANK_SC = 0;
+  // Ports 2 and 3 take turns in 32 banks, each rereading its own row of every bank, with one read at a time per
+  // bank, so nearly every access of either needs an ACT. Ports 0 and 1 stream. The shares are counted in the cost
+  // of service, a burst plus ACT_COST for each ACT of a row that holds lines of one port only, and each streaming
+  // port must keep at least 90% of its configured share of the cost of all four ports.
+  localparam int ALT_BANKS = 32;
   localparam int ALT_BANK_RANK = 0;
-  localparam int ALT_BANK_BG = 5;
-  localparam int ALT_BANK_BA = 2;
   localparam int ALT_ROW = 4000;
+  localparam int ALT_LINES = 32;
+  localparam int ALT_ACT_COST = 2;
 
-  task automatic alternate_rows();
-    int k = 0;
+  bit [33:0] alt_lines[ALT_BANKS][NUM_PORTS][$];
+
+  function automatic bit alt_bank(qs_dfi_cmd_t c);
+    return int'(c.rank) == ALT_BANK_RANK && int'(c.ba) >= 2;
+  endfunction
+
+  task automatic alternate_rows(int k);
+    int i = 0;
     while (!perf_stop) begin
       for (int p = 2; p < NUM_PORTS; p++) begin
         tb_axi_txn t;
-        read_line(p, port_list[p][k%port_list[p].size()], t);
+        read_line(p, alt_lines[k][p][i%ALT_LINES], t);
       end
-      k++;
+      i++;
     end
   endtask
 
   task automatic test_qos_row_alternate();
     int weight[NUM_PORTS] = '{4, 2, 1, 1};
     longint count[NUM_PORTS];
-    longint total = 0;
+    longint acts_before[NUM_PORTS];
+    longint acts[NUM_PORTS];
+    real cost[NUM_PORTS];
+    real total = 0.0;
+    longint bursts = 0;
     int weight_sum = 0;
     int alt_acts = 0;
     int alt_reads = 0;
@@ -371,14 +386,16 @@
     bring_up();
     start_service_watch();
     preload_streams();
-    for (int p = 2; p < NUM_PORTS; p++) begin
-      port_list[p].delete();
-      for (int c = 0; c < 32; c++) begin
-        bit [33:0] l = coord_line(1'(ALT_BANK_SC), 1'(ALT_BANK_RANK), 3'(ALT_BANK_BG), 2'(ALT_BANK_BA),
-                                  18'(ALT_ROW + p), 7'(4 * c + p));
-        preload_line(l, random_line_data());
-        own_line(p, l);
-        port_list[p].push_back(l);
+    for (int k = 0; k < ALT_BANKS; k++) begin
+      for (int p = 2; p < NUM_PORTS; p++) begin
+        alt_lines[k][p].delete();
+        for (int c = 0; c < ALT_LINES; c++) begin
+          bit [33:0] l = coord_line(1'(k % 2), 1'(ALT_BANK_RANK), 3'((k / 2) % 8), 2'(2 + k / 16),
+                                    18'(ALT_ROW + p), 7'(4 * c + p));
+          preload_line(l, random_line_data());
+          own_line(p, l);
+          alt_lines[k][p].push_back(l);
+        end
       end
     end
     set_outstanding(16, 16);
@@ -387,50 +404,59 @@
       port_depth[p] = 4;
     end
     start_drivers();
-    fork
-      alternate_rows();
-    join_none
+    for (int k = 0; k < ALT_BANKS; k++) begin
+      automatic int bank = k;
+      fork
+        alternate_rows(bank);
+      join_none
+    end
     repeat (SHARE_WARM) @(posedge clk);
     trace_start();
+    for (int p = 0; p < NUM_PORTS; p++) acts_before[p] = act_count[p];
     count_window(SHARE_WINDOW, count);
+    for (int p = 0; p < NUM_PORTS; p++) acts[p] = act_count[p] - acts_before[p];
     trace_on = 1'b0;
     stop_drivers();
 
-    // every read of the alternating rows comes after an ACT of its row
-    begin
-      bit [17:0] row_now = '1;
-      foreach (trace[ALT_BANK_SC][i]) begin
-        qs_dfi_cmd_t c = trace[ALT_BANK_SC][i].cmd;
+    // reads of the alternating rows, and the ACTs that opened them
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      bit [17:0] row_now[NUM_BANKS];
+      foreach (row_now[b]) row_now[b] = '1;
+      foreach (trace[sc][i]) begin
+        qs_dfi_cmd_t c = trace[sc][i].cmd;
+        int b = bank_index(int'(c.rank), int'(c.bg), int'(c.ba));
         bit alt_row;
-        if (int'(c.rank) != ALT_BANK_RANK || int'(c.bg) != ALT_BANK_BG || int'(c.ba) != ALT_BANK_BA) continue;
-        if (c.cmd == CMD_ACT) row_now = c.row;
-        alt_row = (row_now == 18'(ALT_ROW + 2)) || (row_now == 18'(ALT_ROW + 3));
+        if (!alt_bank(c) || !(c.cmd inside {CMD_ACT, CMD_RD})) continue;
+        if (c.cmd == CMD_ACT) row_now[b] = c.row;
+        alt_row = (row_now[b] == 18'(ALT_ROW + 2)) || (row_now[b] == 18'(ALT_ROW + 3));
         if (c.cmd == CMD_ACT && alt_row) alt_acts++;
         if (c.cmd == CMD_RD && alt_row) alt_reads++;
       end
     end
 
     for (int p = 0; p < NUM_PORTS; p++) begin
-      total += count[p];
+      cost[p] = real'(count[p]) + real'(ALT_ACT_COST) * real'(acts[p]);
+      total += cost[p];
+      bursts += count[p];
       weight_sum += weight[p];
     end
     $display("METRIC share_row_alternate utilization sc0 %0.3f sc1 %0.3f", u_sc0_mon.utilization(),
              u_sc1_mon.utilization());
     for (int p = 0; p < NUM_PORTS; p++) begin
-      real measured = (total == 0) ? 0.0 : real'(count[p]) / real'(total);
+      real measured = (total == 0.0) ? 0.0 : cost[p] / total;
       real share = real'(weight[p]) / real'(weight_sum);
-      $display("METRIC share_row_alternate p%0d %0.4f share %0.4f bursts %0d per_cycle %0.3f offered %0.3f%s", p,
-               measured, share, count[p], real'(count[p]) / real'(SHARE_WINDOW), offered_fraction[p],
-               (p < 2) ? " target 0.90 of share" : "");
+      $display("METRIC share_row_alternate p%0d cost %0.4f share %0.4f bursts %0d (%0.4f of bursts) acts %0d per_cycle %0.3f offered %0.3f%s",
+               p, measured, share, count[p], (bursts == 0) ? 0.0 : real'(count[p]) / real'(bursts), acts[p],
+               real'(count[p]) / real'(SHARE_WINDOW), offered_fraction[p], (p < 2) ? " target 0.90 of share" : "");
       if (p < 2 && measured < 0.90 * share)
         note_fail($sformatf("share_row_alternate p%0d", p), $sformatf("at least 0.90 of its share %0.4f, %0.4f", share,
                                                                       0.90 * share),
-                  $sformatf("%0.4f (%0d of %0d bursts)", measured, count[p], total));
+                  $sformatf("%0.4f of the cost (%0d bursts, %0d ACTs)", measured, count[p], acts[p]));
     end
     $display("METRIC share_row_alternate alternating reads %0d acts %0d", alt_reads, alt_acts);
     check_saturated("share_row_alternate", 4'h3);
     check_census("share_row_alternate");
-    need_reached("share_row_alternate: reads of the alternating rows in the window", alt_reads, 100);
+    need_reached("share_row_alternate: reads of the alternating rows in the window", alt_reads, 1000);
     need_reached("share_row_alternate: ACTs of the alternating rows, one per read", alt_acts, alt_reads * 9 / 10);
     end_checks();
   endtask

@@ -26,6 +26,14 @@ module qs_qos_admit
     output logic         [NUM_SC-1:0] qa_sc_insert_valid,
     output qs_line_req_t [NUM_SC-1:0] qa_sc_insert,
 
+    // axi transfers that wait at the host ports
+    input logic [NUM_PORTS-1:0] axi_qa_arvalid,
+    input logic [NUM_PORTS-1:0] hp_qa_arready,
+    input logic [NUM_PORTS-1:0] axi_qa_awvalid,
+    input logic [NUM_PORTS-1:0] hp_qa_awready,
+    input logic [NUM_PORTS-1:0] axi_qa_wvalid,
+    input logic [NUM_PORTS-1:0] hp_qa_wready,
+
     // retirements, service and admission hold from the subchannels
     input qs_retire_t  [NUM_SC-1:0] sc_qa_retire,
     input qs_service_t [NUM_SC-1:0] sc_qa_service,
@@ -70,6 +78,7 @@ module qs_qos_admit
   logic [NUM_SRC-1:0] src_active_q;
   logic [NUM_SC-1:0][NUM_SRC-1:0] src_refused;
   logic [NUM_SRC-1:0] src_refused_q;
+  logic [NUM_PORTS-1:0] port_short_q;
   logic [NUM_SRC-1:0][TIER_W-1:0] bucket_tier_q;
   logic [NUM_SRC-1:0] bucket_in_profile_q;
   logic [NUM_PORTS-1:0] bucket_throttled_q;
@@ -151,6 +160,7 @@ module qs_qos_admit
       .sc_qa_service      (sc_qa_service),
       .src_active_q       (src_active_q),
       .src_refused_q      (src_refused_q),
+      .port_short_q       (port_short_q),
       .bucket_tier_q      (bucket_tier_q),
       .bucket_in_profile_q(bucket_in_profile_q),
       .bucket_throttled_q (bucket_throttled_q)
@@ -440,12 +450,21 @@ module qs_qos_admit
   end
 
   // activity, status and idle
+  // a port is short in a cycle in which one of its axi transfers waits and none of its lines is
+  // admitted, so it takes less than its intake limit
+  logic [NUM_PORTS-1:0] axi_wait;
+
+  assign axi_wait = (axi_qa_arvalid & ~hp_qa_arready) | (axi_qa_awvalid & ~hp_qa_awready) |
+                    (axi_qa_wvalid & ~hp_qa_wready);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       src_active_q <= '0;
       src_refused_q <= '0;
+      port_short_q <= '0;
       qa_reg_idle <= 1'b0;
     end else begin
+      port_short_q <= axi_wait & ~(port_admitted[0] | port_admitted[1]);
       for (int unsigned s = 0; s < NUM_SRC; s++) begin
         src_active_q[s] <= src_valid[0][s] || src_valid[1][s] || src_held[0][s] || src_held[1][s];
         src_refused_q[s] <= src_refused[0][s] || src_refused[1][s];

@@ -18,6 +18,7 @@ module qs_qos_bucket
     // cycle old
     input logic [NUM_SRC-1:0] src_active_q,
     input logic [NUM_SRC-1:0] src_refused_q,
+    input logic [NUM_PORTS-1:0] port_short_q,
 
     output logic [  NUM_SRC-1:0][TIER_W-1:0] bucket_tier_q,
     output logic [  NUM_SRC-1:0]             bucket_in_profile_q,
@@ -48,6 +49,13 @@ module qs_qos_bucket
   logic [NUM_SRC-1:0][WEIGHT_W-1:0] cfg_weight_prev_q;
   logic [NUM_SRC-1:0][IDLE_W-1:0] idle_q;
   logic [NUM_SRC-1:0][BACKLOG_W-1:0] backlog_q;
+  logic [NUM_PORTS-1:0][WANT_W-1:0] want_q;
+  logic [NUM_SRC-1:0] wanting;
+
+  always_comb begin
+    wanting = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) wanting[p] = (want_q[p] >= WANT_W'(WANT_LEVEL));
+  end
   logic weight_change_d;
   logic [NUM_SRC-1:0] returned_d;
   logic weight_change_q;
@@ -129,8 +137,8 @@ module qs_qos_bucket
       end
     end
 
-    // a source in the top half below the ceiling that is not kept waiting at admission takes
-    // less than its share, so the service of the others is divided among themselves as if it
+    // a source in the top half below the ceiling that is not kept waiting at admission or at its
+    // axi port takes less than its share, so the service of the others is divided among themselves as if it
     // were not there. The half step keeps a source that is served two bursts in one cycle from
     // leaving, because every such exit passes its clipped earnings to the others as debt. An
     // RFM bill is always priced with the others, who lost its time, for the same reason.
@@ -146,7 +154,7 @@ module qs_qos_bucket
         if (service_q[sc].rfm_valid && (service_q[sc].rfm_src == SRC_W'(s))) rfm_billed[s] = 1'b1;
       end
       satisfied_d[s] = !level_q[s][LEVEL_W-1] && (level_q[s] >= LEVEL_W'(LEVEL_SATISFIED)) &&
-                       !backlog_q[s][BACKLOG_W-1] && !rfm_billed[s];
+                       !backlog_q[s][BACKLOG_W-1] && !wanting[s] && !rfm_billed[s];
       weight_d[s] = src_active_q[s] ? cfg_weight[s] : '0;
       weight_sum_d = weight_sum_d + WEIGHT_SUM_W'(weight_d[s]);
       if (!satisfied_d[s]) begin
@@ -179,6 +187,7 @@ module qs_qos_bucket
       cfg_weight_prev_q <= '0;
       idle_q <= '0;
       backlog_q <= '0;
+      want_q <= '0;
       weight_change_q <= 1'b0;
       returned_q <= '0;
     end else begin
@@ -188,6 +197,14 @@ module qs_qos_bucket
         else if (idle_q[s] != '1) idle_q[s] <= idle_q[s] + 1'b1;
         if (src_refused_q[s] && (backlog_q[s] != '1)) backlog_q[s] <= backlog_q[s] + 1'b1;
         else if (!src_refused_q[s] && (backlog_q[s] != '0)) backlog_q[s] <= backlog_q[s] - 1'b1;
+      end
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (port_short_q[p]) begin
+          want_q[p] <= (want_q[p] > WANT_W'(WANT_MAX - WANT_STEP)) ? WANT_W'(WANT_MAX) :
+              want_q[p] + WANT_W'(WANT_STEP);
+        end else if (want_q[p] != '0) begin
+          want_q[p] <= want_q[p] - 1'b1;
+        end
       end
       weight_change_q <= weight_change_d;
       returned_q <= returned_d;

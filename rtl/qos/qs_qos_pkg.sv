@@ -37,6 +37,14 @@ package qs_qos_pkg;
   // refusal count that marks a source as backlogged, saturating at twice that
   localparam int unsigned BACKLOG_W = 4;
 
+  // short cycles of a port raise its want count by 8 and other cycles lower it by 1. A port short
+  // in more than one cycle in nine reaches 16 and is never satisfied, while the single short cycle
+  // of an axi handshake stays below 16
+  localparam int unsigned WANT_W = 6;
+  localparam int unsigned WANT_STEP = 8;
+  localparam int unsigned WANT_MAX = 63;
+  localparam int unsigned WANT_LEVEL = 16;
+
   // inactive cycles after which a returning source drops its credit
   localparam int unsigned IDLE_W = 10;
 

@@ -16,6 +16,7 @@ module qs_refresh_rh
     input logic        [NUM_RANKS-1:0][NUM_BA-1:0] sch_rh_work,
     input logic        [NUM_RANKS-1:0][NUM_BA-1:0] te_rh_refsb_ready,
     input qs_act_evt_t                 sch_rh_act,
+    input qs_bank_evt_t [NUM_BANK_EVT-1:0] sch_rh_bank_evt,
 
     output qs_maint_req_t                 rh_sch_maint,
     input  logic                          sch_rh_maint_ack,
@@ -530,7 +531,7 @@ module qs_refresh_rh
       .rh_qa_service(rfm_service)
   );
 
-  // act cost for the share buckets, waived when a source reopens its own last row of the bank
+  // act cost for the share buckets: a new row to its source, a reopen to the source that evicted it
   logic new_row_valid;
   logic [SRC_W-1:0] new_row_src;
 
@@ -538,10 +539,14 @@ module qs_refresh_rh
       .clk          (clk),
       .rst_n        (rst_n),
       .run          (ip_rh_run),
+      .hold         (cfg.hold),
       .act_valid    (sch_rh_act.valid),
       .act_bank     (qs_bank_index(sch_rh_act.bank)),
       .act_row      (sch_rh_act.row),
       .act_src      (sch_rh_act.src),
+      .bank_evt     (sch_rh_bank_evt),
+      .maint_valid  (ref_ack || rfm_ack),
+      .maint_banks  (ack_banks),
       .new_row_valid(new_row_valid),
       .new_row_src  (new_row_src)
   );

@@ -246,6 +246,7 @@ module qs_subchannel
       .sch_rh_work     (sch_il_work),
       .te_rh_refsb_ready(te_rh_refsb_ready),
       .sch_rh_act      (sch_rh_act),
+      .sch_rh_bank_evt (sch_cq_bank_evt),
       .rh_sch_maint    (rh_sch_maint),
       .sch_rh_maint_ack(sch_rh_maint_ack),
       .rh_sch_act_block(rh_sch_act_block),

@@ -42,6 +42,12 @@ module tb_qos_admit;
   qs_retire_t [NUM_SC-1:0] sc_qa_retire;
   qs_service_t [NUM_SC-1:0] sc_qa_service;
   logic [NUM_SC-1:0] sc_qa_hold;
+  logic [NUM_PORTS-1:0] axi_qa_arvalid;
+  logic [NUM_PORTS-1:0] hp_qa_arready;
+  logic [NUM_PORTS-1:0] axi_qa_awvalid;
+  logic [NUM_PORTS-1:0] hp_qa_awready;
+  logic [NUM_PORTS-1:0] axi_qa_wvalid;
+  logic [NUM_PORTS-1:0] hp_qa_wready;
   logic qa_reg_idle;
   logic [NUM_PORTS-1:0] qa_reg_throttled;
   logic [NUM_PORTS-1:0] qa_reg_in_profile;
@@ -64,6 +70,12 @@ module tb_qos_admit;
       .ras_qa_wr_req     (ras_qa_wr_req),
       .qa_sc_insert_valid(qa_sc_insert_valid),
       .qa_sc_insert      (qa_sc_insert),
+      .axi_qa_arvalid    (axi_qa_arvalid),
+      .hp_qa_arready     (hp_qa_arready),
+      .axi_qa_awvalid    (axi_qa_awvalid),
+      .hp_qa_awready     (hp_qa_awready),
+      .axi_qa_wvalid     (axi_qa_wvalid),
+      .hp_qa_wready      (hp_qa_wready),
       .sc_qa_retire      (sc_qa_retire),
       .sc_qa_service     (sc_qa_service),
       .sc_qa_hold        (sc_qa_hold),
@@ -98,6 +110,10 @@ module tb_qos_admit;
   int line_limit[NUM_SRC];
   int return_delay;
   bit serve_oldest;
+  int axi_wait_percent[NUM_PORTS];
+  bit axi_wait_at_limit;
+  // the axi channels draw from a seed of their own, so the other stimulus keeps its sequence
+  int axi_seed = 1;
 
   // tb queue contents, for the service model
   entry_t queued[NUM_SC][$];
@@ -134,6 +150,9 @@ module tb_qos_admit;
   bit active_hist[HIST][NUM_SRC];
   bit refused_hist[HIST][NUM_SRC];
   int backlog[NUM_SRC];
+  bit short_hist[HIST][NUM_PORTS];
+  int want[NUM_PORTS];
+  longint wanting_priced;
   qs_cfg_t cfg_hist[HIST];
   bit exp_insert_valid[NUM_SC];
   qs_line_req_t exp_insert[NUM_SC];
@@ -280,6 +299,7 @@ module tb_qos_admit;
     for (int s = 0; s < NUM_SRC; s++) begin
       level[s] = 0;
       backlog[s] = 0;
+      if (s < NUM_PORTS) want[s] = 0;
       for (int h = 0; h < HIST; h++) level_hist[h][s] = 0;
       flag_level[s] = 0;
       idle_run[s] = 0;
@@ -302,6 +322,7 @@ module tb_qos_admit;
         active_hist[h][s] = 1'b0;
         refused_hist[h][s] = 1'b0;
       end
+      for (int p = 0; p < NUM_PORTS; p++) short_hist[h][p] = 1'b0;
     end
     hold_seen = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) for (int s = 0; s < NUM_SRC; s++) reserve_seen[q][s] = 0;
@@ -424,9 +445,18 @@ module tb_qos_admit;
           if (refused_hist[(n-4)%HIST][s]) begin
             if (backlog[s] < 15) backlog[s]++;
           end else if (backlog[s] > 0) backlog[s]--;
+          // a port short of its intake limit: +8 up to 63, else -1 down to 0
+          if (s < NUM_PORTS) begin
+            if (short_hist[(n-4)%HIST][s]) want[s] = (want[s] + 8 > 63) ? 63 : want[s] + 8;
+            else if (want[s] > 0) want[s]--;
+          end
         end
         satisfied[s] = (n >= 2) && (level_hist[(n-2)%HIST][s] >= LEVEL_SATISFIED) && (backlog[s] < 8) &&
             !(report[0].rfm_valid && int'(report[0].rfm_src) == s) && !(report[1].rfm_valid && int'(report[1].rfm_src) == s);
+        if (satisfied[s] && s < NUM_PORTS && want[s] >= 16) begin
+          satisfied[s] = 1'b0;
+          wanting_priced++;
+        end
         cost_total += cost[s];
         if (active_hist[(n-3)%HIST][s]) weight_sum += weight_of(price_cfg, s);
         if (!satisfied[s]) begin
@@ -625,6 +655,12 @@ module tb_qos_admit;
     end
     service_hist[n%HIST] = sc_qa_service;
 
+    // a port whose axi transfer waits while none of its lines is admitted is short of its limit
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      short_hist[n%HIST][p] = ((axi_qa_arvalid[p] && !hp_qa_arready[p]) || (axi_qa_awvalid[p] && !hp_qa_awready[p]) ||
+                               (axi_qa_wvalid[p] && !hp_qa_wready[p])) && !admitted_port[0][p] && !admitted_port[1][p];
+    end
+
     // admission wait and escalation seen next cycle
     for (int sc = 0; sc < NUM_SC; sc++) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -807,6 +843,32 @@ module tb_qos_admit;
     end
     sc_qa_retire <= retire;
     sc_qa_service <= service;
+
+    // axi channels: a wait on one channel at random, or while the port is at its line limit
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int unsigned draw;
+      bit wait_now;
+      bit [2:0] valids;
+      bit [2:0] readies;
+      draw = $unsigned($random(axi_seed)) % 100;
+      wait_now = draw < axi_wait_percent[p];
+      if (axi_wait_at_limit && line_limit[p] != 0 && outstanding[0][p] + outstanding[1][p] >= 2 * line_limit[p] - 1)
+        wait_now = 1'b1;
+      valids = 3'($random(axi_seed));
+      readies = valids | 3'($random(axi_seed));
+      if (wait_now) begin
+        int k;
+        k = int'($unsigned($random(axi_seed)) % 3);
+        valids[k] = 1'b1;
+        readies[k] = 1'b0;
+      end
+      axi_qa_arvalid[p] <= valids[0];
+      hp_qa_arready[p] <= readies[0];
+      axi_qa_awvalid[p] <= valids[1];
+      hp_qa_awready[p] <= readies[1];
+      axi_qa_wvalid[p] <= valids[2];
+      hp_qa_wready[p] <= readies[2];
+    end
     if ($urandom_range(0, 999) < hold_percent * 5) cfg.hold <= !cfg.hold;
   endtask
 
@@ -838,6 +900,12 @@ module tb_qos_admit;
     sc_qa_retire <= '0;
     sc_qa_service <= '0;
     sc_qa_hold <= '0;
+    axi_qa_arvalid <= '0;
+    hp_qa_arready <= '0;
+    axi_qa_awvalid <= '0;
+    hp_qa_awready <= '0;
+    axi_qa_wvalid <= '0;
+    hp_qa_wready <= '0;
   endtask
 
   task automatic default_knobs();
@@ -857,6 +925,8 @@ module tb_qos_admit;
     for (int s = 0; s < NUM_SRC; s++) line_limit[s] = 0;
     return_delay = 0;
     serve_oldest = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) axi_wait_percent[p] = 0;
+    axi_wait_at_limit = 1'b0;
   endtask
 
   function automatic qs_cfg_t base_cfg();
@@ -964,6 +1034,7 @@ module tb_qos_admit;
       urgent_percent = $urandom_range(0, 2);
       hold_percent = $urandom_range(0, 1) * 3;
       second_retire_percent = $urandom_range(0, 20);
+      for (int p = 0; p < NUM_PORTS; p++) axi_wait_percent[p] = (epoch % 2 == 0) ? 0 : (p + 1) * (epoch % 5) * 5;
       do_reset(random_cfg());
       repeat ($urandom_range(cycles / 2, cycles)) @(negedge clk);
       // settings written while traffic runs
@@ -1056,6 +1127,20 @@ module tb_qos_admit;
     clear_measurements();
     repeat (60000) @(negedge clk);
     check_shares("closed-loop shares 0:2:1:1", weights);
+
+    // port 0 limited by a smaller line limit, with its axi channel waiting while it is at the limit:
+    // it is never satisfied, so the others owe it the service they take beyond their shares
+    line_limit[0] = 24;
+    axi_wait_at_limit = 1'b1;
+    weights = '{4, 2, 1, 1};
+    wanting_priced = 0;
+    repeat (20000) @(negedge clk);
+    clear_measurements();
+    repeat (60000) @(negedge clk);
+    $display("closed loop with port 0 at its line limit: served %0d %0d %0d %0d, wanting in %0d priced cycles",
+             served[0], served[1], served[2], served[3], wanting_priced);
+    if (wanting_priced == 0) $fatal(1, "port 0 at its line limit was never priced as wanting");
+    axi_wait_at_limit = 1'b0;
   endtask
 
   // classes in profile, and a high-class port that exceeds its share
@@ -1347,6 +1432,7 @@ module tb_qos_admit;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    axi_seed = int'(seed);
     depth[0] = RQ_DEPTH;
     depth[1] = WQ_DEPTH;
     cycle = 0;

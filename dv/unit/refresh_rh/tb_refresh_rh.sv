@@ -37,6 +37,7 @@ module tb_refresh_rh;
   logic [NUM_RANKS-1:0][NUM_BA-1:0] sch_rh_work;
   logic [NUM_RANKS-1:0][NUM_BA-1:0] te_rh_refsb_ready;
   qs_act_evt_t sch_rh_act;
+  qs_bank_evt_t [NUM_BANK_EVT-1:0] sch_rh_bank_evt;
   qs_maint_req_t rh_sch_maint;
   logic sch_rh_maint_ack;
   logic [NUM_BANKS-1:0] rh_sch_act_block;
@@ -60,6 +61,7 @@ module tb_refresh_rh;
       .sch_rh_work      (sch_rh_work),
       .te_rh_refsb_ready(te_rh_refsb_ready),
       .sch_rh_act       (sch_rh_act),
+      .sch_rh_bank_evt  (sch_rh_bank_evt),
       .rh_sch_maint     (rh_sch_maint),
       .sch_rh_maint_ack (sch_rh_maint_ack),
       .rh_sch_act_block (rh_sch_act_block),
@@ -97,6 +99,15 @@ module tb_refresh_rh;
   int unsigned resp_kind;
   int unsigned act_kind;
   int unsigned act_chance;
+  int unsigned close_chance;
+  // the closes draw from a seed of their own, so the other stimulus keeps its random sequence
+  int close_seed = 1;
+
+  function automatic int unsigned close_draw(int unsigned top);
+    int unsigned v;
+    v = $unsigned($random(close_seed));
+    return v % (top + 1);
+  endfunction
   int unsigned hi_flip_chance;
   int unsigned work_flip_chance;
   int unsigned ready_flip_chance;
@@ -150,6 +161,11 @@ module tb_refresh_rh;
   // model: last row opened per bank and source, and the share-bucket ACT bills it gives
   localparam int unsigned ROW_BILL_LAG = 2;
   int last_row[NUM_BANKS][NUM_SRC];
+  int last_src[NUM_BANKS];
+  int evictor[NUM_BANKS][NUM_SRC];
+  bit policy_close[NUM_BANKS];
+  int unsigned evictor_bills_seen;
+  int unsigned free_reopens_seen;
   bill_t pending_row_bills[$];
   int unsigned new_rows_seen;
   int unsigned reopens_seen;
@@ -529,7 +545,14 @@ module tb_refresh_rh;
     pending_flags.delete();
     pending_bills.delete();
     pending_row_bills.delete();
-    for (int b = 0; b < NUM_BANKS; b++) for (int s = 0; s < NUM_SRC; s++) last_row[b][s] = -1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      last_src[b] = -1;
+      policy_close[b] = 1'b0;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        last_row[b][s] = -1;
+        evictor[b][s] = -1;
+      end
+    end
     for (int h = 0; h < 4; h++) begin
       hist_act[h]   = -1;
       hist_clear[h] = '0;
@@ -754,6 +777,20 @@ module tb_refresh_rh;
     hist_act[0] = -1;
     hist_clear[0] = '0;
 
+    // closes of this cycle by page policy, PREab, the idle close under hold and a covering
+    // refresh or rfm; an act of the same cycle sees them
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (sch_rh_bank_evt[2].valid && int'(qs_bank_index(sch_rh_bank_evt[2].bank)) == b)
+        policy_close[b] = 1'b1;
+      if (sch_rh_bank_evt[1].valid && cfg.hold && int'(qs_bank_index(sch_rh_bank_evt[1].bank)) == b)
+        policy_close[b] = 1'b1;
+      if (sch_rh_bank_evt[3].valid && int'(sch_rh_bank_evt[3].bank.rank) == rank_of(b))
+        policy_close[b] = 1'b1;
+      if (sch_rh_maint_ack && ip_rh_run && maint_prev.cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB} &&
+          covers(maint_prev, b))
+        policy_close[b] = 1'b1;
+    end
+
     // an act reported with an acknowledgement came first
     act_bank = -1;
     if (sch_rh_act.valid) begin
@@ -770,14 +807,39 @@ module tb_refresh_rh;
       pending_flags.push_back(flag);
       if (int'(sch_rh_act.src) < NUM_SRC) begin
         bill_t row_bill;
+        int t;
+        int r;
+        t = int'(sch_rh_act.src);
+        r = int'(sch_rh_act.row);
+
+        // the sources whose last row was the bank's open row lose it to this act, unless a
+        // policy or maintenance close came first or the act reopens that very row
+        if (policy_close[act_bank]) begin
+          for (int s = 0; s < NUM_SRC; s++) evictor[act_bank][s] = -1;
+        end else if (last_src[act_bank] >= 0) begin
+          int closed;
+          closed = last_row[act_bank][last_src[act_bank]];
+          for (int s = 0; s < NUM_SRC; s++) begin
+            if (last_row[act_bank][s] == closed) evictor[act_bank][s] = (r == closed) ? -1 : t;
+          end
+        end
         row_bill.due = longint'(cycle) + ROW_BILL_LAG;
-        row_bill.src = int'(sch_rh_act.src);
         row_bill.cycles = 0;
-        row_bill.billed = last_row[act_bank][sch_rh_act.src] != int'(sch_rh_act.row);
-        last_row[act_bank][sch_rh_act.src] = int'(sch_rh_act.row);
+        if (last_row[act_bank][t] != r) begin
+          row_bill.billed = 1'b1;
+          row_bill.src = t;
+          new_rows_seen++;
+        end else begin
+          row_bill.billed = evictor[act_bank][t] >= 0;
+          row_bill.src = evictor[act_bank][t];
+          reopens_seen++;
+          if (row_bill.billed) evictor_bills_seen++;
+          else free_reopens_seen++;
+        end
+        last_row[act_bank][t] = r;
+        last_src[act_bank] = t;
+        policy_close[act_bank] = 1'b0;
         pending_row_bills.push_back(row_bill);
-        if (row_bill.billed) new_rows_seen++;
-        else reopens_seen++;
         if (act_count[act_bank][sch_rh_act.src] == ACT_COUNT_MAX) begin
           halve_counts(act_bank);
           saturation_halvings++;
@@ -913,6 +975,7 @@ module tb_refresh_rh;
     if (!rst_n) begin
       sch_rh_maint_ack <= 1'b0;
       sch_rh_act <= '0;
+      sch_rh_bank_evt <= '0;
       pick_armed <= 1'b0;
       maint_prev <= '0;
       ack_prev <= 1'b0;
@@ -1009,6 +1072,21 @@ module tb_refresh_rh;
       end
 
       // random acts to unblocked banks, never to a bank of this cycle or one being refreshed
+      // closes at random, which bill a later reopen to nobody (explicit PREs only under hold, which a
+      // run sets or clears as a whole)
+      begin
+        qs_bank_evt_t [NUM_BANK_EVT-1:0] evt;
+        evt = '0;
+        if (ip_rh_run && close_draw(99) < close_chance) begin
+          int k;
+          k = 1 + int'(close_draw(2));
+          evt[k].valid = 1'b1;
+          evt[k].kind = (k == 3) ? BEV_PRE_RANK : BEV_PRE;
+          evt[k].bank = qs_bank_addr_t'(BANK_W'(close_draw(NUM_BANKS - 1)));
+        end
+        sch_rh_bank_evt <= evt;
+      end
+
       if (act_kind == ACT_RANDOM) begin
         qs_act_evt_t act;
         act = '0;
@@ -1439,6 +1517,8 @@ module tb_refresh_rh;
     pullin_chance = $urandom_range(100, 5);
     act_kind = ACT_RANDOM;
     act_chance = $urandom_range(90, 10);
+    close_chance = 2 + close_draw(18);
+    cfg.hold = (close_draw(1) == 0);
     act_bank_mask = ($urandom_range(1, 0) == 0) ? '1 : NUM_BANKS'(64'h0000_00f0_0000_000f);
     row_base = ROW_W'($urandom_range(1000, 0));
     row_span = $urandom_range(12, 1);
@@ -1464,6 +1544,7 @@ module tb_refresh_rh;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     verbose = $test$plusargs("verbose");
     void'($urandom(seed));
+    close_seed = seed;
     $display("tb_refresh_rh seed %0d", seed);
     cycle = 0;
     rst_n = 1'b0;
@@ -1556,8 +1637,10 @@ module tb_refresh_rh;
         bills_moved, ties_rotated, count_halvings, saturation_halvings);
     if (bills_moved == 0 || ties_rotated == 0 || count_halvings == 0 || saturation_halvings == 0)
       $fatal(1, "a billing case was never exercised");
-    $display("new-row bills %0d, reopens of the source's own row %0d", new_rows_seen, reopens_seen);
-    if (new_rows_seen == 0 || reopens_seen == 0) $fatal(1, "a new-row billing case was never exercised");
+    $display("new-row bills %0d, reopens of the source's own row %0d (billed to the evictor %0d, free %0d)",
+             new_rows_seen, reopens_seen, evictor_bills_seen, free_reopens_seen);
+    if (new_rows_seen == 0 || evictor_bills_seen == 0 || free_reopens_seen == 0)
+      $fatal(1, "an act billing case was never exercised");
     if (refsb_seen == 0 || rfm_seen == 0 || bills_seen == 0 || unbilled_seen == 0 || withdraws_seen == 0)
       $fatal(1, "a feature was never exercised");
     $display("cycles with self-refresh entry blocked %0d", sre_block_cycles);

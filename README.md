@@ -92,12 +92,12 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | Unit | Cells | WNS (ps) |
 |---|---|---|
 | qs_host_port | 21589 | +1371.0 |
-| qs_qos_admit | 23776 | +293.7 |
+| qs_qos_admit | 23315 | +243.5 |
 | qs_cmd_queue | 152966 | +660.5 |
 | qs_scheduler | 132057 (budget 100,000, missed) | -2415.3 (missed) |
 | qs_timing_engine | 39782 (budget 40,000) | +714.5 |
 | qs_issue_loop (flat) | 52676, loop path 1808.3 ps against 2.5 ns | +906.0 |
-| qs_refresh_rh | 58769 | +625.7 |
+| qs_refresh_rh | 60282 | +645.3 |
 | qs_init_power | 2920 | +1134.8 |
 | qs_ecc | 111319 | +1309.0 |
 | qs_ecc_rd | 93497 | +1266.3 |
