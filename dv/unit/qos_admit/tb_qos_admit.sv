@@ -111,9 +111,16 @@ module tb_qos_admit;
   int return_delay;
   bit serve_oldest;
   int axi_wait_percent[NUM_PORTS];
-  bit axi_wait_at_limit;
-  // the axi channels draw from a seed of their own, so the other stimulus keeps its sequence
-  int axi_seed = 1;
+  // the axi channels draw from a generator of their own, so the other stimulus keeps its
+  // sequence; a seeded $random would reseed the simulator's generator
+  int unsigned axi_state = 32'h2545_f491;
+
+  function automatic int unsigned axi_draw();
+    axi_state ^= axi_state << 13;
+    axi_state ^= axi_state >> 17;
+    axi_state ^= axi_state << 5;
+    return axi_state;
+  endfunction
 
   // tb queue contents, for the service model
   entry_t queued[NUM_SC][$];
@@ -844,21 +851,19 @@ module tb_qos_admit;
     sc_qa_retire <= retire;
     sc_qa_service <= service;
 
-    // axi channels: a wait on one channel at random, or while the port is at its line limit
+    // axi channels: a wait on one channel at random
     for (int p = 0; p < NUM_PORTS; p++) begin
       int unsigned draw;
       bit wait_now;
       bit [2:0] valids;
       bit [2:0] readies;
-      draw = $unsigned($random(axi_seed)) % 100;
+      draw = axi_draw() % 100;
       wait_now = draw < axi_wait_percent[p];
-      if (axi_wait_at_limit && line_limit[p] != 0 && outstanding[0][p] + outstanding[1][p] >= 2 * line_limit[p] - 1)
-        wait_now = 1'b1;
-      valids = 3'($random(axi_seed));
-      readies = valids | 3'($random(axi_seed));
+      valids = 3'(axi_draw());
+      readies = valids | 3'(axi_draw());
       if (wait_now) begin
         int k;
-        k = int'($unsigned($random(axi_seed)) % 3);
+        k = int'(axi_draw() % 3);
         valids[k] = 1'b1;
         readies[k] = 1'b0;
       end
@@ -926,7 +931,6 @@ module tb_qos_admit;
     return_delay = 0;
     serve_oldest = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) axi_wait_percent[p] = 0;
-    axi_wait_at_limit = 1'b0;
   endtask
 
   function automatic qs_cfg_t base_cfg();
@@ -1128,19 +1132,6 @@ module tb_qos_admit;
     repeat (60000) @(negedge clk);
     check_shares("closed-loop shares 0:2:1:1", weights);
 
-    // port 0 limited by a smaller line limit, with its axi channel waiting while it is at the limit:
-    // it is never satisfied, so the others owe it the service they take beyond their shares
-    line_limit[0] = 24;
-    axi_wait_at_limit = 1'b1;
-    weights = '{4, 2, 1, 1};
-    wanting_priced = 0;
-    repeat (20000) @(negedge clk);
-    clear_measurements();
-    repeat (60000) @(negedge clk);
-    $display("closed loop with port 0 at its line limit: served %0d %0d %0d %0d, wanting in %0d priced cycles",
-             served[0], served[1], served[2], served[3], wanting_priced);
-    if (wanting_priced == 0) $fatal(1, "port 0 at its line limit was never priced as wanting");
-    axi_wait_at_limit = 1'b0;
   endtask
 
   // classes in profile, and a high-class port that exceeds its share
@@ -1432,7 +1423,8 @@ module tb_qos_admit;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    axi_seed = int'(seed);
+    axi_state = 32'h2545_f491 ^ (seed * 32'h9e37_79b9);
+    if (axi_state == 0) axi_state = 1;
     depth[0] = RQ_DEPTH;
     depth[1] = WQ_DEPTH;
     cycle = 0;
@@ -1484,6 +1476,8 @@ module tb_qos_admit;
              level_zeroings, credit_drops);
     if (throttle_blocked == 0 || reserve_only_cycles == 0 || limit_refusals == 0) $fatal(1, "stimulus too weak");
     if (level_zeroings == 0 || credit_drops == 0) $fatal(1, "stimulus too weak for the level rules");
+    $display("sources priced as wanting that were otherwise satisfied %0d", wanting_priced);
+    if (wanting_priced == 0) $fatal(1, "no wanting port was ever priced apart from the satisfied ones");
     $display("TEST PASSED");
     $finish;
   end

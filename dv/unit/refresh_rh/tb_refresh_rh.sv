@@ -100,13 +100,15 @@ module tb_refresh_rh;
   int unsigned act_kind;
   int unsigned act_chance;
   int unsigned close_chance;
-  // the closes draw from a seed of their own, so the other stimulus keeps its random sequence
-  int close_seed = 1;
+  // the closes draw from a generator of their own, so the other stimulus keeps its random
+  // sequence; a seeded $random would reseed the simulator's generator
+  int unsigned close_state = 32'h2545_f491;
 
   function automatic int unsigned close_draw(int unsigned top);
-    int unsigned v;
-    v = $unsigned($random(close_seed));
-    return v % (top + 1);
+    close_state ^= close_state << 13;
+    close_state ^= close_state >> 17;
+    close_state ^= close_state << 5;
+    return close_state % (top + 1);
   endfunction
   int unsigned hi_flip_chance;
   int unsigned work_flip_chance;
@@ -1544,7 +1546,8 @@ module tb_refresh_rh;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     verbose = $test$plusargs("verbose");
     void'($urandom(seed));
-    close_seed = seed;
+    close_state = 32'h2545_f491 ^ (seed * 32'h9e37_79b9);
+    if (close_state == 0) close_state = 1;
     $display("tb_refresh_rh seed %0d", seed);
     cycle = 0;
     rst_n = 1'b0;

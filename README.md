@@ -65,12 +65,13 @@ Top-level figures come from the tests of `make test-top` on seed 1 with the perf
 | The same with writes | within 5% of each share | 0.499, 0.250, 0.126 and port 3 within 5% in the first part, every part within 5% | `make test-top`, qos_share_write |
 | The same with a mix | within 5% of each share | 0.493, 0.262, 0.120 and port 3 within 5% in the first part, every part within 5% | `make test-top`, qos_share_mix |
 | Shares of ports 0 to 2 while port 3 idles, against weighted max-min shares among the ports with requests, then all four after port 3 returns and the settling time | within 5% of each share | 0.574, 0.284, 0.142 against 0.571, 0.286, 0.143 while port 3 idles, then within 5% after the settling time (seed 1) | `make test-top`, qos_idle_return |
-| Shares of three reading ports at 4:2:1 while a fourth loops on one-byte writes and reads | within 5% of each share | 0.469, 0.363, 0.168 against 0.571, 0.286, 0.143, missed (seeds 1 to 3) | `make test-top`, qos_turnaround |
+| Shares of three reading ports at 4:2:1 while a fourth loops on one-byte writes and reads | within 5% of each share | 0.535, 0.318, 0.148 against 0.571, 0.286, 0.143, missed (seeds 1 to 3) | `make test-top`, qos_turnaround |
 | Shares after the weights are swapped to 1:2:1:4 under load, from the settling time on | within 5% of each share | 0.125, 0.248, 0.127, 0.501 against 0.125, 0.25, 0.125, 0.5, on the tree as it stands | `make test-top`, qos_runtime_change |
 | Time from AWVALID to B of a port's write while another port floods the queues | at most idle + ESC_AGE + 10 (271 cycles) | at most 186 cycles | `make test-top`, qos_reserves |
 | Admission wait of an escalated write of an out-of-profile port | at most ESC_AGE + 10 (138 cycles in the test) | at most 128 cycles on seeds 1 to 3 | `make test-top`, qos_escalated_write |
 | Every accepted AXI transaction completes while CTRL.START is cleared at random times under traffic, or the clear is refused with PSLVERR | no watchdog expiry, no lost response | met on seeds 1 to 5 | `make test-top`, stop_under_traffic |
 | Other ports' share while one port hammers one bank | at least 90% | 104.7%, 102.7% and 104.5% of their bursts before the hammering | `make test-top`, qos_hammer_isolation |
+| Streaming ports' share of the cost of service (bursts and ACT_COST per ACT) while two ports take turns in 32 banks | at least 90% of each share | 0.417 and 0.285 against 0.5 and 0.25, port 0 missed (seeds 1 and 2) | `make test-top`, qos_row_alternate |
 | RFM time billed to the hammering port | every RFM that its ACTs triggered (535 cycles by the test's billing model) | 535 cycles, none to the other ports | `make test-top`, qos_hammer_isolation |
 | Idle read latency of a high-class port from ARVALID, median | reported | 31 cycles in the 2x REFsb mode and 32 in the REFab mode | `make test-top`, qos_hi_latency |
 | High-priority 99th-percentile read latency from ARVALID, other ports saturating, 2x REFsb | at most three times idle (93 cycles) | 95 cycles against an idle median of 31 on seed 1, missed, and within the target on seed 3 | `make test-top`, qos_hi_latency |
@@ -126,7 +127,8 @@ Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 - perf_seq_read: 87.6% data-bus utilization against 90%. It was 93.8% on the first build of the rebuilt loop, before stage two began to hold the streaming rank's CAS for a better winner of the other rank. A rank hold that compares the best live winners of both ranks raised two saturated ranks in the scheduler unit test from 0.875 to 0.970 CAS per cycle and this test to 88.0%, but lowered max_phy_rdlat from 90.1% to 89.1%, so it is not in the design. The same streams reach 95% in the 2x REFsb mode, which points at the REFab time. No trace has confirmed it.
 - qos_hi_latency: the high-priority p99 in the 2x REFsb mode is 95 cycles against 93 on seed 1, and 126 and 99 on seeds 2 and 3 of the QoS build. The tail is reads whose bank index takes two to four catch-up REFsb in a row, about 49 cycles each.
 - qos_idle_return: on the QoS build, after port 3 returned and the settling time passed, port 3 received 0.117 of the bursts against 0.125 within 5%. On the tree as it stands seed 1 passes, with ports 0 to 2 at 0.574, 0.284 and 0.143 against the weighted max-min shares while port 3 idles, and the test stays listed until seeds 2 and 3 have passed too.
-- qos_turnaround: port 0 receives 0.498 against 0.571 within 5% on seeds 1 to 3. Port 0 takes about 0.72 lines per cycle, limited by its outstanding lines, and is never refused at admission, so the max-min rule counts it as satisfied and ports 1 and 2 owe it nothing for the service they take beyond their shares. It was 0.535 before the max-min rule.
+- qos_turnaround: port 0 receives 0.535 against 0.571 within 5% on seeds 1 to 3. Port 0 takes about 0.75 lines per cycle, limited by its outstanding lines. It is now counted as wanting while its AR waits, which raised it from 0.498, but ports 1 and 2 still take 0.318 and 0.148 against 0.286 and 0.143.
+- qos_row_alternate: port 0 receives 0.417 of the cost of service against at least 0.45 on seeds 1 and 2, while port 1 receives 0.285 against at least 0.225. Port 0 takes 0.906 lines per cycle, close to its intake limit, because its weighted share of the 2.17 cost units delivered per cycle would be 1.09 lines, and the test judges the configured share rather than the max-min share. Ports 2 and 3, which take turns in 32 banks, receive 0.149 of the cost each against 0.125. Counted in bursts, as the test judged before, port 0 receives 0.521 and ports 2 and 3 0.061 each.
 - maintenance_pairs: seeds 3 and 6 never place a mailbox write within 64 nCK of a command to the other rank, a case the test requires. No refresh or timing check fires on seeds 1 to 6.
 - b2b_streams_ccd_l8: no data or timing error, but the test's own reached-case threshold of 200 same-group read pairs at tCCD_L of 8 nCK is not reached (16 to 118 per run), because the scheduler rotates over bank groups.
 - wtr_dependency_write: the new tWTR_L boundary phase places 4 reads of the written bank group exactly at 88 nCK against the 5 it requires. The device model flagged exactly the reads placed early in the phase that gives it a larger tWTR_L than the controller.
@@ -134,7 +136,6 @@ Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 Missed budgets and targets, after two attempts each:
 
 - qs_scheduler: 132,057 cells and WNS -2415.3 ps against 100,000 cells and WNS of at least zero (`make synth UNIT=qs_scheduler`). The critical path starts at the drain flop, which fans out to every leaf of the batch view. A third design of stage one, two cycles deep with the batch view registered and the direction flop replicated per leaf, gave 176,618 cells and -2710.4 ps in its last complete synthesis, its flat synthesis passed the 30-minute budget, and it raised the REFsb p99 of qos_hi_latency from 96 to 123 cycles, so it is not in the design.
-- Two ports that take turns in one bank, each rereading its own row, pay no ACT cost in their share buckets. The rule that bills a reopen to the source whose ACT evicted the row is specified in the review (doc/design_review.rst, W1) but not built.
 - The idle read overhead counted from the RTL is 13 cycles against the planned 12 (doc/design.rst, Latencies).
 
 Layout and gate-level sign-off is incomplete:
@@ -147,7 +148,8 @@ Weaknesses found and left:
 - With TIMING4.tRTRS above 8 nCK, a rank that issues a CAS at least every second cycle keeps the other rank's soon bits clear, so an escalated read of the other rank waits until the stream pauses, which nothing bounds in the REFsb mode (doc/design_review.rst, T1). No start-time check refuses such settings.
 - When one subchannel never finishes power-up and the other does, a clear of CTRL.START is refused and QUIESCENT never reads 1, so only rst_n stops the controller (doc/design_review.rst, V4).
 - The start-time condition for refresh after a self-refresh exit is conservative. It applies the two-rank term to one rank and refuses POSTPONE_MAX of zero even where self-refresh is never used.
-- The share levels' satisfied rule counts a port as satisfied when it is seldom refused at admission, so a port limited by its own outstanding lines takes service beyond its share without debt (qos_turnaround).
+- A reopen is billed to the source whose ACT evicted the row, and a source that moves to another row of a bank evicts too. A port that rereads one row in each bank where other ports stream is therefore billed for the streamers' reopens, while the streamers pay for its reopens when they move on to their next rows, about 9.5% of the streamers' share at the reset ACT_COST by a hand calculation that no test has measured. Two sources that take turns in a bank pay one ACT_COST per ACT between them, as billing every ACT to its requester would, so the fault of that rule in qos_share_mix (port 1 15% below its share in the review) can return. A rule based on the bursts that each open row served was proposed in review and not built.
+- A port counts as wanting more than it receives when its AXI transfers wait without an admission in more than one cycle in nine, which the AXI valid and ready bits measure. A host-port flag for a full reorder or write buffer would tell these waits from handshake latency exactly, and it does not exist. An explicit PRE issued while CTRL.HOLD is set frees the next reopen of its row, whatever the PRE was for, because the bank event does not carry the PRE's origin.
 - A stop of a running controller now needs HOLD and QUIESCENT, so a stop with rows open on a powered-down rank can no longer be made, and pwr_restart_in_states no longer covers it.
 - The reference model holds at most 20,000 states of one line. Partial writes that keep overlapping one another with no read between them can approach that limit (2,668 states were seen with rare reads), although the random tests stay below 130.
 - Coverage is not part of `make ci`. The top-level coverage simulator is now compiled at -O0 and builds in about 12 minutes, but the coverage figure of the tree as it stands has not been measured. The last `make coverage` run, on an earlier tree, gave 89.3% of lines against 90%.
