@@ -63,16 +63,16 @@ Top-level figures come from the tests of `make test-top` on seed 1 with the perf
 | Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 76.7% (sc0), 75.6% (sc1) | `make test-top`, perf_rand_read |
 | Delivered bandwidth with weights 4:2:1:1, all ports saturating with reads, counted on the DFI | within 5% of each share | 0.497, 0.252, 0.126 and port 3 within 5% in the first part, every part within 5% | `make test-top`, qos_share_read |
 | The same with writes | within 5% of each share | 0.499, 0.250, 0.126 and port 3 within 5% in the first part, every part within 5% | `make test-top`, qos_share_write |
-| The same with a mix | within 5% of each share | 0.493, 0.262, 0.120 and port 3 within 5% in the first part, every part within 5% | `make test-top`, qos_share_mix |
-| Shares of ports 0 to 2 while port 3 idles, against weighted max-min shares among the ports with requests, then all four after port 3 returns and the settling time | within 5% of each share | 0.574, 0.284, 0.142 against 0.571, 0.286, 0.143 while port 3 idles, then within 5% after the settling time (seed 1) | `make test-top`, qos_idle_return |
+| The same with a mix | within 5% of each share | 0.499, 0.254, 0.123 and 0.124 over the whole window | `make test-top`, qos_share_mix |
+| Shares of ports 0 to 2 while port 3 idles, against weighted max-min shares among the ports with requests, then all four after port 3 returns and the settling time | within 5% of each share | 0.571, 0.286, 0.143 against 0.571, 0.286, 0.143 while port 3 idles, then 0.505, 0.250, 0.126 and 0.119 after the settling time (seed 1) | `make test-top`, qos_idle_return |
 | Shares of three reading ports at 4:2:1 while a fourth loops on one-byte writes and reads | within 5% of each share | 0.535, 0.318, 0.148 against 0.571, 0.286, 0.143, missed (seeds 1 to 3) | `make test-top`, qos_turnaround |
 | Shares after the weights are swapped to 1:2:1:4 under load, from the settling time on | within 5% of each share | 0.125, 0.248, 0.127, 0.501 against 0.125, 0.25, 0.125, 0.5, on the tree as it stands | `make test-top`, qos_runtime_change |
 | Time from AWVALID to B of a port's write while another port floods the queues | at most idle + ESC_AGE + 10 (271 cycles) | at most 186 cycles | `make test-top`, qos_reserves |
 | Admission wait of an escalated write of an out-of-profile port | at most ESC_AGE + 10 (138 cycles in the test) | at most 128 cycles on seeds 1 to 3 | `make test-top`, qos_escalated_write |
 | Every accepted AXI transaction completes while CTRL.START is cleared at random times under traffic, or the clear is refused with PSLVERR | no watchdog expiry, no lost response | met on seeds 1 to 5 | `make test-top`, stop_under_traffic |
-| Other ports' share while one port hammers one bank | at least 90% | 104.7%, 102.7% and 104.5% of their bursts before the hammering | `make test-top`, qos_hammer_isolation |
-| Streaming ports' share of the cost of service (bursts and ACT_COST per ACT) while two ports take turns in 32 banks | at least 90% of each share | 0.417 and 0.285 against 0.5 and 0.25, port 0 missed (seeds 1 and 2) | `make test-top`, qos_row_alternate |
-| RFM time billed to the hammering port | every RFM that its ACTs triggered (535 cycles by the test's billing model) | 535 cycles, none to the other ports | `make test-top`, qos_hammer_isolation |
+| Other ports' share while one port hammers one bank | at least 90% | 104.1%, 103.1% and 99.6% of their bursts before the hammering | `make test-top`, qos_hammer_isolation |
+| Streaming ports' share of the cost of service (bursts and ACT_COST per ACT) while two ports take turns in 32 banks | at least 90% of each share | 0.417 and 0.285 against 0.5 and 0.25, port 0 missed (seeds 1 to 3) | `make test-top`, qos_row_alternate |
+| RFM time billed to the hammering port | every RFM that its ACTs triggered (428 cycles by the test's billing model) | 428 cycles, none to the other ports | `make test-top`, qos_hammer_isolation |
 | Idle read latency of a high-class port from ARVALID, median | reported | 31 cycles in the 2x REFsb mode and 32 in the REFab mode | `make test-top`, qos_hi_latency |
 | High-priority 99th-percentile read latency from ARVALID, other ports saturating, 2x REFsb | at most three times idle (93 cycles) | 95 cycles against an idle median of 31 on seed 1, missed, and within the target on seed 3 | `make test-top`, qos_hi_latency |
 | The same in REFab mode | reported | 61 cycles against an idle median of 32 | `make test-top`, qos_hi_latency |
@@ -128,7 +128,7 @@ Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 - qos_hi_latency: the high-priority p99 in the 2x REFsb mode is 95 cycles against 93 on seed 1, and 126 and 99 on seeds 2 and 3 of the QoS build. The tail is reads whose bank index takes two to four catch-up REFsb in a row, about 49 cycles each.
 - qos_idle_return: on the QoS build, after port 3 returned and the settling time passed, port 3 received 0.117 of the bursts against 0.125 within 5%. On the tree as it stands seed 1 passes, with ports 0 to 2 at 0.574, 0.284 and 0.143 against the weighted max-min shares while port 3 idles, and the test stays listed until seeds 2 and 3 have passed too.
 - qos_turnaround: port 0 receives 0.535 against 0.571 within 5% on seeds 1 to 3. Port 0 takes about 0.75 lines per cycle, limited by its outstanding lines. It is now counted as wanting while its AR waits, which raised it from 0.498, but ports 1 and 2 still take 0.318 and 0.148 against 0.286 and 0.143.
-- qos_row_alternate: port 0 receives 0.417 of the cost of service against at least 0.45 on seeds 1 and 2, while port 1 receives 0.285 against at least 0.225. Port 0 takes 0.906 lines per cycle, close to its intake limit, because its weighted share of the 2.17 cost units delivered per cycle would be 1.09 lines, and the test judges the configured share rather than the max-min share. Ports 2 and 3, which take turns in 32 banks, receive 0.149 of the cost each against 0.125. Counted in bursts, as the test judged before, port 0 receives 0.521 and ports 2 and 3 0.061 each.
+- qos_row_alternate: port 0 receives 0.417 of the cost of service against at least 0.45 on seeds 1 to 3, while port 1 receives 0.285 against at least 0.225. Port 0 takes 0.906 lines per cycle, close to its intake limit, because its weighted share of the 2.17 cost units delivered per cycle would be 1.09 lines, and the test judges the configured share rather than the max-min share. Ports 2 and 3, which take turns in 32 banks, receive 0.149 of the cost each against 0.125. Counted in bursts, as the test judged before, port 0 receives 0.521 and ports 2 and 3 0.061 each.
 - maintenance_pairs: seeds 3 and 6 never place a mailbox write within 64 nCK of a command to the other rank, a case the test requires. No refresh or timing check fires on seeds 1 to 6.
 - b2b_streams_ccd_l8: no data or timing error, but the test's own reached-case threshold of 200 same-group read pairs at tCCD_L of 8 nCK is not reached (16 to 118 per run), because the scheduler rotates over bank groups.
 - wtr_dependency_write: the new tWTR_L boundary phase places 4 reads of the written bank group exactly at 88 nCK against the 5 it requires. The device model flagged exactly the reads placed early in the phase that gives it a larger tWTR_L than the controller.
