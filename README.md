@@ -61,12 +61,12 @@ Top-level figures come from the tests of `make test-top` on seed 1 with the perf
 | The same in the 2x REFsb mode | 90% per subchannel | 95.1% (sc0), 95.0% (sc1) | `make test-top`, perf_seq_read_refsb |
 | Utilization at the largest supported PHY read latency (16 cycles) | 90% | 91.3% (sc0), 91.1% (sc1) | `make test-top`, max_phy_rdlat |
 | Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 76.7% (sc0), 75.6% (sc1) | `make test-top`, perf_rand_read |
-| Delivered bandwidth with weights 4:2:1:1, all ports saturating with reads, counted on the DFI | within 5% of each share | 0.497, 0.252, 0.126 and port 3 within 5% in the first part, every part within 5% | `make test-top`, qos_share_read |
-| The same with writes | within 5% of each share | 0.499, 0.250, 0.126 and port 3 within 5% in the first part, every part within 5% | `make test-top`, qos_share_write |
+| Delivered bandwidth with weights 4:2:1:1, all ports saturating with reads, counted on the DFI | within 5% of each share | 0.498, 0.253, 0.125 and 0.125 over the whole window | `make test-top`, qos_share_read |
+| The same with writes | within 5% of each share | 0.500, 0.252, 0.126 and 0.123 over the whole window | `make test-top`, qos_share_write |
 | The same with a mix | within 5% of each share | 0.499, 0.254, 0.123 and 0.124 over the whole window | `make test-top`, qos_share_mix |
 | Shares of ports 0 to 2 while port 3 idles, against weighted max-min shares among the ports with requests, then all four after port 3 returns and the settling time | within 5% of each share | 0.571, 0.286, 0.143 against 0.571, 0.286, 0.143 while port 3 idles, then 0.505, 0.250, 0.126 and 0.119 after the settling time (seed 1) | `make test-top`, qos_idle_return |
 | Shares of three reading ports at 4:2:1 while a fourth loops on one-byte writes and reads | within 5% of each share | 0.535, 0.318, 0.148 against 0.571, 0.286, 0.143, missed (seeds 1 to 3) | `make test-top`, qos_turnaround |
-| Shares after the weights are swapped to 1:2:1:4 under load, from the settling time on | within 5% of each share | 0.125, 0.248, 0.127, 0.501 against 0.125, 0.25, 0.125, 0.5, on the tree as it stands | `make test-top`, qos_runtime_change |
+| Shares after the weights are swapped to 1:2:1:4 under load, from the settling time on | within 5% of each share | 0.125, 0.250, 0.126, 0.499 against 0.125, 0.25, 0.125, 0.5 | `make test-top`, qos_runtime_change |
 | Time from AWVALID to B of a port's write while another port floods the queues | at most idle + ESC_AGE + 10 (271 cycles) | at most 186 cycles | `make test-top`, qos_reserves |
 | Admission wait of an escalated write of an out-of-profile port | at most ESC_AGE + 10 (138 cycles in the test) | at most 128 cycles on seeds 1 to 3 | `make test-top`, qos_escalated_write |
 | Every accepted AXI transaction completes while CTRL.START is cleared at random times under traffic, or the clear is refused with PSLVERR | no watchdog expiry, no lost response | met on seeds 1 to 5 | `make test-top`, stop_under_traffic |
