@@ -64,7 +64,7 @@ Top-level figures come from the tests of `make test-top` on seed 1 with the perf
 | Delivered bandwidth with weights 4:2:1:1, all ports saturating with reads, counted on the DFI | within 5% of each share | 0.498, 0.253, 0.125 and 0.125 over the whole window | `make test-top`, qos_share_read |
 | The same with writes | within 5% of each share | 0.500, 0.252, 0.126 and 0.123 over the whole window | `make test-top`, qos_share_write |
 | The same with a mix | within 5% of each share | 0.499, 0.254, 0.123 and 0.124 over the whole window | `make test-top`, qos_share_mix |
-| Shares of ports 0 to 2 while port 3 idles, against weighted max-min shares among the ports with requests, then all four after port 3 returns and the settling time | within 5% of each share | 0.571, 0.286, 0.143 against 0.571, 0.286, 0.143 while port 3 idles, then 0.505, 0.250, 0.126 and 0.119 after the settling time (seed 1) | `make test-top`, qos_idle_return |
+| Shares of ports 0 to 2 while port 3 idles, against weighted max-min shares among the ports with requests, then all four after port 3 returns and the settling time | within 5% of each share | 0.571, 0.286, 0.143 against 0.571, 0.286, 0.143 while port 3 idles, then 0.505, 0.250, 0.126 and 0.119 after the settling time (seeds 1 to 3) | `make test-top`, qos_idle_return |
 | Shares of three reading ports at 4:2:1 while a fourth loops on one-byte writes and reads | within 5% of each share | 0.535, 0.318, 0.148 against 0.571, 0.286, 0.143, missed (seeds 1 to 3) | `make test-top`, qos_turnaround |
 | Shares after the weights are swapped to 1:2:1:4 under load, from the settling time on | within 5% of each share | 0.125, 0.250, 0.126, 0.499 against 0.125, 0.25, 0.125, 0.5 | `make test-top`, qos_runtime_change |
 | Time from AWVALID to B of a port's write while another port floods the queues | at most idle + ESC_AGE + 10 (271 cycles) | at most 186 cycles | `make test-top`, qos_reserves |
@@ -126,7 +126,6 @@ Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 
 - perf_seq_read: 87.6% data-bus utilization against 90%. It was 93.8% on the first build of the rebuilt loop, before stage two began to hold the streaming rank's CAS for a better winner of the other rank. A rank hold that compares the best live winners of both ranks raised two saturated ranks in the scheduler unit test from 0.875 to 0.970 CAS per cycle and this test to 88.0%, but lowered max_phy_rdlat from 90.1% to 89.1%, so it is not in the design. The same streams reach 95% in the 2x REFsb mode, which points at the REFab time. No trace has confirmed it.
 - qos_hi_latency: the high-priority p99 in the 2x REFsb mode is 95 cycles against 93 on seed 1, and 126 and 99 on seeds 2 and 3 of the QoS build. The tail is reads whose bank index takes two to four catch-up REFsb in a row, about 49 cycles each.
-- qos_idle_return: on the QoS build, after port 3 returned and the settling time passed, port 3 received 0.117 of the bursts against 0.125 within 5%. On the tree as it stands seed 1 passes, with ports 0 to 2 at 0.574, 0.284 and 0.143 against the weighted max-min shares while port 3 idles, and the test stays listed until seeds 2 and 3 have passed too.
 - qos_turnaround: port 0 receives 0.535 against 0.571 within 5% on seeds 1 to 3. Port 0 takes about 0.75 lines per cycle, limited by its outstanding lines. It is now counted as wanting while its AR waits, which raised it from 0.498, but ports 1 and 2 still take 0.318 and 0.148 against 0.286 and 0.143.
 - qos_row_alternate: port 0 receives 0.417 of the cost of service against at least 0.45 on seeds 1 to 3, while port 1 receives 0.285 against at least 0.225. Port 0 takes 0.906 lines per cycle, close to its intake limit, because its weighted share of the 2.17 cost units delivered per cycle would be 1.09 lines, and the test judges the configured share rather than the max-min share. Ports 2 and 3, which take turns in 32 banks, receive 0.149 of the cost each against 0.125. Counted in bursts, as the test judged before, port 0 receives 0.521 and ports 2 and 3 0.061 each.
 - maintenance_pairs: seeds 3 and 6 never place a mailbox write within 64 nCK of a command to the other rank, a case the test requires. No refresh or timing check fires on seeds 1 to 6.
