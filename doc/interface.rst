@@ -756,9 +756,11 @@ A source is active in cycle t when it presents a request at either subchannel in
 
 A source is refused in cycle t when one of its requests is presented in cycle t and not admitted. Each source has a refusal count from 0 to 15, which rises by one in a cycle in which the source is refused and falls by one in any other cycle. A source is backlogged while its refusal count is 8 or more.
 
+A host port is short in cycle t when ARVALID, AWVALID or WVALID of its AXI port is asserted without the matching ready in cycle t, and none of its requests is admitted in either subchannel in cycle t. Each host port has a want count from 0 to 63, which rises by 8 (to at most 63) in a cycle in which the port is short and falls by one in any other cycle. A port is wanting while its want count is 16 or more, so a port that is short in more than one cycle in nine over a long run is wanting, and the single short cycle of an AXI handshake is not enough. A port whose reorder buffer or write buffer is full takes less than its intake limit while its AXI transfers wait, and is wanting. Source 4 is never wanting.
+
 Service is shared by weighted max-min fairness among the active sources. A host port takes at most one line per cycle, and a source may take less because it has fewer requests. Such a source receives what it takes, and the service it leaves is divided among the other active sources by their weights, again capped by what each takes. The levels track the division among the sources that want more than they receive, so service that a source takes because no other active source wanted it leaves no debt.
 
-The share level L(s) of a source lies between -32768 and 1024 (LEVEL_CEIL). A source is satisfied for the report of cycle t when its level in cycle t + 1 is at least 512, it is not backlogged, and the report bills it no RFM. An RFM bill is therefore always shared with the sources that lost its time. Let A be the set of sources active in cycle t, w(s) the weight of source s and W the sum of w(s) over A. Let W_U be the sum of w(s) over the sources of A that are not satisfied, and C_U the sum of cost(s) over the sources that are not satisfied. The report of cycle t changes the level of every share bucket by
+The share level L(s) of a source lies between -32768 and 1024 (LEVEL_CEIL). A source is satisfied for the report of cycle t when its level in cycle t + 1 is at least 512, it is neither backlogged nor wanting, and the report bills it no RFM. An RFM bill is therefore always shared with the sources that lost its time. Let A be the set of sources active in cycle t, w(s) the weight of source s and W the sum of w(s) over A. Let W_U be the sum of w(s) over the sources of A that are not satisfied, and C_U the sum of cost(s) over the sources that are not satisfied. The report of cycle t changes the level of every share bucket by
 
 .. code-block:: none
 
@@ -841,9 +843,11 @@ Admission registers its settings, its service input and its decision state, so e
    * - Event
      - Takes effect
    * - report of cycle t
-     - priced with the weights and ACT_COST of cycle t + 1, shared among the sources active in cycle t, with the satisfied set formed from the levels of cycle t + 1 and the refusal counts of cycle t + 1, and included in the levels of cycle t + 4. Its ``cas_valid`` decides whether the quarter limit can apply in cycle t + 1
+     - priced with the weights and ACT_COST of cycle t + 1, shared among the sources active in cycle t, with the satisfied set formed from the levels of cycle t + 1 and the refusal and want counts of cycle t + 1, and included in the levels of cycle t + 4. Its ``cas_valid`` decides whether the quarter limit can apply in cycle t + 1
    * - refusal of a source in cycle t
      - its refusal count of cycle t + 2
+   * - AXI valid and ready bits and admissions of cycle t
+     - the want count of cycle t + 2
    * - share level of cycle c
      - in-profile flag (for the tier and the quarter limit), tier and QOS_STATUS.IN_PROFILE of cycle c + 1, with the class of cycle c
    * - hammer level of cycle c + 1

@@ -64,11 +64,11 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``u_wbuf/beat_q[5]`` to ``hp_reg_idle``
    * - qs_qos_admit
-     - 23776
+     - 23315
      - 0
-     - 293.7
+     - 243.5
      - 0.0
-     - ``hp_qa_wr_req[357]`` (the urgent flag of a write request) to ``hp_qa_rd_ready[3]``, an input-to-output path
+     - ``hp_qa_rd_req[177]`` to ``hp_qa_rd_ready[0]``, an input-to-output path
    * - qs_cmd_queue
      - 152966
      - 0

@@ -42,6 +42,12 @@ module tb_qos_admit;
   qs_retire_t [NUM_SC-1:0] sc_qa_retire;
   qs_service_t [NUM_SC-1:0] sc_qa_service;
   logic [NUM_SC-1:0] sc_qa_hold;
+  logic [NUM_PORTS-1:0] axi_qa_arvalid;
+  logic [NUM_PORTS-1:0] hp_qa_arready;
+  logic [NUM_PORTS-1:0] axi_qa_awvalid;
+  logic [NUM_PORTS-1:0] hp_qa_awready;
+  logic [NUM_PORTS-1:0] axi_qa_wvalid;
+  logic [NUM_PORTS-1:0] hp_qa_wready;
   logic qa_reg_idle;
   logic [NUM_PORTS-1:0] qa_reg_throttled;
   logic [NUM_PORTS-1:0] qa_reg_in_profile;
@@ -64,6 +70,12 @@ module tb_qos_admit;
       .ras_qa_wr_req     (ras_qa_wr_req),
       .qa_sc_insert_valid(qa_sc_insert_valid),
       .qa_sc_insert      (qa_sc_insert),
+      .axi_qa_arvalid    (axi_qa_arvalid),
+      .hp_qa_arready     (hp_qa_arready),
+      .axi_qa_awvalid    (axi_qa_awvalid),
+      .hp_qa_awready     (hp_qa_awready),
+      .axi_qa_wvalid     (axi_qa_wvalid),
+      .hp_qa_wready      (hp_qa_wready),
       .sc_qa_retire      (sc_qa_retire),
       .sc_qa_service     (sc_qa_service),
       .sc_qa_hold        (sc_qa_hold),
@@ -98,6 +110,17 @@ module tb_qos_admit;
   int line_limit[NUM_SRC];
   int return_delay;
   bit serve_oldest;
+  int axi_wait_percent[NUM_PORTS];
+  // the axi channels draw from a generator of their own, so the other stimulus keeps its
+  // sequence; a seeded $random would reseed the simulator's generator
+  int unsigned axi_state = 32'h2545_f491;
+
+  function automatic int unsigned axi_draw();
+    axi_state ^= axi_state << 13;
+    axi_state ^= axi_state >> 17;
+    axi_state ^= axi_state << 5;
+    return axi_state;
+  endfunction
 
   // tb queue contents, for the service model
   entry_t queued[NUM_SC][$];
@@ -134,6 +157,9 @@ module tb_qos_admit;
   bit active_hist[HIST][NUM_SRC];
   bit refused_hist[HIST][NUM_SRC];
   int backlog[NUM_SRC];
+  bit short_hist[HIST][NUM_PORTS];
+  int want[NUM_PORTS];
+  longint wanting_priced;
   qs_cfg_t cfg_hist[HIST];
   bit exp_insert_valid[NUM_SC];
   qs_line_req_t exp_insert[NUM_SC];
@@ -280,6 +306,7 @@ module tb_qos_admit;
     for (int s = 0; s < NUM_SRC; s++) begin
       level[s] = 0;
       backlog[s] = 0;
+      if (s < NUM_PORTS) want[s] = 0;
       for (int h = 0; h < HIST; h++) level_hist[h][s] = 0;
       flag_level[s] = 0;
       idle_run[s] = 0;
@@ -302,6 +329,7 @@ module tb_qos_admit;
         active_hist[h][s] = 1'b0;
         refused_hist[h][s] = 1'b0;
       end
+      for (int p = 0; p < NUM_PORTS; p++) short_hist[h][p] = 1'b0;
     end
     hold_seen = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) for (int s = 0; s < NUM_SRC; s++) reserve_seen[q][s] = 0;
@@ -424,9 +452,18 @@ module tb_qos_admit;
           if (refused_hist[(n-4)%HIST][s]) begin
             if (backlog[s] < 15) backlog[s]++;
           end else if (backlog[s] > 0) backlog[s]--;
+          // a port short of its intake limit: +8 up to 63, else -1 down to 0
+          if (s < NUM_PORTS) begin
+            if (short_hist[(n-4)%HIST][s]) want[s] = (want[s] + 8 > 63) ? 63 : want[s] + 8;
+            else if (want[s] > 0) want[s]--;
+          end
         end
         satisfied[s] = (n >= 2) && (level_hist[(n-2)%HIST][s] >= LEVEL_SATISFIED) && (backlog[s] < 8) &&
             !(report[0].rfm_valid && int'(report[0].rfm_src) == s) && !(report[1].rfm_valid && int'(report[1].rfm_src) == s);
+        if (satisfied[s] && s < NUM_PORTS && want[s] >= 16) begin
+          satisfied[s] = 1'b0;
+          wanting_priced++;
+        end
         cost_total += cost[s];
         if (active_hist[(n-3)%HIST][s]) weight_sum += weight_of(price_cfg, s);
         if (!satisfied[s]) begin
@@ -625,6 +662,12 @@ module tb_qos_admit;
     end
     service_hist[n%HIST] = sc_qa_service;
 
+    // a port whose axi transfer waits while none of its lines is admitted is short of its limit
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      short_hist[n%HIST][p] = ((axi_qa_arvalid[p] && !hp_qa_arready[p]) || (axi_qa_awvalid[p] && !hp_qa_awready[p]) ||
+                               (axi_qa_wvalid[p] && !hp_qa_wready[p])) && !admitted_port[0][p] && !admitted_port[1][p];
+    end
+
     // admission wait and escalation seen next cycle
     for (int sc = 0; sc < NUM_SC; sc++) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -807,6 +850,30 @@ module tb_qos_admit;
     end
     sc_qa_retire <= retire;
     sc_qa_service <= service;
+
+    // axi channels: a wait on one channel at random
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int unsigned draw;
+      bit wait_now;
+      bit [2:0] valids;
+      bit [2:0] readies;
+      draw = axi_draw() % 100;
+      wait_now = draw < axi_wait_percent[p];
+      valids = 3'(axi_draw());
+      readies = valids | 3'(axi_draw());
+      if (wait_now) begin
+        int k;
+        k = int'(axi_draw() % 3);
+        valids[k] = 1'b1;
+        readies[k] = 1'b0;
+      end
+      axi_qa_arvalid[p] <= valids[0];
+      hp_qa_arready[p] <= readies[0];
+      axi_qa_awvalid[p] <= valids[1];
+      hp_qa_awready[p] <= readies[1];
+      axi_qa_wvalid[p] <= valids[2];
+      hp_qa_wready[p] <= readies[2];
+    end
     if ($urandom_range(0, 999) < hold_percent * 5) cfg.hold <= !cfg.hold;
   endtask
 
@@ -838,6 +905,12 @@ module tb_qos_admit;
     sc_qa_retire <= '0;
     sc_qa_service <= '0;
     sc_qa_hold <= '0;
+    axi_qa_arvalid <= '0;
+    hp_qa_arready <= '0;
+    axi_qa_awvalid <= '0;
+    hp_qa_awready <= '0;
+    axi_qa_wvalid <= '0;
+    hp_qa_wready <= '0;
   endtask
 
   task automatic default_knobs();
@@ -857,6 +930,7 @@ module tb_qos_admit;
     for (int s = 0; s < NUM_SRC; s++) line_limit[s] = 0;
     return_delay = 0;
     serve_oldest = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) axi_wait_percent[p] = 0;
   endtask
 
   function automatic qs_cfg_t base_cfg();
@@ -964,6 +1038,7 @@ module tb_qos_admit;
       urgent_percent = $urandom_range(0, 2);
       hold_percent = $urandom_range(0, 1) * 3;
       second_retire_percent = $urandom_range(0, 20);
+      for (int p = 0; p < NUM_PORTS; p++) axi_wait_percent[p] = (epoch % 2 == 0) ? 0 : (p + 1) * (epoch % 5) * 5;
       do_reset(random_cfg());
       repeat ($urandom_range(cycles / 2, cycles)) @(negedge clk);
       // settings written while traffic runs
@@ -1056,6 +1131,7 @@ module tb_qos_admit;
     clear_measurements();
     repeat (60000) @(negedge clk);
     check_shares("closed-loop shares 0:2:1:1", weights);
+
   endtask
 
   // classes in profile, and a high-class port that exceeds its share
@@ -1347,6 +1423,8 @@ module tb_qos_admit;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    axi_state = 32'h2545_f491 ^ (seed * 32'h9e37_79b9);
+    if (axi_state == 0) axi_state = 1;
     depth[0] = RQ_DEPTH;
     depth[1] = WQ_DEPTH;
     cycle = 0;
@@ -1398,6 +1476,8 @@ module tb_qos_admit;
              level_zeroings, credit_drops);
     if (throttle_blocked == 0 || reserve_only_cycles == 0 || limit_refusals == 0) $fatal(1, "stimulus too weak");
     if (level_zeroings == 0 || credit_drops == 0) $fatal(1, "stimulus too weak for the level rules");
+    $display("sources priced as wanting that were otherwise satisfied %0d", wanting_priced);
+    if (wanting_priced == 0) $fatal(1, "no wanting port was ever priced apart from the satisfied ones");
     $display("TEST PASSED");
     $finish;
   end
