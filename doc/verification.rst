@@ -379,13 +379,13 @@ These tests live in ``tb_tests_loop.svh``. They drive the AXI ports so that comm
    * - ccd_l_bank_pair
      - four ports read, and in the second half of the run also write one line in five, 48 lines in two banks of one bank group of rank 0 on each subchannel, all row hits, so a CAS to one bank is followed at once by a row hit to the other. Runs with the performance set (tCCD_L 15 nCK) and with tCCD_L of 9 and 17 nCK (tCCD_L_WR 17 and 25), just above a whole cycle. Each run must show at least 20 RD pairs to the two banks at most tCCD_L + 8 nCK apart.
    * - wtr_dependency_write
-     - ports 1 to 3 stream row-hit reads over all bank groups of rank 0 while port 0 writes a partial line in bank 1 of one of the groups and reads it as soon as the B arrives, 40 times. The write queue stays below its watermark and reads are pending, so the write is served outside a drain and the read batch resumes at once. Runs with the performance set and with the turnaround stress set (tWTR_S 32, tWTR_L 64). Each run must show at least 20 WRs followed by a RD of the same rank within CWL + 8 + tWTR_L + 64 nCK. Three more runs read only the three other banks of the written bank group, so the next RD of the group waits for tWTR_L alone. With tWTR_L 34, CWL + 8 + tWTR_L is 88 nCK, and at least five RDs must lie exactly 88 nCK after the last WR of their group. The same run is repeated with the device model told tWTR_L 35, and the model must flag tWTR_L once for every RD within 89 nCK of its group's WR and for nothing else. With tWTR_L 35 at least five RDs must lie at 96 nCK, the next whole cycle.
+     - ports 1 to 3 stream row-hit reads over all bank groups of rank 0 while port 0 writes a partial line in bank 1 of one of the groups and reads it as soon as the B arrives, 40 times. The write queue stays below its watermark and reads are pending, so the write is served outside a drain and the read batch resumes at once. Runs with the performance set and with the turnaround stress set (tWTR_S 32, tWTR_L 64). Each run must show at least 20 WRs followed by a RD of the same rank within CWL + 8 + tWTR_L + 64 nCK. Three more runs read only the three other banks of the written bank group, so the next RD of the group waits for tWTR_L alone. With tWTR_L 34, CWL + 8 + tWTR_L is 88 nCK, and at least five RDs must lie exactly 88 nCK after the last WR of their group. About one write in ten is followed by a RD at that boundary, so the two runs at tWTR_L 34 take 120 writes instead of 40. The same run is repeated with the device model told tWTR_L 35, and the model must flag tWTR_L once for every RD within 89 nCK of its group's WR and for nothing else. With tWTR_L 35 at least five RDs must lie at 96 nCK, the next whole cycle.
    * - b2b_streams_ccd_l8, b2b_streams_ccd_equal
-     - four ports read, and in the second half also write one line in five, 32 lines of one row in each of four banks per subchannel, two of them in one bank group, so every access after the first ACT is a row hit. tREFI1 1600 and tREFI2 800 nCK with POSTPONE_MAX 1, so each refresh turns urgent at its boundary inside the streams, 4,000 cycles in the 1x REFab mode and 4,000 in the 2x REFsb mode. b2b_streams_ccd_l8 runs with tCCD_S and tCCD_L of 8 nCK and b2b_streams_ccd_equal with both at 12. The scoreboard checks every read and the device model every command. Each run must show at least 200 RDs that follow a RD to the same bank group within tCCD_L rounded up to whole cycles, and at least eight refreshes covering a bank that took a CAS in the 128 nCK before them.
+     - 32 lines of one row in each of four banks per subchannel, two of them in one bank group, so every access after the first ACT is a row hit. Four ports read all four banks for 2,000 cycles, then also write one line in five for 2,000 cycles, then read only the two banks of the one bank group for 2,000 cycles. The scheduler rotates over the bank groups that have work, so RD pairs of one bank group at tCCD_L come mostly from the last part. tREFI1 1600 and tREFI2 800 nCK with POSTPONE_MAX 1, so each refresh turns urgent at its boundary inside the streams, in the 1x REFab mode and in the 2x REFsb mode. b2b_streams_ccd_l8 runs with tCCD_S and tCCD_L of 8 nCK and b2b_streams_ccd_equal with both at 12. The scoreboard checks every read and the device model every command. Each run must show at least 200 RDs that follow a RD to the same bank group within tCCD_L rounded up to whole cycles, and at least eight refreshes covering a bank that took a CAS in the 128 nCK before them.
    * - refresh_urgent_act
      - POSTPONE_MAX 1 and PULLIN_MAX 1, so a refresh turns urgent at each interval boundary, under random reads of four ports over 1024 rows of both ranks. Runs of 4,000 cycles with tREFI1 640 nCK (tRFC1 160), with the same intervals and the tRC of two cycles, and a run of 6,000 cycles with the performance set. Each run must show at least four REFabs that follow an ACT to their rank by at most tRC + 64 nCK.
    * - maintenance_pairs
-     - traffic to both ranks, to rank 1 alone, mailbox commands to all four subchannel and rank combinations beside traffic to both, traffic to rank 0 alone, and CTRL.SR_REQ set for 500 cycles under traffic, with tREFI1 640 nCK, tZQCAL 512 nCK, ZQ_INTERVAL 500, PD_IDLE 24, RAAIMT 8, RAAMMT 24 and RH_RAA_DEC 4. Runs in the 1x REFab mode and in the 2x REFsb mode. REFab or REFsb, RFMab or RFMsb, MRW, MRR, MPC, PDE and PDX must each be seen within 64 nCK of an ACT, RD, WR or PRE to the other rank, and PREab, SRE and SRX must be seen. The counts, and how many fell in the same DFI cycle as such a command, are reported.
+     - traffic to both ranks, to rank 1 alone, mailbox commands to all four subchannel and rank combinations beside traffic to both, one MRW and one MRR of the same register to each combination while only the other rank carries traffic, traffic to rank 0 alone, and CTRL.SR_REQ set for 500 cycles under traffic, with tREFI1 3072 and tREFI2 1536 nCK (tXS 192), tZQCAL 512 nCK, ZQ_INTERVAL 500, PD_IDLE 24, RAAIMT 8, RAAMMT 24 and RH_RAA_DEC 4. Runs in the 1x REFab mode and in the 2x REFsb mode. REFab or REFsb, RFMab or RFMsb, MRW, MRR, MPC, PDE and PDX must each be seen within 64 nCK of an ACT, RD, WR or PRE to the other rank, and PREab, SRE and SRX must be seen. The counts, and how many fell in the same DFI cycle as such a command, are reported.
    * - mrr_read_traffic
      - reads of four ports over both ranks of both subchannels, with 32 mailbox commands (one MRW to three MRRs) to all four subchannel and rank combinations. Every MRR must return the device model's register through MR_STATUS.DATA, every read is checked by the scoreboard, no ECC event may be raised, and at least eight MRRs must fall within 64 nCK of a RD.
    * - read_then_write_bank

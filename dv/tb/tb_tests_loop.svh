@@ -383,8 +383,9 @@
   // Reads stream over three banks of the written bank group only, so after each WR the next RD of the group
   // waits for tWTR_L and nothing else. CAS commands share one slot, so the earliest RD lies at the rule
   // rounded up to whole cycles. model_extra lengthens the device model's tWTR_L beyond the programmed value,
-  // and the model must then flag every RD placed within the longer rule, and only those.
-  task automatic wtr_edge_phase(int wtr_l, int model_extra, string label);
+  // and the model must then flag every RD placed within the longer rule, and only those. About one pair in
+  // ten places its RD exactly at the rule, so the phases at the boundary take 120 pairs.
+  task automatic wtr_edge_phase(int wtr_l, int model_extra, int pairs, string label);
     bit [33:0] readers[$];
     bit [33:0] targets[$];
     longint rule, earliest;
@@ -428,7 +429,7 @@
       join_none
     end
     repeat (300) @(posedge clk);
-    for (int i = 0; i < 40; i++) begin
+    for (int i = 0; i < pairs; i++) begin
       tb_axi_txn w, r;
       bit [33:0] l = targets[$urandom_range(targets.size() - 1)];
       bit [63:0] strb = ({$urandom(), $urandom()} & ~64'h1) | 64'h2;
@@ -481,12 +482,12 @@
 
     // CWL + 8 + tWTR_L of 88 nCK is whole cycles, 89 is one nCK past them
     apply_reset(4);
-    wtr_edge_phase(34, 0, "wtr_l_exact");
+    wtr_edge_phase(34, 0, 120, "wtr_l_exact");
     apply_reset(4);
-    wtr_edge_phase(34, 1, "wtr_l_exact_model_plus_one");
+    wtr_edge_phase(34, 1, 120, "wtr_l_exact_model_plus_one");
     apply_reset(4);
     clear_expected_violations();
-    wtr_edge_phase(35, 0, "wtr_l_one_over");
+    wtr_edge_phase(35, 0, 40, "wtr_l_one_over");
     end_checks();
   endtask
 
@@ -587,6 +588,25 @@
           note_fail("MRR through the mailbox", $sformatf("MR%0d of sc%0d rank %0d reads 0x%02h", a, sc, rank, expected),
                     $sformatf("0x%02h", value));
       end
+    end
+
+    // Mailbox writes while only the other rank carries traffic. With both ranks busy the bank commands
+    // of the other rank can leave an MRW's 64 nCK on some seeds.
+    for (int n = 0; n < 4; n++) begin
+      bit sc = 1'(n % 2);
+      bit rank = 1'(n / 2);
+      int a = 32 + $urandom_range(7);
+      bit [7:0] d = 8'($urandom());
+      busy_ranks = rank ? 2'b01 : 2'b10;
+      repeat (100) @(posedge clk);
+      mailbox(1'b0, sc, rank, 8'(a), d, value);
+      if (dram_model(sc).mode_reg[rank][a] != d)
+        note_fail("MRW through the mailbox", $sformatf("MR%0d of sc%0d rank %0d = 0x%02h", a, sc, rank, d),
+                  $sformatf("0x%02h", dram_model(sc).mode_reg[rank][a]));
+      mailbox(1'b1, sc, rank, 8'(a), 8'h00, value);
+      if (value != d)
+        note_fail("MRR after MRW through the mailbox", $sformatf("MR%0d of sc%0d rank %0d reads 0x%02h", a, sc, rank,
+                                                                 d), $sformatf("0x%02h", value));
     end
     busy_ranks = 2'b01;
     repeat (1000) @(posedge clk);
@@ -932,9 +952,12 @@
   endtask
 
   // Per subchannel, two banks of one bank group and two other banks, each with one open row of 32 lines.
-  // POSTPONE_MAX 1 makes every refresh urgent at its interval boundary, inside the streams.
+  // POSTPONE_MAX 1 makes every refresh urgent at its interval boundary, inside the streams. The scheduler
+  // rotates over the bank groups that have work, so a third part streams over the two banks of the one
+  // group only, which is where RD pairs of one group at tCCD_L are placed.
   task automatic stream_phase(qs_timing_cfg_t timing, qs_ref_mode_e mode, int cycles, string label);
     bit [33:0] pool[$];
+    bit [33:0] group_pool[$];
     qs_cmd_e ref_kind = (mode == REF_2X_SB) ? CMD_REFSB : CMD_REFAB;
     int runs, covered, total;
     longint limit = ceil_nck(longint'(timing.ccd_l));
@@ -965,6 +988,7 @@
                                     2'(banks[i] % NUM_BA), row, 7'((first + c) % 128));
           preload_line(l, random_line_data());
           pool.push_back(l);
+          if (i < 2) group_pool.push_back(l);
         end
       end
     end
@@ -986,6 +1010,18 @@
       automatic int port = p;
       fork
         stream_port(port, pool, 20);
+      join_none
+    end
+    repeat (cycles / 2) @(posedge clk);
+    stream_stop = 1'b1;
+    wait_all_idle();
+
+    // reads of every port stay in the one bank group of each subchannel
+    stream_stop = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      automatic int port = p;
+      fork
+        stream_port(port, group_pool, 0);
       join_none
     end
     repeat (cycles / 2) @(posedge clk);
