@@ -708,4 +708,4 @@ qos_hammer_isolation passes on seeds 1 to 3 with the probe writes. With the rese
 The limits of the checks that pass or are reached on this design were tightened once in a scratch copy to confirm that they fire: POSTPONE_MAX and PULLIN_MAX of the device model (ref_never_late_refab), the 90% isolation floor (qos_hammer_isolation), the refresh count in the streak (ref_streak_refsb), the ACT_BILL sum (rh_billing_bystander), the miscorrection bound, the RUSER watch, DEV_CNT, the no-mark check and the write-back-disabled check, and every illegal command sequence of the power checker. The self-refresh rules of an earlier form of the device model (credit restarted at zero at SRX) were driven once by a scratch command sequence outside the testbench, which showed ``srx_refresh``, ``refresh_pullin`` and ``refresh_postpone`` firing. The device model's own unit test now sends an ACT between SRX and its REFab and requires ``srx_refresh``. The device model's unit test now places interval boundaries in each slot from 1 to 7 of an SRE cycle and of an SRX cycle and requires the frozen and the resumed credit to skip and to count them as the specification says, carries a credit at POSTPONE_MAX into self-refresh and requires ``refresh_postpone`` after the exit, and refreshes it in time without a flag. The first two cases failed on the earlier model, which counted a boundary in slot 1 or 2 by the command's own slot. pwr_sr_postponed showed ``refresh_postpone`` raised by a carried credit after an exit on a controller that did not yet carry the credit.
 
 
-With the one-bank-group part of the stream tests, the 120 write-read pairs of the tWTR_L boundary runs and the mailbox writes beside traffic to the other rank only, the tests were run on the binary of ``make test-top``. wtr_dependency_write passes on seeds 1 to 3, with 9, 12 and 7 RDs exactly 88 nCK after their group's WR, and 5, 8 and 13 in the run with the device model told tWTR_L 35, which flagged exactly those. maintenance_pairs passes on seeds 1 to 6, with 4 to 7 of the 7 mailbox writes of each run within 64 nCK of a bank command to the other rank. b2b_streams_ccd_equal passes on seeds 1 to 5 with 2,288 to 3,400 RD pairs of one bank group within 16 nCK per run. b2b_streams_ccd_l8 still fails on seeds 1 to 5 with 27 to 118 pairs within 8 nCK against 200. Its one-bank-group part adds almost none, so one bank group takes a RD at most every second cycle although tCCD_L of 8 nCK allows one every cycle, and :doc:`interface` sets no such limit. pwr_srx_refresh_due passes on seed 1 with the active rank owing a refresh at 23 of the 24 exits. qos_row_alternate passes on seed 1 with ports 0 and 1 at 0.583 and 0.408 of the bursts against floors of 0.45 and 0.225, while ports 2 and 3 take 0.0044 each. With one read at a time each, ports 2 and 3 cannot take the 10% of the bursts that would break the floor, so the floor fails only if port 0's part of the bursts of ports 0 and 1 falls below about 0.45, or port 1's below about 0.23. It was not tightened in a copy.
+With the one-bank-group part of the stream tests, the 120 write-read pairs of the tWTR_L boundary runs and the mailbox writes beside traffic to the other rank only, the tests were run on the binary of ``make test-top``. wtr_dependency_write passes on seeds 1 to 3, with 9, 12 and 7 RDs exactly 88 nCK after their group's WR, and 5, 8 and 13 in the run with the device model told tWTR_L 35, which flagged exactly those. maintenance_pairs passes on seeds 1 to 6, with 4 to 7 of the 7 mailbox writes of each run within 64 nCK of a bank command to the other rank. b2b_streams_ccd_equal passes on seeds 1 to 5 with 2,288 to 3,400 RD pairs of one bank group within 16 nCK per run. b2b_streams_ccd_l8 still fails on seeds 1 to 5 with 27 to 118 pairs within 8 nCK against 200. Its one-bank-group part adds almost none, so one bank group seldom takes RDs in two cycles in a row, although tCCD_L of 8 nCK allows it and :doc:`interface` sets no such limit. pwr_srx_refresh_due passes on seed 1 with the active rank owing a refresh at 23 of the 24 exits. qos_row_alternate passes on seed 1 with ports 0 and 1 at 0.583 and 0.408 of the bursts against floors of 0.45 and 0.225, while ports 2 and 3 take 0.0044 each. With one read at a time each, ports 2 and 3 cannot take the 10% of the bursts that would break the floor, so the floor fails only if port 0's part of the bursts of ports 0 and 1 falls below about 0.45, or port 1's below about 0.23. It was not tightened in a copy.

@@ -127,7 +127,7 @@ Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 - qos_hi_latency: the high-priority p99 in the 2x REFsb mode is 95 cycles against 93 on seed 1, and 126 and 99 on seeds 2 and 3 of the QoS build. The tail is reads whose bank index takes two to four catch-up REFsb in a row, about 49 cycles each.
 - qos_idle_return: on the QoS build, after port 3 returned and the settling time passed, port 3 received 0.117 of the bursts against 0.125 within 5%. On the tree as it stands seed 1 passes, with ports 0 to 2 at 0.574, 0.284 and 0.143 against the weighted max-min shares while port 3 idles, and the test stays listed until seeds 2 and 3 have passed too.
 - qos_turnaround: port 0 receives 0.498 against 0.571 within 5% on seeds 1 to 3. Port 0 takes about 0.72 lines per cycle, limited by its outstanding lines, and is never refused at admission, so the max-min rule counts it as satisfied and ports 1 and 2 owe it nothing for the service they take beyond their shares. It was 0.535 before the max-min rule.
-- b2b_streams_ccd_l8: no data or timing error, but the test's own reached-case threshold of 200 same-group read pairs at tCCD_L of 8 nCK is not reached (27 to 118 per run on seeds 1 to 5). This holds even while every port reads only two banks of one bank group per subchannel, and the same streams give 2651 pairs within two cycles at tCCD_L of 12 nCK, so one bank group takes a read at most every second cycle.
+- b2b_streams_ccd_l8: no data or timing error, but the test's own reached-case threshold of 200 same-group read pairs at tCCD_L of 8 nCK is not reached (27 to 118 per run on seeds 1 to 5). This holds even while every port reads only two banks of one bank group per subchannel, and the same streams give 2651 pairs within two cycles at tCCD_L of 12 nCK, so one bank group seldom takes reads in two cycles in a row, which the rule allows.
 
 Missed budgets and targets, after two attempts each:
 
