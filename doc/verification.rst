@@ -379,13 +379,13 @@ These tests live in ``tb_tests_loop.svh``. They drive the AXI ports so that comm
    * - ccd_l_bank_pair
      - four ports read, and in the second half of the run also write one line in five, 48 lines in two banks of one bank group of rank 0 on each subchannel, all row hits, so a CAS to one bank is followed at once by a row hit to the other. Runs with the performance set (tCCD_L 15 nCK) and with tCCD_L of 9 and 17 nCK (tCCD_L_WR 17 and 25), just above a whole cycle. Each run must show at least 20 RD pairs to the two banks at most tCCD_L + 8 nCK apart.
    * - wtr_dependency_write
-     - ports 1 to 3 stream row-hit reads over all bank groups of rank 0 while port 0 writes a partial line in bank 1 of one of the groups and reads it as soon as the B arrives, 40 times. The write queue stays below its watermark and reads are pending, so the write is served outside a drain and the read batch resumes at once. Runs with the performance set and with the turnaround stress set (tWTR_S 32, tWTR_L 64). Each run must show at least 20 WRs followed by a RD of the same rank within CWL + 8 + tWTR_L + 64 nCK. Three more runs read only the three other banks of the written bank group, so the next RD of the group waits for tWTR_L alone. With tWTR_L 34, CWL + 8 + tWTR_L is 88 nCK, and at least five RDs must lie exactly 88 nCK after the last WR of their group. The same run is repeated with the device model told tWTR_L 35, and the model must flag tWTR_L once for every RD within 89 nCK of its group's WR and for nothing else. With tWTR_L 35 at least five RDs must lie at 96 nCK, the next whole cycle.
+     - ports 1 to 3 stream row-hit reads over all bank groups of rank 0 while port 0 writes a partial line in bank 1 of one of the groups and reads it as soon as the B arrives, 40 times. The write queue stays below its watermark and reads are pending, so the write is served outside a drain and the read batch resumes at once. Runs with the performance set and with the turnaround stress set (tWTR_S 32, tWTR_L 64). Each run must show at least 20 WRs followed by a RD of the same rank within CWL + 8 + tWTR_L + 64 nCK. Three more runs read only the three other banks of the written bank group, so the next RD of the group waits for tWTR_L alone. With tWTR_L 34, CWL + 8 + tWTR_L is 88 nCK, and at least five RDs must lie exactly 88 nCK after the last WR of their group. About one write in ten is followed by a RD at that boundary, so the two runs at tWTR_L 34 take 120 writes instead of 40. The same run is repeated with the device model told tWTR_L 35, and the model must flag tWTR_L once for every RD within 89 nCK of its group's WR and for nothing else. With tWTR_L 35 at least five RDs must lie at 96 nCK, the next whole cycle.
    * - b2b_streams_ccd_l8, b2b_streams_ccd_equal
-     - four ports read, and in the second half also write one line in five, 32 lines of one row in each of four banks per subchannel, two of them in one bank group, so every access after the first ACT is a row hit. tREFI1 1600 and tREFI2 800 nCK with POSTPONE_MAX 1, so each refresh turns urgent at its boundary inside the streams, 4,000 cycles in the 1x REFab mode and 4,000 in the 2x REFsb mode. b2b_streams_ccd_l8 runs with tCCD_S and tCCD_L of 8 nCK and b2b_streams_ccd_equal with both at 12. The scoreboard checks every read and the device model every command. Each run must show at least 200 RDs that follow a RD to the same bank group within tCCD_L rounded up to whole cycles, and at least eight refreshes covering a bank that took a CAS in the 128 nCK before them.
+     - 32 lines of one row in each of four banks per subchannel, two of them in one bank group, so every access after the first ACT is a row hit. Four ports read all four banks for 2,000 cycles, then also write one line in five for 2,000 cycles, then read only the two banks of the one bank group for 2,000 cycles. The scheduler rotates over the bank groups that have work, so RD pairs of one bank group at tCCD_L come mostly from the last part. tREFI1 1600 and tREFI2 800 nCK with POSTPONE_MAX 1, so each refresh turns urgent at its boundary inside the streams, in the 1x REFab mode and in the 2x REFsb mode. b2b_streams_ccd_l8 runs with tCCD_S and tCCD_L of 8 nCK and b2b_streams_ccd_equal with both at 12. The scoreboard checks every read and the device model every command. Each run must show at least 200 RDs that follow a RD to the same bank group within tCCD_L rounded up to whole cycles, and at least eight refreshes covering a bank that took a CAS in the 128 nCK before them.
    * - refresh_urgent_act
      - POSTPONE_MAX 1 and PULLIN_MAX 1, so a refresh turns urgent at each interval boundary, under random reads of four ports over 1024 rows of both ranks. Runs of 4,000 cycles with tREFI1 640 nCK (tRFC1 160), with the same intervals and the tRC of two cycles, and a run of 6,000 cycles with the performance set. Each run must show at least four REFabs that follow an ACT to their rank by at most tRC + 64 nCK.
    * - maintenance_pairs
-     - traffic to both ranks, to rank 1 alone, mailbox commands to all four subchannel and rank combinations beside traffic to both, traffic to rank 0 alone, and CTRL.SR_REQ set for 500 cycles under traffic, with tREFI1 640 nCK, tZQCAL 512 nCK, ZQ_INTERVAL 500, PD_IDLE 24, RAAIMT 8, RAAMMT 24 and RH_RAA_DEC 4. Runs in the 1x REFab mode and in the 2x REFsb mode. REFab or REFsb, RFMab or RFMsb, MRW, MRR, MPC, PDE and PDX must each be seen within 64 nCK of an ACT, RD, WR or PRE to the other rank, and PREab, SRE and SRX must be seen. The counts, and how many fell in the same DFI cycle as such a command, are reported.
+     - traffic to both ranks, to rank 1 alone, mailbox commands to all four subchannel and rank combinations beside traffic to both, one MRW and one MRR of the same register to each combination while only the other rank carries traffic, traffic to rank 0 alone, and CTRL.SR_REQ set for 500 cycles under traffic, with tREFI1 3072 and tREFI2 1536 nCK (tXS 192), tZQCAL 512 nCK, ZQ_INTERVAL 500, PD_IDLE 24, RAAIMT 8, RAAMMT 24 and RH_RAA_DEC 4. Runs in the 1x REFab mode and in the 2x REFsb mode. REFab or REFsb, RFMab or RFMsb, MRW, MRR, MPC, PDE and PDX must each be seen within 64 nCK of an ACT, RD, WR or PRE to the other rank, and PREab, SRE and SRX must be seen. The counts, and how many fell in the same DFI cycle as such a command, are reported.
    * - mrr_read_traffic
      - reads of four ports over both ranks of both subchannels, with 32 mailbox commands (one MRW to three MRRs) to all four subchannel and rank combinations. Every MRR must return the device model's register through MR_STATUS.DATA, every read is checked by the scoreboard, no ECC event may be raised, and at least eight MRRs must fall within 64 nCK of a RD.
    * - read_then_write_bank
@@ -692,7 +692,7 @@ The whole of ``top_tests.txt`` was run once on the first build of the rebuilt is
      - the new-row ACT rule and the rank hold
    * - maintenance_pairs
      - a refresh credit past POSTPONE_MAX after self-refresh exit (1x) and after power-up (2x REFsb)
-     - open, listed in ``known_failures.txt``
+     - the test's timing set meets the start-time check of the refresh after a self-refresh exit (tXS 192, tREFI1 3072 and tREFI2 1536 nCK), and mailbox writes are also sent while only the other rank carries traffic. It passes on seeds 1 to 6.
    * - b2b_bank_hits
      - the last read to a bank before a refresh's PREab returns another stored line's data
      - the reference model, not the controller. The read is the last of the test's first phase, whose R beat falls in the cycle of the second phase's preload, and the preload applied only the events of earlier cycles, so the read was judged against the new image (the refresh follows because the rank has just gone idle). A preload now takes effect after the handshakes of its own cycle, and the model's time-order check fails a read whose close would be applied after a later preload of its line.
@@ -707,3 +707,5 @@ qos_hammer_isolation passes on seeds 1 to 3 with the probe writes. With the rese
 
 The limits of the checks that pass or are reached on this design were tightened once in a scratch copy to confirm that they fire: POSTPONE_MAX and PULLIN_MAX of the device model (ref_never_late_refab), the 90% isolation floor (qos_hammer_isolation), the refresh count in the streak (ref_streak_refsb), the ACT_BILL sum (rh_billing_bystander), the miscorrection bound, the RUSER watch, DEV_CNT, the no-mark check and the write-back-disabled check, and every illegal command sequence of the power checker. The self-refresh rules of an earlier form of the device model (credit restarted at zero at SRX) were driven once by a scratch command sequence outside the testbench, which showed ``srx_refresh``, ``refresh_pullin`` and ``refresh_postpone`` firing. The device model's own unit test now sends an ACT between SRX and its REFab and requires ``srx_refresh``. The device model's unit test now places interval boundaries in each slot from 1 to 7 of an SRE cycle and of an SRX cycle and requires the frozen and the resumed credit to skip and to count them as the specification says, carries a credit at POSTPONE_MAX into self-refresh and requires ``refresh_postpone`` after the exit, and refreshes it in time without a flag. The first two cases failed on the earlier model, which counted a boundary in slot 1 or 2 by the command's own slot. pwr_sr_postponed showed ``refresh_postpone`` raised by a carried credit after an exit on a controller that did not yet carry the credit.
 
+
+With the one-bank-group part of the stream tests, the 120 write-read pairs of the tWTR_L boundary runs and the mailbox writes beside traffic to the other rank only, the tests were run on the binary of ``make test-top``. wtr_dependency_write passes on seeds 1 to 3, with 9, 12 and 7 RDs exactly 88 nCK after their group's WR, and 5, 8 and 13 in the run with the device model told tWTR_L 35, which flagged exactly those. maintenance_pairs passes on seeds 1 to 6, with 4 to 7 of the 7 mailbox writes of each run within 64 nCK of a bank command to the other rank. b2b_streams_ccd_equal passes on seeds 1 to 5 with 2,288 to 3,400 RD pairs of one bank group within 16 nCK per run. b2b_streams_ccd_l8 still fails on seeds 1 to 5 with 27 to 118 pairs within 8 nCK against 200. Its one-bank-group part adds almost none, so one bank group seldom takes RDs in two cycles in a row, although tCCD_L of 8 nCK allows it and :doc:`interface` sets no such limit. pwr_srx_refresh_due passes on seed 1 with the active rank owing a refresh at 23 of the 24 exits. qos_row_alternate passes on seed 1 with ports 0 and 1 at 0.583 and 0.408 of the bursts against floors of 0.45 and 0.225, while ports 2 and 3 take 0.0044 each. With one read at a time each, ports 2 and 3 cannot take the 10% of the bursts that would break the floor, so the floor fails only if port 0's part of the bursts of ports 0 and 1 falls below about 0.45, or port 1's below about 0.23. It was not tightened in a copy.

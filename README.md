@@ -128,9 +128,7 @@ Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 - qos_hi_latency: the high-priority p99 in the 2x REFsb mode is 95 cycles against 93 on seed 1, and 126 and 99 on seeds 2 and 3 of the QoS build. The tail is reads whose bank index takes two to four catch-up REFsb in a row, about 49 cycles each.
 - qos_turnaround: port 0 receives 0.535 against 0.571 within 5% on seeds 1 to 3. Port 0 takes about 0.75 lines per cycle, limited by its outstanding lines. It is now counted as wanting while its AR waits, which raised it from 0.498, but ports 1 and 2 still take 0.318 and 0.148 against 0.286 and 0.143.
 - qos_row_alternate: port 0 receives 0.417 of the cost of service against at least 0.45 on seeds 1 to 3, while port 1 receives 0.285 against at least 0.225. Port 0 takes 0.906 lines per cycle, close to its intake limit, because its weighted share of the 2.17 cost units delivered per cycle would be 1.09 lines, and the test judges the configured share rather than the max-min share. Ports 2 and 3, which take turns in 32 banks, receive 0.149 of the cost each against 0.125. Counted in bursts, as the test judged before, port 0 receives 0.521 and ports 2 and 3 0.061 each.
-- maintenance_pairs: seeds 3 and 6 never place a mailbox write within 64 nCK of a command to the other rank, a case the test requires. No refresh or timing check fires on seeds 1 to 6.
-- b2b_streams_ccd_l8: no data or timing error, but the test's own reached-case threshold of 200 same-group read pairs at tCCD_L of 8 nCK is not reached (16 to 118 per run), because the scheduler rotates over bank groups.
-- wtr_dependency_write: the new tWTR_L boundary phase places 4 reads of the written bank group exactly at 88 nCK against the 5 it requires. The device model flagged exactly the reads placed early in the phase that gives it a larger tWTR_L than the controller.
+- b2b_streams_ccd_l8: no data or timing error, but the test's own reached-case threshold of 200 same-group read pairs at tCCD_L of 8 nCK is not reached (27 to 118 per run on seeds 1 to 5). This holds even while every port reads only two banks of one bank group per subchannel, and the same streams give 2651 pairs within two cycles at tCCD_L of 12 nCK, so one bank group seldom takes reads in two cycles in a row, which the rule allows.
 
 Missed budgets and targets, after two attempts each:
 
