@@ -221,6 +221,40 @@ module tb_ref_model;
     peak = model.peak_configs;
   endtask
 
+  // a preload and a fault in one cycle, as the top-level tests corrupt a line: a read answered in that
+  // cycle sees neither, and a read opened two cycles later sees the fault over the preloaded data
+  task automatic preload_then_fault(bit late, int kind, output bit refused);
+    tb_ref_model model = new();
+    tb_read_rec r;
+    bit [511:0] old_data, new_data;
+    int first = int'(tb_cycle()) + 1;
+    int fault = first + 5;
+    int open_cycle = late ? fault + 2 : first + 2;
+    int close_cycle = late ? fault + 5 : fault;
+    alphabet = 256;
+    old_data = random_image();
+    new_data = ~old_data;
+    model.stop_on_mismatch = 0;
+    for (int c = int'(tb_cycle()); c <= close_cycle + 2; c++) begin
+      if (c == close_cycle)
+        case (kind)
+          0: model.read_close(r, c, old_data, RESP_OKAY, 1'b0);
+          1: model.read_close(r, c, new_data, RESP_OKAY, 1'b0);
+          default: model.read_close(r, c, '0, RESP_SLVERR, 1'b1);
+        endcase
+      if (c == open_cycle) r = model.read_open(LINE, c, "read");
+      if (c == first) model.preload(LINE, old_data);
+      if (c == fault) begin
+        model.preload(LINE, new_data);
+        model.add_fault(LINE, c);
+      end
+      #(CLK_PERIOD_PS / 2);
+      model.flush(2 * tb_cycle());
+      #(CLK_PERIOD_PS - CLK_PERIOD_PS / 2);
+    end
+    refused = model.mismatches != 0;
+  endtask
+
   initial run();
 
   task automatic run();
@@ -231,6 +265,18 @@ module tb_ref_model;
     tb_seed = seed;
     tb_test_name = "ref_model";
     #(CLK_PERIOD_PS);
+    for (int late = 0; late < 2; late++)
+      for (int kind = 0; kind < 3; kind++) begin
+        string seen[3] = '{"the data before the preload", "the preloaded data", "poison"};
+        bit refused;
+        bit expected = !(late ? kind == 2 : kind == 0);
+        preload_then_fault(late, kind, refused);
+        if (refused != expected)
+          tb_fail("reference model", $sformatf("a read %s with %s %s",
+                                               late ? "opened two cycles after the fault" : "answered in the fault's cycle",
+                                               seen[kind], expected ? "refused" : "allowed"),
+                  refused ? "refused" : "allowed");
+      end
     short_histories(400, legal, illegal, poisoned);
     $display("METRIC ref_model short histories %0d allowed and %0d refused, %0d poisoned reads, model agrees on all",
              legal, illegal, poisoned);
