@@ -268,14 +268,16 @@ module tb_ref_model;
     for (int late = 0; late < 2; late++)
       for (int kind = 0; kind < 3; kind++) begin
         string seen[3] = '{"the data before the preload", "the preloaded data", "poison"};
+        string read_text = late ? "opened two cycles after the fault" : "answered in the fault's cycle";
+        string expected_text, refused_text;
         bit refused;
         bit expected = !(late ? kind == 2 : kind == 0);
         preload_then_fault(late, kind, refused);
+        expected_text = expected ? "refused" : "allowed";
+        refused_text = refused ? "refused" : "allowed";
         if (refused != expected)
-          tb_fail("reference model", $sformatf("a read %s with %s %s",
-                                               late ? "opened two cycles after the fault" : "answered in the fault's cycle",
-                                               seen[kind], expected ? "refused" : "allowed"),
-                  refused ? "refused" : "allowed");
+          tb_fail("reference model", $sformatf("a read %s with %s %s", read_text, seen[kind], expected_text),
+                  refused_text);
       end
     short_histories(400, legal, illegal, poisoned);
     $display("METRIC ref_model short histories %0d allowed and %0d refused, %0d poisoned reads, model agrees on all",
