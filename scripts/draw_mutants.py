@@ -3,7 +3,8 @@
 
 Candidate lines are drawn once with shuf from the RTL of the listed units;
 each drawn line gets the first operator of the fixed list that applies to it.
-Rows already in the table are kept, so later draws only add rows.
+Rows already in the table are kept, so later draws only add rows. With --since,
+only lines added or changed after that revision are candidates.
 """
 import argparse
 import os
@@ -35,14 +36,26 @@ CONTROL_HINTS = re.compile(
 SKIP = re.compile(r"^\s*(//|import|module|endmodule|parameter|localparam|input|output|typedef|`)|rst_n")
 
 
-def candidates(files):
+def changed_lines(path, revision):
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", path], capture_output=True, text=True,
+                          check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first = int(match.group(1))
+        numbers.update(range(first, first + int(match.group(2) or 1)))
+    return numbers
+
+
+def candidates(files, revision):
     rows = []
     for path in files:
         with open(path) as handle:
             lines = handle.read().split("\n")
-        in_nonblocking_decl = False
+        wanted = changed_lines(path, revision) if revision else None
         for number, text in enumerate(lines, start=1):
             if SKIP.search(text) or not text.strip():
+                continue
+            if wanted is not None and number not in wanted:
                 continue
             # lhs of a nonblocking assignment is not an operator site
             code = text.split("//")[0]
@@ -68,10 +81,13 @@ def main():
     parser.add_argument("--unit", required=True, help="unit test that must catch the fault")
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", default="quickstep")
+    parser.add_argument("--since", help="draw only from lines changed after this git revision")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
+    # a row whose line has moved is still known by its text
     existing = set()
+    existing_text = set()
     next_id = 1
     if os.path.exists(args.table):
         with open(args.table) as handle:
@@ -80,9 +96,11 @@ def main():
                     continue
                 fields = line.rstrip("\n").split("\t")
                 existing.add((fields[1], int(fields[2])))
+                existing_text.add((fields[1], fields[6]))
                 next_id = max(next_id, int(fields[0]) + 1)
 
-    pool = [row for row in candidates(args.files) if (row[0], row[1]) not in existing]
+    pool = [row for row in candidates(args.files, args.since)
+            if (row[0], row[1]) not in existing and (row[0], row[3].strip()) not in existing_text]
     control = [row for row in pool if row[2] == "control"]
     data = [row for row in pool if row[2] == "data"]
     want_control = (args.count + 1) // 2

@@ -1,6 +1,6 @@
 # Planted faults
 
-Every row of mutants.tsv is a deliberate test bug: a one-line change to an RTL file that a unit test must catch. A fault is applied only to a copy of the tree in the build folder by scripts/run_mutants.sh and never to the product. The rows were drawn with shuf by scripts/draw_mutants.py from the fixed operator list in that script, about half of them on control lines, and the table was committed before any run. A row leaves the table only if it does not build or its line is gone, and later draws only add rows. A line that has moved is found again by its text when that text is unique in the file.
+Every row of mutants.tsv is a deliberate test bug: a one-line change to an RTL file that a unit test must catch. A fault is applied only to a copy of the tree in the build folder by scripts/run_mutants.sh and never to the product. The rows were drawn with shuf by scripts/draw_mutants.py from the fixed operator list in that script, about half of them on control lines, and the table was committed before any run. A draw for a file that has changed since the previous draw takes its lines only from the change (the --since option). A row leaves the table only if it does not build or its line is gone, and later draws only add rows. A line that has moved is found again by its text when that text is unique in the file.
 
 | Column | Meaning |
 |---|---|
