@@ -3,6 +3,7 @@
 # Applies each row of the mutant table to its own copy of the tree and runs the row's unit test.
 # A row is killed only when the test fails, a bound checker reports %Error, or its cycle watchdog
 # fires; a build error or a wall-clock time-out is reported and counts as not killed.
+# BUILD_WRAPPER, if set, prefixes each mutant's build command (a job slot or lock command).
 set -u
 build=${1:-build/mutants}
 table=${2:-dv/mutants/mutants.tsv}
@@ -35,7 +36,7 @@ indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstri
 lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
-  if ! make -C "$work" BUILD=build JOBS=2 "build/unit/$test/Vtb_$test" > "$work/build.log" 2>&1; then
+  if ! ${BUILD_WRAPPER:-} make -C "$work" BUILD=build JOBS=2 "build/unit/$test/Vtb_$test" > "$work/build.log" 2>&1; then
     echo "NOBUILD mutant $id ($file:$line)" > "$result"
     return
   fi
