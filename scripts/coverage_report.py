@@ -10,6 +10,34 @@ from collections import defaultdict
 TARGET = 90.0
 COVER_FILE = "dv/tb/tb_coverage.sv"
 
+# unit of a file, by the first pattern that matches its module name
+UNITS = [
+    ("packages", r"qs_\w*pkg"),
+    ("host port", r"qs_host_\w+"),
+    ("read return", r"qs_read_return"),
+    ("qos and admission", r"qs_qos_\w+"),
+    ("ras manager", r"qs_ras\w*"),
+    ("registers", r"qs_regs"),
+    ("command queue", r"qs_cmd_queue"),
+    ("scheduler", r"qs_scheduler|qs_sch_\w+"),
+    ("issue loop", r"qs_issue_loop|qs_il_\w+"),
+    ("timing engine", r"qs_timing_engine|qs_te_\w+"),
+    ("refresh and row hammer", r"qs_refresh_rh|qs_rh_\w+"),
+    ("init and power", r"qs_init_power|qs_ip_\w+"),
+    ("phy interface", r"qs_phy_if"),
+    ("ecc", r"qs_ecc\w*"),
+    ("common", r"qs_fifo|qs_ram_1r1w|qs_reset_sync|qs_rr_arb"),
+    ("top and subchannel", r"qs_ddrc|qs_subchannel"),
+]
+
+
+def unit_of(name):
+    module = os.path.splitext(os.path.basename(name))[0]
+    for unit, pattern in UNITS:
+        if re.fullmatch(pattern, module):
+            return unit
+    fail(f"{name}: no unit for this file")
+
 
 def fail(message):
     print(f"coverage: {message}")
@@ -178,6 +206,20 @@ for name in shipped:
         if percent(hit, points) < TARGET:
             below.append(f"{name} {kind} {percent(hit, points):.1f}%")
     print(f"{name:44} {row[0]:>17} {row[1]:>17}")
+per_unit = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+for name, figures in per_file.items():
+    for kind in ("line", "branch"):
+        per_unit[unit_of(name)][kind][0] += figures[kind][0]
+        per_unit[unit_of(name)][kind][1] += figures[kind][1]
+print(f"{'unit':44} {'lines':>17} {'branches':>17}")
+for unit, _ in UNITS:
+    figures = per_unit[unit]
+    if figures["line"][1] + figures["branch"][1] == 0:
+        continue
+    row = [f"{figures[kind][0]:5}/{figures[kind][1]:<5} {percent(*figures[kind]):5.1f}" for kind in ("line", "branch")]
+    print(f"{unit:44} {row[0]:>17} {row[1]:>17}")
+    for kind in ("line", "branch"):
+        print(f"METRIC coverage_{kind} unit {unit.replace(' ', '_')} {percent(*figures[kind]):.1f}")
 total = design_total(per_file)
 line_figure = percent(*total["line"])
 branch_figure = percent(*total["branch"])
