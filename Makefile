@@ -76,11 +76,15 @@ test-top: $(BUILD)/top/Vtb_top
 COV_BUILD := $(BUILD)/cov
 COV_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 
+# The coverage builds of the scheduler and timing-engine testbenches are compiled at -O0 with split
+# functions, because one generated file of each took over half an hour at -O1.
+COV_UNIT_FLAGS = $(if $(filter scheduler timing_engine,$(1)),-CFLAGS -O0 --output-split-cfuncs 3000)
+
 # the simulator is built as .bin beside a link to the wrapper that names its data file
 define cov_unit_rule
 $(COV_BUILD)/unit/$(1)/Vtb_$(1): $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vlt dv/unit/$(1)/tb.f $$(shell cat dv/unit/$(1)/tb.f)
 	@mkdir -p $$(dir $$@)
-	$(VERILATOR) $(SIM_FLAGS) $$(dir $$@)obj $(COV_FLAGS) --top-module tb_$(1) -o ../Vtb_$(1).bin \
+	$(VERILATOR) $(SIM_FLAGS) $$(dir $$@)obj $(COV_FLAGS) $(COV_UNIT_FLAGS) --top-module tb_$(1) -o ../Vtb_$(1).bin \
 	  -f $(RTL_F) -f $(SVA_F) -f dv/unit/$(1)/tb.f > $$(dir $$@)build.log 2>&1 || \
 	  { tail -n 40 $$(dir $$@)build.log; exit 1; }
 	ln -sf $$(shell realpath -m --relative-to=$$(dir $$@) scripts/coverage_exec.sh) $$@
