@@ -494,11 +494,11 @@ Verilator returns 0 from ``get_coverage()``, so the hits are read from the cover
 Coverage
 --------
 
-``make coverage`` builds every unit testbench and ``tb_top`` with ``--coverage-line`` and ``--coverage-user`` into ``$(BUILD)/cov`` and runs the seeds and tests of ``make test`` through the same runner, so every check fails the target as it fails ``make test`` and ``known_failures.txt`` applies in the same way. It is built to replace ``make test`` in ``make ci``, so that each test runs once, but ``make ci`` still runs ``make test``, because the coverage figure of this tree has not been measured. The top-level coverage simulator is compiled at -O0 like the plain one and built in about 12 minutes. Each simulator is built as ``<name>.bin`` behind ``scripts/coverage_exec.sh``, which gives every run its own data file under ``coverage/`` beside the simulator. A run that passes without writing its file fails. ``tb_fail`` writes the data file of a top-level run before its ``$fatal`` (``dv/tb/tb_coverage_flush.cpp``), so a failing test keeps its coverage up to the failed check. A run stopped by its time-out writes none.
+``make coverage`` builds every unit testbench and ``tb_top`` with ``--coverage-line`` and ``--coverage-user`` into ``$(BUILD)/cov`` and runs the seeds and tests of ``make test`` through the same runner, so every check fails the target as it fails ``make test`` and ``known_failures.txt`` applies in the same way. It is built to replace ``make test`` in ``make ci``, so that each test runs once, but ``make ci`` still runs ``make test``, because no whole run of ``make coverage`` has finished and been timed on this tree (see the results below). The top-level coverage simulator is compiled at -O0 like the plain one and built in about 12 minutes. Each simulator is built as ``<name>.bin`` behind ``scripts/coverage_exec.sh``, which gives every run its own data file under ``coverage/`` beside the simulator. A run that passes without writing its file fails. ``tb_fail`` writes the data file of a top-level run before its ``$fatal`` (``dv/tb/tb_coverage_flush.cpp``), so a failing test keeps its coverage up to the failed check. A run stopped by its time-out writes none.
 
 ``scripts/coverage_report.py`` merges the files of the passing runs with ``verilator_coverage --write`` into ``$(BUILD)/cov/merged.dat`` and sums each point over instances. The target is judged on that merge alone, so a known failure cannot meet it. When some runs failed, all files are also merged into ``merged_all.dat``, its design figures are printed as not judged, and a cover point that only failing runs hit is named as such. Each run's verdict is read from the ``.verdict`` file that ``scripts/run_tests.sh`` leaves beside its log. A line is one of Verilator's ``line`` points (a statement block, or an arm of an ``if`` chain or ``case``), and a branch is one of its ``branch`` points (each side of an ``if`` without ``else`` and of a ``?:``). Only the files of ``rtl/qs.f`` are counted. The bound checkers and the testbench are not instrumented (``dv/coverage/coverage.vlt``), except ``tb_coverage.sv``, whose covergroup bins and cover properties are the cover points. Toggle coverage is not collected.
 
-The target fails when lines or branches over the design are below 90%, when a cover point was never hit, when a shipped module has no points at all, when an exclusion matches no point, or when a data file is missing or has a line that cannot be parsed. A file below 90% is listed with its figures but does not fail the target. The points that were missed are written to ``$(BUILD)/cov/missed.txt``.
+The target fails when lines or branches over the design are below 90%, when a cover point was never hit, when a shipped module has no points at all, when an exclusion matches no point, or when a data file is missing or has a line that cannot be parsed. The report gives the figures of every file and of every unit, whose files it finds by module name. A file or unit below 90% is listed with its figures but does not fail the target. The points that were missed are written to ``$(BUILD)/cov/missed.txt``.
 
 Every exclusion is a line of ``dv/coverage/exclusions.txt`` (``FILE:LINE`` or ``FILE:FIRST-LAST``, then the reason). Only logic that cannot be reached is excluded.
 
@@ -509,16 +509,14 @@ Every exclusion is a line of ``dv/coverage/exclusions.txt`` (``FILE:LINE`` or ``
      - Reason
    * - ``rtl/ret/qs_read_return.sv`` line 379
      - default arm of a case that lists all four values of the two-bit ``qs_line_status_e``
-   * - ``rtl/ecc/qs_ecc_bm.sv`` line 137, ``rtl/ecc/qs_ecc_chien.sv`` line 146, ``rtl/subch/qs_init_power.sv`` line 324, ``rtl/subch/qs_ip_rank.sv`` line 159
+   * - ``rtl/ecc/qs_ecc_bm.sv`` line 137, ``rtl/ecc/qs_ecc_chien.sv`` line 146, ``rtl/subch/qs_init_power.sv`` line 343, ``rtl/subch/qs_ip_rank.sv`` line 161
      - default arm of a state machine whose register resets to a listed state and is only assigned listed states
-   * - ``rtl/subch/qs_init_power.sv`` line 227
-     - default arm of a case that lists all nine values of ``qs_ip_state_e``
    * - ``rtl/subch/qs_cmd_queue.sv`` line 310
      - empty default arm of the bank-event kind, which has three values, each listed, and which ``qs_issue_loop`` drives with a fixed kind per event slot
 
-Verilator counts line points in procedural code only, so continuous assignments carry no points and a file's figures count its ``always`` blocks and functions. Verilator 5.052 also never counts an arm whose body ends in ``return``: a ``case`` arm or ``if`` branch of a function that returns a value directly keeps a count of zero however often it runs, as a twenty-line example shows, while the same function written with a result variable is counted. Such arms are live, so they are not excluded and count as missed. Most of them are in the register tables of ``qs_regs.sv`` (``store_word``, ``store_mask`` and ``store_reset``), whose values the regs unit test and apb_regs check register by register.
+Verilator counts line points in procedural code only, so continuous assignments carry no points and a file's figures count its ``always`` blocks and functions. Verilator 5.052 also never counts an arm whose body ends in ``return``: a ``case`` arm or ``if`` branch of a function that returns a value directly keeps a count of zero however often it runs, as a twenty-line example shows, while the same function written with a result variable is counted. Such arms are live, so they are not excluded and count as missed. They remain in ``class_tier`` of ``qs_qos_bucket.sv`` and ``age_tier`` of ``qs_cmd_queue.sv``.
 
-Results of one run of the steps of ``make coverage`` on this tree, on a shared machine: the coverage simulators of the unit testbenches and of ``tb_top``, the unit tests on the seeds of ``make test``, every line of ``top_tests.txt`` with ``known_failures.txt``, then ``scripts/coverage_report.py``. The coverage builds of the scheduler and timing-engine unit testbenches had not finished when the report was taken, so their unit runs are not in the figures, and the scheduler, issue-loop and timing-engine files are counted from the top-level runs only. The target is not met.
+Results of the steps of ``make coverage`` on this tree, run on a shared machine with a load of 12 to 22 on its 8 cores: the coverage simulators of the unit testbenches and of ``tb_top``, the unit tests on the seeds of ``make test``, the lines of ``top_tests.txt`` with ``known_failures.txt``, then ``scripts/coverage_report.py``. The run did not finish. When the report was taken, 71 of the 127 lines of ``top_tests.txt`` had finished (63 passed), every seed of twelve unit testbenches had run, and seed 1 of the scheduler and timing-engine testbenches. The failed runs are the known failures perf_seq_read, qos_hi_latency and maintenance_pairs (seeds 3 and 6), the three runs of qos_idle_return and one of ref_never_late_refab, which reached the 900-second limit of ``scripts/run_tests.sh`` with an empty log, and seeds 2 and 3 of the ref_model unit test, which fail on the plain build as well (a read refused by the model that the exhaustive search allows). The target is met on the runs that finished, but it is not judged on the whole list until a run finishes.
 
 .. list-table::
    :header-rows: 1
@@ -526,25 +524,71 @@ Results of one run of the steps of ``make coverage`` on this tree, on a shared m
    * - Figure
      - Target
      - Passing runs (judged)
-     - All runs (not judged)
    * - Lines over the design
      - 90%
-     - 802 of 898 (89.3%)
-     - 802 of 898 (89.3%)
+     - 952 of 961 (99.1%)
    * - Branches over the design
      - 90%
-     - 1111 of 1134 (98.0%)
-     - 1111 of 1134 (98.0%)
+     - 1190 of 1204 (98.8%)
    * - Cover points hit
      - all 92
-     - 89
-     - 91
+     - 92 of 92
 
-Six top-level tests that are not known failures failed in this run, and the target fails on them as ``make test`` does: apb_regs, b2b_bank_hits, ccd_l_bank_pair, maintenance_pairs, qos_share_read and rh_billing_bystander. qos_share_mix, a known failure, passed. The cover points that no passing run hits are ``cg_apb.cp_err.slverr`` and ``cg_scenario.cp_scenario.running_q_refused``, which only apb_regs reaches before it fails, and ``cg_scenario.cp_scenario.quiescent_write``, which apb_regs does not reach. decerr hits ``decerr_read`` and qos_idle_level hits ``port_idle_return``. The five cover properties of ``g_corner`` fire.
+Figures per unit over the same runs, as ``scripts/coverage_report.py`` groups the files:
 
-The lines miss the target because of the ``return`` arms described above, which make 90 of the 96 missed line points (85 in ``qs_regs.sv``, 5 in ``class_tier`` of ``qs_qos_bucket.sv``). All other line points but six were hit. Writing those functions with a result variable would change no logic and make them countable.
+.. list-table::
+   :header-rows: 1
 
-Files below 90% over the passing runs:
+   * - Unit
+     - Lines
+     - Branches
+   * - host port
+     - 38 of 38 (100.0%)
+     - 56 of 56 (100.0%)
+   * - read return
+     - 26 of 26 (100.0%)
+     - 54 of 54 (100.0%)
+   * - qos and admission
+     - 104 of 109 (95.4%)
+     - 94 of 94 (100.0%)
+   * - ras manager
+     - 77 of 77 (100.0%)
+     - 99 of 100 (99.0%)
+   * - registers
+     - 162 of 162 (100.0%)
+     - 70 of 70 (100.0%)
+   * - command queue
+     - 59 of 59 (100.0%)
+     - 92 of 96 (95.8%)
+   * - scheduler
+     - 58 of 59 (98.3%)
+     - 113 of 116 (97.4%)
+   * - issue loop
+     - 59 of 61 (96.7%)
+     - 87 of 88 (98.9%)
+   * - timing engine
+     - 44 of 44 (100.0%)
+     - 44 of 44 (100.0%)
+   * - refresh and row hammer
+     - 110 of 110 (100.0%)
+     - 136 of 140 (97.1%)
+   * - init and power
+     - 69 of 70 (98.6%)
+     - 85 of 86 (98.8%)
+   * - phy interface
+     - 24 of 24 (100.0%)
+     - 62 of 62 (100.0%)
+   * - ecc
+     - 106 of 106 (100.0%)
+     - 156 of 156 (100.0%)
+   * - common
+     - 9 of 9 (100.0%)
+     - 28 of 28 (100.0%)
+   * - top and subchannel
+     - 7 of 7 (100.0%)
+     - 14 of 14 (100.0%)
+
+No unit is below 90%. Files below 90%:
 
 .. list-table::
    :header-rows: 1
@@ -553,28 +597,18 @@ Files below 90% over the passing runs:
      - Lines
      - Branches
      - Missed points
-   * - ``qs_regs.sv``
-     - 65 of 150 (43.3%)
-     - 68 of 76 (89.5%)
-     - the ``return`` arms of ``store_word``, ``store_mask`` and ``store_reset``
-   * - ``qs_qos_bucket.sv``
-     - 39 of 44 (88.6%)
-     - 26 of 26
-     - the ``return`` arms of ``class_tier``
-   * - ``qs_il_maint.sv``
-     - 26 of 29 (89.7%)
-     - 32 of 32
-     - the RFMsb arm of ``kind_bit``, its arm for commands that are not maintenance, and its default
    * - ``qs_sch_prio_pick.sv``
-     - 11 of 11
+     - 11 of 11 (100.0%)
      - 5 of 6 (83.3%)
      - line 49, a candidate index at or above the number of candidates in the last segment
-   * - ``qs_te_cfg.sv``
-     - 3 of 3
-     - 7 of 8 (87.5%)
-     - line 41, tCCD_L_WR at or below tCCD_L
 
-The other points missed by the passing runs are listed in ``$(BUILD)/cov/missed.txt``. Among them are the self-refresh arm of the refresh credit in ``qs_refresh_rh.sv`` (line 213), an unknown source in ``qs_rh_bill.sv`` (line 80), the saturation of a 16-bit tracker estimate (``qs_rh_tracker.sv`` line 126), which the formal harness of the tracker reaches with 3-bit estimates, and the ``age_tier`` arms of ``qs_cmd_queue.sv``, which end in ``return``.
+The other missed points are listed in ``$(BUILD)/cov/missed.txt``. Among them are the ``return`` arms of ``class_tier`` in ``qs_qos_bucket.sv`` and of ``age_tier`` in ``qs_cmd_queue.sv``, the saturation of a 16-bit tracker estimate (``qs_rh_tracker.sv`` line 126), which the formal harness of the tracker reaches with 3-bit estimates, and an unknown source in ``qs_rh_bill.sv`` (line 80).
+
+The coverage builds of the scheduler and timing-engine unit testbenches did not finish at -O1: one generated initialization file of each was still compiling after 28 and 32 minutes, and both builds were stopped. They are now compiled at -O0 with split functions, like ``tb_top``. Both then built, and seed 1 of each passed. Their other seeds had not finished when the report was taken.
+
+A failing test fails ``make coverage``. In a copy of the tree, one codeword of ``ecc_codewords.txt`` was changed, and ``make coverage UNITS=ecc`` with an empty top-level list was run on the simulators already built. The three seeds of the ecc unit test failed on the encoder check, and the target exited with an error. The report failed as well, because a unit run that fails writes no data file.
+
+The wall time of ``make coverage`` was not compared with ``make test`` on equal terms, because no plain top-level build was timed on this load. The top-level coverage simulator built in about 12 minutes. The first 41 lines of ``top_tests.txt`` took 31 minutes at four simulations at a time, and the three runs of qos_idle_return each reached the 900-second limit of ``scripts/run_tests.sh`` and count as failed (it is a known failure). At that rate the whole list needs about 95 minutes on this machine, so ``make ci`` keeps ``make test``.
 
 Formal proofs
 -------------
@@ -644,7 +678,7 @@ The read-return and write-buffer harnesses are bounded because their buffers (tw
 Planted faults
 --------------
 
-``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the tree and runs the row's unit test on its seeds (``dv/mutants/README.md``). The table holds 44 rows, 23 on control lines, and none of them has lost its line to the rebuilt issue loop. After that rebuild the rows were run again with ``make mutants`` on a shared machine, which had reached the rows listed below when the run was cut short. Every row that ran was killed. The other rows have not been run against this tree, and row 55 keeps its waiver.
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the tree and runs the row's unit test on its seeds (``dv/mutants/README.md``). The table holds 59 rows, 32 on control lines. Rows 61 to 75 were drawn with ``--since`` from the lines changed since the previous draw in ``qs_regs.sv``, ``qs_cmd_queue.sv`` and ``qs_init_power.sv`` (rows 61 to 70), then in ``qs_qos_bucket.sv``, ``qs_qos_admit.sv``, ``qs_refresh_rh.sv`` and ``qs_scheduler.sv`` (rows 71 to 75), and the table was committed before they ran. Every earlier row still finds its line by its text, so no row has left the table. The new rows were run with ``scripts/run_mutants.sh`` on a table of those rows alone. The earlier rows were last run after the rebuild of the issue loop, in a ``make mutants`` run that was cut short. Row 55 keeps its waiver, the only one in use.
 
 .. list-table::
    :header-rows: 1
@@ -652,7 +686,11 @@ Planted faults
    * - Rows
      - Result
    * - 1, 2, 3, 4, 5, 7, 8, 10, 11, 12, 13, 14, 15, 16, 17, 18, 20, 21, 24, 25, 31, 32, 33, 34, 36
-     - killed
+     - killed after the rebuild of the issue loop
+   * - 61 to 73
+     - killed on this tree, each on seed 1 of its unit test
+   * - 74, 75 (scheduler)
+     - not finished when this was written
    * - 37, 38, 43, 44, 45, 46, 47, 48, 49, 50, 52 to 60
      - not run against this tree
 
