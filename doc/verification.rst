@@ -516,7 +516,7 @@ Every exclusion is a line of ``dv/coverage/exclusions.txt`` (``FILE:LINE`` or ``
 
 Verilator counts line points in procedural code only, so continuous assignments carry no points and a file's figures count its ``always`` blocks and functions. Verilator 5.052 also never counts an arm whose body ends in ``return``: a ``case`` arm or ``if`` branch of a function that returns a value directly keeps a count of zero however often it runs, as a twenty-line example shows, while the same function written with a result variable is counted. Such arms are live, so they are not excluded and count as missed. They remain in ``class_tier`` of ``qs_qos_bucket.sv`` and ``age_tier`` of ``qs_cmd_queue.sv``.
 
-Results of the steps of ``make coverage`` on this tree, run on a shared machine with a load of 12 to 22 on its 8 cores: the coverage simulators of the unit testbenches and of ``tb_top``, the unit tests on the seeds of ``make test``, the lines of ``top_tests.txt`` with ``known_failures.txt``, then ``scripts/coverage_report.py``. The run did not finish. When the report was taken, 71 of the 127 lines of ``top_tests.txt`` had finished (63 passed), every seed of twelve unit testbenches had run, and seed 1 of the scheduler and timing-engine testbenches. The failed runs are the known failures perf_seq_read, qos_hi_latency and maintenance_pairs (seeds 3 and 6), the three runs of qos_idle_return and one of ref_never_late_refab, which reached the 900-second limit of ``scripts/run_tests.sh`` with an empty log, and seeds 2 and 3 of the ref_model unit test, which fail on the plain build as well (a read refused by the model that the exhaustive search allows). The target is met on the runs that finished, but it is not judged on the whole list until a run finishes.
+Results of the steps of ``make coverage`` on this tree, run on a shared machine with a load of 12 to 22 on its 8 cores: the coverage simulators of the unit testbenches and of ``tb_top``, the unit tests on the seeds of ``make test``, the lines of ``top_tests.txt`` with ``known_failures.txt``, then ``scripts/coverage_report.py``. The run did not finish. When the report was taken, 73 of the 127 lines of ``top_tests.txt`` had finished (65 passed), every seed of twelve unit testbenches had run, and seeds 1 and 2 of the scheduler testbench and 1 to 4 of the timing-engine testbench. The failed runs are the known failures perf_seq_read, qos_hi_latency and maintenance_pairs (seeds 3 and 6), the three runs of qos_idle_return and one of ref_never_late_refab, which reached the 900-second limit of ``scripts/run_tests.sh`` with an empty log, and seeds 2 and 3 of the ref_model unit test, which fail on the plain build as well (a read refused by the model that the exhaustive search allows). The target is met on the runs that finished, but it is not judged on the whole list until a run finishes.
 
 .. list-table::
    :header-rows: 1
@@ -604,7 +604,7 @@ No unit is below 90%. Files below 90%:
 
 The other missed points are listed in ``$(BUILD)/cov/missed.txt``. Among them are the ``return`` arms of ``class_tier`` in ``qs_qos_bucket.sv`` and of ``age_tier`` in ``qs_cmd_queue.sv``, the saturation of a 16-bit tracker estimate (``qs_rh_tracker.sv`` line 126), which the formal harness of the tracker reaches with 3-bit estimates, and an unknown source in ``qs_rh_bill.sv`` (line 80).
 
-The coverage builds of the scheduler and timing-engine unit testbenches did not finish at -O1: one generated initialization file of each was still compiling after 28 and 32 minutes, and both builds were stopped. They are now compiled at -O0 with split functions, like ``tb_top``. Both then built, and seed 1 of each passed. Their other seeds had not finished when the report was taken.
+The coverage builds of the scheduler and timing-engine unit testbenches did not finish at -O1: one generated initialization file of each was still compiling after 28 and 32 minutes, and both builds were stopped. They are now compiled at -O0 with split functions, like ``tb_top``. Both then built, and every seed of theirs that finished passed.
 
 A failing test fails ``make coverage``. In a copy of the tree, one codeword of ``ecc_codewords.txt`` was changed, and ``make coverage UNITS=ecc`` with an empty top-level list was run on the simulators already built. The three seeds of the ecc unit test failed on the encoder check, and the target exited with an error. The report failed as well, because a unit run that fails writes no data file.
 
@@ -689,8 +689,10 @@ Planted faults
      - killed after the rebuild of the issue loop
    * - 61 to 73
      - killed on this tree, each on seed 1 of its unit test
-   * - 74, 75 (scheduler)
-     - not finished when this was written
+   * - 74 (``qs_scheduler.sv``, the PRE winner's hold condition)
+     - not killed on seeds 1 and 2 of the scheduler unit test, seed 3 not finished when this was written, and neither a test nor an equivalence proof for it yet
+   * - 75
+     - not run yet
    * - 37, 38, 43, 44, 45, 46, 47, 48, 49, 50, 52 to 60
      - not run against this tree
 

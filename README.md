@@ -82,7 +82,7 @@ Top-level figures come from the tests of `make test-top` on seed 1 with the perf
 | Decoder throughput | one line per 20 cycles | 18 cycles per line, 15 with a mark | `make test-unit UNITS=ecc` |
 | AR handshake to line request at the admission FIFO head, idle | at most 4 cycles | 3 cycles | `make test-unit UNITS=host_port` |
 | Completed line to first R beat, idle | at most 4 cycles from DFI read data | 2 cycles in the reorder buffer | `make test-unit UNITS=read_return` |
-| Line and branch coverage of the RTL over all unit and top-level tests, passing runs only | 90% each, every cover point hit | lines 99.1% (952 of 961), branches 98.8% (1190 of 1204), 92 of 92 cover points, every unit at or above 90%, over the 99 passing runs of a run that had not finished (71 of 127 top-level lines, seed 1 only of the scheduler and timing engine), so not judged on the whole list (doc/verification.rst, Coverage) | `make coverage` |
+| Line and branch coverage of the RTL over all unit and top-level tests, passing runs only | 90% each, every cover point hit | lines 99.1% (952 of 961), branches 98.8% (1190 of 1204), 92 of 92 cover points, every unit at or above 90%, over the 105 passing runs of a run that had not finished (73 of 127 top-level lines, two of three scheduler seeds and four of five timing-engine seeds), so not judged on the whole list (doc/verification.rst, Coverage) | `make coverage` |
 | Row tracker: stage-one bypass, request and block flags against an in-order reference, row blocked at the threshold | proved | proved (abc pdr), cover task reached | `make formal` |
 | Read return: per-ID order, each line once, RLAST, RRESP, progress within three idle cycles | proved or bounded with its depth | bounded, depth 10, cover task reached | `make formal` |
 | Write buffer: no slot handed out while held, reads return the stored line | proved or bounded with its depth | bounded, depth 10, cover task reached | `make formal` |
