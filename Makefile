@@ -121,6 +121,8 @@ elab:
 model:
 	dv/model/run_models.sh $(BUILD)/model
 
+# UNIT=qs_ddrc synthesizes every unit and parameter set, reusing a netlist whose sources
+# are unchanged, then the top level with the units as black boxes, and times them linked
 synth:
 	syn/run_flow.sh synth $(BUILD)/syn
 
@@ -138,6 +140,7 @@ pnr:
 	  echo "PNR $(unit) failed, see $(BUILD)/pnr/$(unit).log";) \
 	exit $$status
 
+# needs the netlists of make synth UNIT=qs_ddrc in the same BUILD
 gate:
 	scripts/gate_sim.sh $(BUILD)
 

@@ -39,15 +39,38 @@ iverilog -g2012 -o "$build/gate/init_power.vvp" -s tb_gate_init_power rtl/pkg/qs
 vvp -n "$build/gate/init_power.vvp" | tee "$build/gate/init_power.log"
 grep -q '^PASS gate init_power' "$build/gate/init_power.log" || status=1
 
-# the whole controller from unknown state through reset
-if [[ ! -f $(netlist qs_ddrc) ]]; then
+# the whole controller, linked from its unit netlists by make synth UNIT=qs_ddrc
+linked=$build/syn/qs_ddrc/netlists.txt
+if [[ ! -f $linked || ! -f $build/syn/qs_ddrc/synth_timing.rpt ]]; then
   echo "FAIL gate reset: no qs_ddrc netlist, run make synth UNIT=qs_ddrc BUILD=$1 first"
+  echo "FAIL gate smoke: no qs_ddrc netlist"
   exit 1
 fi
-iverilog -g2012 -o "$build/gate/reset.vvp" -s tb_gate_reset rtl/pkg/qs_pkg.sv "${models[@]}" \
-  "$(netlist qs_ddrc)" dv/gate/tb_gate_reset.sv > "$build/gate/reset_build.log" 2>&1 ||
-  { tail -n 20 "$build/gate/reset_build.log"; exit 1; }
-vvp -n "$build/gate/reset.vvp" | tee "$build/gate/reset.log"
-grep -q '^PASS gate reset' "$build/gate/reset.log" || status=1
+mapfile -t ddrc < "$linked"
+
+# the simulations may take up to this much memory, so one that outgrows it fails
+limit_kb=$((${GATE_MEM_GB:-10} * 1024 * 1024))
+
+for bench in reset smoke; do
+  start=$SECONDS
+  if ! (ulimit -v $limit_kb; iverilog -g2012 -o "$build/gate/$bench.vvp" -s "tb_gate_$bench" \
+    rtl/pkg/qs_pkg.sv "${models[@]}" "${ddrc[@]}" "dv/gate/tb_gate_$bench.sv") \
+    > "$build/gate/${bench}_build.log" 2>&1; then
+    tail -n 20 "$build/gate/${bench}_build.log"
+    echo "FAIL gate $bench: netlist did not compile"
+    status=1
+    continue
+  fi
+  built=$SECONDS
+  (ulimit -v $limit_kb; timeout "${GATE_TIMEOUT:-5400}" vvp -n "$build/gate/$bench.vvp") \
+    > "$build/gate/$bench.log" 2>&1 || true
+  tail -n 5 "$build/gate/$bench.log"
+  echo "gate $bench: compile $((built - start)) s, run $((SECONDS - built)) s"
+  if ! grep -q "^PASS gate $bench" "$build/gate/$bench.log"; then
+    grep -q "^FAIL gate $bench" "$build/gate/$bench.log" ||
+      echo "FAIL gate $bench: no result, the simulation ended or was stopped without one"
+    status=1
+  fi
+done
 
 exit $status

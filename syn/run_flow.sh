@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: run_flow.sh synth|pnr BUILD [UNIT] (UNIT_PARAMS sets reduced sizes)
+# usage: run_flow.sh synth|pnr|hash BUILD [UNIT] (UNIT_PARAMS sets parameters, as for reduced sizes)
 set -euo pipefail
 
 stage=$1
@@ -12,8 +12,114 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 files=$(cat "$root/rtl/qs.f" "$root/syn/syn.f" | sed -e 's/#.*//' -e 's/\s*$//' | grep -v '^$' |
   awk '!seen[$0]++' | sed "s|^|$root/|" | tr '\n' ' ')
 
-mkdir -p "$build/$unit"
-cd "$build/$unit"
+# a unit synthesized with parameters gets a folder of its own (qs_host_port__PORT_ID_1)
+params=${UNIT_PARAMS:-}
+folder=$unit
+if [[ $stage == synth && -n $params ]]; then
+  folder=$unit$(printf '__%s_%s' $params)
+fi
+
+# a netlist is reused only while this hash of its sources, config, parameters and tools holds
+source_hash() {
+  {
+    for file in $files "$root/syn/config.mk" "$root/syn/constraint.sdc"; do
+      sha256sum < "$file"
+    done
+    echo "$1 $2"
+    yosys -V
+  } | sha256sum | cut -d' ' -f1
+}
+
+# the whole controller goes bottom-up: each unit and parameter set once, then the
+# top level with the units as black boxes, then OpenSTA on all the netlists linked
+if [[ $stage == synth && $unit == qs_ddrc ]]; then
+  top=$build/qs_ddrc
+  mkdir -p "$top"
+  summary=$top/units.txt
+  : > "$summary"
+  units=(
+    "qs_init_power SC_ID 0" "qs_init_power SC_ID 1" qs_regs qs_qos_admit
+    "qs_host_port PORT_ID 0" "qs_host_port PORT_ID 1" "qs_host_port PORT_ID 2" "qs_host_port PORT_ID 3"
+    "qs_read_return PORT_ID 0" "qs_read_return PORT_ID 1" "qs_read_return PORT_ID 2"
+    "qs_read_return PORT_ID 3" qs_issue_loop qs_refresh_rh qs_phy_if qs_ras qs_ecc qs_cmd_queue
+    qs_scheduler
+  )
+  links=()
+  for entry in "${units[@]}"; do
+    read -r name params <<< "$entry"
+    dir=$build/$name
+    [[ -z $params ]] || dir=$dir$(printf '__%s_%s' $params)
+    if [[ -f $dir/sources.sha256 && -f $dir/synth_timing.rpt &&
+      $(cat "$dir/sources.sha256") == $(source_hash "$name" "$params") ]]; then
+      how=reused
+    else
+      how=built
+      mkdir -p "$dir"
+      UNIT_PARAMS=$params /usr/bin/time -f '%e %M' -o "$dir.time" "$root/syn/run_flow.sh" synth "$build" "$name" \
+        > "$dir.log" 2>&1 || { tail -n 20 "$dir.log"; echo "SYNTH qs_ddrc failed: $name $params"; exit 1; }
+    fi
+    # run time and peak memory of the flow's synthesis steps, from their own logs
+    read -r seconds peak_kb < <(awk '/^Elapsed time:/ {
+        elapsed = $3; sub(/\[.*$/, "", elapsed)
+        n = split(elapsed, part, ":"); t = 0
+        for (i = 1; i <= n; i++) t = t * 60 + part[i]
+        total += t; kb = $NF; sub(/KB\.$/, "", kb); if (kb + 0 > peak) peak = kb + 0 }
+      END { printf "%d %d\n", total, peak }' "$dir"/logs/asap7/"$name"/base/1_*.log)
+    line=$(grep '^SYNTH ' "$dir/synth_timing.rpt")
+    echo "UNIT $(basename "$dir") $how ${line#SYNTH $name } seconds $seconds peak_mb $((peak_kb / 1024))" |
+      tee -a "$summary"
+    netlist=$dir/results/asap7/$name/base/1_2_yosys.v
+    if [[ $params == *_ID* ]]; then
+      links+=("$name:${params##* }=$netlist")
+    else
+      links+=("$name=$netlist")
+    fi
+  done
+
+  cd "$top"
+  export TMPDIR=/tmp QS_ROOT=$root UNIT=qs_ddrc UNIT_FILES=$files WORK_HOME=$top
+  export NUM_CORES=${NUM_CORES:-4}
+  blackboxes=(qs_host_port qs_qos_admit qs_regs qs_read_return qs_ras qs_cmd_queue qs_scheduler
+    qs_issue_loop qs_refresh_rh qs_ecc qs_init_power qs_phy_if)
+  export UNIT_BLACKBOXES="${blackboxes[*]}"
+  glue=$top/results/asap7/qs_ddrc/base/1_2_yosys.v
+  rm -f "$glue"
+  # the glue is flattened, because yosys keeps no hierarchy around a black box of unknown size
+  /usr/bin/time -f '%e %M' -o top.time make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+    SYNTH_HIERARCHICAL=0 "$glue" > flow.log 2>&1 || { tail -n 20 flow.log; echo "SYNTH qs_ddrc failed: top level"; exit 1; }
+  rm -rf "$top/linked"
+  "$root/syn/link_netlists.py" "$top/linked" "$glue" "${links[@]}" > netlists.txt ||
+    { echo "SYNTH qs_ddrc failed: netlists not linked"; exit 1; }
+  mapfile -t netlists < netlists.txt
+
+  libs=$(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" print-WC_LIB_FILES |
+    sed -n 's/^WC_LIB_FILES: //p')
+  [[ -n $libs ]] || { echo "SYNTH qs_ddrc failed: no WC libraries"; exit 1; }
+  rm -f synth_timing.rpt
+  DESIGN_NAME=qs_ddrc QS_LIBS=$libs QS_NETLISTS="${netlists[*]}" QS_SDC=$root/syn/constraint.sdc \
+    QS_REPORT_DIR=$top /usr/bin/time -f '%e %M' -o sta.time sta -no_init -no_splash -exit \
+    "$root/syn/ddrc_timing.tcl" > sta.log 2>&1 || { tail -n 20 sta.log; echo "SYNTH qs_ddrc failed: timing"; exit 1; }
+  read -r seconds peak_kb < top.time
+  echo "TOP synthesis seconds ${seconds%.*} peak_mb $((peak_kb / 1024))" | tee -a "$summary"
+  read -r seconds peak_kb < sta.time
+  echo "TOP timing seconds ${seconds%.*} peak_mb $((peak_kb / 1024))" | tee -a "$summary"
+  line=$(grep '^SYNTH ' synth_timing.rpt || true)
+  if ! [[ $line =~ ^SYNTH\ qs_ddrc\ cells\ [0-9]+\ wns_ps\ -?[0-9.]+\ tns_ps\ -?[0-9.]+$ ]]; then
+    echo "SYNTH qs_ddrc failed: malformed summary '$line'"
+    exit 1
+  fi
+  echo "TOTAL seconds $SECONDS" | tee -a "$summary"
+  echo "$line"
+  exit 0
+fi
+if [[ $stage == hash ]]; then
+  source_hash "$unit" "$params"
+  exit 0
+fi
+
+mkdir -p "$build/$folder"
+cd "$build/$folder"
+rm -f sources.sha256
 export TMPDIR=/tmp
 export QS_ROOT=$root
 export UNIT=$unit
@@ -40,10 +146,11 @@ case $stage in
       echo "SYNTH $unit failed: malformed summary '$line'"
       exit 1
     fi
-    echo "$line"
     if [[ -n ${QS_LOOP_NETS:-} ]]; then
       grep '^LOOP ' synth_timing.rpt || { echo "SYNTH $unit failed: no issue loop path"; exit 1; }
     fi
+    source_hash "$unit" "$params" > sources.sha256
+    echo "$line"
     ;;
   pnr)
     rm -f pnr_report.rpt
