@@ -10,13 +10,13 @@ A unit is synthesized with::
 
    make synth UNIT=qs_scheduler BUILD=<build folder>
 
-The build folder must be outside the repository, because the flow writes its results, logs and reports below ``<build folder>/syn/<unit>``. ``syn/run_flow.sh`` runs the flow's ``synth`` target with ``NUM_CORES=4`` unless ``NUM_CORES`` is set, and then ``syn/synth_timing.tcl`` through the flow's ``run`` target. The script prints one summary line per unit::
+The flow writes its results, logs and reports below ``<build folder>/syn/<unit>`` (``build-syn`` in the repository is ignored by git). A unit synthesized with parameters, such as ``UNIT_PARAMS="PORT_ID 1"``, gets a folder of its own (``qs_host_port__PORT_ID_1``). ``syn/run_flow.sh`` runs the flow's ``synth`` target with ``NUM_CORES=4`` unless ``NUM_CORES`` is set, and then ``syn/synth_timing.tcl`` through the flow's ``run`` target. The script prints one summary line per unit::
 
    SYNTH qs_regs cells 14991 wns_ps 1240.2 tns_ps 0.0
 
 The cell count is the number of instances in the synthesized netlist, macros included. WNS and TNS are setup figures at the slow corner (WC) in picoseconds. The run fails, and prints no summary, when synthesis fails, when a figure cannot be read, or when the unit has no constrained path. ``synth_timing.rpt`` in the unit folder also contains the three worst endpoints and the worst hold slack at the fast corner (BC), and ``reports/asap7/<unit>/base/synth_paths.rpt`` contains the 20 worst endpoints and the five worst paths in full.
 
-The sources are ``rtl/qs.f`` followed by ``syn/syn.f``, the list of synthesis-only sources, which is empty at present. A file listed in both is read once.
+The sources are ``rtl/qs.f`` followed by ``syn/syn.f``, the list of synthesis-only sources, which is empty at present. A file listed in both is read once. After a successful run the unit folder holds ``sources.sha256``, a hash of every source, ``syn/config.mk``, ``syn/constraint.sdc``, the parameters and the Yosys version, which the whole-controller run compares before it reuses the netlist.
 
 Constraints
 -----------
@@ -154,6 +154,8 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sc_reg_status[0]`` to an event counter register
 
+The whole-controller run (see Whole controller) synthesized every unit again on the sources in the tree. Its figures match the table except for ``qs_host_port`` (21,817 cells and 1250.4 ps at ``PORT_ID`` 0), ``qs_refresh_rh`` (58,771 cells) and ``qs_ecc`` (111,572 cells). The cause of these differences has not been looked into.
+
 ``qs_timing_engine`` meets its cell and slack budgets. Its worst path starts at the maintenance command input, whose quarter-period input delay stands for stage two. ``qs_issue_loop``, synthesized flat, meets its slack budget and the 2.5 ns loop budget. Both figures come from the sources in the tree. ``qs_scheduler`` misses both its budgets after two attempts. The first attempt on the rebuilt stage one gave 162,216 cells and -2677.2 ps and the second 118,223 cells and -2203.2 ps. The fixes found by the first top-level runs (the ready bit of the cycle after a CAS to a bank group) and the closing of idle banks under HOLD then added flops and a per-bank OR over every queue entry, which gives the figures above for the RTL in the tree. The drain flop of its critical path selects the read or the write table for every leaf of the batch view.
 
 The worst path of ``qs_cmd_queue`` runs from an input port to an output port without a register, so it uses the input and the output budget in one cycle. ``qs_regs`` had such a path from ``paddr`` to ``prdata`` (715.3 ps of slack), through the decode of a transfer whose setup phase fell in reset. Its response registers now load in every setup phase, in reset as well, and the figure above is measured after that change. ``qs_cmd_queue``, ``qs_scheduler``, ``qs_issue_loop``, ``qs_refresh_rh``, ``qs_ecc_rd``, ``qs_ecc``, ``qs_read_return``, ``qs_phy_if`` and ``qs_ras`` are past the 40,000 cells that one layout run can take.
@@ -164,6 +166,50 @@ Layout
 ------
 
 ``make pnr BUILD=<build folder>`` takes each unit of ``PNR_UNITS`` through the stock flow to a routed layout, from the same configuration and constraint file as synthesis. The units of the subchannel go one by one, because a subchannel is far past the 40,000 cells that one layout run can take. A unit past that size is laid out at a reduced size, which ``UNIT_PARAMS`` sets through the flow's ``VERILOG_TOP_PARAMS`` as a list of parameter names and values (``UNIT_PARAMS="RECORD_DEVS 3"``). ``make pnr`` takes the reduced size of a unit from ``PNR_PARAMS_<unit>`` in the Makefile. ``qs_ras`` goes with ``RECORD_DEVS`` at 3, which keeps the marking records of devices 0 to 2 of each subchannel and rank, 12 of the 40, and ties the others off. ``qs_read_return`` (44,733 cells) has no size parameter and is listed whole, although it is past that size. It has not been laid out, because the detailed router of the 27,000-cell ``qs_host_port`` alone grew past 7.9 GB on a shared machine. A parameter for the entries per bank would let it go at a reduced size. ``make pnr PNR_UNITS=qs_regs`` lays out one unit, and the flow may be given ``NUM_CORES``.
+
+Only a parameter of the unit's own module can set a reduced size, because ``VERILOG_TOP_PARAMS`` reaches the top module of the run and nothing else. The sizes of the other units are constants of ``qs_pkg`` or local parameters, which a layout run cannot change. The units past 40,000 cells are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Parameter that sets a reduced size
+     - Constants that set the size
+   * - qs_cmd_queue
+     - 152,966
+     - none
+     - ``RQ_DEPTH`` (96) and ``WQ_DEPTH`` (64)
+   * - qs_scheduler
+     - 132,057
+     - none
+     - ``RQ_DEPTH``, ``WQ_DEPTH`` and ``NUM_BANKS`` (64)
+   * - qs_ecc
+     - 111,572
+     - none
+     - the RS(80,64) code, which fixes the encoder and syndrome trees
+   * - qs_ras
+     - 74,635
+     - ``RECORD_DEVS`` (marking records per subchannel and rank, 10 by default) and ``SCRUB_ROW_W`` (row bits of the scrub address, ``ROW_W`` by default)
+     - ``NUM_DEV``, ``ROW_W``
+   * - qs_phy_if
+     - 65,594
+     - none
+     - ``TAG_DEPTH`` (64) and ``WR_DEPTH`` (64), both local
+   * - qs_refresh_rh
+     - 58,771
+     - none
+     - ``NUM_BANKS`` and ``TRACKER_ENTRIES`` (4, local)
+   * - qs_issue_loop
+     - 52,676
+     - none
+     - ``NUM_BANKS`` and ``NUM_BG``
+   * - qs_read_return
+     - 44,733
+     - none (``ID_W`` and ``PORT_ID`` do not set its size)
+     - ``ROB_DEPTH`` (64) and ``NUM_SC``
+
+The cell counts are those of the whole-controller run (see Whole controller). ``qs_ecc_dec`` (33,806 cells) is the one part of ``qs_ecc`` that ``PNR_UNITS`` lists, because it fits whole. The other units in the table can be laid out only whole until they get a parameter for their size.
 
 The die is square. Its core utilization is 40% unless the unit has many ports for its area, in which case ``syn/run_flow.sh`` lowers it so that every port bit fits on the die edge at about eight pin slots per micron, from the port count and area in the synthesis statistics. The configuration bundle alone gives ``qs_init_power`` 1179 input bits for about 350 um² of logic, so at 40% its ports would not fit on the edge and pin placement would fail. ``CORE_UTILIZATION`` set in the environment overrides the derived value.
 
@@ -180,7 +226,7 @@ The script fails when either corner has no clock latency. No layout has yet fini
 Gate-level checks
 -----------------
 
-``make gate BUILD=<build folder>`` simulates synthesized netlists in Icarus Verilog with the PDK's RVT cell models, which the flow installs below ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, and with ``dv/gate/fakeregfile_64x64.v``, a model of the register-file macro written from its Liberty pin list. The model writes the bits that ``wmask_in`` selects on ``wclk``, reads on ``rclk`` into a register, and returns the old word when one address is read and written in one cycle, as the behavioral ``qs_ram_1r1w`` does. An unknown enable or address makes the words it could reach unknown. The unit netlists are synthesized first with ``make synth`` when they are missing below ``<build folder>/syn``. The netlist of ``qs_ddrc`` must come from an earlier ``make synth UNIT=qs_ddrc``, and the check of the whole controller fails while it is missing.
+``make gate BUILD=<build folder>`` simulates synthesized netlists in Icarus Verilog with the PDK's RVT cell models, which the flow installs below ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, and with ``dv/gate/fakeregfile_64x64.v``, a model of the register-file macro written from its Liberty pin list. The model writes the bits that ``wmask_in`` selects on ``wclk``, reads on ``rclk`` into a register, and returns the old word when one address is read and written in one cycle, as the behavioral ``qs_ram_1r1w`` does. An unknown enable or address makes the words it could reach unknown. The netlists of ``qs_ecc_enc`` and ``qs_init_power`` are synthesized first with ``make synth`` when they are missing below ``<build folder>/syn``. The controller is simulated from the linked netlists of an earlier ``make synth UNIT=qs_ddrc`` in the same build folder (``syn/qs_ddrc/netlists.txt``), and both of its checks fail while they are missing. A simulation that fails to compile, outgrows ``GATE_MEM_GB`` (10 GB by default) or runs past ``GATE_TIMEOUT`` (5400 s by default) fails its check, and the target prints the compile and run time of each check of the controller.
 
 Every flop of a netlist starts unknown. The checks are:
 
@@ -199,11 +245,198 @@ Every flop of a netlist starts unknown. The checks are:
    * - ``tb_gate_reset``
      - ``qs_ddrc``
      - every AXI ready and valid, ``pready``, ``pslverr``, ``irq``, the valid bit of every DFI command slot, ``dfi_wrdata_en``, ``dfi_reset_n`` and ``dfi_init_start`` are known from the second cycle of a 16-cycle reset through 400 cycles after it, and in reset all of them but ``pslverr`` and ``dfi_init_start`` are low
+   * - ``tb_gate_smoke``
+     - ``qs_ddrc``
+     - after a 16-cycle reset the registers are programmed with the performance timing set, two ranks of 16 Gb, ECC in correct mode and the MR table of the top-level testbench, START is set and STATUS.INIT_DONE must follow within 30,000 cycles. Each port then writes one full line (AWLEN 0, all strobes set) and reads it back. B must be OKAY, and R must return the written data with OKAY, RLAST, no poison and the request's ID. The DRAM model of the testbench stores each burst by rank, bank, open row and column, checks that the write data of every WR starts at the phase given by CWL and PHY_WRLAT, and returns read data at CL plus PHY_RDLAT (see the DFI-style phase-slot interface in the specification).
 
-Full-size synthesis
--------------------
+Whole controller
+----------------
 
-``make synth UNIT=qs_ddrc BUILD=<build folder>`` synthesizes and times the whole controller at 2778 ps, with the issue-loop units as they are in the tree. From the unit figures above it comes to about 1.7 million cells. With ``NUM_CORES=2`` on a shared machine the flow's canonicalization took 6 min 35 s with a peak of 0.93 GB, and the main synthesis step was still in Yosys's generic memory passes (``memory_dff``), at 0.94 GB, when the run was killed (exit status 137) 1 h 38 min after it started, while other jobs had filled the machine's memory. No cell count or WNS of the whole design has therefore been measured, and the run must be repeated on a machine of its own. It was not repeated during the later layout runs, because a layout was running or being resumed for the whole time and other jobs held 15 to 21 GB of the machine's 23 GB. The slowest part is Yosys's single-threaded generic optimization, which comes before technology mapping and ABC.
+``make synth UNIT=qs_ddrc BUILD=<build folder>`` synthesizes the controller bottom-up, so no single Yosys run holds the generic logic of the whole design. Every unit is synthesized once for each parameter set with which the top level instantiates it, in its own folder and from the same configuration and constraint file as a single unit. The subchannel units are the same in both subchannels except ``qs_init_power``, whose ``SC_ID`` differs, and ``qs_host_port`` and ``qs_read_return`` differ per ``PORT_ID``. ``qs_issue_loop`` contains ``qs_timing_engine`` and is synthesized flat, as on its own. The top level (``qs_ddrc``, ``qs_subchannel``, the reset synchronizer and the glue between the units) is then synthesized with the twelve unit modules as black boxes. It is flattened, because Yosys keeps no hierarchy around a black box whose size it does not know. ``syn/link_netlists.py`` binds every black box to the netlist of its unit and parameter set and renames the modules inside each unit netlist, so that netlists of one unit with different parameters can be read together. OpenSTA (``syn/ddrc_timing.tcl``) reads the linked netlists with the WC libraries and ``syn/constraint.sdc``, and the run ends with the summary line of the whole design::
+
+   DATA qs_ddrc wns_ps -2415.5 tns_ps -12686576.2
+   SYNTH qs_ddrc cells 1544282 wns_ps -370751.5 tns_ps -18750837147.7
+
+A unit netlist is reused when its ``sources.sha256`` matches (see Running), so a ``make synth UNIT=<unit>`` run in the same build folder is reused as long as nothing has changed since. ``<build folder>/syn/qs_ddrc/units.txt`` lists every unit netlist with its figures, whether it was built or reused, and the run time and peak memory of its synthesis steps as the flow's logs give them. The timing is before placement, with ideal clocks and no wire parasitics, as for a unit.
+
+The synchronized reset drives every flop of the controller through one unbuffered net before placement, just as ``rst_n`` does in a unit, where it is a false path. Its recovery checks and the paths it launches therefore carry slacks of hundreds of nanoseconds, which say nothing about the design. ``syn/ddrc_timing.tcl`` times the design a second time with every path from the reset synchronizer excluded and prints a ``DATA`` line before the summary. ``synth_timing.rpt`` in ``<build folder>/syn/qs_ddrc`` holds the three worst endpoints of both, and ``synth_paths.rpt`` the 20 worst endpoints and five worst paths of the full timing.
+
+Results of the whole controller
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit netlist below was built by ``make synth UNIT=<unit>`` (with ``UNIT_PARAMS`` for a parameter set) in one build folder and reused by ``make synth UNIT=qs_ddrc``, whose own run took 259 s. The run time of a unit is the sum of the flow's canonicalization, synthesis and database steps. The machine ran other synthesis, simulator builds and a layout at the same time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Instances
+     - Cells
+     - WNS (ps)
+     - Run time (s)
+     - Peak memory (MB)
+   * - qs_init_power
+     - SC_ID 0
+     - 1
+     - 2,920
+     - 1134.8
+     - 15
+     - 290
+   * - qs_init_power
+     - SC_ID 1
+     - 1
+     - 2,920
+     - 1134.8
+     - 20
+     - 290
+   * - qs_regs
+     - default
+     - 1
+     - 17,376
+     - 1272.9
+     - 67
+     - 324
+   * - qs_qos_admit
+     - default
+     - 1
+     - 23,776
+     - 293.7
+     - 146
+     - 338
+   * - qs_host_port
+     - PORT_ID 0
+     - 1
+     - 21,817
+     - 1250.4
+     - 50
+     - 340
+   * - qs_host_port
+     - PORT_ID 1
+     - 1
+     - 21,834
+     - 1256.7
+     - 51
+     - 340
+   * - qs_host_port
+     - PORT_ID 2
+     - 1
+     - 21,834
+     - 1256.7
+     - 54
+     - 340
+   * - qs_host_port
+     - PORT_ID 3
+     - 1
+     - 21,827
+     - 1256.7
+     - 55
+     - 340
+   * - qs_read_return
+     - PORT_ID 0
+     - 1
+     - 44,733
+     - 1012.7
+     - 150
+     - 392
+   * - qs_read_return
+     - PORT_ID 1
+     - 1
+     - 44,660
+     - 852.2
+     - 114
+     - 392
+   * - qs_read_return
+     - PORT_ID 2
+     - 1
+     - 44,660
+     - 852.2
+     - 150
+     - 391
+   * - qs_read_return
+     - PORT_ID 3
+     - 1
+     - 44,846
+     - 730.2
+     - 143
+     - 392
+   * - qs_issue_loop
+     - default
+     - 2
+     - 52,676
+     - 906.0
+     - 894
+     - 940
+   * - qs_refresh_rh
+     - default
+     - 2
+     - 58,771
+     - 625.7
+     - 431
+     - 420
+   * - qs_phy_if
+     - default
+     - 2
+     - 65,594
+     - 1357.0
+     - 143
+     - 439
+   * - qs_ras
+     - default
+     - 1
+     - 74,635
+     - 380.5
+     - 165
+     - 471
+   * - qs_ecc
+     - default
+     - 2
+     - 111,572
+     - 1309.0
+     - 398
+     - 547
+   * - qs_cmd_queue
+     - default
+     - 2
+     - 152,966
+     - 660.5
+     - 1353
+     - 1715
+   * - qs_scheduler
+     - default
+     - 2
+     - 132,057
+     - -2415.3
+     - 630
+     - 1459
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Run time (s)
+     - Peak memory (MB)
+   * - the 19 unit netlists, one after another
+     - 961,474 cells in the distinct netlists
+     - 5029
+     - 1715 (``qs_cmd_queue``)
+   * - top level with the units as black boxes
+     - 9172 cells of glue
+     - 25
+     - 177
+   * - OpenSTA on the linked netlists, WC
+     - 1,544,282 cells, WNS -370,751.5 ps, TNS -18,750,837,147.7 ps
+     - 151
+     - 4717
+   * - the same without paths from the reset synchronizer
+     - WNS -2415.5 ps, TNS -12,686,576.2 ps
+     - 60 (211 for both timings)
+     - 4720
+
+The cell count of the whole design is that of the distinct netlists, with the six subchannel units counted twice, plus the glue. The worst endpoints of the full timing are the asynchronous set and reset pins of the write-buffer free list of ``qs_host_port`` and the ``pready`` output, all launched by the reset synchronizer. Without those paths the worst path is the one of ``qs_scheduler`` alone, from ``sch_il_drain`` to ``sch_il_pre_win``, in both subchannels, so no path between units is worse than the worst path inside a unit. The TNS without the reset paths is larger than twice that of ``qs_scheduler`` alone (-3,188,880.6 ps), so endpoints outside the two schedulers fail as well. They have not been listed or traced. The budgets are those of the units (see Results), and the whole design has no budget of its own. Synthesis of the whole design does not meet the clock, because ``qs_scheduler`` does not.
+
+The bottom-up run replaces a flat synthesis of the whole design, which was stopped by the kernel for memory in Yosys's generic passes after 1 h 38 min. A flat synthesis has not been run again.
 
 Layout results
 --------------
@@ -312,5 +545,10 @@ Gate-level results
      - ``qs_init_power``, 2932 cells
      - pass, every output known for the 413 sampled cycles, 16 of them in reset
    * - ``tb_gate_reset``
-     - ``qs_ddrc``
-     - not run, because the full-size netlist was not produced (see Full-size synthesis). The target fails while the netlist is missing. No top-level test has been run on a synthesized netlist either.
+     - ``qs_ddrc``, 1,544,282 cells linked from the unit netlists
+     - RESET_RESULT
+   * - ``tb_gate_smoke``
+     - ``qs_ddrc``, the same netlists
+     - SMOKE_RESULT
+
+``tb_gate_smoke`` passes on the RTL in Verilator 5.052 (``verilator --binary --timing`` on ``rtl/qs.f`` and the testbench): INIT_DONE follows START after 817 cycles and the test ends after RTL_CYCLES cycles. That run shows that the testbench and its DRAM model work, and it is no result of the netlist.

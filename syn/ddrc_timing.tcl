@@ -38,5 +38,25 @@ set out [open $::env(QS_REPORT_DIR)/synth_timing.rpt w]
 foreach path_end [find_timing_paths -path_delay max -group_path_count 3 -unique_paths_to_endpoint] {
   puts $out "worst [path_summary $path_end]"
 }
+
+# the synchronized reset fans out unbuffered to every flop before placement, as rst_n does in a
+# unit, so the paths it launches are also reported apart from the others
+set reset_sync {}
+foreach cell [get_cells *] {
+  if { [string match {u_reset_sync.*} [get_full_name $cell]] } {
+    lappend reset_sync $cell
+  }
+}
+if { [llength $reset_sync] == 0 } {
+  puts stderr "ddrc_timing: no reset synchronizer in $unit"
+  exit 1
+}
+set_false_path -from $reset_sync
+set wns_data [sta::worst_slack -max]
+set tns_data [sta::total_negative_slack -max]
+foreach path_end [find_timing_paths -path_delay max -group_path_count 3 -unique_paths_to_endpoint] {
+  puts $out "worst_data [path_summary $path_end]"
+}
+puts $out [format "DATA %s wns_ps %.1f tns_ps %.1f" $unit $wns_data $tns_data]
 puts $out [format "SYNTH %s cells %d wns_ps %.1f tns_ps %.1f" $unit $cells $wns $tns]
 close $out

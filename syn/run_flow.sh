@@ -109,6 +109,7 @@ if [[ $stage == synth && $unit == qs_ddrc ]]; then
     exit 1
   fi
   echo "TOTAL seconds $SECONDS" | tee -a "$summary"
+  grep '^DATA ' synth_timing.rpt || { echo "SYNTH qs_ddrc failed: no timing without the reset tree"; exit 1; }
   echo "$line"
   exit 0
 fi

@@ -155,6 +155,7 @@ module tb_gate_smoke;
     logic [KEY_W-1:0] line_key[LINES];
     logic [BURST_W-1:0] line_data[LINES];
     integer line_count;
+    integer hit_count;
     logic [KEY_W-1:0] wr_key[PENDING];
     longint wr_start[PENDING];
     integer wr_head;
@@ -173,6 +174,7 @@ module tb_gate_smoke;
 
     initial begin
       line_count = 0;
+      hit_count = 0;
       wr_head = 0;
       wr_tail = 0;
       wr_phase = 0;
@@ -198,6 +200,7 @@ module tb_gate_smoke;
           if (cmd.valid === 1'b1 && (cmd.cmd == CMD_RD || cmd.cmd == CMD_MRR)) begin
             index = find(key);
             data  = (index >= 0 && cmd.cmd == CMD_RD) ? line_data[index] : '0;
+            if (index >= 0 && cmd.cmd == CMD_RD) hit_count = hit_count + 1;
             for (int i = 0; i < NUM_SLOTS; i++) begin
               if (ring_valid[(ck+timing.cl+timing.phy_rdlat+i)%RING]) begin
                 $display("FAIL gate smoke: sc %0d cycle %0d read data phases overlap", s, cycle);
@@ -474,11 +477,19 @@ module tb_gate_smoke;
     end
     $display("gate smoke: INIT_DONE %0d cycles after START", cycle - init_cycle);
 
-    // a write and a read-back on every port, lines on both subchannels
+    // A read that finds its full-line write still queued is answered from the write buffer, so
+    // the reads wait until every line has reached the dram model.
+    for (int p = 0; p < NUM_PORTS; p++) write_line(p, AXI_ADDR_W'((p * 9 + 1) * 64));
+    while (g_dram[0].line_count + g_dram[1].line_count < NUM_PORTS) @(negedge clk);
+    $display("gate smoke: %0d lines written to dram by cycle %0d", NUM_PORTS, cycle);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      write_line(p, AXI_ADDR_W'((p * 9 + 1) * 64));
       read_line(p, AXI_ADDR_W'((p * 9 + 1) * 64));
-      $display("gate smoke: port %0d done at cycle %0d", p, cycle);
+      $display("gate smoke: port %0d read back at cycle %0d", p, cycle);
+    end
+    if (g_dram[0].hit_count + g_dram[1].hit_count < NUM_PORTS) begin
+      $display("FAIL gate smoke: %0d reads reached a written line in dram, expected %0d",
+               g_dram[0].hit_count + g_dram[1].hit_count, NUM_PORTS);
+      errors = errors + 1;
     end
 
     if (errors != 0) begin
