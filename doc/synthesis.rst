@@ -247,7 +247,7 @@ Every flop of a netlist starts unknown. The checks are:
      - every AXI ready and valid, ``pready``, ``pslverr``, ``irq``, the valid bit of every DFI command slot, ``dfi_wrdata_en``, ``dfi_reset_n`` and ``dfi_init_start`` are known from the second cycle of a 16-cycle reset through 400 cycles after it, and in reset all of them but ``pslverr`` and ``dfi_init_start`` are low
    * - ``tb_gate_smoke``
      - ``qs_ddrc``
-     - after a 16-cycle reset the registers are programmed with the performance timing set, two ranks of 16 Gb, ECC in correct mode and the MR table of the top-level testbench, START is set and STATUS.INIT_DONE must follow within 30,000 cycles. Each port then writes one full line (AWLEN 0, all strobes set) and reads it back. B must be OKAY, and R must return the written data with OKAY, RLAST, no poison and the request's ID. The DRAM model of the testbench stores each burst by rank, bank, open row and column, checks that the write data of every WR starts at the phase given by CWL and PHY_WRLAT, and returns read data at CL plus PHY_RDLAT (see the DFI-style phase-slot interface in the specification).
+     - after a 16-cycle reset the registers are programmed with the performance timing set, two ranks of 16 Gb, ECC in correct mode and the MR table of the top-level testbench, START is set and STATUS.INIT_DONE must follow within 30,000 cycles. Each port then writes one full line (AWLEN 0, all strobes set), the lines falling on both subchannels. Once the four lines have reached the DRAM model, each port reads its line back, and at least four RDs must reach a written line. B must be OKAY, and R must return the written data with OKAY, RLAST, no poison and the request's ID. The DRAM model of the testbench stores each burst by rank, bank, open row and column, checks that the write data of every WR starts at the phase given by CWL and PHY_WRLAT, and returns read data at CL plus PHY_RDLAT (see the DFI-style phase-slot interface in the specification).
 
 Whole controller
 ----------------
@@ -546,9 +546,9 @@ Gate-level results
      - pass, every output known for the 413 sampled cycles, 16 of them in reset
    * - ``tb_gate_reset``
      - ``qs_ddrc``, 1,544,282 cells linked from the unit netlists
-     - RESET_RESULT
+     - not run. The simulation waits for the lock of the machine's top-level simulator builds, which other builds held until the end of the run, so its compile time, run time and memory in Icarus are not known.
    * - ``tb_gate_smoke``
      - ``qs_ddrc``, the same netlists
-     - SMOKE_RESULT
+     - not run, for the same reason. No top-level test has been run on a synthesized netlist, and ``make gate`` fails for both checks until they have run and passed.
 
-``tb_gate_smoke`` passes on the RTL in Verilator 5.052 (``verilator --binary --timing`` on ``rtl/qs.f`` and the testbench): INIT_DONE follows START after 817 cycles and the test ends after RTL_CYCLES cycles. That run shows that the testbench and its DRAM model work, and it is no result of the netlist.
+A version of ``tb_gate_smoke`` that read each line back right after its write passed on the RTL in Verilator 5.052 (``verilator --binary --timing`` on ``rtl/qs.f`` and the testbench), with INIT_DONE 817 cycles after START and the test over after 1027 cycles. Those reads found their writes still queued and were answered from the write buffer, so the testbench now waits until all four lines have reached its DRAM model before it reads them back, and it counts the reads that reach a written line. That version has not yet been run on the RTL or the netlist.
