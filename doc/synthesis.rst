@@ -436,7 +436,7 @@ Every unit netlist below was built by ``make synth UNIT=<unit>`` (with ``UNIT_PA
 
 The cell count of the whole design is that of the distinct netlists, with the six subchannel units counted twice, plus the glue. The worst endpoints of the full timing are the asynchronous set and reset pins of the write-buffer free list of ``qs_host_port`` and the ``pready`` output, all launched by the reset synchronizer. Without those paths the worst path is the one of ``qs_scheduler`` alone, from ``sch_il_drain`` to ``sch_il_pre_win``, in both subchannels, so no path between units is worse than the worst path inside a unit. The TNS without the reset paths is larger than twice that of ``qs_scheduler`` alone (-3,188,880.6 ps), so endpoints outside the two schedulers fail as well. They have not been listed or traced. The budgets are those of the units (see Results), and the whole design has no budget of its own. Synthesis of the whole design does not meet the clock, because ``qs_scheduler`` does not.
 
-The bottom-up run replaces a flat synthesis of the whole design, which was stopped by the kernel for memory in Yosys's generic passes after 1 h 38 min. A flat synthesis has not been run again.
+Not run: a ``make synth UNIT=qs_ddrc`` that builds its unit netlists itself (each one goes through the same ``syn/run_flow.sh synth`` as a single unit, but in the run above every netlist was reused), the hold check at BC on the whole design, and a flat synthesis. The one flat attempt was killed for memory in Yosys's generic passes after 1 h 38 min.
 
 Layout results
 --------------
