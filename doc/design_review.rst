@@ -758,3 +758,48 @@ A postponed bank index in the REFsb mode became ready again in the cycle its tRF
      - low
      - The specification and the design description gave the hold while it was built. Lapsed with the hold.
      - not covered
+
+Review of the reopen bill and the wanting rule
+----------------------------------------------
+
+Two rule changes went to one reviewer who had no part in them, with the requirements, the plan, the specification and the proposal: a reopen of a source's own row billed to the source whose ACT evicted it, with a per-bank flag that bills a reopen after a refresh, RFM or page-policy close to nobody, and a want count per host port that keeps a port whose AXI transfers wait without an admission out of the satisfied set. The reviewer worked the cases by hand with the register reset values. Cases that showed no fault were a port thrashing one row per burst in a bank of its own, ports streaming through shared rows in step, a hammerer that cycles eight rows of one bank, a reopen after an RFM or PREab with no earlier eviction, a stop and restart, the field widths, and a weight write under load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - In an alternation every ACT is both a reopen and an eviction, so two sources that take turns in one bank pay one ACT_COST for each ACT of the other, the total of the rule rejected in W1. A port that rereads one row in each bank where the others stream bills its reopens to the streamer that moved on, about 9.5% of the streamers' share at ACT_COST 2 and 11.4% at 4, where the new-row bill charges them nothing.
+     - high
+     - The evictor bill was built and measured, and is not in the design. The new-row bill stays, so two ports that take turns in one bank still pay no ACT cost in their share buckets. A bill based on the bursts that each open row served was proposed and is not built. Listed under known issues.
+     - not covered
+   * - E2
+     - One short cycle raised the want count from 0 to its threshold, and a W channel waiting for its AW handshake is such a cycle. A light writer at the ceiling would then hand about 0.75 units of debt per cycle to the saturating ports, skew their shares by about 3% and take their levels below -1024.
+     - medium
+     - The count rises by 8 to at most 63 and the threshold is 16, so one handshake wait is not enough. The count still reads AXI valid and ready, because the host port has no flag for a full reorder or write buffer. Listed under known issues.
+     - admission unit test (level model with the want count and random AXI waits)
+   * - E3
+     - A port limited by its reorder buffer waits in runs of about 6 cycles between runs of 16 admissions, so a count that saturates at 15 left it satisfied for about 8 cycles of every 22.
+     - medium
+     - The wider count of E2 carries the port through a run of admissions. qos_turnaround rose from 0.498 to 0.535 for port 0 and still misses its band, so it stays listed.
+     - top test qos_turnaround (figure only)
+   * - E4
+     - A reopen after a refresh was billed to a source that evicted the row before the refresh, and an evictor outlived a long idle period.
+     - low
+     - Applied to the evictor bill, which is not in the design.
+     - not covered
+   * - E5
+     - Under CTRL.HOLD the PRE of a queued miss counted as a policy close, because the bank event does not carry the PRE's origin.
+     - low
+     - Lapsed with the evictor bill.
+     - not covered
+   * - E6
+     - The proposal understated the compares of its first stage and put the bill behind the victim compares.
+     - low
+     - Applied to the evictor bill, which is not in the design.
+     - not covered
