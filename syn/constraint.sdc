@@ -7,9 +7,10 @@ create_clock -name clk -period $clk_period $clk_port
 # unit outputs are registered, so a port gets a quarter of the cycle on its far side
 set io_max [expr {$clk_period * 0.25}]
 # a launching register in a neighbouring unit sits on the same clock tree, so the
-# earliest arrival at an input also carries that tree's insertion delay; 160 ps is
-# at most the earliest fast-corner insertion delay measured on a laid-out unit's tree
-set clk_insertion 160
+# earliest arrival at an input also carries that tree's insertion delay; 50 ps is
+# below the earliest fast-corner insertion delay measured on a laid-out unit's tree
+# (53.6 ps, qs_init_power)
+set clk_insertion 50
 set io_min 20
 set in_min [expr {$io_min + $clk_insertion}]
 set non_clock_inputs [all_inputs -no_clocks]
