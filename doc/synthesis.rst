@@ -31,7 +31,7 @@ Constraints
    * - Maximum input and output delay
      - 694.5 ps (a quarter of the period) on every port except ``clk``
    * - Minimum input delay
-     - 180 ps on every input except ``clk`` (20 ps and an assumed clock insertion delay of 160 ps)
+     - 70 ps on every input except ``clk`` (20 ps and an assumed clock insertion delay of 50 ps)
    * - Minimum output delay
      - 20 ps on every output
    * - ``rst_n``
@@ -41,7 +41,7 @@ Constraints
    * - Hold corner
      - BC (FF libraries and ``fakeregfile_64x64``)
 
-The quarter-period budget assumes that unit outputs are registered. The register that drives a unit input from a neighbouring unit sits on the same clock tree as the capturing register, so the earliest arrival at an input includes the insertion delay of that tree. The minimum input delay therefore adds 160 ps, the insertion delay assumed for a unit's clock tree at BC, to the 20 ps of the port. The figure is at most the earliest BC insertion delay measured on a laid-out unit's tree (163 ps on ``qs_host_port``), so the hold check at unit inputs is not optimistic for that tree. Layout compares that figure with the insertion delay of each tree it builds (see Layout results). The issue loop is the exception. It lies inside ``qs_issue_loop``, which holds the scheduler's second stage, the maintenance choice and ``qs_timing_engine``, so the loop is timed by synthesizing that module (``make synth UNIT=qs_issue_loop``). Its ports to ``qs_scheduler`` are registered on both sides. For ``qs_issue_loop`` the summary is followed by a ``LOOP`` line, the worst path through the picks and the maintenance command handed to the timing engine (nets ``il_te_*``), with its start, end, arrival and slack. The loop budget is 2.5 ns of arrival. When ``qs_timing_engine`` is synthesized alone, its pick and maintenance inputs carry the quarter-period input delay, which stands for stage two, and its outputs are registered. ``rst_n`` is released by the synchronizer in the top level, and its tree is unbuffered before placement, so it is not timed here.
+The quarter-period budget assumes that unit outputs are registered. The register that drives a unit input from a neighbouring unit sits on the same clock tree as the capturing register, so the earliest arrival at an input includes the insertion delay of that tree. The minimum input delay therefore adds 50 ps, the insertion delay assumed for a unit's clock tree at BC, to the 20 ps of the port. The figure is below the earliest BC insertion delay measured on the tree of any laid-out unit (53.6 ps on ``qs_init_power``, against 90.4 ps on ``qs_regs`` and 163 ps on ``qs_host_port``), so the hold check at unit inputs is not optimistic for any of those trees. Layout compares that figure with the insertion delay of each tree it builds (see Layout results). The issue loop is the exception. It lies inside ``qs_issue_loop``, which holds the scheduler's second stage, the maintenance choice and ``qs_timing_engine``, so the loop is timed by synthesizing that module (``make synth UNIT=qs_issue_loop``). Its ports to ``qs_scheduler`` are registered on both sides. For ``qs_issue_loop`` the summary is followed by a ``LOOP`` line, the worst path through the picks and the maintenance command handed to the timing engine (nets ``il_te_*``), with its start, end, arrival and slack. The loop budget is 2.5 ns of arrival. When ``qs_timing_engine`` is synthesized alone, its pick and maintenance inputs carry the quarter-period input delay, which stands for stage two, and its outputs are registered. ``rst_n`` is released by the synchronizer in the top level, and its tree is unbuffered before placement, so it is not timed here.
 
 Results
 -------
@@ -94,9 +94,9 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sch_il_drain`` to ``te_all_idle``. The loop line reports 1808.3 ps of arrival through the ``il_te_*`` nets, on the same path.
    * - qs_refresh_rh
-     - 57645
+     - 58961
      - 5
-     - 625.5
+     - 677.7
      - 0.0
      - ``cfg[598]`` to the ACT block register (``rh_sch_act_block``)
    * - qs_init_power

@@ -1233,6 +1233,9 @@ module tb_refresh_rh;
     ready_flip_chance = 40;
     hi_flip_chance = 30;
     run_phase(BUSY_ALL, interval_cycles * 10);
+
+    // a lost readiness needs a flip inside the few cycles a ready REFsb waits, so run on until one
+    for (int k = 0; k < 40 && ready_lost_seen == 0; k++) run_phase(BUSY_ALL, interval_cycles);
     work_flip_chance = 20;
     run_phase(BUSY_RANDOM, interval_cycles * 20);
     work_flip_chance = 0;
