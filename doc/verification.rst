@@ -690,7 +690,7 @@ Planted faults
    * - 61 to 73
      - killed on this tree, each on seed 1 of its unit test
    * - 74 (``qs_scheduler.sv``, the PRE winner's hold condition)
-     - not killed on seeds 1 and 2 of the scheduler unit test, seed 3 not finished when this was written, and neither a test nor an equivalence proof for it yet
+     - survived all three seeds of the scheduler unit test. With OR, a bank with an open row and no queued work is closed while HOLD is clear, and such a close can replace a forced close of its group. Neither a test nor an equivalence proof for it exists yet.
    * - 75
      - not run yet
    * - 37, 38, 43, 44, 45, 46, 47, 48, 49, 50, 52 to 60
