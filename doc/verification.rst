@@ -516,7 +516,7 @@ Every exclusion is a line of ``dv/coverage/exclusions.txt`` (``FILE:LINE`` or ``
 
 Verilator counts line points in procedural code only, so continuous assignments carry no points and a file's figures count its ``always`` blocks and functions. Verilator 5.052 also never counts an arm whose body ends in ``return``: a ``case`` arm or ``if`` branch of a function that returns a value directly keeps a count of zero however often it runs, as a twenty-line example shows, while the same function written with a result variable is counted. Such arms are live, so they are not excluded and count as missed. They remain in ``class_tier`` of ``qs_qos_bucket.sv`` and ``age_tier`` of ``qs_cmd_queue.sv``.
 
-Results of the steps of ``make coverage`` on this tree, run on a shared machine with a load of 12 to 22 on its 8 cores: the coverage simulators of the unit testbenches and of ``tb_top``, the unit tests on the seeds of ``make test``, the lines of ``top_tests.txt`` with ``known_failures.txt``, then ``scripts/coverage_report.py``. The run did not finish. When the report was taken, 73 of the 127 lines of ``top_tests.txt`` had finished (65 passed), every seed of twelve unit testbenches had run, and seeds 1 and 2 of the scheduler testbench and 1 to 4 of the timing-engine testbench. The failed runs are the known failures perf_seq_read, qos_hi_latency and maintenance_pairs (seeds 3 and 6), the three runs of qos_idle_return and one of ref_never_late_refab, which reached the 900-second limit of ``scripts/run_tests.sh`` with an empty log, and seeds 2 and 3 of the ref_model unit test, which fail on the plain build as well (a read refused by the model that the exhaustive search allows). The target is met on the runs that finished, but it is not judged on the whole list until a run finishes.
+Results of the steps of ``make coverage`` on this tree, run on a shared machine with a load of 12 to 22 on its 8 cores: the coverage simulators of the unit testbenches and of ``tb_top``, the unit tests on the seeds of ``make test``, the lines of ``top_tests.txt`` with ``known_failures.txt``, then ``scripts/coverage_report.py``. The run did not finish. When the report was taken, 73 of the 127 lines of ``top_tests.txt`` had finished (65 passed), every seed of twelve unit testbenches had run, and seeds 1 and 2 of the scheduler testbench and 1 to 4 of the timing-engine testbench. Seed 5 of the timing engine passed after the report was taken. The failed runs are the known failures perf_seq_read, qos_hi_latency and maintenance_pairs (seeds 3 and 6), the three runs of qos_idle_return and one of ref_never_late_refab, which reached the 900-second limit of ``scripts/run_tests.sh`` with an empty log, and seeds 2 and 3 of the ref_model unit test, which fail on the plain build as well (a read refused by the model that the exhaustive search allows). The target is met on the runs that finished, but it is not judged on the whole list until a run finishes.
 
 .. list-table::
    :header-rows: 1
@@ -692,7 +692,7 @@ Planted faults
    * - 74 (``qs_scheduler.sv``, the PRE winner's hold condition)
      - survived all three seeds of the scheduler unit test. With OR, a bank with an open row and no queued work is closed while HOLD is clear, and such a close can replace a forced close of its group. Neither a test nor an equivalence proof for it exists yet.
    * - 75
-     - not run yet
+     - killed on seed 1 of the scheduler unit test
    * - 37, 38, 43, 44, 45, 46, 47, 48, 49, 50, 52 to 60
      - not run against this tree
 
