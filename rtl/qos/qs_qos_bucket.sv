@@ -138,10 +138,11 @@ module qs_qos_bucket
     end
 
     // a source in the top half below the ceiling that is not kept waiting at admission or at its
-    // axi port takes less than its share, so the service of the others is divided among themselves as if it
-    // were not there. The half step keeps a source that is served two bursts in one cycle from
-    // leaving, because every such exit passes its clipped earnings to the others as debt. An
-    // RFM bill is always priced with the others, who lost its time, for the same reason.
+    // axi port takes less than its share, so the service of the others is divided among
+    // themselves as if it were not there. The half step keeps a source that is served two bursts
+    // in one cycle from leaving, because every such exit passes its clipped earnings to the
+    // others as debt. An RFM bill is always priced with the others, who lost its time, for the
+    // same reason.
     total_d = '0;
     total_free_d = '0;
     weight_sum_d = '0;

@@ -1234,8 +1234,11 @@ module tb_refresh_rh;
     hi_flip_chance = 30;
     run_phase(BUSY_ALL, interval_cycles * 10);
 
-    // a lost readiness needs a flip inside the few cycles a ready REFsb waits, so run on until one
+    // a lost readiness needs a flip inside the few cycles a ready REFsb waits, so run on with
+    // faster flips until one is seen
+    ready_flip_chance = 400;
     for (int k = 0; k < 40 && ready_lost_seen == 0; k++) run_phase(BUSY_ALL, interval_cycles);
+    ready_flip_chance = 40;
     work_flip_chance = 20;
     run_phase(BUSY_RANDOM, interval_cycles * 20);
     work_flip_chance = 0;
@@ -1576,6 +1579,9 @@ module tb_refresh_rh;
     billing_cases(REF_1X_AB);
     billing_cases(REF_2X_SB);
     for (int i = 0; i < 6; i++) random_mix(40_000);
+
+    // an unbilled RFM is rare in random traffic, so mix on until one is seen
+    for (int i = 0; i < 6 && unbilled_seen == 0; i++) random_mix(40_000);
 
     repeat (2) @(posedge clk);
     $display("acks %0d, REFsb %0d, RFM %0d, billed %0d, unbilled %0d", acks_seen, refsb_seen,
