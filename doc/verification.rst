@@ -348,7 +348,7 @@ The ECC and RAS tests live in ``tb_tests_ras.svh`` and the power tests in ``tb_t
    * - stop_under_traffic
      - CTRL writes that clear START, with the rule of Registers (CTRL). A clear before START is accepted. Under random traffic, six writes at random times with START clear and HOLD, SR_REQ or neither set must answer PSLVERR and leave CTRL at 0x1, and so must two such writes once the traffic has stopped and HOLD was set while a write waits at admission. After HOLD, STATUS.QUIESCENT and a clear, which must be accepted with ``dfi_reset_n`` low within eight cycles, eight writes are offered while stopped, START is set with HOLD, HOLD is cleared after power-up, the writes are read back and random traffic continues. Then START is cleared during power-up with twelve writes queued or waiting, power-up reruns, and every line is read back. Every response is checked by the scoreboard.
    * - pwr_srx_refresh_due
-     - tREFI1 2400 nCK, tRFC1 160, tXS 200, POSTPONE_MAX 2 and PULLIN_MAX 1, SR_IDLE of 150 cycles, traffic to one rank at a time. The idle rank enters self-refresh and is woken by traffic once the busy rank owes a refresh, six times with the ranks taking turns, in the 1x REFab and the 2x REFsb modes. The device model's refresh-postponement check must stay silent, and the busy rank must owe a refresh at the SRX in at least half of the exits.
+     - tREFI1 2400 nCK, tRFC1 160, tXS 200, POSTPONE_MAX 2 and PULLIN_MAX 1, SR_IDLE of 150 cycles, traffic to one rank at a time. The idle rank enters self-refresh and is woken by traffic once the busy rank owes a refresh, six times with the ranks taking turns, in the 1x REFab and the 2x REFsb modes. The device model's refresh-postponement check must stay silent, and the busy rank must owe a refresh at the SRX in at least half of the exits. In a copy, the device model's refresh-postponement check fails when the controller is programmed with POSTPONE_MAX 3 and the model keeps 2 and the exit count fails when an exit is counted only at a credit of 3.
    * - qos_escalated_write
      - Four ports write 1 KB bursts over their own regions with weights 4, 2, 1 and 0, port 3 with no write reserve, ESC_AGE 128 and at most 12 writes outstanding per port, so the write queues never fill. Over 20,000 cycles the wait of port 3's write requester at the admission of each subchannel, counted as the specification counts it, must stay within ESC_AGE + 10 cycles. Port 3 must be out of profile in at least half of 40 samples of QOS_STATUS.IN_PROFILE, and some of its writes must be admitted only after escalating, or the test fails as not having reached its case.
 
@@ -381,7 +381,7 @@ These tests live in ``tb_tests_loop.svh``. They drive the AXI ports so that comm
    * - wtr_dependency_write
      - ports 1 to 3 stream row-hit reads over all bank groups of rank 0 while port 0 writes a partial line in bank 1 of one of the groups and reads it as soon as the B arrives, 40 times. The write queue stays below its watermark and reads are pending, so the write is served outside a drain and the read batch resumes at once. Runs with the performance set and with the turnaround stress set (tWTR_S 32, tWTR_L 64). Each run must show at least 20 WRs followed by a RD of the same rank within CWL + 8 + tWTR_L + 64 nCK. Three more runs read only the three other banks of the written bank group, so the next RD of the group waits for tWTR_L alone. With tWTR_L 34, CWL + 8 + tWTR_L is 88 nCK, and at least five RDs must lie exactly 88 nCK after the last WR of their group. About one write in ten is followed by a RD at that boundary, so the two runs at tWTR_L 34 take 120 writes instead of 40. The same run is repeated with the device model told tWTR_L 35, and the model must flag tWTR_L once for every RD within 89 nCK of its group's WR and for nothing else. With tWTR_L 35 at least five RDs must lie at 96 nCK, the next whole cycle.
    * - b2b_streams_ccd_l8, b2b_streams_ccd_equal
-     - 32 lines of one row in each of four banks per subchannel, two of them in one bank group, so every access after the first ACT is a row hit. Four ports read all four banks for 2,000 cycles, then also write one line in five for 2,000 cycles, then read only the two banks of the one bank group for 2,000 cycles. The scheduler rotates over the bank groups that have work, so RD pairs of one bank group at tCCD_L come mostly from the last part. tREFI1 1600 and tREFI2 800 nCK with POSTPONE_MAX 1, so each refresh turns urgent at its boundary inside the streams, in the 1x REFab mode and in the 2x REFsb mode. b2b_streams_ccd_l8 runs with tCCD_S and tCCD_L of 8 nCK and b2b_streams_ccd_equal with both at 12. The scoreboard checks every read and the device model every command. Each run must show at least 200 RDs that follow a RD to the same bank group within tCCD_L rounded up to whole cycles, and at least eight refreshes covering a bank that took a CAS in the 128 nCK before them.
+     - 32 lines of one row in each of four banks per subchannel, two of them in one bank group, so every access after the first ACT is a row hit. Four ports read all four banks for 2,000 cycles, then also write one line in five for 2,000 cycles, then read only the two banks of the one bank group for 2,000 cycles. The scheduler rotates over the bank groups that have work, so RD pairs of one bank group at tCCD_L come mostly from the last part. tREFI1 1600 and tREFI2 800 nCK with POSTPONE_MAX 1, so each refresh turns urgent at its boundary inside the streams, in the 1x REFab mode and in the 2x REFsb mode. b2b_streams_ccd_l8 runs with tCCD_S and tCCD_L of 8 nCK and b2b_streams_ccd_equal with both at 12. The scoreboard checks every read and the device model every command. Each run must show at least 200 RDs that follow a RD to the same bank group within tCCD_L rounded up to whole cycles, and at least eight refreshes covering a bank that took a CAS in the 128 nCK before them. In a copy, the RD-pair count of b2b_streams_ccd_equal fails when the controller is programmed with tCCD_L of 17 nCK while the pairs are counted within 16 nCK and its refresh count fails when tREFI1 and tREFI2 are longer than the run.
    * - refresh_urgent_act
      - POSTPONE_MAX 1 and PULLIN_MAX 1, so a refresh turns urgent at each interval boundary, under random reads of four ports over 1024 rows of both ranks. Runs of 4,000 cycles with tREFI1 640 nCK (tRFC1 160), with the same intervals and the tRC of two cycles, and a run of 6,000 cycles with the performance set. Each run must show at least four REFabs that follow an ACT to their rank by at most tRC + 64 nCK.
    * - maintenance_pairs
