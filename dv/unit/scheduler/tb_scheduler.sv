@@ -221,6 +221,11 @@ module tb_scheduler;
   int turn_cycles_seen;
   bit [NUM_BANKS-1:0] watch_banks;
   int watch_acts;
+  bit idle_watch;
+  int idle_rank;
+  int idle_bg;
+  int idle_ba;
+  int idle_pres;
 
   function automatic void clear_queues();
     for (int i = 0; i < RQ_DEPTH; i++) rq[i] = '{default: 0};
@@ -395,6 +400,22 @@ module tb_scheduler;
       turn_events++;
       turn_srcs_seen = int'(service.turn_srcs);
       turn_cycles_seen = int'(service.turn_cycles);
+    end
+  end
+
+  // explicit PREs to the idle bank, offered or issued
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (slots[s].valid && slots[s].cmd == CMD_PRE && slots[s].rank == RANK_W'(idle_rank) &&
+            slots[s].bg == BG_W'(idle_bg) && slots[s].ba == BA_W'(idle_ba)) begin
+          idle_pres++;
+          if (idle_watch) $fatal(1, "cycle %0d: PRE to the idle bank with HOLD clear", cycle);
+        end
+      end
+      if (idle_watch && pre_win[idle_rank * NUM_BG + idle_bg].valid &&
+          pre_win[idle_rank * NUM_BG + idle_bg].ba == BA_W'(idle_ba))
+        $fatal(1, "cycle %0d: PRE winner for the idle bank with HOLD clear", cycle);
     end
   end
 
@@ -921,6 +942,60 @@ module tb_scheduler;
   endtask
 
 
+  // Under the open page policy with HOLD clear, a bank whose requests all hit one row keeps
+  // it open while the rest of its group and rank is busy with misses. HOLD then closes it, and
+  // every other bank once the queues are empty, within the 80 cycles of CTRL.HOLD.
+  task automatic test_idle_bank_open();
+    int n;
+    int pres;
+    reset_all(tb_perf_timing());
+    cfg.sched.page_policy = PAGE_OPEN;
+    cfg.hold = 1'b0;
+    idle_rank = 0;
+    idle_bg = 3;
+    idle_ba = 2;
+    idle_watch = 1;
+    for (int i = 0; i < 6; i++) void'(insert(0, idle_rank, idle_bg, idle_ba, 60));
+
+    // misses and hits beside it
+    for (int i = 0; i < 2000; i++) begin
+      @(negedge clk);
+      if (rq_count() < 40 && $urandom_range(99, 0) < 70) begin
+        int ba;
+        ba = $urandom_range(NUM_BA - 2, 0);
+        if (ba >= idle_ba) ba++;
+        if ($urandom_range(1, 0) == 1)
+          void'(insert(0, idle_rank, idle_bg, ba, $urandom_range(3, 0)));
+        else
+          void'(insert(0, $urandom_range(1, 0), $urandom_range(NUM_BG - 1, 0), ba, $urandom_range(3, 0)));
+      end
+    end
+    for (int i = 0; i < RQ_DEPTH; i++) begin
+      if (rq[i].valid && rq[i].rank == idle_rank && rq[i].bg == idle_bg && rq[i].ba == idle_ba)
+        $fatal(1, "idle bank: its reads were not served");
+    end
+    if (!bank_open[{RANK_W'(idle_rank), BG_W'(idle_bg), BA_W'(idle_ba)}])
+      $fatal(1, "idle bank: row closed without a PRE");
+
+    // HOLD closes the idle bank while the others still have work
+    idle_watch = 0;
+    pres = idle_pres;
+    cfg.hold = 1'b1;
+    n = 0;
+    while (idle_pres == pres) begin
+      @(negedge clk);
+      if (++n > 80) $fatal(1, "idle bank: not closed within 80 cycles of HOLD");
+    end
+    wait_empty("idle bank", 4000);
+    n = 0;
+    while (bank_open != '0) begin
+      @(negedge clk);
+      if (++n > 80) $fatal(1, "idle bank: banks %h open 80 cycles after the queues emptied", bank_open);
+    end
+    cfg.hold = 1'b0;
+    $display("idle bank: kept open over 2000 busy cycles, closed under HOLD");
+  endtask
+
   // wait until every listed read is a row hit, with read issue held back
   task automatic wait_hits(int idx[$], string name);
     int n;
@@ -1197,6 +1272,11 @@ module tb_scheduler;
     turn_events = 0;
     watch_banks = '0;
     watch_acts = 0;
+    idle_watch = 0;
+    idle_rank = 0;
+    idle_bg = 0;
+    idle_ba = 0;
+    idle_pres = 0;
 
     short_set = tb_perf_timing();
     short_set.rtp = 2;
@@ -1217,6 +1297,7 @@ module tb_scheduler;
     test_refsb_urgent();
     test_adaptive_race();
     test_idle_refresh();
+    test_idle_bank_open();
     test_pick_order();
     test_turn_billing();
     test_hi_work_hint();
