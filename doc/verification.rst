@@ -689,11 +689,11 @@ Planted faults
      - killed after the rebuild of the issue loop
    * - 61 to 73
      - killed on this tree, each on seed 1 of its unit test
+   * - 57, 58, 75
+     - killed on this tree, each on seed 1 of the scheduler unit test
    * - 74 (``qs_scheduler.sv``, the PRE winner's hold condition)
-     - not killed on seeds 1 and 2 of the scheduler unit test, seed 3 not finished when this was written, and neither a test nor an equivalence proof for it yet
-   * - 75
-     - not run yet
-   * - 37, 38, 43, 44, 45, 46, 47, 48, 49, 50, 52 to 60
+     - killed on seed 1 of the scheduler unit test by its idle bank case. Under the open page policy with CTRL.HOLD clear, a bank whose requests all hit one row must see no explicit PRE, neither a stage-one PRE winner nor a PRE on the slots, while misses keep the rest of its bank group and rank busy, and once HOLD is set it must be closed within the 80 cycles given for CTRL.HOLD.
+   * - 37, 38, 43, 44, 45, 46, 47, 48, 49, 50, 52 to 56, 59, 60
      - not run against this tree
 
 Running
