@@ -436,12 +436,64 @@ Every unit netlist below was built by ``make synth UNIT=<unit>`` (with ``UNIT_PA
 
 The cell count of the whole design is that of the distinct netlists, with the six subchannel units counted twice, plus the glue. The worst endpoints of the full timing are the asynchronous set and reset pins of the write-buffer free list of ``qs_host_port`` and the ``pready`` output, all launched by the reset synchronizer. Without those paths the worst path is the one of ``qs_scheduler`` alone, from ``sch_il_drain`` to ``sch_il_pre_win``, in both subchannels, so no path between units is worse than the worst path inside a unit. The TNS without the reset paths is larger than twice that of ``qs_scheduler`` alone (-3,188,880.6 ps), so endpoints outside the two schedulers fail as well. They have not been listed or traced. The budgets are those of the units (see Results), and the whole design has no budget of its own. Synthesis of the whole design does not meet the clock, because ``qs_scheduler`` does not.
 
+The unit netlists were built from the sources before the wanting rule of the share buckets and the pull-in wait of the refresh unit, and with the earlier 160 ps insertion figure, which changes no setup path. ``qs_qos_admit`` and ``qs_refresh_rh`` have changed since (their current figures are under Results), and the whole design has not been synthesized again.
+
 Not run: a ``make synth UNIT=qs_ddrc`` that builds its unit netlists itself (each one goes through the same ``syn/run_flow.sh synth`` as a single unit, but in the run above every netlist was reused), the hold check at BC on the whole design, and a flat synthesis. The one flat attempt was killed for memory in Yosys's generic passes after 1 h 38 min.
 
 Layout results
 --------------
 
-The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasitic extraction, on a machine that ran many other jobs at the same time, so the run times are long. Every unit listed went whole. ``qs_init_power`` and the first attempt at ``qs_host_port`` ran with the earlier minimum input delay of 20 ps, and every other run with 270 ps.
+The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasitic extraction, on a machine that ran many other jobs at the same time, so the run times are long. Every unit listed went whole. The constraint of each run is given in the table. Only the runs with 70 ps (20 ps and the 50 ps insertion figure) are judged with the current constraint.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Minimum input delay (ps)
+     - Cells
+     - Area (um²)
+     - WNS (ps)
+     - TNS (ps)
+     - Hold at BC (ps)
+     - Router violations
+     - Clock insertion at BC (ps)
+     - Result
+     - Peak memory
+   * - qs_init_power
+     - 70
+     - 3542
+     - 394.6
+     - 1064.0
+     - 0.0
+     - 30.8
+     - 0
+     - 53.3 to 63.1
+     - pass
+     - 2.8 GB
+   * - qs_init_power
+     - 180
+     - 3514
+     - 392.6
+     - 1064.4
+     - 0.0
+     - 30.8
+     - 0
+     - 53.6 to 63.5
+     - pass under the earlier figure
+     - not recorded
+   * - qs_regs
+     - 180
+     - 20479
+     - 2558.8
+     - 1116.4
+     - 0.0
+     - 37.4
+     - 0
+     - 90.4 to 109.3
+     - pass under the earlier figure
+     - 7.1 GB
+
+The runs with 180 ps (20 ps and an insertion figure of 160 ps) measured an earliest BC insertion of 53.6 ps on ``qs_init_power``, below the figure, so the constraint was changed to 50 ps and the layouts started again. The earlier runs below used 20 ps (``qs_init_power`` and the first attempt at ``qs_host_port``) or 270 ps.
 
 .. list-table::
    :header-rows: 1
