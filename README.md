@@ -57,10 +57,10 @@ Top-level figures come from the tests of `make test-top` on seed 1 with the perf
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 85.6% (sc0 and sc1), missed; 87.6% before the refresh and admission changes, 93.8% and 93.9% on the first build of the rebuilt loop | `make test-top`, perf_seq_read |
-| The same in the 2x REFsb mode | 90% per subchannel | 95.1% (sc0), 95.0% (sc1) | `make test-top`, perf_seq_read_refsb |
-| Utilization at the largest supported PHY read latency (16 cycles) | 90% | 91.3% (sc0), 91.1% (sc1) | `make test-top`, max_phy_rdlat |
-| Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 76.7% (sc0), 75.6% (sc1) | `make test-top`, perf_rand_read |
+| Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 92.6% (sc0 and sc1) on seeds 1 to 3, after a rank is pulled in for refresh only once it has had no queued work for tRFC; 85.6% before | `make test-top`, perf_seq_read |
+| The same in the 2x REFsb mode | 90% per subchannel | 94.1% (sc0 and sc1) | `make test-top`, perf_seq_read_refsb |
+| Utilization at the largest supported PHY read latency (16 cycles) | 90% | 92.0% (sc0 and sc1) | `make test-top`, max_phy_rdlat |
+| Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 74.8% (sc0), 73.8% (sc1) | `make test-top`, perf_rand_read |
 | Delivered bandwidth with weights 4:2:1:1, all ports saturating with reads, counted on the DFI | within 5% of each share | 0.498, 0.253, 0.125 and 0.125 over the whole window | `make test-top`, qos_share_read |
 | The same with writes | within 5% of each share | 0.500, 0.252, 0.126 and 0.123 over the whole window | `make test-top`, qos_share_write |
 | The same with a mix | within 5% of each share | 0.499, 0.254, 0.123 and 0.124 over the whole window | `make test-top`, qos_share_mix |
@@ -126,7 +126,6 @@ Whole design, `make synth UNIT=qs_ddrc` (bottom-up: each unit and parameter set 
 
 Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 
-- perf_seq_read: 87.6% data-bus utilization against 90%. It was 93.8% on the first build of the rebuilt loop, before stage two began to hold the streaming rank's CAS for a better winner of the other rank. A rank hold that compares the best live winners of both ranks raised two saturated ranks in the scheduler unit test from 0.875 to 0.970 CAS per cycle and this test to 88.0%, but lowered max_phy_rdlat from 90.1% to 89.1%, so it is not in the design. The same streams reach 95% in the 2x REFsb mode, which points at the REFab time. No trace has confirmed it.
 - qos_hi_latency: the high-priority p99 in the 2x REFsb mode is 95 cycles against 93 on seed 1, and 126 and 99 on seeds 2 and 3 of the QoS build. The tail is reads whose bank index takes two to four catch-up REFsb in a row, about 49 cycles each.
 - qos_turnaround: port 0 receives 0.535 against 0.571 within 5% on seeds 1 to 3. Port 0 takes about 0.75 lines per cycle, limited by its outstanding lines. It is now counted as wanting while its AR waits, which raised it from 0.498, but ports 1 and 2 still take 0.318 and 0.148 against 0.286 and 0.143.
 - qos_row_alternate: port 0 receives 0.417 of the cost of service against at least 0.45 on seeds 1 to 3, while port 1 receives 0.285 against at least 0.225. Port 0 takes 0.906 lines per cycle, close to its intake limit, because its weighted share of the 2.17 cost units delivered per cycle would be 1.09 lines, and the test judges the configured share rather than the max-min share. Ports 2 and 3, which take turns in 32 banks, receive 0.149 of the cost each against 0.125. Counted in bursts, as the test judged before, port 0 receives 0.521 and ports 2 and 3 0.061 each.
