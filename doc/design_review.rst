@@ -803,3 +803,53 @@ Two rule changes went to one reviewer who had no part in them, with the requirem
      - low
      - Applied to the evictor bill, which is not in the design.
      - not covered
+
+Review of the pull-in wait
+--------------------------
+
+The wait that keeps a rank from a pull-in until it has had no queued work for tRFC of the mode went to one reviewer who had no part in it, with the requirements, the plan and the specification and design text of the change, after it was built and measured (perf_seq_read from 85.6% to 92.6%, ``make test-top``). The reviewer worked the cases by hand with the performance timing set and the register reset values. Cases that showed no fault were self-refresh entry and exit with the start-time condition (STATUS cause bit 14), PULLIN_MAX of 15, REF_MODE and tRFC changes while quiescent, and REFsb with one index busy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - The REFab modes have no due level, so the wait also holds back refreshes that a rank owes (credit 1 or more). A rank whose queue empties only for gaps shorter than tRFC1 (107 cycles) is refreshed only when urgent, from about 5,600 cycles after it starts streaming, and then at every interval boundary, so ACTs of every class to it stop and its open banks are closed each time. The credit never passes POSTPONE_MAX.
+     - medium
+     - Not fixed. Applying the wait only while the credit is 0 or below is the proposed fix. Listed under known issues.
+     - not covered
+   * - P2
+     - The count of 25 REFab against 17 that motivated the change measures a fall of credit over the window, not a higher refresh rate, so the window figure favours the new rule.
+     - medium
+     - Not changed. perf_seq_read and perf_seq_read_refsb meet their targets with the wait. REFab per interval and the credits at the window's edges are not reported by the test.
+     - top test perf_seq_read (figure only)
+   * - P3
+     - ``rh_ip_rank_want`` still names an idle rank for a pull-in from its first idle cycle, while the refresh unit takes it only after the wait. A rank whose gaps lie between PD_IDLE + 3 cycles and tRFC is then never powered down while the pattern lasts.
+     - medium
+     - Not fixed. Forming the pull-in part of the want with the same wait is the proposed fix. Listed under known issues.
+     - not covered
+   * - P4
+     - The Power-down text still says a powered-down rank is woken when the refresh choice would name it and that its request is offered once PDX has been sent, which does not hold during the wait.
+     - low
+     - Not fixed, with P3.
+     - not covered
+   * - P5
+     - A loaded pull-in is not withdrawn when its rank gets work, so one loaded after a long pause can issue in a later short gap and hold the request register meanwhile.
+     - low
+     - Not fixed.
+     - not covered
+   * - P6
+     - A non-blocking RFM of a busy rank can hold the single request register while the other rank's pull-in cannot load, so that rank's want stays high and it is not powered down. This predates the wait.
+     - low
+     - Not fixed.
+     - not covered
+   * - P7
+     - The idle count of the wait is not specified: its behaviour while not running, in power-up and in self-refresh, its width and the cycle of its compare.
+     - low
+     - Not fixed. The count is a saturating count per rank of the cycles without ``cq_rank_busy``, cleared while ``ip_rh_run`` is low (design description, Refresh choice).
+     - not covered
