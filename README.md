@@ -65,16 +65,16 @@ Top-level figures come from the tests of `make test-top` on seed 1 with the perf
 | The same with writes | within 5% of each share | 0.500, 0.252, 0.126 and 0.123 over the whole window | `make test-top`, qos_share_write |
 | The same with a mix | within 5% of each share | 0.499, 0.254, 0.123 and 0.124 over the whole window | `make test-top`, qos_share_mix |
 | Shares of ports 0 to 2 while port 3 idles, against weighted max-min shares among the ports with requests, then all four after port 3 returns and the settling time | within 5% of each share | 0.571, 0.286, 0.143 against 0.571, 0.286, 0.143 while port 3 idles, then 0.505, 0.250, 0.126 and 0.119 after the settling time (seeds 1 to 3) | `make test-top`, qos_idle_return |
-| Shares of three reading ports at 4:2:1 while a fourth loops on one-byte writes and reads | within 5% of each share | 0.535, 0.318, 0.148 against 0.571, 0.286, 0.143, missed (seeds 1 to 3) | `make test-top`, qos_turnaround |
+| Shares of three reading ports at 4:2:1 while a fourth loops on one-byte writes and reads | within 5% of each share | 0.545, 0.311, 0.145 against 0.571, 0.286, 0.143, port 1 missed (seeds 1 to 3) | `make test-top`, qos_turnaround |
 | Shares after the weights are swapped to 1:2:1:4 under load, from the settling time on | within 5% of each share | 0.125, 0.250, 0.126, 0.499 against 0.125, 0.25, 0.125, 0.5 | `make test-top`, qos_runtime_change |
 | Time from AWVALID to B of a port's write while another port floods the queues | at most idle + ESC_AGE + 10 (271 cycles) | at most 186 cycles | `make test-top`, qos_reserves |
 | Admission wait of an escalated write of an out-of-profile port | at most ESC_AGE + 10 (138 cycles in the test) | at most 128 cycles on seeds 1 to 3 | `make test-top`, qos_escalated_write |
 | Every accepted AXI transaction completes while CTRL.START is cleared at random times under traffic, or the clear is refused with PSLVERR | no watchdog expiry, no lost response | met on seeds 1 to 5 | `make test-top`, stop_under_traffic |
 | Other ports' share while one port hammers one bank | at least 90% | 104.1%, 103.1% and 99.6% of their bursts before the hammering | `make test-top`, qos_hammer_isolation |
-| Streaming ports' share of the cost of service (bursts and ACT_COST per ACT) while two ports take turns in 32 banks | at least 90% of each share | 0.417 and 0.285 against 0.5 and 0.25, port 0 missed (seeds 1 to 3) | `make test-top`, qos_row_alternate |
+| Streaming ports' share of the cost of service (bursts and ACT_COST per ACT) while two ports take turns in 32 banks | at least 90% of each share | 0.338 and 0.195 against 0.5 and 0.25, missed (seeds 1 to 3); 0.491 and 0.284 of the bursts | `make test-top`, qos_row_alternate |
 | RFM time billed to the hammering port | every RFM that its ACTs triggered (428 cycles by the test's billing model) | 428 cycles, none to the other ports | `make test-top`, qos_hammer_isolation |
 | Idle read latency of a high-class port from ARVALID, median | reported | 31 cycles in the 2x REFsb mode and 32 in the REFab mode | `make test-top`, qos_hi_latency |
-| High-priority 99th-percentile read latency from ARVALID, other ports saturating, 2x REFsb | at most three times idle (93 cycles) | 95 cycles against an idle median of 31 on seed 1, missed, and within the target on seed 3 | `make test-top`, qos_hi_latency |
+| High-priority 99th-percentile read latency from ARVALID, other ports saturating, 2x REFsb | at most three times idle (93 cycles) | 89 cycles on seed 1, 108 and 103 on seeds 2 and 3, missed, against an idle median of 31 | `make test-top`, qos_hi_latency |
 | The same in REFab mode | reported | 61 cycles against an idle median of 32 | `make test-top`, qos_hi_latency |
 | Rows past the activation threshold, four ports hammering one bank | none | none, at most 33 ACTs to a row against 64 | `make test-top`, rh_four_port_hammer |
 | RFM time billed to a bystander making occasional ACTs to the hammered bank | near zero | 0 cycles, against 2568 for the hammerer | `make test-top`, rh_billing_bystander |
@@ -126,9 +126,9 @@ Whole design, `make synth UNIT=qs_ddrc` (bottom-up: each unit and parameter set 
 
 Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 
-- qos_hi_latency: the high-priority p99 in the 2x REFsb mode is 95 cycles against 93 on seed 1, and 126 and 99 on seeds 2 and 3 of the QoS build. The tail is reads whose bank index takes two to four catch-up REFsb in a row, about 49 cycles each.
-- qos_turnaround: port 0 receives 0.535 against 0.571 within 5% on seeds 1 to 3. Port 0 takes about 0.75 lines per cycle, limited by its outstanding lines. It is now counted as wanting while its AR waits, which raised it from 0.498, but ports 1 and 2 still take 0.318 and 0.148 against 0.286 and 0.143.
-- qos_row_alternate: port 0 receives 0.417 of the cost of service against at least 0.45 on seeds 1 to 3, while port 1 receives 0.285 against at least 0.225. Port 0 takes 0.906 lines per cycle, close to its intake limit, because its weighted share of the 2.17 cost units delivered per cycle would be 1.09 lines, and the test judges the configured share rather than the max-min share. Ports 2 and 3, which take turns in 32 banks, receive 0.149 of the cost each against 0.125. Counted in bursts, as the test judged before, port 0 receives 0.521 and ports 2 and 3 0.061 each.
+- qos_hi_latency: the high-priority p99 in the 2x REFsb mode is 89 cycles on seed 1 but 108 and 103 on seeds 2 and 3, against 93. The tail is reads whose bank index takes two to four catch-up REFsb in a row, about 49 cycles each. A hold that kept such an index from another ready REFsb until an ACT reached it gave 95, 96 and 108 cycles and is not in the design (doc/design_review.rst, C1 to C7).
+- qos_turnaround: port 1 receives 0.311 against 0.286 within 5% on seeds 1 to 3, while port 0, limited by its outstanding lines, now receives 0.545, inside its band, because it is counted as wanting while its AXI transfers wait (0.498 before).
+- qos_row_alternate: ports 0 and 1 receive 0.338 and 0.195 of the cost of service (bursts and ACT_COST per ACT) against at least 0.45 and 0.225 on seeds 1 to 3, because the 2,344 and 2,337 ACTs of the two alternating ports are not charged to their share buckets (review row E1). Counted in bursts, ports 0 and 1 receive 0.491 and 0.284.
 - b2b_streams_ccd_l8: no data or timing error, but the test's own reached-case threshold of 200 same-group read pairs at tCCD_L of 8 nCK is not reached (27 to 118 per run on seeds 1 to 5). This holds even while every port reads only two banks of one bank group per subchannel, and the same streams give 2651 pairs within two cycles at tCCD_L of 12 nCK, so one bank group seldom takes reads in two cycles in a row, which the rule allows.
 
 Missed budgets and targets, after two attempts each:
