@@ -493,7 +493,7 @@ The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasit
      - pass under the earlier figure
      - 7.1 GB
 
-The runs with 180 ps (20 ps and an insertion figure of 160 ps) measured an earliest BC insertion of 53.6 ps on ``qs_init_power``, below the figure, so the constraint was changed to 50 ps and the layouts started again. The run of ``qs_regs`` with 50 ps passed clock tree synthesis and global routing and was stopped in detailed routing, unfinished, to free the machine, and ``qs_qos_admit`` was not started. The earlier runs below used 20 ps (``qs_init_power`` and the first attempt at ``qs_host_port``) or 270 ps.
+The runs with 180 ps (20 ps and an insertion figure of 160 ps) measured an earliest BC insertion of 53.6 ps on ``qs_init_power``, below the figure, so the constraint was changed to 50 ps and the layouts started again. The run of ``qs_regs`` with 50 ps found hold violations at 635 endpoints in clock tree synthesis, which the flow repaired with 426 buffers, had none left after global routing, and was stopped in detailed routing, unfinished, to free the machine, and ``qs_qos_admit`` was not started. The earlier runs below used 20 ps (``qs_init_power`` and the first attempt at ``qs_host_port``) or 270 ps.
 
 .. list-table::
    :header-rows: 1
