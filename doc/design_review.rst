@@ -822,7 +822,7 @@ The wait that keeps a rank from a pull-in until it has had no queued work for tR
      - The REFab modes have no due level, so the wait also holds back refreshes that a rank owes (credit 1 or more). A rank whose queue empties only for gaps shorter than tRFC1 (107 cycles) is refreshed only when urgent, from about 5,600 cycles after it starts streaming, and then at every interval boundary, so ACTs of every class to it stop and its open banks are closed each time. The credit never passes POSTPONE_MAX.
      - medium
      - Not fixed. Applying the wait only while the credit is 0 or below is the proposed fix. Listed under known issues.
-     - not covered
+     - top tests pde_after_read and pde_after_write, which miss their PDE counts by one and are listed as known failures
    * - P2
      - The count of 25 REFab against 17 that motivated the change measures a fall of credit over the window, not a higher refresh rate, so the window figure favours the new rule.
      - medium
