@@ -242,6 +242,7 @@ module qs_refresh_rh
     case (cfg.rh.ref_mode)
       REF_1X_AB: rfc_mode = cfg.timing.rfc1;
       REF_2X_AB: rfc_mode = cfg.timing.rfc2;
+      REF_2X_SB: rfc_mode = cfg.timing.rfcsb;
       default:   rfc_mode = cfg.timing.rfcsb;
     endcase
   end
