@@ -82,6 +82,11 @@ module qs_refresh_rh
   logic refsb_pulse_q;
   logic rfm_pulse_q;
 
+  // whole controller cycles of a time in nCK, rounded up
+  function automatic logic [NCK_LONG_W:0] nck_cycles(logic [NCK_LONG_W-1:0] nck);
+    return ((NCK_LONG_W + 1)'(nck) + (NCK_LONG_W + 1)'(NCK_PER_CYCLE - 1)) >> $clog2(NCK_PER_CYCLE);
+  endfunction
+
   // first set bit at or after start, wrapping
   function automatic logic [BA_W-1:0] pick_index(logic [NUM_BA-1:0] mask, logic [BA_W-1:0] start);
     logic [BA_W-1:0] pick;
@@ -249,7 +254,7 @@ module qs_refresh_rh
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) idle_wait_q <= '0;
-    else idle_wait_q <= IDLE_W'(((NCK_LONG_W + 1)'(rfc_mode) + (NCK_LONG_W + 1)'(NCK_PER_CYCLE - 1)) >> 3);
+    else idle_wait_q <= IDLE_W'(nck_cycles(rfc_mode));
   end
 
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_idle
@@ -547,7 +552,7 @@ module qs_refresh_rh
   logic [RFM_COST_W-1:0] rfm_cycles;
 
   assign rfm_nck = (req_q.cmd == CMD_RFMAB) ? cfg.timing.rfmab : cfg.timing.rfmsb;
-  assign rfm_round = ((NCK_LONG_W + 1)'(rfm_nck) + (NCK_LONG_W + 1)'(NCK_PER_CYCLE - 1)) >> 3;
+  assign rfm_round = nck_cycles(rfm_nck);
   assign rfm_cycles = (rfm_round > (NCK_LONG_W + 1)'({RFM_COST_W{1'b1}})) ? '1 : RFM_COST_W'(rfm_round);
 
   // every covered bank whose own flags ask for an rfm takes part in its bill
