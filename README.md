@@ -98,7 +98,7 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_scheduler | 132057 (budget 100,000, missed) | -2415.3 (missed) |
 | qs_timing_engine | 39782 (budget 40,000) | +714.5 |
 | qs_issue_loop (flat) | 52676, loop path 1808.3 ps against 2.5 ns | +906.0 |
-| qs_refresh_rh | 58961 | +677.7 |
+| qs_refresh_rh | 58739 | +722.8 |
 | qs_init_power | 2920 | +1134.8 |
 | qs_ecc | 111319 | +1309.0 |
 | qs_ecc_rd | 93497 | +1266.3 |
