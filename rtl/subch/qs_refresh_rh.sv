@@ -47,7 +47,7 @@ module qs_refresh_rh
   typedef enum logic [2:0] {
     LVL_NONE      = 3'd0,
     LVL_PULLIN    = 3'd1,
-    LVL_DUE_SB    = 3'd2,
+    LVL_DUE       = 3'd2,
     LVL_RFM       = 3'd3,
     LVL_READY_SB  = 3'd4,
     LVL_RFM_BLOCK = 3'd5,
@@ -237,7 +237,8 @@ module qs_refresh_rh
   // pull-in wait
   // A rank is pulled in only after it has had no queued work for tRFC of the mode, because work
   // that arrives during a pulled-in refresh waits up to tRFC, and a rank whose queue empties only
-  // between the bursts of a stream would otherwise be refreshed far more often than due.
+  // between the bursts of a stream would otherwise be refreshed far more often than due. An owed
+  // refresh takes no wait.
   logic [NCK_LONG_W-1:0] rfc_mode;
   logic [IDLE_W-1:0] idle_wait_q;
   logic [NUM_RANKS-1:0][IDLE_W-1:0] idle_count_q;
@@ -268,10 +269,7 @@ module qs_refresh_rh
   end
 
   // refresh choice per rank
-  // the power unit is woken and held for a pull-in from the first idle cycle, so it takes the
-  // levels without the pull-in wait
   level_e [NUM_RANKS-1:0] rank_level;
-  level_e [NUM_RANKS-1:0] want_level;
   logic [NUM_RANKS-1:0][BA_W-1:0] rank_index;
   logic [NUM_RANKS-1:0][NUM_BA-1:0] idx_urgent;
 
@@ -287,25 +285,29 @@ module qs_refresh_rh
       logic [NUM_BA-1:0] cand;
       logic [NUM_BA-1:0] quiet;
       logic all_allowed;
+      logic all_closed;
 
       urgent_mask = idx_allowed[r] & idx_late[r];
       ready_mask = idx_due[r] & te_rh_refsb_ready[r];
       idle_mask = idx_due[r] & ~sch_rh_work[r];
       pull_mask = rank_idle[r] ? idx_allowed[r] : '0;
       all_allowed = rank_present[r] && ((idx_allowed[r] | ~idx_present[r]) == '1);
+      all_closed = (te_rh_refsb_ready[r] | ~index_present) == '1;
 
       rank_level[r] = LVL_NONE;
-      want_level[r] = LVL_NONE;
       rank_index[r] = '0;
       cand = '0;
       quiet = '0;
       idx_urgent[r] = sb_mode ? urgent_mask :
           ({NUM_BA{all_allowed && idx_late[r] != '0}} & idx_present[r]);
+      // An owed REFab skips the pull-in wait only while every bank of the rank is closed and ready,
+      // because a close-out in a short gap would cost the next burst its row hits and still miss
+      // the gap.
       if (!sb_mode) begin
         if (all_allowed && idx_late[r] != '0) rank_level[r] = LVL_URGENT;
+        else if (all_allowed && all_closed && idx_due[r] != '0 && !cq_rank_busy[r])
+          rank_level[r] = LVL_DUE;
         else if (all_allowed && rank_idle[r]) rank_level[r] = LVL_PULLIN;
-        want_level[r] = rank_level[r];
-        if (all_allowed && idx_late[r] == '0 && !cq_rank_busy[r]) want_level[r] = LVL_PULLIN;
       end else begin
         if (urgent_mask != '0) begin
           rank_level[r] = LVL_URGENT;
@@ -314,15 +316,12 @@ module qs_refresh_rh
           rank_level[r] = LVL_READY_SB;
           cand = ready_mask;
         end else if (idle_mask != '0) begin
-          rank_level[r] = LVL_DUE_SB;
+          rank_level[r] = LVL_DUE;
           cand = idle_mask;
         end else if (pull_mask != '0) begin
           rank_level[r] = LVL_PULLIN;
           cand = pull_mask;
         end
-        want_level[r] = rank_level[r];
-        if (rank_level[r] == LVL_NONE && !cq_rank_busy[r] && idx_allowed[r] != '0)
-          want_level[r] = LVL_PULLIN;
         quiet = cand & ~idx_hi[r];
         rank_index[r] = pick_index((quiet != '0) ? quiet : cand, sb_next_q[r]);
       end
@@ -404,13 +403,13 @@ module qs_refresh_rh
     else if (unit_need != '0) any_rfm_level = LVL_RFM;
     else any_rfm_level = LVL_NONE;
     any_rfm_rank = any_rfm_unit[UNIT_W-1:BA_W];
-    any_ref_rank = (want_level[1] > want_level[0]) ? '1 : '0;
-    if (any_rfm_level > want_level[any_ref_rank]) begin
+    any_ref_rank = (rank_level[1] > rank_level[0]) ? '1 : '0;
+    if (any_rfm_level > rank_level[any_ref_rank]) begin
       any_rank  = any_rfm_rank;
       any_valid = 1'b1;
     end else begin
       any_rank  = any_ref_rank;
-      any_valid = want_level[any_ref_rank] != LVL_NONE;
+      any_valid = rank_level[any_ref_rank] != LVL_NONE;
     end
   end
 
@@ -460,15 +459,21 @@ module qs_refresh_rh
 
   // one request at a time
   // a request that is not urgent is withdrawn for a better one, a ready REFsb once its index is
-  // no longer ready (an act reached it first), and any request once its rank is not ready; an
-  // acknowledgement may still arrive in the cycle after, so nothing is loaded in that cycle
+  // no longer ready (an act reached it first), a REFab that is not urgent once its rank no longer
+  // qualifies for its level (queued work or an open bank), and any request once its rank is not
+  // ready; an acknowledgement may still arrive in the cycle after, so nothing is loaded in that
+  // cycle
   logic withdraw;
   logic load;
   logic ready_lost;
+  logic refab_lapsed;
 
   assign ready_lost = (req_level_q == LVL_READY_SB) && !te_rh_refsb_ready[req_q.rank][req_q.ba];
+  assign refab_lapsed = (req_q.cmd == CMD_REFAB) && !req_q.urgent &&
+      (rank_level[req_q.rank] < req_level_q);
   assign withdraw = req_q.valid && !sch_rh_maint_ack &&
-      ((!req_q.urgent && (best_level > req_level_q)) || ready_lost || !rank_ready[req_q.rank]);
+      ((!req_q.urgent && (best_level > req_level_q)) || ready_lost || refab_lapsed ||
+       !rank_ready[req_q.rank]);
   assign load = !req_q.valid && !sch_rh_maint_ack && !withdrawn_q && (best_level != LVL_NONE);
 
   always_ff @(posedge clk or negedge rst_n) begin

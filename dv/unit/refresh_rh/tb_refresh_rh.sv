@@ -19,7 +19,7 @@ module tb_refresh_rh;
   // request levels, highest first in the specification's order
   localparam int LVL_NONE = 0;
   localparam int LVL_PULLIN = 1;
-  localparam int LVL_DUE_SB = 2;
+  localparam int LVL_DUE = 2;
   localparam int LVL_RFM = 3;
   localparam int LVL_READY_SB = 4;
   localparam int LVL_RFM_BLOCK = 5;
@@ -79,6 +79,7 @@ module tb_refresh_rh;
   localparam int unsigned BUSY_ALL = 1;
   localparam int unsigned BUSY_NONE = 2;
   localparam int unsigned BUSY_HOLD = 3;
+  localparam int unsigned BUSY_GAPS = 4;
 
   localparam int unsigned RESP_REAL = 0;
   localparam int unsigned RESP_ALL = 1;
@@ -179,6 +180,19 @@ module tb_refresh_rh;
   // cycles without queued work per rank, for the pull-in wait of tRFC
   int idle_run[NUM_RANKS];
   int unsigned due_refsb_seen;
+  int unsigned due_refab_seen;
+  int unsigned urgent_refab_seen;
+  int unsigned lapsed_seen;
+  // level of each rank's own choice, whether or not the rank is ready
+  int model_rank_level[NUM_RANKS];
+  int model_rank_level_prev[NUM_RANKS];
+
+  // busy bursts and idle gaps per rank, in cycles
+  int unsigned burst_min;
+  int unsigned burst_max;
+  int unsigned gap_min;
+  int unsigned gap_max;
+  int unsigned spell_left[NUM_RANKS];
 
   // responder and monitor state
   int unsigned pick_delay;
@@ -303,6 +317,8 @@ module tb_refresh_rh;
       bit work[NUM_BA];
       bit all_allowed;
       bit any_late;
+      bit any_due;
+      bit all_closed;
       bit cand[NUM_BA];
       bit any_cand;
       bit any_quiet;
@@ -315,6 +331,8 @@ module tb_refresh_rh;
       if (!rank_present(r)) continue;
       all_allowed = 1'b1;
       any_late = 1'b0;
+      any_due = 1'b0;
+      all_closed = 1'b1;
       for (int i = 0; i < num_index(); i++) begin
         longint credit;
         longint eff;
@@ -329,15 +347,17 @@ module tb_refresh_rh;
         work[i] = sch_rh_work[r][i];
         if (!allowed[i]) all_allowed = 1'b0;
         if (late[i]) any_late = 1'b1;
+        if (due[i]) any_due = 1'b1;
+        if (!ready[i]) all_closed = 1'b0;
       end
       for (int i = 0; i < num_index(); i++) begin
         urgent_idx[r][i] = sb_mode() ? (allowed[i] && late[i]) : (all_allowed && any_late);
       end
       if (!sb_mode()) begin
         if (all_allowed && any_late) rank_level[r] = LVL_URGENT;
+        else if (all_allowed && any_due && all_closed && !cq_rank_busy[r]) rank_level[r] = LVL_DUE;
         else if (all_allowed && idle) rank_level[r] = LVL_PULLIN;
         want_level[r] = rank_level[r];
-        if (all_allowed && !any_late && !cq_rank_busy[r]) want_level[r] = LVL_PULLIN;
         continue;
       end
       any_cand = 1'b0;
@@ -359,14 +379,13 @@ module tb_refresh_rh;
             cand[i] = due[i] && !work[i];
             if (cand[i]) any_cand = 1'b1;
           end
-          if (any_cand) rank_level[r] = LVL_DUE_SB;
+          if (any_cand) rank_level[r] = LVL_DUE;
         end
         if (!any_cand && !cq_rank_busy[r]) begin
           for (int i = 0; i < num_index(); i++) begin
             cand[i] = allowed[i];
             if (cand[i]) any_cand = 1'b1;
           end
-          if (any_cand) want_level[r] = LVL_PULLIN;
           if (any_cand && idle) rank_level[r] = LVL_PULLIN;
           if (!idle) begin
             any_cand = 1'b0;
@@ -374,7 +393,7 @@ module tb_refresh_rh;
           end
         end
       end
-      if (rank_level[r] != LVL_NONE) want_level[r] = rank_level[r];
+      want_level[r] = rank_level[r];
       any_quiet = 1'b0;
       for (int i = 0; i < num_index(); i++) if (cand[i] && !hi[i]) any_quiet = 1'b1;
       rank_index[r] = sb_next[r];
@@ -455,6 +474,7 @@ module tb_refresh_rh;
                   (rh_sch_maint.valid && int'(rh_sch_maint.rank) == r);
       end
     end
+    for (int r = 0; r < NUM_RANKS; r++) model_rank_level[r] = rank_level[r];
     skipped = 1'b0;
     for (int r = 0; r < NUM_RANKS; r++) begin
       bit has;
@@ -706,14 +726,20 @@ module tb_refresh_rh;
     end else if (maint_prev.valid && !ack_prev && ip_rh_run) begin
       bit better;
       bit lost;
+      bit lapsed;
       bit unready;
+      bit cause;
       better = !maint_prev.urgent && choice_level_prev > req_level;
       lost = req_level == LVL_READY_SB && !ready_prev[maint_prev.rank][maint_prev.ba];
+      lapsed = maint_prev.cmd == CMD_REFAB && !maint_prev.urgent &&
+               model_rank_level_prev[maint_prev.rank] < req_level;
       unready = !rank_ready_prev[maint_prev.rank];
-      if ((better || lost || unready) && req.valid) $fatal(1, "request not withdrawn");
-      if (!(better || lost || unready) && !req.valid) $fatal(1, "request withdrawn without a cause");
-      if (!(better || lost || unready) && req != maint_prev) $fatal(1, "request changed before its ack");
-      if (better || lost || unready) withdraws_seen++;
+      cause = better || lost || lapsed || unready;
+      if (cause && req.valid) $fatal(1, "request not withdrawn");
+      if (!cause && !req.valid) $fatal(1, "request withdrawn without a cause");
+      if (!cause && req != maint_prev) $fatal(1, "request changed before its ack");
+      if (cause) withdraws_seen++;
+      if (lapsed && !better && !unready) lapsed_seen++;
       if (lost) ready_lost_seen++;
       if (unready) unready_withdraws_seen++;
     end
@@ -859,6 +885,8 @@ module tb_refresh_rh;
       case (acked.cmd)
         CMD_REFAB: begin
           issued_ab[acked.rank]++;
+          if (acked_level == LVL_DUE) due_refab_seen++;
+          if (acked_level == LVL_URGENT) urgent_refab_seen++;
           if (stagger_check && last_ref_ack[1-acked.rank] > longint'(cycle) - refi_nck / 32)
             $fatal(1, "ranks refreshed together under load");
           last_ref_ack[acked.rank] = longint'(cycle);
@@ -868,7 +896,7 @@ module tb_refresh_rh;
           sb_next[acked.rank] = (int'(acked.ba) + 1) % NUM_BA;
           refsb_seen++;
           if (acked_level == LVL_READY_SB) ready_refsb_seen++;
-          if (acked_level == LVL_DUE_SB) due_refsb_seen++;
+          if (acked_level == LVL_DUE) due_refsb_seen++;
         end
         CMD_RFMAB, CMD_RFMSB: begin
           bill_t bill;
@@ -966,11 +994,13 @@ module tb_refresh_rh;
         choice_skipped = 1'b0;
         for (int r = 0; r < NUM_RANKS; r++) for (int i = 0; i < NUM_BA; i++) urgent_idx[r][i] = 1'b0;
         for (int r = 0; r < NUM_RANKS; r++) idle_run[r] = 0;
+        for (int r = 0; r < NUM_RANKS; r++) model_rank_level[r] = LVL_NONE;
       end
       if (ip_rh_run) model_step();
       if (ip_rh_run) run_cycles++;
       choice_level_prev = choice_level;
       choice_req_prev = choice_req;
+      for (int r = 0; r < NUM_RANKS; r++) model_rank_level_prev[r] = model_rank_level[r];
       choice_skipped_prev = choice_skipped;
       want_expect = choice_want;
       want_expect_valid = ip_rh_run;
@@ -1070,6 +1100,17 @@ module tb_refresh_rh;
       BUSY_ALL:  cq_rank_busy <= '1;
       BUSY_NONE: cq_rank_busy <= '0;
       BUSY_HOLD: ;
+      BUSY_GAPS: begin
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          if (spell_left[r] != 0) begin
+            spell_left[r]--;
+          end else begin
+            cq_rank_busy[r] <= !cq_rank_busy[r];
+            spell_left[r] = cq_rank_busy[r] ? $urandom_range(gap_max, gap_min) - 1 :
+                                              $urandom_range(burst_max, burst_min) - 1;
+          end
+        end
+      end
       default: begin
         for (int r = 0; r < NUM_RANKS; r++) begin
           if ($urandom_range(999, 0) < busy_flip_chance) cq_rank_busy[r] <= ~cq_rank_busy[r];
@@ -1250,6 +1291,102 @@ module tb_refresh_rh;
              ready_lost_seen, due_refsb_seen);
     if (ready_refsb_seen == 0 || ready_lost_seen == 0 || due_refsb_seen == 0)
       $fatal(1, "a REFsb pull-in case was never exercised");
+  endtask
+
+  // Owed refreshes in short gaps: both ranks take bursts of queued work with idle gaps far
+  // shorter than the pull-in wait. While every bank is closed and ready, each owed REFab is taken
+  // in a gap at the due level, so no credit passes 1 and no refresh turns urgent, and a due REFab
+  // whose gap ends first is withdrawn. With a bank open the owed REFab waits for its urgency.
+  task automatic due_gap_case();
+    int unsigned interval_cycles;
+    int unsigned due_before;
+    int unsigned urgent_before;
+    int unsigned lapsed_before;
+    int unsigned wait_cycles;
+    configure(4, 4, $urandom_range(6000, 3000), 1'b1, REF_1X_AB);
+    cfg.timing.rfc1 = NCK_LONG_W'($urandom_range(900, 500));
+    cfg.rh.raaimt = 10'd0;
+    cfg.rh.raammt = 10'd0;
+    interval_cycles = (refi_nck + 7) / 8;
+    wait_cycles = idle_wait();
+    resp_kind = RESP_REAL;
+    pullin_chance = 30;
+    act_kind = ACT_NONE;
+    burst_min = 20;
+    burst_max = 60;
+    gap_min = 1;
+    gap_max = wait_cycles / 2;
+    for (int r = 0; r < NUM_RANKS; r++) spell_left[r] = $urandom_range(burst_max, 0);
+    due_before = due_refab_seen;
+    urgent_before = urgent_refab_seen;
+    lapsed_before = lapsed_seen;
+    ready_always = 1'b1;
+    busy_kind = BUSY_ALL;
+    start_run();
+    for (int r = 0; r < NUM_RANKS; r++) max_credit[r] = -100;
+    run_phase(BUSY_GAPS, interval_cycles * 10);
+    $display("owed refresh in short gaps, banks closed: wait %0d cycles, due REFab %0d, urgent REFab %0d, withdrawn %0d, peak credit %0d %0d",
+             wait_cycles, due_refab_seen - due_before, urgent_refab_seen - urgent_before,
+             lapsed_seen - lapsed_before, max_credit[0], max_credit[1]);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (max_credit[r] > 1)
+        $fatal(1, "rank %0d with short gaps reached credit %0d, not at most 1", r, max_credit[r]);
+    end
+    if (urgent_refab_seen != urgent_before) $fatal(1, "an owed refresh waited for its urgency");
+    if (due_refab_seen - due_before < 17) $fatal(1, "too few owed REFab taken in the gaps");
+    if (lapsed_seen == lapsed_before) $fatal(1, "no due REFab was withdrawn at the end of its gap");
+
+    ready_always = 1'b0;
+    te_rh_refsb_ready <= '0;
+    due_before = due_refab_seen;
+    urgent_before = urgent_refab_seen;
+    for (int r = 0; r < NUM_RANKS; r++) max_credit[r] = -100;
+    run_phase(BUSY_GAPS, interval_cycles * 8);
+    $display("owed refresh in short gaps, a bank open: due REFab %0d, urgent REFab %0d, peak credit %0d %0d",
+             due_refab_seen - due_before, urgent_refab_seen - urgent_before, max_credit[0],
+             max_credit[1]);
+    if (due_refab_seen != due_before) $fatal(1, "due REFab taken with a bank open");
+    if (urgent_refab_seen == urgent_before) $fatal(1, "no urgent REFab with a bank open");
+    stop_run(0);
+  endtask
+
+  // The want for a pull-in rises with the pull-in itself: a rank that owes nothing leaves its
+  // queued work in cycle 0, its want is low through cycle W + 1 and set from cycle W + 2, in the
+  // cycle its pull-in is offered.
+  task automatic want_wait_case();
+    int unsigned wait_cycles;
+    for (int round = 0; round < 4; round++) begin
+      configure(4, 4, 60000, 1'b0, REF_1X_AB);
+      cfg.timing.rfc1 = NCK_LONG_W'((round == 0) ? 0 : $urandom_range(900, 100));
+      cfg.rh.raaimt = 10'd0;
+      cfg.rh.raammt = 10'd0;
+      resp_kind = RESP_HOLD;
+      act_kind = ACT_NONE;
+      busy_kind = BUSY_HOLD;
+      cq_rank_busy <= '1;
+      start_run();
+      repeat (8) @(posedge clk);
+      wait_cycles = idle_wait();
+      cq_rank_busy <= '0;
+      #1;
+      for (int unsigned c = 1; c <= wait_cycles + 4; c++) begin
+        bit expect_want;
+        if (c > 1) begin
+          @(posedge clk);
+          #1;
+        end
+        expect_want = c >= wait_cycles + 2;
+        if (rh_ip_rank_want[0] !== expect_want)
+          $fatal(1, "wait %0d: want %b in idle cycle %0d, expected %b", wait_cycles,
+                 rh_ip_rank_want[0], c, expect_want);
+        if (rh_sch_maint.valid !== expect_want)
+          $fatal(1, "wait %0d: pull-in offered %b in idle cycle %0d, expected %b", wait_cycles,
+                 rh_sch_maint.valid, c, expect_want);
+      end
+      if (model_credit(0, 0) != 0) $fatal(1, "credit %0d, the case needs 0", model_credit(0, 0));
+      stop_run(0);
+    end
+    $display("pull-in want after the wait: checked");
   endtask
 
   // directed rolling-count cases: RAAIMT request, RAAMMT block, REF and RFM decrement, floor
@@ -1516,6 +1653,18 @@ module tb_refresh_rh;
     unready_max = 1;
     unready_gap = 0;
     due_refsb_seen = 0;
+    due_refab_seen = 0;
+    urgent_refab_seen = 0;
+    lapsed_seen = 0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      model_rank_level[r] = LVL_NONE;
+      model_rank_level_prev[r] = LVL_NONE;
+    end
+    burst_min = 1;
+    burst_max = 1;
+    gap_min = 1;
+    gap_max = 1;
+    for (int r = 0; r < NUM_RANKS; r++) spell_left[r] = 0;
     new_rows_seen = 0;
     reopens_seen = 0;
     busy_kind = BUSY_NONE;
@@ -1567,6 +1716,8 @@ module tb_refresh_rh;
     end
 
     refsb_choice();
+    due_gap_case();
+    want_wait_case();
     rank_ready_cases(REF_1X_AB);
     rank_ready_cases(REF_2X_SB);
     $display("rank not ready: withdrawals %0d, loads beside a skipped rank %0d", unready_withdraws_seen,
