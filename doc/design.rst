@@ -923,9 +923,11 @@ An interval timer advances eight nCK per cycle and ticks once per tREFI (tREFI1 
 
 The credit is a six-bit signed count per rank and bank index, eight in all. A tick adds one to every present index, and an acknowledged REFab subtracts one from every index of its rank, a REFsb from its own index. Indexes absent with 8 Gb devices and the absent rank stay at zero. While ``ip_rh_rank_asleep`` is set for a rank (self-refresh), its credits are held and do not tick, and a negative credit is raised to zero, so the rank leaves self-refresh with max(credit, 0). Rank 1 adds one to its credit for the urgency and due tests in the second half of the interval, which staggers the ranks by half an interval.
 
-Each rank computes a request kind and a bank index from its credits, ``cq_rank_busy``, ``sch_rh_work``, ``te_rh_refsb_ready`` and the OR of ``sch_rh_hi_work`` over the eight bank groups of each index. The kinds rank: urgent refresh, blocking RFM, ready REFsb, RFM, due REFsb, pull-in. A ready REFsb is sent as urgent, so that the issue loop takes it although its index holds queued work, and a due REFsb is sent as not urgent, so that the issue loop takes it only while no work is queued to its index. In REFsb mode the index is found by a rotating find-first over four bits, starting after the rank's last REFsb, on the candidates without high-class work if there are any.
+Each rank computes a request kind and a bank index from its credits, ``cq_rank_busy``, ``sch_rh_work``, ``te_rh_refsb_ready`` and the OR of ``sch_rh_hi_work`` over the eight bank groups of each index. The kinds rank: urgent refresh, blocking RFM, ready REFsb, RFM, due refresh, pull-in. A ready REFsb is sent as urgent, so that the issue loop takes it although its index holds queued work, and a due REFsb is sent as not urgent, so that the issue loop takes it only while no work is queued to its index. In REFsb mode the index is found by a rotating find-first over four bits, starting after the rank's last REFsb, on the candidates without high-class work if there are any.
 
-A pull-in needs a rank that has been idle for the tRFC of the mode (tRFC1, tRFC2 or tRFCsb), rounded up to cycles and registered from the timing registers. A saturating count per rank of the cycles without ``cq_rank_busy`` is compared with it. The level that names a rank for ``rh_ip_rank_want`` is formed without the wait, so the power unit holds off PDE for a pull-in from the first idle cycle as before.
+In the REFab modes a rank is due when every index is allowed, its credit with the stagger is at least 1, ``cq_rank_busy`` is low and ``te_rh_refsb_ready`` is set for every present index of the rank. The last term stands for every bank closed and ready, because the REFab legal bit itself is not exported. It also excludes a powered-down rank. A due REFab is sent as not urgent, so the issue loop takes it only while no work is queued to the rank, and with every bank closed it needs no PREab.
+
+A pull-in needs a rank that has been idle for the tRFC of the mode (tRFC1, tRFC2 or tRFCsb), rounded up to cycles and registered from the timing registers as W. The idle count is a 10-bit saturating count per rank of the cycles without ``cq_rank_busy``, cleared in any cycle with ``cq_rank_busy`` and while ``ip_rh_run`` is low, so the level is formed in the (W + 1)th consecutive idle cycle. W is at most 512, so the saturation never shortens the wait. ``rh_ip_rank_want`` is registered from the same rank levels as the choice, so the power unit sees a pull-in in the same cycle the request register can load it.
 
 While a ready REFsb is in the request register, and in the cycle it is loaded, the ACT block covers the eight banks of its index, so that from the next cycle no ACT reaches the index before the REFsb. The readiness seen when the request was chosen is a cycle old, so an ACT issued in that cycle can still take the index. The legal bit then falls, and the request is withdrawn in the next cycle whatever its urgent flag. The issue loop cannot issue it in between, because it issues only on the same legal bit.
 
@@ -937,7 +939,7 @@ Per-bank needs from the RAA counts and the trackers are ORed over the bank group
 Request and acknowledge
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The best of the rank choices and the RFM choice is loaded into the request register when it is empty. Only ranks that the subchannel reports as ready take part (``ip_rh_rank_ready``: active in power terms and not between SRX and the REFab after it), so a rank waiting out tXS or powered down never holds the other rank's refresh. The ranks with a refresh or RFM wanted at any level, ready or not, are registered separately as ``rh_ip_rank_want`` for the power unit. The issue loop acknowledges, one cycle later, the request that it saw in the cycle the command issued, so the acknowledge always refers to the request register's contents, which are kept after the valid bit falls. A request that is not urgent is withdrawn when a better kind appears, a ready REFsb when its index is no longer ready, and any request when its rank stops being ready. Nothing is loaded in the cycle after a withdrawal, because the withdrawn request may still be acknowledged then, nor in the cycle of an acknowledge, because the credits and counts have not yet seen it. Other urgent requests stay until acknowledged.
+The best of the rank choices and the RFM choice is loaded into the request register when it is empty. Only ranks that the subchannel reports as ready take part (``ip_rh_rank_ready``: active in power terms and not between SRX and the REFab after it), so a rank waiting out tXS or powered down never holds the other rank's refresh. The ranks with a refresh or RFM wanted at any level, ready or not, are registered separately as ``rh_ip_rank_want`` for the power unit. The issue loop acknowledges, one cycle later, the request that it saw in the cycle the command issued, so the acknowledge always refers to the request register's contents, which are kept after the valid bit falls. A request that is not urgent is withdrawn when a better kind appears, a REFab that is not urgent when its rank's own level falls below the level it was loaded at (queued work, or a due rank whose banks are no longer closed and ready), a ready REFsb when its index is no longer ready, and any request when its rank stops being ready. Nothing is loaded in the cycle after a withdrawal, because the withdrawn request may still be acknowledged then, nor in the cycle of an acknowledge, because the credits and counts have not yet seen it. Other urgent requests stay until acknowledged.
 
 An acknowledge produces a mask of the covered banks (a rank, or a rank and index), which drives the credit update, the RAA decrement, the tracker clear, the billing and the rotation pointers.
 

@@ -429,9 +429,16 @@ A rank in self-refresh keeps its credits. An interval boundary that falls betwee
 Postponement, pull-in and urgency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In the REFab modes a rank with queued work postpones its refresh, and a rank that has had no queued work for tRFC (tRFC1 in the 1x mode, tRFC2 in the 2x REFab mode, rounded up to whole controller cycles) pulls refresh in while its credit is above -PULLIN_MAX. The wait keeps a rank whose queue empties only between the bursts of a stream from being refreshed more often than its interval requires, because work that arrives during a pulled-in refresh waits up to tRFC. For power-down (Power-down) a refresh is wanted for a pull-in from the first cycle without queued work. A refresh becomes urgent when the rank's credit reaches POSTPONE_MAX, a full interval before the limit would be passed.
+In the REFab modes a rank with queued work postpones its refresh. A rank without queued work is refreshed in one of two ways:
 
-The refresh unit offers the scheduler one refresh or RFM at a time, chosen among the ranks that can take a command. A rank that is powered down, in self-refresh, or between its SRX and the REFab that follows it takes no part in the choice at any level, urgent included, and a request already offered for it is withdrawn in the cycle it stops being able to take it. The refresh of the other rank is therefore never held behind such a rank. A powered-down rank is woken (Power-down) when the refresh unit's choice, made as if every rank could take a command, would name it, and its request is offered once the PDX has been sent. A request for a rank that has just left power-down can still wait up to tXP for its PDX rules.
+* An owed refresh (credit at least 1, counted with the rank stagger) is taken at once while every bank of the rank is closed and ready for a REFab, as the timing engine reports it for that cycle. A powered-down rank does not count as ready.
+* Any other refresh waits until the rank has completed the pull-in wait below, and is then taken while the credit is above -PULLIN_MAX. An owed refresh of a rank with an open bank waits the same way.
+
+Work that arrives during a refresh waits up to tRFC. The wait keeps a rank whose queue empties only between the bursts of a stream from being refreshed more often than its interval requires, and an owed refresh skips it only with every bank closed, because closing rows in a short gap would cost the next burst its row hits. A refresh becomes urgent when the rank's credit reaches POSTPONE_MAX, a full interval before the limit would be passed.
+
+The pull-in wait uses an idle count per rank: the number of consecutive cycles, up to 1023, in which the rank is idle (Power states). It is held at zero until power-up ends and while the controller is stopped, and it keeps counting through power-down and self-refresh. The wait is W = ceil(tRFC / 8) cycles, with tRFC1 in the 1x mode, tRFC2 in the 2x REFab mode and tRFCsb in the REFsb mode. A rank has completed the wait in a cycle in which it is idle and has been idle for at least W cycles before. A rank with queued work in cycle k and none after has therefore completed it from cycle k + 1 + W, and with W = 0 from cycle k + 1.
+
+The refresh unit offers the scheduler one refresh or RFM at a time, chosen among the ranks that can take a command. A rank that is powered down, in self-refresh, or between its SRX and the REFab that follows it takes no part in the choice at any level, urgent included, and a request already offered for it is withdrawn in the cycle it stops being able to take it. The refresh of the other rank is therefore never held behind such a rank. A powered-down rank is woken (Power-down) when the refresh unit's choice, made as if every rank could take a command, would name it, and its request is offered once the PDX has been sent. This choice follows the rules above, so a rank is held out of power-down for a pull-in only once it has completed the pull-in wait, and a powered-down rank that owes a refresh is woken for it once the wait is complete or the refresh is urgent. A request for a rank that has just left power-down can still wait up to tXP for its PDX rules.
 
 An urgent refresh stops new ACTs to the rank (REFab) or to the banks of the bank index (REFsb), for requests of every class, from the cycle after the credit reaches POSTPONE_MAX and whether or not it is the request offered at the time. Open banks finish the access in progress and are closed, and the refresh is issued. A refresh that falls due during a long row-hit streak ends the streak this way.
 
@@ -453,7 +460,7 @@ In the REFsb mode each bank index of a rank is in one of these states, checked i
      - credit at least 1, and no queued work targets the index
      - refreshed when no queued work targets the index, after its open banks are closed
    * - pull-in
-     - the rank has had no queued work for tRFCsb, rounded up to whole controller cycles
+     - the rank has completed the pull-in wait (Postponement, pull-in and urgency)
      - refreshed when no queued work targets the index
    * - postponed
      - any other case
@@ -500,13 +507,14 @@ A target needs an RFM when one of its banks has an RAA count at or above RAAIMT 
 
 The controller has one refresh or RFM request outstanding per subchannel and chooses it, among the ranks that can take a command (Postponement, pull-in and urgency), in this order:
 
-#. urgent refresh, rank 0 before rank 1,
+#. urgent refresh,
 #. blocking RFM,
-#. due REFsb,
+#. ready REFsb,
 #. RFM without a block,
+#. owed refresh taken without the pull-in wait (a REFab of a rank with every bank closed, or a due REFsb),
 #. pulled-in refresh.
 
-A request of the last two kinds is withdrawn when a request of an earlier kind appears. Requests of the first three kinds are held until issued, unless their rank stops being able to take a command.
+Between the ranks at one level, rank 0 goes first. A request of the last three kinds is withdrawn when a request of an earlier kind appears. In the REFab modes a refresh of the last two kinds is also withdrawn when its rank no longer meets the condition it was offered under, such as when work for the rank is queued or an owed refresh finds a bank no longer closed and ready. Requests of the first three kinds are held until issued, unless their rank stops being able to take a command, or a ready REFsb's index stops being ready.
 
 RFM billing
 ~~~~~~~~~~~
