@@ -821,8 +821,8 @@ The wait that keeps a rank from a pull-in until it has had no queued work for tR
    * - P1
      - The REFab modes have no due level, so the wait also holds back refreshes that a rank owes (credit 1 or more). A rank whose queue empties only for gaps shorter than tRFC1 (107 cycles) is refreshed only when urgent, from about 5,600 cycles after it starts streaming, and then at every interval boundary, so ACTs of every class to it stop and its open banks are closed each time. The credit never passes POSTPONE_MAX.
      - medium
-     - Not fixed. Applying the wait only while the credit is 0 or below is the proposed fix. Listed under known issues.
-     - top tests pde_after_read and pde_after_write, which miss their PDE counts by one and are listed as known failures
+     - Fixed in part. An owed REFab skips the wait while every bank of the rank is closed and ready and no work is queued to it (P9). A rank with a bank open still waits for urgency, because an owed REFab taken in any gap would cost perf_seq_read its target (P8). Listed under known issues.
+     - refresh unit test (owed refreshes in short gaps, with the banks closed and with a bank open)
    * - P2
      - The count of 25 REFab against 17 that motivated the change measures a fall of credit over the window, not a higher refresh rate, so the window figure favours the new rule.
      - medium
@@ -831,17 +831,17 @@ The wait that keeps a rank from a pull-in until it has had no queued work for tR
    * - P3
      - ``rh_ip_rank_want`` still names an idle rank for a pull-in from its first idle cycle, while the refresh unit takes it only after the wait. A rank whose gaps lie between PD_IDLE + 3 cycles and tRFC is then never powered down while the pattern lasts.
      - medium
-     - Not fixed. Forming the pull-in part of the want with the same wait is the proposed fix. Listed under known issues.
-     - not covered
+     - Fixed. ``rh_ip_rank_want`` is formed from the same rank levels as the refresh choice, so a pull-in is wanted only once the rank has completed the wait.
+     - refresh unit test (pull-in want after the wait, and the want checked against the model every cycle); top tests pde_after_read and pde_after_write
    * - P4
      - The Power-down text still says a powered-down rank is woken when the refresh choice would name it and that its request is offered once PDX has been sent, which does not hold during the wait.
      - low
-     - Not fixed, with P3.
-     - not covered
+     - Fixed with P3. Postponement, pull-in and urgency now states that a rank is held out of power-down for a pull-in only after the wait, and when a powered-down rank that owes a refresh is woken.
+     - top tests pde_after_read and pde_after_write
    * - P5
      - A loaded pull-in is not withdrawn when its rank gets work, so one loaded after a long pause can issue in a later short gap and hold the request register meanwhile.
      - low
-     - Not fixed.
+     - Fixed in the REFab modes with P10. A pull-in REFsb is still not withdrawn.
      - not covered
    * - P6
      - A non-blocking RFM of a busy rank can hold the single request register while the other rank's pull-in cannot load, so that rank's want stays high and it is not powered down. This predates the wait.
@@ -851,5 +851,50 @@ The wait that keeps a rank from a pull-in until it has had no queued work for tR
    * - P7
      - The idle count of the wait is not specified: its behaviour while not running, in power-up and in self-refresh, its width and the cycle of its compare.
      - low
-     - Not fixed. The count is a saturating count per rank of the cycles without ``cq_rank_busy``, cleared while ``ip_rh_run`` is low (design description, Refresh choice).
+     - Fixed. Postponement, pull-in and urgency gives the count (up to 1023, held at zero until power-up ends and while stopped, counting through power-down and self-refresh) and the first cycle in which a rank has completed the wait.
+     - refresh unit test (pull-in want after the wait, with W = 0 and three random values of tRFC1)
+
+Review of the owed refresh and the pull-in want
+-----------------------------------------------
+
+A change for P1, P3, P4 and P7 went to one reviewer who had no part in it, with the requirements, the plan, the specification, the design text, the RTL and the change as proposed, before it was built. As proposed, a rank took an owed REFab without the pull-in wait in any cycle without queued work, and the power unit's want was formed with the wait. The reviewer worked the cases by hand with the performance timing set and the register reset values, and ran nothing. Cases that showed no fault were the refresh limit (an urgent refresh displaces a due one), the rank stagger, the cycle in which the want rises, self-refresh entry and exit, reset and stop, the width of the idle count, and the REFsb mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P8
+     - An owed REFab taken in the first idle cycle of a gap makes the next burst wait up to tRFC1, as the pull-in without the wait did. In the DFI trace of perf_seq_read taken before the wait (25 REFab and 85.6% in the window), a refresh of one rank left the bus idle for about 38% of tRFC1. The 17 owed REFab of the 12,000-cycle window would then give about 88.5%, below the 90% target, while the urgent refreshes of the present rule cost about a third as much for this traffic.
+     - high
+     - An owed REFab skips the wait only while every bank of its rank is closed and ready (P9). A rank that streams with rows open, as in perf_seq_read with the open page policy, is refreshed when urgent, as before. With the closed or adaptive page policy an owed REFab is still taken in a gap, at the cost worked above, and no test measures that case.
+     - top tests perf_seq_read (seeds 1 to 3) and max_phy_rdlat
+   * - P9
+     - With open rows, an owed REFab loaded in a short gap was replaced by a PREab in the issue loop, was not legal until tRP later, missed the gap and stayed loaded. This repeated in every gap of about 3 to 7 cycles, so each following burst lost its row hits, and it went on after the rank's urgent refresh because the credit stayed at 1 or more.
+     - medium
+     - A rank is due in the REFab modes only while ``te_rh_refsb_ready`` is set for every present index (every bank closed and ready, rank awake), so a due REFab never needs a PREab. A loaded REFab that is not urgent is withdrawn once its rank falls below its level (P10).
+     - refresh unit test (owed refreshes in short gaps with a bank open: no due REFab, urgent ones only)
+   * - P10
+     - A due REFab left loaded kept the other rank's due REFab, of the same level, out of the request register, because an equal level never displaces a loaded request. That rank then reached POSTPONE_MAX and was refreshed urgently every interval, the P1 case, although its own gaps would have served.
+     - medium
+     - A REFab that is not urgent is withdrawn when its rank's own level falls below the level it was loaded at, that is, when work is queued to the rank or a due rank's banks are no longer closed and ready. Nothing is loaded in the cycle after, as for every withdrawal.
+     - refresh unit test (every withdrawal checked against its cause each cycle, and withdrawals at the end of a gap counted)
+   * - P11
+     - A non-blocking RFM ranks above a due refresh. Under hammering that keeps one rank's RFM need set and its queue never empty, the RFM holds the request register and the other rank's owed refresh becomes urgent every interval. The request order in the specification did not match the levels of the design either.
+     - low
+     - Not changed. A due refresh above the RFM would change the REFsb order too, which the hammer and latency tests cover and which was not measured again. The request order in the specification now matches the design. This is the P6 case with a due refresh.
      - not covered
+   * - P12
+     - A powered-down rank waiting to be pulled in behind a due REFab that could not issue was woken and powered down again in every gap of the other rank.
+     - low
+     - Fixed with P10, because a due REFab no longer stays loaded while its rank has queued work.
+     - refresh unit test (want checked against the model every cycle); not covered at the top level
+   * - P13
+     - The proposal changed the rule without the specification, and the refresh unit test's model was to follow the proposal.
+     - low
+     - Postponement, pull-in and urgency, the request order and the REFsb table now give the due REFab, the pull-in wait with its idle count and the withdrawal, and the unit test's model was checked against that text.
+     - refresh unit test
