@@ -237,8 +237,7 @@ module qs_refresh_rh
   // pull-in wait
   // A rank is pulled in only after it has had no queued work for tRFC of the mode, because work
   // that arrives during a pulled-in refresh waits up to tRFC, and a rank whose queue empties only
-  // between the bursts of a stream would otherwise be refreshed far more often than due. An owed
-  // refresh takes no wait.
+  // between the bursts of a stream would otherwise be refreshed far more often than due.
   logic [NCK_LONG_W-1:0] rfc_mode;
   logic [IDLE_W-1:0] idle_wait_q;
   logic [NUM_RANKS-1:0][IDLE_W-1:0] idle_count_q;

@@ -148,7 +148,7 @@ Weaknesses found and left:
 - With TIMING4.tRTRS above 8 nCK, a rank that issues a CAS at least every second cycle keeps the other rank's soon bits clear, so an escalated read of the other rank waits until the stream pauses, which nothing bounds in the REFsb mode (doc/design_review.rst, T1). No start-time check refuses such settings.
 - When one subchannel never finishes power-up and the other does, a clear of CTRL.START is refused and QUIESCENT never reads 1, so only rst_n stops the controller (doc/design_review.rst, V4).
 - The start-time condition for refresh after a self-refresh exit is conservative. It applies the two-rank term to one rank and refuses POSTPONE_MAX of zero even where self-refresh is never used.
-- A rank is pulled in for refresh only after it has had no queued work for tRFC, and in the REFab modes that wait also holds back refreshes the rank owes. A rank whose queue empties only for gaps shorter than tRFC is then refreshed only when urgent, at every interval once its credit reaches POSTPONE_MAX, which stops its ACTs and closes its banks each time. The refresh unit still asks the power unit to keep such a rank awake for a pull-in from its first idle cycle, so a rank whose gaps lie between PD_IDLE and tRFC is not powered down while the pattern lasts (doc/design_review.rst, P1 and P3).
+- In the REFab modes an owed refresh skips the pull-in wait of tRFC only while every bank of its rank is closed. A rank that streams with rows open and whose queue empties only for gaps shorter than tRFC is still refreshed only when urgent, at every interval once its credit reaches POSTPONE_MAX, which stops its ACTs and closes its banks each time. Taking such a refresh in the first gap would, by hand calculation, bring perf_seq_read below its target (doc/design_review.rst, P1 and P8). With the closed or adaptive page policy the owed refresh is taken in a gap and the next burst waits up to tRFC, which no test measures.
 - A port counts as wanting more than it receives when its AXI transfers wait without an admission in more than one cycle in nine, which the AXI valid and ready bits measure. A host-port flag for a full reorder or write buffer would tell these waits from handshake latency exactly, and it does not exist.
 - A stop of a running controller now needs HOLD and QUIESCENT, so a stop with rows open on a powered-down rank can no longer be made, and pwr_restart_in_states no longer covers it.
 - The reference model holds at most 20,000 states of one line. Partial writes that keep overlapping one another with no read between them can approach that limit (2,668 states were seen with rare reads), although the random tests stay below 130.
