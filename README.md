@@ -126,7 +126,6 @@ Whole design, `make synth UNIT=qs_ddrc` (bottom-up: each unit and parameter set 
 
 Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 
-- pde_after_read and pde_after_write: 7 PDEs directly follow a RDA (closed page) or a WR (open page) against the 8 each test requires. The commands come 40 to 90 cycles apart, inside the pull-in wait of tRFC1, so the ranks are never pulled in and their refreshes become urgent at interval boundaries (doc/design_review.rst, P1). Both passed before the wait. No timing, refresh or data check fires.
 - qos_hi_latency: the high-priority p99 in the 2x REFsb mode is 89 cycles on seed 1 but 108 and 103 on seeds 2 and 3, against 93. The tail is reads whose bank index takes two to four catch-up REFsb in a row, about 49 cycles each. A hold that kept such an index from another ready REFsb until an ACT reached it gave 95, 96 and 108 cycles and is not in the design (doc/design_review.rst, C1 to C7).
 - qos_turnaround: port 1 receives 0.311 against 0.286 within 5% on seeds 1 to 3, while port 0, limited by its outstanding lines, now receives 0.545, inside its band, because it is counted as wanting while its AXI transfers wait (0.498 before).
 - qos_row_alternate: ports 0 and 1 receive 0.338 and 0.195 of the cost of service (bursts and ACT_COST per ACT) against at least 0.45 and 0.225 on seeds 1 to 3, because the 2,344 and 2,337 ACTs of the two alternating ports are not charged to their share buckets (review row E1). Counted in bursts, ports 0 and 1 receive 0.491 and 0.284.
