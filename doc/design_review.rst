@@ -822,7 +822,7 @@ The wait that keeps a rank from a pull-in until it has had no queued work for tR
      - The REFab modes have no due level, so the wait also holds back refreshes that a rank owes (credit 1 or more). A rank whose queue empties only for gaps shorter than tRFC1 (107 cycles) is refreshed only when urgent, from about 5,600 cycles after it starts streaming, and then at every interval boundary, so ACTs of every class to it stop and its open banks are closed each time. The credit never passes POSTPONE_MAX.
      - medium
      - Fixed in part. An owed REFab skips the wait while every bank of the rank is closed and ready and no work is queued to it (P9). A rank with a bank open still waits for urgency, because an owed REFab taken in any gap would cost perf_seq_read its target (P8). Listed under known issues.
-     - refresh unit test (owed refreshes in short gaps, with the banks closed and with a bank open)
+     - refresh unit test (owed refreshes in short gaps, with the banks closed and with a bank open); top tests pde_after_read and pde_after_write, which pass again
    * - P2
      - The count of 25 REFab against 17 that motivated the change measures a fall of credit over the window, not a higher refresh rate, so the window figure favours the new rule.
      - medium
@@ -872,7 +872,7 @@ A change for P1, P3, P4 and P7 went to one reviewer who had no part in it, with 
      - An owed REFab taken in the first idle cycle of a gap makes the next burst wait up to tRFC1, as the pull-in without the wait did. In the DFI trace of perf_seq_read taken before the wait (25 REFab and 85.6% in the window), a refresh of one rank left the bus idle for about 38% of tRFC1. The 17 owed REFab of the 12,000-cycle window would then give about 88.5%, below the 90% target, while the urgent refreshes of the present rule cost about a third as much for this traffic.
      - high
      - An owed REFab skips the wait only while every bank of its rank is closed and ready (P9). A rank that streams with rows open, as in perf_seq_read with the open page policy, is refreshed when urgent, as before. With the closed or adaptive page policy an owed REFab is still taken in a gap, at the cost worked above, and no test measures that case.
-     - top tests perf_seq_read (seeds 1 to 3) and max_phy_rdlat
+     - top tests perf_seq_read (92.6% on seeds 1 to 3) and max_phy_rdlat (92.0%), the same figures as before the change (``make test-top``)
    * - P9
      - With open rows, an owed REFab loaded in a short gap was replaced by a PREab in the issue loop, was not legal until tRP later, missed the gap and stayed loaded. This repeated in every gap of about 3 to 7 cycles, so each following burst lost its row hits, and it went on after the rank's urgent refresh because the credit stayed at 1 or more.
      - medium

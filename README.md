@@ -57,7 +57,7 @@ Top-level figures come from the tests of `make test-top` on seed 1 with the perf
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 92.6% (sc0 and sc1) on seeds 1 to 3, after a rank is pulled in for refresh only once it has had no queued work for tRFC; 85.6% before | `make test-top`, perf_seq_read |
+| Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 92.6% (sc0 and sc1) on seeds 1 to 3, with a rank pulled in for refresh only once it has had no queued work for tRFC and an owed refresh taken at once only with every bank closed; 85.6% without the wait | `make test-top`, perf_seq_read |
 | The same in the 2x REFsb mode | 90% per subchannel | 94.1% (sc0 and sc1) | `make test-top`, perf_seq_read_refsb |
 | Utilization at the largest supported PHY read latency (16 cycles) | 90% | 92.0% (sc0 and sc1) | `make test-top`, max_phy_rdlat |
 | Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 74.8% (sc0), 73.8% (sc1) | `make test-top`, perf_rand_read |
