@@ -94,9 +94,9 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sch_il_drain`` to ``te_all_idle``. The loop line reports 1808.3 ps of arrival through the ``il_te_*`` nets, on the same path.
    * - qs_refresh_rh
-     - 58739
+     - 58722
      - 5
-     - 722.8
+     - 529.6
      - 0.0
      - ``cfg[598]`` to the ACT block register (``rh_sch_act_block``)
    * - qs_init_power
