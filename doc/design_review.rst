@@ -871,7 +871,7 @@ A change for P1, P3, P4 and P7 went to one reviewer who had no part in it, with 
    * - P8
      - An owed REFab taken in the first idle cycle of a gap makes the next burst wait up to tRFC1, as the pull-in without the wait did. In the DFI trace of perf_seq_read taken before the wait (25 REFab and 85.6% in the window), a refresh of one rank left the bus idle for about 38% of tRFC1. The 17 owed REFab of the 12,000-cycle window would then give about 88.5%, below the 90% target, while the urgent refreshes of the present rule cost about a third as much for this traffic.
      - high
-     - An owed REFab skips the wait only while every bank of its rank is closed and ready (P9). A rank that streams with rows open, as in perf_seq_read with the open page policy, is refreshed when urgent, as before. With the closed or adaptive page policy an owed REFab is still taken in a gap, at the cost worked above, and no test measures that case.
+     - An owed REFab skips the wait only while every bank of its rank is closed and ready (P9). A rank that streams with rows open, as in perf_seq_read with the open page policy, is refreshed when urgent, as before. With the closed or adaptive page policy an owed REFab is still taken in a gap, at the cost worked above, and no utilization test measures that case. The REFab p99 of qos_hi_latency, which is reported without a target, rose from 65 to 77 cycles on seed 1 with the change, and the cause was not traced.
      - top tests perf_seq_read (92.6% on seeds 1 to 3) and max_phy_rdlat (92.0%), the same figures as before the change (``make test-top``)
    * - P9
      - With open rows, an owed REFab loaded in a short gap was replaced by a PREab in the issue loop, was not legal until tRP later, missed the gap and stayed loaded. This repeated in every gap of about 3 to 7 cycles, so each following burst lost its row hits, and it went on after the rank's urgent refresh because the credit stayed at 1 or more.

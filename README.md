@@ -75,7 +75,7 @@ Top-level figures come from the tests of `make test-top` on seed 1 with the perf
 | RFM time billed to the hammering port | every RFM that its ACTs triggered (428 cycles by the test's billing model) | 428 cycles, none to the other ports | `make test-top`, qos_hammer_isolation |
 | Idle read latency of a high-class port from ARVALID, median | reported | 31 cycles in the 2x REFsb mode and 32 in the REFab mode | `make test-top`, qos_hi_latency |
 | High-priority 99th-percentile read latency from ARVALID, other ports saturating, 2x REFsb | at most three times idle (93 cycles) | 89 cycles on seed 1, 108 and 103 on seeds 2 and 3, missed, against an idle median of 31 | `make test-top`, qos_hi_latency |
-| The same in REFab mode | reported | 65 cycles against an idle median of 32 | `make test-top`, qos_hi_latency |
+| The same in REFab mode | reported | 77 cycles on seed 1 against an idle median of 32 (65 before an owed REFab of a closed rank was taken without the pull-in wait) | `make test-top`, qos_hi_latency |
 | Rows past the activation threshold, four ports hammering one bank | none | none, at most 33 ACTs to a row against 64 | `make test-top`, rh_four_port_hammer |
 | RFM time billed to a bystander making occasional ACTs to the hammered bank | near zero | 0 cycles, against 2568 for the hammerer | `make test-top`, rh_billing_bystander |
 | Utilization after a device fails mid-burst and is marked | more than half of the healthy figure | 92.3% (sc0) and 92.7% (sc1) of it, all data correct | `make test-top`, ecc_device_fail_midburst |
