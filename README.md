@@ -57,7 +57,7 @@ Top-level figures come from the tests of `make test-top` on seed 1 with the perf
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 92.6% (sc0 and sc1) on seeds 1 to 3, after a rank is pulled in for refresh only once it has had no queued work for tRFC; 85.6% before | `make test-top`, perf_seq_read |
+| Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 92.6% (sc0 and sc1) on seeds 1 to 3, with a rank pulled in for refresh only once it has had no queued work for tRFC and an owed refresh taken at once only with every bank closed; 85.6% without the wait | `make test-top`, perf_seq_read |
 | The same in the 2x REFsb mode | 90% per subchannel | 94.1% (sc0 and sc1) | `make test-top`, perf_seq_read_refsb |
 | Utilization at the largest supported PHY read latency (16 cycles) | 90% | 92.0% (sc0 and sc1) | `make test-top`, max_phy_rdlat |
 | Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 74.8% (sc0), 73.8% (sc1) | `make test-top`, perf_rand_read |
@@ -75,7 +75,7 @@ Top-level figures come from the tests of `make test-top` on seed 1 with the perf
 | RFM time billed to the hammering port | every RFM that its ACTs triggered (428 cycles by the test's billing model) | 428 cycles, none to the other ports | `make test-top`, qos_hammer_isolation |
 | Idle read latency of a high-class port from ARVALID, median | reported | 31 cycles in the 2x REFsb mode and 32 in the REFab mode | `make test-top`, qos_hi_latency |
 | High-priority 99th-percentile read latency from ARVALID, other ports saturating, 2x REFsb | at most three times idle (93 cycles) | 89 cycles on seed 1, 108 and 103 on seeds 2 and 3, missed, against an idle median of 31 | `make test-top`, qos_hi_latency |
-| The same in REFab mode | reported | 65 cycles against an idle median of 32 | `make test-top`, qos_hi_latency |
+| The same in REFab mode | reported | 77 cycles on seed 1 against an idle median of 32 (65 before an owed REFab of a closed rank was taken without the pull-in wait) | `make test-top`, qos_hi_latency |
 | Rows past the activation threshold, four ports hammering one bank | none | none, at most 33 ACTs to a row against 64 | `make test-top`, rh_four_port_hammer |
 | RFM time billed to a bystander making occasional ACTs to the hammered bank | near zero | 0 cycles, against 2568 for the hammerer | `make test-top`, rh_billing_bystander |
 | Utilization after a device fails mid-burst and is marked | more than half of the healthy figure | 92.3% (sc0) and 92.7% (sc1) of it, all data correct | `make test-top`, ecc_device_fail_midburst |
@@ -126,7 +126,6 @@ Whole design, `make synth UNIT=qs_ddrc` (bottom-up: each unit and parameter set 
 
 Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 
-- pde_after_read and pde_after_write: 7 PDEs directly follow a RDA (closed page) or a WR (open page) against the 8 each test requires. The commands come 40 to 90 cycles apart, inside the pull-in wait of tRFC1, so the ranks are never pulled in and their refreshes become urgent at interval boundaries (doc/design_review.rst, P1). Both passed before the wait. No timing, refresh or data check fires.
 - qos_hi_latency: the high-priority p99 in the 2x REFsb mode is 89 cycles on seed 1 but 108 and 103 on seeds 2 and 3, against 93. The tail is reads whose bank index takes two to four catch-up REFsb in a row, about 49 cycles each. A hold that kept such an index from another ready REFsb until an ACT reached it gave 95, 96 and 108 cycles and is not in the design (doc/design_review.rst, C1 to C7).
 - qos_turnaround: port 1 receives 0.311 against 0.286 within 5% on seeds 1 to 3, while port 0, limited by its outstanding lines, now receives 0.545, inside its band, because it is counted as wanting while its AXI transfers wait (0.498 before).
 - qos_row_alternate: ports 0 and 1 receive 0.338 and 0.195 of the cost of service (bursts and ACT_COST per ACT) against at least 0.45 and 0.225 on seeds 1 to 3, because the 2,344 and 2,337 ACTs of the two alternating ports are not charged to their share buckets (review row E1). Counted in bursts, ports 0 and 1 receive 0.491 and 0.284.
@@ -148,7 +147,7 @@ Weaknesses found and left:
 - With TIMING4.tRTRS above 8 nCK, a rank that issues a CAS at least every second cycle keeps the other rank's soon bits clear, so an escalated read of the other rank waits until the stream pauses, which nothing bounds in the REFsb mode (doc/design_review.rst, T1). No start-time check refuses such settings.
 - When one subchannel never finishes power-up and the other does, a clear of CTRL.START is refused and QUIESCENT never reads 1, so only rst_n stops the controller (doc/design_review.rst, V4).
 - The start-time condition for refresh after a self-refresh exit is conservative. It applies the two-rank term to one rank and refuses POSTPONE_MAX of zero even where self-refresh is never used.
-- A rank is pulled in for refresh only after it has had no queued work for tRFC, and in the REFab modes that wait also holds back refreshes the rank owes. A rank whose queue empties only for gaps shorter than tRFC is then refreshed only when urgent, at every interval once its credit reaches POSTPONE_MAX, which stops its ACTs and closes its banks each time. The refresh unit still asks the power unit to keep such a rank awake for a pull-in from its first idle cycle, so a rank whose gaps lie between PD_IDLE and tRFC is not powered down while the pattern lasts (doc/design_review.rst, P1 and P3).
+- In the REFab modes an owed refresh skips the pull-in wait of tRFC only while every bank of its rank is closed. A rank that streams with rows open and whose queue empties only for gaps shorter than tRFC is still refreshed only when urgent, at every interval once its credit reaches POSTPONE_MAX, which stops its ACTs and closes its banks each time. Taking such a refresh in the first gap would, by hand calculation, bring perf_seq_read below its target (doc/design_review.rst, P1 and P8). With the closed or adaptive page policy the owed refresh is taken in a gap and the next burst waits up to tRFC, which no test measures.
 - A port counts as wanting more than it receives when its AXI transfers wait without an admission in more than one cycle in nine, which the AXI valid and ready bits measure. A host-port flag for a full reorder or write buffer would tell these waits from handshake latency exactly, and it does not exist.
 - A stop of a running controller now needs HOLD and QUIESCENT, so a stop with rows open on a powered-down rank can no longer be made, and pwr_restart_in_states no longer covers it.
 - The reference model holds at most 20,000 states of one line. Partial writes that keep overlapping one another with no read between them can approach that limit (2,668 states were seen with rare reads), although the random tests stay below 130.
