@@ -80,24 +80,29 @@ COV_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 # functions, because one generated file of each took over half an hour at -O1.
 COV_UNIT_FLAGS = $(if $(filter scheduler timing_engine,$(1)),-CFLAGS -O0 --output-split-cfuncs 3000)
 
-# the simulator is built as .bin beside a link to the wrapper that names its data file
+# The simulator is built as .bin beside a link to the wrapper that names its data file. Make dates a
+# link by the wrapper it points to, so the build is keyed on the .bin and the link is remade each time.
 define cov_unit_rule
-$(COV_BUILD)/unit/$(1)/Vtb_$(1): $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vlt dv/unit/$(1)/tb.f $$(shell cat dv/unit/$(1)/tb.f)
+$(COV_BUILD)/unit/$(1)/Vtb_$(1).bin: $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vlt dv/unit/$(1)/tb.f $$(shell cat dv/unit/$(1)/tb.f)
 	@mkdir -p $$(dir $$@)
 	$(VERILATOR) $(SIM_FLAGS) $$(dir $$@)obj $(COV_FLAGS) $(COV_UNIT_FLAGS) --top-module tb_$(1) -o ../Vtb_$(1).bin \
 	  -f $(RTL_F) -f $(SVA_F) -f dv/unit/$(1)/tb.f > $$(dir $$@)build.log 2>&1 || \
 	  { tail -n 40 $$(dir $$@)build.log; exit 1; }
+
+$(COV_BUILD)/unit/$(1)/Vtb_$(1): $(COV_BUILD)/unit/$(1)/Vtb_$(1).bin
 	ln -sf $$(shell realpath -m --relative-to=$$(dir $$@) scripts/coverage_exec.sh) $$@
 endef
 $(foreach u,$(UNITS),$(eval $(call cov_unit_rule,$(u))))
 
 # compiled at -O0 like the plain top build, for the same reason
-$(COV_BUILD)/top/Vtb_top: $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vlt dv/tb/tb.f $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp)
+$(COV_BUILD)/top/Vtb_top.bin: $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vlt dv/tb/tb.f $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(SIM_FLAGS) $(dir $@)obj $(COV_FLAGS) -CFLAGS -O0 --top-module tb_top -o ../Vtb_top.bin \
 	  -Idv/tb --timescale 1ps/1ps --output-split-cfuncs 3000 dv/tb/tb.vlt \
 	  -f $(RTL_F) -f $(SVA_F) -f dv/tb/tb.f > $(dir $@)build.log 2>&1 || \
 	  { tail -n 40 $(dir $@)build.log; exit 1; }
+
+$(COV_BUILD)/top/Vtb_top: $(COV_BUILD)/top/Vtb_top.bin
 	ln -sf $(shell realpath -m --relative-to=$(dir $@) scripts/coverage_exec.sh) $@
 
 # every test runs once here, so ci runs this target in place of test
