@@ -494,7 +494,7 @@ Verilator returns 0 from ``get_coverage()``, so the hits are read from the cover
 Coverage
 --------
 
-``make coverage`` builds every unit testbench and ``tb_top`` with ``--coverage-line`` and ``--coverage-user`` into ``$(BUILD)/cov`` and runs the seeds and tests of ``make test`` through the same runner, so every check fails the target as it fails ``make test`` and ``known_failures.txt`` applies in the same way. It is built to replace ``make test`` in ``make ci``, so that each test runs once, but ``make ci`` still runs ``make test``, because no whole run of ``make coverage`` has finished and been timed on this tree (see the results below). The top-level coverage simulator is compiled at -O0 like the plain one and built in about 12 minutes. Each simulator is built as ``<name>.bin`` behind ``scripts/coverage_exec.sh``, which gives every run its own data file under ``coverage/`` beside the simulator. A run that passes without writing its file fails. ``tb_fail`` writes the data file of a top-level run before its ``$fatal`` (``dv/tb/tb_coverage_flush.cpp``), so a failing test keeps its coverage up to the failed check. A run stopped by its time-out writes none.
+``make coverage`` builds every unit testbench and ``tb_top`` with ``--coverage-line`` and ``--coverage-user`` into ``$(BUILD)/cov`` and runs the seeds and tests of ``make test`` through the same runner, so every check fails the target as it fails ``make test`` and ``known_failures.txt`` applies in the same way. It is built to replace ``make test`` in ``make ci``, so that each test runs once, but ``make ci`` still runs ``make test``, because a whole run takes longer than ``make ci`` allows it on the shared machine (see the results below). The top-level coverage simulator is compiled at -O0 like the plain one. Each simulator is built as ``<name>.bin`` behind ``scripts/coverage_exec.sh``, which gives every run its own data file under ``coverage/`` beside the simulator. A run that passes without writing its file fails. ``tb_fail`` writes the data file of a top-level run before its ``$fatal`` (``dv/tb/tb_coverage_flush.cpp``), so a failing test keeps its coverage up to the failed check. A run stopped by its time-out writes none.
 
 ``scripts/coverage_report.py`` merges the files of the passing runs with ``verilator_coverage --write`` into ``$(BUILD)/cov/merged.dat`` and sums each point over instances. The target is judged on that merge alone, so a known failure cannot meet it. When some runs failed, all files are also merged into ``merged_all.dat``, its design figures are printed as not judged, and a cover point that only failing runs hit is named as such. Each run's verdict is read from the ``.verdict`` file that ``scripts/run_tests.sh`` leaves beside its log. A line is one of Verilator's ``line`` points (a statement block, or an arm of an ``if`` chain or ``case``), and a branch is one of its ``branch`` points (each side of an ``if`` without ``else`` and of a ``?:``). Only the files of ``rtl/qs.f`` are counted. The bound checkers and the testbench are not instrumented (``dv/coverage/coverage.vlt``), except ``tb_coverage.sv``, whose covergroup bins and cover properties are the cover points. Toggle coverage is not collected.
 
@@ -516,23 +516,57 @@ Every exclusion is a line of ``dv/coverage/exclusions.txt`` (``FILE:LINE`` or ``
 
 Verilator counts line points in procedural code only, so continuous assignments carry no points and a file's figures count its ``always`` blocks and functions. Verilator 5.052 also never counts an arm whose body ends in ``return``: a ``case`` arm or ``if`` branch of a function that returns a value directly keeps a count of zero however often it runs, as a twenty-line example shows, while the same function written with a result variable is counted. Such arms are live, so they are not excluded and count as missed. They remain in ``class_tier`` of ``qs_qos_bucket.sv`` and ``age_tier`` of ``qs_cmd_queue.sv``.
 
-Results of the steps of ``make coverage`` on this tree, run on a shared machine with a load of 12 to 22 on its 8 cores: the coverage simulators of the unit testbenches and of ``tb_top``, the unit tests on the seeds of ``make test``, the lines of ``top_tests.txt`` with ``known_failures.txt``, then ``scripts/coverage_report.py``. The run did not finish. When the report was taken, 73 of the 127 lines of ``top_tests.txt`` had finished (65 passed), every seed of twelve unit testbenches had run, and seeds 1 and 2 of the scheduler testbench and 1 to 4 of the timing-engine testbench. Seed 5 of the timing engine passed after the report was taken. The failed runs are the known failures perf_seq_read, qos_hi_latency and maintenance_pairs (seeds 3 and 6), the three runs of qos_idle_return and one of ref_never_late_refab, which reached the 900-second limit of ``scripts/run_tests.sh`` with an empty log, and seeds 2 and 3 of the ref_model unit test, which fail on the plain build as well (a read refused by the model that the exhaustive search allows). The target is met on the runs that finished, but it is not judged on the whole list until a run finishes.
+Results of one run of ``make coverage BUILD=build COV_BUILD=build/cov`` with TEST_JOBS=4 on this tree. The coverage simulators were built first through the build locks of the shared machine, so the target itself only ran the tests and the report. The machine has 8 cores and 24 GB, and a layout, synthesis runs and other builds and simulations ran beside it at load averages of 11 to 33. The run did not finish. It was stopped after 82 of the 131 lines of ``top_tests.txt`` had finished, at 60 minutes into the top-level tests, and the report was taken on the runs that had finished. The unfinished lines are those from line 83 (wtr_dependency_write on seed 2) on in ``top_tests.txt``, which holds most of the refresh, row-hammer, ECC, RAS and power tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Runs
+     - Wall time
+     - Load average
+   * - coverage simulator of ``tb_top`` (5.5 GB at its peak)
+     - 1
+     - 19 min 31 s
+     - 2 at the start, 11 to 20 while it ran
+   * - coverage simulators of the 14 unit testbenches, two at a time
+     - 14
+     - 14 min 56 s, waits for a build lane included
+     - 7 to 20
+   * - unit tests
+     - 46
+     - 12 min 7 s
+     - 13 to 33
+   * - top-level tests
+     - 82 of 131 lines
+     - 60 min, not finished
+     - 15 to 19
+   * - ``scripts/coverage_report.py``
+     - 1
+     - 7 s
+     -
+
+The load stretched every run. Each simulator reports its CPU time beside its wall time: the 46 unit runs used 797 s of CPU against 2,719 s of wall time, and the 74 passing top-level runs used 4,905 s against 11,304 s (a run that fails at a check prints neither). The three seeds of the scheduler testbench, built at -O0, took 452 to 463 s each (about 121 s of CPU), so the unit tests spent their last nine minutes on the scheduler and timing-engine seeds. qos_idle_return took 732 s of its 900-second limit on seed 1, with 287 s of CPU. ``make test`` was not timed beside this run, because its top-level simulator would have been a second top-level build from this tree on the machine at the same time.
+
+``make ci`` keeps ``make test``, because ``make coverage`` misses the time that it must meet to replace it. A whole run must finish in about 55 minutes on this machine, the time that ``make mutants`` takes beside it under ``make -j4``. In this run the coverage simulators took about 20 minutes with the unit builds beside the top-level build, the unit tests 12 minutes and the first 82 top-level lines 60 minutes, which is already 92 minutes with 49 lines left.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Target
-     - Passing runs (judged)
+     - Passing runs of the partial run (judged)
    * - Lines over the design
      - 90%
-     - 952 of 961 (99.1%)
+     - 964 of 975 (98.9%)
    * - Branches over the design
      - 90%
-     - 1190 of 1204 (98.8%)
+     - 1201 of 1216 (98.8%)
    * - Cover points hit
      - all 92
      - 92 of 92
+
+Every cover point was hit by passing runs, and every exclusion matched a point. The eight failed top-level runs are the known failures qos_hi_latency (seeds 2 and 3), qos_turnaround (seeds 1 to 3) and qos_row_alternate (seeds 1 to 3), which did not fail the target. Every unit run passed, seeds 2 and 3 of the ref_model unit test among them. wtr_dependency_write on seeds 2 and 3 wrote their data files as the run was stopped but no verdict, so those files were set aside and not judged.
 
 Figures per unit over the same runs, as ``scripts/coverage_report.py`` groups the files:
 
@@ -549,8 +583,8 @@ Figures per unit over the same runs, as ``scripts/coverage_report.py`` groups th
      - 26 of 26 (100.0%)
      - 54 of 54 (100.0%)
    * - qos and admission
-     - 104 of 109 (95.4%)
-     - 94 of 94 (100.0%)
+     - 108 of 113 (95.6%)
+     - 97 of 98 (99.0%)
    * - ras manager
      - 77 of 77 (100.0%)
      - 99 of 100 (99.0%)
@@ -570,10 +604,10 @@ Figures per unit over the same runs, as ``scripts/coverage_report.py`` groups th
      - 44 of 44 (100.0%)
      - 44 of 44 (100.0%)
    * - refresh and row hammer
-     - 110 of 110 (100.0%)
-     - 136 of 140 (97.1%)
+     - 119 of 120 (99.2%)
+     - 144 of 148 (97.3%)
    * - init and power
-     - 69 of 70 (98.6%)
+     - 68 of 70 (97.1%)
      - 85 of 86 (98.8%)
    * - phy interface
      - 24 of 24 (100.0%)
@@ -588,7 +622,7 @@ Figures per unit over the same runs, as ``scripts/coverage_report.py`` groups th
      - 7 of 7 (100.0%)
      - 14 of 14 (100.0%)
 
-No unit is below 90%. Files below 90%:
+No unit is below 90% of lines or branches in this partial run. One file is:
 
 .. list-table::
    :header-rows: 1
@@ -604,11 +638,9 @@ No unit is below 90%. Files below 90%:
 
 The other missed points are listed in ``$(BUILD)/cov/missed.txt``. Among them are the ``return`` arms of ``class_tier`` in ``qs_qos_bucket.sv`` and of ``age_tier`` in ``qs_cmd_queue.sv``, the saturation of a 16-bit tracker estimate (``qs_rh_tracker.sv`` line 126), which the formal harness of the tracker reaches with 3-bit estimates, and an unknown source in ``qs_rh_bill.sv`` (line 80).
 
-The coverage builds of the scheduler and timing-engine unit testbenches did not finish at -O1: one generated initialization file of each was still compiling after 28 and 32 minutes, and both builds were stopped. They are now compiled at -O0 with split functions, like ``tb_top``. Both then built, and every seed of theirs that finished passed.
+The coverage builds of the scheduler and timing-engine unit testbenches did not finish at -O1: one generated initialization file of each was still compiling after 28 and 32 minutes, and both builds were stopped. They are compiled at -O0 with split functions, like ``tb_top``, and now build in 74 and 41 seconds.
 
 A failing test fails ``make coverage``. In a copy of the tree, one codeword of ``ecc_codewords.txt`` was changed, and ``make coverage UNITS=ecc`` with an empty top-level list was run on the simulators already built. The three seeds of the ecc unit test failed on the encoder check, and the target exited with an error. The report failed as well, because a unit run that fails writes no data file.
-
-The wall time of ``make coverage`` was not compared with ``make test`` on equal terms, because no plain top-level build was timed on this load. The top-level coverage simulator built in about 12 minutes. The first 41 lines of ``top_tests.txt`` took 31 minutes at four simulations at a time, and the three runs of qos_idle_return each reached the 900-second limit of ``scripts/run_tests.sh`` and count as failed (it is a known failure). At that rate the whole list needs about 95 minutes on this machine, so ``make ci`` keeps ``make test``.
 
 Formal proofs
 -------------
