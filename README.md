@@ -83,7 +83,7 @@ Top-level figures come from the tests of `make test-top` on seed 1 with the perf
 | Decoder throughput | one line per 20 cycles | 18 cycles per line, 15 with a mark | `make test-unit UNITS=ecc` |
 | AR handshake to line request at the admission FIFO head, idle | at most 4 cycles | 3 cycles | `make test-unit UNITS=host_port` |
 | Completed line to first R beat, idle | at most 4 cycles from DFI read data | 2 cycles in the reorder buffer | `make test-unit UNITS=read_return` |
-| Line and branch coverage of the RTL over all unit and top-level tests, passing runs only | 90% each, every cover point hit | lines 99.1% (952 of 961), branches 98.8% (1190 of 1204), 92 of 92 cover points, every unit at or above 90%, over the 105 passing runs of a run that had not finished (73 of 127 top-level lines, two of three scheduler seeds and four of five timing-engine seeds), so not judged on the whole list (doc/verification.rst, Coverage) | `make coverage` |
+| Line and branch coverage of the RTL over all unit and top-level tests, passing runs only | 90% each, every cover point hit | lines 98.9% (964 of 975), branches 98.8% (1201 of 1216), 92 of 92 cover points, every unit at or above 90%, over the 120 passing runs of a run stopped after all 46 unit runs and 82 of the 131 top-level lines, so not judged on the whole list (doc/verification.rst, Coverage) | `make coverage` |
 | Row tracker: stage-one bypass, request and block flags against an in-order reference, row blocked at the threshold | proved | proved (abc pdr), cover task reached | `make formal` |
 | Read return: per-ID order, each line once, RLAST, RRESP, progress within three idle cycles | proved or bounded with its depth | bounded, depth 10, cover task reached | `make formal` |
 | Write buffer: no slot handed out while held, reads return the stored line | proved or bounded with its depth | bounded, depth 10, cover task reached | `make formal` |
@@ -152,7 +152,7 @@ Weaknesses found and left:
 - A port counts as wanting more than it receives when its AXI transfers wait without an admission in more than one cycle in nine, which the AXI valid and ready bits measure. A host-port flag for a full reorder or write buffer would tell these waits from handshake latency exactly, and it does not exist.
 - A stop of a running controller now needs HOLD and QUIESCENT, so a stop with rows open on a powered-down rank can no longer be made, and pwr_restart_in_states no longer covers it.
 - The reference model holds at most 20,000 states of one line. Partial writes that keep overlapping one another with no read between them can approach that limit (2,668 states were seen with rare reads), although the random tests stay below 130.
-- Coverage is not part of `make ci`. On the shared machine the first 41 top-level tests took 31 minutes on the coverage build, so the whole list would take about 95 minutes, and long tests (qos_idle_return, ref_never_late_refab) reached the 900-second limit of scripts/run_tests.sh. The figures above come from a run that had not finished.
+- Coverage is not part of `make ci`, because `make coverage` takes too long on the shared machine to run beside `make mutants`, which takes about 55 minutes. Under load averages of 11 to 33 the coverage simulators took about 20 minutes, the unit tests 12 and the first 82 of the 131 top-level lines 60, and the run was stopped there. The coverage figures above come from that unfinished run.
 - The C++ file of the top-level testbench's test tasks takes over an hour to compile at -O1 on this machine, so `make test-top` and the coverage build compile the top-level C++ at -O0.
 - qos_hammer_isolation judges the hammering port's progress through its probe writes, whose B marks admission. Its reads are reported and not judged, because the specification bounds admission and not the time the scheduler takes to serve an admitted request.
 - Age order within one priority tier of stage one is a descending rotation from the entry last served in the bank group, not exact age. Escalated entries go first, which bounds every wait.
