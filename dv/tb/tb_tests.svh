@@ -2014,6 +2014,8 @@
       "qos_idle_return": test_qos_idle_return();
       "qos_idle_level": test_qos_idle_level();
       "qos_hammer_isolation": test_qos_hammer_isolation();
+      "qos_hammer_progress": test_qos_hammer_progress();
+      "qos_weight_write_debt": test_qos_weight_write_debt();
       "qos_hi_latency": test_qos_hi_latency();
       "qos_turnaround": test_qos_turnaround();
       "qos_row_alternate": test_qos_row_alternate();

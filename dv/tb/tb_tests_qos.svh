@@ -13,6 +13,10 @@
   longint r_beat_cycles[NUM_PORTS];
   longint ar_wait_cycles[NUM_PORTS];
 
+  // ACTs to rows and bursts on lines of one port only, counted in every cycle
+  longint own_act_total[NUM_PORTS];
+  longint own_cas_total[NUM_PORTS];
+
   // write-to-read switches of the data bus, and the writes of one port, inside the window
   bit last_cas_write[NUM_SC];
   longint bus_turns;
@@ -36,8 +40,12 @@
       bit [24:0] k = row_key(1'(s), c.rank, c.bg, c.ba, c.row);
       open_row[s][b] = c.row;
       bill_act(s, c);
-      if (window_on && row_owners.exists(k) && $countones(row_owners[k]) == 1)
-        for (int p = 0; p < NUM_PORTS; p++) if (row_owners[k][p]) act_count[p]++;
+      if (row_owners.exists(k) && $countones(row_owners[k]) == 1)
+        for (int p = 0; p < NUM_PORTS; p++)
+          if (row_owners[k][p]) begin
+            own_act_total[p]++;
+            if (window_on) act_count[p]++;
+          end
     end
     if (c.cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB}) bill_maintenance(s, c);
     if (c.cmd inside {CMD_RD, CMD_WR}) begin
@@ -52,6 +60,7 @@
       line = cfg.encode(k);
       if (act_open[s][b] && line_owner.exists(line)) bill_guess[s][b][line_owner[line]]++;
       act_open[s][b] = 1'b0;
+      if (line_owner.exists(line)) own_cas_total[line_owner[line]]++;
       if (window_on) begin
         if (line_owner.exists(line)) begin
           service_count[line_owner[line]]++;
@@ -745,6 +754,390 @@
       judge_shares($sformatf("share_change_settle%0d", k), count, swapped, 4'hF, 4'h0);
     end
     share_window("share_change_after", swapped, 4'hF, 4'hF, 4'h0, count);
+    stop_drivers();
+    end_checks();
+  endtask
+
+  // Port 3 hammers rows of one sc0 bank under a small hammer budget while ports 0 to 2 stream, then stops. A
+  // reference of its hammer level follows the DFI: ACT_COST for each ACT to a row of port 3 only, the billed time
+  // of each RFM that the billing model gives to port 3, and HAMMER_REFILL every 64 cycles. The RFMs that the model
+  // cannot decide give a lower and an upper bound. The refill phase and the delay from a report to the DFI are not
+  // modelled, so the bounds must hold with a margin of one refill for PROGRESS_LAG cycles before a QOS_STATUS read
+  // is judged by them.
+  localparam int PROGRESS_BUDGET = 256;
+  localparam int PROGRESS_REFILL = 8;
+  localparam int PROGRESS_INTERVAL = 256;
+  localparam int PROGRESS_LAG = 32;
+  localparam int PROGRESS_QUEUED = 8;
+  localparam int PROGRESS_HAMMER = 12000;
+  localparam int PROGRESS_RELEASE = 6000;
+
+  typedef struct {
+    longint t_start;
+    longint t_end;
+    bit     throttled;
+    bit     must_throttle;
+    bit     must_release;
+    bit     released_phase;
+  } throttle_sample_t;
+
+  bit progress_on;
+  bit progress_stopped;
+  longint progress_start;
+  longint hammer_low;
+  longint hammer_high;
+  longint must_throttle_since;
+  longint must_release_since;
+  longint progress_cas[$];
+  bit progress_throttle_cycle[$];
+  throttle_sample_t throttle_samples[$];
+  longint progress_probe_aw[$];
+  int progress_probe_b[$];
+  bit progress_probe_stop;
+  bit progress_probe_done;
+
+  function automatic longint clamp_hammer(longint level);
+    if (level > PROGRESS_BUDGET) return PROGRESS_BUDGET;
+    if (level < -PROGRESS_BUDGET) return -PROGRESS_BUDGET;
+    return level;
+  endfunction
+
+  task automatic hammer_reference(int act_cost);
+    int next_bill = bill_events.size();
+    int bill = int'(rfm_bill_cycles(cfg.ref_mode == REF_2X_SB));
+    int release_level = (PROGRESS_BUDGET + 3) / 4;
+    longint acts_seen = own_act_total[3];
+    hammer_low = PROGRESS_BUDGET;
+    hammer_high = PROGRESS_BUDGET;
+    must_throttle_since = -1;
+    must_release_since = -1;
+    progress_start = tb_cycle();
+    while (progress_on) begin
+      longint acts;
+      @(posedge clk);
+      acts = own_act_total[3] - acts_seen;
+      acts_seen = own_act_total[3];
+      hammer_low -= acts * act_cost;
+      hammer_high -= acts * act_cost;
+      while (next_bill < bill_events.size()) begin
+        if (bill_events[next_bill].outcome == BILL_PORT3) begin
+          hammer_low -= bill;
+          hammer_high -= bill;
+        end
+        if (bill_events[next_bill].outcome == BILL_UNKNOWN) hammer_low -= bill;
+        next_bill++;
+      end
+      if ((tb_cycle() - progress_start) % 64 == 63) begin
+        hammer_low += PROGRESS_REFILL;
+        hammer_high += PROGRESS_REFILL;
+      end
+      hammer_low = clamp_hammer(hammer_low);
+      hammer_high = clamp_hammer(hammer_high);
+
+      // the upper bound at or below zero throttles the port, the lower bound at a quarter releases it
+      if (hammer_high <= -PROGRESS_REFILL) begin
+        if (must_throttle_since < 0) must_throttle_since = tb_cycle();
+      end else begin
+        must_throttle_since = -1;
+      end
+      if (hammer_low >= release_level + PROGRESS_REFILL + 2 * act_cost) begin
+        if (must_release_since < 0) must_release_since = tb_cycle();
+      end else begin
+        must_release_since = -1;
+      end
+      progress_cas.push_back(own_cas_total[3]);
+      progress_throttle_cycle.push_back(must_throttle_since >= 0 && tb_cycle() - must_throttle_since >= PROGRESS_LAG);
+    end
+  endtask
+
+  task automatic throttle_sampler();
+    while (progress_on) begin
+      bit [31:0] status;
+      throttle_sample_t x;
+      x.t_start = tb_cycle();
+      apb_drv.read_ok(REG_QOS_STATUS, status);
+      x.t_end = tb_cycle();
+      x.throttled = status[3];
+      x.must_throttle = must_throttle_since >= 0 && x.t_start - must_throttle_since >= PROGRESS_LAG;
+      x.must_release = must_release_since >= 0 && x.t_start - must_release_since >= PROGRESS_LAG;
+      x.released_phase = progress_stopped;
+      throttle_samples.push_back(x);
+    end
+  endtask
+
+  // one partial write of a port 3 line in sc1 and its read back at a time, as in qos_hammer_isolation
+  task automatic progress_probe_loop(bit [33:0] lines[$]);
+    while (!progress_probe_stop) begin
+      tb_axi_txn w, r;
+      bit [33:0] line = lines[$urandom_range(lines.size() - 1)];
+      write_line(3, line, ({$urandom(), $urandom()} | 64'h1) & ~(64'h1 << 63), w, 1);
+      progress_probe_aw.push_back(w.t_valid);
+      progress_probe_b.push_back(int'(w.t_resp - w.t_valid - 1));
+      read_line(3, line, r);
+      repeat ($urandom_range(20, 60)) @(posedge clk);
+    end
+    progress_probe_done = 1;
+  endtask
+
+  function automatic bit throttled_at(longint cycle);
+    bit seen = 0;
+    foreach (throttle_samples[i]) begin
+      if (throttle_samples[i].t_end > cycle) break;
+      seen = throttle_samples[i].throttled;
+    end
+    return seen;
+  endfunction
+
+  task automatic test_qos_hammer_progress();
+    int weight[NUM_PORTS] = '{4, 2, 1, 1};
+    bit [33:0] probe_lines[$];
+    bit [31:0] rfm_before[NUM_PORTS], rfm_after[NUM_PORTS];
+    bit [31:0] act_before[NUM_PORTS], act_after[NUM_PORTS];
+    bit ok_before, ok_after;
+    longint acts_before, acts_after, rfm_cmds;
+    longint t_before, t_after;
+    int esc_age = int'(cfg.sched1[31:16]);
+    int act_cost;
+    int idle_b_max = 0;
+    int bound;
+    int worst = 0;
+    int probes_throttled = 0;
+    int throttled_seen = 0, throttle_checked = 0, release_checked = 0, released_after = 0;
+    int stretches = 0;
+    bit [31:0] cost;
+
+    cfg.raa_ref_dec = 10'd16;
+    set_weights(weight);
+    start_watch();
+    bring_up();
+    start_service_watch();
+    preload_streams();
+    row_list(3, 1'b0, 1'b0, 3'd0, 2'd0, 300, 8, 1);
+    for (int k = 0; k < 16; k++) begin
+      bit [33:0] l = coord_line(1'b1, 1'(k % 2), 3'(k % 8), 2'(k / 8), 18'(6000 + k), 7'(3 * k));
+      preload_line(l, random_line_data());
+      own_line(3, l);
+      probe_lines.push_back(l);
+    end
+    set_outstanding(16, 16);
+    apb_drv.read_ok(REG_QOS_COST, cost);
+    act_cost = int'(cost[7:0]);
+
+    // probe reference with the controller idle and the reset hammer settings
+    for (int k = 0; k < 8; k++) begin
+      tb_axi_txn w, r;
+      write_line(3, probe_lines[k], 64'h1, w, 1);
+      if (int'(w.t_resp - w.t_valid - 1) > idle_b_max) idle_b_max = int'(w.t_resp - w.t_valid - 1);
+      read_line(3, probe_lines[k], r);
+    end
+    bound = idle_b_max + throttled_admission_bound(esc_age, PROGRESS_INTERVAL);
+
+    apb_drv.write_ok(REG_HAMMER1, 32'(PROGRESS_INTERVAL));
+    apb_drv.write_ok(REG_HAMMER0, {8'd0, 8'(PROGRESS_REFILL), 16'(PROGRESS_BUDGET)});
+    repeat (8) @(posedge clk);
+    t_before = tb_cycle();
+    read_bills(rfm_before, act_before, ok_before);
+    acts_before = own_act_total[3];
+    rfm_cmds = watch_total(CMD_RFMAB) + watch_total(CMD_RFMSB);
+
+    // hammer phase
+    progress_on = 1;
+    progress_stopped = 0;
+    progress_cas.delete();
+    progress_throttle_cycle.delete();
+    throttle_samples.delete();
+    fork
+      hammer_reference(act_cost);
+      throttle_sampler();
+    join_none
+    for (int p = 0; p < 3; p++) begin
+      port_mode[p] = PM_MIX;
+      port_depth[p] = 4;
+    end
+    port_mode[3] = PM_LIST;
+    port_depth[3] = 2;
+    masters[3].max_rd_out = 4;
+    start_drivers();
+    progress_probe_stop = 0;
+    progress_probe_done = 0;
+    progress_probe_aw.delete();
+    progress_probe_b.delete();
+    fork
+      progress_probe_loop(probe_lines);
+    join_none
+    repeat (PROGRESS_HAMMER) @(posedge clk);
+    progress_probe_stop = 1;
+    port_mode[3] = PM_IDLE;
+    wait (progress_probe_done);
+    masters[3].wait_idle(20000);
+
+    // release phase, port 3 idle
+    progress_stopped = 1;
+    repeat (PROGRESS_RELEASE) @(posedge clk);
+    stop_drivers();
+    repeat (400) @(posedge clk);
+    progress_on = 0;
+    repeat (40) @(posedge clk);
+    t_after = tb_cycle();
+    read_bills(rfm_after, act_after, ok_after);
+    acts_after = own_act_total[3];
+    rfm_cmds = watch_total(CMD_RFMAB) + watch_total(CMD_RFMSB) - rfm_cmds;
+
+    // throttle state against the reference
+    foreach (throttle_samples[i]) begin
+      throttle_sample_t x = throttle_samples[i];
+      if (x.throttled) throttled_seen++;
+      if (x.must_throttle) begin
+        throttle_checked++;
+        if (!x.throttled)
+          note_fail("hammer progress throttle",
+                    $sformatf("port 3 throttled, its hammer level at most %0d for %0d cycles", -PROGRESS_REFILL,
+                              PROGRESS_LAG), $sformatf("not throttled at QOS_STATUS read in cycle %0d", x.t_end));
+      end
+      if (x.must_release) begin
+        release_checked++;
+        if (x.throttled)
+          note_fail("hammer progress release", $sformatf(
+                    "port 3 released, its hammer level at least %0d for %0d cycles (a quarter of %0d plus margin)",
+                    (PROGRESS_BUDGET + 3) / 4 + PROGRESS_REFILL + 2 * act_cost, PROGRESS_LAG, PROGRESS_BUDGET),
+                    $sformatf("throttled at QOS_STATUS read in cycle %0d", x.t_end));
+      end
+      if (x.released_phase && x.must_release && throttled_seen > 0) released_after++;
+    end
+
+    // admissions of port 3 while it stays throttled, seen as its bursts
+    for (int c = 0; c < progress_throttle_cycle.size(); c++) begin
+      int first;
+      longint bursts;
+      longint allowed;
+      if (!progress_throttle_cycle[c]) continue;
+      first = c;
+      while (c + 1 < progress_throttle_cycle.size() && progress_throttle_cycle[c + 1]) c++;
+      if (c - first < 2 * PROGRESS_INTERVAL) continue;
+      stretches++;
+      bursts = progress_cas[c] - progress_cas[first];
+      allowed = longint'((c - first) / PROGRESS_INTERVAL + 1 + PROGRESS_QUEUED);
+      $display("METRIC hammer_progress throttled stretch %0d cycles from cycle %0d, %0d bursts of port 3, at most %0d",
+               c - first, progress_start + first, bursts, allowed);
+      if (bursts > allowed)
+        note_fail("hammer progress interval", $sformatf(
+                  "at most %0d bursts of port 3 in %0d throttled cycles (one admission per %0d cycles, %0d queued)",
+                  allowed, c - first, PROGRESS_INTERVAL, PROGRESS_QUEUED), $sformatf("%0d from cycle %0d", bursts,
+                                                                                     progress_start + first));
+    end
+
+    // probe writes, admitted within the bound of a throttled port
+    foreach (progress_probe_b[i]) begin
+      if (progress_probe_b[i] > worst) worst = progress_probe_b[i];
+      if (throttled_at(progress_probe_aw[i])) probes_throttled++;
+    end
+    report_latency("hammer_progress p3 probe write B", progress_probe_b);
+    $display("METRIC hammer_progress samples %0d throttled %0d judged throttled %0d judged released %0d in release phase %0d",
+             throttle_samples.size(), throttled_seen, throttle_checked, release_checked, released_after);
+    $display("METRIC hammer_progress probes %0d throttled at AW %0d worst B %0d bound %0d (idle %0d)",
+             progress_probe_b.size(), probes_throttled, worst, bound, idle_b_max);
+    $display("METRIC hammer_progress p3 acts %0d act_bill %0d rfm_bill %0d rfm_commands %0d", acts_after - acts_before,
+             act_after[3] - act_before[3], rfm_after[3] - rfm_before[3], rfm_cmds);
+    if (worst > bound)
+      note_fail("hammer progress probe admission", $sformatf("AWVALID to B within %0d cycles", bound),
+                $sformatf("%0d cycles", worst));
+    if (probes_throttled < 5)
+      note_fail("hammer progress scenario", "at least 5 probe writes of port 3 while it is throttled",
+                $sformatf("%0d of %0d", probes_throttled, progress_probe_b.size()));
+    if (throttle_checked == 0)
+      note_fail("hammer progress scenario", "QOS_STATUS reads while the reference says port 3 is throttled", "none");
+    if (released_after == 0)
+      note_fail("hammer progress scenario",
+                "QOS_STATUS reads after the hammer stops while the reference says port 3 is released", "none");
+    if (stretches == 0)
+      note_fail("hammer progress scenario", $sformatf("a throttled stretch of at least %0d cycles",
+                                                      2 * PROGRESS_INTERVAL), "none");
+    if (ok_before && ok_after) begin
+      if (longint'(act_after[3] - act_before[3]) != acts_after - acts_before)
+        note_fail("hammer progress ACT_BILL_3", $sformatf("%0d, the ACTs to rows of port 3", acts_after - acts_before),
+                  $sformatf("%0d", act_after[3] - act_before[3]));
+      check_bills("hammer_progress", rfm_before, rfm_after, t_before, t_after);
+    end
+    if (rfm_cmds == 0) note_fail("hammer progress scenario", "RFM commands while port 3 hammers", "none");
+    bills_readable(ok_before && ok_after);
+    end_watch();
+    end_checks();
+  endtask
+
+  // Port 3 of weight zero reads beside three streams and is charged for its bursts without earning, then idles
+  // and the weight of port 3 is raised. The debt must stay, so port 3 stays out of profile while it idles.
+  localparam int DEBT_IDLE_CHECK = 256;
+  localparam int DEBT_AFTER_WRITE = 2048;
+  localparam int DEBT_RETURN = 4000;
+
+  task automatic test_qos_weight_write_debt();
+    int weight[NUM_PORTS] = '{1, 1, 1, 0};
+    bit [31:0] status;
+    longint t_end;
+    longint t_write;
+    longint t_return;
+    longint t_in_profile = -1;
+    longint bursts_before;
+    int idle_reads = 0, after_reads = 0, after_in_profile = 0;
+    set_weights(weight);
+    bring_up();
+    start_service_watch();
+    preload_streams();
+    set_outstanding(16, 16);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_mode[p] = PM_READ;
+      port_depth[p] = 4;
+    end
+    bursts_before = own_cas_total[3];
+    start_drivers();
+    repeat (SHARE_WARM) @(posedge clk);
+    apb_drv.read_ok(REG_QOS_STATUS, status);
+    $display("METRIC weight_write_debt p3 bursts %0d at weight 0, IN_PROFILE 0x%0h", own_cas_total[3] - bursts_before,
+             status[11:8]);
+    if (status[11])
+      note_fail("weight write debt scenario", "port 3 of weight 0 out of profile after it was served",
+                $sformatf("IN_PROFILE 0x%0h", status[11:8]));
+
+    // port 3 idles, so it earns nothing and is charged nothing
+    port_mode[3] = PM_IDLE;
+    masters[3].wait_idle(20000);
+    repeat (64) @(posedge clk);
+    t_end = tb_cycle() + DEBT_IDLE_CHECK;
+    while (tb_cycle() < t_end) begin
+      apb_drv.read_ok(REG_QOS_STATUS, status);
+      idle_reads++;
+      if (status[11])
+        note_fail("weight write debt idle", "port 3 out of profile while it idles before the write",
+                  $sformatf("in profile in cycle %0d", tb_cycle()));
+    end
+
+    // the weight write keeps a negative level
+    cfg.qos_port[3][3:0] = 4'd8;
+    t_write = tb_cycle();
+    apb_drv.write_ok(REG_QOS_PORT0 + 12'(4 * 3), cfg.qos_port[3]);
+    t_end = tb_cycle() + DEBT_AFTER_WRITE;
+    while (tb_cycle() < t_end) begin
+      apb_drv.read_ok(REG_QOS_STATUS, status);
+      after_reads++;
+      if (status[11]) begin
+        after_in_profile++;
+        if (after_in_profile == 1)
+          note_fail("weight write debt", "port 3 kept out of profile by its debt after its weight is written",
+                    $sformatf("in profile in cycle %0d, %0d cycles after the write began", tb_cycle(),
+                              tb_cycle() - t_write));
+      end
+    end
+
+    // on its return the port repays, reported only
+    port_mode[3] = PM_READ;
+    t_return = tb_cycle();
+    t_end = t_return + DEBT_RETURN;
+    while (tb_cycle() < t_end && t_in_profile < 0) begin
+      apb_drv.read_ok(REG_QOS_STATUS, status);
+      if (status[11]) t_in_profile = tb_cycle();
+    end
+    $display("METRIC weight_write_debt reads idle %0d after write %0d in profile %0d, return to in profile %0d cycles",
+             idle_reads, after_reads, after_in_profile, (t_in_profile < 0) ? -1 : t_in_profile - t_return);
     stop_drivers();
     end_checks();
   endtask
