@@ -1005,7 +1005,7 @@
       if (x.released_phase && x.must_release && throttled_seen > 0) released_after++;
     end
 
-    // admissions of port 3 while it stays throttled, seen as its bursts
+    // admissions of port 3 while it stays throttled, seen as its bursts; a partial probe write takes two
     for (int c = 0; c < progress_throttle_cycle.size(); c++) begin
       int first;
       longint bursts;
@@ -1016,12 +1016,12 @@
       if (c - first < 2 * PROGRESS_INTERVAL) continue;
       stretches++;
       bursts = progress_cas[c] - progress_cas[first];
-      allowed = longint'((c - first) / PROGRESS_INTERVAL + 1 + PROGRESS_QUEUED);
+      allowed = 2 * longint'((c - first) / PROGRESS_INTERVAL + 1 + PROGRESS_QUEUED);
       $display("METRIC hammer_progress throttled stretch %0d cycles from cycle %0d, %0d bursts of port 3, at most %0d",
                c - first, progress_start + first, bursts, allowed);
       if (bursts > allowed)
         note_fail("hammer progress interval", $sformatf(
-                  "at most %0d bursts of port 3 in %0d throttled cycles (one admission per %0d cycles, %0d queued)",
+                  "at most %0d bursts of port 3 in %0d throttled cycles (one admission per %0d cycles, %0d queued, two bursts each)",
                   allowed, c - first, PROGRESS_INTERVAL, PROGRESS_QUEUED), $sformatf("%0d from cycle %0d", bursts,
                                                                                      progress_start + first));
     end
