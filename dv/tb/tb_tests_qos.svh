@@ -1005,7 +1005,7 @@
       if (x.released_phase && x.must_release && throttled_seen > 0) released_after++;
     end
 
-    // admissions of port 3 while it stays throttled, seen as its bursts; a partial probe write takes two
+    // admissions of port 3 while it stays throttled, seen as bursts (two for a partial probe write)
     for (int c = 0; c < progress_throttle_cycle.size(); c++) begin
       int first;
       longint bursts;
