@@ -228,7 +228,7 @@ Tests
    * - qos_hammer_isolation
      - weights 4:2:1:1 and mixed 1 KB bursts on every port. Port 3 then reads one line of each of eight rows of one bank in turn, so every read is a row miss. Ports 0 to 2 must keep at least 90% of the bursts they received in the same run while port 3 streamed, and RFMs must issue. RH_RAA_DEC is 16. RFM_BILL and ACT_BILL are reported from the start of the hammering until the ranks are idle, and RFM_BILL_3 and the sum of the RFM_BILL registers must match the billing model below. While it hammers, port 3 also writes part of one of 16 lines of its own in sc1 and reads the line back, one line at a time, 20 to 60 cycles apart, so the write is its only request in sc1 and stays within its reserve. Each probe write's AWVALID-to-B time must stay within the largest of eight probes with the controller idle plus the admission bound of a throttled port (Interface specification, Hammer throttling), and at least 8 probes must complete. The reset refill of 128 per 64 cycles outruns port 3's ACT and RFM bills, so port 3 is not throttled in the isolation window, and a second phase of 8,000 cycles, after the bills are read, sets HAMMER_BUDGET to 64 with no refill and THROTTLE_INTERVAL to 64 while all four ports run again. Every port with ACTs is then throttled, the probes are judged against the bound with the new interval, and at least 5 of them must find port 3 throttled in QOS_STATUS at their AW handshake.
    * - qos_hammer_progress
-     - weights 4:2:1:1, mixed 1 KB bursts on ports 0 to 2, and port 3 reading one line of each of eight rows of one sc0 bank in turn, with HAMMER_BUDGET 256, HAMMER_REFILL 8 and THROTTLE_INTERVAL 256, for 12,000 cycles. Port 3 then idles for 6,000 cycles while the others go on. QOS_STATUS is read back to back and judged against the hammer-level reference below, the ACT_BILL_3 growth must equal the ACTs to rows of port 3 on the DFI, and RFM_BILL_3 must match the billing model of qos_hammer_isolation. Port 3 sends the probe writes of qos_hammer_isolation throughout the hammering, and each must reach its B within the largest of eight idle probes plus the admission bound of a throttled port. At least 5 probes must find port 3 throttled, at least one read must be judged against each side of the reference, and port 3 must be judged released after it stops.
+     - weights 4:2:1:1, mixed 1 KB bursts on ports 0 to 2, and port 3 reading one line of each of eight rows of one sc0 bank in turn, with ACT_COST 4, HAMMER_BUDGET 128, HAMMER_REFILL 4 and THROTTLE_INTERVAL 256, for 12,000 cycles. Port 3 then idles for 6,000 cycles while the others go on. QOS_STATUS is read back to back and judged against the hammer-level reference below, the ACT_BILL_3 growth must equal the ACTs to rows of port 3 on the DFI, and RFM_BILL_3 must match the billing model of qos_hammer_isolation. Port 3 sends the probe writes of qos_hammer_isolation throughout the hammering, and each must reach its B within the largest of eight idle probes plus the admission bound of a throttled port. At least 5 probes must find port 3 throttled, at least one read must be judged against each side of the reference, and port 3 must be judged released after it stops.
    * - qos_weight_write_debt
      - weights 1:1:1:0 with four ports saturating with reads for 3,000 cycles, so port 3 is charged for the service that its reserve gives it and earns nothing. Port 3 then idles, and QOS_PORT3.WEIGHT is written to 8 while ports 0 to 2 go on. Port 3 must be out of profile in QOS_STATUS before the write, in every read over 256 idle cycles before it, and in every read over 2,048 cycles after it. The cycles until port 3 is in profile again after it returns are reported.
    * - qos_hi_latency
@@ -281,9 +281,9 @@ Interface specification, Quality of service, does not say how bandwidth that the
 
 The billing model of qos_hammer_isolation follows the DFI and the RFM billing rule of Interface specification, Refresh. It keeps the RAA count of every bank and, for every bank and port, a lower and an upper bound of the billing count. An ACT raises both bounds of a port when its row holds lines of that port only, and the upper bound of each port with lines in the row otherwise. Every REF or RFM covering a bank halves both bounds, as it halves the counts. At each RFM the triggering banks are the covered banks at or above RAAIMT. The RFM is billed to port 3 for certain when the lower bound of port 3, summed over the triggering banks, exceeds the upper bound of every other port, because ties rotate. The expected growth of RFM_BILL_3 is the billed time (tRFMab rounded up to cycles, 107 with the performance set) for every such RFM, plus at most that for every RFM that the model cannot decide, and an RFM close to a register read may fall on either side of it. The sum of the four RFM_BILL registers must grow by the billed time of every RFM whose triggering banks had an ACT. Row-tracker requests are not modelled. An estimate never exceeds the ACTs to its bank since the bank's last RFM, and with RAAMMT 96 the hammered bank reaches RAAMMT after about 150 ACTs in this test, far below ROW_REQ_LEVEL (768), so every RFM is triggered by an RAA count. An RFM that finds no covered bank at RAAIMT or above is counted as undecided.
 
-The reference of qos_hammer_progress follows the hammer bucket of Interface specification, Hammer throttling, from the DFI. It starts full at HAMMER_BUDGET once the settings are written, takes ACT_COST for every ACT to a row of port 3, takes the billed RFM time for every RFM that the billing model gives to port 3, gains HAMMER_REFILL every 64 cycles and is clamped to plus and minus HAMMER_BUDGET. An RFM that the model cannot decide is taken from the lower bound only. The refill phase and the few cycles from a service report to its DFI command are not modelled, so a QOS_STATUS read is judged only when the bound has held for the 32 cycles before the read, with a margin of one refill. Port 3 must be throttled while the upper bound is at or below -8, and it must be released while the lower bound is at or above a quarter of the budget plus one refill and two ACT costs (84 with the reset ACT_COST). A throttle that never releases, or that releases late, therefore fails once port 3 stops, because the bucket then only refills.
+The reference of qos_hammer_progress follows the hammer bucket of Interface specification, Hammer throttling, from the DFI. It starts full at HAMMER_BUDGET once the settings are written, takes ACT_COST for every ACT to a row of port 3, takes the billed RFM time for every RFM that the billing model gives to port 3, gains HAMMER_REFILL every 64 cycles and is clamped to plus and minus HAMMER_BUDGET. An RFM that the model cannot decide is taken from the lower bound only. The refill phase and the few cycles from a service report to its DFI command are not modelled, so a QOS_STATUS read is judged only when the bound has held for the 32 cycles before the read, with a margin of one refill. Port 3 must be throttled while the upper bound is at or below -4, and it must be released while the lower bound is at or above a quarter of the budget plus one refill and two ACT costs (44). At the reset ACT_COST of 2 the hammer's ACTs, about 1.6 per 64 cycles on seed 1, cost less than a refill that a throttled port still outruns, so ACT_COST is raised to 4 and the throttle does not depend on the RFM bills alone. A throttle that never releases, or that releases late, therefore fails once port 3 stops, because the bucket then only refills.
 
-While the upper bound stays at or below -8, port 3 is throttled throughout, so in every such stretch of at least two intervals its bursts on the DFI must not exceed twice the admissions it may have, one per THROTTLE_INTERVAL plus one, plus 8 entries that can be queued at the stretch's start (four reads and a probe write and read). The factor of two allows for the old-data read of a partial probe write. The specification gives a throttled port a bound on admission, not on service, so the probes are judged at B and port 3's own read latency is not judged.
+While the upper bound stays at or below -4, port 3 is throttled throughout, so in every such stretch of at least two intervals its bursts on the DFI must not exceed twice the admissions it may have, one per THROTTLE_INTERVAL plus one, plus 8 entries that can be queued at the stretch's start (four reads and a probe write and read). The factor of two allows for the old-data read of a partial probe write. The specification gives a throttled port a bound on admission, not on service, so the probes are judged at B and port 3's own read latency is not judged.
 
 A weight write keeps a negative share level (Interface specification, Quality of service, Run-time changes), and an idle source earns nothing, so a port in debt stays out of profile for as long as it idles after the write. qos_weight_write_debt reads the IN_PROFILE bit of port 3 to see this, because no register shows the level. A positive level set to zero by the write stays in profile, so the dropped credit is not seen at the top level.
 

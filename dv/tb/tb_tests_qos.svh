@@ -763,11 +763,13 @@
   // of each RFM that the billing model gives to port 3, and HAMMER_REFILL every 64 cycles. The RFMs that the model
   // cannot decide give a lower and an upper bound. The refill phase and the delay from a report to the DFI are not
   // modelled, so the bounds must hold with a margin of one refill for PROGRESS_LAG cycles before a QOS_STATUS read
-  // is judged by them.
-  localparam int PROGRESS_BUDGET = 256;
-  localparam int PROGRESS_REFILL = 8;
+  // is judged by them. ACT_COST is raised to 4 because at the reset cost of 2 the hammer's ACTs alone, about 1.6 per
+  // 64 cycles, stay below a refill that a throttled port can still outrun.
+  localparam int PROGRESS_BUDGET = 128;
+  localparam int PROGRESS_REFILL = 4;
   localparam int PROGRESS_INTERVAL = 256;
   localparam int PROGRESS_LAG = 32;
+  localparam int PROGRESS_ACT_COST = 4;
   localparam int PROGRESS_QUEUED = 8;
   localparam int PROGRESS_HAMMER = 12000;
   localparam int PROGRESS_RELEASE = 6000;
@@ -920,6 +922,7 @@
       probe_lines.push_back(l);
     end
     set_outstanding(16, 16);
+    apb_drv.write_ok(REG_QOS_COST, 32'(PROGRESS_ACT_COST));
     apb_drv.read_ok(REG_QOS_COST, cost);
     act_cost = int'(cost[7:0]);
 
