@@ -755,6 +755,8 @@ The reference model with factored lanes was run on seeds 1 to 5 of partial_write
 
 qos_hammer_isolation passes on seeds 1 to 3 with the probe writes. With the reset hammer settings none of the 15 to 17 probes of a run found port 3 throttled, and the longest took 6 cycles from AWVALID to B. In the throttled phase every probe found port 3 throttled (18, 19 and 18 probes), and the longest took 84 cycles against the bound of 612. Port 3's own reads took at most 544 cycles from AR to the first R beat in the isolation window and 498 in the throttled phase, which the test reports and does not judge.
 
+qos_hammer_progress passes on seeds 1 to 3. Port 3 made 165, 159 and 140 ACTs, all of them in ACT_BILL_3, and RFM_BILL_3 grew by 428 cycles (four RFMs, each decided for port 3 by the billing model). Of about 9,000 QOS_STATUS reads per run, 1,833 to 2,212 were judged against the throttled side of the reference and 4,796 to 5,579 against the released side, over 4,500 of them after port 3 stopped. The throttled stretches of two intervals or more took 4 to 30 bursts of port 3 against limits of 22 to 62, and the longest probe took 468 cycles from AWVALID to B against the bound of 804, with 7 or 8 of 17 or 18 probes sent while port 3 was throttled. qos_weight_write_debt passes on seeds 1 to 3 with the same figures, because the streams do not depend on the seed. Port 3 received 122 bursts at weight 0, stayed out of profile in 86 reads before the weight write and 683 reads after it, and was in profile again 69 cycles after it returned. qos_hammer_isolation and qos_share_mix pass on seeds 1 to 3 with the per-port ACT and burst counters that the new tests use.
+
 The limits of the checks that pass or are reached on this design were tightened once in a scratch copy to confirm that they fire: POSTPONE_MAX and PULLIN_MAX of the device model (ref_never_late_refab), the 90% isolation floor (qos_hammer_isolation), the refresh count in the streak (ref_streak_refsb), the ACT_BILL sum (rh_billing_bystander), the miscorrection bound, the RUSER watch, DEV_CNT, the no-mark check and the write-back-disabled check, and every illegal command sequence of the power checker. The self-refresh rules of an earlier form of the device model (credit restarted at zero at SRX) were driven once by a scratch command sequence outside the testbench, which showed ``srx_refresh``, ``refresh_pullin`` and ``refresh_postpone`` firing. The device model's own unit test now sends an ACT between SRX and its REFab and requires ``srx_refresh``. The device model's unit test now places interval boundaries in each slot from 1 to 7 of an SRE cycle and of an SRX cycle and requires the frozen and the resumed credit to skip and to count them as the specification says, carries a credit at POSTPONE_MAX into self-refresh and requires ``refresh_postpone`` after the exit, and refreshes it in time without a flag. The first two cases failed on the earlier model, which counted a boundary in slot 1 or 2 by the command's own slot. pwr_sr_postponed showed ``refresh_postpone`` raised by a carried credit after an exit on a controller that did not yet carry the credit.
 
 
