@@ -1,6 +1,9 @@
 module qs_cmd_queue
   import qs_pkg::*;
-(
+#(
+    parameter int unsigned READ_DEPTH  = RQ_DEPTH,
+    parameter int unsigned WRITE_DEPTH = WQ_DEPTH
+) (
     input logic clk,
     input logic rst_n,
     input qs_cfg_t cfg,
@@ -10,8 +13,8 @@ module qs_cmd_queue
     input qs_line_req_t qa_cq_insert,
 
     // entry summaries to the scheduler
-    output qs_cq_entry_t [RQ_DEPTH-1:0] cq_sch_rd_entry,
-    output qs_cq_entry_t [WQ_DEPTH-1:0] cq_sch_wr_entry,
+    output qs_cq_entry_t [ READ_DEPTH-1:0] cq_sch_rd_entry,
+    output qs_cq_entry_t [WRITE_DEPTH-1:0] cq_sch_wr_entry,
 
     // issue and bank broadcasts
     input qs_cas_issue_t                               sch_cq_cas,
@@ -43,6 +46,8 @@ module qs_cmd_queue
     output logic                       cq_empty
 );
 
+  localparam int unsigned READ_INDEX_W = $clog2(READ_DEPTH);
+  localparam int unsigned WRITE_INDEX_W = $clog2(WRITE_DEPTH);
   localparam int unsigned REL_DEPTH = 8;
   localparam int unsigned REL_CNT_W = 4;
   localparam int unsigned WAIT_W = $bits(cfg.sched.esc_age);
@@ -88,71 +93,71 @@ module qs_cmd_queue
   } rel_rec_t;
 
   typedef struct packed {
-    logic                   valid;
-    logic [RQ_IDX_W-1:0]    idx;
-    logic [SRC_W-1:0]       src;
-    logic [PORT_W-1:0]      wbuf_port;
-    logic [WBUF_SLOT_W-1:0] wbuf_slot;
-    logic [ROB_SLOT_W-1:0]  rob_slot;
+    logic                    valid;
+    logic [READ_INDEX_W-1:0] idx;
+    logic [SRC_W-1:0]        src;
+    logic [PORT_W-1:0]       wbuf_port;
+    logic [WBUF_SLOT_W-1:0]  wbuf_slot;
+    logic [ROB_SLOT_W-1:0]   rob_slot;
   } fwd_req_t;
 
   // read table
-  logic         [   RQ_DEPTH-1:0]                  rd_valid_q;
-  rd_state_e    [   RQ_DEPTH-1:0]                  rd_state_q;
-  rd_info_t     [   RQ_DEPTH-1:0]                  rd_info_q;
-  logic         [   RQ_DEPTH-1:0][   WQ_IDX_W-1:0] rd_dep_q;
-  logic         [   RQ_DEPTH-1:0]                  rd_next_valid_q;
-  logic         [   RQ_DEPTH-1:0][   WQ_IDX_W-1:0] rd_next_wr_q;
-  logic         [   RQ_DEPTH-1:0]                  rd_row_hit_q;
-  logic         [   RQ_DEPTH-1:0][     WAIT_W-1:0] rd_age_q;
-  logic         [   RQ_DEPTH-1:0]                  rd_sch_valid_q;
-  logic         [   RQ_DEPTH-1:0]                  rd_cas_ok_q;
-  logic         [   RQ_DEPTH-1:0]                  rd_blocked_q;
-  logic         [   RQ_DEPTH-1:0]                  rd_urgent_q;
-  logic         [   RQ_DEPTH-1:0][  CQ_TIER_W-1:0] rd_tier_q;
+  logic         [   READ_DEPTH-1:0]                    rd_valid_q;
+  rd_state_e    [   READ_DEPTH-1:0]                    rd_state_q;
+  rd_info_t     [   READ_DEPTH-1:0]                    rd_info_q;
+  logic         [   READ_DEPTH-1:0][WRITE_INDEX_W-1:0] rd_dep_q;
+  logic         [   READ_DEPTH-1:0]                    rd_next_valid_q;
+  logic         [   READ_DEPTH-1:0][WRITE_INDEX_W-1:0] rd_next_wr_q;
+  logic         [   READ_DEPTH-1:0]                    rd_row_hit_q;
+  logic         [   READ_DEPTH-1:0][       WAIT_W-1:0] rd_age_q;
+  logic         [   READ_DEPTH-1:0]                    rd_sch_valid_q;
+  logic         [   READ_DEPTH-1:0]                    rd_cas_ok_q;
+  logic         [   READ_DEPTH-1:0]                    rd_blocked_q;
+  logic         [   READ_DEPTH-1:0]                    rd_urgent_q;
+  logic         [   READ_DEPTH-1:0][    CQ_TIER_W-1:0] rd_tier_q;
 
   // write table
-  logic         [   WQ_DEPTH-1:0]                  wr_valid_q;
-  wr_state_e    [   WQ_DEPTH-1:0]                  wr_state_q;
-  wr_info_t     [   WQ_DEPTH-1:0]                  wr_info_q;
-  logic         [   WQ_DEPTH-1:0]                  wr_prev_valid_q;
-  logic         [   WQ_DEPTH-1:0][   WQ_IDX_W-1:0] wr_prev_q;
-  logic         [   WQ_DEPTH-1:0]                  wr_younger_q;
-  logic         [   WQ_DEPTH-1:0][MERGE_IDX_W-1:0] wr_merge_slot_q;
-  logic         [   WQ_DEPTH-1:0]                  wr_row_hit_q;
-  logic         [   WQ_DEPTH-1:0][     WAIT_W-1:0] wr_age_q;
-  logic         [   WQ_DEPTH-1:0]                  wr_need_rd_q;
-  logic         [   WQ_DEPTH-1:0]                  wr_cas_ok_q;
-  logic         [   WQ_DEPTH-1:0]                  wr_rd_wait_q;
-  logic         [   WQ_DEPTH-1:0]                  wr_dep_q;
-  logic         [   WQ_DEPTH-1:0]                  wr_urgent_q;
-  logic         [   WQ_DEPTH-1:0][  CQ_TIER_W-1:0] wr_tier_q;
-  logic         [   WQ_DEPTH-1:0][    NUM_SRC-1:0] wr_dep_srcs_q;
+  logic         [  WRITE_DEPTH-1:0]                    wr_valid_q;
+  wr_state_e    [  WRITE_DEPTH-1:0]                    wr_state_q;
+  wr_info_t     [  WRITE_DEPTH-1:0]                    wr_info_q;
+  logic         [  WRITE_DEPTH-1:0]                    wr_prev_valid_q;
+  logic         [  WRITE_DEPTH-1:0][WRITE_INDEX_W-1:0] wr_prev_q;
+  logic         [  WRITE_DEPTH-1:0]                    wr_younger_q;
+  logic         [  WRITE_DEPTH-1:0][  MERGE_IDX_W-1:0] wr_merge_slot_q;
+  logic         [  WRITE_DEPTH-1:0]                    wr_row_hit_q;
+  logic         [  WRITE_DEPTH-1:0][       WAIT_W-1:0] wr_age_q;
+  logic         [  WRITE_DEPTH-1:0]                    wr_need_rd_q;
+  logic         [  WRITE_DEPTH-1:0]                    wr_cas_ok_q;
+  logic         [  WRITE_DEPTH-1:0]                    wr_rd_wait_q;
+  logic         [  WRITE_DEPTH-1:0]                    wr_dep_q;
+  logic         [  WRITE_DEPTH-1:0]                    wr_urgent_q;
+  logic         [  WRITE_DEPTH-1:0][    CQ_TIER_W-1:0] wr_tier_q;
+  logic         [  WRITE_DEPTH-1:0][      NUM_SRC-1:0] wr_dep_srcs_q;
 
-  logic         [MERGE_DEPTH-1:0]                  merge_free_q;
-  fwd_req_t                                        fwd_req_q;
-  qs_wbuf_ref_t                                    rel_out_q;
-  qs_retire_t                                      retire_q;
-  logic         [  NUM_RANKS-1:0]                  rank_busy_q;
-  logic                                            empty_q;
+  logic         [  MERGE_DEPTH-1:0]                    merge_free_q;
+  fwd_req_t                                            fwd_req_q;
+  qs_wbuf_ref_t                                        rel_out_q;
+  qs_retire_t                                          retire_q;
+  logic         [    NUM_RANKS-1:0]                    rank_busy_q;
+  logic                                                empty_q;
 
   // cas decode
-  logic                                            cas_rd;
-  logic                                            cas_rmw;
-  logic                                            cas_wr;
-  logic         [   RQ_IDX_W-1:0]                  cas_rd_idx;
-  logic         [   WQ_IDX_W-1:0]                  cas_wr_idx;
-  rd_info_t                                        cas_rd_info;
-  wr_info_t                                        cas_wr_info;
-  logic         [   RQ_DEPTH-1:0]                  rd_retire;
-  logic         [   WQ_DEPTH-1:0]                  wr_retire;
-  logic                                            fwd_fire;
+  logic                                                cas_rd;
+  logic                                                cas_rmw;
+  logic                                                cas_wr;
+  logic         [ READ_INDEX_W-1:0]                    cas_rd_idx;
+  logic         [WRITE_INDEX_W-1:0]                    cas_wr_idx;
+  rd_info_t                                            cas_rd_info;
+  wr_info_t                                            cas_wr_info;
+  logic         [   READ_DEPTH-1:0]                    rd_retire;
+  logic         [  WRITE_DEPTH-1:0]                    wr_retire;
+  logic                                                fwd_fire;
 
   assign cas_rd = sch_cq_cas.valid && !sch_cq_cas.is_write_q && sch_cq_cas.is_rd;
   assign cas_rmw = sch_cq_cas.valid && sch_cq_cas.is_write_q && sch_cq_cas.is_rd;
   assign cas_wr = sch_cq_cas.valid && sch_cq_cas.is_write_q && !sch_cq_cas.is_rd;
-  assign cas_rd_idx = sch_cq_cas.idx;
-  assign cas_wr_idx = sch_cq_cas.idx[WQ_IDX_W-1:0];
+  assign cas_rd_idx = sch_cq_cas.idx[READ_INDEX_W-1:0];
+  assign cas_wr_idx = sch_cq_cas.idx[WRITE_INDEX_W-1:0];
   assign cas_rd_info = rd_info_q[cas_rd_idx];
   assign cas_wr_info = wr_info_q[cas_wr_idx];
   assign fwd_fire = fwd_req_q.valid && ecc_cq_fwd_ready && fwd_grant;
@@ -179,14 +184,19 @@ module qs_cmd_queue
   end
 
   // cas tags, combinational from the registered cas
+  logic [WQ_IDX_W-1:0] cas_wr_tag_idx;
+
   always_comb begin
+    cas_wr_tag_idx = '0;
+    cas_wr_tag_idx[WRITE_INDEX_W-1:0] = cas_wr_idx;
+
     cq_phy_rd_tag_valid = cas_rd || cas_rmw;
     cq_phy_rd_tag = '0;
     if (cas_rmw) begin
       cq_phy_rd_tag.dst = DST_MERGE;
       cq_phy_rd_tag.src = cas_wr_info.src;
       cq_phy_rd_tag.slot = BUF_SLOT_W'(merge_alloc_idx);
-      cq_phy_rd_tag.wq_idx = cas_wr_idx;
+      cq_phy_rd_tag.wq_idx = cas_wr_tag_idx;
       cq_phy_rd_tag.addr = cas_wr_info.addr;
     end else begin
       cq_phy_rd_tag.dst  = (cas_rd_info.src == SRC_RAS) ? DST_SCRUB : DST_ROB;
@@ -202,39 +212,39 @@ module qs_cmd_queue
     cq_ecc_wr_tag.wbuf_slot = cas_wr_info.slot[WBUF_SLOT_W-1:0];
     cq_ecc_wr_tag.full = cas_wr_info.full;
     cq_ecc_wr_tag.merge_slot = wr_merge_slot_q[cas_wr_idx];
-    cq_ecc_wr_tag.wq_idx = cas_wr_idx;
+    cq_ecc_wr_tag.wq_idx = cas_wr_tag_idx;
     cq_ecc_wr_tag.addr = cas_wr_info.addr;
   end
 
   // insert compare against both tables
-  logic                       ins_rd;
-  logic                       ins_wr;
-  logic                       ins_scrub;
-  logic      [  RQ_DEPTH-1:0] rd_line_match;
-  logic      [  WQ_DEPTH-1:0] wr_youngest;
-  logic                       youngest_valid;
-  logic      [  WQ_IDX_W-1:0] youngest_idx;
-  logic                       youngest_full;
-  logic      [     SRC_W-1:0] youngest_src;
-  logic      [BUF_SLOT_W-1:0] youngest_slot;
-  logic      [  RQ_IDX_W-1:0] rd_free_idx;
-  logic      [  WQ_IDX_W-1:0] wr_free_idx;
-  logic      [  RQ_DEPTH-1:0] rd_insert;
-  logic      [  WQ_DEPTH-1:0] wr_insert;
-  logic      [  RQ_DEPTH-1:0] rd_link;
-  rd_state_e                  ins_rd_state;
+  logic                          ins_rd;
+  logic                          ins_wr;
+  logic                          ins_scrub;
+  logic      [   READ_DEPTH-1:0] rd_line_match;
+  logic      [  WRITE_DEPTH-1:0] wr_youngest;
+  logic                          youngest_valid;
+  logic      [WRITE_INDEX_W-1:0] youngest_idx;
+  logic                          youngest_full;
+  logic      [        SRC_W-1:0] youngest_src;
+  logic      [   BUF_SLOT_W-1:0] youngest_slot;
+  logic      [ READ_INDEX_W-1:0] rd_free_idx;
+  logic      [WRITE_INDEX_W-1:0] wr_free_idx;
+  logic      [   READ_DEPTH-1:0] rd_insert;
+  logic      [  WRITE_DEPTH-1:0] wr_insert;
+  logic      [   READ_DEPTH-1:0] rd_link;
+  rd_state_e                     ins_rd_state;
 
   assign ins_rd = qa_cq_insert_valid && !qa_cq_insert.is_write;
   assign ins_wr = qa_cq_insert_valid && qa_cq_insert.is_write;
   assign ins_scrub = (qa_cq_insert.src == SRC_RAS);
 
   always_comb begin
-    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+    for (int unsigned i = 0; i < READ_DEPTH; i++) begin
       rd_line_match[i] = rd_valid_q[i] && (rd_info_q[i].addr == qa_cq_insert.addr);
     end
     // an entry whose WR is applied this cycle counts as gone, or a read
     // would block on a write that can no longer release it
-    for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
+    for (int unsigned j = 0; j < WRITE_DEPTH; j++) begin
       wr_youngest[j] = wr_valid_q[j] && !wr_younger_q[j] && !wr_retire[j] &&
           (wr_info_q[j].addr == qa_cq_insert.addr);
     end
@@ -246,8 +256,8 @@ module qs_cmd_queue
     youngest_full  = 1'b0;
     youngest_src   = '0;
     youngest_slot  = '0;
-    for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
-      youngest_idx |= wr_youngest[j] ? WQ_IDX_W'(unsigned'(j)) : '0;
+    for (int unsigned j = 0; j < WRITE_DEPTH; j++) begin
+      youngest_idx |= wr_youngest[j] ? WRITE_INDEX_W'(unsigned'(j)) : '0;
       youngest_full |= wr_youngest[j] && wr_info_q[j].full;
       youngest_src |= wr_youngest[j] ? wr_info_q[j].src : '0;
       youngest_slot |= wr_youngest[j] ? wr_info_q[j].slot : '0;
@@ -256,18 +266,18 @@ module qs_cmd_queue
 
   always_comb begin
     rd_free_idx = '0;
-    for (int i = RQ_DEPTH - 1; i >= 0; i--) begin
-      if (!rd_valid_q[i]) rd_free_idx = RQ_IDX_W'(unsigned'(i));
+    for (int i = READ_DEPTH - 1; i >= 0; i--) begin
+      if (!rd_valid_q[i]) rd_free_idx = READ_INDEX_W'(unsigned'(i));
     end
     wr_free_idx = '0;
-    for (int j = WQ_DEPTH - 1; j >= 0; j--) begin
-      if (!wr_valid_q[j]) wr_free_idx = WQ_IDX_W'(unsigned'(j));
+    for (int j = WRITE_DEPTH - 1; j >= 0; j--) begin
+      if (!wr_valid_q[j]) wr_free_idx = WRITE_INDEX_W'(unsigned'(j));
     end
     rd_insert = '0;
     wr_insert = '0;
     if (ins_rd) rd_insert[rd_free_idx] = 1'b1;
     if (ins_wr) wr_insert[wr_free_idx] = 1'b1;
-    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+    for (int unsigned i = 0; i < READ_DEPTH; i++) begin
       rd_link[i] = ins_wr && rd_line_match[i] && !rd_next_valid_q[i] && !rd_retire[i];
     end
   end
@@ -330,16 +340,16 @@ module qs_cmd_queue
   );
 
   // dependency reductions over the read table
-  logic [WQ_DEPTH-1:0] wr_rd_wait;
-  logic [WQ_DEPTH-1:0] wr_dep_read;
-  logic [WQ_DEPTH-1:0] wr_dep_first;
-  logic [WQ_DEPTH-1:0] wr_dep_join;
+  logic [WRITE_DEPTH-1:0] wr_rd_wait;
+  logic [WRITE_DEPTH-1:0] wr_dep_read;
+  logic [WRITE_DEPTH-1:0] wr_dep_first;
+  logic [WRITE_DEPTH-1:0] wr_dep_join;
   logic [NUM_SRC-1:0] ins_src_bit;
 
   always_comb begin
     wr_rd_wait  = '0;
     wr_dep_read = '0;
-    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+    for (int unsigned i = 0; i < READ_DEPTH; i++) begin
       if (rd_valid_q[i] && rd_next_valid_q[i]) wr_rd_wait[rd_next_wr_q[i]] = 1'b1;
       if (rd_valid_q[i] && (rd_state_q[i] == RD_BLOCKED)) wr_dep_read[rd_dep_q[i]] = 1'b1;
     end
@@ -348,7 +358,7 @@ module qs_cmd_queue
     wr_dep_join = '0;
     if (ins_rd && (ins_rd_state == RD_BLOCKED)) wr_dep_join[youngest_idx] = 1'b1;
     wr_dep_first = wr_dep_join & ~wr_dep_read;
-    ins_src_bit = (qa_cq_insert.src < SRC_W'(NUM_SRC)) ? NUM_SRC'(1) << qa_cq_insert.src : '0;
+    ins_src_bit  = (qa_cq_insert.src < SRC_W'(NUM_SRC)) ? NUM_SRC'(1) << qa_cq_insert.src : '0;
   end
 
   // release records
@@ -371,7 +381,7 @@ module qs_cmd_queue
 
   always_comb begin
     rel_fwd_named = 1'b0;
-    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+    for (int unsigned i = 0; i < READ_DEPTH; i++) begin
       rel_fwd_named |= rd_valid_q[i] && (rd_state_q[i] == RD_FWD) &&
           (rd_info_q[i].fwd_port == rel_head.port) && (rd_info_q[i].fwd_slot == rel_head.slot);
     end
@@ -416,7 +426,7 @@ module qs_cmd_queue
   assign merge_free_less2 = merge_free_less1 & (merge_free_less1 - 1'b1);
   assign merge_free_less3 = merge_free_less2 & (merge_free_less2 - 1'b1);
   assign merge_ok_next = |merge_free_less3;
-  assign rel_ok_next   = (rel_count_next <= REL_CNT_W'(REL_DEPTH - 4));
+  assign rel_ok_next = (rel_count_next <= REL_CNT_W'(REL_DEPTH - 4));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) merge_free_q <= '1;
@@ -436,14 +446,14 @@ module qs_cmd_queue
   assign cq_hp_wbuf_rel = rel_out_q;
 
   // read entries
-  qs_bank_addr_t [RQ_DEPTH-1:0] rd_bank;
-  logic [RQ_DEPTH-1:0] rd_valid_next;
-  rd_state_e [RQ_DEPTH-1:0] rd_state_next;
-  logic [RQ_DEPTH-1:0] rd_row_hit_next;
-  logic [RQ_DEPTH-1:0][WAIT_W-1:0] rd_age_next;
+  qs_bank_addr_t [READ_DEPTH-1:0] rd_bank;
+  logic [READ_DEPTH-1:0] rd_valid_next;
+  rd_state_e [READ_DEPTH-1:0] rd_state_next;
+  logic [READ_DEPTH-1:0] rd_row_hit_next;
+  logic [READ_DEPTH-1:0][WAIT_W-1:0] rd_age_next;
 
   always_comb begin
-    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+    for (int unsigned i = 0; i < READ_DEPTH; i++) begin
       rd_bank[i] = '{
           rank: rd_info_q[i].addr.rank,
           bg: rd_info_q[i].addr.bg,
@@ -478,7 +488,7 @@ module qs_cmd_queue
       rd_tier_q <= '0;
     end else begin
       rd_valid_q <= rd_valid_next;
-      for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+      for (int unsigned i = 0; i < READ_DEPTH; i++) begin
         if (rd_insert[i] || rd_link[i] || rd_retire[i]) rd_next_valid_q[i] <= rd_link[i];
         rd_sch_valid_q[i] <= rd_valid_next[i] && (rd_state_next[i] != RD_FWD);
         rd_cas_ok_q[i] <= rd_valid_next[i] && (rd_state_next[i] == RD_NEED_RD);
@@ -491,7 +501,7 @@ module qs_cmd_queue
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+    for (int unsigned i = 0; i < READ_DEPTH; i++) begin
       if (rd_insert[i]) begin
         rd_info_q[i] <= '{
             urgent: qa_cq_insert.urgent,
@@ -514,18 +524,18 @@ module qs_cmd_queue
   end
 
   // write entries
-  qs_bank_addr_t [WQ_DEPTH-1:0] wr_bank;
-  logic [WQ_DEPTH-1:0] wr_valid_next;
-  wr_state_e [WQ_DEPTH-1:0] wr_state_next;
-  logic [WQ_DEPTH-1:0] wr_prev_valid_next;
-  logic [WQ_DEPTH-1:0] wr_row_hit_next;
-  logic [WQ_DEPTH-1:0][WAIT_W-1:0] wr_age_next;
-  logic [WQ_DEPTH-1:0] wr_merge_done;
+  qs_bank_addr_t [WRITE_DEPTH-1:0] wr_bank;
+  logic [WRITE_DEPTH-1:0] wr_valid_next;
+  wr_state_e [WRITE_DEPTH-1:0] wr_state_next;
+  logic [WRITE_DEPTH-1:0] wr_prev_valid_next;
+  logic [WRITE_DEPTH-1:0] wr_row_hit_next;
+  logic [WRITE_DEPTH-1:0][WAIT_W-1:0] wr_age_next;
+  logic [WRITE_DEPTH-1:0] wr_merge_done;
 
   always_comb begin
     wr_merge_done = '0;
-    if (ecc_cq_merge_done.valid) wr_merge_done[ecc_cq_merge_done.wq_idx] = 1'b1;
-    for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
+    if (ecc_cq_merge_done.valid) wr_merge_done[ecc_cq_merge_done.wq_idx[WRITE_INDEX_W-1:0]] = 1'b1;
+    for (int unsigned j = 0; j < WRITE_DEPTH; j++) begin
       wr_bank[j] = '{
           rank: wr_info_q[j].addr.rank,
           bg: wr_info_q[j].addr.bg,
@@ -537,7 +547,7 @@ module qs_cmd_queue
       if (wr_insert[j]) begin
         wr_state_next[j] = qa_cq_insert.full ? WR_NEED_WR : WR_NEED_RD;
         wr_prev_valid_next[j] = youngest_valid;
-      end else if (cas_rmw && (cas_wr_idx == WQ_IDX_W'(unsigned'(j)))) begin
+      end else if (cas_rmw && (cas_wr_idx == WRITE_INDEX_W'(unsigned'(j)))) begin
         wr_state_next[j] = WR_WAIT_MERGE;
       end else if (wr_merge_done[j] && (wr_state_q[j] == WR_WAIT_MERGE)) begin
         wr_state_next[j] = WR_NEED_WR;
@@ -568,7 +578,7 @@ module qs_cmd_queue
     end else begin
       wr_valid_q <= wr_valid_next;
       wr_prev_valid_q <= wr_prev_valid_next & wr_valid_next;
-      for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
+      for (int unsigned j = 0; j < WRITE_DEPTH; j++) begin
         if (wr_insert[j]) wr_younger_q[j] <= 1'b0;
         else if (ins_wr && wr_youngest[j]) wr_younger_q[j] <= 1'b1;
         wr_need_rd_q[j] <= wr_valid_next[j] && (wr_state_next[j] == WR_NEED_RD);
@@ -582,13 +592,14 @@ module qs_cmd_queue
         wr_urgent_q[j] <= (wr_insert[j] ? qa_cq_insert.urgent : wr_info_q[j].urgent) ||
             (wr_age_next[j] >= cfg.sched.esc_age);
         wr_tier_q[j] <= age_tier(wr_age_next[j]);
-        if (wr_dep_join[j]) wr_dep_srcs_q[j] <= (wr_dep_first[j] ? '0 : wr_dep_srcs_q[j]) | ins_src_bit;
+        if (wr_dep_join[j])
+          wr_dep_srcs_q[j] <= (wr_dep_first[j] ? '0 : wr_dep_srcs_q[j]) | ins_src_bit;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
+    for (int unsigned j = 0; j < WRITE_DEPTH; j++) begin
       if (wr_insert[j]) begin
         wr_info_q[j] <= '{
             urgent: qa_cq_insert.urgent,
@@ -600,7 +611,8 @@ module qs_cmd_queue
         };
         wr_prev_q[j] <= youngest_idx;
       end
-      if (cas_rmw && (cas_wr_idx == WQ_IDX_W'(unsigned'(j)))) wr_merge_slot_q[j] <= merge_alloc_idx;
+      if (cas_rmw && (cas_wr_idx == WRITE_INDEX_W'(unsigned'(j))))
+        wr_merge_slot_q[j] <= merge_alloc_idx;
       if (wr_valid_next[j]) begin
         wr_state_q[j] <= wr_state_next[j];
         wr_row_hit_q[j] <= wr_row_hit_next[j];
@@ -617,12 +629,12 @@ module qs_cmd_queue
 
   always_comb begin
     fwd_next = '0;
-    for (int i = RQ_DEPTH - 1; i >= 0; i--) begin
+    for (int i = READ_DEPTH - 1; i >= 0; i--) begin
       if (rd_valid_q[i] && (rd_state_q[i] == RD_FWD) &&
-          !(fwd_req_q.valid && (fwd_req_q.idx == RQ_IDX_W'(unsigned'(i))))) begin
+          !(fwd_req_q.valid && (fwd_req_q.idx == READ_INDEX_W'(unsigned'(i))))) begin
         fwd_next = '{
             valid: 1'b1,
-            idx: RQ_IDX_W'(unsigned'(i)),
+            idx: READ_INDEX_W'(unsigned'(i)),
             src: rd_info_q[i].src,
             wbuf_port: rd_info_q[i].fwd_port,
             wbuf_slot: rd_info_q[i].fwd_slot,
@@ -660,7 +672,7 @@ module qs_cmd_queue
 
   // summaries
   always_comb begin
-    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+    for (int unsigned i = 0; i < READ_DEPTH; i++) begin
       cq_sch_rd_entry[i] = '{
           valid: rd_sch_valid_q[i],
           need_rd: rd_sch_valid_q[i],
@@ -677,7 +689,7 @@ module qs_cmd_queue
           addr: rd_info_q[i].addr
       };
     end
-    for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
+    for (int unsigned j = 0; j < WRITE_DEPTH; j++) begin
       cq_sch_wr_entry[j] = '{
           valid: wr_valid_q[j],
           need_rd: wr_need_rd_q[j],
@@ -710,10 +722,10 @@ module qs_cmd_queue
     end
     rank_busy_next = '0;
     if (qa_cq_insert_valid) rank_busy_next[qa_cq_insert.addr.rank] = 1'b1;
-    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+    for (int unsigned i = 0; i < READ_DEPTH; i++) begin
       if (rd_valid_q[i]) rank_busy_next[rd_info_q[i].addr.rank] = 1'b1;
     end
-    for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
+    for (int unsigned j = 0; j < WRITE_DEPTH; j++) begin
       if (wr_valid_q[j]) rank_busy_next[wr_info_q[j].addr.rank] = 1'b1;
     end
     empty_next = !qa_cq_insert_valid && !(|rd_valid_q) && !(|wr_valid_q) &&

@@ -1,4 +1,7 @@
-bind qs_cmd_queue qs_cmd_queue_chk u_qs_cmd_queue_chk (
+bind qs_cmd_queue qs_cmd_queue_chk #(
+    .READ_DEPTH (READ_DEPTH),
+    .WRITE_DEPTH(WRITE_DEPTH)
+) u_qs_cmd_queue_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .qa_cq_insert_valid(qa_cq_insert_valid),
@@ -8,6 +11,7 @@ bind qs_cmd_queue qs_cmd_queue_chk u_qs_cmd_queue_chk (
     .cq_ecc_fwd        (cq_ecc_fwd),
     .cq_fwd_wbuf_rd    (cq_fwd_wbuf_rd),
     .cq_hp_wbuf_rel    (cq_hp_wbuf_rel),
+    .cq_qa_retire      (cq_qa_retire),
     .rd_valid_q        (rd_valid_q),
     .rd_state_q        (rd_state_q),
     .wr_valid_q        (wr_valid_q),
