@@ -57,13 +57,17 @@ module qs_cmd_queue_chk
   assign cas_rd_idx = sch_cq_cas.idx[READ_INDEX_W-1:0];
   assign cas_wr_idx = sch_cq_cas.idx[WRITE_INDEX_W-1:0];
 
-  // checks start the cycle after reset so rst_n stays a purely asynchronous net
+  // checks start the cycle after reset. rst_n is tested as well, because a reset that is low
+  // from time zero has no falling edge, so the first clock edge may still see random state.
   logic check_en_q;
+  logic check_off;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) check_en_q <= 1'b0;
     else check_en_q <= 1'b1;
   end
+
+  assign check_off = !rst_n || !check_en_q;
 
   // youngest older write to the inserted line, leaving out one whose WR is applied now
   logic                                     ins_older_valid;
@@ -225,81 +229,81 @@ module qs_cmd_queue_chk
 
   // cas and forward targets
   a_cas_read :
-  assert property (@(posedge clk) disable iff (!check_en_q)
+  assert property (@(posedge clk) disable iff (check_off)
       sch_cq_cas.valid && !sch_cq_cas.is_write_q |->
           sch_cq_cas.is_rd && rd_valid_q[cas_rd_idx] && (rd_state_q[cas_rd_idx] == RD_NEED_RD));
 
   a_cas_rmw :
-  assert property (@(posedge clk) disable iff (!check_en_q)
+  assert property (@(posedge clk) disable iff (check_off)
       cas_rmw |-> wr_valid_q[cas_wr_idx] && (wr_state_q[cas_wr_idx] == WR_NEED_RD) && (merge_free_q != '0));
 
   a_cas_wr :
-  assert property (@(posedge clk) disable iff (!check_en_q)
+  assert property (@(posedge clk) disable iff (check_off)
       cas_wr |-> wr_valid_q[cas_wr_idx] && (wr_state_q[cas_wr_idx] == WR_NEED_WR) && rel_push_ready);
 
   a_fwd_read :
-  assert property (@(posedge clk) disable iff (!check_en_q)
+  assert property (@(posedge clk) disable iff (check_off)
       cq_ecc_fwd.valid |-> rd_valid_q[fwd_idx] && (rd_state_q[fwd_idx] == RD_FWD) &&
           !(cas_rd && (cas_rd_idx == fwd_idx)));
 
   a_merge_done :
-  assert property (@(posedge clk) disable iff (!check_en_q)
+  assert property (@(posedge clk) disable iff (check_off)
       ecc_cq_merge_done.valid |-> wr_valid_q[ecc_cq_merge_done.wq_idx[WRITE_INDEX_W-1:0]] &&
           (wr_state_q[ecc_cq_merge_done.wq_idx[WRITE_INDEX_W-1:0]] == WR_WAIT_MERGE));
 
   // ordering
   a_rd_state :
-  assert property (@(posedge clk) disable iff (!check_en_q) !rd_state_bad);
+  assert property (@(posedge clk) disable iff (check_off) !rd_state_bad);
 
   a_rd_order :
-  assert property (@(posedge clk) disable iff (!check_en_q)
+  assert property (@(posedge clk) disable iff (check_off)
       cas_rd |-> !rd_older_wr[cas_rd_idx] && !rd_fwd_want_q[cas_rd_idx]);
 
   a_fwd_source :
-  assert property (@(posedge clk) disable iff (!check_en_q)
+  assert property (@(posedge clk) disable iff (check_off)
       cq_ecc_fwd.valid |-> rd_fwd_want_q[fwd_idx] && cq_fwd_wbuf_rd.valid &&
           (cq_fwd_wbuf_rd.port == rd_fwd_port_q[fwd_idx]) &&
           (cq_fwd_wbuf_rd.slot == rd_fwd_slot_q[fwd_idx]));
 
   a_wr_order :
-  assert property (@(posedge clk) disable iff (!check_en_q) !wr_order_bad);
+  assert property (@(posedge clk) disable iff (check_off) !wr_order_bad);
 
   a_rmw_order :
-  assert property (@(posedge clk) disable iff (!check_en_q) !rmw_order_bad);
+  assert property (@(posedge clk) disable iff (check_off) !rmw_order_bad);
 
   // every entry retires once and is reported once
   a_rd_held :
-  assert property (@(posedge clk) disable iff (!check_en_q) rd_held_q == COUNT_W'($countones(
+  assert property (@(posedge clk) disable iff (check_off) rd_held_q == COUNT_W'($countones(
       rd_valid_q
   )));
 
   a_wr_held :
-  assert property (@(posedge clk) disable iff (!check_en_q) wr_held_q == COUNT_W'($countones(
+  assert property (@(posedge clk) disable iff (check_off) wr_held_q == COUNT_W'($countones(
       wr_valid_q
   )));
 
   a_retire_report :
-  assert property (@(posedge clk) disable iff (!check_en_q) cq_qa_retire == retire_expect_q);
+  assert property (@(posedge clk) disable iff (check_off) cq_qa_retire == retire_expect_q);
 
   // slot ownership
   a_rel_once :
-  assert property (@(posedge clk) disable iff (!check_en_q)
+  assert property (@(posedge clk) disable iff (check_off)
       cq_hp_wbuf_rel.valid |-> slot_held_q[cq_hp_wbuf_rel.port][cq_hp_wbuf_rel.slot]);
 
   a_rel_after_wr :
-  assert property (@(posedge clk) disable iff (!check_en_q) cq_hp_wbuf_rel.valid |-> !rel_queued);
+  assert property (@(posedge clk) disable iff (check_off) cq_hp_wbuf_rel.valid |-> !rel_queued);
 
   a_fwd_held :
-  assert property (@(posedge clk) disable iff (!check_en_q)
+  assert property (@(posedge clk) disable iff (check_off)
       cq_fwd_wbuf_rd.valid |-> slot_held_q[cq_fwd_wbuf_rd.port][cq_fwd_wbuf_rd.slot]);
 
   a_slot_fresh :
-  assert property (@(posedge clk) disable iff (!check_en_q)
+  assert property (@(posedge clk) disable iff (check_off)
       ins_host_wr |-> !slot_held_q[qa_cq_insert.src[PORT_W-1:0]][qa_cq_insert.slot]);
 
   // admission never inserts into a full queue
   a_ins_room :
-  assert property (@(posedge clk) disable iff (!check_en_q)
+  assert property (@(posedge clk) disable iff (check_off)
       qa_cq_insert_valid |-> (qa_cq_insert.is_write ? !(&wr_valid_q) : !(&rd_valid_q)));
 
 endmodule
