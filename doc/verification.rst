@@ -615,7 +615,7 @@ Formal proofs
 
 ``make formal`` runs every SymbiYosys task of ``dv/formal`` through ``scripts/run_formal.sh``. A task reads one unit and its harness with read_slang. The harness drives the unit's inputs freely under the assumptions below, keeps its own reference of what the unit must do, and states each property as an immediate assertion, the form that Yosys proves. Only a PASS counts. A failed, undecided or timed-out task (``FORMAL_TIMEOUT``, 1800 s by default) or a crash fails the target. Each task has a cover task on the same harness, which must reach every cover statement, so that the assumptions cannot hide the cases the assertions are about. The same properties are written as concurrent SVA in the unit's bound checker and run in every simulation.
 
-The sizes come from ``qs_pkg``, which the units do not take as parameters, so only the tracker is reduced by its own parameters. The harnesses keep the models small by tying off inputs instead.
+The sizes come from ``qs_pkg``. The tracker and the command queue also take them as parameters, with the package values as defaults, and their harnesses reduce them. The other harnesses keep the models small by tying off inputs instead.
 
 .. list-table::
    :header-rows: 1
@@ -624,6 +624,10 @@ The sizes come from ``qs_pkg``, which the units do not take as parameters, so on
      - Unit and size
      - Properties (bound checker assertion)
      - Assumptions
+   * - ``cmd_queue``
+     - ``qs_cmd_queue`` with four read and four write entries (``READ_DEPTH`` and ``WRITE_DEPTH`` of 4). Requests go to three lines, of which two differ in the column and the third in rank, bank and row. A read carries its table index as reorder-buffer slot and a host write the next write-buffer slot in turn, so every tag names one entry.
+     - The harness keeps each entry at the index that the queue must give it (the lowest free one), with its line, source, state and insertion order. An RD issues only for a queued read with no older write to its line queued, and never for a read that forwards (``a_rd_order``). A read shows ``cas_ok`` exactly when no older write to its line is queued, and a host read whose youngest older write to the line is a full write forwards (``a_rd_state``). A forward takes the slot of that youngest older write while the slot is held (``a_fwd_source``, ``a_fwd_held``). The RMW RD and the WR of a write issue only with no older write to the line queued, and the WR only with no older read to the line queued (``a_wr_order``, ``a_rmw_order``). Every CAS names a queued entry in the matching state, so no entry issues twice (``a_cas_read``, ``a_cas_rmw``, ``a_cas_wr``, ``a_fwd_read``). Every queued entry shows in the summary with its line and source until it retires, nothing else shows, and ``cq_qa_retire`` reports each retirement once against its source (``a_rd_held``, ``a_wr_held``, ``a_retire_report``). A write-buffer slot is released once, after its WR and after the last forward from it (``a_rel_once``, ``a_rel_after_wr``).
+     - reset in the first cycle. Admission inserts only into a table with a free entry, from sources 0 to 4 with class SCRUB exactly for the RAS manager, never a full-line write from the RAS manager, and with a write-buffer slot that is not held. A CAS names an entry whose summary showed ``cas_ok`` (with ``need_rd`` for the RMW RD of a write and without it for its WR) in one of the three previous cycles, with no CAS to that entry since, which covers the two or three cycles that stage one and stage two take. A merge completion names a write that waits for its old line. Bank events, the bank table, the configuration and the forward grant and ready are free.
    * - ``rh_tracker``
      - ``qs_rh_tracker`` with two entries per bank and 3-bit estimates. Two banks and four rows are driven, and the other bank and row bits are tied to zero.
      - stage one reads the word left by every earlier ACT of its bank (``a_trk_bypass``), the request and block flags of the watched bank equal those of an in-order reference of the space-saving update (``a_trk_req``, ``a_trk_block``), and the watched row is blocked once its ACTs since the bank's last RFM reach the threshold (``a_trk_row_block``)

@@ -14,7 +14,6 @@ module fv_cmd_queue
     input qs_class_e                                    insert_cls,
     input logic           [       SRC_W-1:0]            insert_src,
     input logic           [             1:0]            insert_line,
-    input logic           [  BUF_SLOT_W-1:0]            insert_slot,
     input qs_cas_issue_t                                cas,
     input qs_bank_evt_t   [NUM_BANK_EVT-1:0]            bank_evt,
     input logic           [   NUM_BANKS-1:0]            bank_open,
@@ -46,6 +45,9 @@ module fv_cmd_queue
     return addr;
   endfunction
 
+  // a read takes its table index as reorder-buffer slot and a host write the next
+  // write-buffer slot in turn, so tags name their entry without free choices
+  logic [BUF_SLOT_W-1:0] insert_slot;
   qs_line_req_t insert;
 
   assign insert = '{
@@ -158,7 +160,6 @@ module fv_cmd_queue
   logic ins_younger;
   logic ins_older_rd;
   logic ins_fwd;
-  logic ins_slot_used;
   logic [READ_DEPTH-1:0] rd_older_wr;
   logic [WRITE_DEPTH-1:0] wr_older_wr;
   logic [WRITE_DEPTH-1:0] wr_older_rd;
@@ -189,10 +190,8 @@ module fv_cmd_queue
     end
     ins_fwd = ins_older_valid && wr_full_q[ins_older_idx] && insert_src != SRC_RAS;
     ins_older_rd = 1'b0;
-    ins_slot_used = 1'b0;
     for (int i = 0; i < READ_DEPTH; i++) begin
       ins_older_rd |= rd_live_q[i] && rd_line_q[i] == insert_line;
-      ins_slot_used |= rd_live_q[i] && rd_slot_q[i] == insert_slot;
     end
 
     rd_older_wr = '0;
@@ -225,25 +224,26 @@ module fv_cmd_queue
     end
   end
 
+  logic [3:0] wr_slot_next_q;
+
+  assign insert_slot = insert_write ? BUF_SLOT_W'(wr_slot_next_q) : BUF_SLOT_W'(ins_rd_idx);
+
   // environment
   always_comb begin
     if (!started_q) assume (!rst_n);
 
-    // admission: three lines, known sources, room in the table, a reorder-buffer slot
-    // that no queued read holds, a write-buffer slot that is not held, and a RAS write
-    // is a zero-strobe write-back
+    // admission: three lines, known sources, room in the table, a write-buffer slot
+    // that is not held, and a RAS write is a zero-strobe write-back
     if (insert_valid) begin
       assume (insert_line != 2'd3);
       assume (insert_src <= SRC_RAS);
       assume ((insert_src == SRC_RAS) == (insert_cls == CLS_SCRUB));
-      assume (insert_slot < BUF_SLOT_W'(NUM_SLOTS_USED));
       if (insert_write) begin
         assume (!(&wr_live_q));
         assume (!(insert_src == SRC_RAS && insert_full));
-        if (insert_src != SRC_RAS) assume (!slot_held_q[insert_slot[3:0]]);
+        if (insert_src != SRC_RAS) assume (!slot_held_q[wr_slot_next_q]);
       end else begin
         assume (!(&rd_live_q));
-        assume (!ins_slot_used);
       end
     end
 
@@ -329,6 +329,7 @@ module fv_cmd_queue
       wr_after_wr_q <= '0;
       slot_held_q <= '0;
       slot_port_q <= '0;
+      wr_slot_next_q <= '0;
       retire_expect_q <= '0;
       rd_was_blocked_q <= '0;
       rd_used_q <= '0;
@@ -364,6 +365,7 @@ module fv_cmd_queue
         wr_after_same_q[ins_wr_idx] <= ins_older_valid;
         wr_after_rd_q[ins_wr_idx]   <= ins_older_rd;
         if (insert_src != SRC_RAS) begin
+          wr_slot_next_q <= wr_slot_next_q + 1'b1;
           slot_held_q[insert_slot[3:0]] <= 1'b1;
           slot_port_q[insert_slot[3:0]] <= insert_src[PORT_W-1:0];
           slot_forwarded_q[insert_slot[3:0]] <= 1'b0;

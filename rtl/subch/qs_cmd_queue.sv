@@ -592,8 +592,7 @@ module qs_cmd_queue
         wr_urgent_q[j] <= (wr_insert[j] ? qa_cq_insert.urgent : wr_info_q[j].urgent) ||
             (wr_age_next[j] >= cfg.sched.esc_age);
         wr_tier_q[j] <= age_tier(wr_age_next[j]);
-        if (wr_dep_join[j])
-          wr_dep_srcs_q[j] <= (wr_dep_first[j] ? '0 : wr_dep_srcs_q[j]) | ins_src_bit;
+        if (wr_dep_join[j]) wr_dep_srcs_q[j] <= (wr_dep_first[j] ? '0 : wr_dep_srcs_q[j]) | ins_src_bit;
       end
     end
   end
