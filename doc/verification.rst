@@ -652,6 +652,14 @@ Results of one ``make formal`` run on this tree, with the wall time of each task
      - Mode
      - Result
      - Time
+   * - ``cmd_queue``
+     - bmc, ``abc bmc3``, depth 12
+     - PASS
+     - 335 s
+   * - ``cmd_queue_cover``
+     - cover, depth 12
+     - PASS, every cover statement reached by step 10
+     - 7 s
    * - ``rh_tracker``
      - prove, ``abc pdr`` (unbounded)
      - PASS
@@ -677,7 +685,7 @@ Results of one ``make formal`` run on this tree, with the wall time of each task
      - PASS, every cover statement reached by step 9
      - 12 s
 
-The read-return and write-buffer harnesses are bounded because their buffers (two banks of 64 lines, two buffers of 64 slots) hold far more state than k-induction or PDR closes without invariants over every entry. A run of ``host_wbuf`` at depth 12 was stopped after step 10 had waited five minutes for the solver. A depth of 10 covers two allocations of one ID, both completions, the pick, the RAM read and the output queue of a two-beat line, and the reuse of a released slot, as the cover tasks show. Three faults were planted in scratch copies to confirm that the harnesses fire: without the stage-three bypass of the tracker, ``rh_tracker`` in bmc mode fails at step 5 on the bypass assertion, and with every line of ``qs_read_return`` made a head at once instead of waiting for the older line of its ID, ``read_return`` fails at step 8 on the order assertion, and with a stored line's slot left in the free list, ``host_wbuf`` fails at step 4 when the slot is handed out a second time.
+The read-return and write-buffer harnesses are bounded because their buffers (two banks of 64 lines, two buffers of 64 slots) hold far more state than k-induction or PDR closes without invariants over every entry. A run of ``host_wbuf`` at depth 12 was stopped after step 10 had waited five minutes for the solver. A depth of 10 covers two allocations of one ID, both completions, the pick, the RAM read and the output queue of a two-beat line, and the reuse of a released slot, as the cover tasks show. The command-queue task is bounded for the same reason, and runs of ``abc pdr`` on it were stopped unfinished after three to seven minutes. Its solver time rises steeply with depth (the last step alone took 147 s of the run below), so the depth is 12, which stays within about ten minutes on a loaded machine. Twelve steps fill both tables and reach a forward after its write has left the queue, a blocked read issuing after the WR it waited for, two writes to one line, a WR behind an older read, a RAS write-back through its RMW, the release of a slot that a read was forwarded from and the reuse of a retired index, as the cover task shows. Three faults were planted in scratch copies to confirm that the harnesses fire: without the stage-three bypass of the tracker, ``rh_tracker`` in bmc mode fails at step 5 on the bypass assertion, and with every line of ``qs_read_return`` made a head at once instead of waiting for the older line of its ID, ``read_return`` fails at step 8 on the order assertion, and with a stored line's slot left in the free list, ``host_wbuf`` fails at step 4 when the slot is handed out a second time.
 
 Planted faults
 --------------
