@@ -643,7 +643,7 @@ The sizes come from ``qs_pkg``. The tracker and the command queue also take them
 
 The correction-buffer credits of ``qs_ecc_rd`` have no proof. Their count is tied to the 32 slots and 640-bit lines of ``qs_pkg`` and to the iterative decoder, which no harness keeps small, so they are checked by the credit assertions of ``qs_ecc_chk`` in simulation only.
 
-Results of one ``make formal`` run on this tree, with the wall time of each task on a shared machine. The six tasks run one after another, 12 minutes 26 seconds in all, beside ``make test`` in ``make ci``.
+Results of one ``make formal`` run on this tree, with the wall time of each task on a shared machine. The eight tasks run one after another, 19 minutes 9 seconds in all, beside ``make test`` in ``make ci``.
 
 .. list-table::
    :header-rows: 1
@@ -663,29 +663,29 @@ Results of one ``make formal`` run on this tree, with the wall time of each task
    * - ``rh_tracker``
      - prove, ``abc pdr`` (unbounded)
      - PASS
-     - 156 s
+     - 221 s
    * - ``rh_tracker_cover``
      - cover, depth 20
      - PASS, every cover statement reached by step 11
-     - 5 s
+     - 4 s
    * - ``read_return``
      - bmc, depth 10
      - PASS
-     - 156 s
+     - 273 s
    * - ``read_return_cover``
      - cover, depth 10
      - PASS, every cover statement reached by step 9
-     - 77 s
+     - 59 s
    * - ``host_wbuf``
      - bmc, depth 10
      - PASS
-     - 339 s
+     - 240 s
    * - ``host_wbuf_cover``
      - cover, depth 12
      - PASS, every cover statement reached by step 9
-     - 12 s
+     - 11 s
 
-The read-return and write-buffer harnesses are bounded because their buffers (two banks of 64 lines, two buffers of 64 slots) hold far more state than k-induction or PDR closes without invariants over every entry. A run of ``host_wbuf`` at depth 12 was stopped after step 10 had waited five minutes for the solver. A depth of 10 covers two allocations of one ID, both completions, the pick, the RAM read and the output queue of a two-beat line, and the reuse of a released slot, as the cover tasks show. The command-queue task is bounded for the same reason, and runs of ``abc pdr`` on it were stopped unfinished after three to seven minutes. Its solver time rises steeply with depth (the last step alone took 147 s of the run below), so the depth is 12, which stays within about ten minutes on a loaded machine. Twelve steps fill both tables and reach a forward after its write has left the queue, a blocked read issuing after the WR it waited for, two writes to one line, a WR behind an older read, a RAS write-back through its RMW, the release of a slot that a read was forwarded from and the reuse of a retired index, as the cover task shows. Three faults were planted in scratch copies to confirm that the harnesses fire: without the stage-three bypass of the tracker, ``rh_tracker`` in bmc mode fails at step 5 on the bypass assertion, and with every line of ``qs_read_return`` made a head at once instead of waiting for the older line of its ID, ``read_return`` fails at step 8 on the order assertion, and with a stored line's slot left in the free list, ``host_wbuf`` fails at step 4 when the slot is handed out a second time.
+The read-return and write-buffer harnesses are bounded because their buffers (two banks of 64 lines, two buffers of 64 slots) hold far more state than k-induction or PDR closes without invariants over every entry. A run of ``host_wbuf`` at depth 12 was stopped after step 10 had waited five minutes for the solver. A depth of 10 covers two allocations of one ID, both completions, the pick, the RAM read and the output queue of a two-beat line, and the reuse of a released slot, as the cover tasks show. The command-queue task is bounded too, because runs of ``abc pdr`` on it were stopped unfinished after three to seven minutes. Its solver time rises steeply with depth (the last step alone took 147 s of the run above), so the depth is 12, which stays within about ten minutes on a loaded machine. Twelve steps fill both tables and reach a forward after its write has left the queue, a blocked read issuing after the WR it waited for, two writes to one line, a WR behind an older read, a RAS write-back through its RMW, the release of a slot that a read was forwarded from and the reuse of a retired index, as the cover task shows. Three faults were planted in scratch copies to confirm that the harnesses fire: without the stage-three bypass of the tracker, ``rh_tracker`` in bmc mode fails at step 5 on the bypass assertion, and with every line of ``qs_read_return`` made a head at once instead of waiting for the older line of its ID, ``read_return`` fails at step 8 on the order assertion, and with a stored line's slot left in the free list, ``host_wbuf`` fails at step 4 when the slot is handed out a second time.
 
 Planted faults
 --------------
