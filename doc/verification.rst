@@ -657,7 +657,7 @@ Formal proofs
 
 ``make formal`` runs every SymbiYosys task of ``dv/formal`` through ``scripts/run_formal.sh``. A task reads one unit and its harness with read_slang. The harness drives the unit's inputs freely under the assumptions below, keeps its own reference of what the unit must do, and states each property as an immediate assertion, the form that Yosys proves. Only a PASS counts. A failed, undecided or timed-out task (``FORMAL_TIMEOUT``, 1800 s by default) or a crash fails the target. Each task has a cover task on the same harness, which must reach every cover statement, so that the assumptions cannot hide the cases the assertions are about. The same properties are written as concurrent SVA in the unit's bound checker and run in every simulation.
 
-The sizes come from ``qs_pkg``, which the units do not take as parameters, so only the tracker is reduced by its own parameters. The harnesses keep the models small by tying off inputs instead.
+The sizes come from ``qs_pkg``. The tracker and the command queue also take them as parameters, with the package values as defaults, and their harnesses reduce them. The other harnesses keep the models small by tying off inputs instead.
 
 .. list-table::
    :header-rows: 1
@@ -666,6 +666,10 @@ The sizes come from ``qs_pkg``, which the units do not take as parameters, so on
      - Unit and size
      - Properties (bound checker assertion)
      - Assumptions
+   * - ``cmd_queue``
+     - ``qs_cmd_queue`` with four read and four write entries (``READ_DEPTH`` and ``WRITE_DEPTH`` of 4). Requests go to three lines, of which two differ in the column and the third in rank, bank and row. A read carries its table index as reorder-buffer slot and a host write the next write-buffer slot in turn, so every tag names one entry.
+     - The harness keeps each entry at the index that the queue must give it (the lowest free one), with its line, source, state and insertion order. An RD issues only for a queued read with no older write to its line queued, and never for a read that forwards (``a_rd_order``). A read shows ``cas_ok`` exactly when no older write to its line is queued, and a host read whose youngest older write to the line is a full write forwards (``a_rd_state``). A forward takes the slot of that youngest older write while the slot is held (``a_fwd_source``, ``a_fwd_held``). The RMW RD and the WR of a write issue only with no older write to the line queued, and the WR only with no older read to the line queued (``a_wr_order``, ``a_rmw_order``). Every CAS names a queued entry in the matching state, so no entry issues twice (``a_cas_read``, ``a_cas_rmw``, ``a_cas_wr``, ``a_fwd_read``). Every queued entry shows in the summary with its line and source until it retires, nothing else shows, and ``cq_qa_retire`` reports each retirement once against its source (``a_rd_held``, ``a_wr_held``, ``a_retire_report``). A write-buffer slot is released once, after its WR and after the last forward from it (``a_rel_once``, ``a_rel_after_wr``).
+     - reset in the first cycle. Admission inserts only into a table with a free entry, from sources 0 to 4 with class SCRUB exactly for the RAS manager, never a full-line write from the RAS manager, and with a write-buffer slot that is not held. A CAS names an entry whose summary showed ``cas_ok`` (with ``need_rd`` for the RMW RD of a write and without it for its WR) in one of the three previous cycles, with no CAS to that entry since, which covers the two or three cycles that stage one and stage two take. A merge completion names a write that waits for its old line. Bank events, the bank table, the configuration and the forward grant and ready are free.
    * - ``rh_tracker``
      - ``qs_rh_tracker`` with two entries per bank and 3-bit estimates. Two banks and four rows are driven, and the other bank and row bits are tied to zero.
      - stage one reads the word left by every earlier ACT of its bank (``a_trk_bypass``), the request and block flags of the watched bank equal those of an in-order reference of the space-saving update (``a_trk_req``, ``a_trk_block``), and the watched row is blocked once its ACTs since the bank's last RFM reach the threshold (``a_trk_row_block``)
@@ -681,7 +685,7 @@ The sizes come from ``qs_pkg``, which the units do not take as parameters, so on
 
 The correction-buffer credits of ``qs_ecc_rd`` have no proof. Their count is tied to the 32 slots and 640-bit lines of ``qs_pkg`` and to the iterative decoder, which no harness keeps small, so they are checked by the credit assertions of ``qs_ecc_chk`` in simulation only.
 
-Results of one ``make formal`` run on this tree, with the wall time of each task on a shared machine. The six tasks run one after another, 12 minutes 26 seconds in all, beside ``make test`` in ``make ci``.
+Results of one ``make formal`` run on this tree, with the wall time of each task on a shared machine. The eight tasks run one after another, 19 minutes 9 seconds in all, beside ``make test`` in ``make ci``.
 
 .. list-table::
    :header-rows: 1
@@ -690,32 +694,40 @@ Results of one ``make formal`` run on this tree, with the wall time of each task
      - Mode
      - Result
      - Time
+   * - ``cmd_queue``
+     - bmc, ``abc bmc3``, depth 12
+     - PASS
+     - 335 s
+   * - ``cmd_queue_cover``
+     - cover, depth 12
+     - PASS, every cover statement reached by step 10
+     - 7 s
    * - ``rh_tracker``
      - prove, ``abc pdr`` (unbounded)
      - PASS
-     - 156 s
+     - 221 s
    * - ``rh_tracker_cover``
      - cover, depth 20
      - PASS, every cover statement reached by step 11
-     - 5 s
+     - 4 s
    * - ``read_return``
      - bmc, depth 10
      - PASS
-     - 156 s
+     - 273 s
    * - ``read_return_cover``
      - cover, depth 10
      - PASS, every cover statement reached by step 9
-     - 77 s
+     - 59 s
    * - ``host_wbuf``
      - bmc, depth 10
      - PASS
-     - 339 s
+     - 240 s
    * - ``host_wbuf_cover``
      - cover, depth 12
      - PASS, every cover statement reached by step 9
-     - 12 s
+     - 11 s
 
-The read-return and write-buffer harnesses are bounded because their buffers (two banks of 64 lines, two buffers of 64 slots) hold far more state than k-induction or PDR closes without invariants over every entry. A run of ``host_wbuf`` at depth 12 was stopped after step 10 had waited five minutes for the solver. A depth of 10 covers two allocations of one ID, both completions, the pick, the RAM read and the output queue of a two-beat line, and the reuse of a released slot, as the cover tasks show. Three faults were planted in scratch copies to confirm that the harnesses fire: without the stage-three bypass of the tracker, ``rh_tracker`` in bmc mode fails at step 5 on the bypass assertion, and with every line of ``qs_read_return`` made a head at once instead of waiting for the older line of its ID, ``read_return`` fails at step 8 on the order assertion, and with a stored line's slot left in the free list, ``host_wbuf`` fails at step 4 when the slot is handed out a second time.
+The read-return and write-buffer harnesses are bounded because their buffers (two banks of 64 lines, two buffers of 64 slots) hold far more state than k-induction or PDR closes without invariants over every entry. A run of ``host_wbuf`` at depth 12 was stopped after step 10 had waited five minutes for the solver. A depth of 10 covers two allocations of one ID, both completions, the pick, the RAM read and the output queue of a two-beat line, and the reuse of a released slot, as the cover tasks show. The command-queue task is bounded too, because runs of ``abc pdr`` on it were stopped unfinished after three to seven minutes. Its solver time rises steeply with depth (the last step alone took 147 s of the run above), so the depth is 12, which stays within about ten minutes on a loaded machine. Twelve steps fill both tables and reach a forward after its write has left the queue, a blocked read issuing after the WR it waited for, two writes to one line, a WR behind an older read, a RAS write-back through its RMW, the release of a slot that a read was forwarded from and the reuse of a retired index, as the cover task shows. Three faults were planted in scratch copies to confirm that the harnesses fire: without the stage-three bypass of the tracker, ``rh_tracker`` in bmc mode fails at step 5 on the bypass assertion, and with every line of ``qs_read_return`` made a head at once instead of waiting for the older line of its ID, ``read_return`` fails at step 8 on the order assertion, and with a stored line's slot left in the free list, ``host_wbuf`` fails at step 4 when the slot is handed out a second time.
 
 Planted faults
 --------------
