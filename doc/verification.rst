@@ -521,7 +521,7 @@ Every exclusion is a line of ``dv/coverage/exclusions.txt`` (``FILE:LINE`` or ``
      - default arm of a case that lists all four values of the two-bit ``qs_line_status_e``
    * - ``rtl/ecc/qs_ecc_bm.sv`` line 137, ``rtl/ecc/qs_ecc_chien.sv`` line 146, ``rtl/subch/qs_init_power.sv`` line 343, ``rtl/subch/qs_ip_rank.sv`` line 161
      - default arm of a state machine whose register resets to a listed state and is only assigned listed states
-   * - ``rtl/subch/qs_cmd_queue.sv`` line 310
+   * - ``rtl/subch/qs_cmd_queue.sv`` line 320
      - empty default arm of the bank-event kind, which has three values, each listed, and which ``qs_issue_loop`` drives with a fixed kind per event slot
 
 Verilator counts line points in procedural code only, so continuous assignments carry no points and a file's figures count its ``always`` blocks and functions. Verilator 5.052 also never counts an arm whose body ends in ``return``: a ``case`` arm or ``if`` branch of a function that returns a value directly keeps a count of zero however often it runs, as a twenty-line example shows, while the same function written with a result variable is counted. Such arms are live, so they are not excluded and count as missed. They remain in ``class_tier`` of ``qs_qos_bucket.sv`` and ``age_tier`` of ``qs_cmd_queue.sv``.
