@@ -124,9 +124,9 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``ras_sc_mark[6]`` to the read enable of a correction-buffer macro
    * - qs_read_return
-     - 44733
+     - 44700
      - 16
-     - 1012.7
+     - 703.1
      - 0.0
      - ``sc_rr_data[517]`` to ``ram_bypass_q``
    * - qs_phy_if
@@ -141,18 +141,14 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 380.5
      - 0.0
      - ``cfg[383]`` to a marking count register, with the decay tick registered (141.1 ps before)
-   * - qs_ras at ``RECORD_DEVS`` 3, the layout size
-     - 27799
-     - 0
-     - 1236.8
-     - 0.0
-     - ``cfg[387]`` to a marking count register
    * - qs_regs
      - 17376
      - 0
      - 1272.9
      - 0.0
      - ``sc_reg_status[0]`` to an event counter register
+
+The logic of ``qs_read_return`` at its default size is the same as before it took ``BANK_ENTRIES``, which Yosys's ``equiv_simple`` and ``equiv_induct`` prove on the two elaborated versions with the macros as black boxes. Its netlist differs all the same, and the earlier sources gave 44,733 cells and 1012.7 ps on the same path, so the slack of that path varies by about 300 ps with the mapping alone.
 
 The whole-controller run (see Whole controller) synthesized every unit again on the sources in the tree. Its figures match the table except for ``qs_host_port`` (21,817 cells and 1250.4 ps at ``PORT_ID`` 0), ``qs_refresh_rh`` (58,771 cells) and ``qs_ecc`` (111,572 cells). The cause of these differences has not been looked into.
 
@@ -165,7 +161,7 @@ With the earlier minimum input delay of 20 ps, the hold check at BC before place
 Layout
 ------
 
-``make pnr BUILD=<build folder>`` takes each unit of ``PNR_UNITS`` through the stock flow to a routed layout, from the same configuration and constraint file as synthesis. The units of the subchannel go one by one, because a subchannel is far past the 40,000 cells that one layout run can take. A unit past that size is laid out at a reduced size, which ``UNIT_PARAMS`` sets through the flow's ``VERILOG_TOP_PARAMS`` as a list of parameter names and values (``UNIT_PARAMS="RECORD_DEVS 3"``). ``make pnr`` takes the reduced size of a unit from ``PNR_PARAMS_<unit>`` in the Makefile. ``qs_ras`` goes with ``RECORD_DEVS`` at 3, which keeps the marking records of devices 0 to 2 of each subchannel and rank, 12 of the 40, and ties the others off. ``qs_read_return`` (44,733 cells) has no size parameter and is listed whole, although it is past that size. It has not been laid out, because the detailed router of the 27,000-cell ``qs_host_port`` alone grew past 7.9 GB on a shared machine. A parameter for the entries per bank would let it go at a reduced size. ``make pnr PNR_UNITS=qs_regs`` lays out one unit, and the flow may be given ``NUM_CORES``.
+``make pnr BUILD=<build folder>`` takes each unit of ``PNR_UNITS`` through the stock flow to a routed layout, from the same configuration and constraint file as synthesis. The units of the subchannel go one by one, because a subchannel is far past the 40,000 cells that one layout run can take. A unit past that size is laid out at a reduced size, which ``UNIT_PARAMS`` sets through the flow's ``VERILOG_TOP_PARAMS`` as a list of parameter names and values (``UNIT_PARAMS="RECORD_DEVS 3"``). ``make pnr`` takes the reduced size of a unit from ``PNR_PARAMS_<unit>`` in the Makefile. ``qs_ras`` goes with ``RECORD_DEVS`` at 3, which keeps the marking records of devices 0 to 2 of each subchannel and rank, 12 of the 40, and ties the others off. ``qs_read_return`` goes with 32 entries in each reorder-buffer bank (``BANK_ENTRIES``) in place of 64. Its macros stay the same, because a bank of 32 words still takes whole ``fakeregfile_64x64`` macros. ``make pnr PNR_UNITS=qs_regs`` lays out one unit, and the flow may be given ``NUM_CORES``.
 
 Only a parameter of the unit's own module can set a reduced size, because ``VERILOG_TOP_PARAMS`` reaches the top module of the run and nothing else. The sizes of the other units are constants of ``qs_pkg`` or local parameters, which a layout run cannot change. The units past 40,000 cells are:
 
@@ -206,10 +202,37 @@ Only a parameter of the unit's own module can set a reduced size, because ``VERI
      - ``NUM_BANKS`` and ``NUM_BG``
    * - qs_read_return
      - 44,733
-     - none (``ID_W`` and ``PORT_ID`` do not set its size)
-     - ``ROB_DEPTH`` (64) and ``NUM_SC``
+     - ``BANK_ENTRIES`` (entries per reorder-buffer bank, a power of two, ``ROB_DEPTH`` by default)
+     - ``NUM_SC``
 
-The cell counts are those of the whole-controller run (see Whole controller). ``qs_ecc_dec`` (33,806 cells) is the one part of ``qs_ecc`` that ``PNR_UNITS`` lists, because it fits whole. The other units in the table can be laid out only whole until they get a parameter for their size.
+The cell counts are those of the whole-controller run (see Whole controller). The sizes that ``make pnr`` takes from ``PNR_PARAMS_<unit>`` give the following figures with ``make synth UNIT=<unit> UNIT_PARAMS="<parameters>"``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Cells
+     - Macros
+     - WNS (ps)
+     - TNS (ps)
+     - Worst path
+   * - qs_ras
+     - ``RECORD_DEVS 3``
+     - 27799
+     - 0
+     - 1236.8
+     - 0.0
+     - ``cfg[387]`` to a marking count register
+   * - qs_read_return
+     - ``BANK_ENTRIES 32``
+     - 29321
+     - 16
+     - 730.6
+     - 0.0
+     - ``sc_rr_data[515]`` to ``ram_bypass_q``
+
+``qs_ecc_dec`` (33,806 cells) is the one part of ``qs_ecc`` that ``PNR_UNITS`` lists, because it fits whole. The other units in the table can be laid out only whole until they get a parameter for their size.
 
 The die is square. Its core utilization is 40% unless the unit has many ports for its area, in which case ``syn/run_flow.sh`` lowers it so that every port bit fits on the die edge at about eight pin slots per micron, from the port count and area in the synthesis statistics. The configuration bundle alone gives ``qs_init_power`` 1179 input bits for about 350 um² of logic, so at 40% its ports would not fit on the edge and pin placement would fail. ``CORE_UTILIZATION`` set in the environment overrides the derived value.
 
@@ -558,7 +581,7 @@ The first attempt at ``qs_host_port`` stopped in clock tree synthesis. Hold repa
 
 The second attempt passed clock tree synthesis. Hold repair there inserted 581 buffers and left +0.005 ps, and repair after global routing inserted 13 more. Global routing left no setup or hold violation. The figures in the table above are read from the global-route database with the flow's global-route parasitics, because detailed routing never finished. Detailed routing was stopped five times. Four times the kernel killed the router for lack of memory, at 5.6 to 7.9 GB, while other jobs on the machine held 15 to 21 GB. Once, with two router threads, it was ended at 3.6 GB by a termination signal from outside the flow. It was resumed from the global-route database each time. The unit has therefore no ``PNR`` line, and the run must be repeated on a machine with at least 10 GB free (``make pnr PNR_UNITS=qs_host_port``).
 
-``qs_regs`` had no hold violation after clock tree synthesis or after global routing, and no setup violation at either step. Its detailed router was killed by the kernel for lack of memory twice, at 5.4 GB and then, after a resume, at 1.8 GB, when other jobs held about 22 GB. ``qs_qos_admit`` was synthesized for layout (19,759 cells) but not started, because no detailed route could live on the machine at the time, and ``qs_read_return`` was not run for its size (see Layout). Neither unit has a layout result.
+``qs_regs`` had no hold violation after clock tree synthesis or after global routing, and no setup violation at either step. Its detailed router was killed by the kernel for lack of memory twice, at 5.4 GB and then, after a resume, at 1.8 GB, when other jobs held about 22 GB. ``qs_qos_admit`` was synthesized for layout (19,759 cells) but not started, because no detailed route could live on the machine at the time, and ``qs_read_return`` had no reduced size at the time. Neither unit has a layout result.
 
 The clock tree that the second attempt at ``qs_host_port`` built has the following insertion delay (rising edge at a register or macro clock pin, read with ``report_clock_latency`` from the global-route database):
 

@@ -2,7 +2,8 @@ module qs_read_return
   import qs_pkg::*;
 #(
     parameter int unsigned ID_W = 8,
-    parameter int unsigned PORT_ID = 0
+    parameter int unsigned PORT_ID = 0,
+    parameter int unsigned BANK_ENTRIES = ROB_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,12 +33,19 @@ module qs_read_return
 );
 
   // entries are numbered {bank, slot} across both banks
-  localparam int unsigned NUM_ENTRIES = NUM_SC * ROB_DEPTH;
-  localparam int unsigned ENTRY_W = ROB_SLOT_W + 1;
+  localparam int unsigned BANK_SLOT_W = $clog2(BANK_ENTRIES);
+  localparam int unsigned NUM_ENTRIES = NUM_SC * BANK_ENTRIES;
+  localparam int unsigned ENTRY_W = BANK_SLOT_W + 1;
   // three lines past the RAM read keep one beat per cycle without a path
   // from rready to the RAM read enable
   localparam int unsigned OUT_DEPTH = 3;
   localparam int unsigned OUT_CNT_W = 2;
+
+  // supported sizes
+  if (BANK_ENTRIES < 2 || BANK_ENTRIES != (1 << BANK_SLOT_W) || BANK_ENTRIES > ROB_DEPTH)
+  begin : g_bad_entries
+    $error("BANK_ENTRIES must be a power of two from 2 to ROB_DEPTH");
+  end
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -70,7 +78,7 @@ module qs_read_return
 
   // allocation
   logic [NUM_SC-1:0] bank_free;
-  logic [NUM_SC-1:0][ROB_SLOT_W-1:0] bank_free_slot;
+  logic [NUM_SC-1:0][BANK_SLOT_W-1:0] bank_free_slot;
   logic alloc_fire;
   logic [ENTRY_W-1:0] alloc_entry;
 
@@ -85,6 +93,8 @@ module qs_read_return
   logic [NUM_ENTRIES-1:0] pred_issued;
 
   // completions
+  logic [NUM_SC-1:0][BANK_SLOT_W-1:0] data_slot;
+  logic [NUM_SC-1:0][BANK_SLOT_W-1:0] status_slot;
   logic [NUM_SC-1:0] data_hit;
   logic [NUM_SC-1:0] status_hit;
   logic [NUM_ENTRIES-1:0] completing;
@@ -139,19 +149,24 @@ module qs_read_return
     for (int unsigned b = 0; b < NUM_SC; b++) begin
       bank_free[b] = 1'b0;
       bank_free_slot[b] = '0;
-      for (int unsigned s = 0; s < ROB_DEPTH; s++) begin
-        if (!live_q[b*ROB_DEPTH+s] && !bank_free[b]) begin
+      for (int unsigned s = 0; s < BANK_ENTRIES; s++) begin
+        if (!live_q[b*BANK_ENTRIES+s] && !bank_free[b]) begin
           bank_free[b] = 1'b1;
-          bank_free_slot[b] = ROB_SLOT_W'(s);
+          bank_free_slot[b] = BANK_SLOT_W'(s);
         end
       end
     end
   end
 
   assign rr_hp_alloc_ready = active_q && bank_free[hp_rr_alloc.sc];
-  assign rr_hp_alloc_slot = bank_free_slot[hp_rr_alloc.sc];
+
+  always_comb begin
+    rr_hp_alloc_slot = '0;
+    rr_hp_alloc_slot[BANK_SLOT_W-1:0] = bank_free_slot[hp_rr_alloc.sc];
+  end
+
   assign alloc_fire = hp_rr_alloc_valid && rr_hp_alloc_ready;
-  assign alloc_entry = {hp_rr_alloc.sc, rr_hp_alloc_slot};
+  assign alloc_entry = {hp_rr_alloc.sc, bank_free_slot[hp_rr_alloc.sc]};
 
   // link to the youngest live line of the same id, one cycle after allocation
   always_ff @(posedge clk or negedge rst_n) begin
@@ -191,6 +206,11 @@ module qs_read_return
   end
 
   // completions from the subchannels
+  for (genvar b = 0; b < NUM_SC; b++) begin : g_slot
+    assign data_slot[b]   = sc_rr_data[b].slot[BANK_SLOT_W-1:0];
+    assign status_slot[b] = sc_rr_status[b].slot[BANK_SLOT_W-1:0];
+  end
+
   always_comb begin
     completing = '0;
     for (int unsigned e = 0; e < NUM_ENTRIES; e++) completing_status[e] = LST_OK;
@@ -198,12 +218,12 @@ module qs_read_return
       data_hit[b]   = sc_rr_data[b].valid && (sc_rr_data[b].port == PORT_W'(PORT_ID));
       status_hit[b] = sc_rr_status[b].valid && (sc_rr_status[b].port == PORT_W'(PORT_ID));
       if (status_hit[b]) begin
-        completing[{1'(b), sc_rr_status[b].slot}] = 1'b1;
-        completing_status[{1'(b), sc_rr_status[b].slot}] = sc_rr_status[b].status;
+        completing[{1'(b), status_slot[b]}] = 1'b1;
+        completing_status[{1'(b), status_slot[b]}] = sc_rr_status[b].status;
       end
       if (data_hit[b] && sc_rr_data[b].done) begin
-        completing[{1'(b), sc_rr_data[b].slot}] = 1'b1;
-        completing_status[{1'(b), sc_rr_data[b].slot}] = sc_rr_data[b].status;
+        completing[{1'(b), data_slot[b]}] = 1'b1;
+        completing_status[{1'(b), data_slot[b]}] = sc_rr_data[b].status;
       end
     end
   end
@@ -233,13 +253,13 @@ module qs_read_return
     fast_valid = 1'b0;
     fast_entry = '0;
     for (int unsigned b = 0; b < NUM_SC; b++) begin
-      if (!fast_valid && status_hit[b] && ready[{1'(b), sc_rr_status[b].slot}]) begin
+      if (!fast_valid && status_hit[b] && ready[{1'(b), status_slot[b]}]) begin
         fast_valid = 1'b1;
-        fast_entry = {1'(b), sc_rr_status[b].slot};
+        fast_entry = {1'(b), status_slot[b]};
       end
-      if (!fast_valid && data_hit[b] && sc_rr_data[b].done && ready[{1'(b), sc_rr_data[b].slot}]) begin
+      if (!fast_valid && data_hit[b] && sc_rr_data[b].done && ready[{1'(b), data_slot[b]}]) begin
         fast_valid = 1'b1;
-        fast_entry = {1'(b), sc_rr_data[b].slot};
+        fast_entry = {1'(b), data_slot[b]};
       end
     end
     fast_grant = '0;
@@ -250,8 +270,8 @@ module qs_read_return
   assign pick = arb_valid ? arb_grant : fast_grant;
   assign pick_entry = arb_valid ? arb_entry : fast_entry;
 
-  assign pick_bypass = data_hit[pick_entry[ROB_SLOT_W]]
-      && (sc_rr_data[pick_entry[ROB_SLOT_W]].slot == pick_entry[ROB_SLOT_W-1:0]);
+  assign pick_bypass = data_hit[pick_entry[BANK_SLOT_W]]
+      && (data_slot[pick_entry[BANK_SLOT_W]] == pick_entry[BANK_SLOT_W-1:0]);
 
   // per-entry state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -316,18 +336,18 @@ module qs_read_return
 
   // reorder-buffer banks
   for (genvar b = 0; b < NUM_SC; b++) begin : g_bank
-    assign bank_rd_en[b] = issue && (pick_entry[ROB_SLOT_W] == (b != 0));
+    assign bank_rd_en[b] = issue && (pick_entry[BANK_SLOT_W] == (b != 0));
 
     qs_ram_1r1w #(
-        .DEPTH(ROB_DEPTH),
+        .DEPTH(BANK_ENTRIES),
         .WIDTH(LINE_W)
     ) u_ram (
         .clk    (clk),
         .wr_en  (data_hit[b]),
-        .wr_addr(sc_rr_data[b].slot),
+        .wr_addr(data_slot[b]),
         .wr_data(sc_rr_data[b].data),
         .rd_en  (bank_rd_en[b]),
-        .rd_addr(pick_entry[ROB_SLOT_W-1:0]),
+        .rd_addr(pick_entry[BANK_SLOT_W-1:0]),
         .rd_data(bank_rd_data[b])
     );
   end
@@ -355,8 +375,8 @@ module qs_read_return
     end
   end
 
-  assign ram_line = ram_bypass_q ? bypass_data_q[ram_entry_q[ROB_SLOT_W]]
-      : bank_rd_data[ram_entry_q[ROB_SLOT_W]];
+  assign ram_line = ram_bypass_q ? bypass_data_q[ram_entry_q[BANK_SLOT_W]]
+      : bank_rd_data[ram_entry_q[BANK_SLOT_W]];
 
   always_comb begin
     out_push.entry = ram_entry_q;

@@ -1,6 +1,7 @@
 bind qs_read_return qs_read_return_chk #(
-    .ID_W   (ID_W),
-    .PORT_ID(PORT_ID)
+    .ID_W        (ID_W),
+    .PORT_ID     (PORT_ID),
+    .BANK_ENTRIES(BANK_ENTRIES)
 ) u_read_return_chk (
     .clk              (clk),
     .rst_n            (rst_n),

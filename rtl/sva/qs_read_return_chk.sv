@@ -2,7 +2,8 @@ module qs_read_return_chk
   import qs_pkg::*;
 #(
     parameter int unsigned ID_W = 8,
-    parameter int unsigned PORT_ID = 0
+    parameter int unsigned PORT_ID = 0,
+    parameter int unsigned BANK_ENTRIES = ROB_DEPTH
 ) (
     input logic clk,
     // the assertions sample rst_n on clk, which Verilator reports as a
@@ -24,17 +25,20 @@ module qs_read_return_chk
     input logic s_axi_rlast,
     input logic s_axi_ruser,
     input logic rr_reg_idle,
-    input logic [NUM_SC*ROB_DEPTH-1:0] live_q,
-    input logic [NUM_SC*ROB_DEPTH-1:0] done_q,
-    input logic [NUM_SC*ROB_DEPTH-1:0] eligible,
-    input logic [NUM_SC*ROB_DEPTH-1:0] pick,
+    input logic [NUM_SC*BANK_ENTRIES-1:0] live_q,
+    input logic [NUM_SC*BANK_ENTRIES-1:0] done_q,
+    input logic [NUM_SC*BANK_ENTRIES-1:0] eligible,
+    input logic [NUM_SC*BANK_ENTRIES-1:0] pick,
     input logic issue,
     input logic ram_valid_q,
     input logic out_push_ready
 );
 
-  localparam int unsigned NUM_ENTRIES = NUM_SC * ROB_DEPTH;
+  localparam int unsigned BANK_SLOT_W = $clog2(BANK_ENTRIES);
+  localparam int unsigned NUM_ENTRIES = NUM_SC * BANK_ENTRIES;
 
+  logic [NUM_SC-1:0][BANK_SLOT_W-1:0] data_slot;
+  logic [NUM_SC-1:0][BANK_SLOT_W-1:0] status_slot;
   logic [NUM_SC-1:0] data_hit;
   logic [NUM_SC-1:0] data_target_ok;
   logic [NUM_SC-1:0] status_hit;
@@ -46,10 +50,14 @@ module qs_read_return_chk
     for (int b = 0; b < NUM_SC; b++) begin
       data_hit[b] = sc_rr_data[b].valid && (sc_rr_data[b].port == PORT_W'(PORT_ID));
       status_hit[b] = sc_rr_status[b].valid && (sc_rr_status[b].port == PORT_W'(PORT_ID));
-      data_target_ok[b] = live_q[b*ROB_DEPTH+int'(sc_rr_data[b].slot)]
-          && !done_q[b*ROB_DEPTH+int'(sc_rr_data[b].slot)];
-      status_target_ok[b] = live_q[b*ROB_DEPTH+int'(sc_rr_status[b].slot)]
-          && !done_q[b*ROB_DEPTH+int'(sc_rr_status[b].slot)];
+      data_slot[b] = sc_rr_data[b].slot[BANK_SLOT_W-1:0];
+      status_slot[b] = sc_rr_status[b].slot[BANK_SLOT_W-1:0];
+      data_target_ok[b] = int'(sc_rr_data[b].slot) < BANK_ENTRIES
+          && live_q[b*BANK_ENTRIES+int'(data_slot[b])]
+          && !done_q[b*BANK_ENTRIES+int'(data_slot[b])];
+      status_target_ok[b] = int'(sc_rr_status[b].slot) < BANK_ENTRIES
+          && live_q[b*BANK_ENTRIES+int'(status_slot[b])]
+          && !done_q[b*BANK_ENTRIES+int'(status_slot[b])];
     end
   end
 
@@ -98,7 +106,7 @@ module qs_read_return_chk
 
   // per-id order against a reference of allocations and completions, with the
   // line identity taken from the unit's output queue
-  localparam int unsigned ENTRY_W = ROB_SLOT_W + 1;
+  localparam int unsigned ENTRY_W = BANK_SLOT_W + 1;
   localparam int unsigned NUM_IDS = 1 << ID_W;
   localparam int unsigned SEQ_W = 16;
   localparam int unsigned WAIT_BOUND = 4;
@@ -124,7 +132,7 @@ module qs_read_return_chk
   logic [NUM_ENTRIES-1:0] next_ready;
 
   assign alloc_fire = hp_rr_alloc_valid && rr_hp_alloc_ready;
-  assign alloc_entry = {hp_rr_alloc.sc, qs_read_return.rr_hp_alloc_slot};
+  assign alloc_entry = {hp_rr_alloc.sc, qs_read_return.rr_hp_alloc_slot[BANK_SLOT_W-1:0]};
   assign beat = s_axi_rvalid && s_axi_rready;
   assign beat_entry = qs_read_return.out_head.entry;
   assign beat_final = (out_beat_q + 1'b1) == ref_beats_q[beat_entry];
@@ -170,12 +178,12 @@ module qs_read_return_chk
       end
       for (int b = 0; b < NUM_SC; b++) begin
         if (data_hit[b] && sc_rr_data[b].done) begin
-          ref_done_q[{1'(b), sc_rr_data[b].slot}] <= 1'b1;
-          ref_status_q[{1'(b), sc_rr_data[b].slot}] <= sc_rr_data[b].status;
+          ref_done_q[{1'(b), data_slot[b]}] <= 1'b1;
+          ref_status_q[{1'(b), data_slot[b]}] <= sc_rr_data[b].status;
         end
         if (status_hit[b]) begin
-          ref_done_q[{1'(b), sc_rr_status[b].slot}] <= 1'b1;
-          ref_status_q[{1'(b), sc_rr_status[b].slot}] <= sc_rr_status[b].status;
+          ref_done_q[{1'(b), status_slot[b]}] <= 1'b1;
+          ref_status_q[{1'(b), status_slot[b]}] <= sc_rr_status[b].status;
         end
       end
       if (beat) begin

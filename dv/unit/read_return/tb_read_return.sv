@@ -1,11 +1,16 @@
-module tb_read_return;
+module tb_read_return
   import qs_pkg::*;
+#(
+    parameter int unsigned BANK_ENTRIES = ROB_DEPTH
+);
 
   localparam int unsigned ID_W = 8;
   localparam int unsigned PORT_ID = 2;
   localparam int unsigned NUM_IDS = 6;
   localparam int unsigned RANDOM_CYCLES = 200000;
   localparam int unsigned WATCHDOG_CYCLES = 300000;
+  // one bank at most, because an allocation stalled on a full bank holds back the other
+  localparam int unsigned FULL_RATE_LINES = (BANK_ENTRIES < 48) ? BANK_ENTRIES : 48;
 
   typedef enum int {
     DONE_WITH_DATA,
@@ -46,8 +51,9 @@ module tb_read_return;
   logic rr_reg_idle;
 
   qs_read_return #(
-      .ID_W   (ID_W),
-      .PORT_ID(PORT_ID)
+      .ID_W        (ID_W),
+      .PORT_ID     (PORT_ID),
+      .BANK_ENTRIES(BANK_ENTRIES)
   ) u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -83,7 +89,7 @@ module tb_read_return;
   line_t lines[int unsigned];
   int unsigned next_uid;
   int unsigned id_order[NUM_IDS][$];
-  int slot_owner[NUM_SC][ROB_DEPTH];
+  int slot_owner[NUM_SC][BANK_ENTRIES];
   int unsigned bank_used[NUM_SC];
   int unsigned burst_left;
   int unsigned burst_id;
@@ -122,7 +128,7 @@ module tb_read_return;
     for (int i = 0; i < NUM_IDS; i++) id_order[i].delete();
     for (int b = 0; b < NUM_SC; b++) begin
       bank_used[b] = 0;
-      for (int s = 0; s < ROB_DEPTH; s++) slot_owner[b][s] = -1;
+      for (int s = 0; s < BANK_ENTRIES; s++) slot_owner[b][s] = -1;
     end
     burst_left = 0;
     current_line = -1;
@@ -133,6 +139,9 @@ module tb_read_return;
   task automatic observe_alloc();
     line_t line;
     if (!(hp_rr_alloc_valid && rr_hp_alloc_ready)) return;
+    if (rr_hp_alloc_slot >= BANK_ENTRIES) begin
+      $fatal(1, "cycle %0d: slot %0d allocated past %0d entries", cycle, rr_hp_alloc_slot, BANK_ENTRIES);
+    end
     if (slot_owner[hp_rr_alloc.sc][rr_hp_alloc_slot] != -1) begin
       $fatal(1, "cycle %0d: slot %0d of bank %0d allocated while in use", cycle, rr_hp_alloc_slot, hp_rr_alloc.sc);
     end
@@ -314,7 +323,7 @@ module tb_read_return;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog expired");
     if (rst_n) begin
       if (rr_reg_idle !== (lines.size() == 0)) $fatal(1, "cycle %0d: rr_reg_idle %0d with %0d lines held", cycle, rr_reg_idle, lines.size());
-      if (hp_rr_alloc_valid && rr_hp_alloc_ready !== (bank_used[hp_rr_alloc.sc] < ROB_DEPTH)) begin
+      if (hp_rr_alloc_valid && rr_hp_alloc_ready !== (bank_used[hp_rr_alloc.sc] < BANK_ENTRIES)) begin
         $fatal(1, "cycle %0d: alloc ready %0d with %0d slots used", cycle, rr_hp_alloc_ready, bank_used[hp_rr_alloc.sc]);
       end
       observe_alloc();
@@ -479,8 +488,8 @@ module tb_read_return;
     check_idle_latency(1'b0);
     check_idle_latency(1'b1);
 
-    check_full_rate(48, -1);
-    check_full_rate(48, 3);
+    check_full_rate(FULL_RATE_LINES, -1);
+    check_full_rate(FULL_RATE_LINES, 3);
     $display("lines %0d, beats %0d, id switches between lines %0d", lines_returned, beats_returned, interleaves);
     if (lines_returned < 5000) $fatal(1, "too few lines returned");
     @(negedge clk);
