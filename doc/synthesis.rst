@@ -161,7 +161,7 @@ With the earlier minimum input delay of 20 ps, the hold check at BC before place
 Layout
 ------
 
-``make pnr BUILD=<build folder>`` takes each unit of ``PNR_UNITS`` through the stock flow to a routed layout, from the same configuration and constraint file as synthesis. The units of the subchannel go one by one, because a subchannel is far past the 40,000 cells that one layout run can take. A unit past that size is laid out at a reduced size, which ``UNIT_PARAMS`` sets through the flow's ``VERILOG_TOP_PARAMS`` as a list of parameter names and values (``UNIT_PARAMS="RECORD_DEVS 3"``). ``make pnr`` takes the reduced size of a unit from ``PNR_PARAMS_<unit>`` in the Makefile. ``qs_ras`` goes with ``RECORD_DEVS`` at 3, which keeps the marking records of devices 0 to 2 of each subchannel and rank, 12 of the 40, and ties the others off. ``qs_read_return`` goes with 32 entries in each reorder-buffer bank (``BANK_ENTRIES``) in place of 64. Its macros stay the same, because a bank of 32 words still takes whole ``fakeregfile_64x64`` macros. ``make pnr PNR_UNITS=qs_regs`` lays out one unit, and the flow may be given ``NUM_CORES``.
+``make pnr BUILD=<build folder>`` takes each unit of ``PNR_UNITS`` through the stock flow to a routed layout, from the same configuration and constraint file as synthesis. The units of the subchannel go one by one, because a subchannel is far past the 40,000 cells that one layout run can take. A unit past that size is laid out at a reduced size, which ``UNIT_PARAMS`` sets through the flow's ``VERILOG_TOP_PARAMS`` as a list of parameter names and values (``UNIT_PARAMS="RECORD_DEVS 3"``). ``make pnr`` takes the reduced size of a unit from ``PNR_PARAMS_<unit>`` in the Makefile. ``qs_ras`` goes with ``RECORD_DEVS`` at 3, which keeps the marking records of devices 0 to 2 of each subchannel and rank, 12 of the 40, and ties the others off. ``qs_read_return`` goes with 32 entries in each reorder-buffer bank (``BANK_ENTRIES``) in place of 64. Its macros stay the same, because a bank of 32 words still takes whole ``fakeregfile_64x64`` macros. ``qs_phy_if`` is not in ``PNR_UNITS``, because it stays past 40,000 cells at any depth. Most of its area is the datapath of the 640-bit bursts (the write prefetch, the phase rotation of write data and the gathering of read phases), which neither depth changes. ``PNR_PARAMS_qs_phy_if`` holds 16 write bursts and 16 read tags for a run that names it (``make pnr PNR_UNITS=qs_phy_if``). ``make pnr PNR_UNITS=qs_regs`` lays out one unit, and the flow may be given ``NUM_CORES``.
 
 Only a parameter of the unit's own module can set a reduced size, because ``VERILOG_TOP_PARAMS`` reaches the top module of the run and nothing else. The sizes of the other units are constants of ``qs_pkg`` or local parameters, which a layout run cannot change. The units past 40,000 cells are:
 
@@ -190,8 +190,8 @@ Only a parameter of the unit's own module can set a reduced size, because ``VERI
      - ``NUM_DEV``, ``ROW_W``
    * - qs_phy_if
      - 65,594
-     - none
-     - ``TAG_DEPTH`` (64) and ``WR_DEPTH`` (64), both local
+     - ``WR_DEPTH`` and ``TAG_DEPTH`` (write bursts and read tags in flight, powers of two, 64 each by default)
+     - ``CW_W`` and ``NUM_SLOTS``, which set the burst datapath
    * - qs_refresh_rh
      - 58,771
      - none
@@ -224,6 +224,13 @@ The cell counts are those of the whole-controller run (see Whole controller). Th
      - 1236.8
      - 0.0
      - ``cfg[387]`` to a marking count register
+   * - qs_phy_if
+     - ``WR_DEPTH 16 TAG_DEPTH 16``
+     - 51183
+     - 10
+     - 1347.7
+     - 0.0
+     - ``dfi_rddata_valid[0]`` to ``phy_ip_mrr_valid``
    * - qs_read_return
      - ``BANK_ENTRIES 32``
      - 29321

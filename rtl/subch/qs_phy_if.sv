@@ -1,7 +1,12 @@
 module qs_phy_if
   import qs_pkg::*;
   import qs_sch_pkg::*;
-(
+#(
+    // 64 write entries cover every cwl + phy_wrlat the registers can hold
+    // with a WR in every cycle
+    parameter int unsigned WR_DEPTH  = 64,
+    parameter int unsigned TAG_DEPTH = 64
+) (
     input logic clk,
     input logic rst_n,
     input qs_cfg_t cfg,
@@ -35,20 +40,25 @@ module qs_phy_if
 );
 
   // write bursts wait in a ram until their start phase, behind a short
-  // prefetch FIFO that holds the next ones due. 64 entries cover every
-  // cwl + phy_wrlat the registers can hold with a WR in every cycle
-  localparam int unsigned WR_DEPTH = 64;
-  localparam int unsigned WR_PTR_W = 6;
-  localparam int unsigned WR_CNT_W = 7;
+  // prefetch FIFO that holds the next ones due
+  localparam int unsigned WR_PTR_W = $clog2(WR_DEPTH);
+  localparam int unsigned WR_CNT_W = $clog2(WR_DEPTH + 1);
   localparam int unsigned PREFETCH_DEPTH = 4;
   localparam int unsigned PREFETCH_PTR_W = 2;
   localparam int unsigned PREFETCH_CNT_W = 3;
   localparam int unsigned CYCLE_W = 8;
   localparam int unsigned WR_START_W = 9;
-  localparam int unsigned TAG_DEPTH = 64;
-  localparam int unsigned TAG_PTR_W = 6;
-  localparam int unsigned TAG_CNT_W = 7;
+  localparam int unsigned TAG_PTR_W = $clog2(TAG_DEPTH);
+  localparam int unsigned TAG_CNT_W = $clog2(TAG_DEPTH + 1);
   localparam int unsigned RD_POS_W = 4;
+
+  // the pointers wrap, so both depths are powers of two
+  if (WR_DEPTH < 2 || WR_DEPTH != (1 << WR_PTR_W)) begin : g_bad_wr_depth
+    $error("WR_DEPTH must be a power of two of at least 2");
+  end
+  if (TAG_DEPTH < 2 || TAG_DEPTH != (1 << TAG_PTR_W)) begin : g_bad_tag_depth
+    $error("TAG_DEPTH must be a power of two of at least 2");
+  end
 
   typedef struct packed {
     logic [CYCLE_W-1:0] cycle;

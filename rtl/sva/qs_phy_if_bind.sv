@@ -1,4 +1,7 @@
-bind qs_phy_if qs_phy_if_chk u_phy_if_chk (
+bind qs_phy_if qs_phy_if_chk #(
+    .WR_DEPTH (WR_DEPTH),
+    .TAG_DEPTH(TAG_DEPTH)
+) u_phy_if_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .il_phy_slots       (il_phy_slots),

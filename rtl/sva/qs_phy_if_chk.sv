@@ -1,7 +1,12 @@
 module qs_phy_if_chk
   import qs_pkg::*;
   import qs_sch_pkg::*;
-(
+#(
+    parameter int unsigned WR_DEPTH  = 64,
+    parameter int unsigned TAG_DEPTH = 64,
+    parameter int unsigned WR_CNT_W  = $clog2(WR_DEPTH + 1),
+    parameter int unsigned TAG_CNT_W = $clog2(TAG_DEPTH + 1)
+) (
     input logic clk,
     // the assertions sample rst_n on clk, which Verilator reports as a
     // synchronous use of the asynchronous reset
@@ -17,18 +22,17 @@ module qs_phy_if_chk
     input logic [7:0] target_cycle,
     input logic [7:0] cycle_q,
     input logic burst_ram_write,
-    input logic [6:0] burst_ram_count_q,
+    input logic [WR_CNT_W-1:0] burst_ram_count_q,
     input logic burst_inflight_q,
     input logic [2:0] prefetch_count_q,
     input logic wr_late,
     input logic [NUM_SLOTS-1:0] wr_head_en,
     input logic [NUM_SLOTS-1:0] wr_tail_en,
-    input logic [6:0] tag_count_q,
+    input logic [TAG_CNT_W-1:0] tag_count_q,
     input logic tag_push,
     input logic rd_done
 );
 
-  localparam int unsigned TAG_DEPTH = 64;
   localparam logic [7:0] MAX_TARGET_AHEAD = 8'd64;
 
   logic [3:0] wr_count;
@@ -74,7 +78,7 @@ module qs_phy_if_chk
   // write path
   a_target_room: assert property (@(posedge clk) disable iff (!rst_n) cas_wr_valid |-> target_push_ready)
     else $error("write target FIFO overflow");
-  a_burst_room: assert property (@(posedge clk) disable iff (!rst_n) burst_ram_write |-> burst_ram_count_q < 7'd64)
+  a_burst_room: assert property (@(posedge clk) disable iff (!rst_n) burst_ram_write |-> int'(burst_ram_count_q) < WR_DEPTH)
     else $error("write burst ram overflow");
   a_prefetch_room: assert property (@(posedge clk) disable iff (!rst_n)
       (4'(prefetch_count_q) + 4'(burst_inflight_q)) <= 4'd4)
@@ -89,7 +93,7 @@ module qs_phy_if_chk
 
   // read tags
   a_tag_room: assert property (@(posedge clk) disable iff (!rst_n)
-      (7'(tag_count_q) + 7'(tag_push)) <= 7'(TAG_DEPTH))
+      (int'(tag_count_q) + int'(tag_push)) <= TAG_DEPTH)
     else $error("read tag FIFO overflow");
   a_tag_present: assert property (@(posedge clk) disable iff (!rst_n) rd_done |-> (tag_count_q != '0))
     else $error("read burst without a tag");
