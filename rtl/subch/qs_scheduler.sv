@@ -1,7 +1,10 @@
 module qs_scheduler
   import qs_pkg::*;
   import qs_sch_pkg::*;
-(
+#(
+    parameter int unsigned READ_DEPTH  = RQ_DEPTH,
+    parameter int unsigned WRITE_DEPTH = WQ_DEPTH
+) (
     input logic    clk,
     input logic    rst_n,
     // the bundle goes to every unit whole, only some fields are read here
@@ -10,8 +13,8 @@ module qs_scheduler
     /* verilator lint_on UNUSEDSIGNAL */
 
     // queue summaries
-    input qs_cq_entry_t [RQ_DEPTH-1:0] cq_sch_rd_entry,
-    input qs_cq_entry_t [WQ_DEPTH-1:0] cq_sch_wr_entry,
+    input qs_cq_entry_t [ READ_DEPTH-1:0] cq_sch_rd_entry,
+    input qs_cq_entry_t [WRITE_DEPTH-1:0] cq_sch_wr_entry,
 
     // bank state and readiness for the cycle after the coming one
     input logic [NUM_BANKS-1:0]            rh_sch_act_block,
@@ -35,8 +38,11 @@ module qs_scheduler
     output qs_service_t                 sch_qa_service
 );
 
-  localparam int unsigned LEAVES = RQ_DEPTH;
-  localparam int unsigned LEAF_W = RQ_IDX_W;
+  localparam int unsigned READ_IDX_W = $clog2(READ_DEPTH);
+  localparam int unsigned WRITE_IDX_W = $clog2(WRITE_DEPTH);
+  localparam int unsigned WRITE_CNT_W = $clog2(WRITE_DEPTH + 1);
+  localparam int unsigned LEAVES = (READ_DEPTH > WRITE_DEPTH) ? READ_DEPTH : WRITE_DEPTH;
+  localparam int unsigned LEAF_W = $clog2(LEAVES);
   localparam int unsigned PRIO_KEY_W = PRIO_W + CQ_TIER_W;
 
   // a CAS tree serves one of two bank groups and a miss tree one of four, in turn
@@ -49,10 +55,16 @@ module qs_scheduler
 
   localparam int unsigned HI_PHASES = 8;
   localparam int unsigned HI_PHASE_W = $clog2(HI_PHASES);
-  localparam int unsigned HI_SLICE = NUM_ENT / HI_PHASES;
+  localparam int unsigned HI_SLICE = (READ_DEPTH + WRITE_DEPTH + HI_PHASES - 1) / HI_PHASES;
   localparam int unsigned BATCH_W = 6;
   localparam int unsigned TURN_SUM_W = NCK_W + 2;
   localparam logic [TURN_SUM_W-1:0] TURN_MAX = TURN_SUM_W'({TURN_COST_W{1'b1}});
+
+  // entry numbers on the ports keep the queues' own layout, writes from RQ_DEPTH on
+  if (READ_DEPTH < 2 || READ_DEPTH > RQ_DEPTH || WRITE_DEPTH < 2 || WRITE_DEPTH > WQ_DEPTH)
+  begin : g_bad_depth
+    $error("READ_DEPTH and WRITE_DEPTH must lie from 2 to the queue depths of the package");
+  end
 
   typedef struct packed {
     logic [COL_W-1:0] col;
@@ -177,15 +189,16 @@ module qs_scheduler
   end
 
   // the entry whose CAS issued last cycle, which the summary still shows
-  logic [RQ_DEPTH-1:0] rd_masked;
-  logic [WQ_DEPTH-1:0] wr_masked;
+  logic [ READ_DEPTH-1:0] rd_masked;
+  logic [WRITE_DEPTH-1:0] wr_masked;
 
   always_comb begin
     rd_masked = '0;
     wr_masked = '0;
     if (issue.cas_valid) begin
-      if (issue.cas_entry < ENT_W'(RQ_DEPTH)) rd_masked[RQ_IDX_W'(issue.cas_entry)] = 1'b1;
-      else wr_masked[WQ_IDX_W'(issue.cas_entry - ENT_W'(RQ_DEPTH))] = 1'b1;
+      if (issue.cas_entry < ENT_W'(READ_DEPTH)) rd_masked[READ_IDX_W'(issue.cas_entry)] = 1'b1;
+      else if (issue.cas_entry >= ENT_W'(RQ_DEPTH))
+        wr_masked[WRITE_IDX_W'(issue.cas_entry - ENT_W'(RQ_DEPTH))] = 1'b1;
     end
   end
 
@@ -215,6 +228,7 @@ module qs_scheduler
       qs_cq_entry_t batch;
       qs_cq_entry_t crossing;
       /* verilator lint_on UNUSEDSIGNAL */
+      logic rd_here;
       logic wr_here;
       logic batch_base;
       logic cross_base;
@@ -224,10 +238,15 @@ module qs_scheduler
       cross_cas_pay_t cross_cas_rec;
       cross_miss_pay_t cross_miss_rec;
 
-      rd = cq_sch_rd_entry[i];
+      rd = '0;
+      rd_here = 1'b0;
+      if (i < READ_DEPTH) begin
+        rd = cq_sch_rd_entry[i];
+        rd_here = rd_masked[i];
+      end
       wr = '0;
       wr_here = 1'b0;
-      if (i < WQ_DEPTH) begin
+      if (i < WRITE_DEPTH) begin
         wr = cq_sch_wr_entry[i];
         wr_here = wr_masked[i];
       end
@@ -235,7 +254,7 @@ module qs_scheduler
       // batch view
       batch = drain_q ? wr : rd;
       batch_is_rd[i] = !drain_q || wr.need_rd;
-      batch_base = batch.valid && batch.cas_ok && !(drain_q ? wr_here : rd_masked[i]);
+      batch_base = batch.valid && batch.cas_ok && !(drain_q ? wr_here : rd_here);
       batch_cas[i] = batch_base && batch.row_hit && !(batch_is_rd[i] ? hold_rd_q : hold_wr_q);
       batch_miss[i] = batch_base && !batch.row_hit;
       batch_urgent[i] = batch.urgent;
@@ -250,7 +269,7 @@ module qs_scheduler
       // crossing view
       crossing = drain_q ? rd : wr;
       cross_is_rd = drain_q || wr.need_rd;
-      cross_base = crossing.valid && crossing.cas_ok && !(drain_q ? rd_masked[i] : wr_here) &&
+      cross_base = crossing.valid && crossing.cas_ok && !(drain_q ? rd_here : wr_here) &&
                    (drain_q ? rd.rd_dep : (wr.need_rd || wr.wr_dep));
       cross_cas[i] = cross_base && crossing.row_hit && !(!drain_q && wr.need_rd && hold_rd_q);
       cross_miss[i] = cross_base && !crossing.row_hit;
@@ -654,7 +673,7 @@ module qs_scheduler
 
   // queue occupancy for batching and maintenance. Entries that wait on the other direction
   // count for neither, so a drain never waits on reads it cannot issue.
-  logic [Q_CNT_W-1:0] wocc;
+  logic [WRITE_CNT_W-1:0] wocc;
   logic rd_pending;
   logic hi_rd_pending;
   logic urgent_wr;
@@ -672,7 +691,7 @@ module qs_scheduler
     dep_rd_ready = 1'b0;
     work = '0;
     bank_work = '0;
-    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+    for (int unsigned i = 0; i < READ_DEPTH; i++) begin
       /* verilator lint_off UNUSEDSIGNAL */
       qs_cq_entry_t rd;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -685,7 +704,7 @@ module qs_scheduler
         if (rd.high || rd.urgent) hi_rd_pending = 1'b1;
       end
     end
-    for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
+    for (int unsigned j = 0; j < WRITE_DEPTH; j++) begin
       /* verilator lint_off UNUSEDSIGNAL */
       qs_cq_entry_t wr;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -701,7 +720,7 @@ module qs_scheduler
   end
 
   // write batching
-  logic [Q_CNT_W-1:0] wocc_q;
+  logic [WRITE_CNT_W-1:0] wocc_q;
   logic rd_pending_q;
   logic hi_rd_pending_q;
   logic urgent_wr_q;
@@ -712,14 +731,14 @@ module qs_scheduler
   logic wq_full;
   logic wr_done;
   logic cut_held;
-  logic [Q_CNT_W-1:0] wocc_now;
+  logic [WRITE_CNT_W-1:0] wocc_now;
 
   always_comb begin
     // the summary lags the last two cycles of issue
     wr_done = issue.cas_valid && !issue.cas_rd;
-    wocc_now = wocc_q - Q_CNT_W'(wr_done) - Q_CNT_W'(wr_prev_q);
+    wocc_now = wocc_q - WRITE_CNT_W'(wr_done) - WRITE_CNT_W'(wr_prev_q);
     if (wocc_now > wocc_q) wocc_now = '0;
-    wq_full = (wocc_now >= Q_CNT_W'(WQ_DEPTH));
+    wq_full = (wocc_now >= WRITE_CNT_W'(WRITE_DEPTH));
     cut_held = cut_hold_q && hi_rd_pending_q;
     drain_d = drain_q;
     cut_hold_d = cut_held;
@@ -790,15 +809,15 @@ module qs_scheduler
       bank = '0;
       for (int unsigned p = 0; p < HI_PHASES; p++) begin
         if (hi_phase_q == HI_PHASE_W'(p)) begin
-          if (p * HI_SLICE + i < RQ_DEPTH) begin
+          if (p * HI_SLICE + i < READ_DEPTH) begin
             high = cq_sch_rd_entry[p*HI_SLICE+i].valid && cq_sch_rd_entry[p*HI_SLICE+i].high;
             bank = {cq_sch_rd_entry[p*HI_SLICE+i].addr.rank, cq_sch_rd_entry[p*HI_SLICE+i].addr.bg,
                     cq_sch_rd_entry[p*HI_SLICE+i].addr.ba};
-          end else begin
-            high = cq_sch_wr_entry[p*HI_SLICE+i-RQ_DEPTH].valid && cq_sch_wr_entry[p*HI_SLICE+i-RQ_DEPTH].high;
-            bank = {cq_sch_wr_entry[p*HI_SLICE+i-RQ_DEPTH].addr.rank,
-                    cq_sch_wr_entry[p*HI_SLICE+i-RQ_DEPTH].addr.bg,
-                    cq_sch_wr_entry[p*HI_SLICE+i-RQ_DEPTH].addr.ba};
+          end else if (p * HI_SLICE + i < READ_DEPTH + WRITE_DEPTH) begin
+            high = cq_sch_wr_entry[p*HI_SLICE+i-READ_DEPTH].valid && cq_sch_wr_entry[p*HI_SLICE+i-READ_DEPTH].high;
+            bank = {cq_sch_wr_entry[p*HI_SLICE+i-READ_DEPTH].addr.rank,
+                    cq_sch_wr_entry[p*HI_SLICE+i-READ_DEPTH].addr.bg,
+                    cq_sch_wr_entry[p*HI_SLICE+i-READ_DEPTH].addr.ba};
           end
         end
       end
@@ -822,7 +841,7 @@ module qs_scheduler
   logic [NUM_BANK_GROUPS-1:0][SRC_W-1:0] cas_src_q;
   logic [NUM_BANK_GROUPS-1:0][SRC_W-1:0] act_src_q;
   logic [NUM_BANK_GROUPS-1:0] cas_turn_q;
-  logic [WQ_IDX_W-1:0] turn_idx;
+  logic [WRITE_IDX_W-1:0] turn_idx;
   logic turn_due;
   logic turn_open_q;
   logic [TURN_SUM_W-1:0] turn_nck;
@@ -831,7 +850,7 @@ module qs_scheduler
   always_comb begin
     // a write let out of its batch for waiting reads costs the turnaround, billed to their
     // sources. Writes let out with no read between them share one turnaround.
-    turn_idx = WQ_IDX_W'(issue.cas_entry - ENT_W'(RQ_DEPTH));
+    turn_idx = WRITE_IDX_W'(issue.cas_entry - ENT_W'(RQ_DEPTH));
     turn_due = issue.cas_valid && !issue.cas_rd && (issue.cas_entry >= ENT_W'(RQ_DEPTH)) &&
                cas_turn_q[issue.cas_bank[BANK_W-1:BA_W]] && !turn_open_q;
 

@@ -1,4 +1,7 @@
-bind qs_scheduler qs_scheduler_chk u_qs_scheduler_chk (
+bind qs_scheduler qs_scheduler_chk #(
+    .READ_DEPTH (READ_DEPTH),
+    .WRITE_DEPTH(WRITE_DEPTH)
+) u_qs_scheduler_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .cq_sch_rd_entry(cq_sch_rd_entry),

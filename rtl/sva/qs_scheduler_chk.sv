@@ -1,12 +1,15 @@
 module qs_scheduler_chk
   import qs_pkg::*;
   import qs_sch_pkg::*;
-(
+#(
+    parameter int unsigned READ_DEPTH  = RQ_DEPTH,
+    parameter int unsigned WRITE_DEPTH = WQ_DEPTH
+) (
     input logic clk,
     input logic rst_n,
 
-    input qs_cq_entry_t    [       RQ_DEPTH-1:0] cq_sch_rd_entry,
-    input qs_cq_entry_t    [       WQ_DEPTH-1:0] cq_sch_wr_entry,
+    input qs_cq_entry_t    [     READ_DEPTH-1:0] cq_sch_rd_entry,
+    input qs_cq_entry_t    [    WRITE_DEPTH-1:0] cq_sch_wr_entry,
     input qs_sch_cas_win_t [NUM_BANK_GROUPS-1:0] sch_il_cas_win,
     input qs_sch_act_win_t [NUM_BANK_GROUPS-1:0] sch_il_act_win,
     input qs_sch_pre_win_t [NUM_BANK_GROUPS-1:0] sch_il_pre_win,
@@ -22,9 +25,11 @@ module qs_scheduler_chk
   qs_cq_entry_t [NUM_ENT-1:0] ent_q;
   logic [NUM_BANKS-1:0] open_q;
 
+  // entry numbers keep the layout of the full queues, writes from RQ_DEPTH on
   always_ff @(posedge clk) begin
-    for (int unsigned e = 0; e < RQ_DEPTH; e++) ent_q[e] <= cq_sch_rd_entry[e];
-    for (int unsigned e = 0; e < WQ_DEPTH; e++) ent_q[RQ_DEPTH+e] <= cq_sch_wr_entry[e];
+    ent_q <= '0;
+    for (int unsigned e = 0; e < READ_DEPTH; e++) ent_q[e] <= cq_sch_rd_entry[e];
+    for (int unsigned e = 0; e < WRITE_DEPTH; e++) ent_q[RQ_DEPTH+e] <= cq_sch_wr_entry[e];
     open_q <= te_cq_bank_open;
   end
 
@@ -86,8 +91,9 @@ module qs_scheduler_chk
   logic issued_before;
 
   always_comb begin
-    for (int unsigned e = 0; e < RQ_DEPTH; e++) ent_valid[e] = cq_sch_rd_entry[e].valid;
-    for (int unsigned e = 0; e < WQ_DEPTH; e++) ent_valid[RQ_DEPTH+e] = cq_sch_wr_entry[e].valid;
+    ent_valid = '0;
+    for (int unsigned e = 0; e < READ_DEPTH; e++) ent_valid[e] = cq_sch_rd_entry[e].valid;
+    for (int unsigned e = 0; e < WRITE_DEPTH; e++) ent_valid[RQ_DEPTH+e] = cq_sch_wr_entry[e].valid;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
