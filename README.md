@@ -96,6 +96,7 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_qos_admit | 23315 | +243.5 |
 | qs_cmd_queue | 152966 | +660.5 |
 | qs_scheduler | 132057 (budget 100,000, missed) | -2415.3 (missed) |
+| qs_scheduler at READ_DEPTH 16 and WRITE_DEPTH 16, the layout size | 37037 | -309.2 |
 | qs_timing_engine | 39782 (budget 40,000) | +714.5 |
 | qs_issue_loop (flat) | 52676, loop path 1808.3 ps against 2.5 ns | +906.0 |
 | qs_refresh_rh | 58739 | +722.8 |
@@ -103,8 +104,10 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_ecc | 111319 | +1309.0 |
 | qs_ecc_rd | 93497 | +1266.3 |
 | qs_ecc_dec | 33806 | +1647.6 |
-| qs_read_return | 44733 | +1012.7 |
+| qs_read_return | 44700 | +703.1 |
+| qs_read_return at BANK_ENTRIES 32, the layout size | 29321 | +730.6 |
 | qs_phy_if | 65594 | +1357.0 |
+| qs_phy_if at WR_DEPTH 16 and TAG_DEPTH 16 | 51183 | +1347.7 |
 | qs_ras | 74635 | +380.5 |
 | qs_ras at RECORD_DEVS 3 (`UNIT_PARAMS="RECORD_DEVS 3"`), the layout size | 27799 | +1236.8 |
 | qs_regs | 17376 | +1272.9 |
@@ -140,7 +143,7 @@ Missed budgets and targets, after two attempts each:
 
 Layout and gate-level sign-off is incomplete:
 
-- Layout has passed for qs_init_power with the minimum input delay that assumes 50 ps of launching clock insertion, below the 53.3 ps measured at BC on its own tree, the earliest of the trees measured (`make pnr`). qs_regs passed with the earlier figure of 160 ps, which is above the tree of qs_init_power, and its run with 50 ps was stopped in detailed routing, unfinished, to free the machine for the CI run. The third route of qs_host_port, on the 160 ps figure, was killed by the kernel for memory in detailed routing, after 50 minutes at 11.4 GB, while other builds ran beside it. qs_qos_admit, qs_host_port, qs_read_return, qs_ras (at RECORD_DEVS 3) and qs_ecc_dec have no layout result with the current constraint. qs_cmd_queue, qs_scheduler, qs_phy_if, qs_refresh_rh, qs_issue_loop and qs_read_return have no module parameter that sets a reduced size (doc/synthesis.rst, Layout), and qs_timing_engine, qs_scheduler, qs_issue_loop and qs_phy_if have not been taken through layout.
+- Layout has passed for qs_init_power with the minimum input delay that assumes 50 ps of launching clock insertion, below the 53.3 ps measured at BC on its own tree, the earliest of the trees measured (`make pnr`). qs_regs passed with the earlier figure of 160 ps, which is above the tree of qs_init_power, and its run with 50 ps was stopped in detailed routing, unfinished, to free the machine for the CI run. The third route of qs_host_port, on the 160 ps figure, was killed by the kernel for memory in detailed routing, after 50 minutes at 11.4 GB, while other builds ran beside it. qs_qos_admit, qs_host_port, qs_read_return (at BANK_ENTRIES 32), qs_ras (at RECORD_DEVS 3) and qs_ecc_dec have no layout result with the current constraint. qs_cmd_queue, qs_refresh_rh and qs_issue_loop have no module parameter that sets a reduced size, and qs_phy_if stays past 40,000 cells at reduced depths (doc/synthesis.rst, Layout), and qs_timing_engine, qs_scheduler, qs_issue_loop and qs_phy_if have not been taken through layout.
 - The whole controller's netlist has not been simulated: neither its gate-level reset check nor a top-level test has run on it (`make gate`).
 
 Weaknesses found and left:
