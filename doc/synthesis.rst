@@ -76,10 +76,10 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sch_cq_cas[0]`` to ``cq_phy_rd_tag[10]``, an input-to-output path
    * - qs_scheduler
-     - 132057
+     - 132007
      - 0
-     - -2415.3
-     - -3188880.6
+     - -2368.7
+     - -3134404.3
      - the drain flop (unbuffered before placement) through the direction multiplexer of the batch view and a pick tree to ``sch_il_pre_win``
    * - qs_timing_engine
      - 39782
@@ -148,7 +148,7 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sc_reg_status[0]`` to an event counter register
 
-The logic of ``qs_read_return`` at its default size is the same as before it took ``BANK_ENTRIES``, which Yosys's ``equiv_simple`` and ``equiv_induct`` prove on the two elaborated versions with the macros as black boxes. Its netlist differs all the same, and the earlier sources gave 44,733 cells and 1012.7 ps on the same path, so the slack of that path varies by about 300 ps with the mapping alone.
+The size parameters of ``qs_read_return``, ``qs_phy_if`` and ``qs_scheduler`` leave their logic at the default sizes unchanged, which Yosys's ``equiv_simple`` and ``equiv_induct`` prove against the sources before the parameters, with the macros as black boxes. The netlists of two of them differ all the same. The earlier sources gave 44,733 cells and 1012.7 ps on the same path for ``qs_read_return``, so the slack of that path varies by about 300 ps with the mapping alone, and 132,057 cells, -2415.3 ps and a TNS of -3,188,880.6 ps for ``qs_scheduler``. ``qs_phy_if`` gives the same figures as before.
 
 The whole-controller run (see Whole controller) synthesized every unit again on the sources in the tree. Its figures match the table except for ``qs_host_port`` (21,817 cells and 1250.4 ps at ``PORT_ID`` 0), ``qs_refresh_rh`` (58,771 cells) and ``qs_ecc`` (111,572 cells). The cause of these differences has not been looked into.
 
@@ -473,7 +473,7 @@ Every unit netlist below was built by ``make synth UNIT=<unit>`` (with ``UNIT_PA
 
 The cell count of the whole design is that of the distinct netlists, with the six subchannel units counted twice, plus the glue. The worst endpoints of the full timing are the asynchronous set and reset pins of the write-buffer free list of ``qs_host_port`` and the ``pready`` output, all launched by the reset synchronizer. Without those paths the worst path is the one of ``qs_scheduler`` alone, from ``sch_il_drain`` to ``sch_il_pre_win``, in both subchannels, so no path between units is worse than the worst path inside a unit. The TNS without the reset paths is larger than twice that of ``qs_scheduler`` alone (-3,188,880.6 ps), so endpoints outside the two schedulers fail as well. They have not been listed or traced. The budgets are those of the units (see Results), and the whole design has no budget of its own. Synthesis of the whole design does not meet the clock, because ``qs_scheduler`` does not.
 
-The unit netlists were built from the sources before the wanting rule of the share buckets and the pull-in wait of the refresh unit, and with the earlier 160 ps insertion figure, which changes no setup path. ``qs_qos_admit`` and ``qs_refresh_rh`` have changed since (their current figures are under Results), and the whole design has not been synthesized again.
+The unit netlists were built from the sources before the wanting rule of the share buckets and the pull-in wait of the refresh unit, and with the earlier 160 ps insertion figure, which changes no setup path. ``qs_qos_admit`` and ``qs_refresh_rh`` have changed since (their current figures are under Results), as have ``qs_read_return``, ``qs_phy_if`` and ``qs_scheduler``, which took their size parameters with the same logic at the default sizes, and the whole design has not been synthesized again.
 
 Not run: a ``make synth UNIT=qs_ddrc`` that builds its unit netlists itself (each one goes through the same ``syn/run_flow.sh synth`` as a single unit, but in the run above every netlist was reused), the hold check at BC on the whole design, and a flat synthesis. The one flat attempt was killed for memory in Yosys's generic passes after 1 h 38 min.
 

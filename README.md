@@ -95,7 +95,7 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_host_port | 21589 | +1371.0 |
 | qs_qos_admit | 23315 | +243.5 |
 | qs_cmd_queue | 152966 | +660.5 |
-| qs_scheduler | 132057 (budget 100,000, missed) | -2415.3 (missed) |
+| qs_scheduler | 132007 (budget 100,000, missed) | -2368.7 (missed) |
 | qs_scheduler at READ_DEPTH 16 and WRITE_DEPTH 16, the layout size | 37037 | -309.2 |
 | qs_timing_engine | 39782 (budget 40,000) | +714.5 |
 | qs_issue_loop (flat) | 52676, loop path 1808.3 ps against 2.5 ns | +906.0 |
@@ -123,7 +123,7 @@ Layout at 2778 ps, `make pnr`, each unit from the same config and SDC. Cells and
 
 Gate level, `make gate`: the synthesized qs_ecc_enc netlist matches galois on all 256 codewords, and the qs_init_power netlist, started from unknown state in Icarus, keeps every output known through a 16-cycle reset and 400 cycles after it. The reset check and the smoke test (initialization, then a write and a read-back on every port) of the whole controller's linked netlist are written but have not run, so `make gate` fails for them.
 
-Whole design, `make synth UNIT=qs_ddrc` (bottom-up: each unit and parameter set synthesized once, the glue with the units as black boxes, timed linked in OpenSTA at WC): 1,544,282 cells, WNS -2415.5 ps without the paths of the unbuffered reset tree (the path of qs_scheduler, from `sch_il_drain` to `sch_il_pre_win`), and -370,751.5 ps with them. The unit netlists were built from the sources before the wanting rule of the share buckets and the pull-in wait of the refresh unit, so qs_qos_admit and qs_refresh_rh differ from the figures above.
+Whole design, `make synth UNIT=qs_ddrc` (bottom-up: each unit and parameter set synthesized once, the glue with the units as black boxes, timed linked in OpenSTA at WC): 1,544,282 cells, WNS -2415.5 ps without the paths of the unbuffered reset tree (the path of qs_scheduler, from `sch_il_drain` to `sch_il_pre_win`), and -370,751.5 ps with them. The unit netlists were built from the sources before the wanting rule of the share buckets and the pull-in wait of the refresh unit, so qs_qos_admit and qs_refresh_rh differ from the figures above, and before the size parameters of qs_read_return and qs_scheduler, whose netlists differ as well.
 
 ## Known issues
 
@@ -137,7 +137,7 @@ Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 
 Missed budgets and targets, after two attempts each:
 
-- qs_scheduler: 132,057 cells and WNS -2415.3 ps against 100,000 cells and WNS of at least zero (`make synth UNIT=qs_scheduler`). The critical path starts at the drain flop, which fans out to every leaf of the batch view. A third design of stage one, two cycles deep with the batch view registered and the direction flop replicated per leaf, gave 176,618 cells and -2710.4 ps in its last complete synthesis, its flat synthesis passed the 30-minute budget, and it raised the REFsb p99 of qos_hi_latency from 96 to 123 cycles, so it is not in the design.
+- qs_scheduler: 132,007 cells and WNS -2368.7 ps against 100,000 cells and WNS of at least zero (`make synth UNIT=qs_scheduler`). The critical path starts at the drain flop, which fans out to every leaf of the batch view. A third design of stage one, two cycles deep with the batch view registered and the direction flop replicated per leaf, gave 176,618 cells and -2710.4 ps in its last complete synthesis, its flat synthesis passed the 30-minute budget, and it raised the REFsb p99 of qos_hi_latency from 96 to 123 cycles, so it is not in the design.
 - Two ports that take turns in one bank, each rereading its own row, pay no ACT cost in their share buckets. A rule that bills a reopen to the source whose ACT evicted the row was built and reviewed, but it lets a port that rereads one row in each bank where others stream bill its reopens to the streamers (about 9.5% of their share by hand calculation), and two sources that take turns pay one ACT_COST per ACT between them as under the rule rejected in review, so it is not in the design (doc/design_review.rst, E1). A rule based on the bursts that each open row served is not built.
 - The idle read overhead counted from the RTL is 13 cycles against the planned 12 (doc/design.rst, Latencies).
 
