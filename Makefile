@@ -134,7 +134,7 @@ synth:
 # its PNR_PARAMS_<unit> gives
 PNR_UNITS ?= qs_init_power qs_qos_admit qs_regs qs_host_port qs_read_return qs_ras qs_ecc_dec qs_scheduler
 PNR_PARAMS_qs_read_return ?= BANK_ENTRIES 32
-PNR_PARAMS_qs_scheduler ?= READ_DEPTH 16 WRITE_DEPTH 16
+PNR_PARAMS_qs_scheduler ?= READ_DEPTH 12 WRITE_DEPTH 12
 PNR_PARAMS_qs_ras ?= RECORD_DEVS 3
 PNR_PARAMS_qs_phy_if ?= WR_DEPTH 16 TAG_DEPTH 16
 
