@@ -517,7 +517,7 @@ Every exclusion is a line of ``dv/coverage/exclusions.txt`` (``FILE:LINE`` or ``
 
    * - Exclusion
      - Reason
-   * - ``rtl/ret/qs_read_return.sv`` line 379
+   * - ``rtl/ret/qs_read_return.sv`` line 399
      - default arm of a case that lists all four values of the two-bit ``qs_line_status_e``
    * - ``rtl/ecc/qs_ecc_bm.sv`` line 137, ``rtl/ecc/qs_ecc_chien.sv`` line 146, ``rtl/subch/qs_init_power.sv`` line 343, ``rtl/subch/qs_ip_rank.sv`` line 161
      - default arm of a state machine whose register resets to a listed state and is only assigned listed states
