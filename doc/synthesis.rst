@@ -41,7 +41,7 @@ Constraints
    * - Hold corner
      - BC (FF libraries and ``fakeregfile_64x64``)
 
-The quarter-period budget assumes that unit outputs are registered. The register that drives a unit input from a neighbouring unit sits on the same clock tree as the capturing register, so the earliest arrival at an input includes the insertion delay of that tree. The minimum input delay therefore adds 50 ps, the insertion delay assumed for a unit's clock tree at BC, to the 20 ps of the port. The figure is below the earliest BC insertion delay measured on the tree of any laid-out unit (53.6 ps on ``qs_init_power``, against 90.4 ps on ``qs_regs`` and 163 ps on ``qs_host_port``), so the hold check at unit inputs is not optimistic for any of those trees. Layout compares that figure with the insertion delay of each tree it builds (see Layout results). The issue loop is the exception. It lies inside ``qs_issue_loop``, which holds the scheduler's second stage, the maintenance choice and ``qs_timing_engine``, so the loop is timed by synthesizing that module (``make synth UNIT=qs_issue_loop``). Its ports to ``qs_scheduler`` are registered on both sides. For ``qs_issue_loop`` the summary is followed by a ``LOOP`` line, the worst path through the picks and the maintenance command handed to the timing engine (nets ``il_te_*``), with its start, end, arrival and slack. The loop budget is 2.5 ns of arrival. When ``qs_timing_engine`` is synthesized alone, its pick and maintenance inputs carry the quarter-period input delay, which stands for stage two, and its outputs are registered. ``rst_n`` is released by the synchronizer in the top level, and its tree is unbuffered before placement, so it is not timed here.
+The quarter-period budget assumes that unit outputs are registered. The register that drives a unit input from a neighbouring unit sits on the same clock tree as the capturing register, so the earliest arrival at an input includes the insertion delay of that tree. The minimum input delay therefore adds 50 ps, the insertion delay assumed for a unit's clock tree at BC, to the 20 ps of the port. The figure is below the earliest BC insertion delay measured on the tree of any laid-out unit (53.3 ps on ``qs_init_power``, against 91.4 ps on ``qs_regs``, 99.6 ps on ``qs_qos_admit`` and 163 ps on ``qs_host_port``), so the hold check at unit inputs is not optimistic for any of those trees. Layout compares that figure with the insertion delay of each tree it builds (see Layout results). The issue loop is the exception. It lies inside ``qs_issue_loop``, which holds the scheduler's second stage, the maintenance choice and ``qs_timing_engine``, so the loop is timed by synthesizing that module (``make synth UNIT=qs_issue_loop``). Its ports to ``qs_scheduler`` are registered on both sides. For ``qs_issue_loop`` the summary is followed by a ``LOOP`` line, the worst path through the picks and the maintenance command handed to the timing engine (nets ``il_te_*``), with its start, end, arrival and slack. The loop budget is 2.5 ns of arrival. When ``qs_timing_engine`` is synthesized alone, its pick and maintenance inputs carry the quarter-period input delay, which stands for stage two, and its outputs are registered. ``rst_n`` is released by the synchronizer in the top level, and its tree is unbuffered before placement, so it is not timed here.
 
 Results
 -------
@@ -174,8 +174,8 @@ Only a parameter of the unit's own module can set a reduced size, because ``VERI
      - Constants that set the size
    * - qs_cmd_queue
      - 152,966
-     - none
-     - ``RQ_DEPTH`` (96) and ``WQ_DEPTH`` (64)
+     - ``READ_DEPTH`` and ``WRITE_DEPTH`` (read and write entries, ``RQ_DEPTH`` and ``WQ_DEPTH`` by default)
+     - ``NUM_BANKS`` (64), through the bank state that each entry compares
    * - qs_scheduler
      - 132,057
      - ``READ_DEPTH`` and ``WRITE_DEPTH`` (read and write queue entries that it takes, ``RQ_DEPTH`` and ``WQ_DEPTH`` by default)
@@ -217,6 +217,13 @@ The cell counts are those of the whole-controller run (see Whole controller). Th
      - WNS (ps)
      - TNS (ps)
      - Worst path
+   * - qs_cmd_queue
+     - ``READ_DEPTH 8 WRITE_DEPTH 8``
+     - 17045
+     - 0
+     - 964.7
+     - 0.0
+     - not recorded
    * - qs_scheduler
      - ``READ_DEPTH 12 WRITE_DEPTH 12``
      - 34246
@@ -507,6 +514,28 @@ The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasit
      - 53.3 to 63.1
      - pass
      - 2.8 GB
+   * - qs_regs
+     - 70
+     - 20903
+     - 2589.7
+     - 1115.6
+     - 0.0
+     - 25.3
+     - 0
+     - 91.4 to 109.5
+     - pass
+     - 7.0 GB
+   * - qs_qos_admit
+     - 70
+     - 27696
+     - 3274.5
+     - 69.3
+     - 0.0
+     - 24.1
+     - 0
+     - 99.6 to 119.9
+     - pass
+     - 8.3 GB
    * - qs_init_power
      - 180
      - 3514
@@ -530,7 +559,7 @@ The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasit
      - pass under the earlier figure
      - 7.1 GB
 
-The runs with 180 ps (20 ps and an insertion figure of 160 ps) measured an earliest BC insertion of 53.6 ps on ``qs_init_power``, below the figure, so the constraint was changed to 50 ps and the layouts started again. The run of ``qs_regs`` with 50 ps found hold violations at 635 endpoints in clock tree synthesis, which the flow repaired with 426 buffers, had none left after global routing, and was stopped in detailed routing, unfinished, to free the machine, and ``qs_qos_admit`` was not started. The earlier runs below used 20 ps (``qs_init_power`` and the first attempt at ``qs_host_port``) or 270 ps.
+The runs with 180 ps (20 ps and an insertion figure of 160 ps) measured an earliest BC insertion of 53.6 ps on ``qs_init_power``, below the figure, so the constraint was changed to 50 ps and the layouts started again. A first run of ``qs_regs`` with 50 ps was stopped in detailed routing, unfinished, to free the machine. Its second run finished in 48 minutes, and ``qs_qos_admit`` followed in 61 minutes, each with four router threads while simulator builds and synthesis ran beside them. The peak memory of both is that of the detailed router. ``qs_qos_admit`` passes with 69.3 ps of setup slack, far less than the 243.5 ps of its synthesis, so its path from ``hp_qa_rd_req`` to ``hp_qa_rd_ready`` is the one to watch when the admission logic changes. The earlier runs below used 20 ps (``qs_init_power`` and the first attempt at ``qs_host_port``) or 270 ps.
 
 .. list-table::
    :header-rows: 1
