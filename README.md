@@ -88,7 +88,7 @@ Top-level figures come from the tests of `make test-top` on seed 1 with the perf
 | Read return: per-ID order, each line once, RLAST, RRESP, progress within three idle cycles | proved or bounded with its depth | bounded, depth 10, cover task reached | `make formal` |
 | Write buffer: no slot handed out while held, reads return the stored line | proved or bounded with its depth | bounded, depth 10, cover task reached | `make formal` |
 | Command queue, four read and four write entries over three lines: a read never passes an older write to its line and forwards from the youngest, writes to a line reach the CAS in order and wait for older reads, no entry issues twice, each retires once | proved or bounded with its depth | bounded, depth 12, cover task reached | `make formal` |
-| Hammering port: throttled at a hammer level of zero or below, released at a quarter of the budget, at most one admission per THROTTLE_INTERVAL while throttled, ACT_BILL equal to its ACTs on the DFI | as specified | met on seeds 1 to 3 (140 to 165 ACTs, RFM bill 428 cycles as modelled) | `make test-top`, qos_hammer_progress |
+| Hammering port: throttled at a hammer level of zero or below, released at a quarter of the budget, at most one admission per THROTTLE_INTERVAL while throttled (checked as at most two bursts each), ACT_BILL equal to its ACTs on the DFI | as specified | met on seeds 1 to 3 (140 to 165 ACTs, RFM bill 428 cycles as modelled) | `make test-top`, qos_hammer_progress |
 | Debt of a port over a write of its weight | kept | kept, the port stays out of profile through the 2,048 cycles after the write | `make test-top`, qos_weight_write_debt |
 
 Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>`. doc/synthesis.rst gives macros, worst paths and the conditions of each run.
