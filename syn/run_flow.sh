@@ -8,6 +8,10 @@ unit=${3:-${UNIT:-qs_timing_engine}}
 root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts}"
 
+# a variable on the make command line (make synth UNIT=qs_ddrc) reaches the flow through
+# MAKEFLAGS and would override the unit exported below, so the flow sees the environment only
+unset MAKEFLAGS MAKEOVERRIDES MFLAGS
+
 # rtl/qs.f first, then the synthesis-only list without repeats
 files=$(cat "$root/rtl/qs.f" "$root/syn/syn.f" | sed -e 's/#.*//' -e 's/\s*$//' | grep -v '^$' |
   awk '!seen[$0]++' | sed "s|^|$root/|" | tr '\n' ' ')
