@@ -49,23 +49,34 @@ fi
 mapfile -t ddrc < "$linked"
 
 # the simulations may take up to this much memory, so one that outgrows it fails
-limit_kb=$((${GATE_MEM_GB:-10} * 1024 * 1024))
+limit_gb=${GATE_MEM_GB:-10}
+limit_kb=$((limit_gb * 1024 * 1024))
+
+# on a shared machine GATE_RESERVE_GB more is left free for other jobs
+wait_for_memory() {
+  local need=$((limit_gb + ${GATE_RESERVE_GB:-0}))
+  while (($(awk '/MemAvailable/ { print int($2 / 1048576) }' /proc/meminfo) < need)); do
+    sleep 30
+  done
+}
 
 for bench in reset smoke; do
-  start=$SECONDS
-  if ! (ulimit -v $limit_kb; iverilog -g2012 -o "$build/gate/$bench.vvp" -s "tb_gate_$bench" \
-    rtl/pkg/qs_pkg.sv "${models[@]}" "${ddrc[@]}" "dv/gate/tb_gate_$bench.sv") \
-    > "$build/gate/${bench}_build.log" 2>&1; then
+  wait_for_memory
+  if ! (ulimit -v $limit_kb; /usr/bin/time -f '%e %M' -o "$build/gate/${bench}_build.time" \
+    iverilog -g2012 -I dv/gate -o "$build/gate/$bench.vvp" -s "tb_gate_$bench" rtl/pkg/qs_pkg.sv \
+    "${models[@]}" "${ddrc[@]}" "dv/gate/tb_gate_$bench.sv") > "$build/gate/${bench}_build.log" 2>&1; then
     tail -n 20 "$build/gate/${bench}_build.log"
     echo "FAIL gate $bench: netlist did not compile"
     status=1
     continue
   fi
-  built=$SECONDS
-  (ulimit -v $limit_kb; timeout "${GATE_TIMEOUT:-5400}" vvp -n "$build/gate/$bench.vvp") \
-    > "$build/gate/$bench.log" 2>&1 || true
+  wait_for_memory
+  (ulimit -v $limit_kb; /usr/bin/time -f '%e %M' -o "$build/gate/$bench.time" \
+    timeout "${GATE_TIMEOUT:-5400}" vvp -n "$build/gate/$bench.vvp") > "$build/gate/$bench.log" 2>&1 || true
   tail -n 5 "$build/gate/$bench.log"
-  echo "gate $bench: compile $((built - start)) s, run $((SECONDS - built)) s"
+  read -r build_seconds build_kb < <(tail -n 1 "$build/gate/${bench}_build.time")
+  read -r run_seconds run_kb < <(tail -n 1 "$build/gate/$bench.time")
+  echo "gate $bench: compile ${build_seconds%.*} s peak_mb $((build_kb / 1024)), run ${run_seconds%.*} s peak_mb $((run_kb / 1024))"
   if ! grep -q "^PASS gate $bench" "$build/gate/$bench.log"; then
     grep -q "^FAIL gate $bench" "$build/gate/$bench.log" ||
       echo "FAIL gate $bench: no result, the simulation ended or was stopped without one"

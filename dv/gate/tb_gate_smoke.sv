@@ -3,132 +3,29 @@
 module tb_gate_smoke;
   import qs_pkg::*;
 
-  localparam int unsigned ID_W = 8;
-  localparam int unsigned CMD_W = $bits(qs_dfi_cmd_t);
-  localparam int unsigned SLOTS = NUM_SC * NUM_SLOTS;
   localparam int unsigned BURST_W = NUM_SLOTS * PHASE_DATA_W;
   localparam int unsigned BANK_W = RANK_W + BG_W + BA_W;
   localparam int unsigned KEY_W = BANK_W + ROW_W + COL_W;
   localparam int unsigned LINES = 64;
   localparam int unsigned PENDING = 16;
   localparam int unsigned RING = 1024;
-  localparam int unsigned INIT_DELAY = 4;
-  localparam int unsigned RESET_CYCLES = 16;
   localparam int unsigned TIMEOUT_CYCLES = 30000;
-  localparam real HALF_PERIOD = 1.389;
+  localparam logic APB_READ = 1'b0;
+  localparam logic APB_WRITE = 1'b1;
 
-  logic clk;
-  logic rst_n;
-
-  logic [NUM_PORTS-1:0] s_axi_awvalid;
-  logic [NUM_PORTS-1:0] s_axi_awready;
-  logic [NUM_PORTS-1:0][ID_W-1:0] s_axi_awid;
-  logic [NUM_PORTS-1:0][AXI_ADDR_W-1:0] s_axi_awaddr;
-  logic [NUM_PORTS-1:0] s_axi_wvalid;
-  logic [NUM_PORTS-1:0] s_axi_wready;
-  logic [NUM_PORTS-1:0][AXI_DATA_W-1:0] s_axi_wdata;
-  logic [NUM_PORTS-1:0] s_axi_bvalid;
-  logic [NUM_PORTS-1:0][ID_W-1:0] s_axi_bid;
-  logic [NUM_PORTS-1:0][1:0] s_axi_bresp;
-  logic [NUM_PORTS-1:0] s_axi_arvalid;
-  logic [NUM_PORTS-1:0] s_axi_arready;
-  logic [NUM_PORTS-1:0][ID_W-1:0] s_axi_arid;
-  logic [NUM_PORTS-1:0][AXI_ADDR_W-1:0] s_axi_araddr;
-  logic [NUM_PORTS-1:0] s_axi_rvalid;
-  logic [NUM_PORTS-1:0][ID_W-1:0] s_axi_rid;
-  logic [NUM_PORTS-1:0][AXI_DATA_W-1:0] s_axi_rdata;
-  logic [NUM_PORTS-1:0][1:0] s_axi_rresp;
-  logic [NUM_PORTS-1:0] s_axi_rlast;
-  logic [NUM_PORTS-1:0] s_axi_ruser;
-  logic psel;
-  logic penable;
-  logic pwrite;
-  logic [APB_ADDR_W-1:0] paddr;
-  logic [APB_DATA_W-1:0] pwdata;
-  logic [APB_DATA_W-1:0] prdata;
-  logic pready;
-  logic pslverr;
-  logic irq;
-  logic [SLOTS*CMD_W-1:0] dfi_cmd;
-  logic [SLOTS*PHASE_DATA_W-1:0] dfi_wrdata;
-  logic [SLOTS-1:0] dfi_wrdata_en;
-  logic [SLOTS*PHASE_DATA_W-1:0] dfi_rddata;
-  logic [SLOTS-1:0] dfi_rddata_valid;
-  logic [NUM_SC-1:0] dfi_reset_n;
-  logic [NUM_SC-1:0] dfi_init_start;
-  logic [NUM_SC-1:0] dfi_init_complete;
-  logic [NUM_SC-1:0][INIT_DELAY-1:0] init_start_q;
+  `include "tb_gate_ddrc.svh"
 
   qs_timing_cfg_t timing;
-  integer cycle;
-  integer errors;
+  logic [APB_DATA_W-1:0] apb_read_data;
 
-  qs_ddrc u_dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_axi_awvalid    (s_axi_awvalid),
-      .s_axi_awready    (s_axi_awready),
-      .s_axi_awid       (s_axi_awid),
-      .s_axi_awaddr     (s_axi_awaddr),
-      .s_axi_awlen      ('0),
-      .s_axi_awsize     ({NUM_PORTS{3'd6}}),
-      .s_axi_awburst    ({NUM_PORTS{2'd1}}),
-      .s_axi_awlock     ('0),
-      .s_axi_awcache    ('0),
-      .s_axi_awprot     ('0),
-      .s_axi_awqos      ('0),
-      .s_axi_wvalid     (s_axi_wvalid),
-      .s_axi_wready     (s_axi_wready),
-      .s_axi_wdata      (s_axi_wdata),
-      .s_axi_wstrb      ('1),
-      .s_axi_wlast      ('1),
-      .s_axi_bvalid     (s_axi_bvalid),
-      .s_axi_bready     ('1),
-      .s_axi_bid        (s_axi_bid),
-      .s_axi_bresp      (s_axi_bresp),
-      .s_axi_arvalid    (s_axi_arvalid),
-      .s_axi_arready    (s_axi_arready),
-      .s_axi_arid       (s_axi_arid),
-      .s_axi_araddr     (s_axi_araddr),
-      .s_axi_arlen      ('0),
-      .s_axi_arsize     ({NUM_PORTS{3'd6}}),
-      .s_axi_arburst    ({NUM_PORTS{2'd1}}),
-      .s_axi_arlock     ('0),
-      .s_axi_arcache    ('0),
-      .s_axi_arprot     ('0),
-      .s_axi_arqos      ('0),
-      .s_axi_rvalid     (s_axi_rvalid),
-      .s_axi_rready     ('1),
-      .s_axi_rid        (s_axi_rid),
-      .s_axi_rdata      (s_axi_rdata),
-      .s_axi_rresp      (s_axi_rresp),
-      .s_axi_rlast      (s_axi_rlast),
-      .s_axi_ruser      (s_axi_ruser),
-      .psel             (psel),
-      .penable          (penable),
-      .pwrite           (pwrite),
-      .paddr            (paddr),
-      .pwdata           (pwdata),
-      .pstrb            (4'hf),
-      .pprot            (3'd0),
-      .prdata           (prdata),
-      .pready           (pready),
-      .pslverr          (pslverr),
-      .irq              (irq),
-      .dfi_cmd          (dfi_cmd),
-      .dfi_wrdata       (dfi_wrdata),
-      .dfi_wrdata_en    (dfi_wrdata_en),
-      .dfi_rddata       (dfi_rddata),
-      .dfi_rddata_valid (dfi_rddata_valid),
-      .dfi_reset_n      (dfi_reset_n),
-      .dfi_init_start   (dfi_init_start),
-      .dfi_init_complete(dfi_init_complete)
-  );
-
-  initial begin
-    clk = 1'b0;
-    forever #(HALF_PERIOD) clk = ~clk;
-  end
+  // full lines, incrementing bursts
+  assign s_axi_awsize = {NUM_PORTS{3'd6}};
+  assign s_axi_awburst = {NUM_PORTS{2'd1}};
+  assign s_axi_wstrb = '1;
+  assign s_axi_wlast = '1;
+  assign s_axi_arsize = {NUM_PORTS{3'd6}};
+  assign s_axi_arburst = {NUM_PORTS{2'd1}};
+  assign pstrb = 4'hf;
 
   always @(negedge clk) begin
     cycle <= cycle + 1;
@@ -137,15 +34,6 @@ module tb_gate_smoke;
       $finish(1);
     end
   end
-
-  // phy answers init_start a few cycles later
-  always @(posedge clk) begin
-    for (int sc = 0; sc < NUM_SC; sc++) begin
-      init_start_q[sc] <= {init_start_q[sc][INIT_DELAY-2:0], dfi_init_start[sc]};
-    end
-  end
-
-  assign dfi_init_complete = {init_start_q[1][INIT_DELAY-1], init_start_q[0][INIT_DELAY-1]};
 
   // dram model per subchannel
   // Every DUT output is sampled and every input driven at the falling edge, because the
@@ -259,13 +147,14 @@ module tb_gate_smoke;
     end
   end
 
-  task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data);
+  task automatic apb(input logic write, input logic [APB_ADDR_W-1:0] addr,
+                     input logic [APB_DATA_W-1:0] data);
     @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
-    pwrite = 1'b1;
+    pwrite = write;
     paddr = addr;
-    pwdata = data;
+    if (write) pwdata = data;
     @(negedge clk);
     penable = 1'b1;
     #0.1;
@@ -273,7 +162,8 @@ module tb_gate_smoke;
       @(negedge clk);
       #0.1;
     end
-    if (pslverr !== 1'b0) begin
+    if (!write) apb_read_data = prdata;
+    if (write && pslverr !== 1'b0) begin
       $display("FAIL gate smoke: apb write 0x%03h answered PSLVERR %b", addr, pslverr);
       errors = errors + 1;
     end
@@ -282,33 +172,14 @@ module tb_gate_smoke;
     penable = 1'b0;
   endtask
 
-  task automatic apb_read(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
-    @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = addr;
-    @(negedge clk);
-    penable = 1'b1;
-    #0.1;
-    while (pready !== 1'b1) begin
-      @(negedge clk);
-      #0.1;
-    end
-    data = prdata;
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
-  endtask
-
   // register values of the default testbench configuration, performance timing set
   task automatic program_config();
     logic [31:0] regs[11];
-    apb_write(12'h020, {22'd0, PAGE_OPEN, REF_1X_AB, ECC_CORRECT, DENS_16GB, 1'b0, 1'b1});
-    apb_write(12'h024, {16'd0, timing.phy_rdlat, 2'd0, timing.phy_wrlat});
-    apb_write(12'h030, {2'd0, 6'd4, 2'd0, 6'd1, 2'd0, 6'd13, 2'd0, 6'd0});
-    apb_write(12'h034, {2'd0, 6'd6, 5'd0, 3'd0, 2'd0, 6'd0, 2'd0, 6'd14});
-    for (int i = 0; i < 5; i++) apb_write(12'h038 + 12'(4 * i), 32'd0);
+    apb(APB_WRITE, 12'h020, {22'd0, PAGE_OPEN, REF_1X_AB, ECC_CORRECT, DENS_16GB, 1'b0, 1'b1});
+    apb(APB_WRITE, 12'h024, {16'd0, timing.phy_rdlat, 2'd0, timing.phy_wrlat});
+    apb(APB_WRITE, 12'h030, {2'd0, 6'd4, 2'd0, 6'd1, 2'd0, 6'd13, 2'd0, 6'd0});
+    apb(APB_WRITE, 12'h034, {2'd0, 6'd6, 5'd0, 3'd0, 2'd0, 6'd0, 2'd0, 6'd14});
+    for (int i = 0; i < 5; i++) apb(APB_WRITE, 12'h038 + 12'(4 * i), 32'd0);
     regs[0]  = {timing.rp, timing.rcd, timing.cwl, timing.cl};
     regs[1]  = {timing.faw, timing.wr, timing.rtp, timing.ras};
     regs[2]  = {timing.ccd_s, timing.rrd_l, timing.rrd_s, timing.rc};
@@ -320,20 +191,20 @@ module tb_gate_smoke;
     regs[8]  = {4'd0, timing.rfmsb, 4'd0, timing.rfmab};
     regs[9]  = {timing.pd, timing.xp, 4'd0, timing.xs};
     regs[10] = {8'd0, timing.zqlat, timing.zqcal};
-    for (int i = 0; i < 11; i++) apb_write(12'h060 + 12'(4 * i), regs[i]);
-    apb_write(12'h090, {24'd0, 4'd4, 4'd4});
-    apb_write(12'h0A0, {6'd0, 10'h060, 6'd0, 10'h020});
-    apb_write(12'h0A4, {22'd0, 10'h020});
-    apb_write(12'h0A8, {16'h0400, 16'h0300});
-    apb_write(12'h0B0, 32'h10081030);
-    apb_write(12'h0B4, 32'h01000008);
-    for (int p = 0; p < NUM_PORTS; p++) apb_write(12'h0C0 + 12'(4 * p), 32'h00040421);
-    apb_write(12'h100, 32'h00030400);
-    apb_write(12'h0F0, {11'd0, 5'd3, 16'd16});
-    apb_write(12'h0F4, {16'd0, 16'd16});
-    apb_write(12'h300, 32'h0000);
-    apb_write(12'h304, 32'h0802);
-    apb_write(12'h308, 32'h2004);
+    for (int i = 0; i < 11; i++) apb(APB_WRITE, 12'h060 + 12'(4 * i), regs[i]);
+    apb(APB_WRITE, 12'h090, {24'd0, 4'd4, 4'd4});
+    apb(APB_WRITE, 12'h0A0, {6'd0, 10'h060, 6'd0, 10'h020});
+    apb(APB_WRITE, 12'h0A4, {22'd0, 10'h020});
+    apb(APB_WRITE, 12'h0A8, {16'h0400, 16'h0300});
+    apb(APB_WRITE, 12'h0B0, 32'h10081030);
+    apb(APB_WRITE, 12'h0B4, 32'h01000008);
+    for (int p = 0; p < NUM_PORTS; p++) apb(APB_WRITE, 12'h0C0 + 12'(4 * p), 32'h00040421);
+    apb(APB_WRITE, 12'h100, 32'h00030400);
+    apb(APB_WRITE, 12'h0F0, {11'd0, 5'd3, 16'd16});
+    apb(APB_WRITE, 12'h0F4, {16'd0, 16'd16});
+    apb(APB_WRITE, 12'h300, 32'h0000);
+    apb(APB_WRITE, 12'h304, 32'h0802);
+    apb(APB_WRITE, 12'h308, 32'h2004);
   endtask
 
   function automatic logic [AXI_DATA_W-1:0] pattern(input int port);
@@ -464,12 +335,13 @@ module tb_gate_smoke;
 
     // bring-up
     program_config();
-    apb_write(12'h004, 32'h1);
+    apb(APB_WRITE, 12'h004, 32'h1);
     init_cycle = cycle;
     status = '0;
     while (status[3] !== 1'b1) begin
       repeat (16) @(negedge clk);
-      apb_read(12'h008, status);
+      apb(APB_READ, 12'h008, '0);
+      status = apb_read_data;
       if (status[1] !== 1'b0) begin
         $display("FAIL gate smoke: start refused, STATUS 0x%08h", status);
         $finish(1);
