@@ -226,7 +226,7 @@ The script fails when either corner has no clock latency. No layout has yet fini
 Gate-level checks
 -----------------
 
-``make gate BUILD=<build folder>`` simulates synthesized netlists in Icarus Verilog with the PDK's RVT cell models, which the flow installs below ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, and with ``dv/gate/fakeregfile_64x64.v``, a model of the register-file macro written from its Liberty pin list. The model writes the bits that ``wmask_in`` selects on ``wclk``, reads on ``rclk`` into a register, and returns the old word when one address is read and written in one cycle, as the behavioral ``qs_ram_1r1w`` does. An unknown enable or address makes the words it could reach unknown. The netlists of ``qs_ecc_enc`` and ``qs_init_power`` are synthesized first with ``make synth`` when they are missing below ``<build folder>/syn``. The controller is simulated from the linked netlists of an earlier ``make synth UNIT=qs_ddrc`` in the same build folder (``syn/qs_ddrc/netlists.txt``), and both of its checks fail while they are missing. A simulation that fails to compile, outgrows ``GATE_MEM_GB`` (10 GB by default) or runs past ``GATE_TIMEOUT`` (5400 s by default) fails its check, and the target prints the compile and run time of each check of the controller.
+``make gate BUILD=<build folder>`` simulates synthesized netlists in Icarus Verilog with the PDK's RVT cell models, which the flow installs below ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, and with ``dv/gate/fakeregfile_64x64.v``, a model of the register-file macro written from its Liberty pin list. The model writes the bits that ``wmask_in`` selects on ``wclk``, reads on ``rclk`` into a register, and returns the old word when one address is read and written in one cycle, as the behavioral ``qs_ram_1r1w`` does. An unknown enable or address makes the words it could reach unknown. The netlists of ``qs_ecc_enc`` and ``qs_init_power`` are synthesized first with ``make synth`` when they are missing below ``<build folder>/syn``. The controller is simulated from the linked netlists of an earlier ``make synth UNIT=qs_ddrc`` in the same build folder (``syn/qs_ddrc/netlists.txt``), and both of its checks fail while they are missing. A simulation that fails to compile, outgrows ``GATE_MEM_GB`` (10 GB by default) or runs past ``GATE_TIMEOUT`` (5400 s by default) fails its check, and the target prints the compile and run time and the peak memory of each check of the controller. On a shared machine ``GATE_RESERVE_GB`` can be set to the memory that other jobs need, and each compile and run of the controller then waits until ``GATE_MEM_GB`` plus that figure is available. The two controller testbenches take their signals, the ``qs_ddrc`` instance, the clock and the PHY's answer to ``dfi_init_start`` from ``dv/gate/tb_gate_ddrc.svh``.
 
 Every flop of a netlist starts unknown. The checks are:
 
@@ -594,13 +594,21 @@ Gate-level results
      - ``qs_ecc_enc``, 13,873 cells, WNS 899.2 ps before placement
      - pass, 256 codewords match galois. A vector file with one check bit changed fails, so the comparison is live.
    * - ``tb_gate_init_power``
-     - ``qs_init_power``, 2932 cells
+     - ``qs_init_power``, 2920 cells
      - pass, every output known for the 413 sampled cycles, 16 of them in reset
    * - ``tb_gate_reset``
-     - ``qs_ddrc``, 1,544,282 cells linked from the unit netlists
-     - not run. The simulation waits for the lock of the machine's top-level simulator builds, which other builds held until the end of the run, so its compile time, run time and memory in Icarus are not known.
+     - ``qs_ddrc``, linked from the unit netlists
+     - not run, because the compile cannot fit in ``GATE_MEM_GB`` (see below)
    * - ``tb_gate_smoke``
      - ``qs_ddrc``, the same netlists
-     - not run, for the same reason. No top-level test has been run on a synthesized netlist, and ``make gate`` fails for both checks until they have run and passed.
+     - not run, for the same reason
 
-A version of ``tb_gate_smoke`` that read each line back right after its write passed on the RTL in Verilator 5.052 (``verilator --binary --timing`` on ``rtl/qs.f`` and the testbench), with INIT_DONE 817 cycles after START and the test over after 1027 cycles. Those reads found their writes still queued and were answered from the write buffer, so the testbench now waits until all four lines have reached its DRAM model before it reads them back, and it counts the reads that reach a written line. That version has not yet been run on the RTL or the netlist.
+The two unit checks were last run on netlists of the sources in the tree, each compiling in under 2 s and 200 MB and running in 15 s (``tb_gate_enc``) and 1 s (``tb_gate_init_power``).
+
+No top-level test has been run on a synthesized netlist, and ``make gate`` fails for both checks of the controller. Icarus needs about 12 kB per cell to compile a netlist with the ASAP7 RVT models and about 5 kB per cell to run it. The figures were measured on the netlists of ``qs_ecc_enc`` (13,873 cells, 190 MB to compile), five copies of it (69,365 cells, 794 MB to compile, 347 MB to run) and ``qs_qos_admit`` (23,315 cells, 304 MB to compile, 114 MB to run). For the 1,544,282 cells of the whole controller that gives about 18 GB to compile and 7 GB to run, so the compile would outgrow the 10 GB limit, which is also all that the machine could spare beside a layout. Verilator is no way out. Its lint pass alone took 1.15 GB on the five encoder copies, about 16 kB per cell, and it cannot show unknown values, which is what ``tb_gate_reset`` checks. At the rate of ``tb_gate_init_power`` (1.4 ms per cycle for 2920 cells) a run would take roughly 0.7 s per cycle, about 5 minutes for the 416 cycles of ``tb_gate_reset`` and about 12 minutes per 1000 cycles of ``tb_gate_smoke``, well inside ``GATE_TIMEOUT``. These are projections, not measurements.
+
+Before the checks can run, the netlist must compile in less memory, for example with lighter cell models written from the Liberty functions, or on a machine with about 20 GB free. Until then the controller has no gate-level check.
+
+Neither controller testbench had compiled in Icarus before, because Icarus rejected the variable subchannel index in the PHY's answer to ``dfi_init_start``. That answer is now written with a generate loop. Both testbenches compile and run in Icarus against a module with the ports of ``qs_ddrc`` and nothing inside, where ``tb_gate_reset`` fails on the unknown outputs and ``tb_gate_smoke`` fails on its time-out, as they must. They have not been compiled against the netlist.
+
+A version of ``tb_gate_smoke`` that read each line back right after its write passed on the RTL in Verilator 5.052 (``verilator --binary --timing`` on ``rtl/qs.f`` and the testbench), with INIT_DONE 817 cycles after START and the test over after 1027 cycles. Those reads found their writes still queued and were answered from the write buffer, so the testbench now waits until all four lines have reached its DRAM model before it reads them back, and it counts the reads that reach a written line. That version has not been run on the RTL or the netlist.
