@@ -154,7 +154,7 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sc_reg_status[0]`` to an event counter register
 
-The whole-controller run (see Whole controller) synthesized every unit again on the sources in the tree. Its figures match the table except for ``qs_host_port`` (21,817 cells and 1250.4 ps at ``PORT_ID`` 0), ``qs_refresh_rh`` (58,771 cells) and ``qs_ecc`` (111,572 cells). The cause of these differences has not been looked into.
+The whole-controller run (see Whole controller) synthesized the units again on the sources in the tree. Its figures match the table except for ``qs_host_port`` (21,817 cells and 1250.4 ps at ``PORT_ID`` 0) and ``qs_ecc`` (111,572 cells). The cause of these differences has not been looked into.
 
 ``qs_timing_engine`` meets its cell and slack budgets. Its worst path starts at the maintenance command input, whose quarter-period input delay stands for stage two. ``qs_issue_loop``, synthesized flat, meets its slack budget and the 2.5 ns loop budget. Both figures come from the sources in the tree. ``qs_scheduler`` misses both its budgets after two attempts. The first attempt on the rebuilt stage one gave 162,216 cells and -2677.2 ps and the second 118,223 cells and -2203.2 ps. The fixes found by the first top-level runs (the ready bit of the cycle after a CAS to a bank group) and the closing of idle banks under HOLD then added flops and a per-bank OR over every queue entry, which gives the figures above for the RTL in the tree. The drain flop of its critical path selects the read or the write table for every leaf of the batch view.
 
@@ -197,7 +197,7 @@ Only a parameter of the unit's own module can set a reduced size, because ``VERI
      - none
      - ``TAG_DEPTH`` (64) and ``WR_DEPTH`` (64), both local
    * - qs_refresh_rh
-     - 58,771
+     - 58,739
      - none
      - ``NUM_BANKS`` and ``TRACKER_ENTRIES`` (4, local)
    * - qs_issue_loop
@@ -252,19 +252,19 @@ Every flop of a netlist starts unknown. The checks are:
 Whole controller
 ----------------
 
-``make synth UNIT=qs_ddrc BUILD=<build folder>`` synthesizes the controller bottom-up, so no single Yosys run holds the generic logic of the whole design. Every unit is synthesized once for each parameter set with which the top level instantiates it, in its own folder and from the same configuration and constraint file as a single unit. The subchannel units are the same in both subchannels except ``qs_init_power``, whose ``SC_ID`` differs, and ``qs_host_port`` and ``qs_read_return`` differ per ``PORT_ID``. ``qs_issue_loop`` contains ``qs_timing_engine`` and is synthesized flat, as on its own. The top level (``qs_ddrc``, ``qs_subchannel``, the reset synchronizer and the glue between the units) is then synthesized with the twelve unit modules as black boxes. It is flattened, because Yosys keeps no hierarchy around a black box whose size it does not know. ``syn/link_netlists.py`` binds every black box to the netlist of its unit and parameter set and renames the modules inside each unit netlist, so that netlists of one unit with different parameters can be read together. OpenSTA (``syn/ddrc_timing.tcl``) reads the linked netlists with the WC libraries and ``syn/constraint.sdc``, and the run ends with the summary line of the whole design::
+``make synth UNIT=qs_ddrc BUILD=<build folder>`` synthesizes the controller bottom-up, so no single Yosys run holds the generic logic of the whole design. Every unit is synthesized once for each parameter set with which the top level instantiates it, in its own folder and from the same configuration and constraint file as a single unit. The subchannel units are the same in both subchannels except ``qs_init_power``, whose ``SC_ID`` differs, and ``qs_host_port`` and ``qs_read_return`` differ per ``PORT_ID``. ``qs_issue_loop`` contains ``qs_timing_engine`` and is synthesized flat, as on its own. The top level (``qs_ddrc``, ``qs_subchannel``, the reset synchronizer and the glue between the units) is then synthesized with the twelve unit modules as black boxes. It is flattened, because Yosys keeps no hierarchy around a black box whose size it does not know. ``syn/link_netlists.py`` binds every black box to the netlist of its unit and parameter set and renames the modules inside each unit netlist, so that netlists of one unit with different parameters can be read together. OpenSTA (``syn/ddrc_timing.tcl``) reads the linked netlists with the WC libraries and ``syn/constraint.sdc``, and the run ends with the summary line of the whole design, here from the earlier run (see Results of the whole controller)::
 
    DATA qs_ddrc wns_ps -2415.5 tns_ps -12686576.2
    SYNTH qs_ddrc cells 1544282 wns_ps -370751.5 tns_ps -18750837147.7
 
-A unit netlist is reused when its ``sources.sha256`` matches (see Running), so a ``make synth UNIT=<unit>`` run in the same build folder is reused as long as nothing has changed since. ``<build folder>/syn/qs_ddrc/units.txt`` lists every unit netlist with its figures, whether it was built or reused, and the run time and peak memory of its synthesis steps as the flow's logs give them. The timing is before placement, with ideal clocks and no wire parasitics, as for a unit.
+``syn/run_flow.sh`` clears the make command line (``MAKEFLAGS``) before it calls the flow, because a variable given there, such as ``UNIT=qs_ddrc``, would override the unit that the script sets for each netlist. A unit netlist is reused when its ``sources.sha256`` matches (see Running), so a ``make synth UNIT=<unit>`` run in the same build folder is reused as long as nothing has changed since. ``<build folder>/syn/qs_ddrc/units.txt`` lists every unit netlist with its figures, whether it was built or reused, and the run time and peak memory of its synthesis steps as the flow's logs give them. The timing is before placement, with ideal clocks and no wire parasitics, as for a unit.
 
 The synchronized reset drives every flop of the controller through one unbuffered net before placement, just as ``rst_n`` does in a unit, where it is a false path. Its recovery checks and the paths it launches therefore carry slacks of hundreds of nanoseconds, which say nothing about the design. ``syn/ddrc_timing.tcl`` times the design a second time with every path from the reset synchronizer excluded and prints a ``DATA`` line before the summary. ``synth_timing.rpt`` in ``<build folder>/syn/qs_ddrc`` holds the three worst endpoints of both, and ``synth_paths.rpt`` the 20 worst endpoints and five worst paths of the full timing.
 
 Results of the whole controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every unit netlist below was built by ``make synth UNIT=<unit>`` (with ``UNIT_PARAMS`` for a parameter set) in one build folder and reused by ``make synth UNIT=qs_ddrc``, whose own run took 259 s. The run time of a unit is the sum of the flow's canonicalization, synthesis and database steps. The machine ran other synthesis, simulator builds and a layout at the same time.
+The figures marked new come from ``make synth UNIT=qs_ddrc`` in an empty build folder on the sources in the tree. The run built every unit netlist itself, except those of ``qs_qos_admit`` and ``qs_refresh_rh``, which ``make synth UNIT=<unit>`` had built in the same folder just before and the run reused. The run time of a unit is the sum of the flow's canonicalization, synthesis and database steps, and the peak memory is that of the largest of them. The machine ran other synthesis, simulator builds and a layout at the same time.
 
 .. list-table::
    :header-rows: 1
@@ -276,41 +276,47 @@ Every unit netlist below was built by ``make synth UNIT=<unit>`` (with ``UNIT_PA
      - WNS (ps)
      - Run time (s)
      - Peak memory (MB)
+     - Netlist
    * - qs_init_power
      - SC_ID 0
      - 1
      - 2,920
      - 1134.8
-     - 15
+     - 14
      - 290
+     - new
    * - qs_init_power
      - SC_ID 1
      - 1
      - 2,920
      - 1134.8
-     - 20
+     - 16
      - 290
+     - new
    * - qs_regs
      - default
      - 1
      - 17,376
      - 1272.9
-     - 67
+     - 57
      - 324
+     - new
    * - qs_qos_admit
      - default
      - 1
-     - 23,776
-     - 293.7
-     - 146
-     - 338
+     - 23,315
+     - 243.5
+     - 110
+     - 337
+     - new, reused
    * - qs_host_port
      - PORT_ID 0
      - 1
      - 21,817
      - 1250.4
-     - 50
+     - 46
      - 340
+     - new
    * - qs_host_port
      - PORT_ID 1
      - 1
@@ -318,83 +324,95 @@ Every unit netlist below was built by ``make synth UNIT=<unit>`` (with ``UNIT_PA
      - 1256.7
      - 51
      - 340
+     - new
    * - qs_host_port
      - PORT_ID 2
      - 1
      - 21,834
      - 1256.7
-     - 54
+     - 50
      - 340
+     - new
    * - qs_host_port
      - PORT_ID 3
      - 1
      - 21,827
      - 1256.7
-     - 55
+     - 45
      - 340
+     - new
    * - qs_read_return
      - PORT_ID 0
      - 1
      - 44,733
      - 1012.7
-     - 150
+     - 143
      - 392
+     - new
    * - qs_read_return
      - PORT_ID 1
      - 1
      - 44,660
      - 852.2
-     - 114
+     - 125
      - 392
+     - new
    * - qs_read_return
      - PORT_ID 2
      - 1
      - 44,660
      - 852.2
-     - 150
+     - 154
      - 391
+     - new
    * - qs_read_return
      - PORT_ID 3
      - 1
      - 44,846
      - 730.2
-     - 143
+     - 121
      - 392
+     - new
    * - qs_issue_loop
      - default
      - 2
      - 52,676
      - 906.0
-     - 894
-     - 940
+     - 638
+     - 941
+     - new
    * - qs_refresh_rh
      - default
      - 2
-     - 58,771
-     - 625.7
-     - 431
+     - 58,739
+     - 722.8
+     - 192
      - 420
+     - new, reused
    * - qs_phy_if
      - default
      - 2
      - 65,594
      - 1357.0
-     - 143
+     - 113
      - 439
+     - new
    * - qs_ras
      - default
      - 1
      - 74,635
      - 380.5
-     - 165
+     - 141
      - 471
+     - new
    * - qs_ecc
      - default
      - 2
      - 111,572
      - 1309.0
-     - 398
+     - 349
      - 547
+     - new
    * - qs_cmd_queue
      - default
      - 2
@@ -402,6 +420,7 @@ Every unit netlist below was built by ``make synth UNIT=<unit>`` (with ``UNIT_PA
      - 660.5
      - 1353
      - 1715
+     - earlier
    * - qs_scheduler
      - default
      - 2
@@ -409,6 +428,9 @@ Every unit netlist below was built by ``make synth UNIT=<unit>`` (with ``UNIT_PA
      - -2415.3
      - 630
      - 1459
+     - earlier
+
+The new run had not finished ``qs_cmd_queue`` and ``qs_scheduler`` when these figures were taken, so their rows, the table below and the ``DATA`` and ``SYNTH`` lines under Whole controller come from the earlier run. In that run every unit netlist had been built beforehand by ``make synth UNIT=<unit>`` on older sources, before the wanting rule of the share buckets and the pull-in wait of the refresh unit, and ``make synth UNIT=qs_ddrc`` reused them in 259 s. Of the units that the new run reached, only ``qs_qos_admit`` (23,776 cells and 293.7 ps in the earlier run) and ``qs_refresh_rh`` (58,771 cells and 625.7 ps) changed, and every other unit gave the same cells and WNS. The top level, the linking and the timing of the whole design have not been repeated on the sources in the tree.
 
 .. list-table::
    :header-rows: 1
@@ -436,9 +458,7 @@ Every unit netlist below was built by ``make synth UNIT=<unit>`` (with ``UNIT_PA
 
 The cell count of the whole design is that of the distinct netlists, with the six subchannel units counted twice, plus the glue. The worst endpoints of the full timing are the asynchronous set and reset pins of the write-buffer free list of ``qs_host_port`` and the ``pready`` output, all launched by the reset synchronizer. Without those paths the worst path is the one of ``qs_scheduler`` alone, from ``sch_il_drain`` to ``sch_il_pre_win``, in both subchannels, so no path between units is worse than the worst path inside a unit. The TNS without the reset paths is larger than twice that of ``qs_scheduler`` alone (-3,188,880.6 ps), so endpoints outside the two schedulers fail as well. They have not been listed or traced. The budgets are those of the units (see Results), and the whole design has no budget of its own. Synthesis of the whole design does not meet the clock, because ``qs_scheduler`` does not.
 
-The unit netlists were built from the sources before the wanting rule of the share buckets and the pull-in wait of the refresh unit, and with the earlier 160 ps insertion figure, which changes no setup path. ``qs_qos_admit`` and ``qs_refresh_rh`` have changed since (their current figures are under Results), and the whole design has not been synthesized again.
-
-Not run: a ``make synth UNIT=qs_ddrc`` that builds its unit netlists itself (each one goes through the same ``syn/run_flow.sh synth`` as a single unit, but in the run above every netlist was reused), the hold check at BC on the whole design, and a flat synthesis. The one flat attempt was killed for memory in Yosys's generic passes after 1 h 38 min.
+Not run: a complete ``make synth UNIT=qs_ddrc`` on the sources in the tree, the hold check at BC on the whole design, and a flat synthesis. The one flat attempt was killed for memory in Yosys's generic passes after 1 h 38 min.
 
 Layout results
 --------------
