@@ -623,9 +623,9 @@ Gate-level results
      - ``qs_ddrc``, the same netlists
      - not run, for the same reason
 
-The two unit checks were last run on netlists of the sources in the tree, each compiling in under 2 s and 200 MB and running in 15 s (``tb_gate_enc``) and 1 s (``tb_gate_init_power``).
+The two unit checks were last run on netlists of the sources in the tree, with the Icarus commands of ``scripts/gate_sim.sh`` given by hand rather than through ``make gate``. Each compiled in under 2 s and 200 MB and ran in 15 s (``tb_gate_enc``) and 1 s (``tb_gate_init_power``).
 
-No top-level test has been run on a synthesized netlist, and ``make gate`` fails for both checks of the controller. Icarus needs about 12 kB per cell to compile a netlist with the ASAP7 RVT models and about 5 kB per cell to run it. The figures were measured on the netlists of ``qs_ecc_enc`` (13,873 cells, 190 MB to compile), five copies of it (69,365 cells, 794 MB to compile, 347 MB to run) and ``qs_qos_admit`` (23,315 cells, 304 MB to compile, 114 MB to run). For the 1,544,282 cells of the whole controller that gives about 18 GB to compile and 7 GB to run, so the compile would outgrow the 10 GB limit, which is also all that the machine could spare beside a layout. Verilator is no way out. Its lint pass alone took 1.15 GB on the five encoder copies, about 16 kB per cell, and it cannot show unknown values, which is what ``tb_gate_reset`` checks. At the rate of ``tb_gate_init_power`` (1.4 ms per cycle for 2920 cells) a run would take roughly 0.7 s per cycle, about 5 minutes for the 416 cycles of ``tb_gate_reset`` and about 12 minutes per 1000 cycles of ``tb_gate_smoke``, well inside ``GATE_TIMEOUT``. These are projections, not measurements.
+No top-level test has been run on a synthesized netlist, and ``make gate`` has not been run whole, because a compile that outgrows ``GATE_MEM_GB`` would first take that memory from the machine. Icarus needs about 12 kB per cell to compile a netlist with the ASAP7 RVT models and about 5 kB per cell to run it. The figures were measured on the netlists of ``qs_ecc_enc`` (13,873 cells, 190 MB to compile), five copies of it (69,365 cells, 794 MB to compile, 347 MB to run) and ``qs_qos_admit`` (23,315 cells, 304 MB to compile, 114 MB to run). For the 1,544,282 cells of the whole controller that gives about 18 GB to compile and 7 GB to run, so the compile would outgrow the 10 GB limit, which is also all that the machine could spare beside a layout. Verilator is no way out. Its lint pass alone took 1.15 GB on the five encoder copies, about 16 kB per cell, and it cannot show unknown values, which is what ``tb_gate_reset`` checks. At the rate of ``tb_gate_init_power`` (1.4 ms per cycle for 2920 cells) a run would take roughly 0.7 s per cycle, about 5 minutes for the 416 cycles of ``tb_gate_reset`` and about 12 minutes per 1000 cycles of ``tb_gate_smoke``, well inside ``GATE_TIMEOUT``. These are projections, not measurements.
 
 Before the checks can run, the netlist must compile in less memory, for example with lighter cell models written from the Liberty functions, or on a machine with about 20 GB free. Until then the controller has no gate-level check.
 
