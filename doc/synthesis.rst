@@ -418,9 +418,9 @@ The figures marked new come from ``make synth UNIT=qs_ddrc`` in an empty build f
      - 2
      - 152,966
      - 660.5
-     - 1353
-     - 1715
-     - earlier
+     - 1077
+     - 1717
+     - new
    * - qs_scheduler
      - default
      - 2
@@ -430,7 +430,7 @@ The figures marked new come from ``make synth UNIT=qs_ddrc`` in an empty build f
      - 1459
      - earlier
 
-The new run took 38.5 minutes of wall time up to the end of ``qs_ecc``, with 2063 s in the flow's steps of the 15 netlists it built and a peak of 941 MB (``qs_issue_loop``). It had not finished ``qs_cmd_queue`` and ``qs_scheduler`` when these figures were taken, so their rows, the table below and the ``DATA`` and ``SYNTH`` lines under Whole controller come from the earlier run. In that run every unit netlist had been built beforehand by ``make synth UNIT=<unit>`` on older sources, before the wanting rule of the share buckets and the pull-in wait of the refresh unit, and ``make synth UNIT=qs_ddrc`` reused them in 259 s. Of the units that the new run reached, only ``qs_qos_admit`` (23,776 cells and 293.7 ps in the earlier run) and ``qs_refresh_rh`` (58,771 cells and 625.7 ps) changed, and every other unit gave the same cells and WNS. The top level, the linking and the timing of the whole design have not been repeated on the sources in the tree.
+The new run took 58 minutes of wall time up to the end of ``qs_cmd_queue``, with 3140 s in the flow's steps of the 16 netlists it built and a peak of 1717 MB (``qs_cmd_queue``). It had not finished ``qs_scheduler`` when these figures were taken, so its row, the table below and the ``DATA`` and ``SYNTH`` lines under Whole controller come from the earlier run. In that run every unit netlist had been built beforehand by ``make synth UNIT=<unit>`` on older sources, before the wanting rule of the share buckets and the pull-in wait of the refresh unit, and ``make synth UNIT=qs_ddrc`` reused them in 259 s. Of the units that the new run reached, only ``qs_qos_admit`` (23,776 cells and 293.7 ps in the earlier run) and ``qs_refresh_rh`` (58,771 cells and 625.7 ps) changed, and every other unit gave the same cells and WNS. The top level, the linking and the timing of the whole design have not been repeated on the sources in the tree.
 
 .. list-table::
    :header-rows: 1
