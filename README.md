@@ -125,7 +125,7 @@ Layout at 2778 ps, `make pnr`, each unit from the same config and SDC. Cells and
 | qs_host_port, first attempt | whole | stopped in clock tree synthesis: hold repair reached its buffer limit with -256.6 ps of hold slack left | | | | -256.6 | | fail |
 | qs_host_port, second attempt | whole | not finished: detailed routing stopped five times on a shared machine, four times by the kernel for memory | | +825.0 after global routing | 0.0 | +1.0 after global routing | | not finished |
 
-Gate level, `make gate`: the synthesized qs_ecc_enc netlist matches galois on all 256 codewords, and the qs_init_power netlist, started from unknown state in Icarus, keeps every output known through a 16-cycle reset and 400 cycles after it. The reset check and the smoke test (initialization, then a write and a read-back on every port) of the whole controller's linked netlist are written but have not run, so `make gate` fails for them.
+Gate level, `make gate`: the synthesized qs_ecc_enc netlist matches galois on all 256 codewords, and the qs_init_power netlist, started from unknown state in Icarus, keeps every output known through a 16-cycle reset and 400 cycles after it. The reset check and the smoke test (initialization, then a write and a read-back on every port) of the whole controller's linked netlist are written but have not run, so `make gate` fails for them. Icarus took about 12 kB per cell to compile the unit netlists measured, which puts the 1.5 million cells of the controller near 18 GB, above the 10 GB that `make gate` allows it.
 
 Whole design, `make synth UNIT=qs_ddrc` (bottom-up: each unit and parameter set synthesized once, the glue with the units as black boxes, timed linked in OpenSTA at WC): 1,544,282 cells, WNS -2415.5 ps without the paths of the unbuffered reset tree (the path of qs_scheduler, from `sch_il_drain` to `sch_il_pre_win`), and -370,751.5 ps with them. The unit netlists were built from the sources before the wanting rule of the share buckets and the pull-in wait of the refresh unit, so qs_qos_admit and qs_refresh_rh differ from the figures above, and before the size parameters of qs_read_return and qs_scheduler, whose netlists differ as well.
 
@@ -147,7 +147,7 @@ Missed budgets and targets, after two attempts each:
 Layout and gate-level sign-off is incomplete:
 
 - Layout has passed for qs_init_power, qs_regs and qs_qos_admit with the minimum input delay that assumes 50 ps of launching clock insertion, below the 53.3 ps measured at BC on the tree of qs_init_power, the earliest of the trees measured (`make pnr`). The third route of qs_host_port, on the earlier 160 ps figure, was killed by the kernel for memory in detailed routing, after 50 minutes at 11.4 GB, while other builds ran beside it. qs_host_port, qs_read_return (at BANK_ENTRIES 32), qs_ras (at RECORD_DEVS 3), qs_ecc_dec, qs_cmd_queue (at READ_DEPTH and WRITE_DEPTH 8), qs_timing_engine and qs_scheduler (at READ_DEPTH and WRITE_DEPTH 12, which misses setup by 75.6 ps in synthesis) have no layout result with the current constraint. qs_refresh_rh and qs_issue_loop have no module parameter that sets a reduced size, and qs_phy_if stays past 40,000 cells at reduced depths (doc/synthesis.rst, Layout), so these three have not been taken through layout.
-- The whole controller's netlist has not been simulated: neither its gate-level reset check nor a top-level test has run on it (`make gate`).
+- The whole controller's netlist has not been simulated: neither its gate-level reset check nor a top-level test has run on it (`make gate`), because its Icarus compile would need about 18 GB.
 
 Weaknesses found and left:
 
