@@ -296,10 +296,10 @@ Every flop of a netlist starts unknown. The checks are:
 Whole controller
 ----------------
 
-``make synth UNIT=qs_ddrc BUILD=<build folder>`` synthesizes the controller bottom-up, so no single Yosys run holds the generic logic of the whole design. Every unit is synthesized once for each parameter set with which the top level instantiates it, in its own folder and from the same configuration and constraint file as a single unit. The subchannel units are the same in both subchannels except ``qs_init_power``, whose ``SC_ID`` differs, and ``qs_host_port`` and ``qs_read_return`` differ per ``PORT_ID``. ``qs_issue_loop`` contains ``qs_timing_engine`` and is synthesized flat, as on its own. The top level (``qs_ddrc``, ``qs_subchannel``, the reset synchronizer and the glue between the units) is then synthesized with the twelve unit modules as black boxes. It is flattened, because Yosys keeps no hierarchy around a black box whose size it does not know. ``syn/link_netlists.py`` binds every black box to the netlist of its unit and parameter set and renames the modules inside each unit netlist, so that netlists of one unit with different parameters can be read together. OpenSTA (``syn/ddrc_timing.tcl``) reads the linked netlists with the WC libraries and ``syn/constraint.sdc``, and the run ends with the summary line of the whole design, here from the earlier run (see Results of the whole controller)::
+``make synth UNIT=qs_ddrc BUILD=<build folder>`` synthesizes the controller bottom-up, so no single Yosys run holds the generic logic of the whole design. Every unit is synthesized once for each parameter set with which the top level instantiates it, in its own folder and from the same configuration and constraint file as a single unit. The subchannel units are the same in both subchannels except ``qs_init_power``, whose ``SC_ID`` differs, and ``qs_host_port`` and ``qs_read_return`` differ per ``PORT_ID``. ``qs_issue_loop`` contains ``qs_timing_engine`` and is synthesized flat, as on its own. The top level (``qs_ddrc``, ``qs_subchannel``, the reset synchronizer and the glue between the units) is then synthesized with the twelve unit modules as black boxes. It is flattened, because Yosys keeps no hierarchy around a black box whose size it does not know. ``syn/link_netlists.py`` binds every black box to the netlist of its unit and parameter set and renames the modules inside each unit netlist, so that netlists of one unit with different parameters can be read together. OpenSTA (``syn/ddrc_timing.tcl``) reads the linked netlists with the WC libraries and ``syn/constraint.sdc``, and the run ends with the summary line of the whole design::
 
    DATA qs_ddrc wns_ps -2415.5 tns_ps -12686576.2
-   SYNTH qs_ddrc cells 1544282 wns_ps -370751.5 tns_ps -18750837147.7
+   SYNTH qs_ddrc cells 1543757 wns_ps -371282.7 tns_ps -18804574460.4
 
 ``syn/run_flow.sh`` clears the make command line (``MAKEFLAGS``) before it calls the flow, because a variable given there, such as ``UNIT=qs_ddrc``, would override the unit that the script sets for each netlist. A unit netlist is reused when its ``sources.sha256`` matches (see Running), so a ``make synth UNIT=<unit>`` run in the same build folder is reused as long as nothing has changed since. ``<build folder>/syn/qs_ddrc/units.txt`` lists every unit netlist with its figures, whether it was built or reused, and the run time and peak memory of its synthesis steps as the flow's logs give them. The timing is before placement, with ideal clocks and no wire parasitics, as for a unit.
 
@@ -308,7 +308,7 @@ The synchronized reset drives every flop of the controller through one unbuffere
 Results of the whole controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures marked new come from ``make synth UNIT=qs_ddrc`` in an empty build folder on the sources in the tree. The run built every unit netlist itself, except those of ``qs_qos_admit`` and ``qs_refresh_rh``, which ``make synth UNIT=<unit>`` had built in the same folder just before and the run reused. The run time of a unit is the sum of the flow's canonicalization, synthesis and database steps, and the peak memory is that of the largest of them. The machine ran other synthesis, simulator builds and a layout at the same time.
+The figures marked new come from ``make synth UNIT=qs_ddrc`` in an empty build folder, on the sources described below the table. The run built every unit netlist itself, except those of ``qs_qos_admit`` and ``qs_refresh_rh``, which ``make synth UNIT=<unit>`` had built in the same folder just before and the run reused. The run time of a unit is the sum of the flow's canonicalization, synthesis and database steps, and the peak memory is that of the largest of them. The machine ran other synthesis, simulator builds and a layout at the same time.
 
 .. list-table::
    :header-rows: 1
@@ -470,11 +470,11 @@ The figures marked new come from ``make synth UNIT=qs_ddrc`` in an empty build f
      - 2
      - 132,057
      - -2415.3
-     - 630
+     - 520
      - 1459
-     - earlier
+     - new
 
-The new run took 58 minutes of wall time up to the end of ``qs_cmd_queue``, with 3140 s in the flow's steps of the 16 netlists it built and a peak of 1717 MB (``qs_cmd_queue``). It had not finished ``qs_scheduler`` when these figures were taken, so its row, the table below and the ``DATA`` and ``SYNTH`` lines under Whole controller come from the earlier run. In that run every unit netlist had been built beforehand by ``make synth UNIT=<unit>`` on older sources, before the wanting rule of the share buckets and the pull-in wait of the refresh unit, and ``make synth UNIT=qs_ddrc`` reused them in 259 s. Of the units that the new run reached, only ``qs_qos_admit`` (23,776 cells and 293.7 ps in the earlier run) and ``qs_refresh_rh`` (58,771 cells and 625.7 ps) changed, and every other unit gave the same cells and WNS. The top level, the linking and the timing of the whole design have not been repeated on the sources in the tree.
+The new run took 4299 s of wall time in all, with 3962 s in the flow's steps of the 19 unit netlists. Its sources are those of the tree before the owed REFab of the refresh unit and the size parameters of ``qs_cmd_queue``, ``qs_read_return``, ``qs_phy_if`` and ``qs_scheduler``, which leave the logic at the default sizes unchanged. Compared with the earlier run, in which every unit netlist had been built beforehand on older sources and reused, only ``qs_qos_admit`` (23,776 cells and 293.7 ps before) and ``qs_refresh_rh`` (58,771 cells and 625.7 ps before) changed, and every other unit gave the same cells and WNS.
 
 .. list-table::
    :header-rows: 1
@@ -484,27 +484,27 @@ The new run took 58 minutes of wall time up to the end of ``qs_cmd_queue``, with
      - Run time (s)
      - Peak memory (MB)
    * - the 19 unit netlists, one after another
-     - 961,474 cells in the distinct netlists
-     - 5029
-     - 1715 (``qs_cmd_queue``)
+     - 960,981 cells in the distinct netlists
+     - 3962
+     - 1717 (``qs_cmd_queue``)
    * - top level with the units as black boxes
      - 9172 cells of glue
-     - 25
+     - 23
      - 177
    * - OpenSTA on the linked netlists, WC
-     - 1,544,282 cells, WNS -370,751.5 ps, TNS -18,750,837,147.7 ps
-     - 151
-     - 4717
+     - 1,543,757 cells, WNS -371,282.7 ps, TNS -18,804,574,460.4 ps
+     - 179 for both timings
+     - 4718
    * - the same without paths from the reset synchronizer
      - WNS -2415.5 ps, TNS -12,686,576.2 ps
-     - 60 (211 for both timings)
+     - included above
      - 4720
 
 The cell count of the whole design is that of the distinct netlists, with the six subchannel units counted twice, plus the glue. The worst endpoints of the full timing are the asynchronous set and reset pins of the write-buffer free list of ``qs_host_port`` and the ``pready`` output, all launched by the reset synchronizer. Without those paths the worst path is the one of ``qs_scheduler`` alone, from ``sch_il_drain`` to ``sch_il_pre_win``, in both subchannels, so no path between units is worse than the worst path inside a unit. The TNS without the reset paths is larger than twice that of ``qs_scheduler`` alone (-3,188,880.6 ps), so endpoints outside the two schedulers fail as well. They have not been listed or traced. The budgets are those of the units (see Results), and the whole design has no budget of its own. Synthesis of the whole design does not meet the clock, because ``qs_scheduler`` does not.
 
-The DATA and SYNTH lines above come from the earlier run. Its unit netlists predate the wanting rule of the share buckets, the pull-in wait and the owed REFab of the refresh unit, and the size parameters of ``qs_cmd_queue``, ``qs_read_return``, ``qs_phy_if`` and ``qs_scheduler``, which leave the logic at the default sizes unchanged.
+The DATA and SYNTH lines above come from the new run. It predates the owed REFab of the refresh unit (58,722 cells and 529.6 ps on its own) and the size parameters.
 
-Not run: a complete ``make synth UNIT=qs_ddrc`` on the sources in the tree, the hold check at BC on the whole design, and a flat synthesis. The one flat attempt was killed for memory in Yosys's generic passes after 1 h 38 min.
+Not run: ``make synth UNIT=qs_ddrc`` on the final sources of the refresh unit, the hold check at BC on the whole design, and a flat synthesis. The one flat attempt was killed for memory in Yosys's generic passes after 1 h 38 min.
 
 Layout results
 --------------

@@ -127,7 +127,7 @@ Layout at 2778 ps, `make pnr`, each unit from the same config and SDC. Cells and
 
 Gate level, `make gate`: the synthesized qs_ecc_enc netlist matches galois on all 256 codewords, and the qs_init_power netlist, started from unknown state in Icarus, keeps every output known through a 16-cycle reset and 400 cycles after it. The reset check and the smoke test (initialization, then a write and a read-back on every port) of the whole controller's linked netlist are written but have not run, so `make gate` fails for them. Icarus took about 12 kB per cell to compile the unit netlists measured, which puts the 1.5 million cells of the controller near 18 GB, above the 10 GB that `make gate` allows it.
 
-Whole design, `make synth UNIT=qs_ddrc` (bottom-up: each unit and parameter set synthesized once, the glue with the units as black boxes, timed linked in OpenSTA at WC): 1,544,282 cells, WNS -2415.5 ps without the paths of the unbuffered reset tree (the path of qs_scheduler, from `sch_il_drain` to `sch_il_pre_win`), and -370,751.5 ps with them. The unit netlists were built from the sources before the wanting rule of the share buckets and the pull-in wait of the refresh unit, so qs_qos_admit and qs_refresh_rh differ from the figures above, and before the size parameters of qs_read_return and qs_scheduler, whose netlists differ as well.
+Whole design, `make synth UNIT=qs_ddrc` (bottom-up: each unit and parameter set synthesized once, the glue with the units as black boxes, timed linked in OpenSTA at WC): 1,543,757 cells, WNS -2415.5 ps without the paths of the unbuffered reset tree (the path of qs_scheduler, from `sch_il_drain` to `sch_il_pre_win`), and -371,282.7 ps with them, in 4299 s with a peak of 4.7 GB in OpenSTA. Every unit netlist was built in that run from the sources before the owed REFab of the refresh unit and the size parameters of four units, which leave the logic at the default sizes unchanged.
 
 ## Known issues
 
