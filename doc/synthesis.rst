@@ -509,7 +509,7 @@ Not run: ``make synth UNIT=qs_ddrc`` on the final sources of the refresh unit, t
 Layout results
 --------------
 
-The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasitic extraction, on a machine that ran many other jobs at the same time, so the run times are long. Every unit listed went whole. The constraint of each run is given in the table. Only the runs with 70 ps (20 ps and the 50 ps insertion figure) are judged with the current constraint.
+The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasitic extraction, on a machine that ran many other jobs at the same time, so the run times are long. Every unit listed went whole except ``qs_cmd_queue``, which went at the size given. The constraint of each run is given in the table. Only the runs with 70 ps (20 ps and the 50 ps insertion figure) are judged with the current constraint.
 
 .. list-table::
    :header-rows: 1
@@ -558,6 +558,17 @@ The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasit
      - 99.6 to 119.9
      - pass
      - 8.3 GB
+   * - qs_cmd_queue at ``READ_DEPTH 8 WRITE_DEPTH 8``
+     - 70
+     - 18070
+     - 2216.5
+     - 596.8
+     - 0.0
+     - 34.2
+     - 0
+     - 97.4 to 121.5
+     - pass
+     - 9.3 GB
    * - qs_init_power
      - 180
      - 3514
@@ -581,7 +592,7 @@ The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasit
      - pass under the earlier figure
      - 7.1 GB
 
-The runs with 180 ps (20 ps and an insertion figure of 160 ps) measured an earliest BC insertion of 53.6 ps on ``qs_init_power``, below the figure, so the constraint was changed to 50 ps and the layouts started again. A first run of ``qs_regs`` with 50 ps was stopped in detailed routing, unfinished, to free the machine. Its second run finished in 48 minutes, and ``qs_qos_admit`` followed in 61 minutes, each with four router threads while simulator builds and synthesis ran beside them. The peak memory of both is that of the detailed router. ``qs_qos_admit`` passes with 69.3 ps of setup slack, far less than the 243.5 ps of its synthesis, so its path from ``hp_qa_rd_req`` to ``hp_qa_rd_ready`` is the one to watch when the admission logic changes. The earlier runs below used 20 ps (``qs_init_power`` and the first attempt at ``qs_host_port``) or 270 ps.
+The runs with 180 ps (20 ps and an insertion figure of 160 ps) measured an earliest BC insertion of 53.6 ps on ``qs_init_power``, below the figure, so the constraint was changed to 50 ps and the layouts started again. A first run of ``qs_regs`` with 50 ps was stopped in detailed routing, unfinished, to free the machine. Its second run finished in 48 minutes, and ``qs_qos_admit`` followed in 61 minutes, each with four router threads while simulator builds and synthesis ran beside them. ``qs_cmd_queue`` at eight read and eight write entries then took 35 minutes at a core utilization of 16%, which the script lowered for its 3524 port bits. The peak memory of each is that of the detailed router. ``qs_qos_admit`` passes with 69.3 ps of setup slack, far less than the 243.5 ps of its synthesis, so its path from ``hp_qa_rd_req`` to ``hp_qa_rd_ready`` is the one to watch when the admission logic changes. The earlier runs below used 20 ps (``qs_init_power`` and the first attempt at ``qs_host_port``) or 270 ps.
 
 .. list-table::
    :header-rows: 1

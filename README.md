@@ -122,6 +122,7 @@ Layout at 2778 ps, `make pnr`, each unit from the same config and SDC. Cells and
 | qs_init_power | whole | 3542 | 394.6 | +1064.0 | 0.0 | +30.8 | 0 | pass (clock insertion 53.3 to 63.1 ps at BC) |
 | qs_regs | whole | 20903 | 2589.7 | +1115.6 | 0.0 | +25.3 | 0 | pass (clock insertion 91.4 to 109.5 ps at BC) |
 | qs_qos_admit | whole | 27696 | 3274.5 | +69.3 | 0.0 | +24.1 | 0 | pass (clock insertion 99.6 to 119.9 ps at BC) |
+| qs_cmd_queue | READ_DEPTH 8, WRITE_DEPTH 8 | 18070 | 2216.5 | +596.8 | 0.0 | +34.2 | 0 | pass (clock insertion 97.4 to 121.5 ps at BC) |
 | qs_host_port, first attempt | whole | stopped in clock tree synthesis: hold repair reached its buffer limit with -256.6 ps of hold slack left | | | | -256.6 | | fail |
 | qs_host_port, second attempt | whole | not finished: detailed routing stopped five times on a shared machine, four times by the kernel for memory | | +825.0 after global routing | 0.0 | +1.0 after global routing | | not finished |
 
@@ -146,7 +147,7 @@ Missed budgets and targets, after two attempts each:
 
 Layout and gate-level sign-off is incomplete:
 
-- Layout has passed for qs_init_power, qs_regs and qs_qos_admit with the minimum input delay that assumes 50 ps of launching clock insertion, below the 53.3 ps measured at BC on the tree of qs_init_power, the earliest of the trees measured (`make pnr`). The third route of qs_host_port, on the earlier 160 ps figure, was killed by the kernel for memory in detailed routing, after 50 minutes at 11.4 GB, while other builds ran beside it. qs_host_port, qs_read_return (at BANK_ENTRIES 32), qs_ras (at RECORD_DEVS 3), qs_ecc_dec, qs_cmd_queue (at READ_DEPTH and WRITE_DEPTH 8), qs_timing_engine and qs_scheduler (at READ_DEPTH and WRITE_DEPTH 12, which misses setup by 75.6 ps in synthesis) have no layout result with the current constraint. qs_refresh_rh and qs_issue_loop have no module parameter that sets a reduced size, and qs_phy_if stays past 40,000 cells at reduced depths (doc/synthesis.rst, Layout), so these three have not been taken through layout.
+- Layout has passed for qs_init_power, qs_regs, qs_qos_admit and qs_cmd_queue (at READ_DEPTH and WRITE_DEPTH 8) with the minimum input delay that assumes 50 ps of launching clock insertion, below the 53.3 ps measured at BC on the tree of qs_init_power, the earliest of the trees measured (`make pnr`). The third route of qs_host_port, on the earlier 160 ps figure, was killed by the kernel for memory in detailed routing, after 50 minutes at 11.4 GB, while other builds ran beside it. qs_host_port, qs_read_return (at BANK_ENTRIES 32), qs_ras (at RECORD_DEVS 3), qs_ecc_dec, qs_timing_engine and qs_scheduler (at READ_DEPTH and WRITE_DEPTH 12, which misses setup by 75.6 ps in synthesis) have no layout result with the current constraint. qs_refresh_rh and qs_issue_loop have no module parameter that sets a reduced size, and qs_phy_if stays past 40,000 cells at reduced depths (doc/synthesis.rst, Layout), so these three have not been taken through layout.
 - The whole controller's netlist has not been simulated: neither its gate-level reset check nor a top-level test has run on it (`make gate`), because its Icarus compile would need about 18 GB.
 
 Weaknesses found and left:
