@@ -526,7 +526,7 @@ Every exclusion is a line of ``dv/coverage/exclusions.txt`` (``FILE:LINE`` or ``
 
 Verilator counts line points in procedural code only, so continuous assignments carry no points and a file's figures count its ``always`` blocks and functions. Verilator 5.052 also never counts an arm whose body ends in ``return``: a ``case`` arm or ``if`` branch of a function that returns a value directly keeps a count of zero however often it runs, as a twenty-line example shows, while the same function written with a result variable is counted. Such arms are live, so they are not excluded and count as missed. They remain in ``class_tier`` of ``qs_qos_bucket.sv`` and ``age_tier`` of ``qs_cmd_queue.sv``.
 
-Results of one run of ``make coverage BUILD=build COV_BUILD=build/cov`` with TEST_JOBS=4 on this tree. The coverage simulators were built first through the build locks of the shared machine, so the target itself only ran the tests and the report. The machine has 8 cores and 24 GB, and a layout, synthesis runs and other builds and simulations ran beside it at load averages of 11 to 33. The run did not finish. It was stopped after 82 of the 131 lines of ``top_tests.txt`` had finished, at 60 minutes into the top-level tests, and the report was taken on the runs that had finished. The unfinished lines are those from line 83 (wtr_dependency_write on seed 2) on. They hold the maintenance, power-down and self-refresh tests from refresh_urgent_act on, the ordering tests, qos_escalated_write, the back-to-back stream tests and stop_under_traffic, and pde_after_read and pde_after_write, which are known failures.
+Results of one run of ``make coverage BUILD=build COV_BUILD=build/cov`` with TEST_JOBS=4 on this tree. The coverage simulators were built first through the build locks of the shared machine, so the target itself only ran the tests and the report. The machine has 8 cores and 24 GB, and a layout, synthesis runs and other builds and simulations ran beside it at load averages of 11 to 33. The run did not finish. It was stopped after 82 of the 131 lines of ``top_tests.txt`` had finished, at 60 minutes into the top-level tests, and the report was taken on the runs that had finished. The unfinished lines are those from line 83 (wtr_dependency_write on seed 2) on. They hold the maintenance, power-down and self-refresh tests from refresh_urgent_act on, the ordering tests, qos_escalated_write, the back-to-back stream tests and stop_under_traffic, and pde_after_read and pde_after_write, which were known failures then.
 
 .. list-table::
    :header-rows: 1
