@@ -184,6 +184,11 @@ case $stage in
     fi
     echo "layout $unit port bits $pins synthesis area $area core utilization $CORE_UTILIZATION"
 
+    # clock tree and global route repair may insert hold buffers up to this share of instances
+    export QS_MAX_BUFFER_PERCENT=${QS_MAX_BUFFER_PERCENT:-60}
+    export PRE_CTS_TCL=$root/syn/repair_limits.tcl
+    export PRE_GLOBAL_ROUTE_TCL=$root/syn/repair_limits.tcl
+
     "${flow[@]}" finish 2>&1 | tee -a flow.log
     "${flow[@]}" run RUN_SCRIPT="$root/syn/pnr_report.tcl" RUN_LOG_NAME_STEM=7_pnr_report 2>&1 |
       tee -a flow.log
