@@ -143,14 +143,11 @@ PNR_PARAMS_qs_read_return ?= BANK_ENTRIES 32
 PNR_PARAMS_qs_scheduler ?= READ_DEPTH 12 WRITE_DEPTH 12
 PNR_PARAMS_qs_ras ?= RECORD_DEVS 3
 PNR_PARAMS_qs_phy_if ?= WR_DEPTH 16 TAG_DEPTH 16
-# core utilization in percent where the derived one leaves no room for hold repair
-PNR_UTIL_qs_host_port ?= 30
 
 pnr:
 	@mkdir -p $(BUILD)/pnr
 	@status=0; \
 	$(foreach unit,$(PNR_UNITS),UNIT_PARAMS="$(PNR_PARAMS_$(unit))" \
-	  $(if $(PNR_UTIL_$(unit)),CORE_UTILIZATION=$(PNR_UTIL_$(unit))) \
 	  syn/run_flow.sh pnr $(BUILD)/pnr $(unit) > $(BUILD)/pnr/$(unit).log 2>&1 || status=1; \
 	  grep -h '^PNR ' $(BUILD)/pnr/$(unit)/pnr_report.rpt 2>/dev/null || \
 	  echo "PNR $(unit) failed, see $(BUILD)/pnr/$(unit).log";) \
