@@ -9,3 +9,17 @@ if { [info procs qs_flow_repair_timing_helper] eq "" } {
     qs_flow_repair_timing_helper -max_buffer_percent $::env(QS_MAX_BUFFER_PERCENT) {*}$args
   }
 }
+
+# legalization after repair
+# Hold buffers crowd the input pins of registers and macros, and the legalizer's default
+# search of 500 sites and 100 rows then fails to place a few of them.
+if { [info procs qs_flow_detailed_placement] eq "" } {
+  rename detailed_placement qs_flow_detailed_placement
+
+  proc detailed_placement { args } {
+    if { [lsearch -exact $args -max_displacement] < 0 } {
+      lappend args -max_displacement $::env(QS_MAX_DISPLACEMENT)
+    }
+    qs_flow_detailed_placement {*}$args
+  }
+}

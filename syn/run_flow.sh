@@ -186,6 +186,8 @@ case $stage in
 
     # clock tree and global route repair may insert hold buffers up to this share of instances
     export QS_MAX_BUFFER_PERCENT=${QS_MAX_BUFFER_PERCENT:-60}
+    # and legalization after it may move a cell this far, in sites and rows
+    export QS_MAX_DISPLACEMENT=${QS_MAX_DISPLACEMENT:-"3000 600"}
     export PRE_CTS_TCL=$root/syn/repair_limits.tcl
     export PRE_GLOBAL_ROUTE_TCL=$root/syn/repair_limits.tcl
 
