@@ -1,6 +1,8 @@
 module qs_refresh_rh
   import qs_pkg::*;
-(
+#(
+    parameter int unsigned HAMMER_BANKS = NUM_BANKS
+) (
     input logic clk,
     input logic rst_n,
     // the bundle goes to every unit whole, only some fields are read here
@@ -513,7 +515,8 @@ module qs_refresh_rh
 
   // rolling activation counts
   qs_rh_raa #(
-      .RAA_W(RAA_W)
+      .RAA_W      (RAA_W),
+      .BUILT_BANKS(HAMMER_BANKS)
   ) u_raa (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -532,7 +535,8 @@ module qs_refresh_rh
   // hot row trackers
   qs_rh_tracker #(
       .NUM_ENTRIES(TRACKER_ENTRIES),
-      .EST_W      (EST_W)
+      .EST_W      (EST_W),
+      .BUILT_BANKS(HAMMER_BANKS)
   ) u_tracker (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -566,7 +570,9 @@ module qs_refresh_rh
   assign bank_need   = raa_req | raa_block | trk_req | trk_block;
   assign ack_trigger = bank_need & ack_banks;
 
-  qs_rh_bill u_bill (
+  qs_rh_bill #(
+      .BUILT_BANKS(HAMMER_BANKS)
+  ) u_bill (
       .clk          (clk),
       .rst_n        (rst_n),
       .run          (ip_rh_run),

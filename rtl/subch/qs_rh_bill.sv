@@ -1,7 +1,8 @@
 module qs_rh_bill
   import qs_pkg::*;
 #(
-    parameter int unsigned ACT_CNT_W = 8
+    parameter int unsigned ACT_CNT_W = 8,
+    parameter int unsigned BUILT_BANKS = NUM_BANKS
 ) (
     input logic clk,
     input logic rst_n,
@@ -80,35 +81,41 @@ module qs_rh_bill
   assign src_pick  = src_known ? act_src : '0;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    logic act_hit;
-    logic halve_hit;
-    logic shrink;
-    logic [ACT_CNT_W-1:0] picked;
-    logic [ACT_CNT_W-1:0] raised;
+    // banks from BUILT_BANKS on keep no counts and add nothing to a bill, which only a reduced
+    // layout build uses
+    if (b < BUILT_BANKS) begin : g_count
+      logic act_hit;
+      logic halve_hit;
+      logic shrink;
+      logic [ACT_CNT_W-1:0] picked;
+      logic [ACT_CNT_W-1:0] raised;
 
-    assign act_hit = act_valid && src_known && (act_bank == BANK_W'(unsigned'(b)));
-    assign halve_hit = s1_q.valid && (s1_q.rank == RANK_W'(b / RANK_BANKS)) &&
-                       s1_q.banks[b % RANK_BANKS];
-    assign picked = count_q[b][src_pick];
-    assign shrink = halve_hit || (act_hit && picked == '1);
-    assign raised = (shrink ? picked >> 1 : picked) + 1'b1;
+      assign act_hit = act_valid && src_known && (act_bank == BANK_W'(unsigned'(b)));
+      assign halve_hit = s1_q.valid && (s1_q.rank == RANK_W'(b / RANK_BANKS)) &&
+                         s1_q.banks[b % RANK_BANKS];
+      assign picked = count_q[b][src_pick];
+      assign shrink = halve_hit || (act_hit && picked == '1);
+      assign raised = (shrink ? picked >> 1 : picked) + 1'b1;
 
-    for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
-      logic src_hit;
+      for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
+        logic src_hit;
 
-      assign src_hit = act_hit && (src_pick == SRC_W'(unsigned'(s)));
+        assign src_hit = act_hit && (src_pick == SRC_W'(unsigned'(s)));
 
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          count_q[b][s] <= '0;
-        end else if (!run) begin
-          count_q[b][s] <= '0;
-        end else if (src_hit) begin
-          count_q[b][s] <= raised;
-        end else if (shrink) begin
-          count_q[b][s] <= count_q[b][s] >> 1;
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            count_q[b][s] <= '0;
+          end else if (!run) begin
+            count_q[b][s] <= '0;
+          end else if (src_hit) begin
+            count_q[b][s] <= raised;
+          end else if (shrink) begin
+            count_q[b][s] <= count_q[b][s] >> 1;
+          end
         end
       end
+    end else begin : g_no_count
+      assign count_q[b] = '0;
     end
   end
 

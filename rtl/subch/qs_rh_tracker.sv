@@ -2,7 +2,8 @@ module qs_rh_tracker
   import qs_pkg::*;
 #(
     parameter int unsigned NUM_ENTRIES = 4,
-    parameter int unsigned EST_W = 16
+    parameter int unsigned EST_W = 16,
+    parameter int unsigned BUILT_BANKS = NUM_BANKS
 ) (
     input logic clk,
     input logic rst_n,
@@ -164,30 +165,39 @@ module qs_rh_tracker
 
   // stage 2: per-bank state, the clear wins over a write of the same cycle
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    logic write_hit;
-    logic clear_hit;
+    // banks from BUILT_BANKS on keep no state and are never busy, which only a reduced layout
+    // build uses
+    if (b < BUILT_BANKS) begin : g_state
+      logic write_hit;
+      logic clear_hit;
 
-    assign write_hit = s2_q.valid && (s2_q.bank == BANK_W'(unsigned'(b)));
-    assign clear_hit = clear_valid && clear_banks[b];
+      assign write_hit = s2_q.valid && (s2_q.bank == BANK_W'(unsigned'(b)));
+      assign clear_hit = clear_valid && clear_banks[b];
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        live_q[b]  <= 1'b0;
-        req_q[b]   <= 1'b0;
-        block_q[b] <= 1'b0;
-      end else if (!run || clear_hit) begin
-        live_q[b]  <= 1'b0;
-        req_q[b]   <= 1'b0;
-        block_q[b] <= 1'b0;
-      end else if (write_hit) begin
-        live_q[b] <= 1'b1;
-        if (req_level != '0 && s2_q.est >= req_level) req_q[b] <= 1'b1;
-        if (threshold != '0 && s2_q.est >= threshold) block_q[b] <= 1'b1;
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          live_q[b]  <= 1'b0;
+          req_q[b]   <= 1'b0;
+          block_q[b] <= 1'b0;
+        end else if (!run || clear_hit) begin
+          live_q[b]  <= 1'b0;
+          req_q[b]   <= 1'b0;
+          block_q[b] <= 1'b0;
+        end else if (write_hit) begin
+          live_q[b] <= 1'b1;
+          if (req_level != '0 && s2_q.est >= req_level) req_q[b] <= 1'b1;
+          if (threshold != '0 && s2_q.est >= threshold) block_q[b] <= 1'b1;
+        end
       end
-    end
 
-    assign trk_busy[b] = (act_valid && act_bank == BANK_W'(unsigned'(b))) ||
-                         (s1_q.valid && s1_q.bank == BANK_W'(unsigned'(b))) || write_hit;
+      assign trk_busy[b] = (act_valid && act_bank == BANK_W'(unsigned'(b))) ||
+                           (s1_q.valid && s1_q.bank == BANK_W'(unsigned'(b))) || write_hit;
+    end else begin : g_no_state
+      assign live_q[b]   = 1'b0;
+      assign req_q[b]    = 1'b0;
+      assign block_q[b]  = 1'b0;
+      assign trk_busy[b] = 1'b0;
+    end
   end
 
   assign trk_req   = req_q;
