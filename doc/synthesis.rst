@@ -161,7 +161,7 @@ With the earlier minimum input delay of 20 ps, the hold check at BC before place
 Layout
 ------
 
-``make pnr BUILD=<build folder>`` takes each unit of ``PNR_UNITS`` through the stock flow to a routed layout, from the same configuration and constraint file as synthesis. The units of the subchannel go one by one, because a subchannel is far past the 40,000 cells that one layout run can take. A unit past that size is laid out at a reduced size, which ``UNIT_PARAMS`` sets through the flow's ``VERILOG_TOP_PARAMS`` as a list of parameter names and values (``UNIT_PARAMS="RECORD_DEVS 3"``). ``make pnr`` takes the reduced size of a unit from ``PNR_PARAMS_<unit>`` in the Makefile. ``qs_ras`` goes with ``RECORD_DEVS`` at 3, which keeps the marking records of devices 0 to 2 of each subchannel and rank, 12 of the 40, and ties the others off. ``qs_read_return`` goes with 32 entries in each reorder-buffer bank (``BANK_ENTRIES``) in place of 64. Its macros stay the same, because a bank of 32 words still takes whole ``fakeregfile_64x64`` macros. ``qs_scheduler`` goes with 12 read and 12 write entries (``READ_DEPTH`` and ``WRITE_DEPTH``) and keeps every bank and bank group. Entry numbers at its ports keep the layout of the full queues, with writes from ``RQ_DEPTH`` on. It misses the clock at that size too (see the table below). ``qs_phy_if`` is not in ``PNR_UNITS``, because with 16 write bursts and 16 read tags it is still past 40,000 cells. Most of its area is the datapath of the 640-bit bursts (the write prefetch, the phase rotation of write data and the gathering of read phases), which neither depth changes. ``PNR_PARAMS_qs_phy_if`` holds that size for a run that names the unit (``make pnr PNR_UNITS=qs_phy_if``). ``make pnr PNR_UNITS=qs_regs`` lays out one unit, and the flow may be given ``NUM_CORES``.
+``make pnr BUILD=<build folder>`` takes each unit of ``PNR_UNITS`` through the stock flow to a routed layout, from the same configuration and constraint file as synthesis. The units of the subchannel go one by one, because a subchannel is far past the 40,000 cells that one layout run can take. A unit past that size is laid out at a reduced size, which ``UNIT_PARAMS`` sets through the flow's ``VERILOG_TOP_PARAMS`` as a list of parameter names and values (``UNIT_PARAMS="RECORD_DEVS 3"``). ``make pnr`` takes the reduced size of a unit from ``PNR_PARAMS_<unit>`` in the Makefile. ``qs_ras`` goes with ``RECORD_DEVS`` at 3, which keeps the marking records of devices 0 to 2 of each subchannel and rank, 12 of the 40, and ties the others off. ``qs_read_return`` goes with 32 entries in each reorder-buffer bank (``BANK_ENTRIES``) in place of 64. Its macros stay the same, because a bank of 32 words still takes whole ``fakeregfile_64x64`` macros. ``qs_refresh_rh`` goes with ``HAMMER_BANKS`` at 16, which keeps the rolling activation counts, the row tracker state and the per-source activation counts of banks 0 to 15 (bank groups 0 to 3 of rank 0) and ties the other 48 off. A bank that is tied off never asks for an RFM, never blocks an ACT and adds nothing to a bill. The refresh credits, both RAMs and every port keep their full size. ``qs_scheduler`` goes with 12 read and 12 write entries (``READ_DEPTH`` and ``WRITE_DEPTH``) and keeps every bank and bank group. Entry numbers at its ports keep the layout of the full queues, with writes from ``RQ_DEPTH`` on. It misses the clock at that size too (see the table below). ``qs_phy_if`` is not in ``PNR_UNITS``, because with 16 write bursts and 16 read tags it is still past 40,000 cells. Most of its area is the datapath of the 640-bit bursts (the write prefetch, the phase rotation of write data and the gathering of read phases), which neither depth changes. ``PNR_PARAMS_qs_phy_if`` holds that size for a run that names the unit (``make pnr PNR_UNITS=qs_phy_if``). ``make pnr PNR_UNITS=qs_regs`` lays out one unit, and the flow may be given ``NUM_CORES``.
 
 Only a parameter of the unit's own module can set a reduced size, because ``VERILOG_TOP_PARAMS`` reaches the top module of the run and nothing else. The sizes of the other units are constants of ``qs_pkg`` or local parameters, which a layout run cannot change. The units past 40,000 cells are:
 
@@ -194,7 +194,7 @@ Only a parameter of the unit's own module can set a reduced size, because ``VERI
      - ``CW_W`` and ``NUM_SLOTS``, which set the burst datapath
    * - qs_refresh_rh
      - 58,739
-     - none
+     - ``HAMMER_BANKS`` (banks whose hammer state is built, ``NUM_BANKS`` by default)
      - ``NUM_BANKS`` and ``TRACKER_ENTRIES`` (4, local)
    * - qs_issue_loop
      - 52,676
@@ -252,6 +252,45 @@ The cell counts are those of the whole-controller run (see Whole controller). Th
      - 730.6
      - 0.0
      - ``sc_rr_data[515]`` to ``ram_bypass_q``
+   * - qs_refresh_rh
+     - ``HAMMER_BANKS 16``
+     - 24937
+     - 5
+     - 581.0
+     - 0.0
+     - ``u_bill/s2_q[67]`` to ``u_bill/last_src_q[2]``
+
+The cells of ``qs_refresh_rh`` lie mostly in the per-bank state of its parts. The synthesis keeps each part as a module of its own, and its statistics give the following counts with ``make synth UNIT=qs_refresh_rh``, at the default size and with ``UNIT_PARAMS="HAMMER_BANKS 16"``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells at 64 banks
+     - Cells at 16 banks
+   * - ``qs_rh_bill`` (per-source activation counts and the bill)
+     - 32771
+     - 11340
+   * - ``qs_rh_raa`` (rolling activation counts)
+     - 15390
+     - 3926
+   * - ``qs_rh_tracker`` (row trackers, without the RAM)
+     - 4613
+     - 3812
+   * - ``qs_refresh_rh`` (refresh credits and the request)
+     - 3178
+     - 3083
+   * - ``qs_rh_row_bill`` (new-row bill, without the RAM)
+     - 2761
+     - 2767
+   * - RAM macros of the tracker and the new-row bill
+     - 9
+     - 9
+   * - Total
+     - 58722
+     - 24937
+
+Most of what remains of ``qs_rh_bill`` at 16 banks is the sum over the triggering banks and the choice of the source, which do not depend on the number of banks built.
 
 ``qs_ecc_dec`` (33,806 cells) is the one part of ``qs_ecc`` that ``PNR_UNITS`` lists, because it fits whole. The other units in the table can be laid out only whole until they get a parameter for their size.
 
