@@ -292,6 +292,8 @@ The cells of ``qs_refresh_rh`` lie mostly in the per-bank state of its parts. Th
 
 Most of what remains of ``qs_rh_bill`` at 16 banks is the sum over the triggering banks and the choice of the source, which do not depend on the number of banks built.
 
+At the default size the logic is the same as without the parameter. ``make synth UNIT=qs_refresh_rh`` gives the 58,722 cells and 529.6 ps of the results table, and Yosys proves the flattened module, with its RAMs mapped to flops, equivalent to the module before the parameter was added (``equiv_make -inames``, then ``equiv_simple``, which proved every one of the 69,859 equivalence points, and ``equiv_induct``). The unit testbench builds only the default size, so the tied-off banks are not simulated.
+
 ``qs_ecc_dec`` (33,806 cells) is the one part of ``qs_ecc`` that ``PNR_UNITS`` lists, because it fits whole. The other units in the table can be laid out only whole until they get a parameter for their size.
 
 The die is square. Its core utilization is 40% unless the unit has many ports for its area, in which case ``syn/run_flow.sh`` lowers it so that every port bit fits on the die edge at about eight pin slots per micron, from the port count and area in the synthesis statistics. The configuration bundle alone gives ``qs_init_power`` 1179 input bits for about 350 um² of logic, so at 40% its ports would not fit on the edge and pin placement would fail. ``CORE_UTILIZATION`` set in the environment overrides the derived value.
