@@ -5,7 +5,8 @@ module qs_phy_if
     // 64 write entries cover every cwl + phy_wrlat the registers can hold
     // with a WR in every cycle
     parameter int unsigned WR_DEPTH  = 64,
-    parameter int unsigned TAG_DEPTH = 64
+    parameter int unsigned TAG_DEPTH = 64,
+    parameter int unsigned DATA_DEVS = NUM_DEV
 ) (
     input logic clk,
     input logic rst_n,
@@ -52,12 +53,23 @@ module qs_phy_if
   localparam int unsigned TAG_CNT_W = $clog2(TAG_DEPTH + 1);
   localparam int unsigned RD_POS_W = 4;
 
+  // devices past DATA_DEVS carry zeros both ways, which only a reduced layout
+  // build uses
+  localparam int unsigned DEV_DQ_W = BEAT_W / NUM_DEV;
+  localparam logic [BEAT_W-1:0] BEAT_KEEP = {BEAT_W{1'b1}} >> (DEV_DQ_W * (NUM_DEV - DATA_DEVS));
+  localparam logic [CW_W-1:0] BURST_KEEP = {BURST_BEATS{BEAT_KEEP}};
+
   // the pointers wrap, so both depths are powers of two
   if (WR_DEPTH < 2 || WR_DEPTH != (1 << WR_PTR_W)) begin : g_bad_wr_depth
     $error("WR_DEPTH must be a power of two of at least 2");
   end
   if (TAG_DEPTH < 2 || TAG_DEPTH != (1 << TAG_PTR_W)) begin : g_bad_tag_depth
     $error("TAG_DEPTH must be a power of two of at least 2");
+  end
+
+  // mode-register data comes back on devices 0 and 1
+  if (DATA_DEVS < 2 || DATA_DEVS > NUM_DEV) begin : g_bad_data_devs
+    $error("DATA_DEVS must be from 2 to NUM_DEV");
   end
 
   typedef struct packed {
@@ -80,7 +92,9 @@ module qs_phy_if
   logic [WR_PTR_W-1:0] burst_rd_ptr_q;
   logic [WR_CNT_W-1:0] burst_ram_count_q;
   logic burst_inflight_q;
+  logic [CW_W-1:0] burst_new;
   logic [CW_W-1:0] burst_ram_data;
+  logic [CW_W-1:0] burst_ram_kept;
   logic burst_queue_empty;
   logic burst_accept;
   logic burst_direct;
@@ -129,6 +143,7 @@ module qs_phy_if
   logic tag_pop;
 
   logic [SLOT_W-1:0] rd_count_q;
+  burst_phases_t rd_phases;
   burst_phases_t rd_acc_q;
   burst_phases_t rd_acc_d;
   burst_phases_t rd_burst_d;
@@ -181,7 +196,8 @@ module qs_phy_if
   assign burst_queue_empty = !prefetch_pop_valid && !burst_inflight_q && (burst_ram_count_q == '0);
   assign wr_bypass = wr_due && burst_queue_empty;
   assign wr_late = wr_due && !prefetch_pop_valid && !(wr_bypass && ecc_phy_wr_valid);
-  assign wr_burst = burst_phases_t'(prefetch_pop_valid ? prefetch_head : ecc_phy_wr_burst);
+  assign burst_new = ecc_phy_wr_burst & BURST_KEEP;
+  assign wr_burst = burst_phases_t'(prefetch_pop_valid ? prefetch_head : burst_new);
 
   // burst queue
   // a burst skips the ram while nothing older is there, even when an older
@@ -219,11 +235,13 @@ module qs_phy_if
       .clk    (clk),
       .wr_en  (burst_ram_write),
       .wr_addr(burst_wr_ptr_q),
-      .wr_data(ecc_phy_wr_burst),
+      .wr_data(burst_new),
       .rd_en  (burst_ram_read),
       .rd_addr(burst_rd_ptr_q),
       .rd_data(burst_ram_data)
   );
+
+  assign burst_ram_kept = burst_ram_data & BURST_KEEP;
 
   // prefetch, two pushes a cycle, the ram first
   assign prefetch_pop_valid = (prefetch_count_q != '0);
@@ -247,8 +265,8 @@ module qs_phy_if
   end
 
   always_ff @(posedge clk) begin
-    if (burst_inflight_q) prefetch_q[prefetch_wr_ptr_q] <= burst_ram_data;
-    if (burst_direct) prefetch_q[direct_ptr] <= ecc_phy_wr_burst;
+    if (burst_inflight_q) prefetch_q[prefetch_wr_ptr_q] <= burst_ram_kept;
+    if (burst_direct) prefetch_q[direct_ptr] <= burst_new;
   end
 
   // phase i carries burst phase (i - start) mod 8 both in the first cycle and
@@ -319,6 +337,8 @@ module qs_phy_if
     if (tag_push) tag_mem_q[tag_wr_ptr_q] <= tag_new;
   end
 
+  assign rd_phases = dfi_rddata & burst_phases_t'(BURST_KEEP);
+
   // read burst gathering
   // phases past the eighth belong to the next burst and only go to the
   // accumulator, so the completed burst keeps its own early phases
@@ -328,8 +348,8 @@ module qs_phy_if
     rd_burst_d = rd_acc_q;
     for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
       if (dfi_rddata_valid[i]) begin
-        if (rd_pos < RD_POS_W'(NUM_SLOTS)) rd_burst_d[rd_pos[SLOT_W-1:0]] = dfi_rddata[i];
-        rd_acc_d[rd_pos[SLOT_W-1:0]] = dfi_rddata[i];
+        if (rd_pos < RD_POS_W'(NUM_SLOTS)) rd_burst_d[rd_pos[SLOT_W-1:0]] = rd_phases[i];
+        rd_acc_d[rd_pos[SLOT_W-1:0]] = rd_phases[i];
         rd_pos = rd_pos + 1'b1;
       end
     end
