@@ -53,8 +53,8 @@ module qs_phy_if
   localparam int unsigned TAG_CNT_W = $clog2(TAG_DEPTH + 1);
   localparam int unsigned RD_POS_W = 4;
 
-  // devices past DATA_DEVS carry zeros both ways, which only a reduced layout
-  // build uses
+  // devices past DATA_DEVS read back zeros from every data register, so that
+  // synthesis drops their bits in a reduced layout build
   localparam int unsigned DEV_DQ_W = BEAT_W / NUM_DEV;
   localparam logic [BEAT_W-1:0] BEAT_KEEP = {BEAT_W{1'b1}} >> (DEV_DQ_W * (NUM_DEV - DATA_DEVS));
   localparam logic [CW_W-1:0] BURST_KEEP = {BURST_BEATS{BEAT_KEEP}};
@@ -92,9 +92,7 @@ module qs_phy_if
   logic [WR_PTR_W-1:0] burst_rd_ptr_q;
   logic [WR_CNT_W-1:0] burst_ram_count_q;
   logic burst_inflight_q;
-  logic [CW_W-1:0] burst_new;
   logic [CW_W-1:0] burst_ram_data;
-  logic [CW_W-1:0] burst_ram_kept;
   logic burst_queue_empty;
   logic burst_accept;
   logic burst_direct;
@@ -131,6 +129,8 @@ module qs_phy_if
   logic wr_tail_valid_q;
   logic [SLOT_W-1:0] wr_tail_phase_q;
   burst_phases_t wr_tail_data_q;
+  burst_phases_t wr_tail_kept;
+  burst_phases_t wrdata_q;
 
   qs_rd_tag_t mrr_tag;
   qs_rd_tag_t tag_new;
@@ -143,8 +143,9 @@ module qs_phy_if
   logic tag_pop;
 
   logic [SLOT_W-1:0] rd_count_q;
-  burst_phases_t rd_phases;
   burst_phases_t rd_acc_q;
+  burst_phases_t rd_acc_kept;
+  logic [CW_W-1:0] rd_burst_q;
   burst_phases_t rd_acc_d;
   burst_phases_t rd_burst_d;
   logic [RD_POS_W-1:0] rd_pos;
@@ -196,8 +197,7 @@ module qs_phy_if
   assign burst_queue_empty = !prefetch_pop_valid && !burst_inflight_q && (burst_ram_count_q == '0);
   assign wr_bypass = wr_due && burst_queue_empty;
   assign wr_late = wr_due && !prefetch_pop_valid && !(wr_bypass && ecc_phy_wr_valid);
-  assign burst_new = ecc_phy_wr_burst & BURST_KEEP;
-  assign wr_burst = burst_phases_t'(prefetch_pop_valid ? prefetch_head : burst_new);
+  assign wr_burst = burst_phases_t'(prefetch_pop_valid ? prefetch_head : ecc_phy_wr_burst);
 
   // burst queue
   // a burst skips the ram while nothing older is there, even when an older
@@ -235,18 +235,16 @@ module qs_phy_if
       .clk    (clk),
       .wr_en  (burst_ram_write),
       .wr_addr(burst_wr_ptr_q),
-      .wr_data(burst_new),
+      .wr_data(ecc_phy_wr_burst),
       .rd_en  (burst_ram_read),
       .rd_addr(burst_rd_ptr_q),
       .rd_data(burst_ram_data)
   );
 
-  assign burst_ram_kept = burst_ram_data & BURST_KEEP;
-
   // prefetch, two pushes a cycle, the ram first
   assign prefetch_pop_valid = (prefetch_count_q != '0);
   assign prefetch_pop = wr_due && prefetch_pop_valid;
-  assign prefetch_head = prefetch_q[prefetch_rd_ptr_q];
+  assign prefetch_head = prefetch_q[prefetch_rd_ptr_q] & BURST_KEEP;
   assign prefetch_push_count = PREFETCH_CNT_W'(burst_inflight_q) + PREFETCH_CNT_W'(burst_direct);
   assign direct_ptr = prefetch_wr_ptr_q + PREFETCH_PTR_W'(burst_inflight_q);
 
@@ -265,9 +263,11 @@ module qs_phy_if
   end
 
   always_ff @(posedge clk) begin
-    if (burst_inflight_q) prefetch_q[prefetch_wr_ptr_q] <= burst_ram_kept;
-    if (burst_direct) prefetch_q[direct_ptr] <= burst_new;
+    if (burst_inflight_q) prefetch_q[prefetch_wr_ptr_q] <= burst_ram_data;
+    if (burst_direct) prefetch_q[direct_ptr] <= ecc_phy_wr_burst;
   end
+
+  assign wr_tail_kept = wr_tail_data_q & burst_phases_t'(BURST_KEEP);
 
   // phase i carries burst phase (i - start) mod 8 both in the first cycle and
   // in the straddled one, so one rotation serves both
@@ -277,7 +277,7 @@ module qs_phy_if
       wr_head_en[i] = wr_due && (SLOT_W'(i) >= target_head.phase);
       wr_tail_en[i] = wr_tail_valid_q && (SLOT_W'(i) < wr_tail_phase_q);
       if (wr_head_en[i]) wrdata_d[i] = wr_rotated[i];
-      else if (wr_tail_en[i]) wrdata_d[i] = wr_tail_data_q[i];
+      else if (wr_tail_en[i]) wrdata_d[i] = wr_tail_kept[i];
       else wrdata_d[i] = '0;
     end
   end
@@ -304,8 +304,10 @@ module qs_phy_if
   end
 
   always_ff @(posedge clk) begin
-    dfi_wrdata <= wrdata_d;
+    wrdata_q <= wrdata_d;
   end
+
+  assign dfi_wrdata = wrdata_q & burst_phases_t'(BURST_KEEP);
 
   // read tags in issue order; an MRR takes the cycle's cas slot, so one tag at most
   always_comb begin
@@ -337,19 +339,19 @@ module qs_phy_if
     if (tag_push) tag_mem_q[tag_wr_ptr_q] <= tag_new;
   end
 
-  assign rd_phases = dfi_rddata & burst_phases_t'(BURST_KEEP);
+  assign rd_acc_kept = rd_acc_q & burst_phases_t'(BURST_KEEP);
 
   // read burst gathering
   // phases past the eighth belong to the next burst and only go to the
   // accumulator, so the completed burst keeps its own early phases
   always_comb begin
     rd_pos = RD_POS_W'(rd_count_q);
-    rd_acc_d = rd_acc_q;
-    rd_burst_d = rd_acc_q;
+    rd_acc_d = rd_acc_kept;
+    rd_burst_d = rd_acc_kept;
     for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
       if (dfi_rddata_valid[i]) begin
-        if (rd_pos < RD_POS_W'(NUM_SLOTS)) rd_burst_d[rd_pos[SLOT_W-1:0]] = rd_phases[i];
-        rd_acc_d[rd_pos[SLOT_W-1:0]] = rd_phases[i];
+        if (rd_pos < RD_POS_W'(NUM_SLOTS)) rd_burst_d[rd_pos[SLOT_W-1:0]] = dfi_rddata[i];
+        rd_acc_d[rd_pos[SLOT_W-1:0]] = dfi_rddata[i];
         rd_pos = rd_pos + 1'b1;
       end
     end
@@ -378,11 +380,13 @@ module qs_phy_if
 
   always_ff @(posedge clk) begin
     if (rd_done) begin
-      phy_ecc_rd_burst <= CW_W'(rd_burst_d);
+      rd_burst_q       <= CW_W'(rd_burst_d);
       phy_ecc_rd_tag   <= tag_head;
       phy_ip_mrr_data  <= rd_burst_d[0][MR_DATA_W-1:0];
     end
   end
+
+  assign phy_ecc_rd_burst = rd_burst_q & BURST_KEEP;
 
   assign phy_idle = (rd_count_q == '0) && (tag_count_q == '0) && !target_pop_valid
       && burst_queue_empty && !wr_tail_valid_q && (dfi_wrdata_en == '0);
