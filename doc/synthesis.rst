@@ -130,11 +130,11 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sc_rr_data[517]`` to ``ram_bypass_q``
    * - qs_phy_if
-     - 65594
+     - 65879
      - 10
-     - 1357.0
+     - 1376.9
      - 0.0
-     - ``dfi_rddata_valid[1]`` to the read tag count register
+     - ``dfi_rddata_valid[2]`` to the read accumulator register
    * - qs_ras
      - 74635
      - 0
@@ -148,7 +148,7 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sc_reg_status[0]`` to an event counter register
 
-The size parameters of ``qs_read_return``, ``qs_phy_if`` and ``qs_scheduler`` leave their logic at the default sizes unchanged, which Yosys's ``equiv_simple`` and ``equiv_induct`` prove against the sources before the parameters, with the macros as black boxes. The netlists of two of them differ all the same. The earlier sources gave 44,733 cells and 1012.7 ps on the same path for ``qs_read_return``, so the slack of that path varies by about 300 ps with the mapping alone, and 132,057 cells, -2415.3 ps and a TNS of -3,188,880.6 ps for ``qs_scheduler``. ``qs_phy_if`` gives the same figures as before.
+The size parameters of ``qs_read_return``, ``qs_phy_if`` and ``qs_scheduler`` leave their logic at the default sizes unchanged, which Yosys's ``equiv_simple`` and ``equiv_induct`` prove against the sources before the parameters, with the macros as black boxes. The netlists of two of them differ all the same. The earlier sources gave 44,733 cells and 1012.7 ps on the same path for ``qs_read_return``, so the slack of that path varies by about 300 ps with the mapping alone, and 132,057 cells, -2415.3 ps and a TNS of -3,188,880.6 ps for ``qs_scheduler``. ``qs_phy_if`` gave the same figures as before with the two depths. Its ``DATA_DEVS`` parameter changed the netlist at the default as well. The sources before it gave 65,594 cells and 1357.0 ps, from ``dfi_rddata_valid[1]`` to the read tag count register.
 
 The whole-controller run (see Whole controller) synthesized the units again on the sources in the tree. Its figures match the table except for ``qs_host_port`` (21,817 cells and 1250.4 ps at ``PORT_ID`` 0) and ``qs_ecc`` (111,572 cells). The cause of these differences has not been looked into.
 
@@ -161,7 +161,7 @@ With the earlier minimum input delay of 20 ps, the hold check at BC before place
 Layout
 ------
 
-``make pnr BUILD=<build folder>`` takes each unit of ``PNR_UNITS`` through the stock flow to a routed layout, from the same configuration and constraint file as synthesis. The units of the subchannel go one by one, because a subchannel is far past the 40,000 cells that one layout run can take. A unit past that size is laid out at a reduced size, which ``UNIT_PARAMS`` sets through the flow's ``VERILOG_TOP_PARAMS`` as a list of parameter names and values (``UNIT_PARAMS="RECORD_DEVS 3"``). ``make pnr`` takes the reduced size of a unit from ``PNR_PARAMS_<unit>`` in the Makefile. ``qs_ras`` goes with ``RECORD_DEVS`` at 3, which keeps the marking records of devices 0 to 2 of each subchannel and rank, 12 of the 40, and ties the others off. ``qs_read_return`` goes with 32 entries in each reorder-buffer bank (``BANK_ENTRIES``) in place of 64. Its macros stay the same, because a bank of 32 words still takes whole ``fakeregfile_64x64`` macros. ``qs_scheduler`` goes with 12 read and 12 write entries (``READ_DEPTH`` and ``WRITE_DEPTH``) and keeps every bank and bank group. Entry numbers at its ports keep the layout of the full queues, with writes from ``RQ_DEPTH`` on. It misses the clock at that size too (see the table below). ``qs_phy_if`` is not in ``PNR_UNITS``, because with 16 write bursts and 16 read tags it is still past 40,000 cells. Most of its area is the datapath of the 640-bit bursts (the write prefetch, the phase rotation of write data and the gathering of read phases), which neither depth changes. ``PNR_PARAMS_qs_phy_if`` holds that size for a run that names the unit (``make pnr PNR_UNITS=qs_phy_if``). ``make pnr PNR_UNITS=qs_regs`` lays out one unit, and the flow may be given ``NUM_CORES``.
+``make pnr BUILD=<build folder>`` takes each unit of ``PNR_UNITS`` through the stock flow to a routed layout, from the same configuration and constraint file as synthesis. The units of the subchannel go one by one, because a subchannel is far past the 40,000 cells that one layout run can take. A unit past that size is laid out at a reduced size, which ``UNIT_PARAMS`` sets through the flow's ``VERILOG_TOP_PARAMS`` as a list of parameter names and values (``UNIT_PARAMS="RECORD_DEVS 3"``). ``make pnr`` takes the reduced size of a unit from ``PNR_PARAMS_<unit>`` in the Makefile. ``qs_ras`` goes with ``RECORD_DEVS`` at 3, which keeps the marking records of devices 0 to 2 of each subchannel and rank, 12 of the 40, and ties the others off. ``qs_read_return`` goes with 32 entries in each reorder-buffer bank (``BANK_ENTRIES``) in place of 64. Its macros stay the same, because a bank of 32 words still takes whole ``fakeregfile_64x64`` macros. ``qs_scheduler`` goes with 12 read and 12 write entries (``READ_DEPTH`` and ``WRITE_DEPTH``) and keeps every bank and bank group. Entry numbers at its ports keep the layout of the full queues, with writes from ``RQ_DEPTH`` on. It misses the clock at that size too (see the table below). Most of the area of ``qs_phy_if`` is the datapath of the 640-bit bursts (the write prefetch, the phase rotation of write data and the gathering of read phases), which neither depth changes. On the sources before ``DATA_DEVS``, ``make synth UNIT=qs_phy_if UNIT_PARAMS="WR_DEPTH 16 TAG_DEPTH 16"`` gave 51,183 cells, and 4 of each gave 45,705. It goes with 16 of each and ``DATA_DEVS`` at 5, which keeps the data of devices 0 to 4 in both beats of every phase. The data registers of devices 5 to 9 are read through a mask of zeros, so synthesis removes them with their input logic, while the ports and the write-burst RAM keep their full width. ``make pnr PNR_UNITS=qs_regs`` lays out one unit, and the flow may be given ``NUM_CORES``.
 
 Only a parameter of the unit's own module can set a reduced size, because ``VERILOG_TOP_PARAMS`` reaches the top module of the run and nothing else. The sizes of the other units are constants of ``qs_pkg`` or local parameters, which a layout run cannot change. The units past 40,000 cells are:
 
@@ -190,7 +190,7 @@ Only a parameter of the unit's own module can set a reduced size, because ``VERI
      - ``NUM_DEV``, ``ROW_W``
    * - qs_phy_if
      - 65,594
-     - ``WR_DEPTH`` and ``TAG_DEPTH`` (write bursts and read tags in flight, powers of two, 64 each by default)
+     - ``WR_DEPTH`` and ``TAG_DEPTH`` (write bursts and read tags in flight, powers of two, 64 each by default) and ``DATA_DEVS`` (devices whose data the burst datapath carries, ``NUM_DEV`` by default)
      - ``CW_W`` and ``NUM_SLOTS``, which set the burst datapath
    * - qs_refresh_rh
      - 58,739
@@ -239,12 +239,12 @@ The cell counts are those of the whole-controller run (see Whole controller). Th
      - 0.0
      - ``cfg[387]`` to a marking count register
    * - qs_phy_if
-     - ``WR_DEPTH 16 TAG_DEPTH 16``
-     - 51183
+     - ``WR_DEPTH 16 TAG_DEPTH 16 DATA_DEVS 5``
+     - 29883
      - 10
-     - 1347.7
+     - 1388.7
      - 0.0
-     - ``dfi_rddata_valid[0]`` to ``phy_ip_mrr_valid``
+     - ``dfi_rddata_valid[2]`` to the read burst register
    * - qs_read_return
      - ``BANK_ENTRIES 32``
      - 29321

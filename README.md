@@ -109,8 +109,8 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_ecc_dec | 33806 | +1647.6 |
 | qs_read_return | 44700 | +703.1 |
 | qs_read_return at BANK_ENTRIES 32, the layout size | 29321 | +730.6 |
-| qs_phy_if | 65594 | +1357.0 |
-| qs_phy_if at WR_DEPTH 16 and TAG_DEPTH 16 | 51183 | +1347.7 |
+| qs_phy_if | 65879 | +1376.9 |
+| qs_phy_if at WR_DEPTH 16, TAG_DEPTH 16 and DATA_DEVS 5, the layout size | 29883 | +1388.7 |
 | qs_ras | 74635 | +380.5 |
 | qs_ras at RECORD_DEVS 3 (`UNIT_PARAMS="RECORD_DEVS 3"`), the layout size | 27799 | +1236.8 |
 | qs_regs | 17376 | +1272.9 |
@@ -147,7 +147,7 @@ Missed budgets and targets, after two attempts each:
 
 Layout and gate-level sign-off is incomplete:
 
-- Layout has passed for qs_init_power, qs_regs, qs_qos_admit and qs_cmd_queue (at READ_DEPTH and WRITE_DEPTH 8) with the minimum input delay that assumes 50 ps of launching clock insertion, below the 53.3 ps measured at BC on the tree of qs_init_power, the earliest of the trees measured (`make pnr`). The third route of qs_host_port, on the earlier 160 ps figure, was killed by the kernel for memory in detailed routing, after 50 minutes at 11.4 GB, while other builds ran beside it. qs_host_port, qs_read_return (at BANK_ENTRIES 32), qs_ras (at RECORD_DEVS 3), qs_ecc_dec, qs_timing_engine and qs_scheduler (at READ_DEPTH and WRITE_DEPTH 12, which misses setup by 75.6 ps in synthesis) have no layout result with the current constraint. qs_refresh_rh and qs_issue_loop have no module parameter that sets a reduced size, and qs_phy_if stays past 40,000 cells at reduced depths (doc/synthesis.rst, Layout), so these three have not been taken through layout.
+- Layout has passed for qs_init_power, qs_regs, qs_qos_admit and qs_cmd_queue (at READ_DEPTH and WRITE_DEPTH 8) with the minimum input delay that assumes 50 ps of launching clock insertion, below the 53.3 ps measured at BC on the tree of qs_init_power, the earliest of the trees measured (`make pnr`). The third route of qs_host_port, on the earlier 160 ps figure, was killed by the kernel for memory in detailed routing, after 50 minutes at 11.4 GB, while other builds ran beside it. qs_host_port, qs_read_return (at BANK_ENTRIES 32), qs_ras (at RECORD_DEVS 3), qs_ecc_dec, qs_timing_engine qs_scheduler (at READ_DEPTH and WRITE_DEPTH 12, which misses setup by 75.6 ps in synthesis) and qs_phy_if (at WR_DEPTH and TAG_DEPTH 16 with the data of devices 0 to 4, DATA_DEVS 5) have no layout result with the current constraint. qs_refresh_rh and qs_issue_loop have no module parameter that sets a reduced size, so these two have not been taken through layout.
 - The whole controller's netlist has not been simulated: neither its gate-level reset check nor a top-level test has run on it (`make gate`), because its Icarus compile would need about 18 GB.
 
 Weaknesses found and left:
