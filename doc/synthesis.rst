@@ -148,7 +148,7 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sc_reg_status[0]`` to an event counter register
 
-The size parameters of ``qs_read_return``, ``qs_phy_if`` and ``qs_scheduler`` leave their logic at the default sizes unchanged, which Yosys's ``equiv_simple`` and ``equiv_induct`` prove against the sources before the parameters, with the macros as black boxes. The netlists of two of them differ all the same. The earlier sources gave 44,733 cells and 1012.7 ps on the same path for ``qs_read_return``, so the slack of that path varies by about 300 ps with the mapping alone, and 132,057 cells, -2415.3 ps and a TNS of -3,188,880.6 ps for ``qs_scheduler``. ``qs_phy_if`` gave the same figures as before with the two depths. Its ``DATA_DEVS`` parameter changed the netlist at the default as well. The sources before it gave 65,594 cells and 1357.0 ps, from ``dfi_rddata_valid[1]`` to the read tag count register.
+The size parameters of ``qs_read_return``, ``qs_phy_if`` and ``qs_scheduler`` leave their logic at the default sizes unchanged, which Yosys's ``equiv_simple`` and ``equiv_induct`` prove against the sources before the parameters, with the macros as black boxes. The netlists of two of them differ all the same. The earlier sources gave 44,733 cells and 1012.7 ps on the same path for ``qs_read_return``, so the slack of that path varies by about 300 ps with the mapping alone, and 132,057 cells, -2415.3 ps and a TNS of -3,188,880.6 ps for ``qs_scheduler``. ``qs_phy_if`` gave the same figures as before with the two depths. The same proof holds at the default of its ``DATA_DEVS`` parameter, with the read data of the write-burst RAM cut to one input that both sides share. That parameter changed the netlist at the default all the same. The sources before it gave 65,594 cells and 1357.0 ps, from ``dfi_rddata_valid[1]`` to the read tag count register.
 
 The whole-controller run (see Whole controller) synthesized the units again on the sources in the tree. Its figures match the table except for ``qs_host_port`` (21,817 cells and 1250.4 ps at ``PORT_ID`` 0) and ``qs_ecc`` (111,572 cells). The cause of these differences has not been looked into.
 
