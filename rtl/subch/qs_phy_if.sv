@@ -5,7 +5,8 @@ module qs_phy_if
     // 64 write entries cover every cwl + phy_wrlat the registers can hold
     // with a WR in every cycle
     parameter int unsigned WR_DEPTH  = 64,
-    parameter int unsigned TAG_DEPTH = 64
+    parameter int unsigned TAG_DEPTH = 64,
+    parameter int unsigned DATA_DEVS = NUM_DEV
 ) (
     input logic clk,
     input logic rst_n,
@@ -52,12 +53,23 @@ module qs_phy_if
   localparam int unsigned TAG_CNT_W = $clog2(TAG_DEPTH + 1);
   localparam int unsigned RD_POS_W = 4;
 
+  // devices past DATA_DEVS read back zeros from every data register, so that
+  // synthesis drops their bits in a reduced layout build
+  localparam int unsigned DEV_DQ_W = BEAT_W / NUM_DEV;
+  localparam logic [BEAT_W-1:0] BEAT_KEEP = {BEAT_W{1'b1}} >> (DEV_DQ_W * (NUM_DEV - DATA_DEVS));
+  localparam logic [CW_W-1:0] BURST_KEEP = {BURST_BEATS{BEAT_KEEP}};
+
   // the pointers wrap, so both depths are powers of two
   if (WR_DEPTH < 2 || WR_DEPTH != (1 << WR_PTR_W)) begin : g_bad_wr_depth
     $error("WR_DEPTH must be a power of two of at least 2");
   end
   if (TAG_DEPTH < 2 || TAG_DEPTH != (1 << TAG_PTR_W)) begin : g_bad_tag_depth
     $error("TAG_DEPTH must be a power of two of at least 2");
+  end
+
+  // mode-register data comes back on devices 0 and 1
+  if (DATA_DEVS < 2 || DATA_DEVS > NUM_DEV) begin : g_bad_data_devs
+    $error("DATA_DEVS must be from 2 to NUM_DEV");
   end
 
   typedef struct packed {
@@ -117,6 +129,8 @@ module qs_phy_if
   logic wr_tail_valid_q;
   logic [SLOT_W-1:0] wr_tail_phase_q;
   burst_phases_t wr_tail_data_q;
+  burst_phases_t wr_tail_kept;
+  burst_phases_t wrdata_q;
 
   qs_rd_tag_t mrr_tag;
   qs_rd_tag_t tag_new;
@@ -130,6 +144,8 @@ module qs_phy_if
 
   logic [SLOT_W-1:0] rd_count_q;
   burst_phases_t rd_acc_q;
+  burst_phases_t rd_acc_kept;
+  logic [CW_W-1:0] rd_burst_q;
   burst_phases_t rd_acc_d;
   burst_phases_t rd_burst_d;
   logic [RD_POS_W-1:0] rd_pos;
@@ -228,7 +244,7 @@ module qs_phy_if
   // prefetch, two pushes a cycle, the ram first
   assign prefetch_pop_valid = (prefetch_count_q != '0);
   assign prefetch_pop = wr_due && prefetch_pop_valid;
-  assign prefetch_head = prefetch_q[prefetch_rd_ptr_q];
+  assign prefetch_head = prefetch_q[prefetch_rd_ptr_q] & BURST_KEEP;
   assign prefetch_push_count = PREFETCH_CNT_W'(burst_inflight_q) + PREFETCH_CNT_W'(burst_direct);
   assign direct_ptr = prefetch_wr_ptr_q + PREFETCH_PTR_W'(burst_inflight_q);
 
@@ -251,6 +267,8 @@ module qs_phy_if
     if (burst_direct) prefetch_q[direct_ptr] <= ecc_phy_wr_burst;
   end
 
+  assign wr_tail_kept = wr_tail_data_q & burst_phases_t'(BURST_KEEP);
+
   // phase i carries burst phase (i - start) mod 8 both in the first cycle and
   // in the straddled one, so one rotation serves both
   always_comb begin
@@ -259,7 +277,7 @@ module qs_phy_if
       wr_head_en[i] = wr_due && (SLOT_W'(i) >= target_head.phase);
       wr_tail_en[i] = wr_tail_valid_q && (SLOT_W'(i) < wr_tail_phase_q);
       if (wr_head_en[i]) wrdata_d[i] = wr_rotated[i];
-      else if (wr_tail_en[i]) wrdata_d[i] = wr_tail_data_q[i];
+      else if (wr_tail_en[i]) wrdata_d[i] = wr_tail_kept[i];
       else wrdata_d[i] = '0;
     end
   end
@@ -286,8 +304,10 @@ module qs_phy_if
   end
 
   always_ff @(posedge clk) begin
-    dfi_wrdata <= wrdata_d;
+    wrdata_q <= wrdata_d;
   end
+
+  assign dfi_wrdata = wrdata_q & burst_phases_t'(BURST_KEEP);
 
   // read tags in issue order; an MRR takes the cycle's cas slot, so one tag at most
   always_comb begin
@@ -319,13 +339,15 @@ module qs_phy_if
     if (tag_push) tag_mem_q[tag_wr_ptr_q] <= tag_new;
   end
 
+  assign rd_acc_kept = rd_acc_q & burst_phases_t'(BURST_KEEP);
+
   // read burst gathering
   // phases past the eighth belong to the next burst and only go to the
   // accumulator, so the completed burst keeps its own early phases
   always_comb begin
     rd_pos = RD_POS_W'(rd_count_q);
-    rd_acc_d = rd_acc_q;
-    rd_burst_d = rd_acc_q;
+    rd_acc_d = rd_acc_kept;
+    rd_burst_d = rd_acc_kept;
     for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
       if (dfi_rddata_valid[i]) begin
         if (rd_pos < RD_POS_W'(NUM_SLOTS)) rd_burst_d[rd_pos[SLOT_W-1:0]] = dfi_rddata[i];
@@ -358,11 +380,13 @@ module qs_phy_if
 
   always_ff @(posedge clk) begin
     if (rd_done) begin
-      phy_ecc_rd_burst <= CW_W'(rd_burst_d);
+      rd_burst_q       <= CW_W'(rd_burst_d);
       phy_ecc_rd_tag   <= tag_head;
       phy_ip_mrr_data  <= rd_burst_d[0][MR_DATA_W-1:0];
     end
   end
+
+  assign phy_ecc_rd_burst = rd_burst_q & BURST_KEEP;
 
   assign phy_idle = (rd_count_q == '0) && (tag_count_q == '0) && !target_pop_valid
       && burst_queue_empty && !wr_tail_valid_q && (dfi_wrdata_en == '0);
