@@ -137,6 +137,18 @@ module qs_scheduler
     end
   end
 
+  // The hit cap is registered here because its compare feeds the miss trees, which leave no
+  // room for the input delay of the configuration. A new cap therefore applies a cycle later.
+  logic [HIT_W-1:0] hit_cap_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_cap_q <= '0;
+    end else if (hit_cap_q != cfg.sched.hit_cap) begin
+      hit_cap_q <= cfg.sched.hit_cap;
+    end
+  end
+
   // per-bank conditions
   logic [NUM_BANKS-1:0] bank_blocked;
   logic [NUM_BANKS-1:0] bank_rd_ok;
@@ -160,7 +172,7 @@ module qs_scheduler
 
       group = BANK_GROUP_W'(b >> BA_W);
       bank_blocked[b] = issue.changed[b] || issue.close[b];
-      capped = (cfg.sched.hit_cap != '0) && (hits_q[b] >= cfg.sched.hit_cap);
+      capped = (hit_cap_q != '0) && (hits_q[b] >= hit_cap_q);
       served = (hits_q[b] != '0);
 
       // a capped streak, or any streak an escalated miss waits behind, stops taking hits
