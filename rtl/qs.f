@@ -28,6 +28,7 @@ rtl/regs/qs_regs.sv
 rtl/subch/qs_cmd_queue.sv
 rtl/subch/qs_sch_prio_pick.sv
 rtl/subch/qs_sch_group_pick.sv
+rtl/subch/qs_sch_drain_copy.sv
 rtl/subch/qs_scheduler.sv
 rtl/subch/qs_te_cfg.sv
 rtl/subch/qs_te_timer.sv

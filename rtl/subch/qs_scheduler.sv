@@ -232,6 +232,28 @@ module qs_scheduler
   logic [LEAVES-1:0][$bits(cross_cas_pay_t)-1:0] cross_cas_pay;
   logic [LEAVES-1:0][$bits(cross_miss_pay_t)-1:0] cross_miss_pay;
 
+  // The direction flop selects the read or the write table for every field of every leaf. Each
+  // leaf takes its own copies for the batch and the crossing view, because one flop with that
+  // fanout is mapped to a buffer chain that took a third of the cycle.
+  logic [LEAVES-1:0] batch_drain_q;
+  logic [LEAVES-1:0] cross_drain_q;
+
+  for (genvar i = 0; i < LEAVES; i++) begin : g_drain_copy
+    qs_sch_drain_copy u_batch_drain (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .drain_d(drain_d),
+        .drain_q(batch_drain_q[i])
+    );
+
+    qs_sch_drain_copy u_cross_drain (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .drain_d(drain_d),
+        .drain_q(cross_drain_q[i])
+    );
+  end
+
   always_comb begin
     for (int unsigned i = 0; i < LEAVES; i++) begin
       /* verilator lint_off UNUSEDSIGNAL */
@@ -264,9 +286,9 @@ module qs_scheduler
       end
 
       // batch view
-      batch = drain_q ? wr : rd;
-      batch_is_rd[i] = !drain_q || wr.need_rd;
-      batch_base = batch.valid && batch.cas_ok && !(drain_q ? wr_here : rd_here);
+      batch = batch_drain_q[i] ? wr : rd;
+      batch_is_rd[i] = !batch_drain_q[i] || wr.need_rd;
+      batch_base = batch.valid && batch.cas_ok && !(batch_drain_q[i] ? wr_here : rd_here);
       batch_cas[i] = batch_base && batch.row_hit && !(batch_is_rd[i] ? hold_rd_q : hold_wr_q);
       batch_miss[i] = batch_base && !batch.row_hit;
       batch_urgent[i] = batch.urgent;
@@ -279,11 +301,11 @@ module qs_scheduler
       batch_miss_pay[i] = miss_pay;
 
       // crossing view
-      crossing = drain_q ? rd : wr;
-      cross_is_rd = drain_q || wr.need_rd;
-      cross_base = crossing.valid && crossing.cas_ok && !(drain_q ? rd_here : wr_here) &&
-                   (drain_q ? rd.rd_dep : (wr.need_rd || wr.wr_dep));
-      cross_cas[i] = cross_base && crossing.row_hit && !(!drain_q && wr.need_rd && hold_rd_q);
+      crossing = cross_drain_q[i] ? rd : wr;
+      cross_is_rd = cross_drain_q[i] || wr.need_rd;
+      cross_base = crossing.valid && crossing.cas_ok && !(cross_drain_q[i] ? rd_here : wr_here) &&
+                   (cross_drain_q[i] ? rd.rd_dep : (wr.need_rd || wr.wr_dep));
+      cross_cas[i] = cross_base && crossing.row_hit && !(!cross_drain_q[i] && wr.need_rd && hold_rd_q);
       cross_miss[i] = cross_base && !crossing.row_hit;
       cross_prio[i] = {crossing.urgent, crossing.high};
       cross_cas_rec = '{

@@ -10,6 +10,8 @@ bind qs_scheduler qs_scheduler_chk #(
     .sch_il_act_win (sch_il_act_win),
     .sch_il_pre_win (sch_il_pre_win),
     .sch_il_drain   (sch_il_drain),
+    .batch_drain_q  (batch_drain_q),
+    .cross_drain_q  (cross_drain_q),
     .te_cq_bank_open(te_cq_bank_open),
     .il_sch_issue   (il_sch_issue),
     .sch_qa_service (sch_qa_service)

@@ -3,7 +3,8 @@ module qs_scheduler_chk
   import qs_sch_pkg::*;
 #(
     parameter int unsigned READ_DEPTH  = RQ_DEPTH,
-    parameter int unsigned WRITE_DEPTH = WQ_DEPTH
+    parameter int unsigned WRITE_DEPTH = WQ_DEPTH,
+    parameter int unsigned LEAVES      = (READ_DEPTH > WRITE_DEPTH) ? READ_DEPTH : WRITE_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,6 +15,8 @@ module qs_scheduler_chk
     input qs_sch_act_win_t [NUM_BANK_GROUPS-1:0] sch_il_act_win,
     input qs_sch_pre_win_t [NUM_BANK_GROUPS-1:0] sch_il_pre_win,
     input logic                                  sch_il_drain,
+    input logic            [         LEAVES-1:0] batch_drain_q,
+    input logic            [         LEAVES-1:0] cross_drain_q,
     input logic            [      NUM_BANKS-1:0] te_cq_bank_open,
     input qs_sch_issue_t                         il_sch_issue,
     input qs_service_t                           sch_qa_service
@@ -125,6 +128,11 @@ module qs_scheduler_chk
   a_read_entry_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
     il_sch_issue.cas_valid && il_sch_issue.cas_entry < ENT_W'(RQ_DEPTH) |-> il_sch_issue.cas_rd);
+
+  // every leaf sees the direction of the drain flop
+  a_drain_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    batch_drain_q == {LEAVES{sch_il_drain}} && cross_drain_q == {LEAVES{sch_il_drain}});
 
   // the refresh unit fills the rfm fields, never the scheduler
   a_no_rfm_billing :
