@@ -161,7 +161,7 @@ With the earlier minimum input delay of 20 ps, the hold check at BC before place
 Layout
 ------
 
-``make pnr BUILD=<build folder>`` takes each unit of ``PNR_UNITS`` through the stock flow to a routed layout, from the same configuration and constraint file as synthesis. The units of the subchannel go one by one, because a subchannel is far past the 40,000 cells that one layout run can take. A unit past that size is laid out at a reduced size, which ``UNIT_PARAMS`` sets through the flow's ``VERILOG_TOP_PARAMS`` as a list of parameter names and values (``UNIT_PARAMS="RECORD_DEVS 3"``). ``make pnr`` takes the reduced size of a unit from ``PNR_PARAMS_<unit>`` in the Makefile. ``qs_ras`` goes with ``RECORD_DEVS`` at 3, which keeps the marking records of devices 0 to 2 of each subchannel and rank, 12 of the 40, and ties the others off. ``qs_read_return`` goes with 32 entries in each reorder-buffer bank (``BANK_ENTRIES``) in place of 64. Its macros stay the same, because a bank of 32 words still takes whole ``fakeregfile_64x64`` macros. ``qs_scheduler`` goes with 12 read and 12 write entries (``READ_DEPTH`` and ``WRITE_DEPTH``) and keeps every bank and bank group. Entry numbers at its ports keep the layout of the full queues, with writes from ``RQ_DEPTH`` on. It misses the clock at that size too (see the table below). ``qs_phy_if`` is not in ``PNR_UNITS``, because with 16 write bursts and 16 read tags it is still past 40,000 cells. Most of its area is the datapath of the 640-bit bursts (the write prefetch, the phase rotation of write data and the gathering of read phases), which neither depth changes. ``PNR_PARAMS_qs_phy_if`` holds that size for a run that names the unit (``make pnr PNR_UNITS=qs_phy_if``). ``make pnr PNR_UNITS=qs_regs`` lays out one unit, and the flow may be given ``NUM_CORES``.
+``make pnr BUILD=<build folder>`` takes each unit of ``PNR_UNITS`` through the stock flow to a routed layout, from the same configuration and constraint file as synthesis. The units of the subchannel go one by one, because a subchannel is far past the 40,000 cells that one layout run can take. A unit past that size is laid out at a reduced size, which ``UNIT_PARAMS`` sets through the flow's ``VERILOG_TOP_PARAMS`` as a list of parameter names and values (``UNIT_PARAMS="RECORD_DEVS 3"``). ``make pnr`` takes the reduced size of a unit from ``PNR_PARAMS_<unit>`` in the Makefile. ``qs_ras`` goes with ``RECORD_DEVS`` at 3, which keeps the marking records of devices 0 to 2 of each subchannel and rank, 12 of the 40, and ties the others off. ``qs_read_return`` goes with 32 entries in each reorder-buffer bank (``BANK_ENTRIES``) in place of 64. Its macros stay the same, because a bank of 32 words still takes whole ``fakeregfile_64x64`` macros. ``qs_scheduler`` goes with 12 read and 12 write entries (``READ_DEPTH`` and ``WRITE_DEPTH``) and keeps every bank and bank group. Entry numbers at its ports keep the layout of the full queues, with writes from ``RQ_DEPTH`` on. It meets the clock at that size (see the table below). ``qs_phy_if`` is not in ``PNR_UNITS``, because with 16 write bursts and 16 read tags it is still past 40,000 cells. Most of its area is the datapath of the 640-bit bursts (the write prefetch, the phase rotation of write data and the gathering of read phases), which neither depth changes. ``PNR_PARAMS_qs_phy_if`` holds that size for a run that names the unit (``make pnr PNR_UNITS=qs_phy_if``). ``make pnr PNR_UNITS=qs_regs`` lays out one unit, and the flow may be given ``NUM_CORES``.
 
 Only a parameter of the unit's own module can set a reduced size, because ``VERILOG_TOP_PARAMS`` reaches the top module of the run and nothing else. The sizes of the other units are constants of ``qs_pkg`` or local parameters, which a layout run cannot change. The units past 40,000 cells are:
 
@@ -226,11 +226,11 @@ The cell counts are those of the whole-controller run (see Whole controller). Th
      - not recorded
    * - qs_scheduler
      - ``READ_DEPTH 12 WRITE_DEPTH 12``
-     - 34246
+     - 34277
      - 0
-     - -75.6
-     - -2138.4
-     - ``cfg[649]`` to ``pre_urgent_q[60]``
+     - 154.5
+     - 0.0
+     - ``cq_sch_wr_entry[42]`` through the leaf selection and a miss tree to ``sch_il_act_win``
    * - qs_ras
      - ``RECORD_DEVS 3``
      - 27799
@@ -252,6 +252,8 @@ The cell counts are those of the whole-controller run (see Whole controller). Th
      - 730.6
      - 0.0
      - ``sc_rr_data[515]`` to ``ram_bypass_q``
+
+At its reduced size ``qs_scheduler`` gave 34,246 cells and -75.6 ps (TNS -2,138.4 ps), with the worst path from ``cfg[649]``, a bit of the hit cap, through the hit compare and a miss tree to ``pre_urgent_q``. With the hit cap registered in the unit the worst path moved to the direction flop, whose single net to every leaf was mapped to a chain of 17 buffers, and gave 34,491 cells and -138.8 ps. The figures in the table are with both changes, the second being a copy of the direction flop per leaf and view. The worst paths now start at the queue summary input, whose selected leaf field drives 76 loads of the pick trees from one unbuffered gate (325 ps) before placement. Removing that input delay would take a cycle of scheduling latency, so it has not been done.
 
 ``qs_ecc_dec`` (33,806 cells) is the one part of ``qs_ecc`` that ``PNR_UNITS`` lists, because it fits whole. The other units in the table can be laid out only whole until they get a parameter for their size.
 
