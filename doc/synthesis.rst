@@ -76,11 +76,11 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sch_cq_cas[0]`` to ``cq_phy_rd_tag[10]``, an input-to-output path
    * - qs_scheduler
-     - 132007
+     - 132613
      - 0
-     - -2368.7
-     - -3134404.3
-     - the drain flop (unbuffered before placement) through the direction multiplexer of the batch view and a pick tree to ``sch_il_pre_win``
+     - -547.6
+     - -389420.1
+     - ``cq_sch_wr_entry[1292]`` through the leaf selection and a miss tree to ``sch_il_pre_win``
    * - qs_timing_engine
      - 39782
      - 0
@@ -152,7 +152,7 @@ The size parameters of ``qs_read_return``, ``qs_phy_if`` and ``qs_scheduler`` le
 
 The whole-controller run (see Whole controller) synthesized the units again on the sources in the tree. Its figures match the table except for ``qs_host_port`` (21,817 cells and 1250.4 ps at ``PORT_ID`` 0) and ``qs_ecc`` (111,572 cells). The cause of these differences has not been looked into.
 
-``qs_timing_engine`` meets its cell and slack budgets. Its worst path starts at the maintenance command input, whose quarter-period input delay stands for stage two. ``qs_issue_loop``, synthesized flat, meets its slack budget and the 2.5 ns loop budget. Both figures come from the sources in the tree. ``qs_scheduler`` misses both its budgets after two attempts. The first attempt on the rebuilt stage one gave 162,216 cells and -2677.2 ps and the second 118,223 cells and -2203.2 ps. The fixes found by the first top-level runs (the ready bit of the cycle after a CAS to a bank group) and the closing of idle banks under HOLD then added flops and a per-bank OR over every queue entry, which gives the figures above for the RTL in the tree. The drain flop of its critical path selects the read or the write table for every leaf of the batch view.
+``qs_timing_engine`` meets its cell and slack budgets. Its worst path starts at the maintenance command input, whose quarter-period input delay stands for stage two. ``qs_issue_loop``, synthesized flat, meets its slack budget and the 2.5 ns loop budget. Both figures come from the sources in the tree. ``qs_scheduler`` misses both its budgets after two attempts. The first attempt on the rebuilt stage one gave 162,216 cells and -2677.2 ps and the second 118,223 cells and -2203.2 ps. The fixes found by the first top-level runs (the ready bit of the cycle after a CAS to a bank group) and the closing of idle banks under HOLD then added flops and a per-bank OR over every queue entry, which gave 132,007 cells and -2368.7 ps (TNS -3,134,404.3 ps), with the critical path from the drain flop through the direction multiplexer of the batch view. The hit cap registered in the unit and a copy of the direction flop per leaf and view give the figures above. The worst paths now start at the queue summary input (and at ``il_sch_issue``) and run through the leaf selection and the 96-leaf pick trees, so the unit still misses both budgets.
 
 The worst path of ``qs_cmd_queue`` runs from an input port to an output port without a register, so it uses the input and the output budget in one cycle. ``qs_regs`` had such a path from ``paddr`` to ``prdata`` (715.3 ps of slack), through the decode of a transfer whose setup phase fell in reset. Its response registers now load in every setup phase, in reset as well, and the figure above is measured after that change. ``qs_cmd_queue``, ``qs_scheduler``, ``qs_issue_loop``, ``qs_refresh_rh``, ``qs_ecc_rd``, ``qs_ecc``, ``qs_read_return``, ``qs_phy_if`` and ``qs_ras`` are past the 40,000 cells that one layout run can take.
 

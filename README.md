@@ -98,7 +98,7 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_host_port | 21589 | +1371.0 |
 | qs_qos_admit | 23315 | +243.5 |
 | qs_cmd_queue | 152966 | +660.5 |
-| qs_scheduler | 132007 (budget 100,000, missed) | -2368.7 (missed) |
+| qs_scheduler | 132613 (budget 100,000, missed) | -547.6 (missed) |
 | qs_scheduler at READ_DEPTH 12 and WRITE_DEPTH 12, the layout size (`make synth UNIT=qs_scheduler UNIT_PARAMS="READ_DEPTH 12 WRITE_DEPTH 12"`) | 34277 | +154.5 |
 | qs_timing_engine | 39782 (budget 40,000) | +714.5 |
 | qs_issue_loop (flat) | 52676, loop path 1808.3 ps against 2.5 ns | +906.0 |
@@ -141,7 +141,7 @@ Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 
 Missed budgets and targets, after two attempts each:
 
-- qs_scheduler: 132,007 cells and WNS -2368.7 ps against 100,000 cells and WNS of at least zero (`make synth UNIT=qs_scheduler`). The critical path starts at the drain flop, which fans out to every leaf of the batch view. A third design of stage one, two cycles deep with the batch view registered and the direction flop replicated per leaf, gave 176,618 cells and -2710.4 ps in its last complete synthesis, its flat synthesis passed the 30-minute budget, and it raised the REFsb p99 of qos_hi_latency from 96 to 123 cycles, so it is not in the design.
+- qs_scheduler: 132,613 cells and WNS -547.6 ps against 100,000 cells and WNS of at least zero (`make synth UNIT=qs_scheduler`). The critical path starts at the queue summary input and runs through the leaf selection and a 96-leaf miss tree. Before the direction flop was copied per leaf it started at that flop, with 132,007 cells and -2368.7 ps. A third design of stage one, two cycles deep with the batch view registered and the direction flop replicated per leaf, gave 176,618 cells and -2710.4 ps in its last complete synthesis, its flat synthesis passed the 30-minute budget, and it raised the REFsb p99 of qos_hi_latency from 96 to 123 cycles, so it is not in the design.
 - Two ports that take turns in one bank, each rereading its own row, pay no ACT cost in their share buckets. A rule that bills a reopen to the source whose ACT evicted the row was built and reviewed, but it lets a port that rereads one row in each bank where others stream bill its reopens to the streamers (about 9.5% of their share by hand calculation), and two sources that take turns pay one ACT_COST per ACT between them as under the rule rejected in review, so it is not in the design (doc/design_review.rst, E1). A rule based on the bursts that each open row served is not built.
 - The idle read overhead counted from the RTL is 13 cycles against the planned 12 (doc/design.rst, Latencies).
 
