@@ -501,7 +501,7 @@ Stage one sees the queue through two views of 96 leaves. The batch view holds th
 
 Per-bank conditions are formed once per bank from the timing engine's soon bits (``te_sch_*_rdy``, legal in the cycle after the coming one), the bank table, the hit counters and the previous cycle's issue record. A bank that received a command in the previous cycle or is in the close mask is blocked.
 
-The hit cap is registered inside ``qs_scheduler`` before it is compared with the hit counters, because the compare feeds the miss trees and the configuration input arrives late in the cycle. A new ``HIT_CAP`` therefore applies from the second cycle after it reaches the unit input. The other scheduler settings are read directly.
+The hit cap is registered inside ``qs_scheduler`` before it is compared with the hit counters, because the compare feeds the miss trees and the configuration input arrives late in the cycle. A new ``HIT_CAP`` therefore takes effect in the cycle after it reaches the unit input, one cycle later than the other scheduler settings, which are read directly.
 
 Every leaf selects its table with its own copies of the direction flop, one for the batch view and one for the crossing view. Each copy is an instance of ``qs_sch_drain_copy``, which synthesis keeps as a level of hierarchy so that the copies are not merged back into one flop. A bound assertion checks that every copy equals ``sch_il_drain``.
 
