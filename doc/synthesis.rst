@@ -76,11 +76,11 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sch_cq_cas[0]`` to ``cq_phy_rd_tag[10]``, an input-to-output path
    * - qs_scheduler
-     - 132007
+     - 132613
      - 0
-     - -2368.7
-     - -3134404.3
-     - the drain flop (unbuffered before placement) through the direction multiplexer of the batch view and a pick tree to ``sch_il_pre_win``
+     - -547.6
+     - -389420.1
+     - ``cq_sch_wr_entry[1292]`` through the leaf selection and a miss tree to ``sch_il_pre_win``
    * - qs_timing_engine
      - 39782
      - 0
@@ -150,9 +150,9 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
 
 The size parameters of ``qs_read_return``, ``qs_phy_if`` and ``qs_scheduler`` leave their logic at the default sizes unchanged, which Yosys's ``equiv_simple`` and ``equiv_induct`` prove against the sources before the parameters, with the macros as black boxes. The netlists of two of them differ all the same. The earlier sources gave 44,733 cells and 1012.7 ps on the same path for ``qs_read_return``, so the slack of that path varies by about 300 ps with the mapping alone, and 132,057 cells, -2415.3 ps and a TNS of -3,188,880.6 ps for ``qs_scheduler``. ``qs_phy_if`` gave the same figures as before with the two depths. The same proof holds at the default of its ``DATA_DEVS`` parameter, with the read data of the write-burst RAM cut to one input that both sides share. That parameter changed the netlist at the default all the same. The sources before it gave 65,594 cells and 1357.0 ps, from ``dfi_rddata_valid[1]`` to the read tag count register.
 
-The whole-controller run (see Whole controller) synthesized the units again on the sources in the tree. Its figures match the table except for ``qs_host_port`` (21,817 cells and 1250.4 ps at ``PORT_ID`` 0) and ``qs_ecc`` (111,572 cells). The cause of these differences has not been looked into.
+The whole-controller run (see Whole controller) synthesized the units again on the sources in the tree. Its figures match the table except for ``qs_host_port`` (21,817 cells and 1250.4 ps at ``PORT_ID`` 0) and ``qs_ecc`` (111,572 cells). The cause of these differences has not been looked into. ``qs_scheduler`` has changed since that run, so its row comes from its own synthesis.
 
-``qs_timing_engine`` meets its cell and slack budgets. Its worst path starts at the maintenance command input, whose quarter-period input delay stands for stage two. ``qs_issue_loop``, synthesized flat, meets its slack budget and the 2.5 ns loop budget. Both figures come from the sources in the tree. ``qs_scheduler`` misses both its budgets after two attempts. The first attempt on the rebuilt stage one gave 162,216 cells and -2677.2 ps and the second 118,223 cells and -2203.2 ps. The fixes found by the first top-level runs (the ready bit of the cycle after a CAS to a bank group) and the closing of idle banks under HOLD then added flops and a per-bank OR over every queue entry, which gives the figures above for the RTL in the tree. The drain flop of its critical path selects the read or the write table for every leaf of the batch view.
+``qs_timing_engine`` meets its cell and slack budgets. Its worst path starts at the maintenance command input, whose quarter-period input delay stands for stage two. ``qs_issue_loop``, synthesized flat, meets its slack budget and the 2.5 ns loop budget. Both figures come from the sources in the tree. ``qs_scheduler`` misses both its budgets after two attempts. The first attempt on the rebuilt stage one gave 162,216 cells and -2677.2 ps and the second 118,223 cells and -2203.2 ps. The fixes found by the first top-level runs (the ready bit of the cycle after a CAS to a bank group) and the closing of idle banks under HOLD then added flops and a per-bank OR over every queue entry, which gave 132,007 cells and -2368.7 ps (TNS -3,134,404.3 ps), with the critical path from the drain flop through the direction multiplexer of the batch view. The hit cap registered in the unit and a copy of the direction flop per leaf and view give the figures above. The worst paths now start at the queue summary input (and at ``il_sch_issue``) and run through the leaf selection and the 96-leaf pick trees, so the unit still misses both budgets.
 
 The worst path of ``qs_cmd_queue`` runs from an input port to an output port without a register, so it uses the input and the output budget in one cycle. ``qs_regs`` had such a path from ``paddr`` to ``prdata`` (715.3 ps of slack), through the decode of a transfer whose setup phase fell in reset. Its response registers now load in every setup phase, in reset as well, and the figure above is measured after that change. ``qs_cmd_queue``, ``qs_scheduler``, ``qs_issue_loop``, ``qs_refresh_rh``, ``qs_ecc_rd``, ``qs_ecc``, ``qs_read_return``, ``qs_phy_if`` and ``qs_ras`` are past the 40,000 cells that one layout run can take.
 
@@ -161,7 +161,7 @@ With the earlier minimum input delay of 20 ps, the hold check at BC before place
 Layout
 ------
 
-``make pnr BUILD=<build folder>`` takes each unit of ``PNR_UNITS`` through the stock flow to a routed layout, from the same configuration and constraint file as synthesis. The units of the subchannel go one by one, because a subchannel is far past the 40,000 cells that one layout run can take. A unit past that size is laid out at a reduced size, which ``UNIT_PARAMS`` sets through the flow's ``VERILOG_TOP_PARAMS`` as a list of parameter names and values (``UNIT_PARAMS="RECORD_DEVS 3"``). ``make pnr`` takes the reduced size of a unit from ``PNR_PARAMS_<unit>`` in the Makefile. ``qs_ras`` goes with ``RECORD_DEVS`` at 3, which keeps the marking records of devices 0 to 2 of each subchannel and rank, 12 of the 40, and ties the others off. ``qs_read_return`` goes with 32 entries in each reorder-buffer bank (``BANK_ENTRIES``) in place of 64. Its macros stay the same, because a bank of 32 words still takes whole ``fakeregfile_64x64`` macros. ``qs_refresh_rh`` goes with ``HAMMER_BANKS`` at 16, which keeps the rolling activation counts, the row tracker state and the per-source activation counts of banks 0 to 15 (bank groups 0 to 3 of rank 0) and ties the other 48 off. A bank that is tied off never asks for an RFM, never blocks an ACT and adds nothing to a bill. The refresh credits, both RAMs and every port keep their full size. ``qs_scheduler`` goes with 12 read and 12 write entries (``READ_DEPTH`` and ``WRITE_DEPTH``) and keeps every bank and bank group. Entry numbers at its ports keep the layout of the full queues, with writes from ``RQ_DEPTH`` on. It misses the clock at that size too (see the table below). Most of the area of ``qs_phy_if`` is the datapath of the 640-bit bursts (the write prefetch, the phase rotation of write data and the gathering of read phases), which neither depth changes. On the sources before ``DATA_DEVS``, ``make synth UNIT=qs_phy_if UNIT_PARAMS="WR_DEPTH 16 TAG_DEPTH 16"`` gave 51,183 cells, and 4 of each gave 45,705. It goes with 16 of each and ``DATA_DEVS`` at 5, which keeps the data of devices 0 to 4 in both beats of every phase. The data registers of devices 5 to 9 are read through a mask of zeros, so synthesis removes them with their input logic, while the ports and the write-burst RAM keep their full width. ``make pnr PNR_UNITS=qs_regs`` lays out one unit, and the flow may be given ``NUM_CORES``.
+``make pnr BUILD=<build folder>`` takes each unit of ``PNR_UNITS`` through the stock flow to a routed layout, from the same configuration and constraint file as synthesis. The units of the subchannel go one by one, because a subchannel is far past the 40,000 cells that one layout run can take. A unit past that size is laid out at a reduced size, which ``UNIT_PARAMS`` sets through the flow's ``VERILOG_TOP_PARAMS`` as a list of parameter names and values (``UNIT_PARAMS="RECORD_DEVS 3"``). ``make pnr`` takes the reduced size of a unit from ``PNR_PARAMS_<unit>`` in the Makefile. ``qs_ras`` goes with ``RECORD_DEVS`` at 3, which keeps the marking records of devices 0 to 2 of each subchannel and rank, 12 of the 40, and ties the others off. ``qs_read_return`` goes with 32 entries in each reorder-buffer bank (``BANK_ENTRIES``) in place of 64. Its macros stay the same, because a bank of 32 words still takes whole ``fakeregfile_64x64`` macros. ``qs_refresh_rh`` goes with ``HAMMER_BANKS`` at 16, which keeps the rolling activation counts, the row tracker state and the per-source activation counts of banks 0 to 15 (bank groups 0 to 3 of rank 0) and ties the other 48 off. A bank that is tied off never asks for an RFM, never blocks an ACT and adds nothing to a bill. The refresh credits, both RAMs and every port keep their full size. ``qs_scheduler`` goes with 12 read and 12 write entries (``READ_DEPTH`` and ``WRITE_DEPTH``) and keeps every bank and bank group. Entry numbers at its ports keep the layout of the full queues, with writes from ``RQ_DEPTH`` on. It meets the clock at that size (see the table below). Most of the area of ``qs_phy_if`` is the datapath of the 640-bit bursts (the write prefetch, the phase rotation of write data and the gathering of read phases), which neither depth changes. On the sources before ``DATA_DEVS``, ``make synth UNIT=qs_phy_if UNIT_PARAMS="WR_DEPTH 16 TAG_DEPTH 16"`` gave 51,183 cells, and 4 of each gave 45,705. It goes with 16 of each and ``DATA_DEVS`` at 5, which keeps the data of devices 0 to 4 in both beats of every phase. The data registers of devices 5 to 9 are read through a mask of zeros, so synthesis removes them with their input logic, while the ports and the write-burst RAM keep their full width. ``make pnr PNR_UNITS=qs_regs`` lays out one unit, and the flow may be given ``NUM_CORES``.
 
 Only a parameter of the unit's own module can set a reduced size, because ``VERILOG_TOP_PARAMS`` reaches the top module of the run and nothing else. The sizes of the other units are constants of ``qs_pkg`` or local parameters, which a layout run cannot change. The units past 40,000 cells are:
 
@@ -226,11 +226,11 @@ The cell counts are those of the whole-controller run (see Whole controller). Th
      - not recorded
    * - qs_scheduler
      - ``READ_DEPTH 12 WRITE_DEPTH 12``
-     - 34246
+     - 34277
      - 0
-     - -75.6
-     - -2138.4
-     - ``cfg[649]`` to ``pre_urgent_q[60]``
+     - 154.5
+     - 0.0
+     - ``cq_sch_wr_entry[42]`` through the leaf selection and a miss tree to ``sch_il_act_win``
    * - qs_ras
      - ``RECORD_DEVS 3``
      - 27799
@@ -293,6 +293,8 @@ The cells of ``qs_refresh_rh`` lie mostly in the per-bank state of its parts. Th
 Most of what remains of ``qs_rh_bill`` at 16 banks is the sum over the triggering banks and the choice of the source, which do not depend on the number of banks built.
 
 At the default size the logic is the same as without the parameter. ``make synth UNIT=qs_refresh_rh`` gives the 58,722 cells and 529.6 ps of the results table, and Yosys proves the flattened module, with its RAMs mapped to flops, equivalent to the module before the parameter was added (``equiv_make -inames``, then ``equiv_simple``, which proved every one of the 69,859 equivalence points, and ``equiv_induct``). The unit testbench builds only the default size, so the tied-off banks are not simulated.
+
+At its reduced size ``qs_scheduler`` gave 34,246 cells and -75.6 ps (TNS -2,138.4 ps), with the worst path from ``cfg[649]``, a bit of the hit cap, through the hit compare and a miss tree to ``pre_urgent_q``. With the hit cap registered in the unit the worst path moved to the direction flop, whose single net to every leaf was mapped to a chain of 17 buffers, and gave 34,491 cells and -138.8 ps. The figures in the table are with both changes, the second being a copy of the direction flop per leaf and view. The worst paths now start at the queue summary input, whose selected leaf field drives 76 loads of the pick trees from one unbuffered gate (325 ps) before placement. Removing that input delay would take a cycle of scheduling latency, so it has not been done.
 
 ``qs_ecc_dec`` (33,806 cells) is the one part of ``qs_ecc`` that ``PNR_UNITS`` lists, because it fits whole. The other units in the table can be laid out only whole until they get a parameter for their size.
 
