@@ -358,7 +358,7 @@ module tb_gate_smoke;
       read_line(p, AXI_ADDR_W'((p * 9 + 1) * 64));
       $display("gate smoke: port %0d read back at cycle %0d", p, cycle);
     end
-    if (g_dram[0].hit_count + g_dram[1].hit_count < NUM_PORTS) begin
+    if (g_dram[0].hit_count + g_dram[1].hit_count != NUM_PORTS) begin
       $display("FAIL gate smoke: %0d reads reached a written line in dram, expected %0d",
                g_dram[0].hit_count + g_dram[1].hit_count, NUM_PORTS);
       errors = errors + 1;
@@ -368,7 +368,7 @@ module tb_gate_smoke;
       $display("FAIL gate smoke: %0d errors in %0d cycles", errors, cycle);
       $finish(1);
     end
-    $display("PASS gate smoke: init, then a write and a read-back on each of %0d ports in %0d cycles",
+    $display("PASS gate smoke: init, then a write and a read-back from dram on each of %0d ports in %0d cycles",
              NUM_PORTS, cycle);
     $finish(0);
   end
