@@ -905,6 +905,9 @@
     int worst = 0;
     int probes_throttled = 0;
     int throttled_seen = 0, throttle_checked = 0, release_checked = 0, released_after = 0;
+    int throttle_wrong = 0, release_wrong = 0;
+    int first_throttle_wrong = 0, first_release_wrong = 0;
+    bit release_first;
     int stretches = 0;
     bit [31:0] cost;
 
@@ -987,25 +990,41 @@
     rfm_cmds = watch_total(CMD_RFMAB) + watch_total(CMD_RFMSB) - rfm_cmds;
 
     // throttle state against the reference
+    // A broken throttle breaks thousands of reads, so each side is reported once, with its first
+    // wrong read and the count, and the side that broke first is reported first.
     foreach (throttle_samples[i]) begin
       throttle_sample_t x = throttle_samples[i];
       if (x.throttled) throttled_seen++;
       if (x.must_throttle) begin
         throttle_checked++;
-        if (!x.throttled)
-          note_fail("hammer progress throttle",
-                    $sformatf("port 3 throttled, its hammer level at most %0d for %0d cycles", -PROGRESS_REFILL,
-                              PROGRESS_LAG), $sformatf("not throttled at QOS_STATUS read in cycle %0d", x.t_end));
+        if (!x.throttled) begin
+          if (throttle_wrong == 0) first_throttle_wrong = i;
+          throttle_wrong++;
+        end
       end
       if (x.must_release) begin
         release_checked++;
-        if (x.throttled)
-          note_fail("hammer progress release", $sformatf(
-                    "port 3 released, its hammer level at least %0d for %0d cycles (a quarter of %0d plus margin)",
-                    (PROGRESS_BUDGET + 3) / 4 + PROGRESS_REFILL + 2 * act_cost, PROGRESS_LAG, PROGRESS_BUDGET),
-                    $sformatf("throttled at QOS_STATUS read in cycle %0d", x.t_end));
+        if (x.throttled) begin
+          if (release_wrong == 0) first_release_wrong = i;
+          release_wrong++;
+        end
       end
       if (x.released_phase && x.must_release && throttled_seen > 0) released_after++;
+    end
+    release_first = release_wrong > 0 && (throttle_wrong == 0 || first_release_wrong < first_throttle_wrong);
+    for (int turn = 0; turn < 2; turn++) begin
+      if ((turn == 0) != release_first && throttle_wrong > 0)
+        note_fail("hammer progress throttle",
+                  $sformatf("port 3 throttled, its hammer level at most %0d for %0d cycles", -PROGRESS_REFILL,
+                            PROGRESS_LAG), $sformatf(
+                  "not throttled at QOS_STATUS read in cycle %0d, %0d of %0d such reads wrong",
+                  throttle_samples[first_throttle_wrong].t_end, throttle_wrong, throttle_checked));
+      if ((turn == 0) == release_first && release_wrong > 0)
+        note_fail("hammer progress release", $sformatf(
+                  "port 3 released, its hammer level at least %0d for %0d cycles (a quarter of %0d plus margin)",
+                  (PROGRESS_BUDGET + 3) / 4 + PROGRESS_REFILL + 2 * act_cost, PROGRESS_LAG, PROGRESS_BUDGET),
+                  $sformatf("throttled at QOS_STATUS read in cycle %0d, %0d of %0d such reads wrong",
+                            throttle_samples[first_release_wrong].t_end, release_wrong, release_checked));
     end
 
     // admissions of port 3 while it stays throttled, seen as bursts (two for a partial probe write)
