@@ -364,13 +364,13 @@ module tb_gate_smoke;
       errors = errors + 1;
     end
 
-    if (errors != 0) begin
+    // $finish lets the simulator run on to the end of the time step, so the verdicts are exclusive
+    if (errors != 0)
       $display("FAIL gate smoke: %0d errors in %0d cycles", errors, cycle);
-      $finish(1);
-    end
-    $display("PASS gate smoke: init, then a write and a read-back from dram on each of %0d ports in %0d cycles",
-             NUM_PORTS, cycle);
-    $finish(0);
+    else
+      $display("PASS gate smoke: init, then a write and a read-back from dram on each of %0d ports in %0d cycles",
+               NUM_PORTS, cycle);
+    $finish;
   end
 
 endmodule
