@@ -710,4 +710,8 @@ Before the checks can run, the netlist must compile in less memory, for example 
 
 Neither controller testbench had compiled in Icarus before, because Icarus rejected the variable subchannel index in the PHY's answer to ``dfi_init_start``. That answer is now written with a generate loop. Both testbenches compile and run in Icarus against a module with the ports of ``qs_ddrc`` and nothing inside, where ``tb_gate_reset`` fails on the unknown outputs and ``tb_gate_smoke`` fails on its time-out, as they must. They have not been compiled against the netlist.
 
-A version of ``tb_gate_smoke`` that read each line back right after its write passed on the RTL in Verilator 5.052 (``verilator --binary --timing`` on ``rtl/qs.f`` and the testbench), with INIT_DONE 817 cycles after START and the test over after 1027 cycles. Those reads found their writes still queued and were answered from the write buffer, so the testbench now waits until all four lines have reached its DRAM model before it reads them back, and it counts the reads that reach a written line. That version has not been run on the RTL or the netlist.
+A version of ``tb_gate_smoke`` that read each line back right after its write passed on the RTL in Verilator 5.052 (``verilator --binary --timing`` on ``rtl/qs.f`` and the testbench), with INIT_DONE 817 cycles after START and the test over after 1027 cycles. Those reads found their writes still queued and were answered from the write buffer, so the testbench now waits until all four lines have reached its DRAM model before it reads them back, and it requires exactly one DRAM read of a written line per read-back.
+
+The present ``tb_gate_smoke`` passes on the RTL in the same way (built with -O1 C++ in 181 s and 0.65 GB, run in 0.3 s). INIT_DONE comes 817 cycles after START, the four lines reach the DRAM models by cycle 994, and the test is over after 1088 cycles, with all four reads answered by the DRAM models. Verilator ends a simulation only at the end of the time step of ``$finish``, so an earlier form of the testbench printed its PASS line after a failure as well, and it now prints exactly one verdict. In a copy of the testbench, each check was made to fail in turn: a wrong expected line, a read right after each write, a wrong expected B ID, write data expected one CK late, an extra read-data phase in the DRAM model, WR commands ignored by the DRAM model, a write to the unmapped address 0xFFC, a start refused for a tREFI1 of zero and a time-out of 500 cycles. Each of the nine runs printed its FAIL line and no PASS line, and the copy without a fault passed.
+
+Icarus 13 cannot compile the RTL, so the smoke test has not run on it there. It rejects the packed-array parameters of ``qs_ecc_tables_pkg`` and the ``inside`` expressions (11 uses in ``qs_ras``, ``qs_ecc_rd``, ``qs_il_maint``, ``qs_ip_rank`` and ``qs_refresh_rh``), and it reports 23 syntax errors in ``qs_cmd_queue``, ``qs_scheduler``, ``qs_ras``, ``qs_ras_dev`` and ``qs_issue_loop``.

@@ -281,7 +281,7 @@ Interface specification, Quality of service, does not say how bandwidth that the
 
 The billing model of qos_hammer_isolation follows the DFI and the RFM billing rule of Interface specification, Refresh. It keeps the RAA count of every bank and, for every bank and port, a lower and an upper bound of the billing count. An ACT raises both bounds of a port when its row holds lines of that port only, and the upper bound of each port with lines in the row otherwise. Every REF or RFM covering a bank halves both bounds, as it halves the counts. At each RFM the triggering banks are the covered banks at or above RAAIMT. The RFM is billed to port 3 for certain when the lower bound of port 3, summed over the triggering banks, exceeds the upper bound of every other port, because ties rotate. The expected growth of RFM_BILL_3 is the billed time (tRFMab rounded up to cycles, 107 with the performance set) for every such RFM, plus at most that for every RFM that the model cannot decide, and an RFM close to a register read may fall on either side of it. The sum of the four RFM_BILL registers must grow by the billed time of every RFM whose triggering banks had an ACT. Row-tracker requests are not modelled. An estimate never exceeds the ACTs to its bank since the bank's last RFM, and with RAAMMT 96 the hammered bank reaches RAAMMT after about 150 ACTs in this test, far below ROW_REQ_LEVEL (768), so every RFM is triggered by an RAA count. An RFM that finds no covered bank at RAAIMT or above is counted as undecided.
 
-The reference of qos_hammer_progress follows the hammer bucket of Interface specification, Hammer throttling, from the DFI. It starts full at HAMMER_BUDGET once the settings are written, takes ACT_COST for every ACT to a row of port 3, takes the billed RFM time for every RFM that the billing model gives to port 3, gains HAMMER_REFILL every 64 cycles and is clamped to plus and minus HAMMER_BUDGET. An RFM that the model cannot decide is taken from the lower bound only. The refill phase and the few cycles from a service report to its DFI command are not modelled, so a QOS_STATUS read is judged only when the bound has held for the 32 cycles before the read, with a margin of one refill. Port 3 must be throttled while the upper bound is at or below -4, and it must be released while the lower bound is at or above a quarter of the budget plus one refill and two ACT costs (44). At the reset ACT_COST of 2 the hammer's ACTs, about 1.6 per 64 cycles on seed 1, cost less than a refill that a throttled port still outruns, so ACT_COST is raised to 4 and the throttle does not depend on the RFM bills alone. A throttle that never releases, or that releases late, therefore fails once port 3 stops, because the bucket then only refills.
+The reference of qos_hammer_progress follows the hammer bucket of Interface specification, Hammer throttling, from the DFI. It starts full at HAMMER_BUDGET once the settings are written, takes ACT_COST for every ACT to a row of port 3, takes the billed RFM time for every RFM that the billing model gives to port 3, gains HAMMER_REFILL every 64 cycles and is clamped to plus and minus HAMMER_BUDGET. An RFM that the model cannot decide is taken from the lower bound only. The refill phase and the few cycles from a service report to its DFI command are not modelled, so a QOS_STATUS read is judged only when the bound has held for the 32 cycles before the read, with a margin of one refill. Port 3 must be throttled while the upper bound is at or below -4, and it must be released while the lower bound is at or above a quarter of the budget plus one refill and two ACT costs (44). At the reset ACT_COST of 2 the hammer's ACTs, about 1.6 per 64 cycles on seed 1, cost less than a refill that a throttled port still outruns, so ACT_COST is raised to 4 and the throttle does not depend on the RFM bills alone. A throttle that never releases, or that releases late, therefore fails once port 3 stops, because the bucket then only refills. The wrong reads of each side are reported in one failure line, which gives the cycle of the first wrong read and how many of the reads judged on that side were wrong, and the side whose first wrong read came earlier is the test's failure.
 
 While the upper bound stays at or below -4, port 3 is throttled throughout, so in every such stretch of at least two intervals its bursts on the DFI must not exceed twice the admissions it may have, one per THROTTLE_INTERVAL plus one, plus 8 entries that can be queued at the stretch's start (four reads and a probe write and read). The factor of two allows for the old-data read of a partial probe write. The specification gives a throttled port a bound on admission, not on service, so the probes are judged at B and port 3's own read latency is not judged.
 
@@ -394,6 +394,8 @@ These tests live in ``tb_tests_loop.svh``. They drive the AXI ports so that comm
      - 32 lines of one row in each of four banks per subchannel, two of them in one bank group, so every access after the first ACT is a row hit. Four ports read all four banks for 2,000 cycles, then also write one line in five for 2,000 cycles, then read only the two banks of the one bank group for 2,000 cycles. The scheduler rotates over the bank groups that have work, so RD pairs of one bank group at tCCD_L come mostly from the last part. tREFI1 1600 and tREFI2 800 nCK with POSTPONE_MAX 1, so each refresh turns urgent at its boundary inside the streams, in the 1x REFab mode and in the 2x REFsb mode. b2b_streams_ccd_l8 runs with tCCD_S and tCCD_L of 8 nCK and b2b_streams_ccd_equal with both at 12. The scoreboard checks every read and the device model every command. Each run must show at least 200 RDs that follow a RD to the same bank group within tCCD_L rounded up to whole cycles, and at least eight refreshes covering a bank that took a CAS in the 128 nCK before them. In a copy, the RD-pair count of b2b_streams_ccd_equal fails when the controller is programmed with tCCD_L of 17 nCK while the pairs are counted within 16 nCK and its refresh count fails when tREFI1 and tREFI2 are longer than the run.
    * - refresh_urgent_act
      - POSTPONE_MAX 1 and PULLIN_MAX 1, so a refresh turns urgent at each interval boundary, under random reads of four ports over 1024 rows of both ranks. Runs of 4,000 cycles with tREFI1 640 nCK (tRFC1 160), with the same intervals and the tRC of two cycles, and a run of 6,000 cycles with the performance set. Each run must show at least four REFabs that follow an ACT to their rank by at most tRC + 64 nCK.
+   * - ref_owed_at_idle
+     - tREFI1 4000 nCK, POSTPONE_MAX 6, PULLIN_MAX 0, the closed page policy, and RAAIMT, RAAMMT and the RH_ROW levels at zero, so no RFM competes with the refresh. Four ports stream reads and writes (one in five) to rank 0 of both subchannels across one, two and then three interval boundaries, so its refresh is postponed, and stop 62 to 187 cycles after the last of them, with every bank closing by auto-precharge. Every REFab to rank 0 after the last bank command of a stop with a refresh owed must come with the credit below POSTPONE_MAX and at most 8 cycles after the first cycle that starts at or after both the CK from which it is owed and the CK at which the rank is ready by the DFI trace. It is owed from the last bank command, or from the previous REFab while that leaves a credit of 1 or more, and otherwise from the interval boundary that raises the credit to 1. The rank is ready when every bank is precharged for tRP, with the internal precharge of an RDA or WRA counted at its earliest legal PRE, and tRFC1 and tRFMab of its previous REFab and RFMab have passed. The 8 cycles are the allowance K of the REFab modes in Interface specification, Self-refresh exit, which covers the pipeline from the refresh unit to the DFI, and they are far below the pull-in wait of 107 cycles and the interval of 500 cycles. Each stop must be followed by at least as many REFabs as the credit at its last bank command, counted from the device model's interval boundaries and the traced REFabs, and at least three of the six stops must end with a refresh owed.
    * - maintenance_pairs
      - traffic to both ranks, to rank 1 alone, mailbox commands to all four subchannel and rank combinations beside traffic to both, one MRW and one MRR of the same register to each combination while only the other rank carries traffic, traffic to rank 0 alone, and CTRL.SR_REQ set for 500 cycles under traffic, with tREFI1 3072 and tREFI2 1536 nCK (tXS 192), tZQCAL 512 nCK, ZQ_INTERVAL 500, PD_IDLE 24, RAAIMT 8, RAAMMT 24 and RH_RAA_DEC 4. Runs in the 1x REFab mode and in the 2x REFsb mode. REFab or REFsb, RFMab or RFMsb, MRW, MRR, MPC, PDE and PDX must each be seen within 64 nCK of an ACT, RD, WR or PRE to the other rank, and PREab, SRE and SRX must be seen. The counts, and how many fell in the same DFI cycle as such a command, are reported.
    * - mrr_read_traffic
@@ -799,9 +801,11 @@ The reference model with factored lanes was run on seeds 1 to 5 of partial_write
 
 qos_hammer_isolation passes on seeds 1 to 3 with the probe writes. With the reset hammer settings none of the 15 to 17 probes of a run found port 3 throttled, and the longest took 6 cycles from AWVALID to B. In the throttled phase every probe found port 3 throttled (18, 19 and 18 probes), and the longest took 84 cycles against the bound of 612. Port 3's own reads took at most 544 cycles from AR to the first R beat in the isolation window and 498 in the throttled phase, which the test reports and does not judge.
 
-qos_hammer_progress passes on seeds 1 to 3. Port 3 made 165, 159 and 140 ACTs, all of them in ACT_BILL_3, and RFM_BILL_3 grew by 428 cycles (four RFMs, each decided for port 3 by the billing model). Of about 9,000 QOS_STATUS reads per run, 1,833 to 2,212 were judged against the throttled side of the reference and 4,796 to 5,579 against the released side, over 4,500 of them after port 3 stopped. The throttled stretches of two intervals or more took 4 to 30 bursts of port 3 against limits of 22 to 62, and the longest probe took 468 cycles from AWVALID to B against the bound of 804, with 7 or 8 of 17 or 18 probes sent while port 3 was throttled. qos_weight_write_debt passes on seeds 1 to 3 with the same figures, because the streams do not depend on the seed. Port 3 received 122 bursts at weight 0, stayed out of profile in 86 reads before the weight write and 683 reads after it, and was in profile again 69 cycles after it returned. qos_hammer_isolation and qos_share_mix pass on seeds 1 to 3 with the per-port ACT and burst counters that the new tests use.
+qos_hammer_progress passes on seeds 1 to 3. Port 3 made 165, 159 and 140 ACTs, all of them in ACT_BILL_3, and RFM_BILL_3 grew by 428 cycles (four RFMs, each decided for port 3 by the billing model). Of about 9,000 QOS_STATUS reads per run, 1,833 to 2,212 were judged against the throttled side of the reference and 4,796 to 5,579 against the released side, over 4,500 of them after port 3 stopped. The throttled stretches of two intervals or more took 4 to 30 bursts of port 3 against limits of 22 to 62, and the longest probe took 468 cycles from AWVALID to B against the bound of 804, with 7 or 8 of 17 or 18 probes sent while port 3 was throttled. With the wrong reads of each side reported in one line, qos_hammer_progress passes on seeds 1 to 3 with 136, 155 and 152 ACTs of port 3, all in ACT_BILL_3, RFM_BILL_3 grown by 428 cycles, and 2,335, 2,284 and 2,206 reads judged on the throttled side and 5,000, 4,739 and 4,880 on the released side. In a copy with the throttled-side compare inverted, seed 1 failed with one CHECK FAILED line, giving the read in cycle 3182 and 2,335 of 2,335 reads wrong. qos_weight_write_debt passes on seeds 1 to 3 with the same figures, because the streams do not depend on the seed. Port 3 received 122 bursts at weight 0, stayed out of profile in 86 reads before the weight write and 683 reads after it, and was in profile again 69 cycles after it returned. qos_hammer_isolation and qos_share_mix pass on seeds 1 to 3 with the per-port ACT and burst counters that the new tests use.
 
 The limits of the checks that pass or are reached on this design were tightened once in a scratch copy to confirm that they fire: POSTPONE_MAX and PULLIN_MAX of the device model (ref_never_late_refab), the 90% isolation floor (qos_hammer_isolation), the refresh count in the streak (ref_streak_refsb), the ACT_BILL sum (rh_billing_bystander), the miscorrection bound, the RUSER watch, DEV_CNT, the no-mark check and the write-back-disabled check, and every illegal command sequence of the power checker. The self-refresh rules of an earlier form of the device model (credit restarted at zero at SRX) were driven once by a scratch command sequence outside the testbench, which showed ``srx_refresh``, ``refresh_pullin`` and ``refresh_postpone`` firing. The device model's own unit test now sends an ACT between SRX and its REFab and requires ``srx_refresh``. The device model's unit test now places interval boundaries in each slot from 1 to 7 of an SRE cycle and of an SRX cycle and requires the frozen and the resumed credit to skip and to count them as the specification says, carries a credit at POSTPONE_MAX into self-refresh and requires ``refresh_postpone`` after the exit, and refreshes it in time without a flag. The first two cases failed on the earlier model, which counted a boundary in slot 1 or 2 by the command's own slot. pwr_sr_postponed showed ``refresh_postpone`` raised by a carried credit after an exit on a controller that did not yet carry the credit.
 
 
 With the one-bank-group part of the stream tests, the 120 write-read pairs of the tWTR_L boundary runs and the mailbox writes beside traffic to the other rank only, the tests were run on the binary of ``make test-top``. wtr_dependency_write passes on seeds 1 to 3, with 9, 12 and 7 RDs exactly 88 nCK after their group's WR, and 5, 8 and 13 in the run with the device model told tWTR_L 35, which flagged exactly those. maintenance_pairs passes on seeds 1 to 6, with 4 to 7 of the 7 mailbox writes of each run within 64 nCK of a bank command to the other rank. b2b_streams_ccd_equal passes on seeds 1 to 5 with 2,288 to 3,400 RD pairs of one bank group within 16 nCK per run. b2b_streams_ccd_l8 still fails on seeds 1 to 5 with 27 to 118 pairs within 8 nCK against 200. Its one-bank-group part adds almost none, so one bank group seldom takes RDs in two cycles in a row, although tCCD_L of 8 nCK allows it and :doc:`interface` sets no such limit. pwr_srx_refresh_due passes on seed 1 with the active rank owing a refresh at 23 of the 24 exits. qos_row_alternate passes on seed 1 with ports 0 and 1 at 0.583 and 0.408 of the bursts against floors of 0.45 and 0.225, while ports 2 and 3 take 0.0044 each. With one read at a time each, ports 2 and 3 cannot take the 10% of the bursts that would break the floor, so the floor fails only if port 0's part of the bursts of ports 0 and 1 falls below about 0.45, or port 1's below about 0.23. It was not tightened in a copy.
+
+ref_owed_at_idle passes on seeds 1 to 3. Each of the six stops per run ended with a refresh owed (credits of 1, 2 and 3 at the last bank command), and 18 REFabs per run were judged. The first REFab after each stop came 1 or 2 cycles after its rank was ready, and the following ones of the same stop came in the cycle in which tRFC1 ended. A REFab owed from an interval boundary of the idle rank came 8 cycles after the boundary's cycle, three or four times per run, which is the whole allowance.

@@ -1063,6 +1063,161 @@
     streams_test(12, 12, "b2b_streams_ccd_equal");
   endtask
 
+  // owed REFab of a rank that stops streaming with every bank closed
+
+  localparam int OWED_ROUNDS = 3;
+  localparam int OWED_ALLOWANCE = 8;
+  localparam int OWED_REFI = 4000;
+
+  function automatic longint later_ck(longint a, longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // CK from which rank r of subchannel s is ready for a REFab after the trace entries before entry
+  // stop: every bank precharged for tRP, an RDA or WRA counted from its internal precharge, and
+  // tRFC1 and tRFMab of the rank met
+  function automatic longint refab_ready_ck(int s, int r, int stop);
+    qs_timing_cfg_t t = cfg.timing;
+    longint act_ck[NUM_BG*NUM_BA];
+    longint bank_ready[NUM_BG*NUM_BA];
+    longint ready = 0;
+    foreach (act_ck[b]) begin
+      act_ck[b] = 0;
+      bank_ready[b] = 0;
+    end
+    for (int i = 0; i < stop; i++) begin
+      qs_dfi_cmd_t c = trace[s][i].cmd;
+      longint ck = trace[s][i].ck;
+      int b = int'(c.bg) * NUM_BA + int'(c.ba);
+      if (int'(c.rank) != r) continue;
+      case (c.cmd)
+        CMD_ACT: act_ck[b] = ck;
+        CMD_PRE: bank_ready[b] = ck + longint'(t.rp);
+        CMD_PREAB: foreach (bank_ready[k]) bank_ready[k] = ck + longint'(t.rp);
+        CMD_RD:
+        if (c.ap) bank_ready[b] = later_ck(ck + longint'(t.rtp), act_ck[b] + longint'(t.ras)) + longint'(t.rp);
+        CMD_WR:
+        if (c.ap)
+          bank_ready[b] = later_ck(ck + longint'(t.cwl) + 8 + longint'(t.wr), act_ck[b] + longint'(t.ras)) +
+              longint'(t.rp);
+        CMD_REFAB: ready = later_ck(ready, ck + longint'(t.rfc1));
+        CMD_RFMAB: ready = later_ck(ready, ck + longint'(t.rfmab));
+        default: ;
+      endcase
+    end
+    foreach (bank_ready[b]) ready = later_ck(ready, bank_ready[b]);
+    return ready;
+  endfunction
+
+  // credit of rank r ahead of trace entry i, from the device model's interval boundaries and the
+  // REFabs of a trace that started before power-up
+  function automatic longint trace_credit(int s, int r, int i);
+    longint done = 0;
+    for (int k = 0; k < i; k++)
+      if (trace[s][k].cmd.cmd == CMD_REFAB && int'(trace[s][k].cmd.rank) == r) done++;
+    return dram_model(s).intervals_at(r, trace[s][i].ck) - done;
+  endfunction
+
+  function automatic longint trace_credit_after(int s, int r, int i);
+    longint done = 0;
+    for (int k = 0; k <= i; k++)
+      if (trace[s][k].cmd.cmd == CMD_REFAB && int'(trace[s][k].cmd.rank) == r) done++;
+    return dram_model(s).intervals_at(r, trace[s][i].ck) - done;
+  endfunction
+
+  // Rank 0 streams reads and writes in the closed page policy, so its refresh is postponed, and stops
+  // at a credit of 1 to 4 with POSTPONE_MAX 6. Each owed REFab must then follow as soon as the rank is
+  // ready, not after the pull-in wait and not at its urgent level. The allowance covers the pipeline
+  // from the refresh unit to the DFI.
+  task automatic test_ref_owed_at_idle();
+    int pullin_wait;
+    int interval_cycles = OWED_REFI / 8;
+    int round_first[NUM_SC];
+    int reached = 0, judged = 0;
+    cfg.timing.refi1 = OWED_REFI;
+    cfg.page_policy = PAGE_CLOSED;
+    cfg.postpone_max = 4'd6;
+    cfg.pullin_max = 4'd0;
+    cfg.raaimt = 10'd0;
+    cfg.raammt = 10'd0;
+    cfg.row_req_level = 16'd0;
+    cfg.row_threshold = 16'd0;
+    pullin_wait = (int'(cfg.timing.rfc1) + 7) / 8;
+    trace_start();
+    bring_up();
+    build_rank_pools(256, 8, 4, 64);
+    set_outstanding(32, 16);
+    busy_ranks = 2'b01;
+
+    for (int round = 1; round <= OWED_ROUNDS; round++) begin
+      longint target;
+      foreach (round_first[s]) round_first[s] = trace[s].size();
+
+      // stream across round boundaries, then stop early in the next interval
+      target = dram_model(0).intervals_at(0, 8 * tb_cycle()) + longint'(round);
+      start_rank_traffic(20);
+      while (dram_model(0).intervals_at(0, 8 * tb_cycle()) < target) @(posedge clk);
+      repeat (interval_cycles / 8 + $urandom_range(interval_cycles / 4)) @(posedge clk);
+      stop_rank_traffic();
+      repeat (OWED_ROUNDS * (pullin_wait + OWED_ALLOWANCE) + pullin_wait + 64) @(posedge clk);
+
+      for (int s = 0; s < NUM_SC; s++) begin
+        int last_bank = -1;
+        int previous;
+        int refreshes = 0;
+        longint owed;
+        for (int i = round_first[s]; i < trace[s].size(); i++)
+          if (trace[s][i].cmd.rank == 1'b0 && bank_command(trace[s][i].cmd)) last_bank = i;
+        if (last_bank < 0) continue;
+        owed = trace_credit_after(s, 0, last_bank);
+        $display("METRIC ref_owed_at_idle round %0d sc%0d last bank command at cycle %0d credit %0d", round, s,
+                 trace[s][last_bank].ck / 8, owed);
+        if (owed < 1) continue;
+        reached++;
+
+        // Every REFab of the idle rank, against the cycle from which it was owed and ready. A REFab
+        // that leaves the credit at 0 makes the next one owed at the next interval boundary.
+        previous = last_bank;
+        for (int i = last_bank + 1; i < trace[s].size(); i++) begin
+          longint credit, left, owed_ck, ready_cycle, issue_cycle;
+          tb_ddr5_device m = dram_model(s);
+          if (trace[s][i].cmd.cmd != CMD_REFAB || trace[s][i].cmd.rank != 1'b0) continue;
+          credit = trace_credit(s, 0, i);
+          left = trace_credit_after(s, 0, previous);
+          owed_ck = trace[s][previous].ck;
+          if (left < 1)
+            owed_ck = m.refresh_origin[0] + (m.intervals_at(0, owed_ck) + 1 - left) * m.refresh_interval();
+          ready_cycle = (later_ck(refab_ready_ck(s, 0, i), owed_ck) + 7) / 8;
+          issue_cycle = trace[s][i].ck / 8;
+          previous = i;
+          refreshes++;
+          judged++;
+          $display("METRIC ref_owed_at_idle round %0d sc%0d REFab at cycle %0d credit %0d ready %0d delay %0d pull-in from %0d",
+                   round, s, issue_cycle, credit, ready_cycle, issue_cycle - ready_cycle,
+                   trace[s][last_bank].ck / 8 + 1 + pullin_wait);
+          if (credit >= longint'(cfg.postpone_max))
+            note_fail("owed REFab at idle", $sformatf("sc%0d rank 0 refreshed below POSTPONE_MAX %0d", s,
+                                                      cfg.postpone_max),
+                      $sformatf("credit %0d at the REFab in cycle %0d", credit, issue_cycle));
+          if (issue_cycle > ready_cycle + OWED_ALLOWANCE)
+            note_fail("owed REFab at idle", $sformatf(
+                      "sc%0d rank 0 REFab at credit %0d by cycle %0d, %0d cycles after it was owed with every bank closed and ready",
+                      s, credit, ready_cycle + OWED_ALLOWANCE, OWED_ALLOWANCE), $sformatf(
+                      "REFab in cycle %0d, last bank command in cycle %0d", issue_cycle, trace[s][last_bank].ck / 8));
+        end
+        if (refreshes < owed)
+          note_fail("owed REFab at idle", $sformatf(
+                    "sc%0d rank 0 owing %0d after its last bank command in cycle %0d, that many REFabs", s, owed,
+                    trace[s][last_bank].ck / 8), $sformatf("%0d by cycle %0d", refreshes, tb_cycle()));
+      end
+    end
+    trace_on = 1'b0;
+    $display("METRIC ref_owed_at_idle stops with a refresh owed %0d of %0d, REFabs judged %0d", reached,
+             OWED_ROUNDS * NUM_SC, judged);
+    need_reached("streams stopped with a REFab owed", reached, 3);
+    end_checks();
+  endtask
+
   task automatic run_loop_test(string name, output bit known);
     known = 1'b1;
     case (name)
@@ -1071,6 +1226,7 @@
       "b2b_streams_ccd_l8": test_b2b_streams_ccd_l8();
       "b2b_streams_ccd_equal": test_b2b_streams_ccd_equal();
       "refresh_urgent_act": test_refresh_urgent_act();
+      "ref_owed_at_idle": test_ref_owed_at_idle();
       "maintenance_pairs": test_maintenance_pairs();
       "mrr_read_traffic": test_mrr_read_traffic();
       "read_then_write_bank": test_read_then_write_bank();
