@@ -300,6 +300,8 @@ At its reduced size ``qs_scheduler`` gave 34,246 cells and -75.6 ps (TNS -2,138.
 
 The die is square. Its core utilization is 40% unless the unit has many ports for its area, in which case ``syn/run_flow.sh`` lowers it so that every port bit fits on the die edge at about eight pin slots per micron, from the port count and area in the synthesis statistics. The configuration bundle alone gives ``qs_init_power`` 1179 input bits for about 350 um² of logic, so at 40% its ports would not fit on the edge and pin placement would fail. ``CORE_UTILIZATION`` set in the environment overrides the derived value.
 
+The minimum input delay assumes a launching clock tree of 50 ps, while a unit with thousands of input registers builds a tree of 100 ps to 160 ps at BC. The hold check at its inputs therefore fails after clock tree synthesis on every input path, and the flow repairs it with hold buffers. Two limits of the stock flow stop that repair on the larger units, so ``syn/repair_limits.tcl`` changes them before clock tree synthesis and before global routing. Repair may insert hold buffers up to 60% of the instances (``QS_MAX_BUFFER_PERCENT``) in place of 20%, and the legalization that follows repair may move a cell up to 3000 sites and 600 rows (``QS_MAX_DISPLACEMENT``) in place of 500 sites and 100 rows, because the hold buffers crowd the input pins of registers and macros. The input delay is not changed.
+
 After the flow, ``syn/pnr_report.tcl`` reads the final database with the parasitics extracted by the flow, the router's violation report and the routing log, and prints one line per unit::
 
    PNR qs_init_power cells 3686 area_um2 403.5 wns_ps 1121.2 tns_ps 0.0 hold_ps 6.2 drc 0 routed 1 pass
