@@ -5,8 +5,24 @@ set -euo pipefail
 build=$(realpath -m "$1")
 root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts}"
-cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
-models=("$cells"/*RVT*.v "$cells/empty.v" "$root/dv/gate/fakeregfile_64x64.v")
+
+# the cells of every netlist are written inline from the functions of the flow's WC
+# libraries, because Icarus spends most of its memory on cell instances, and
+# GATE_CELLS=modules uses the cell modules generated from the same functions instead
+libs=$(cd "$root" && QS_ROOT=$root UNIT=qs_ecc_enc UNIT_FILES= WORK_HOME=$build/gate/flow MAKEFLAGS= \
+  make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" print-WC_LIB_FILES |
+  sed -n 's/^WC_LIB_FILES: //p' | tr ' ' '\n' | grep -v fakeregfile || true)
+[[ -n $libs ]] || { echo "FAIL gate: no WC libraries from the flow"; exit 1; }
+mapfile -t libs <<< "$libs"
+flatten() {
+  local output=$1
+  shift
+  if [[ ${GATE_CELLS:-inline} == modules ]]; then
+    cat "$root/dv/gate/asap7_cells.v" "$@" > "$output"
+  else
+    "$root/scripts/gen_cell_models.py" --flatten "$@" -- "$output" "${libs[@]}"
+  fi
+}
 
 netlist() {
   echo "$build/syn/$1/results/asap7/$1/base/1_2_yosys.v"
@@ -23,18 +39,20 @@ done
 mkdir -p "$build/gate"
 cd "$root"
 status=0
+flatten "$build/gate/enc_netlist.v" "$(netlist qs_ecc_enc)" || { echo "FAIL gate enc: netlist not flattened"; exit 1; }
+flatten "$build/gate/init_power_netlist.v" "$(netlist qs_init_power)" ||
+  { echo "FAIL gate init_power: netlist not flattened"; exit 1; }
 
 # the encoder netlist against the galois codewords
-iverilog -g2012 -o "$build/gate/enc.vvp" -s tb_gate_enc "${models[@]}" "$(netlist qs_ecc_enc)" \
-  dv/gate/tb_gate_enc.sv > "$build/gate/enc_build.log" 2>&1 ||
+iverilog -g2012 -o "$build/gate/enc.vvp" -s tb_gate_enc "$build/gate/enc_netlist.v" dv/gate/tb_gate_enc.sv \
+  > "$build/gate/enc_build.log" 2>&1 ||
   { tail -n 20 "$build/gate/enc_build.log"; exit 1; }
 vvp -n "$build/gate/enc.vvp" +vectors=dv/tests/cases/ecc_codewords.txt | tee "$build/gate/enc.log"
 grep -q '^PASS gate enc' "$build/gate/enc.log" || status=1
 
 # init and power from unknown state through reset
 iverilog -g2012 -o "$build/gate/init_power.vvp" -s tb_gate_init_power rtl/pkg/qs_pkg.sv \
-  "${models[@]}" "$(netlist qs_init_power)" dv/gate/tb_gate_init_power.sv \
-  > "$build/gate/init_power_build.log" 2>&1 ||
+  "$build/gate/init_power_netlist.v" dv/gate/tb_gate_init_power.sv > "$build/gate/init_power_build.log" 2>&1 ||
   { tail -n 20 "$build/gate/init_power_build.log"; exit 1; }
 vvp -n "$build/gate/init_power.vvp" | tee "$build/gate/init_power.log"
 grep -q '^PASS gate init_power' "$build/gate/init_power.log" || status=1
@@ -47,6 +65,7 @@ if [[ ! -f $linked || ! -f $build/syn/qs_ddrc/synth_timing.rpt ]]; then
   exit 1
 fi
 mapfile -t ddrc < "$linked"
+flatten "$build/gate/ddrc_netlist.v" "${ddrc[@]}" || { echo "FAIL gate reset: netlist not flattened"; exit 1; }
 
 # the simulations may take up to this much memory, so one that outgrows it fails
 limit_gb=${GATE_MEM_GB:-10}
@@ -64,7 +83,7 @@ for bench in reset smoke; do
   wait_for_memory
   if ! (ulimit -v $limit_kb; /usr/bin/time -f '%e %M' -o "$build/gate/${bench}_build.time" \
     iverilog -g2012 -I dv/gate -o "$build/gate/$bench.vvp" -s "tb_gate_$bench" rtl/pkg/qs_pkg.sv \
-    "${models[@]}" "${ddrc[@]}" "dv/gate/tb_gate_$bench.sv") > "$build/gate/${bench}_build.log" 2>&1; then
+    "$build/gate/ddrc_netlist.v" dv/gate/fakeregfile_64x64.v "dv/gate/tb_gate_$bench.sv") > "$build/gate/${bench}_build.log" 2>&1; then
     tail -n 20 "$build/gate/${bench}_build.log"
     echo "FAIL gate $bench: netlist did not compile"
     status=1
