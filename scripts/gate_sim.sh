@@ -65,7 +65,17 @@ if [[ ! -f $linked || ! -f $build/syn/qs_ddrc/synth_timing.rpt ]]; then
   exit 1
 fi
 mapfile -t ddrc < "$linked"
-flatten "$build/gate/ddrc_netlist.v" "${ddrc[@]}" || { echo "FAIL gate reset: netlist not flattened"; exit 1; }
+# the flattened controller is kept while it is newer than the netlists and the generator
+ddrc_netlist=$build/gate/ddrc_netlist_${GATE_CELLS:-inline}.v
+stale=0
+for file in "$linked" "${ddrc[@]}" "$root/scripts/gen_cell_models.py"; do
+  [[ -f $ddrc_netlist && $ddrc_netlist -nt $file ]] || stale=1
+done
+if ((stale)); then
+  rm -f "$ddrc_netlist"
+  flatten "$ddrc_netlist.part" "${ddrc[@]}" || { echo "FAIL gate reset: netlist not flattened"; exit 1; }
+  mv "$ddrc_netlist.part" "$ddrc_netlist"
+fi
 
 # the simulations may take up to this much memory, so one that outgrows it fails
 limit_gb=${GATE_MEM_GB:-10}
@@ -79,11 +89,12 @@ wait_for_memory() {
   done
 }
 
-for bench in reset smoke; do
+# GATE_BENCHES picks the controller checks, so that each can be given a lock of its own
+for bench in ${GATE_BENCHES:-reset smoke}; do
   wait_for_memory
   if ! (ulimit -v $limit_kb; /usr/bin/time -f '%e %M' -o "$build/gate/${bench}_build.time" \
     iverilog -g2012 -I dv/gate -o "$build/gate/$bench.vvp" -s "tb_gate_$bench" rtl/pkg/qs_pkg.sv \
-    "$build/gate/ddrc_netlist.v" dv/gate/fakeregfile_64x64.v "dv/gate/tb_gate_$bench.sv") > "$build/gate/${bench}_build.log" 2>&1; then
+    "$ddrc_netlist" dv/gate/fakeregfile_64x64.v "dv/gate/tb_gate_$bench.sv") > "$build/gate/${bench}_build.log" 2>&1; then
     tail -n 20 "$build/gate/${bench}_build.log"
     echo "FAIL gate $bench: netlist did not compile"
     status=1
