@@ -701,10 +701,10 @@ Gate-level results
      - pass, every output known for the 413 sampled cycles, 16 of them in reset
    * - ``tb_gate_reset``
      - ``qs_ddrc``, linked from the unit netlists
-     - CONTROLLER_RESET
+     - not run, no netlist of the sources in the tree yet
    * - ``tb_gate_smoke``
      - ``qs_ddrc``, the same netlists
-     - CONTROLLER_SMOKE
+     - not run, for the same reason
 
 Both unit checks, and the changed vector file, give the same results with the PDK's RVT Verilog models, with ``dv/gate/asap7_cells.v`` and with the cells written inline.
 
@@ -768,8 +768,6 @@ Icarus spends its memory on the cell instances of a netlist and on the operators
      - 347 MB / 128 MB
 
 The cell modules save little, because every instance still costs Icarus a scope and its ports. Written inline, the netlists take 4.8 to 5.7 kB per cell to compile and 1.7 to 2.2 kB per cell to run. ``tb_gate_enc`` also ran in 2.5 s inline against 9.5 s with the PDK models. For the 1,543,757 cells of the controller that projects to between 7.0 and 8.4 GB for the compile and 2.5 to 3.3 GB for the run, inside the 10 GB of ``GATE_MEM_GB``.
-
-CONTROLLER_TEXT
 
 Neither controller testbench had compiled in Icarus before, because Icarus rejected the variable subchannel index in the PHY's answer to ``dfi_init_start``. That answer is now written with a generate loop. Both testbenches compile and run in Icarus against a module with the ports of ``qs_ddrc`` and nothing inside, where ``tb_gate_reset`` fails on the unknown outputs and ``tb_gate_smoke`` fails on its time-out, as they must. They have not been compiled against the netlist.
 
