@@ -767,6 +767,8 @@ Icarus spends its memory on the cell instances of a netlist and on the operators
      -
      - 347 MB / 128 MB
 
+Nine of the unit netlists read together (``qs_ecc``, ``qs_ras``, ``qs_phy_if``, ``qs_refresh_rh``, ``qs_issue_loop``, ``qs_read_return`` and ``qs_host_port`` with ``PORT_ID`` 0, ``qs_qos_admit`` and ``qs_regs``, 470,337 cells) compiled inline in 73 s and 2.19 GB and loaded in ``vvp`` in 9 s and 759 MB, so the memory grows in proportion to the cells.
+
 The cell modules save little, because every instance still costs Icarus a scope and its ports. Written inline, the netlists take 4.8 to 5.7 kB per cell to compile and 1.7 to 2.2 kB per cell to run. ``tb_gate_enc`` also ran in 2.5 s inline against 9.5 s with the PDK models. For the 1,543,757 cells of the controller that projects to between 7.0 and 8.4 GB for the compile and 2.5 to 3.3 GB for the run, inside the 10 GB of ``GATE_MEM_GB``.
 
 Neither controller testbench had compiled in Icarus before, because Icarus rejected the variable subchannel index in the PHY's answer to ``dfi_init_start``. That answer is now written with a generate loop. Both testbenches compile and run in Icarus against a module with the ports of ``qs_ddrc`` and nothing inside, where ``tb_gate_reset`` fails on the unknown outputs and ``tb_gate_smoke`` fails on its time-out, as they must. They have not been compiled against the netlist.
