@@ -305,12 +305,23 @@ class Cell:
             values = [f"preset ? 1'b1 : {data}", f"preset ? 1'b0 : ~({data})"]
         else:
             values = [data, f"~({data})"]
+        # releasing one of clear and preset while the other stays asserted is no edge of
+        # the asserted one, so a second block applies the one that remains
+        released = None
+        if clear and preset:
+            released = [f"cleared ? (preset ? {both[0]} : 1'b0) : preset ? 1'b1 : {state}",
+                        f"cleared ? (preset ? {both[1]} : 1'b1) : preset ? 1'b0 : {inverse}"]
         self.sequential.append(('ff', (state, inverse), attrs['clocked_on'], attrs.get('clear'),
-                                attrs.get('preset'), values))
+                                attrs.get('preset'), values, released))
         lines.append(f"  always @({' or '.join(events)}) begin")
         for variable, value in zip((state, inverse), values):
             lines.append(f"    {variable} <= {value};")
         lines.append("  end")
+        if released:
+            lines.append("  always @(negedge cleared or negedge preset) begin")
+            for variable, value in zip((state, inverse), released):
+                lines.append(f"    {variable} <= {value};")
+            lines.append("  end")
         self.blocks.append('\n'.join(lines))
 
     def latch(self, latch):
@@ -411,13 +422,17 @@ def inline(cell, number, connections):
             return f"negedge {names[text[1:]]}"
         return f"posedge ({substitute(text)})"
 
+    def opposite(text):
+        edge, rest = text.split(' ', 1)
+        return ('negedge ' if edge == 'posedge' else 'posedge ') + rest
+
     used = set()
     for name, value in cell.assigns:
         used.update(IDENTIFIER.findall(value))
     lines = []
     for item in cell.sequential:
         if item[0] == 'ff':
-            _, states, clock, clear, preset, values = item
+            _, states, clock, clear, preset, values, released = item
             events = [event(clock)]
             extra = {}
             if clear:
@@ -426,10 +441,14 @@ def inline(cell, number, connections):
             if preset:
                 events.append(event(preset))
                 extra['preset'] = f"({substitute(expression(preset))})"
-            for state, value in zip(states, values):
+            releases = [opposite(item) for item in events[1:]]
+            for index, state in enumerate(states):
                 if state in used:
                     lines.append(f"  reg {names[state]};")
-                    lines.append(f"  always @({' or '.join(events)}) {names[state]} <= {substitute(value, extra)};")
+                    lines.append(f"  always @({' or '.join(events)}) {names[state]} <= {substitute(values[index], extra)};")
+                    if released:
+                        lines.append(f"  always @({' or '.join(releases)}) {names[state]} <= "
+                                     f"{substitute(released[index], extra)};")
         else:
             _, states, enable, data = item
             state = states[0]

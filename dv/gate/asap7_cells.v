@@ -456,6 +456,10 @@ module DFFASRHQNx1_ASAP7_75t_R (QN, CLK, D, RESETN, SETN);
     IQN <= cleared ? (preset ? 1'b0 : 1'b0) : preset ? 1'b1 : ~D;
     IQNN <= cleared ? (preset ? 1'b0 : 1'b1) : preset ? 1'b0 : ~(~D);
   end
+  always @(negedge cleared or negedge preset) begin
+    IQN <= cleared ? (preset ? 1'b0 : 1'b0) : preset ? 1'b1 : IQN;
+    IQNN <= cleared ? (preset ? 1'b0 : 1'b1) : preset ? 1'b0 : IQNN;
+  end
   assign QN = IQN;
 endmodule
 
