@@ -706,7 +706,7 @@ Gate-level results
      - ``qs_ddrc``, the same netlists
      - not run, for the same reason
 
-Both unit checks, and the changed vector file, give the same results with the PDK's RVT Verilog models, with ``dv/gate/asap7_cells.v`` and with the cells written inline.
+Both unit checks, and the changed vector file, give the same results with the PDK's RVT Verilog models, with ``dv/gate/asap7_cells.v`` and with the cells written inline. The generated cell modules were also compared with the PDK's models in Icarus by a testbench that is not kept in the tree. Every combinational cell gave the same outputs for every combination of known inputs, and every sequential cell gave the same output over 4000 changes of one input at a time, except at the start. There the PDK's flops stay unknown through a clock that rises from unknown, where the generated ones load their data, because Verilog counts a rise from unknown as a rising edge.
 
 Memory
 ~~~~~~
