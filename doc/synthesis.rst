@@ -700,11 +700,11 @@ Gate-level results
      - ``qs_init_power``, 2920 cells
      - pass, every output known for the 413 sampled cycles, 16 of them in reset
    * - ``tb_gate_reset``
-     - ``qs_ddrc``, linked from the unit netlists
-     - not run, no netlist of the sources in the tree yet
+     - ``qs_ddrc``, linked from the unit netlists, 1,546,025 cells
+     - fail, the compile did not finish (see below)
    * - ``tb_gate_smoke``
      - ``qs_ddrc``, the same netlists
-     - not run, for the same reason
+     - not run, because its compile is the same as that of ``tb_gate_reset``
 
 Both unit checks, and the changed vector file, give the same results with the PDK's RVT Verilog models, with ``dv/gate/asap7_cells.v`` and with the cells written inline. The generated cell modules were also compared with the PDK's models in Icarus by a testbench that is not kept in the tree. Every combinational cell gave the same outputs for every combination of known inputs, and every sequential cell gave the same output over 4000 changes of one input at a time, except at the start. There the PDK's flops stay unknown through a clock that rises from unknown, where the generated ones load their data, because Verilog counts a rise from unknown as a rising edge.
 
@@ -771,6 +771,8 @@ Nine of the unit netlists read together (``qs_ecc``, ``qs_ras``, ``qs_phy_if``, 
 
 The cell modules save little, because every instance still costs Icarus a scope and its ports. Written inline, the netlists take 4.8 to 5.7 kB per cell to compile and 1.7 to 2.2 kB per cell to run. ``tb_gate_enc`` also ran in 2.5 s inline against 9.5 s with the PDK models. For the 1,543,757 cells of the controller that projects to between 7.0 and 8.4 GB for the compile and 2.5 to 3.3 GB for the run, inside the 10 GB of ``GATE_MEM_GB``.
 
-Neither controller testbench had compiled in Icarus before, because Icarus rejected the variable subchannel index in the PHY's answer to ``dfi_init_start``. That answer is now written with a generate loop. Both testbenches compile and run in Icarus against a module with the ports of ``qs_ddrc`` and nothing inside, where ``tb_gate_reset`` fails on the unknown outputs and ``tb_gate_smoke`` fails on its time-out, as they must. They have not been compiled against the netlist.
+The controller's netlist of the sources in the tree (``make synth UNIT=qs_ddrc``, ``SYNTH qs_ddrc cells 1546025 wns_ps -371282.7``) was simulated with ``GATE_BENCHES=reset GATE_MEM_GB=10 /usr/bin/time -v scripts/gate_sim.sh <build folder>``. Its unit netlists hold 972,310 cell instances, which become 1,546,025 cells because the subchannel units are instantiated twice. Writing them inline took under a minute and gave a 94 MB file. The compile of ``tb_gate_reset`` peaked at 5.93 GB (6,221,244 kB of resident memory), below the projection, and reached that within three minutes. It then spent more than nine further minutes of CPU time in the ``nodangle`` pass of Icarus's ``ivl`` (seen from a stack trace) without writing its output, and was stopped after 12.5 minutes, so the script reported ``FAIL gate reset: netlist did not compile``. The whole run took 13 min 50 s of wall time. ``tb_gate_smoke`` was not started. The compile time grows faster than the cells, as ``qs_issue_loop`` alone (52,676 cells) already takes 44 s against 10 s for ``qs_phy_if`` (65,594 cells), and grouping the flops of one clock into one always block made it slower (82 s). No gate-level check of the controller has passed yet, and no top-level test has run on its netlist.
+
+Both controller testbenches also compile and run in Icarus against a module with the ports of ``qs_ddrc`` and nothing inside, where ``tb_gate_reset`` fails on the unknown outputs and ``tb_gate_smoke`` fails on its time-out, as they must.
 
 A version of ``tb_gate_smoke`` that read each line back right after its write passed on the RTL in Verilator 5.052 (``verilator --binary --timing`` on ``rtl/qs.f`` and the testbench), with INIT_DONE 817 cycles after START and the test over after 1027 cycles. Those reads found their writes still queued and were answered from the write buffer, so the testbench now waits until all four lines have reached its DRAM model before it reads them back, and it counts the reads that reach a written line. That version has not been run on the RTL or the netlist.
