@@ -2,7 +2,9 @@ module qs_il_stage2
   import qs_pkg::*;
   import qs_sch_pkg::*;
   import qs_te_pkg::*;
-(
+#(
+    parameter int unsigned BUILT_BG = NUM_BG
+) (
     input logic                               clk,
     input logic                               rst_n,
     input logic          [               3:0] rank_switch_limit,
@@ -81,6 +83,7 @@ module qs_il_stage2
       logic [RANK_W-1:0] rank;
       logic cas_legal;
       logic same_rank;
+      logic built;
 
       cas = sch_il_cas_win[g];
       act = sch_il_act_win[g];
@@ -90,11 +93,12 @@ module qs_il_stage2
       act_bank = {BANK_GROUP_W'(g), act.ba};
       pre_bank = {BANK_GROUP_W'(g), pre.ba};
       same_rank = (rank == last_cas_rank_q);
+      built = (g % NUM_BG) < BUILT_BG;
 
       // a winner is a cycle old, so its legal bit is taken now and last cycle's commands masked
       cas_legal = cas.is_rd ? te_il_rd_legal[cas_bank] : te_il_wr_legal[cas_bank];
-      cas_cand[g] = cas.valid && ip_run && cas_legal && !excl_cas[rank] && !yield_q[rank] &&
-                    !issue_q.changed[cas_bank] && !close_q[cas_bank] &&
+      cas_cand[g] = built && cas.valid && ip_run && cas_legal && !excl_cas[rank] &&
+                    !yield_q[rank] && !issue_q.changed[cas_bank] && !close_q[cas_bank] &&
                     !(issue_q.cas_valid && issue_q.cas_entry == cas.entry) &&
                     (!cas.is_rd || ecc_sch_rd_credit_ok) &&
                     (cas.any_batch || ((cas.entry >= ENT_W'(RQ_DEPTH)) == sch_il_drain));
@@ -107,12 +111,12 @@ module qs_il_stage2
         BANK_GROUP_W'(g) > last_cas_group_q
       };
 
-      act_cand[g] = act.valid && ip_run && te_il_act_legal[act_bank] && !excl_act[rank] &&
+      act_cand[g] = built && act.valid && ip_run && te_il_act_legal[act_bank] && !excl_act[rank] &&
                     !issue_q.changed[act_bank] && !close_q[act_bank] && !act_block[act_bank];
       act_key[g] = {act.prio, act.tier, BANK_GROUP_W'(g) > last_act_group_q};
 
       // a PRE never shares a cycle with a CAS to its bank, and both come from one group
-      pre_cand[g] = pre.valid && te_il_pre_legal[pre_bank] && !excl_pre[rank] &&
+      pre_cand[g] = built && pre.valid && te_il_pre_legal[pre_bank] && !excl_pre[rank] &&
                     !issue_q.changed[pre_bank] && (ip_run || close_q[pre_bank]) &&
                     (!pre.forced || close_q[pre_bank]) &&
                     !(cas_cand[g] && cas.ba == pre.ba);
@@ -206,7 +210,7 @@ module qs_il_stage2
       cas = sch_il_cas_win[g];
       rank = RANK_W'(g >> BG_W);
       better = ({cas.prio, cas.tier} > last_cas_key_q) && (switch_ok_q || cas.prio[PRIO_W-1]);
-      if (cas.valid && ip_run && rank != last_cas_rank_q && better &&
+      if ((g % NUM_BG) < BUILT_BG && cas.valid && ip_run && rank != last_cas_rank_q && better &&
           !(issue_q.cas_valid && issue_q.cas_entry == cas.entry) &&
           (!cas.is_rd || ecc_sch_rd_credit_ok) &&
           (cas.any_batch || ((cas.entry >= ENT_W'(RQ_DEPTH)) == sch_il_drain))) begin

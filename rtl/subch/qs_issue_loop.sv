@@ -2,7 +2,9 @@ module qs_issue_loop
   import qs_pkg::*;
   import qs_sch_pkg::*;
   import qs_te_pkg::*;
-(
+#(
+    parameter int unsigned BUILT_BG = NUM_BG
+) (
     input logic    clk,
     input logic    rst_n,
     input qs_cfg_t cfg,
@@ -104,7 +106,9 @@ module qs_issue_loop
       .excl_pre         (excl_pre)
   );
 
-  qs_il_stage2 u_stage2 (
+  qs_il_stage2 #(
+      .BUILT_BG(BUILT_BG)
+  ) u_stage2 (
       .clk                 (clk),
       .rst_n               (rst_n),
       .rank_switch_limit   (cfg.sched.rank_switch_limit),
@@ -132,7 +136,9 @@ module qs_issue_loop
       .pre_group           (pre_group)
   );
 
-  qs_timing_engine u_timing_engine (
+  qs_timing_engine #(
+      .BUILT_BG(BUILT_BG)
+  ) u_timing_engine (
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg              (cfg),

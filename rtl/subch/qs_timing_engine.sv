@@ -2,7 +2,9 @@ module qs_timing_engine
   import qs_pkg::*;
   import qs_sch_pkg::*;
   import qs_te_pkg::*;
-(
+#(
+    parameter int unsigned BUILT_BG = NUM_BG
+) (
     input logic    clk,
     input logic    rst_n,
     input qs_cfg_t cfg,
@@ -137,31 +139,48 @@ module qs_timing_engine
     localparam int unsigned RANK = g / NUM_BG;
     localparam int unsigned FIRST = g * NUM_BA;
 
-    qs_te_group #(
-        .GROUP(GROUP_W'(g))
-    ) u_group (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .rules         (rules_q),
-        .il_te_cas_pick(il_te_cas_pick),
-        .il_te_act_pick(il_te_act_pick),
-        .il_te_pre_pick(il_te_pre_pick),
-        .preab_hit     (rank_cmd[RANK].preab),
-        .rank_ok_d     (rank_ok_d[RANK]),
-        .rank_soon_d   (rank_soon_d[RANK]),
-        .act_legal_q   (te_il_act_legal[FIRST+:NUM_BA]),
-        .rd_legal_q    (te_il_rd_legal[FIRST+:NUM_BA]),
-        .wr_legal_q    (te_il_wr_legal[FIRST+:NUM_BA]),
-        .pre_legal_q   (te_il_pre_legal[FIRST+:NUM_BA]),
-        .act_soon_q    (te_sch_act_rdy[FIRST+:NUM_BA]),
-        .rd_soon_q     (te_sch_rd_rdy[FIRST+:NUM_BA]),
-        .wr_soon_q     (te_sch_wr_rdy[FIRST+:NUM_BA]),
-        .pre_soon_q    (te_sch_pre_rdy[FIRST+:NUM_BA]),
-        .open_q        (te_cq_bank_open[FIRST+:NUM_BA]),
-        .row_q         (te_cq_open_row[FIRST+:NUM_BA]),
-        .maint_d       (bank_maint_d[RANK][(g%NUM_BG)*NUM_BA+:NUM_BA]),
-        .idle_d        (group_idle_d[g])
-    );
+    // groups past BUILT_BG of each rank have no timers and are never legal, which only a
+    // reduced layout build uses
+    if ((g % NUM_BG) < BUILT_BG) begin : g_built
+      qs_te_group #(
+          .GROUP(GROUP_W'(g))
+      ) u_group (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .rules         (rules_q),
+          .il_te_cas_pick(il_te_cas_pick),
+          .il_te_act_pick(il_te_act_pick),
+          .il_te_pre_pick(il_te_pre_pick),
+          .preab_hit     (rank_cmd[RANK].preab),
+          .rank_ok_d     (rank_ok_d[RANK]),
+          .rank_soon_d   (rank_soon_d[RANK]),
+          .act_legal_q   (te_il_act_legal[FIRST+:NUM_BA]),
+          .rd_legal_q    (te_il_rd_legal[FIRST+:NUM_BA]),
+          .wr_legal_q    (te_il_wr_legal[FIRST+:NUM_BA]),
+          .pre_legal_q   (te_il_pre_legal[FIRST+:NUM_BA]),
+          .act_soon_q    (te_sch_act_rdy[FIRST+:NUM_BA]),
+          .rd_soon_q     (te_sch_rd_rdy[FIRST+:NUM_BA]),
+          .wr_soon_q     (te_sch_wr_rdy[FIRST+:NUM_BA]),
+          .pre_soon_q    (te_sch_pre_rdy[FIRST+:NUM_BA]),
+          .open_q        (te_cq_bank_open[FIRST+:NUM_BA]),
+          .row_q         (te_cq_open_row[FIRST+:NUM_BA]),
+          .maint_d       (bank_maint_d[RANK][(g%NUM_BG)*NUM_BA+:NUM_BA]),
+          .idle_d        (group_idle_d[g])
+      );
+    end else begin : g_tied
+      assign te_il_act_legal[FIRST+:NUM_BA] = '0;
+      assign te_il_rd_legal[FIRST+:NUM_BA] = '0;
+      assign te_il_wr_legal[FIRST+:NUM_BA] = '0;
+      assign te_il_pre_legal[FIRST+:NUM_BA] = '0;
+      assign te_sch_act_rdy[FIRST+:NUM_BA] = '0;
+      assign te_sch_rd_rdy[FIRST+:NUM_BA] = '0;
+      assign te_sch_wr_rdy[FIRST+:NUM_BA] = '0;
+      assign te_sch_pre_rdy[FIRST+:NUM_BA] = '0;
+      assign te_cq_bank_open[FIRST+:NUM_BA] = '0;
+      assign te_cq_open_row[FIRST+:NUM_BA] = '0;
+      assign bank_maint_d[RANK][(g%NUM_BG)*NUM_BA+:NUM_BA] = '1;
+      assign group_idle_d[g] = 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
