@@ -137,11 +137,12 @@ synth:
 
 # layout runs unit by unit, and a unit past 40,000 cells at the reduced size that
 # its PNR_PARAMS_<unit> gives
-PNR_UNITS ?= qs_init_power qs_qos_admit qs_regs qs_host_port qs_read_return qs_ras qs_ecc_dec qs_cmd_queue qs_timing_engine qs_scheduler
+PNR_UNITS ?= qs_init_power qs_qos_admit qs_regs qs_host_port qs_read_return qs_ras qs_ecc_dec qs_cmd_queue qs_timing_engine qs_scheduler qs_issue_loop
 PNR_PARAMS_qs_cmd_queue ?= READ_DEPTH 8 WRITE_DEPTH 8
 PNR_PARAMS_qs_read_return ?= BANK_ENTRIES 32
 PNR_PARAMS_qs_scheduler ?= READ_DEPTH 12 WRITE_DEPTH 12
 PNR_PARAMS_qs_ras ?= RECORD_DEVS 3
+PNR_PARAMS_qs_issue_loop ?= BUILT_BG 4
 PNR_PARAMS_qs_phy_if ?= WR_DEPTH 16 TAG_DEPTH 16
 
 pnr:

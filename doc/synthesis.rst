@@ -161,7 +161,7 @@ With the earlier minimum input delay of 20 ps, the hold check at BC before place
 Layout
 ------
 
-``make pnr BUILD=<build folder>`` takes each unit of ``PNR_UNITS`` through the stock flow to a routed layout, from the same configuration and constraint file as synthesis. The units of the subchannel go one by one, because a subchannel is far past the 40,000 cells that one layout run can take. A unit past that size is laid out at a reduced size, which ``UNIT_PARAMS`` sets through the flow's ``VERILOG_TOP_PARAMS`` as a list of parameter names and values (``UNIT_PARAMS="RECORD_DEVS 3"``). ``make pnr`` takes the reduced size of a unit from ``PNR_PARAMS_<unit>`` in the Makefile. ``qs_ras`` goes with ``RECORD_DEVS`` at 3, which keeps the marking records of devices 0 to 2 of each subchannel and rank, 12 of the 40, and ties the others off. ``qs_read_return`` goes with 32 entries in each reorder-buffer bank (``BANK_ENTRIES``) in place of 64. Its macros stay the same, because a bank of 32 words still takes whole ``fakeregfile_64x64`` macros. ``qs_scheduler`` goes with 12 read and 12 write entries (``READ_DEPTH`` and ``WRITE_DEPTH``) and keeps every bank and bank group. Entry numbers at its ports keep the layout of the full queues, with writes from ``RQ_DEPTH`` on. It misses the clock at that size too (see the table below). ``qs_phy_if`` is not in ``PNR_UNITS``, because with 16 write bursts and 16 read tags it is still past 40,000 cells. Most of its area is the datapath of the 640-bit bursts (the write prefetch, the phase rotation of write data and the gathering of read phases), which neither depth changes. ``PNR_PARAMS_qs_phy_if`` holds that size for a run that names the unit (``make pnr PNR_UNITS=qs_phy_if``). ``make pnr PNR_UNITS=qs_regs`` lays out one unit, and the flow may be given ``NUM_CORES``.
+``make pnr BUILD=<build folder>`` takes each unit of ``PNR_UNITS`` through the stock flow to a routed layout, from the same configuration and constraint file as synthesis. The units of the subchannel go one by one, because a subchannel is far past the 40,000 cells that one layout run can take. A unit past that size is laid out at a reduced size, which ``UNIT_PARAMS`` sets through the flow's ``VERILOG_TOP_PARAMS`` as a list of parameter names and values (``UNIT_PARAMS="RECORD_DEVS 3"``). ``make pnr`` takes the reduced size of a unit from ``PNR_PARAMS_<unit>`` in the Makefile. ``qs_ras`` goes with ``RECORD_DEVS`` at 3, which keeps the marking records of devices 0 to 2 of each subchannel and rank, 12 of the 40, and ties the others off. ``qs_issue_loop`` goes with ``BUILT_BG`` at 4, which builds bank groups 0 to 3 of each rank, 8 of the 16. The timing engine builds no state for the other groups. Their legal, ready and open bits are tied low, their banks count as closed and idle in the rules of their rank, and stage two never takes their winners. Both ranks, the maintenance choice and every port keep their full size. ``qs_read_return`` goes with 32 entries in each reorder-buffer bank (``BANK_ENTRIES``) in place of 64. Its macros stay the same, because a bank of 32 words still takes whole ``fakeregfile_64x64`` macros. ``qs_scheduler`` goes with 12 read and 12 write entries (``READ_DEPTH`` and ``WRITE_DEPTH``) and keeps every bank and bank group. Entry numbers at its ports keep the layout of the full queues, with writes from ``RQ_DEPTH`` on. It misses the clock at that size too (see the table below). ``qs_phy_if`` is not in ``PNR_UNITS``, because with 16 write bursts and 16 read tags it is still past 40,000 cells. Most of its area is the datapath of the 640-bit bursts (the write prefetch, the phase rotation of write data and the gathering of read phases), which neither depth changes. ``PNR_PARAMS_qs_phy_if`` holds that size for a run that names the unit (``make pnr PNR_UNITS=qs_phy_if``). ``make pnr PNR_UNITS=qs_regs`` lays out one unit, and the flow may be given ``NUM_CORES``.
 
 Only a parameter of the unit's own module can set a reduced size, because ``VERILOG_TOP_PARAMS`` reaches the top module of the run and nothing else. The sizes of the other units are constants of ``qs_pkg`` or local parameters, which a layout run cannot change. The units past 40,000 cells are:
 
@@ -198,8 +198,8 @@ Only a parameter of the unit's own module can set a reduced size, because ``VERI
      - ``NUM_BANKS`` and ``TRACKER_ENTRIES`` (4, local)
    * - qs_issue_loop
      - 52,676
-     - none
-     - ``NUM_BANKS`` and ``NUM_BG``
+     - ``BUILT_BG`` (bank groups built in each rank, ``NUM_BG`` by default)
+     - ``NUM_RANKS`` and ``NUM_BA``
    * - qs_read_return
      - 44,733
      - ``BANK_ENTRIES`` (entries per reorder-buffer bank, a power of two, ``ROB_DEPTH`` by default)
@@ -252,6 +252,13 @@ The cell counts are those of the whole-controller run (see Whole controller). Th
      - 730.6
      - 0.0
      - ``sc_rr_data[515]`` to ``ram_bypass_q``
+   * - qs_issue_loop
+     - ``BUILT_BG 4``
+     - 28542
+     - 0
+     - 1081.0
+     - 0.0
+     - ``sch_il_cas_win[77]`` to ``te_all_idle``. The loop line reports 1638.2 ps of arrival on the same path.
 
 ``qs_ecc_dec`` (33,806 cells) is the one part of ``qs_ecc`` that ``PNR_UNITS`` lists, because it fits whole. The other units in the table can be laid out only whole until they get a parameter for their size.
 

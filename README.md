@@ -102,6 +102,7 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_scheduler at READ_DEPTH 12 and WRITE_DEPTH 12, the layout size | 34246 | -75.6 |
 | qs_timing_engine | 39782 (budget 40,000) | +714.5 |
 | qs_issue_loop (flat) | 52676, loop path 1808.3 ps against 2.5 ns | +906.0 |
+| qs_issue_loop at BUILT_BG 4, the layout size | 28542, loop path 1638.2 ps | +1081.0 |
 | qs_refresh_rh | 58739 | +722.8 |
 | qs_init_power | 2920 | +1134.8 |
 | qs_ecc | 111319 | +1309.0 |
@@ -147,7 +148,7 @@ Missed budgets and targets, after two attempts each:
 
 Layout and gate-level sign-off is incomplete:
 
-- Layout has passed for qs_init_power, qs_regs, qs_qos_admit and qs_cmd_queue (at READ_DEPTH and WRITE_DEPTH 8) with the minimum input delay that assumes 50 ps of launching clock insertion, below the 53.3 ps measured at BC on the tree of qs_init_power, the earliest of the trees measured (`make pnr`). The third route of qs_host_port, on the earlier 160 ps figure, was killed by the kernel for memory in detailed routing, after 50 minutes at 11.4 GB, while other builds ran beside it. qs_host_port, qs_read_return (at BANK_ENTRIES 32), qs_ras (at RECORD_DEVS 3), qs_ecc_dec, qs_timing_engine and qs_scheduler (at READ_DEPTH and WRITE_DEPTH 12, which misses setup by 75.6 ps in synthesis) have no layout result with the current constraint. qs_refresh_rh and qs_issue_loop have no module parameter that sets a reduced size, and qs_phy_if stays past 40,000 cells at reduced depths (doc/synthesis.rst, Layout), so these three have not been taken through layout.
+- Layout has passed for qs_init_power, qs_regs, qs_qos_admit and qs_cmd_queue (at READ_DEPTH and WRITE_DEPTH 8) with the minimum input delay that assumes 50 ps of launching clock insertion, below the 53.3 ps measured at BC on the tree of qs_init_power, the earliest of the trees measured (`make pnr`). The third route of qs_host_port, on the earlier 160 ps figure, was killed by the kernel for memory in detailed routing, after 50 minutes at 11.4 GB, while other builds ran beside it. qs_host_port, qs_read_return (at BANK_ENTRIES 32), qs_ras (at RECORD_DEVS 3), qs_ecc_dec, qs_timing_engine, qs_scheduler (at READ_DEPTH and WRITE_DEPTH 12, which misses setup by 75.6 ps in synthesis) and qs_issue_loop (at BUILT_BG 4, four of the eight bank groups of each rank) have no layout result with the current constraint. qs_refresh_rh has no module parameter that sets a reduced size, and qs_phy_if stays past 40,000 cells at reduced depths (doc/synthesis.rst, Layout), so these two have not been taken through layout.
 - The whole controller's netlist has not been simulated: neither its gate-level reset check nor a top-level test has run on it (`make gate`), because its Icarus compile would need about 18 GB.
 
 Weaknesses found and left:
