@@ -864,6 +864,8 @@ The configuration stage registers, with every load value, its early bits and its
 
 Each bank is a ``qs_te_bank`` with nine timers, and the four banks of a group with the group timers form one ``qs_te_group``, which also registers the group's legal and soon bits. Each rank is a ``qs_te_rank``, which registers its maintenance legal bits.
 
+The parameter ``BUILT_BG`` of ``qs_issue_loop`` (default ``NUM_BG``) sets how many bank groups of each rank are built, counted from group 0. The top level uses the default, and only the reduced layout build sets it lower. A group past it has no ``qs_te_group``. Its legal, soon and open bits are tied low, its banks count as closed and ready in the maintenance rules of its rank, and stage two never takes its winners.
+
 Stop
 ~~~~
 

@@ -88,11 +88,11 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``il_te_maint[59]`` to ``te_all_idle``
    * - qs_issue_loop (flat)
-     - 52676
+     - 52455
      - 0
-     - 906.0
+     - 898.6
      - 0.0
-     - ``sch_il_drain`` to ``te_all_idle``. The loop line reports 1808.3 ps of arrival through the ``il_te_*`` nets, on the same path.
+     - ``sch_il_drain`` to ``te_all_idle``. The loop line reports 1803.1 ps of arrival through the ``il_te_*`` nets, from ``sch_il_cas_win[688]`` to the same register.
    * - qs_refresh_rh
      - 58722
      - 5

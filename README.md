@@ -101,7 +101,7 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_scheduler | 132007 (budget 100,000, missed) | -2368.7 (missed) |
 | qs_scheduler at READ_DEPTH 12 and WRITE_DEPTH 12, the layout size | 34246 | -75.6 |
 | qs_timing_engine | 39782 (budget 40,000) | +714.5 |
-| qs_issue_loop (flat) | 52676, loop path 1808.3 ps against 2.5 ns | +906.0 |
+| qs_issue_loop (flat) | 52455, loop path 1803.1 ps against 2.5 ns | +898.6 |
 | qs_issue_loop at BUILT_BG 4, the layout size | 28542, loop path 1638.2 ps | +1081.0 |
 | qs_refresh_rh | 58739 | +722.8 |
 | qs_init_power | 2920 | +1134.8 |
