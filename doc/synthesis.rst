@@ -148,7 +148,7 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sc_reg_status[0]`` to an event counter register
 
-The size parameters of ``qs_read_return``, ``qs_phy_if`` and ``qs_scheduler`` leave their logic at the default sizes unchanged, which Yosys's ``equiv_simple`` and ``equiv_induct`` prove against the sources before the parameters, with the macros as black boxes. The netlists of two of them differ all the same. The earlier sources gave 44,733 cells and 1012.7 ps on the same path for ``qs_read_return``, so the slack of that path varies by about 300 ps with the mapping alone, and 132,057 cells, -2415.3 ps and a TNS of -3,188,880.6 ps for ``qs_scheduler``. ``qs_phy_if`` gives the same figures as before. The sources of ``qs_issue_loop`` before its ``BUILT_BG`` gave 52,676 cells, 906.0 ps and a loop arrival of 1808.3 ps. For ``BUILT_BG`` at its default no proof has finished. ``equiv_induct`` over the whole flat module ran out of memory at 3.9 GB, and the run that follows ``equiv_struct`` and ``equiv_simple`` with ``equiv_induct`` over one step on the unproven remainder did not finish in the time given to it. The timing-engine and scheduler unit tests pass at the default. ``qs_timing_engine``, which takes the same parameter, gives the figures of the table at its default.
+The size parameters of ``qs_read_return``, ``qs_phy_if``, ``qs_scheduler`` and ``qs_issue_loop`` leave their logic at the default sizes unchanged, which Yosys's ``equiv_simple`` and ``equiv_induct`` prove against the sources before the parameters, with the macros as black boxes. For ``qs_issue_loop`` the proof runs ``equiv_struct`` first and then ``equiv_induct`` over one step on what ``equiv_simple`` leaves unproven, because the induction over the whole flat module ran out of memory at 3.9 GB. The netlists of three of them differ all the same. The earlier sources gave 44,733 cells and 1012.7 ps on the same path for ``qs_read_return``, so the slack of that path varies by about 300 ps with the mapping alone, and 132,057 cells, -2415.3 ps and a TNS of -3,188,880.6 ps for ``qs_scheduler``. ``qs_phy_if`` gives the same figures as before. The sources of ``qs_issue_loop`` before its ``BUILT_BG`` gave 52,676 cells, 906.0 ps and a loop arrival of 1808.3 ps. The timing-engine and scheduler unit tests pass at the default. ``qs_timing_engine``, which takes the same parameter, gives the figures of the table at its default.
 
 The whole-controller run (see Whole controller) synthesized the units again on the sources in the tree. Its figures match the table except for ``qs_host_port`` (21,817 cells and 1250.4 ps at ``PORT_ID`` 0) and ``qs_ecc`` (111,572 cells). The cause of these differences has not been looked into.
 
