@@ -88,11 +88,11 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``il_te_maint[59]`` to ``te_all_idle``
    * - qs_issue_loop (flat)
-     - 52676
+     - 52455
      - 0
-     - 906.0
+     - 898.6
      - 0.0
-     - ``sch_il_drain`` to ``te_all_idle``. The loop line reports 1808.3 ps of arrival through the ``il_te_*`` nets, on the same path.
+     - ``sch_il_drain`` to ``te_all_idle``. The loop line reports 1803.1 ps of arrival through the ``il_te_*`` nets, from ``sch_il_cas_win[688]`` to the same register.
    * - qs_refresh_rh
      - 58722
      - 5
@@ -148,7 +148,7 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sc_reg_status[0]`` to an event counter register
 
-The size parameters of ``qs_read_return``, ``qs_phy_if`` and ``qs_scheduler`` leave their logic at the default sizes unchanged, which Yosys's ``equiv_simple`` and ``equiv_induct`` prove against the sources before the parameters, with the macros as black boxes. The netlists of two of them differ all the same. The earlier sources gave 44,733 cells and 1012.7 ps on the same path for ``qs_read_return``, so the slack of that path varies by about 300 ps with the mapping alone, and 132,057 cells, -2415.3 ps and a TNS of -3,188,880.6 ps for ``qs_scheduler``. ``qs_phy_if`` gave the same figures as before with the two depths. The same proof holds at the default of its ``DATA_DEVS`` parameter, with the read data of the write-burst RAM cut to one input that both sides share. That parameter changed the netlist at the default all the same. The sources before it gave 65,594 cells and 1357.0 ps, from ``dfi_rddata_valid[1]`` to the read tag count register.
+The size parameters of ``qs_read_return``, ``qs_phy_if``, ``qs_scheduler`` and ``qs_issue_loop`` leave their logic at the default sizes unchanged, which Yosys's ``equiv_simple`` and ``equiv_induct`` prove against the sources before the parameters, with the macros as black boxes. For ``qs_issue_loop`` the proof runs ``equiv_struct`` first and then ``equiv_induct`` over one step on what ``equiv_simple`` leaves unproven, because the induction over the whole flat module ran out of memory at 3.9 GB. The netlists of three of them differ all the same. The earlier sources gave 44,733 cells and 1012.7 ps on the same path for ``qs_read_return``, so the slack of that path varies by about 300 ps with the mapping alone, and 132,057 cells, -2415.3 ps and a TNS of -3,188,880.6 ps for ``qs_scheduler``. ``qs_phy_if`` gave the same figures as before with the two depths. The same proof holds at the default of its ``DATA_DEVS`` parameter, with the read data of the write-burst RAM cut to one input that both sides share. That parameter changed the netlist at the default all the same. The sources before it gave 65,594 cells and 1357.0 ps, from ``dfi_rddata_valid[1]`` to the read tag count register. The sources of ``qs_issue_loop`` before its ``BUILT_BG`` gave 52,676 cells, 906.0 ps and a loop arrival of 1808.3 ps. The timing-engine and scheduler unit tests pass at the default. ``qs_timing_engine``, which takes the same parameter, gives the figures of the table at its default.
 
 The whole-controller run (see Whole controller) synthesized the units again on the sources in the tree. Its figures match the table except for ``qs_host_port`` (21,817 cells and 1250.4 ps at ``PORT_ID`` 0) and ``qs_ecc`` (111,572 cells). The cause of these differences has not been looked into. ``qs_scheduler`` has changed since that run, so its row comes from its own synthesis.
 
@@ -161,7 +161,7 @@ With the earlier minimum input delay of 20 ps, the hold check at BC before place
 Layout
 ------
 
-``make pnr BUILD=<build folder>`` takes each unit of ``PNR_UNITS`` through the stock flow to a routed layout, from the same configuration and constraint file as synthesis. The units of the subchannel go one by one, because a subchannel is far past the 40,000 cells that one layout run can take. A unit past that size is laid out at a reduced size, which ``UNIT_PARAMS`` sets through the flow's ``VERILOG_TOP_PARAMS`` as a list of parameter names and values (``UNIT_PARAMS="RECORD_DEVS 3"``). ``make pnr`` takes the reduced size of a unit from ``PNR_PARAMS_<unit>`` in the Makefile. ``qs_ras`` goes with ``RECORD_DEVS`` at 3, which keeps the marking records of devices 0 to 2 of each subchannel and rank, 12 of the 40, and ties the others off. ``qs_read_return`` goes with 32 entries in each reorder-buffer bank (``BANK_ENTRIES``) in place of 64. Its macros stay the same, because a bank of 32 words still takes whole ``fakeregfile_64x64`` macros. ``qs_refresh_rh`` goes with ``HAMMER_BANKS`` at 16, which keeps the rolling activation counts, the row tracker state and the per-source activation counts of banks 0 to 15 (bank groups 0 to 3 of rank 0) and ties the other 48 off. A bank that is tied off never asks for an RFM, never blocks an ACT and adds nothing to a bill. The refresh credits, both RAMs and every port keep their full size. ``qs_scheduler`` goes with 12 read and 12 write entries (``READ_DEPTH`` and ``WRITE_DEPTH``) and keeps every bank and bank group. Entry numbers at its ports keep the layout of the full queues, with writes from ``RQ_DEPTH`` on. It meets the clock at that size (see the table below). Most of the area of ``qs_phy_if`` is the datapath of the 640-bit bursts (the write prefetch, the phase rotation of write data and the gathering of read phases), which neither depth changes. On the sources before ``DATA_DEVS``, ``make synth UNIT=qs_phy_if UNIT_PARAMS="WR_DEPTH 16 TAG_DEPTH 16"`` gave 51,183 cells, and 4 of each gave 45,705. It goes with 16 of each and ``DATA_DEVS`` at 5, which keeps the data of devices 0 to 4 in both beats of every phase. The data registers of devices 5 to 9 are read through a mask of zeros, so synthesis removes them with their input logic, while the ports and the write-burst RAM keep their full width. ``make pnr PNR_UNITS=qs_regs`` lays out one unit, and the flow may be given ``NUM_CORES``.
+``make pnr BUILD=<build folder>`` takes each unit of ``PNR_UNITS`` through the stock flow to a routed layout, from the same configuration and constraint file as synthesis. The units of the subchannel go one by one, because a subchannel is far past the 40,000 cells that one layout run can take. A unit past that size is laid out at a reduced size, which ``UNIT_PARAMS`` sets through the flow's ``VERILOG_TOP_PARAMS`` as a list of parameter names and values (``UNIT_PARAMS="RECORD_DEVS 3"``). ``make pnr`` takes the reduced size of a unit from ``PNR_PARAMS_<unit>`` in the Makefile. ``qs_ras`` goes with ``RECORD_DEVS`` at 3, which keeps the marking records of devices 0 to 2 of each subchannel and rank, 12 of the 40, and ties the others off. ``qs_read_return`` goes with 32 entries in each reorder-buffer bank (``BANK_ENTRIES``) in place of 64. Its macros stay the same, because a bank of 32 words still takes whole ``fakeregfile_64x64`` macros. ``qs_refresh_rh`` goes with ``HAMMER_BANKS`` at 16, which keeps the rolling activation counts, the row tracker state and the per-source activation counts of banks 0 to 15 (bank groups 0 to 3 of rank 0) and ties the other 48 off. A bank that is tied off never asks for an RFM, never blocks an ACT and adds nothing to a bill. The refresh credits, both RAMs and every port keep their full size. ``qs_issue_loop`` goes with ``BUILT_BG`` at 4, which builds bank groups 0 to 3 of each rank, 8 of the 16. The timing engine builds no state for the other groups. Their legal, ready and open bits are tied low, their banks count as closed and idle in the rules of their rank, and stage two never takes their winners. Both ranks, the maintenance choice and every port keep their full size. ``qs_scheduler`` goes with 12 read and 12 write entries (``READ_DEPTH`` and ``WRITE_DEPTH``) and keeps every bank and bank group. Entry numbers at its ports keep the layout of the full queues, with writes from ``RQ_DEPTH`` on. It meets the clock at that size (see the table below). Most of the area of ``qs_phy_if`` is the datapath of the 640-bit bursts (the write prefetch, the phase rotation of write data and the gathering of read phases), which neither depth changes. On the sources before ``DATA_DEVS``, ``make synth UNIT=qs_phy_if UNIT_PARAMS="WR_DEPTH 16 TAG_DEPTH 16"`` gave 51,183 cells, and 4 of each gave 45,705. It goes with 16 of each and ``DATA_DEVS`` at 5, which keeps the data of devices 0 to 4 in both beats of every phase. The data registers of devices 5 to 9 are read through a mask of zeros, so synthesis removes them with their input logic, while the ports and the write-burst RAM keep their full width. ``make pnr PNR_UNITS=qs_regs`` lays out one unit, and the flow may be given ``NUM_CORES``.
 
 Only a parameter of the unit's own module can set a reduced size, because ``VERILOG_TOP_PARAMS`` reaches the top module of the run and nothing else. The sizes of the other units are constants of ``qs_pkg`` or local parameters, which a layout run cannot change. The units past 40,000 cells are:
 
@@ -198,8 +198,8 @@ Only a parameter of the unit's own module can set a reduced size, because ``VERI
      - ``NUM_BANKS`` and ``TRACKER_ENTRIES`` (4, local)
    * - qs_issue_loop
      - 52,676
-     - none
-     - ``NUM_BANKS`` and ``NUM_BG``
+     - ``BUILT_BG`` (bank groups built in each rank, ``NUM_BG`` by default)
+     - ``NUM_RANKS`` and ``NUM_BA``
    * - qs_read_return
      - 44,733
      - ``BANK_ENTRIES`` (entries per reorder-buffer bank, a power of two, ``ROB_DEPTH`` by default)
@@ -259,6 +259,13 @@ The cell counts are those of the whole-controller run (see Whole controller). Th
      - 581.0
      - 0.0
      - ``u_bill/s2_q[67]`` to ``u_bill/last_src_q[2]``
+   * - qs_issue_loop
+     - ``BUILT_BG 4``
+     - 28542
+     - 0
+     - 1081.0
+     - 0.0
+     - ``sch_il_cas_win[77]`` to ``te_all_idle``. The loop line reports 1638.2 ps of arrival on the same path.
 
 The cells of ``qs_refresh_rh`` lie mostly in the per-bank state of its parts. The synthesis keeps each part as a module of its own, and its statistics give the following counts with ``make synth UNIT=qs_refresh_rh``, at the default size and with ``UNIT_PARAMS="HAMMER_BANKS 16"``:
 
