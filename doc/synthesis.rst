@@ -625,6 +625,17 @@ The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasit
      - 97.4 to 121.5
      - pass
      - 9.3 GB
+   * - qs_ras at ``RECORD_DEVS 3``
+     - 70
+     - 31431
+     - 4536.2
+     - 934.7
+     - 0.0
+     - 35.3
+     - 0
+     - 125.4 to 156.3
+     - pass
+     - 10.0 GB
    * - qs_init_power
      - 180
      - 3514
@@ -649,6 +660,10 @@ The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasit
      - 7.1 GB
 
 The runs with 180 ps (20 ps and an insertion figure of 160 ps) measured an earliest BC insertion of 53.6 ps on ``qs_init_power``, below the figure, so the constraint was changed to 50 ps and the layouts started again. A first run of ``qs_regs`` with 50 ps was stopped in detailed routing, unfinished, to free the machine. Its second run finished in 48 minutes, and ``qs_qos_admit`` followed in 61 minutes, each with four router threads while simulator builds and synthesis ran beside them. ``qs_cmd_queue`` at eight read and eight write entries then took 35 minutes at a core utilization of 16%, which the script lowered for its 3524 port bits. The peak memory of each is that of the detailed router. ``qs_qos_admit`` passes with 69.3 ps of setup slack, far less than the 243.5 ps of its synthesis, so its path from ``hp_qa_rd_req`` to ``hp_qa_rd_ready`` is the one to watch when the admission logic changes. The earlier runs below used 20 ps (``qs_init_power`` and the first attempt at ``qs_host_port``) or 270 ps.
+
+``qs_ras`` at ``RECORD_DEVS 3`` is the first unit laid out with the raised limits on hold repair and legalization (see Layout). Clock tree synthesis found 1198 endpoints with hold violations and repaired them with 2044 hold buffers. The run took 35 minutes, 21 of them in detailed routing with four threads, at a core utilization of 40%.
+
+``qs_host_port`` misses its layout after two attempts with the 70 ps figure (``make pnr PNR_UNITS=qs_host_port``), both stopped in clock tree synthesis, where 3257 endpoints had hold violations (worst -280.6 ps, total -380.2 ns). In the first attempt, at 40%, hold repair stopped at the stock flow's limit of 5688 buffers with -194.4 ps left. Resumed with the limit raised, it reached +0.011 ps with 11,131 buffers (10.6% more area), and legalization then failed to place six cells, input and hold buffers beside the write-buffer macros. The second attempt, at a core utilization of 30% given in the environment, failed to legalize a clock buffer before hold repair. The raised legalization limit of ``syn/repair_limits.tcl`` came after both attempts. With it, the legalization left behind by the failed ``qs_read_return`` run (19,732 hold buffers) succeeded with a largest move of 42.5 um. The best figure of ``qs_host_port`` is the hold slack of +0.011 ps after repair in the first attempt. Its clock tree had 5 buffers from the root to the registers, against 3 to its 36 macro pins.
 
 .. list-table::
    :header-rows: 1
