@@ -663,7 +663,7 @@ The runs with 180 ps (20 ps and an insertion figure of 160 ps) measured an earli
 
 ``qs_ras`` at ``RECORD_DEVS 3`` is the first unit laid out with the raised limits on hold repair and legalization (see Layout). Clock tree synthesis found 1198 endpoints with hold violations and repaired them with 2044 hold buffers. The run took 35 minutes, 21 of them in detailed routing with four threads, at a core utilization of 40%.
 
-``qs_host_port`` misses its layout after two attempts with the 70 ps figure (``make pnr PNR_UNITS=qs_host_port``), both stopped in clock tree synthesis, where 3257 endpoints had hold violations (worst -280.6 ps, total -380.2 ns). In the first attempt, at 40%, hold repair stopped at the stock flow's limit of 5688 buffers with -194.4 ps left. Resumed with the limit raised, it reached +0.011 ps with 11,131 buffers (10.6% more area), and legalization then failed to place six cells, input and hold buffers beside the write-buffer macros. The second attempt, at a core utilization of 30% given in the environment, failed to legalize a clock buffer before hold repair. The raised legalization limit of ``syn/repair_limits.tcl`` came after both attempts. With it, the legalization left behind by the failed ``qs_read_return`` run (19,732 hold buffers) succeeded with a largest move of 42.5 um. The best figure of ``qs_host_port`` is the hold slack of +0.011 ps after repair in the first attempt. Its clock tree had 5 buffers from the root to the registers, against 3 to its 36 macro pins.
+``qs_host_port`` misses its layout after two attempts with the 70 ps figure (``make pnr PNR_UNITS=qs_host_port``), both stopped in clock tree synthesis, where 3257 endpoints had hold violations (worst -280.6 ps, total -380.2 ns). In the first attempt, at 40%, hold repair stopped at the stock flow's limit of 5688 buffers with -194.4 ps left. Resumed with the limit raised, it reached +0.011 ps with 11,131 buffers (10.6% more area), and legalization then failed to place six cells, input and hold buffers beside the write-buffer macros. The second attempt, at a core utilization of 30% given in the environment, failed to legalize a clock buffer before hold repair. The raised legalization limit of ``syn/repair_limits.tcl`` came after both attempts. With that limit, ``detailed_placement`` given by hand to the database that a failed run of ``qs_read_return`` (19,732 hold buffers) left behind placed every cell, with a largest move of 42.5 um. The best figure of ``qs_host_port`` is the hold slack of +0.011 ps after repair in the first attempt. Its clock tree had 4 or 5 buffers from the root to a register, against 3 to its 36 macro pins.
 
 .. list-table::
    :header-rows: 1
