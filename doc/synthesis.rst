@@ -173,11 +173,11 @@ Only a parameter of the unit's own module can set a reduced size, because ``VERI
      - Parameter that sets a reduced size
      - Constants that set the size
    * - qs_cmd_queue
-     - 152,966
+     - 152,972
      - ``READ_DEPTH`` and ``WRITE_DEPTH`` (read and write entries, ``RQ_DEPTH`` and ``WQ_DEPTH`` by default)
      - ``NUM_BANKS`` (64), through the bank state that each entry compares
    * - qs_scheduler
-     - 132,057
+     - 132,613
      - ``READ_DEPTH`` and ``WRITE_DEPTH`` (read and write queue entries that it takes, ``RQ_DEPTH`` and ``WQ_DEPTH`` by default)
      - ``NUM_BANKS`` (64)
    * - qs_ecc
@@ -189,11 +189,11 @@ Only a parameter of the unit's own module can set a reduced size, because ``VERI
      - ``RECORD_DEVS`` (marking records per subchannel and rank, 10 by default) and ``SCRUB_ROW_W`` (row bits of the scrub address, ``ROW_W`` by default)
      - ``NUM_DEV``, ``ROW_W``
    * - qs_phy_if
-     - 65,594
+     - 65,879
      - ``WR_DEPTH`` and ``TAG_DEPTH`` (write bursts and read tags in flight, powers of two, 64 each by default) and ``DATA_DEVS`` (devices whose data the burst datapath carries, ``NUM_DEV`` by default)
      - ``CW_W`` and ``NUM_SLOTS``, which set the burst datapath
    * - qs_refresh_rh
-     - 58,739
+     - 58,722
      - ``HAMMER_BANKS`` (banks whose hammer state is built, ``NUM_BANKS`` by default)
      - ``NUM_BANKS`` and ``TRACKER_ENTRIES`` (4, local)
    * - qs_issue_loop
@@ -201,7 +201,7 @@ Only a parameter of the unit's own module can set a reduced size, because ``VERI
      - ``BUILT_BG`` (bank groups built in each rank, ``NUM_BG`` by default)
      - ``NUM_RANKS`` and ``NUM_BA``
    * - qs_read_return
-     - 44,733
+     - 44,700
      - ``BANK_ENTRIES`` (entries per reorder-buffer bank, a power of two, ``ROB_DEPTH`` by default)
      - ``NUM_SC``
 
@@ -354,8 +354,8 @@ Whole controller
 
 ``make synth UNIT=qs_ddrc BUILD=<build folder>`` synthesizes the controller bottom-up, so no single Yosys run holds the generic logic of the whole design. Every unit is synthesized once for each parameter set with which the top level instantiates it, in its own folder and from the same configuration and constraint file as a single unit. The subchannel units are the same in both subchannels except ``qs_init_power``, whose ``SC_ID`` differs, and ``qs_host_port`` and ``qs_read_return`` differ per ``PORT_ID``. ``qs_issue_loop`` contains ``qs_timing_engine`` and is synthesized flat, as on its own. The top level (``qs_ddrc``, ``qs_subchannel``, the reset synchronizer and the glue between the units) is then synthesized with the twelve unit modules as black boxes. It is flattened, because Yosys keeps no hierarchy around a black box whose size it does not know. ``syn/link_netlists.py`` binds every black box to the netlist of its unit and parameter set and renames the modules inside each unit netlist, so that netlists of one unit with different parameters can be read together. OpenSTA (``syn/ddrc_timing.tcl``) reads the linked netlists with the WC libraries and ``syn/constraint.sdc``, and the run ends with the summary line of the whole design::
 
-   DATA qs_ddrc wns_ps -2415.5 tns_ps -12686576.2
-   SYNTH qs_ddrc cells 1543757 wns_ps -371282.7 tns_ps -18804574460.4
+   DATA qs_ddrc wns_ps -304.3 tns_ps -176020.2
+   SYNTH qs_ddrc cells 1547807 wns_ps -373673.5 tns_ps -19034840242.6
 
 ``syn/run_flow.sh`` clears the make command line (``MAKEFLAGS``) before it calls the flow, because a variable given there, such as ``UNIT=qs_ddrc``, would override the unit that the script sets for each netlist. A unit netlist is reused when its ``sources.sha256`` matches (see Running), so a ``make synth UNIT=<unit>`` run in the same build folder is reused as long as nothing has changed since. ``<build folder>/syn/qs_ddrc/units.txt`` lists every unit netlist with its figures, whether it was built or reused, and the run time and peak memory of its synthesis steps as the flow's logs give them. The timing is before placement, with ideal clocks and no wire parasitics, as for a unit.
 
@@ -364,7 +364,7 @@ The synchronized reset drives every flop of the controller through one unbuffere
 Results of the whole controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures marked new come from ``make synth UNIT=qs_ddrc`` in an empty build folder, on the sources described below the table. The run built every unit netlist itself, except those of ``qs_qos_admit`` and ``qs_refresh_rh``, which ``make synth UNIT=<unit>`` had built in the same folder just before and the run reused. The run time of a unit is the sum of the flow's canonicalization, synthesis and database steps, and the peak memory is that of the largest of them. The machine ran other synthesis, simulator builds and a layout at the same time.
+The figures marked new come from ``make synth UNIT=qs_ddrc`` in an empty build folder, on the sources described below the table, which built every unit netlist itself. The run time of a unit is the sum of the flow's canonicalization, synthesis and database steps, and the peak memory is that of the largest of them. The machine ran a layout, simulator builds and other synthesis at the same time.
 
 .. list-table::
    :header-rows: 1
@@ -382,15 +382,15 @@ The figures marked new come from ``make synth UNIT=qs_ddrc`` in an empty build f
      - 1
      - 2,920
      - 1134.8
-     - 14
-     - 290
+     - 11
+     - 291
      - new
    * - qs_init_power
      - SC_ID 1
      - 1
      - 2,920
      - 1134.8
-     - 16
+     - 11
      - 290
      - new
    * - qs_regs
@@ -398,7 +398,7 @@ The figures marked new come from ``make synth UNIT=qs_ddrc`` in an empty build f
      - 1
      - 17,376
      - 1272.9
-     - 57
+     - 38
      - 324
      - new
    * - qs_qos_admit
@@ -406,15 +406,15 @@ The figures marked new come from ``make synth UNIT=qs_ddrc`` in an empty build f
      - 1
      - 23,315
      - 243.5
-     - 110
+     - 79
      - 337
-     - new, reused
+     - new
    * - qs_host_port
      - PORT_ID 0
      - 1
      - 21,817
      - 1250.4
-     - 46
+     - 33
      - 340
      - new
    * - qs_host_port
@@ -422,7 +422,7 @@ The figures marked new come from ``make synth UNIT=qs_ddrc`` in an empty build f
      - 1
      - 21,834
      - 1256.7
-     - 51
+     - 31
      - 340
      - new
    * - qs_host_port
@@ -430,7 +430,7 @@ The figures marked new come from ``make synth UNIT=qs_ddrc`` in an empty build f
      - 1
      - 21,834
      - 1256.7
-     - 50
+     - 29
      - 340
      - new
    * - qs_host_port
@@ -438,99 +438,99 @@ The figures marked new come from ``make synth UNIT=qs_ddrc`` in an empty build f
      - 1
      - 21,827
      - 1256.7
-     - 45
+     - 29
      - 340
      - new
    * - qs_read_return
      - PORT_ID 0
      - 1
-     - 44,733
-     - 1012.7
-     - 143
+     - 44,700
+     - 703.1
+     - 84
      - 392
      - new
    * - qs_read_return
      - PORT_ID 1
      - 1
-     - 44,660
-     - 852.2
-     - 125
-     - 392
+     - 45,536
+     - 1018.1
+     - 83
+     - 394
      - new
    * - qs_read_return
      - PORT_ID 2
      - 1
-     - 44,660
-     - 852.2
-     - 154
-     - 391
+     - 45,536
+     - 1018.1
+     - 90
+     - 394
      - new
    * - qs_read_return
      - PORT_ID 3
      - 1
-     - 44,846
-     - 730.2
-     - 121
-     - 392
+     - 45,517
+     - 726.8
+     - 93
+     - 394
      - new
    * - qs_issue_loop
      - default
      - 2
      - 52,676
      - 906.0
-     - 638
-     - 941
+     - 468
+     - 937
      - new
    * - qs_refresh_rh
      - default
      - 2
-     - 58,739
-     - 722.8
-     - 192
+     - 58,722
+     - 529.6
+     - 156
      - 420
-     - new, reused
+     - new
    * - qs_phy_if
      - default
      - 2
-     - 65,594
-     - 1357.0
-     - 113
-     - 439
+     - 65,879
+     - 1376.9
+     - 103
+     - 441
      - new
    * - qs_ras
      - default
      - 1
      - 74,635
      - 380.5
-     - 141
-     - 471
+     - 111
+     - 472
      - new
    * - qs_ecc
      - default
      - 2
      - 111,572
      - 1309.0
-     - 349
+     - 263
      - 547
      - new
    * - qs_cmd_queue
      - default
      - 2
-     - 152,966
-     - 660.5
-     - 1077
-     - 1717
+     - 152,972
+     - 725.0
+     - 952
+     - 1713
      - new
    * - qs_scheduler
      - default
      - 2
-     - 132,057
-     - -2415.3
-     - 520
-     - 1459
+     - 132,613
+     - -547.6
+     - 461
+     - 1460
      - new
 
-The new run took 4299 s of wall time in all, with 3962 s in the flow's steps of the 19 unit netlists. Its sources are those of the tree before the owed REFab of the refresh unit and the size parameters of ``qs_cmd_queue``, ``qs_read_return``, ``qs_phy_if`` and ``qs_scheduler``, which leave the logic at the default sizes unchanged. Compared with the earlier run, in which every unit netlist had been built beforehand on older sources and reused, only ``qs_qos_admit`` (23,776 cells and 293.7 ps before) and ``qs_refresh_rh`` (58,771 cells and 625.7 ps before) changed, and every other unit gave the same cells and WNS.
+The new run took 3580 s of wall time in all, with 3133 s in the flow's steps of the 19 unit netlists. Its sources are those of the tree with the registered hit cap and the copies of the direction flop in ``qs_scheduler``, and with the size parameters of ``qs_refresh_rh`` and ``qs_phy_if``, but before the ``BUILT_BG`` parameter of ``qs_issue_loop``, which leaves the logic at the default size unchanged. Compared with the run before, whose sources predated the owed REFab of the refresh unit and the size parameters, ``qs_scheduler`` (132,007 cells and -2368.7 ps), ``qs_phy_if`` (65,594 cells and 1357.0 ps) and ``qs_read_return`` at ``PORT_ID`` 1 to 3 changed, and the whole design had 1,543,757 cells and a WNS of -2415.5 ps without the reset paths.
 
 .. list-table::
    :header-rows: 1
@@ -540,27 +540,27 @@ The new run took 4299 s of wall time in all, with 3962 s in the flow's steps of 
      - Run time (s)
      - Peak memory (MB)
    * - the 19 unit netlists, one after another
-     - 960,981 cells in the distinct netlists
-     - 3962
-     - 1717 (``qs_cmd_queue``)
+     - 964,201 cells in the distinct netlists
+     - 3133
+     - 1713 (``qs_cmd_queue``)
    * - top level with the units as black boxes
      - 9172 cells of glue
-     - 23
+     - 16
      - 177
    * - OpenSTA on the linked netlists, WC
-     - 1,543,757 cells, WNS -371,282.7 ps, TNS -18,804,574,460.4 ps
-     - 179 for both timings
-     - 4718
+     - 1,547,807 cells, WNS -373,673.5 ps, TNS -19,034,840,242.6 ps
+     - 134 for both timings
+     - 4736
    * - the same without paths from the reset synchronizer
-     - WNS -2415.5 ps, TNS -12,686,576.2 ps
+     - WNS -304.3 ps, TNS -176,020.2 ps
      - included above
-     - 4720
+     - 4736
 
-The cell count of the whole design is that of the distinct netlists, with the six subchannel units counted twice, plus the glue. The worst endpoints of the full timing are the asynchronous set and reset pins of the write-buffer free list of ``qs_host_port`` and the ``pready`` output, all launched by the reset synchronizer. Without those paths the worst path is the one of ``qs_scheduler`` alone, from ``sch_il_drain`` to ``sch_il_pre_win``, in both subchannels, so no path between units is worse than the worst path inside a unit. The TNS without the reset paths is larger than twice that of ``qs_scheduler`` alone (-3,188,880.6 ps), so endpoints outside the two schedulers fail as well. They have not been listed or traced. The budgets are those of the units (see Results), and the whole design has no budget of its own. Synthesis of the whole design does not meet the clock, because ``qs_scheduler`` does not.
+The cell count of the whole design is that of the distinct netlists, with the six subchannel units counted twice, plus the glue. The worst endpoints of the full timing are the asynchronous set and reset pins of the write-buffer free list of ``qs_host_port`` and the ``pready`` output, all launched by the reset synchronizer. Without those paths the worst path lies inside ``qs_scheduler``, in both subchannels, from ``cas_phase_q`` to ``sch_il_cas_win[422]`` (-304.3 ps), and the next from ``cas_phase_q`` to ``sch_il_pre_win[71]`` (-295.5 ps). The slack is better than the -547.6 ps of the unit alone, because there the inputs carry the quarter-period input delay, while in the linked design they arrive from the registers of the neighbouring units. No failing path between units has been found in the report, whose endpoints were read only as far as the scheduler's. The budgets are those of the units (see Results), and the whole design has no budget of its own. Synthesis of the whole design does not meet the clock, because ``qs_scheduler`` does not.
 
-The DATA and SYNTH lines above come from the new run. It predates the owed REFab of the refresh unit (58,722 cells and 529.6 ps on its own) and the size parameters.
+The DATA and SYNTH lines above come from the new run.
 
-Not run: ``make synth UNIT=qs_ddrc`` on the final sources of the refresh unit, the hold check at BC on the whole design, and a flat synthesis. The one flat attempt was killed for memory in Yosys's generic passes after 1 h 38 min.
+Not run: ``make synth UNIT=qs_ddrc`` with the ``BUILT_BG`` parameter of ``qs_issue_loop``, the hold check at BC on the whole design, and a flat synthesis. The one flat attempt was killed for memory in Yosys's generic passes after 1 h 38 min.
 
 Layout results
 --------------

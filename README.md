@@ -133,7 +133,7 @@ qs_host_port misses its layout after two attempts with the current constraint (`
 
 Gate level, `make gate`: the synthesized qs_ecc_enc netlist matches galois on all 256 codewords, and the qs_init_power netlist, started from unknown state in Icarus, keeps every output known through a 16-cycle reset and 400 cycles after it. The gate script writes every cell inline from Liberty-generated models (scripts/gen_cell_models.py), which takes Icarus 4.8 to 5.7 kB per cell to compile. The reset check of the whole controller's linked netlist compiled within 5.93 GB but had not finished compiling after 12.5 minutes in Icarus's `nodangle` pass and was stopped, so `make gate` fails for the reset check, and the smoke test (initialization, then a write and a read-back on every port) has not run on the netlist. The smoke test passes on the RTL in Verilator.
 
-Whole design, `make synth UNIT=qs_ddrc` (bottom-up: each unit and parameter set synthesized once, the glue with the units as black boxes, timed linked in OpenSTA at WC): 1,543,757 cells, WNS -2415.5 ps without the paths of the unbuffered reset tree (the path of qs_scheduler, from `sch_il_drain` to `sch_il_pre_win`), and -371,282.7 ps with them, in 4299 s with a peak of 4.7 GB in OpenSTA. Every unit netlist was built in that run from the sources before the owed REFab of the refresh unit and the size parameters of four units, which leave the logic at the default sizes unchanged.
+Whole design, `make synth UNIT=qs_ddrc` (bottom-up: each unit and parameter set synthesized once, the glue with the units as black boxes, timed linked in OpenSTA at WC): 1,547,807 cells, WNS -304.3 ps without the paths of the unbuffered reset tree (inside qs_scheduler, from `cas_phase_q` to `sch_il_cas_win`), and -373,673.5 ps with them, in 3580 s with a peak of 4.7 GB in OpenSTA. Every unit netlist was built in that run, from the sources of the tree before the BUILT_BG parameter of qs_issue_loop, which leaves its logic at the default size unchanged.
 
 ## Known issues
 
