@@ -170,7 +170,10 @@ Weaknesses found and left:
 - Age order within one priority tier of stage one is a descending rotation from the entry last served in the bank group, not exact age. Escalated entries go first, which bounds every wait.
 - Stage one refreshes the CAS winner of a bank group every second cycle and its miss winner every fourth, because one pick tree serves two or four groups in turn. This costs up to three cycles of idle read latency (doc/design.rst, Latencies).
 - In self-refresh entry the admission hold stops every rank of the subchannel.
-- qs_cmd_queue, qs_scheduler, qs_issue_loop, qs_ecc, qs_ecc_rd, qs_phy_if, qs_ras, qs_read_return and qs_refresh_rh are past the 40,000-cell layout size.
+- qs_cmd_queue, qs_scheduler, qs_issue_loop, qs_ecc, qs_ecc_rd, qs_phy_if, qs_ras, qs_read_return and qs_refresh_rh are past the 40,000-cell layout size at their full size. Each has a module parameter for a reduced layout size except qs_ecc and qs_ecc_rd, of which qs_ecc_dec is laid out whole. The reduced sizes are linted and synthesized, and no simulation runs them.
+- A write of SCHED0.HIT_CAP takes effect one cycle later than before, because the scheduler registers the cap. No top-level test writes it while traffic runs.
+- In ref_owed_at_idle a REFab that becomes owed at an interval boundary on the idle rank issues exactly 8 cycles after the boundary, the whole allowance, three or four times per run. The cause has not been traced.
+- With the 50 ps figure for the launching clock tree, units whose own trees are 100 ps to 160 ps at BC need a hold buffer on nearly every input path: 2044 on qs_ras and 19,732 (17.7% more area) on qs_read_return after clock tree synthesis.
 - The legal bits of the timing engine are exact only while tRRD_L, tCCD_L and tWTR_L are at least tRRD_S, tCCD_S and tWTR_S, as every DDR5 device has them. No start-time check refuses other settings.
 - An RFMsb holds every rank-wide command for tRFMsb, but a REFsb holds only ACTs of its index and REFab, RFMab and SRE (doc/interface.rst, Timing rules), as the device model checks them.
 - Scheduler rules that served high-class reads ahead of other ports' streaks and drains lowered the high-class latency to 86 cycles, but a review showed that they let one tenant take bandwidth beyond its share, so they are not in the design (doc/design_review.rst, H1 to H6).
