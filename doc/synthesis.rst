@@ -838,7 +838,7 @@ Nine of the unit netlists read together (``qs_ecc``, ``qs_ras``, ``qs_phy_if``, 
 
 The cell modules save little, because every instance still costs Icarus a scope and its ports. Written inline, the netlists take 4.8 to 5.7 kB per cell to compile and 1.7 to 2.2 kB per cell to run. ``tb_gate_enc`` also ran in 2.5 s inline against 9.5 s with the PDK models. For the 1,543,757 cells of the controller that projects to between 7.0 and 8.4 GB for the compile and 2.5 to 3.3 GB for the run, inside the 10 GB of ``GATE_MEM_GB``.
 
-The controller's netlist of the sources in the tree (``make synth UNIT=qs_ddrc``, ``SYNTH qs_ddrc cells 1546025 wns_ps -371282.7``) was simulated with ``GATE_BENCHES=reset GATE_MEM_GB=10 /usr/bin/time -v scripts/gate_sim.sh <build folder>``. Its unit netlists hold 972,310 cell instances, which become 1,546,025 cells because the subchannel units are instantiated twice. Writing them inline took under a minute and gave a 94 MB file. The compile of ``tb_gate_reset`` peaked at 5.93 GB (6,221,244 kB of resident memory), below the projection, and reached that within three minutes. It then spent more than nine further minutes of CPU time in the ``nodangle`` pass of Icarus's ``ivl`` (seen from a stack trace) without writing its output, and was stopped after 12.5 minutes, so the script reported ``FAIL gate reset: netlist did not compile``. The whole run took 13 min 50 s of wall time. ``tb_gate_smoke`` was not started. The compile time grows faster than the cells, as ``qs_issue_loop`` alone (52,676 cells) already takes 44 s against 10 s for ``qs_phy_if`` (65,594 cells), and grouping the flops of one clock into one always block made it slower (82 s). No gate-level check of the controller has passed yet, and no top-level test has run on its netlist.
+The controller's netlist of the sources before the registered hit cap and the size parameters of ``qs_refresh_rh``, ``qs_phy_if`` and ``qs_issue_loop`` (``make synth UNIT=qs_ddrc``, ``SYNTH qs_ddrc cells 1546025 wns_ps -371282.7``) was simulated with ``GATE_BENCHES=reset GATE_MEM_GB=10 /usr/bin/time -v scripts/gate_sim.sh <build folder>``. Its unit netlists hold 972,310 cell instances, which become 1,546,025 cells because the subchannel units are instantiated twice. Writing them inline took under a minute and gave a 94 MB file. The compile of ``tb_gate_reset`` peaked at 5.93 GB (6,221,244 kB of resident memory), below the projection, and reached that within three minutes. It then spent more than nine further minutes of CPU time in the ``nodangle`` pass of Icarus's ``ivl`` (seen from a stack trace) without writing its output, and was stopped after 12.5 minutes, so the script reported ``FAIL gate reset: netlist did not compile``. The whole run took 13 min 50 s of wall time. ``tb_gate_smoke`` was not started. The compile time grows faster than the cells, as ``qs_issue_loop`` alone (52,676 cells) already takes 44 s against 10 s for ``qs_phy_if`` (65,594 cells), and grouping the flops of one clock into one always block made it slower (82 s). No gate-level check of the controller has passed yet, and no top-level test has run on its netlist.
 
 Both controller testbenches also compile and run in Icarus against a module with the ports of ``qs_ddrc`` and nothing inside, where ``tb_gate_reset`` fails on the unknown outputs and ``tb_gate_smoke`` fails on its time-out, as they must.
 
