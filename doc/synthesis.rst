@@ -665,6 +665,8 @@ The runs with 180 ps (20 ps and an insertion figure of 160 ps) measured an earli
 
 ``qs_host_port`` misses its layout after two attempts with the 70 ps figure (``make pnr PNR_UNITS=qs_host_port``), both stopped in clock tree synthesis, where 3257 endpoints had hold violations (worst -280.6 ps, total -380.2 ns). In the first attempt, at 40%, hold repair stopped at the stock flow's limit of 5688 buffers with -194.4 ps left. Resumed with the limit raised, it reached +0.011 ps with 11,131 buffers (10.6% more area), and legalization then failed to place six cells, input and hold buffers beside the write-buffer macros. The second attempt, at a core utilization of 30% given in the environment, failed to legalize a clock buffer before hold repair. The raised legalization limit of ``syn/repair_limits.tcl`` came after both attempts. With that limit, ``detailed_placement`` given by hand to the database that a failed run of ``qs_read_return`` (19,732 hold buffers) left behind placed every cell, with a largest move of 42.5 um. The best figure of ``qs_host_port`` is the hold slack of +0.011 ps after repair in the first attempt. Its clock tree had 4 or 5 buffers from the root to a register, against 3 to its 36 macro pins.
 
+``qs_read_return`` at ``BANK_ENTRIES 32`` has no result. Clock tree synthesis found 3888 endpoints with hold violations, most of them write data pins of the reorder-buffer macros, and repaired them with 19,732 hold buffers (17.7% more area), after which the stock legalizer failed on crowded hold buffers. Resumed with the raised legalization limit, the run passed clock tree synthesis and global routing, and detailed routing with four threads left 19,483 violations after its first iteration and 6434 after its second, 32 minutes in, with 15.4 GB resident. It was then stopped to free the machine for the final checks, so it does not count as an attempt. It must be repeated alone on a machine with at least 17 GB free (``make pnr PNR_UNITS=qs_read_return``).
+
 .. list-table::
    :header-rows: 1
 

@@ -152,7 +152,7 @@ Missed budgets and targets, after two attempts each:
 
 Layout and gate-level sign-off is incomplete:
 
-- Layout has passed for qs_init_power, qs_regs, qs_qos_admit and qs_cmd_queue (at READ_DEPTH and WRITE_DEPTH 8) with the minimum input delay that assumes 50 ps of launching clock insertion, below the 53.3 ps measured at BC on the tree of qs_init_power, the earliest of the trees measured (`make pnr`). The third route of qs_host_port, on the earlier 160 ps figure, was killed by the kernel for memory in detailed routing, after 50 minutes at 11.4 GB, while other builds ran beside it. qs_host_port, qs_read_return (at BANK_ENTRIES 32), qs_ras (at RECORD_DEVS 3), qs_ecc_dec, qs_timing_engine, qs_scheduler (at READ_DEPTH and WRITE_DEPTH 12, which meets setup with 154.5 ps in synthesis) qs_phy_if (at WR_DEPTH and TAG_DEPTH 16 with the data of devices 0 to 4, DATA_DEVS 5) and qs_issue_loop (at BUILT_BG 4, four of the eight bank groups of each rank) have no layout result with the current constraint. qs_refresh_rh is in `PNR_UNITS` at HAMMER_BANKS 16 (24,937 cells in synthesis) and has not been taken through layout yet.
+- Layout has passed for qs_init_power, qs_regs, qs_qos_admit, qs_cmd_queue (at READ_DEPTH and WRITE_DEPTH 8) and qs_ras (at RECORD_DEVS 3) with the minimum input delay that assumes 50 ps of launching clock insertion, below the 53.3 ps measured at BC on the tree of qs_init_power, the earliest of the trees measured (`make pnr`). qs_host_port misses its layout after two attempts with that constraint: both stopped in legalization inside clock tree synthesis, the first after hold repair had reached +0.011 ps with 11,131 hold buffers. The layout of qs_read_return (at BANK_ENTRIES 32) passed clock tree synthesis with 19,732 hold buffers and was stopped for time in detailed routing with 6434 violations left after the second of its iterations, at 15.4 GB; that run does not count as an attempt. qs_read_return (at BANK_ENTRIES 32), qs_ecc_dec, qs_timing_engine, qs_scheduler (at READ_DEPTH and WRITE_DEPTH 12, which meets setup with 154.5 ps in synthesis), qs_refresh_rh (at HAMMER_BANKS 16), qs_phy_if (at WR_DEPTH and TAG_DEPTH 16 with the data of devices 0 to 4, DATA_DEVS 5) and qs_issue_loop (at BUILT_BG 4, four of the eight bank groups of each rank) have no layout result with the current constraint.
 - The whole controller's netlist has not been simulated: neither its gate-level reset check nor a top-level test has run on it (`make gate`). Its Icarus compile fits in 6 GB with the inline cells but did not finish within 12.5 minutes.
 
 Weaknesses found and left:
