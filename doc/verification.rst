@@ -478,6 +478,39 @@ The run takes these options besides ``+seed``:
    * - ``+lengthen_rule=<n>``
      - lengthens one rule of the model by 1 nCK, so a run that still passes shows that the seed never reached that rule's boundary
 
+Scheduler unit test
+-------------------
+
+``tb_scheduler`` drives ``qs_scheduler`` and ``qs_issue_loop`` together. A model of the two command queues registers the entry summaries each cycle and applies every CAS that the loop issues, the testbench plays the refresh unit, the init unit and the ECC credit, and the device model checks every command on the slots. The cases cover row-hit streams, tCCD_L at odd cycle counts, refresh in a streak, write batching and its watermarks, the hit cap, the high-class cut of a drain, the adaptive page policy, the turnaround bill, the refresh hint and random traffic with a reset in mid-traffic.
+
+Stage-one pick order
+~~~~~~~~~~~~~~~~~~~~
+
+The pick cases run first in every seed. They compare the CAS and ACT winners of all 16 bank groups (``sch_il_cas_win``, ``sch_il_act_win``) with an order model in the testbench, written from the stage-one rules of :doc:`design`. A leaf's key is its escalation, class HIGH, age tier and a rotation bit, in that order. The rotation bit is set when the leaf index is below the entry that last received a CAS in the group (for the CAS winner) or an ACT (for the ACT winner). The highest key wins, and a tie goes to the higher index. The model takes the last CAS and ACT entry of each group from ``il_sch_issue``.
+
+Each case replaces the whole read table in one cycle while ``ip_run`` is low, so nothing issues, the batch stays on reads and every winner is formed from a table that holds still. Bank 0 of every group is open and RD-ready and banks 1 to 3 are closed and ACT-ready, so a hit to bank 0 is a CAS leaf, an entry of banks 1 to 3 is a miss leaf, and the bank conditions leave every leaf eligible. Eight cycles after the banks are ready and the drain flag is clear, both winners of every group are compared with the model in four consecutive cycles, one turn of the miss trees. A group without a leaf of a kind must show no winner of that kind. The pointers are placed first: one read per group at the chosen index is served with ``ip_run`` high, and the run stops unless the issue record then shows that entry as the group's last CAS and last ACT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cases
+     - Leaves
+   * - key pairs
+     - every pair of the 32 key levels (16 of escalation, class and tier, times the rotation bit), equal levels included, which is 528 pairs for each tree in 33 cases of one pair per group. Group g holds entries 6g to 6g + 5 with its pointer at 6g + 3. The better leaf sits at the lower index wherever the rotation bits allow, and the other entries of the block hold leaves of a lower priority than both.
+   * - rotation ties
+     - pointers at 0, 3, 8, 16, 23, 30, 40, 44, 47, 52, 60, 70, 76, 84, 87 and 95, given to the groups in a seeded order. Two or three leaves of one priority at and beside each pointer (the same index sets on every seed), then 12 cases of two to four leaves from within two of the pointer, both ends of its segment of eight, the entries beside the segment and both ends of the table, mostly of one priority and otherwise one level apart.
+   * - single leaf
+     - entry 0 alone, then entry 95 alone, in the groups with the pointer at 0, at 95 and at 44
+   * - all 96 leaves
+     - all 96 entries in one of those three groups, with one priority and then with random priorities, and all 96 over random groups and both kinds
+
+The last three rows run on two pointer placements, each with a new row open in bank 0.
+
+A mismatch prints a line with the case, seed, cycle, group, winner kind, the expected entry and the entry seen (the first 30 lines), and the seed fails at the end of the pick cases. The run prints the number of checks as ``METRIC pick_full``.
+
+The cases cover the read table in a read batch. The write table in a drain, the crossing view and the held and replaced records of :doc:`design` are not covered, and :doc:`design` does not say whether the rotation pointer of a drain holds the write-table index or the entry index (write entries follow the 96 reads).
+
 Cover points
 ------------
 

@@ -1241,6 +1241,425 @@ module tb_scheduler;
     wait_empty("uncapped", 4000);
   endtask
 
+  // stage-one pick order at full size
+  // The model ranks a leaf by escalation, class HIGH, age tier and a bit set below the entry of
+  // its group's last CAS (CAS winner) or last ACT (ACT winner), and gives a tie to the higher
+  // index. Cases are placed with ip_run low, so nothing issues, and with bank 0 of every group
+  // open on pick_row and banks 1 to 3 closed, so every leaf of a case is in a ready bank.
+
+  // prio holds escalation, class HIGH and the two tier bits, highest first
+  typedef struct {
+    int index;
+    int group;
+    bit cas_leaf;
+    int prio;
+  } pick_leaf_t;
+
+  localparam int PICK_SETTLE = 8;
+  localparam int PICK_HOLD = 4;
+  localparam int PICK_REPORT = 30;
+
+  int last_cas_entry[NUM_BANK_GROUPS];
+  int last_act_entry[NUM_BANK_GROUPS];
+  int pick_row;
+  bit pick_watch;
+  int pick_mismatches;
+  int pick_checks;
+  int pick_winners;
+
+  // entries of the last CAS and ACT per group, from the issue record
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int g = 0; g < NUM_BANK_GROUPS; g++) begin
+        last_cas_entry[g] = -1;
+        last_act_entry[g] = -1;
+      end
+    end else begin
+      if (issue.cas_valid) last_cas_entry[int'(issue.cas_bank)/NUM_BA] = int'(issue.cas_entry);
+      if (issue.act_valid) last_act_entry[int'(issue.act_bank)/NUM_BA] = int'(issue.act_entry);
+      if (pick_watch && (issue.cas_valid || issue.act_valid))
+        $fatal(1, "pick: seed %0d cycle %0d: a command issued while ip_run was low", seed, cycle);
+    end
+  end
+
+  // ages well inside each tier
+  function automatic int pick_age(int tier);
+    case (tier)
+      0: return 2;
+      1: return 40;
+      2: return 200;
+      default: return 1000;
+    endcase
+  endfunction
+
+  function automatic void pick_place(pick_leaf_t leaf);
+    entry_t e;
+    e = '{default: 0};
+    e.valid = 1;
+    e.cas_ok = 1;
+    e.urgent = leaf.prio[3];
+    e.cls = leaf.prio[2] ? CLS_HIGH : CLS_NORMAL;
+    e.age = pick_age(leaf.prio & 3);
+    e.src = leaf.index % NUM_PORTS;
+    e.rank = leaf.group / NUM_BG;
+    e.bg = leaf.group % NUM_BG;
+    e.ba = leaf.cas_leaf ? 0 : 1 + leaf.index % (NUM_BA - 1);
+    e.row = leaf.cas_leaf ? pick_row : 300 + leaf.index;
+    e.col = leaf.index;
+    e.born = cycle;
+    rq[leaf.index] = e;
+  endfunction
+
+  function automatic bit pick_is_leaf(int i, int group, bit cas_leaf);
+    int b;
+    if (!rq[i].valid || !rq[i].cas_ok || rq[i].rank * NUM_BG + rq[i].bg != group) return 0;
+    b = rq[i].rank * NUM_BG * NUM_BA + rq[i].bg * NUM_BA + rq[i].ba;
+    return (bank_open[b] && open_row[b] == ROW_W'(rq[i].row)) == cas_leaf;
+  endfunction
+
+  function automatic int pick_key(int i, int last);
+    return (int'(rq[i].urgent) << 4) | (int'(rq[i].cls == CLS_HIGH) << 3) | (age_tier(rq[i].age) << 1) |
+        int'(i < last);
+  endfunction
+
+  function automatic int model_pick(int group, bit cas_leaf);
+    int best;
+    int best_key;
+    int last;
+    best = -1;
+    best_key = -1;
+    last = cas_leaf ? last_cas_entry[group] : last_act_entry[group];
+    for (int i = 0; i < RQ_DEPTH; i++) begin
+      if (pick_is_leaf(i, group, cas_leaf) && pick_key(i, last) >= best_key) begin
+        best = i;
+        best_key = pick_key(i, last);
+      end
+    end
+    return best;
+  endfunction
+
+  // bank 0 of every group open on pick_row and ready for a RD, banks 1 to 3 closed and ready for an ACT
+  function automatic bit pick_banks_ready();
+    for (int g = 0; g < NUM_BANK_GROUPS; g++) begin
+      for (int ba = 0; ba < NUM_BA; ba++) begin
+        int b;
+        b = g * NUM_BA + ba;
+        if (ba == 0 && !(bank_open[b] && open_row[b] == ROW_W'(pick_row) && rd_rdy[b])) return 0;
+        if (ba != 0 && !(!bank_open[b] && act_rdy[b])) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  function automatic void pick_report(string name, int group, string kind, int expected, bit seen_valid,
+                                      int seen);
+    pick_mismatches++;
+    if (pick_mismatches <= PICK_REPORT)
+      $display("PICK MISMATCH %s: seed %0d cycle %0d group %0d %s winner expected %s, seen %s", name, seed, cycle,
+               group, kind, expected < 0 ? "none" : $sformatf("entry %0d", expected),
+               seen_valid ? $sformatf("entry %0d", seen) : "none");
+  endfunction
+
+  function automatic void pick_compare(string name);
+    for (int g = 0; g < NUM_BANK_GROUPS; g++) begin
+      int want;
+      want = model_pick(g, 1);
+      pick_checks++;
+      pick_winners += int'(want >= 0);
+      if (cas_win[g].valid != (want >= 0) || (want >= 0 && int'(cas_win[g].entry) != want))
+        pick_report(name, g, "CAS", want, cas_win[g].valid, int'(cas_win[g].entry));
+      want = model_pick(g, 0);
+      pick_checks++;
+      pick_winners += int'(want >= 0);
+      if (act_win[g].valid != (want >= 0) || (want >= 0 && int'(act_win[g].entry) != want))
+        pick_report(name, g, "ACT", want, act_win[g].valid, int'(act_win[g].entry));
+    end
+  endfunction
+
+  function automatic bit pick_any_winner();
+    for (int g = 0; g < NUM_BANK_GROUPS; g++) if (cas_win[g].valid || act_win[g].valid) return 1;
+    return 0;
+  endfunction
+
+  // Entries leave the real queue only by their CAS, and a held record may name its entry for
+  // three more cycles, so the table is emptied in two steps: first every entry stops taking
+  // part (cas_ok clear) until no group shows a winner, then the entries are freed for a cycle.
+  task automatic pick_retire(string name);
+    int n;
+    @(negedge clk);
+    for (int i = 0; i < RQ_DEPTH; i++) rq[i].cas_ok = 0;
+    n = 0;
+    while (pick_any_winner()) begin
+      @(negedge clk);
+      if (++n > 40) $fatal(1, "pick %s: seed %0d cycle %0d: winners left 40 cycles after cas_ok cleared", name, seed,
+                           cycle);
+    end
+    clear_queues();
+    @(negedge clk);
+  endtask
+
+  // one case: the leaves replace the whole read table
+  task automatic pick_case(string name, pick_leaf_t leaves[$]);
+    int n;
+    bit used[RQ_DEPTH];
+    for (int i = 0; i < RQ_DEPTH; i++) used[i] = 0;
+    foreach (leaves[k]) begin
+      if (leaves[k].index < 0 || leaves[k].index >= RQ_DEPTH || used[leaves[k].index])
+        $fatal(1, "pick %s: leaf index %0d placed twice or out of range", name, leaves[k].index);
+      used[leaves[k].index] = 1;
+    end
+    pick_retire(name);
+    foreach (leaves[k]) pick_place(leaves[k]);
+    n = 0;
+    while (drain || !pick_banks_ready()) begin
+      @(negedge clk);
+      if (++n > 200) $fatal(1, "pick %s: seed %0d cycle %0d: banks not ready or drain set", name, seed, cycle);
+    end
+    repeat (PICK_SETTLE) @(negedge clk);
+    repeat (PICK_HOLD) begin
+      @(negedge clk);
+      pick_compare(name);
+    end
+  endtask
+
+  // one entry per group at its pointer, served with ip_run high, leaves each group's last CAS and
+  // last ACT on that entry and bank 0 open on the new row
+  task automatic pick_set_pointers(int last[NUM_BANK_GROUPS], int row);
+    int n;
+    pick_retire("pointers");
+    pick_watch = 0;
+    pick_row = row;
+    for (int g = 0; g < NUM_BANK_GROUPS; g++) begin
+      pick_leaf_t leaf;
+      leaf = '{index: last[g], group: g, cas_leaf: 1, prio: 0};
+      pick_place(leaf);
+    end
+    ip_run = 1'b1;
+    n = 0;
+    while (rq_count() != 0) begin
+      @(negedge clk);
+      if (++n > 4000) $fatal(1, "pick: seed %0d cycle %0d: pointer entries not served", seed, cycle);
+    end
+    ip_run = 1'b0;
+    repeat (8) @(negedge clk);
+    for (int g = 0; g < NUM_BANK_GROUPS; g++) begin
+      if (last_cas_entry[g] != last[g] || last_act_entry[g] != last[g])
+        $fatal(1, "pick: seed %0d cycle %0d: group %0d took its last CAS at %0d and ACT at %0d, expected %0d", seed,
+               cycle, g, last_cas_entry[g], last_act_entry[g], last[g]);
+    end
+    pick_watch = 1;
+  endtask
+
+  function automatic void pick_shuffle_groups(ref int order[NUM_BANK_GROUPS]);
+    for (int g = 0; g < NUM_BANK_GROUPS; g++) order[g] = g;
+    for (int g = NUM_BANK_GROUPS - 1; g > 0; g--) begin
+      int k;
+      int t;
+      k = $urandom_range(g, 0);
+      t = order[g];
+      order[g] = order[k];
+      order[k] = t;
+    end
+  endfunction
+
+  // every pair of the 32 key levels (prio and rotation bit), equal levels included, one pair per
+  // group and case. Group g owns entries 6g to 6g + 5 with its pointer at 6g + 3. The better
+  // leaf sits at the lower index wherever the rotation bits allow, and the free entries of the
+  // block take leaves of a lower prio than both.
+  task automatic pick_key_pairs(bit cas_leaf);
+    int pairs[$];
+    int last[NUM_BANK_GROUPS];
+    string name;
+    name = cas_leaf ? "key pairs, CAS" : "key pairs, miss";
+    for (int hi = 0; hi < 32; hi++) for (int lo = 0; lo <= hi; lo++) pairs.push_back(hi * 32 + lo);
+    pairs.shuffle();
+    for (int g = 0; g < NUM_BANK_GROUPS; g++) last[g] = 6 * g + 3;
+    pick_set_pointers(last, pick_row + 1);
+    while (pairs.size() > 0) begin
+      pick_leaf_t leaves[$];
+      for (int g = 0; g < NUM_BANK_GROUPS && pairs.size() > 0; g++) begin
+        int hi;
+        int lo;
+        int base;
+        int hi_at;
+        int lo_at;
+        bit taken[6];
+        hi = pairs[0] / 32;
+        lo = pairs[0] % 32;
+        void'(pairs.pop_front());
+        base = 6 * g;
+        case ({hi[0], lo[0]})
+          2'b11: begin hi_at = 0; lo_at = 2; end
+          2'b00: begin hi_at = 3; lo_at = 5; end
+          2'b10: begin hi_at = 1; lo_at = 3; end
+          default: begin hi_at = 4; lo_at = 2; end
+        endcase
+        leaves.push_back('{index: base + hi_at, group: g, cas_leaf: cas_leaf, prio: hi / 2});
+        leaves.push_back('{index: base + lo_at, group: g, cas_leaf: cas_leaf, prio: lo / 2});
+        taken = '{default: 0};
+        taken[hi_at] = 1;
+        taken[lo_at] = 1;
+        if (lo / 2 > 0) begin
+          for (int k = 0; k < 6; k++) begin
+            if (!taken[k]) leaves.push_back('{index: base + k, group: g, cas_leaf: cas_leaf,
+                                                prio: $urandom_range(lo / 2 - 1, 0)});
+          end
+        end
+      end
+      pick_case(name, leaves);
+    end
+  endtask
+
+  // pointers at both ends of the table, in the middle and at both ends of a segment of eight
+  localparam int PICK_EDGE_LAST[NUM_BANK_GROUPS] = '{0, 95, 44, 40, 47, 16, 23, 60, 8, 87, 52, 30, 70, 76, 3, 84};
+
+  // three leaves of one prio around each pointer, the same index sets on every seed
+  function automatic void pick_edge_set(int last, ref int set[$]);
+    case (last)
+      0: set = '{0, 1, 92};
+      95: set = '{95, 94, 5};
+      44: set = '{43, 44, 45};
+      40: set = '{39, 40, 42};
+      47: set = '{46, 47, 57};
+      16: set = '{15, 16, 18};
+      23: set = '{22, 23, 24};
+      60: set = '{60, 61, 62};
+      8: set = '{7, 8, 9};
+      87: set = '{87, 88, 89};
+      52: set = '{52, 53};
+      30: set = '{29, 30, 31};
+      70: set = '{69, 70, 71};
+      76: set = '{75, 76, 78};
+      3: set = '{2, 3, 6};
+      default: set = '{84, 85, 86};
+    endcase
+  endfunction
+
+  task automatic pick_edges(int row);
+    int order[NUM_BANK_GROUPS];
+    int last[NUM_BANK_GROUPS];
+    int at_zero;
+    int at_top;
+    int at_middle;
+    pick_shuffle_groups(order);
+    for (int g = 0; g < NUM_BANK_GROUPS; g++) last[order[g]] = PICK_EDGE_LAST[g];
+    at_zero = order[0];
+    at_top = order[1];
+    at_middle = order[2];
+    pick_set_pointers(last, row);
+
+    // directed ties around every pointer, for both trees
+    for (int kind = 0; kind < 2; kind++) begin
+      pick_leaf_t leaves[$];
+      for (int g = 0; g < NUM_BANK_GROUPS; g++) begin
+        int set[$];
+        int prio;
+        pick_edge_set(last[g], set);
+        prio = $urandom_range(15, 0);
+        foreach (set[k]) leaves.push_back('{index: set[k], group: g, cas_leaf: kind == 0, prio: prio});
+      end
+      pick_case(kind == 0 ? "rotation ties, CAS" : "rotation ties, miss", leaves);
+    end
+
+    // random ties near the pointers and at the segment ends, sometimes one prio level apart
+    for (int c = 0; c < 12; c++) begin
+      pick_leaf_t leaves[$];
+      bit used[RQ_DEPTH];
+      for (int i = 0; i < RQ_DEPTH; i++) used[i] = 0;
+      pick_shuffle_groups(order);
+      for (int k = 0; k < NUM_BANK_GROUPS; k++) begin
+        int g;
+        int near[$];
+        int want;
+        int prio;
+        g = order[k];
+        near = '{last[g] - 2, last[g] - 1, last[g], last[g] + 1, last[g] + 2, 8 * (last[g] / 8) - 1,
+                 8 * (last[g] / 8), 8 * (last[g] / 8) + 7, 8 * (last[g] / 8) + 8, 0, RQ_DEPTH - 1};
+        near.shuffle();
+        want = $urandom_range(4, 2);
+        prio = $urandom_range(15, 0);
+        foreach (near[n]) begin
+          if (want > 0 && near[n] >= 0 && near[n] < RQ_DEPTH && !used[near[n]]) begin
+            used[near[n]] = 1;
+            want--;
+            leaves.push_back('{index: near[n], group: g, cas_leaf: c % 2 == 0,
+                               prio: ($urandom_range(3, 0) == 0 && prio > 0) ? prio - 1 : prio});
+          end
+        end
+      end
+      pick_case(c % 2 == 0 ? "rotation near the pointer, CAS" : "rotation near the pointer, miss", leaves);
+    end
+
+    // a single leaf at each end of the table, in the groups with the pointer at 0, at the top
+    // and in a segment
+    for (int kind = 0; kind < 2; kind++) begin
+      int groups[3];
+      groups = '{at_zero, at_top, at_middle};
+      foreach (groups[k]) begin
+        pick_leaf_t leaves[$];
+        leaves.push_back('{index: 0, group: groups[k], cas_leaf: kind == 0, prio: $urandom_range(15, 0)});
+        pick_case(kind == 0 ? "single leaf 0, CAS" : "single leaf 0, miss", leaves);
+        leaves.delete();
+        leaves.push_back('{index: RQ_DEPTH - 1, group: groups[k], cas_leaf: kind == 0, prio: $urandom_range(15, 0)});
+        pick_case(kind == 0 ? "single leaf 95, CAS" : "single leaf 95, miss", leaves);
+      end
+    end
+
+    // all 96 leaves in one group, one prio and then random prios
+    for (int kind = 0; kind < 2; kind++) begin
+      int groups[3];
+      groups = '{at_zero, at_top, at_middle};
+      foreach (groups[k]) begin
+        pick_leaf_t leaves[$];
+        int prio;
+        prio = $urandom_range(15, 0);
+        for (int i = 0; i < RQ_DEPTH; i++) leaves.push_back('{index: i, group: groups[k], cas_leaf: kind == 0, prio: prio});
+        pick_case(kind == 0 ? "96 leaves of one prio, CAS" : "96 leaves of one prio, miss", leaves);
+        leaves.delete();
+        for (int i = 0; i < RQ_DEPTH; i++)
+          leaves.push_back('{index: i, group: groups[k], cas_leaf: kind == 0, prio: $urandom_range(15, 0)});
+        pick_case(kind == 0 ? "96 leaves of random prio, CAS" : "96 leaves of random prio, miss", leaves);
+      end
+    end
+
+    // all 96 leaves over every group, both trees
+    for (int c = 0; c < 2; c++) begin
+      pick_leaf_t leaves[$];
+      for (int i = 0; i < RQ_DEPTH; i++)
+        leaves.push_back('{index: i, group: $urandom_range(NUM_BANK_GROUPS - 1, 0), cas_leaf: $urandom_range(1, 0) == 1,
+                           prio: $urandom_range(15, 0)});
+      pick_case("96 leaves over every group", leaves);
+    end
+  endtask
+
+  task automatic test_pick_full();
+    longint start;
+    reset_all(tb_perf_timing());
+    cfg.sched.page_policy = PAGE_OPEN;
+    cfg.sched.hit_cap = 0;
+    credit_random = 0;
+    pick_mismatches = 0;
+    pick_checks = 0;
+    pick_winners = 0;
+    pick_row = 10;
+    start = cycle;
+    pick_key_pairs(1);
+    pick_key_pairs(0);
+    pick_edges(20);
+    pick_edges(21);
+    pick_retire("end");
+    pick_watch = 0;
+    ip_run = 1'b1;
+    cfg.sched.hit_cap = 16;
+    credit_random = 1;
+    $display("METRIC pick_full checks %0d with_winner %0d mismatches %0d cycles %0d", pick_checks, pick_winners,
+             pick_mismatches, cycle - start);
+    if (pick_winners < 4000) $fatal(1, "pick: seed %0d: only %0d checks expected a winner", seed, pick_winners);
+    if (pick_mismatches != 0)
+      $fatal(1, "pick: seed %0d: %0d of %0d winner checks differ from the order model", seed, pick_mismatches,
+             pick_checks);
+  endtask
+
   initial begin
     qs_timing_cfg_t short_set;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1283,6 +1702,7 @@ module tb_scheduler;
     short_set.rcd = 3;
 
     gap_group = -1;
+    test_pick_full();
     test_miss_beside_hits();
     test_one_bank_hits();
     test_ccd_l_odd(1'b0);
