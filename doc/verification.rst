@@ -488,7 +488,7 @@ Stage-one pick order
 
 The pick cases run first in every seed. They compare the CAS and ACT winners of all 16 bank groups (``sch_il_cas_win``, ``sch_il_act_win``) with an order model in the testbench, written from the stage-one rules of :doc:`design`. A leaf's key is its escalation, class HIGH, age tier and a rotation bit, in that order. The rotation bit is set when the leaf index is below the entry that last received a CAS in the group (for the CAS winner) or an ACT (for the ACT winner). The highest key wins, and a tie goes to the higher index. The model takes the last CAS and ACT entry of each group from ``il_sch_issue``.
 
-Each case replaces the whole read table in one cycle while ``ip_run`` is low, so nothing issues, the batch stays on reads and every winner is formed from a table that holds still. Bank 0 of every group is open and RD-ready and banks 1 to 3 are closed and ACT-ready, so a hit to bank 0 is a CAS leaf, an entry of banks 1 to 3 is a miss leaf, and the bank conditions leave every leaf eligible. Eight cycles after the banks are ready and the drain flag is clear, both winners of every group are compared with the model in four consecutive cycles, one turn of the miss trees. A group without a leaf of a kind must show no winner of that kind. The pointers are placed first: one read per group at the chosen index is served with ``ip_run`` high, and the run stops unless the issue record then shows that entry as the group's last CAS and last ACT.
+Each case fills the read table anew while ``ip_run`` is low, so nothing issues and every winner is formed from a table that holds still. The queue frees an entry only after its CAS, and a held record can name its entry for three more cycles, so the entries of the previous case first clear ``cas_ok`` until no group shows a winner and are then freed for a cycle before the new ones are placed. Bank 0 of every group is open and RD-ready and banks 1 to 3 are closed and ACT-ready, so a hit to bank 0 is a CAS leaf, an entry of banks 1 to 3 is a miss leaf, and the bank conditions leave every leaf eligible. Eight cycles after the banks are ready and the drain flag is clear, both winners of every group are compared with the model in four consecutive cycles, one turn of the miss trees. A group without a leaf of a kind must show no winner of that kind. The pointers are placed first: one read per group at the chosen index is served with ``ip_run`` high, and the run stops unless the issue record then shows that entry as the group's last CAS and last ACT.
 
 .. list-table::
    :header-rows: 1
@@ -507,7 +507,7 @@ Each case replaces the whole read table in one cycle while ``ip_run`` is low, so
 
 The last three rows run on two pointer placements, each with a new row open in bank 0.
 
-A mismatch prints a line with the case, seed, cycle, group, winner kind, the expected entry and the entry seen (the first 30 lines), and the seed fails at the end of the pick cases. The run prints the number of checks as ``METRIC pick_full``.
+A mismatch prints a line with the case, seed, cycle, group, winner kind, the expected entry and the entry seen (the first 30 lines). At the end of the pick cases the number of mismatches of each case is printed, and the seed fails on any mismatch, or when fewer than 4,000 checks expected a winner. The run prints the number of checks as ``METRIC pick_full``.
 
 The cases cover the read table in a read batch. The write table in a drain, the crossing view and the held and replaced records of :doc:`design` are not covered, and :doc:`design` does not say whether the rotation pointer of a drain holds the write-table index or the entry index (write entries follow the 96 reads).
 

@@ -1266,6 +1266,7 @@ module tb_scheduler;
   int pick_mismatches;
   int pick_checks;
   int pick_winners;
+  int pick_case_mismatches[string];
 
   // entries of the last CAS and ACT per group, from the issue record
   always @(posedge clk) begin
@@ -1354,6 +1355,8 @@ module tb_scheduler;
   function automatic void pick_report(string name, int group, string kind, int expected, bit seen_valid,
                                       int seen);
     pick_mismatches++;
+    if (!pick_case_mismatches.exists(name)) pick_case_mismatches[name] = 0;
+    pick_case_mismatches[name]++;
     if (pick_mismatches <= PICK_REPORT)
       $display("PICK MISMATCH %s: seed %0d cycle %0d group %0d %s winner expected %s, seen %s", name, seed, cycle,
                group, kind, expected < 0 ? "none" : $sformatf("entry %0d", expected),
@@ -1641,6 +1644,7 @@ module tb_scheduler;
     pick_mismatches = 0;
     pick_checks = 0;
     pick_winners = 0;
+    pick_case_mismatches.delete();
     pick_row = 10;
     start = cycle;
     pick_key_pairs(1);
@@ -1654,6 +1658,7 @@ module tb_scheduler;
     credit_random = 1;
     $display("METRIC pick_full checks %0d with_winner %0d mismatches %0d cycles %0d", pick_checks, pick_winners,
              pick_mismatches, cycle - start);
+    foreach (pick_case_mismatches[name]) $display("PICK MISMATCHES %s: %0d", name, pick_case_mismatches[name]);
     if (pick_winners < 4000) $fatal(1, "pick: seed %0d: only %0d checks expected a winner", seed, pick_winners);
     if (pick_mismatches != 0)
       $fatal(1, "pick: seed %0d: %0d of %0d winner checks differ from the order model", seed, pick_mismatches,
