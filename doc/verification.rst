@@ -509,6 +509,25 @@ The last three rows run on two pointer placements, each with a new row open in b
 
 A mismatch prints a line with the case, seed, cycle, group, winner kind, the expected entry and the entry seen (the first 30 lines). At the end of the pick cases the number of mismatches of each case is printed, and the seed fails on any mismatch, or when fewer than 4,000 checks expected a winner. The run prints the number of checks as ``METRIC pick_full``.
 
+On seeds 1 to 3 of ``make test-unit UNITS=scheduler`` all 18,688 checks of each seed matched the model, of which about 6,700 expected a winner. Three one-line faults of the order rules were planted one at a time in copies of the tree, and each failed all three seeds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Fault
+     - Mismatches per seed
+     - Cases that caught it on seed 1
+   * - a tie goes to the lowest index of the highest segment of eight (``qs_sch_prio_pick``)
+     - 692 to 728
+     - key pairs, rotation ties, rotation near the pointer, 96 leaves of one priority and of random priorities, for both trees
+   * - the rotation bit inverted, so entries at and above the pointer go first (``qs_sch_group_pick``)
+     - 1,104 to 1,220
+     - every case except the single leaves, for both trees
+   * - the rotation compare of the low three index bits made inclusive, so the pointer's own entry counts as below it (``qs_sch_group_pick``)
+     - 940 to 992
+     - key pairs (first mismatch at cycle 87, CAS winner of group 1 expected entry 11, seen entry 9)
+
 The cases cover the read table in a read batch. The write table in a drain, the crossing view and the held and replaced records of :doc:`design` are not covered, and :doc:`design` does not say whether the rotation pointer of a drain holds the write-table index or the entry index (write entries follow the 96 reads).
 
 Cover points
