@@ -526,7 +526,7 @@ On seeds 1 to 3 of ``make test-unit UNITS=scheduler`` all 18,688 checks of each 
      - every case except the single leaves, for both trees
    * - the rotation compare of the low three index bits made inclusive, so the pointer's own entry counts as below it (``qs_sch_group_pick``)
      - 940 to 992
-     - key pairs (first mismatch at cycle 87, CAS winner of group 1 expected entry 11, seen entry 9)
+     - key pairs, rotation ties, rotation near the pointer and 96 leaves of one priority, for both trees
 
 The cases cover the read table in a read batch. The write table in a drain, the crossing view and the held and replaced records of :doc:`design` are not covered, and :doc:`design` does not say whether the rotation pointer of a drain holds the write-table index or the entry index (write entries follow the 96 reads).
 
