@@ -2,7 +2,8 @@ SHELL := /bin/bash
 .SHELLFLAGS := -eo pipefail -c
 
 BUILD ?= build
-JOBS ?= $(shell nproc)
+CORES := $(shell nproc)
+JOBS ?= $(CORES)
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
@@ -14,18 +15,47 @@ WAIVERS := rtl/lint/verilator.vlt
 RTL_SRCS := $(shell sed -e 's/\#.*//' $(RTL_F) | grep -v '^\s*$$')
 SVA_SRCS := $(shell sed -e 's/\#.*//' $(SVA_F) | grep -v '^\s*$$')
 
-SIM_FLAGS := --binary --timing --assert -j $(JOBS) -O2 \
+# job counts
+# JOBS drives the top-level builds. Unit builds run several at a time under make -j, so each
+# gets UNIT_JOBS. Simulations, formal tasks and mutant rows run in parallel up to the core count.
+UNIT_JOBS ?= 2
+TEST_JOBS ?= $(CORES)
+FORMAL_JOBS ?= $(CORES)
+MUTANT_JOBS ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
+export TEST_JOBS
+
+# object cache
+# Verilator's generated makefile prefixes every compile with OBJCACHE. The cache lives in the
+# build folder so it works without HOME, and the mutant copies share it through the environment.
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_MAXSIZE ?= 20G
+export OBJCACHE CCACHE_DIR CCACHE_MAXSIZE
+
+SIM_FLAGS = --binary --timing --assert -O2 \
 	--x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
 	-CFLAGS "-O1 -std=c++17" --Mdir
 
 UNITS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
 
-.PHONY: all ci lint lint-verilator lint-slang test test-unit test-top coverage formal elab model synth pnr gate mutants clean
+.PHONY: all ci lint lint-verilator lint-slang test test-unit test-top regress coverage formal elab model synth pnr gate mutants clean
 
 all: ci
 
-ci: lint test elab mutants formal
+# coverage is the test run of ci. The parts run one after another, each using every core, so the
+# large builds never overlap. Every part runs even after an earlier one fails, as with make -k.
+CI_PARTS := lint elab coverage formal mutants
+
+# The CPU time of each part is printed beside its wall time, so that the time on fewer cores can
+# be estimated from one run.
+ci:
+	@status=0; \
+	for part in $(CI_PARTS); do \
+	  TIMEFORMAT="ci: $$part took %0R s wall, %0U s user and %0S s system CPU"; \
+	  time $(MAKE) --no-print-directory $$part || { status=1; echo "ci: $$part failed"; }; \
+	done; \
+	exit $$status
 
 # lint
 
@@ -50,7 +80,7 @@ test: test-unit test-top
 define unit_rule
 $(BUILD)/unit/$(1)/Vtb_$(1): $(RTL_SRCS) $(SVA_SRCS) dv/unit/$(1)/tb.f $$(shell cat dv/unit/$(1)/tb.f)
 	@mkdir -p $$(dir $$@)
-	$(VERILATOR) $(SIM_FLAGS) $$(dir $$@)obj --top-module tb_$(1) -o ../Vtb_$(1) \
+	$(VERILATOR) -j $(UNIT_JOBS) $(SIM_FLAGS) $$(dir $$@)obj --top-module tb_$(1) -o ../Vtb_$(1) \
 	  -f $(RTL_F) -f $(SVA_F) -f dv/unit/$(1)/tb.f > $$(dir $$@)build.log 2>&1 || \
 	  { tail -n 40 $$(dir $$@)build.log; exit 1; }
 endef
@@ -63,13 +93,17 @@ test-unit: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb_$(u))
 # hour at -O1, against minutes at -O0, and the whole test list still runs in minutes.
 $(BUILD)/top/Vtb_top: $(RTL_SRCS) $(SVA_SRCS) dv/tb/tb.f $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) $(dir $@)obj -CFLAGS -O0 --top-module tb_top -o ../Vtb_top \
+	$(VERILATOR) -j $(JOBS) $(SIM_FLAGS) $(dir $@)obj -CFLAGS -O0 --top-module tb_top -o ../Vtb_top \
 	  -Idv/tb --timescale 1ps/1ps --output-split-cfuncs 3000 dv/tb/tb.vlt \
 	  -f $(RTL_F) -f $(SVA_F) -f dv/tb/tb.f > $(dir $@)build.log 2>&1 || \
 	  { tail -n 40 $(dir $@)build.log; exit 1; }
 
 test-top: $(BUILD)/top/Vtb_top
 	scripts/run_tests.sh top $(BUILD) dv/tests/cases/top_tests.txt dv/tests/known_failures.txt
+
+# the seeds of each top-level test after its lowest, which ci leaves out
+regress: $(BUILD)/top/Vtb_top
+	scripts/run_tests.sh top $(BUILD) dv/tests/cases/top_tests.txt dv/tests/known_failures.txt regress
 
 # coverage
 
@@ -85,7 +119,7 @@ COV_UNIT_FLAGS = $(if $(filter scheduler timing_engine,$(1)),-CFLAGS -O0 --outpu
 define cov_unit_rule
 $(COV_BUILD)/unit/$(1)/Vtb_$(1).bin: $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vlt dv/unit/$(1)/tb.f $$(shell cat dv/unit/$(1)/tb.f)
 	@mkdir -p $$(dir $$@)
-	$(VERILATOR) $(SIM_FLAGS) $$(dir $$@)obj $(COV_FLAGS) $(COV_UNIT_FLAGS) --top-module tb_$(1) -o ../Vtb_$(1).bin \
+	$(VERILATOR) -j $(UNIT_JOBS) $(SIM_FLAGS) $$(dir $$@)obj $(COV_FLAGS) $(COV_UNIT_FLAGS) --top-module tb_$(1) -o ../Vtb_$(1).bin \
 	  -f $(RTL_F) -f $(SVA_F) -f dv/unit/$(1)/tb.f > $$(dir $$@)build.log 2>&1 || \
 	  { tail -n 40 $$(dir $$@)build.log; exit 1; }
 
@@ -97,7 +131,7 @@ $(foreach u,$(UNITS),$(eval $(call cov_unit_rule,$(u))))
 # compiled at -O0 like the plain top build, for the same reason
 $(COV_BUILD)/top/Vtb_top.bin: $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vlt dv/tb/tb.f $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) $(dir $@)obj $(COV_FLAGS) -CFLAGS -O0 --top-module tb_top -o ../Vtb_top.bin \
+	$(VERILATOR) -j $(JOBS) $(SIM_FLAGS) $(dir $@)obj $(COV_FLAGS) -CFLAGS -O0 --top-module tb_top -o ../Vtb_top.bin \
 	  -Idv/tb --timescale 1ps/1ps --output-split-cfuncs 3000 dv/tb/tb.vlt \
 	  -f $(RTL_F) -f $(SVA_F) -f dv/tb/tb.f > $(dir $@)build.log 2>&1 || \
 	  { tail -n 40 $(dir $@)build.log; exit 1; }
@@ -105,19 +139,19 @@ $(COV_BUILD)/top/Vtb_top.bin: $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vlt d
 $(COV_BUILD)/top/Vtb_top: $(COV_BUILD)/top/Vtb_top.bin
 	ln -sf $(shell realpath -m --relative-to=$(dir $@) scripts/coverage_exec.sh) $@
 
-# every test runs once here, so ci runs this target in place of test
+# the test run of ci: every unit test on its seeds and the lowest seed of each top-level test
 coverage: $(foreach u,$(UNITS),$(COV_BUILD)/unit/$(u)/Vtb_$(u)) $(COV_BUILD)/top/Vtb_top
 	rm -f $(COV_BUILD)/unit/*/coverage/*.dat $(COV_BUILD)/top/coverage/*.dat
 	status=0; \
 	scripts/run_tests.sh unit $(COV_BUILD) $(UNITS) || status=1; \
-	scripts/run_tests.sh top $(COV_BUILD) dv/tests/cases/top_tests.txt dv/tests/known_failures.txt || status=1; \
+	scripts/run_tests.sh top $(COV_BUILD) dv/tests/cases/top_tests.txt dv/tests/known_failures.txt ci || status=1; \
 	scripts/coverage_report.py $(COV_BUILD) $(RTL_F) dv/coverage/exclusions.txt || status=1; \
 	exit $$status
 
 # formal
 
 formal:
-	TMPDIR=/tmp scripts/run_formal.sh $(BUILD)/formal dv/formal
+	TMPDIR=/tmp FORMAL_JOBS=$(FORMAL_JOBS) scripts/run_formal.sh $(BUILD)/formal dv/formal
 
 # elaboration checks
 
@@ -160,7 +194,7 @@ gate:
 	scripts/gate_sim.sh $(BUILD)
 
 mutants:
-	scripts/run_mutants.sh $(BUILD)/mutants dv/mutants/mutants.tsv 3
+	UNIT_JOBS=$(UNIT_JOBS) scripts/run_mutants.sh $(BUILD)/mutants dv/mutants/mutants.tsv $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)

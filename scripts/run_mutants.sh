@@ -4,12 +4,15 @@
 # A row is killed only when the test fails, a bound checker reports %Error, or its cycle watchdog
 # fires; a build error or a wall-clock time-out is reported and counts as not killed.
 # BUILD_WRAPPER, if set, prefixes each mutant's build command (a job slot or lock command).
+# UNIT_JOBS sets the compile jobs of each build. Every copy compiles through one object cache, so a
+# mutant recompiles only the generated files that its change touches.
 set -u
 build=${1:-build/mutants}
 table=${2:-dv/mutants/mutants.tsv}
 parallel=${3:-4}
 root=$(pwd)
 mkdir -p "$build"
+export CCACHE_DIR=${CCACHE_DIR:-$root/$build/ccache}
 
 run_row() {
   local id=$1 file=$2 line=$3 operator=$4 test=$5 old=$6 new=$7
@@ -36,7 +39,7 @@ indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstri
 lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
-  if ! ${BUILD_WRAPPER:-} make -C "$work" BUILD=build JOBS=2 "build/unit/$test/Vtb_$test" > "$work/build.log" 2>&1; then
+  if ! ${BUILD_WRAPPER:-} make -C "$work" BUILD=build UNIT_JOBS="${UNIT_JOBS:-2}" "build/unit/$test/Vtb_$test" > "$work/build.log" 2>&1; then
     echo "NOBUILD mutant $id ($file:$line)" > "$result"
     return
   fi

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # usage: run_tests.sh unit BUILD UNIT...
-#        run_tests.sh top BUILD TEST_LIST KNOWN_FAILURES
-# TEST_JOBS sets how many simulations run at once (default 4)
+#        run_tests.sh top BUILD TEST_LIST KNOWN_FAILURES [all|ci|regress]
+# TEST_JOBS sets how many simulations run at once (default 4). The ci selection takes the line with
+# the lowest seed of each test, and regress takes every other line.
 set -u
 kind=$1
 build=$2
@@ -60,12 +61,30 @@ if [ "$kind" = unit ]; then
 else
   list=$1
   known=$2
+  selection=${3:-all}
+  case $selection in
+    all | ci | regress) ;;
+    *) echo "unknown selection: $selection"; exit 1 ;;
+  esac
   mkdir -p "$build/top/logs"
   plan=()
-  while read -r test seed rest; do
-    case "$test" in '' | '#'*) continue ;; esac
+  while read -r test seed; do
     plan+=("$test $seed")
-  done < "$list"
+  done < <(awk -v selection="$selection" '
+    $1 == "" || $1 ~ /^#/ { next }
+    { test[NR] = $1; seed[NR] = $2; if (!($1 in lowest) || $2 + 0 < lowest[$1] + 0) lowest[$1] = $2 }
+    END {
+      for (n = 1; n <= NR; n++) {
+        if (!(n in test)) continue
+        first = seed[n] == lowest[test[n]] && !(test[n] in taken)
+        if (first) taken[test[n]] = 1
+        if (selection == "all" || (selection == "ci") == first) print test[n], seed[n]
+      }
+    }' "$list")
+  if [ ${#plan[@]} -eq 0 ]; then
+    echo "top: no tests selected from $list"
+    exit 1
+  fi
   for entry in "${plan[@]}"; do
     read -r test seed <<< "$entry"
     rm -f "$build/top/logs/$test.$seed.log.verdict"
