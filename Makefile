@@ -17,11 +17,13 @@ SVA_SRCS := $(shell sed -e 's/\#.*//' $(SVA_F) | grep -v '^\s*$$')
 
 # job counts
 # JOBS drives the top-level builds. Unit builds run several at a time under make -j, so each
-# gets UNIT_JOBS. Simulations, formal tasks and mutant rows run in parallel up to the core count.
+# gets UNIT_JOBS. Simulations, formal tasks and mutant rows run up to one per core, and a mutant
+# row, which mostly verilates and simulates on one thread, builds with one compile job.
 UNIT_JOBS ?= 2
 TEST_JOBS ?= $(CORES)
 FORMAL_JOBS ?= $(CORES)
-MUTANT_JOBS ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
+MUTANT_JOBS ?= $(CORES)
+MUTANT_BUILD_JOBS ?= 1
 export TEST_JOBS
 
 # object cache
@@ -31,6 +33,10 @@ OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 CCACHE_MAXSIZE ?= 20G
 export OBJCACHE CCACHE_DIR CCACHE_MAXSIZE
+
+# Each generated file of a unit build compiles on its own, without Verilator's grouping of files
+# by job count, so a mutant's rebuild recompiles only the files that its change touches.
+UNIT_OUTPUT ?= --output-groups 0
 
 SIM_FLAGS = --binary --timing --assert -O2 \
 	--x-initial unique --x-assign unique \
@@ -80,7 +86,7 @@ test: test-unit test-top
 define unit_rule
 $(BUILD)/unit/$(1)/Vtb_$(1): $(RTL_SRCS) $(SVA_SRCS) dv/unit/$(1)/tb.f $$(shell cat dv/unit/$(1)/tb.f)
 	@mkdir -p $$(dir $$@)
-	$(VERILATOR) -j $(UNIT_JOBS) $(SIM_FLAGS) $$(dir $$@)obj --top-module tb_$(1) -o ../Vtb_$(1) \
+	$(VERILATOR) -j $(UNIT_JOBS) $(SIM_FLAGS) $$(dir $$@)obj $(UNIT_OUTPUT) --top-module tb_$(1) -o ../Vtb_$(1) \
 	  -f $(RTL_F) -f $(SVA_F) -f dv/unit/$(1)/tb.f > $$(dir $$@)build.log 2>&1 || \
 	  { tail -n 40 $$(dir $$@)build.log; exit 1; }
 endef
@@ -194,7 +200,7 @@ gate:
 	scripts/gate_sim.sh $(BUILD)
 
 mutants:
-	UNIT_JOBS=$(UNIT_JOBS) scripts/run_mutants.sh $(BUILD)/mutants dv/mutants/mutants.tsv $(MUTANT_JOBS)
+	UNIT_JOBS=$(MUTANT_BUILD_JOBS) scripts/run_mutants.sh $(BUILD)/mutants dv/mutants/mutants.tsv $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)

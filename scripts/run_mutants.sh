@@ -66,6 +66,15 @@ PY
   rm -rf "$work/build/unit/$test/obj"
 }
 
+# unchanged builds of every unit test in the table first, to fill the object cache
+tests=$(awk -F'\t' 'NR > 1 && $1 != "" { print $6 }' "$table" | sort -u)
+for test in $tests; do
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do wait -n; done
+  ${BUILD_WRAPPER:-} make BUILD="$build/base" UNIT_JOBS="${UNIT_JOBS:-2}" "$build/base/unit/$test/Vtb_$test" \
+    > "$build/base-$test.log" 2>&1 || echo "unchanged build of $test failed ($build/base-$test.log)" &
+done
+wait
+
 ids=()
 while IFS=$'\t' read -r id file line class operator test old new; do
   [ "$id" = id ] && continue
