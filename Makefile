@@ -24,6 +24,7 @@ TEST_JOBS ?= $(CORES)
 FORMAL_JOBS ?= $(CORES)
 MUTANT_JOBS ?= $(CORES)
 MUTANT_BUILD_JOBS ?= 1
+MUTANT_BASE ?= $(BUILD)
 export TEST_JOBS
 
 # object cache
@@ -125,7 +126,7 @@ COV_UNIT_FLAGS = $(if $(filter scheduler timing_engine,$(1)),-CFLAGS -O0 --outpu
 define cov_unit_rule
 $(COV_BUILD)/unit/$(1)/Vtb_$(1).bin: $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vlt dv/unit/$(1)/tb.f $$(shell cat dv/unit/$(1)/tb.f)
 	@mkdir -p $$(dir $$@)
-	$(VERILATOR) -j $(UNIT_JOBS) $(SIM_FLAGS) $$(dir $$@)obj $(COV_FLAGS) $(COV_UNIT_FLAGS) --top-module tb_$(1) -o ../Vtb_$(1).bin \
+	$(VERILATOR) -j $(UNIT_JOBS) $(SIM_FLAGS) $$(dir $$@)obj $(UNIT_OUTPUT) $(COV_FLAGS) $(COV_UNIT_FLAGS) --top-module tb_$(1) -o ../Vtb_$(1).bin \
 	  -f $(RTL_F) -f $(SVA_F) -f dv/unit/$(1)/tb.f > $$(dir $$@)build.log 2>&1 || \
 	  { tail -n 40 $$(dir $$@)build.log; exit 1; }
 
@@ -200,7 +201,7 @@ gate:
 	scripts/gate_sim.sh $(BUILD)
 
 mutants:
-	UNIT_JOBS=$(MUTANT_BUILD_JOBS) scripts/run_mutants.sh $(BUILD)/mutants dv/mutants/mutants.tsv $(MUTANT_JOBS)
+	UNIT_JOBS=$(MUTANT_BUILD_JOBS) BASE_BUILD=$(MUTANT_BASE) scripts/run_mutants.sh $(BUILD)/mutants dv/mutants/mutants.tsv $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -4,15 +4,17 @@
 # A row is killed only when the test fails, a bound checker reports %Error, or its cycle watchdog
 # fires; a build error or a wall-clock time-out is reported and counts as not killed.
 # BUILD_WRAPPER, if set, prefixes each mutant's build command (a job slot or lock command).
-# UNIT_JOBS sets the compile jobs of each build. Every copy compiles through one object cache, so a
-# mutant recompiles only the generated files that its change touches.
+# UNIT_JOBS sets the compile jobs of each build. A row runs on the coverage build of its unit test,
+# with the flags of make coverage, and every copy compiles through one object cache, so after the
+# coverage builds of BASE_BUILD a mutant recompiles only the generated files that its change touches.
 set -u
 build=${1:-build/mutants}
 table=${2:-dv/mutants/mutants.tsv}
 parallel=${3:-4}
 root=$(pwd)
 mkdir -p "$build"
-export CCACHE_DIR=${CCACHE_DIR:-$root/$build/ccache}
+base=${BASE_BUILD:-build}
+export CCACHE_DIR=${CCACHE_DIR:-$root/$base/ccache}
 
 run_row() {
   local id=$1 file=$2 line=$3 operator=$4 test=$5 old=$6 new=$7
@@ -39,14 +41,14 @@ indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstri
 lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
-  if ! ${BUILD_WRAPPER:-} make -C "$work" BUILD=build UNIT_JOBS="${UNIT_JOBS:-2}" "build/unit/$test/Vtb_$test" > "$work/build.log" 2>&1; then
+  if ! ${BUILD_WRAPPER:-} make -C "$work" BUILD=build UNIT_JOBS="${UNIT_JOBS:-2}" "build/cov/unit/$test/Vtb_$test.bin" > "$work/build.log" 2>&1; then
     echo "NOBUILD mutant $id ($file:$line)" > "$result"
     return
   fi
   local seeds="1 2 3" outcome=survived seed status
   [ -f "$work/dv/unit/$test/seeds" ] && seeds=$(cat "$work/dv/unit/$test/seeds")
   for seed in $seeds; do
-    (cd "$work" && timeout 600 "build/unit/$test/Vtb_$test" +verilator+rand+reset+2 \
+    (cd "$work" && timeout 600 "build/cov/unit/$test/Vtb_$test.bin" +verilator+rand+reset+2 \
       +verilator+error+limit+100000 "+seed=$seed" > "run$seed.log" 2>&1)
     status=$?
     if [ $status -eq 124 ]; then
@@ -63,14 +65,14 @@ PY
     timeout) echo "TIMEOUT mutant $id ($file:$line): wall-clock limit, not a kill" > "$result" ;;
     *) echo "SURVIVED mutant $id ($file:$line $operator)" > "$result" ;;
   esac
-  rm -rf "$work/build/unit/$test/obj"
+  rm -rf "$work/build/cov/unit/$test/obj"
 }
 
-# unchanged builds of every unit test in the table first, to fill the object cache
+# the unchanged coverage builds of every unit test in the table fill the object cache
 tests=$(awk -F'\t' 'NR > 1 && $1 != "" { print $6 }' "$table" | sort -u)
 for test in $tests; do
   while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do wait -n; done
-  ${BUILD_WRAPPER:-} make BUILD="$build/base" UNIT_JOBS="${UNIT_JOBS:-2}" "$build/base/unit/$test/Vtb_$test" \
+  ${BUILD_WRAPPER:-} make BUILD="$base" UNIT_JOBS="${UNIT_JOBS:-2}" "$base/cov/unit/$test/Vtb_$test.bin" \
     > "$build/base-$test.log" 2>&1 || echo "unchanged build of $test failed ($build/base-$test.log)" &
 done
 wait
