@@ -50,18 +50,27 @@ UNITS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
 
 all: ci
 
-# coverage is the test run of ci. The parts run one after another, each using every core, so the
-# large builds never overlap. Every part runs even after an earlier one fails, as with make -k.
-CI_PARTS := lint elab coverage formal mutants
+# coverage is the test run of ci. lint, elab and formal run one after another beside it, because
+# the top-level coverage build spends most of its time compiling one file on one core. mutants
+# follows, once the coverage builds have filled the object cache. Every part runs even after
+# another fails, and each part's output is printed whole when it ends, with its wall and CPU time,
+# so that the time on fewer cores can be estimated from one run.
+CI_LOG = $(BUILD)/ci
 
-# The CPU time of each part is printed beside its wall time, so that the time on fewer cores can
-# be estimated from one run.
 ci:
-	@status=0; \
-	for part in $(CI_PARTS); do \
-	  TIMEFORMAT="ci: $$part took %0R s wall, %0U s user and %0S s system CPU"; \
-	  time $(MAKE) --no-print-directory $$part || { status=1; echo "ci: $$part failed"; }; \
-	done; \
+	@mkdir -p $(CI_LOG); \
+	part() { \
+	  TIMEFORMAT="ci: $$1 took %0R s wall, %0U s user and %0S s system CPU"; \
+	  { time $(MAKE) --no-print-directory $$1 > $(CI_LOG)/$$1.log 2>&1; } 2> $(CI_LOG)/$$1.time; \
+	  code=$$?; \
+	  cat $(CI_LOG)/$$1.log $(CI_LOG)/$$1.time; \
+	  [ $$code -eq 0 ] || { echo "ci: $$1 failed"; return 1; }; \
+	}; \
+	status=0; \
+	{ checks=0; part lint || checks=1; part elab || checks=1; part formal || checks=1; exit $$checks; } & \
+	part coverage || status=1; \
+	wait $$! || status=1; \
+	part mutants || status=1; \
 	exit $$status
 
 # lint
