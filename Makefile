@@ -17,12 +17,13 @@ SVA_SRCS := $(shell sed -e 's/\#.*//' $(SVA_F) | grep -v '^\s*$$')
 
 # job counts
 # JOBS drives the top-level builds. Unit builds run several at a time under make -j, so each
-# gets UNIT_JOBS. Simulations, formal tasks and mutant rows run up to one per core, and a mutant
-# row, which mostly verilates and simulates on one thread, builds with one compile job.
+# gets UNIT_JOBS. Simulations and formal tasks run up to one per core. Mutant rows run beside the
+# top-level tests in ci, so they take half the cores, and a row, which mostly verilates and
+# simulates on one thread, builds with one compile job.
 UNIT_JOBS ?= 2
 TEST_JOBS ?= $(CORES)
 FORMAL_JOBS ?= $(CORES)
-MUTANT_JOBS ?= $(CORES)
+MUTANT_JOBS ?= $(shell echo $$(( $(CORES) > 1 ? $(CORES) / 2 : 1 )))
 MUTANT_BUILD_JOBS ?= 1
 MUTANT_BASE ?= $(BUILD)
 export TEST_JOBS
@@ -46,14 +47,14 @@ SIM_FLAGS = --binary --timing --assert -O2 \
 
 UNITS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
 
-.PHONY: all ci lint lint-verilator lint-slang test test-unit test-top regress coverage formal elab model synth pnr gate mutants clean
+.PHONY: all ci lint lint-verilator lint-slang test test-unit test-top regress coverage coverage-units coverage-top formal elab model synth pnr gate mutants clean
 
 all: ci
 
-# coverage is the test run of ci. lint, elab and formal run one after another beside it, because
-# the top-level coverage build spends most of its time compiling one file on one core. mutants
-# follows, once the coverage builds have filled the object cache. Every part runs even after
-# another fails, and each part's output is printed whole when it ends, with its wall and CPU time,
+# coverage is the test run of ci. Its top-level build spends most of its time compiling one file
+# on one core, so lint, elab and formal run beside it, and the mutant rows start as soon as the
+# coverage builds of the unit tests have filled the object cache. Every part runs even after
+# another fails. The output of each part is printed whole when it ends, with its wall and CPU time,
 # so that the time on fewer cores can be estimated from one run.
 CI_LOG = $(BUILD)/ci
 
@@ -68,9 +69,16 @@ ci:
 	}; \
 	status=0; \
 	{ checks=0; part lint || checks=1; part elab || checks=1; part formal || checks=1; exit $$checks; } & \
+	checks_pid=$$!; \
+	part coverage-top & \
+	top_pid=$$!; \
+	part coverage-units || status=1; \
+	part mutants & \
+	mutants_pid=$$!; \
+	wait $$top_pid || status=1; \
 	part coverage || status=1; \
-	wait $$! || status=1; \
-	part mutants || status=1; \
+	wait $$mutants_pid || status=1; \
+	wait $$checks_pid || status=1; \
 	exit $$status
 
 # lint
@@ -127,8 +135,10 @@ COV_BUILD := $(BUILD)/cov
 COV_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 
 # The coverage builds of the scheduler and timing-engine testbenches are compiled at -O0 with split
-# functions, because one generated file of each took over half an hour at -O1.
-COV_UNIT_FLAGS = $(if $(filter scheduler timing_engine,$(1)),-CFLAGS -O0 --output-split-cfuncs 3000)
+# functions, because one generated file of each took over half an hour at -O1. Those of the RAS and
+# register testbenches are compiled at -O0 too, because their seeds run for about a second each
+# while their builds took minutes at -O1.
+COV_UNIT_FLAGS = $(if $(filter scheduler timing_engine,$(1)),-CFLAGS -O0 --output-split-cfuncs 3000)$(if $(filter ras regs,$(1)),-CFLAGS -O0)
 
 # The simulator is built as .bin beside a link to the wrapper that names its data file. Make dates a
 # link by the wrapper it points to, so the build is keyed on the .bin and the link is remade each time.
@@ -155,8 +165,12 @@ $(COV_BUILD)/top/Vtb_top.bin: $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vlt d
 $(COV_BUILD)/top/Vtb_top: $(COV_BUILD)/top/Vtb_top.bin
 	ln -sf $(shell realpath -m --relative-to=$(dir $@) scripts/coverage_exec.sh) $@
 
+coverage-units: $(foreach u,$(UNITS),$(COV_BUILD)/unit/$(u)/Vtb_$(u))
+
+coverage-top: $(COV_BUILD)/top/Vtb_top
+
 # the test run of ci: every unit test on its seeds and the lowest seed of each top-level test
-coverage: $(foreach u,$(UNITS),$(COV_BUILD)/unit/$(u)/Vtb_$(u)) $(COV_BUILD)/top/Vtb_top
+coverage: coverage-units coverage-top
 	rm -f $(COV_BUILD)/unit/*/coverage/*.dat $(COV_BUILD)/top/coverage/*.dat
 	status=0; \
 	scripts/run_tests.sh unit $(COV_BUILD) $(UNITS) || status=1; \
