@@ -135,10 +135,8 @@ COV_BUILD := $(BUILD)/cov
 COV_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 
 # The coverage builds of the scheduler and timing-engine testbenches are compiled at -O0 with split
-# functions, because one generated file of each took over half an hour at -O1. Those of the RAS and
-# register testbenches are compiled at -O0 too, because their seeds run for about a second each
-# while their builds took minutes at -O1.
-COV_UNIT_FLAGS = $(if $(filter scheduler timing_engine,$(1)),-CFLAGS -O0 --output-split-cfuncs 3000)$(if $(filter ras regs,$(1)),-CFLAGS -O0)
+# functions, because one generated file of each took over half an hour at -O1.
+COV_UNIT_FLAGS = $(if $(filter scheduler timing_engine,$(1)),-CFLAGS -O0 --output-split-cfuncs 3000)
 
 # The simulator is built as .bin beside a link to the wrapper that names its data file. Make dates a
 # link by the wrapper it points to, so the build is keyed on the .bin and the link is remade each time.
