@@ -506,7 +506,7 @@ Verilator returns 0 from ``get_coverage()``, so the hits are read from the cover
 Coverage
 --------
 
-``make coverage`` builds every unit testbench and ``tb_top`` with ``--coverage-line`` and ``--coverage-user`` into ``$(BUILD)/cov`` and runs the seeds and tests of ``make test`` through the same runner, so every check fails the target as it fails ``make test`` and ``known_failures.txt`` applies in the same way. It is built to replace ``make test`` in ``make ci``, so that each test runs once, but ``make ci`` still runs ``make test``, because a whole run takes longer than ``make ci`` allows it on the shared machine (see the results below). The top-level coverage simulator is compiled at -O0 like the plain one. Each simulator is built as ``<name>.bin`` behind ``scripts/coverage_exec.sh``, which gives every run its own data file under ``coverage/`` beside the simulator. A run that passes without writing its file fails. ``tb_fail`` writes the data file of a top-level run before its ``$fatal`` (``dv/tb/tb_coverage_flush.cpp``), so a failing test keeps its coverage up to the failed check. A run stopped by its time-out writes none.
+``make coverage`` is the test run of ``make ci``. It builds every unit testbench and ``tb_top`` with ``--coverage-line`` and ``--coverage-user`` into ``$(BUILD)/cov`` and runs the CI list through the runner of ``make test``, so every check fails the target as it fails ``make test`` and ``known_failures.txt`` applies in the same way. The CI list holds every unit testbench on its seeds (1 to 3, or the unit's ``seeds`` file) and, from ``dv/tests/cases/top_tests.txt``, the line with the lowest seed of each test, so a test joins CI with its first line. The other lines run in ``make regress`` on the plain build. The top-level coverage simulator is compiled at -O0 like the plain one. Each simulator is built as ``<name>.bin`` behind ``scripts/coverage_exec.sh``, which gives every run its own data file under ``coverage/`` beside the simulator. A run that passes without writing its file fails. ``tb_fail`` writes the data file of a top-level run before its ``$fatal`` (``dv/tb/tb_coverage_flush.cpp``), so a failing test keeps its coverage up to the failed check. A run stopped by its time-out writes none.
 
 ``scripts/coverage_report.py`` merges the files of the passing runs with ``verilator_coverage --write`` into ``$(BUILD)/cov/merged.dat`` and sums each point over instances. The target is judged on that merge alone, so a known failure cannot meet it. When some runs failed, all files are also merged into ``merged_all.dat``, its design figures are printed as not judged, and a cover point that only failing runs hit is named as such. Each run's verdict is read from the ``.verdict`` file that ``scripts/run_tests.sh`` leaves beside its log. A line is one of Verilator's ``line`` points (a statement block, or an arm of an ``if`` chain or ``case``), and a branch is one of its ``branch`` points (each side of an ``if`` without ``else`` and of a ``?:``). Only the files of ``rtl/qs.f`` are counted. The bound checkers and the testbench are not instrumented (``dv/coverage/coverage.vlt``), except ``tb_coverage.sv``, whose covergroup bins and cover properties are the cover points. Toggle coverage is not collected.
 
@@ -528,7 +528,27 @@ Every exclusion is a line of ``dv/coverage/exclusions.txt`` (``FILE:LINE`` or ``
 
 Verilator counts line points in procedural code only, so continuous assignments carry no points and a file's figures count its ``always`` blocks and functions. Verilator 5.052 also never counts an arm whose body ends in ``return``: a ``case`` arm or ``if`` branch of a function that returns a value directly keeps a count of zero however often it runs, as a twenty-line example shows, while the same function written with a result variable is counted. Such arms are live, so they are not excluded and count as missed. They remain in ``class_tier`` of ``qs_qos_bucket.sv`` and ``age_tier`` of ``qs_cmd_queue.sv``.
 
-Results of one run of ``make coverage BUILD=build COV_BUILD=build/cov`` with TEST_JOBS=4 on this tree. The coverage simulators were built first through the build locks of the shared machine, so the target itself only ran the tests and the report. The machine has 8 cores and 24 GB, and a layout, synthesis runs and other builds and simulations ran beside it at load averages of 11 to 33. The run did not finish. It was stopped after 82 of the 131 lines of ``top_tests.txt`` had finished, at 60 minutes into the top-level tests, and the report was taken on the runs that had finished. The unfinished lines are those from line 83 (wtr_dependency_write on seed 2) on. They hold the maintenance, power-down and self-refresh tests from refresh_urgent_act on, the ordering tests, qos_escalated_write, the back-to-back stream tests and stop_under_traffic, and pde_after_read and pde_after_write, which were known failures then.
+Results of one run of the CI list on this tree. The coverage simulators were built beforehand through the build locks of the shared machine, and the 46 unit runs and 87 top-level runs then ran two at a time beside other jobs, before the top-level runs' share of ``make ci`` was timed. Every unit run passed. 84 top-level runs passed, qos_hi_latency among them (a known failure on seeds 2 and 3 only), and the known failures qos_turnaround, qos_row_alternate and b2b_streams_ccd_l8 failed as listed, so no run failed the target. The report passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Passing runs of the CI list (judged)
+   * - Lines over the design
+     - 90%
+     - 971 of 982 (98.9%)
+   * - Branches over the design
+     - 90%
+     - 1200 of 1218 (98.5%)
+   * - Cover points hit
+     - all 92
+     - 92 of 92
+
+Every unit is at or above 95% of lines and branches, the lowest being the scheduler's branches (116 of 122, 95.1%), the QoS and admission lines (108 of 113, 95.6%) and the command queue's branches (92 of 96, 95.8%). One file is below 90%, ``qs_sch_prio_pick.sv`` with 5 of 6 branches, as in the earlier run below. Every exclusion matched a point.
+
+Results of an earlier run of ``make coverage BUILD=build COV_BUILD=build/cov`` with TEST_JOBS=4, on an earlier tree and over every line of ``top_tests.txt``, before the CI list and before coverage joined ``make ci``. The coverage simulators were built first through the build locks of the shared machine, so the target itself only ran the tests and the report. The machine has 8 cores and 24 GB, and a layout, synthesis runs and other builds and simulations ran beside it at load averages of 11 to 33. The run did not finish. It was stopped after 82 of the 131 lines of ``top_tests.txt`` had finished, at 60 minutes into the top-level tests, and the report was taken on the runs that had finished. The unfinished lines are those from line 83 (wtr_dependency_write on seed 2) on. They hold the maintenance, power-down and self-refresh tests from refresh_urgent_act on, the ordering tests, qos_escalated_write, the back-to-back stream tests and stop_under_traffic, and pde_after_read and pde_after_write, which were known failures then.
 
 .. list-table::
    :header-rows: 1
@@ -560,14 +580,14 @@ Results of one run of ``make coverage BUILD=build COV_BUILD=build/cov`` with TES
 
 The load stretched every run. Each simulator reports its CPU time beside its wall time: the 46 unit runs used 797 s of CPU against 2,719 s of wall time, and the 74 passing top-level runs used 4,905 s against 11,304 s (a run that fails at a check prints neither). The three seeds of the scheduler testbench, built at -O0, took 452 to 463 s each (about 121 s of CPU), so the unit tests spent their last nine minutes on the scheduler and timing-engine seeds. qos_idle_return took 732 s of its 900-second limit on seed 1, with 287 s of CPU. ``make test`` was not timed beside this run, because its top-level simulator would have been a second top-level build from this tree on the machine at the same time.
 
-``make ci`` keeps ``make test``, because ``make coverage`` misses the time that it must meet to replace it. A whole run must finish in about 55 minutes on this machine, the time that ``make mutants`` takes beside it under ``make -j4``. In this run the coverage simulators took about 20 minutes with the unit builds beside the top-level build, the unit tests 12 minutes and the first 82 top-level lines 60 minutes, which is already 92 minutes with 49 lines left.
+That run was too slow to replace ``make test`` in ``make ci``: the coverage simulators took about 20 minutes with the unit builds beside the top-level build, the unit tests 12 minutes and the first 82 top-level lines 60 minutes, with 49 lines left. ``make ci`` therefore runs the shorter CI list, as described under Continuous integration below.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Target
-     - Passing runs of the partial run (judged)
+     - Passing runs of the earlier partial run (judged)
    * - Lines over the design
      - 90%
      - 964 of 975 (98.9%)
@@ -734,7 +754,7 @@ The read-return and write-buffer harnesses are bounded because their buffers (tw
 Planted faults
 --------------
 
-``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the tree and runs the row's unit test on its seeds (``dv/mutants/README.md``). The table holds 59 rows, 32 on control lines. Rows 61 to 75 were drawn with ``--since`` from the lines changed since the previous draw in ``qs_regs.sv``, ``qs_cmd_queue.sv`` and ``qs_init_power.sv`` (rows 61 to 70), then in ``qs_qos_bucket.sv``, ``qs_qos_admit.sv``, ``qs_refresh_rh.sv`` and ``qs_scheduler.sv`` (rows 71 to 75), and the table was committed before they ran. Every earlier row still finds its line by its text, so no row has left the table. The new rows were run with ``scripts/run_mutants.sh`` on a table of those rows alone. The earlier rows were last run after the rebuild of the issue loop, in a ``make mutants`` run that was cut short. Row 55 keeps its waiver, the only one in use.
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the tree and runs the row's unit test on its seeds (``dv/mutants/README.md``). A copy builds the coverage simulator of its unit test with the flags of ``make coverage``, and every build compiles through ccache. The unchanged coverage builds of ``$(BUILD)/cov`` (``MUTANT_BASE``), which ``make coverage`` has made earlier in ``make ci`` or ``make mutants`` makes first, fill the cache, so a mutant recompiles only the generated files that its change touches. Unit builds keep each generated file as its own compile (``--output-groups 0``) for this reason. The rows run ``MUTANT_JOBS`` at a time, each compiling with one job. The table holds 59 rows, 32 on control lines. Rows 61 to 75 were drawn with ``--since`` from the lines changed since the previous draw in ``qs_regs.sv``, ``qs_cmd_queue.sv`` and ``qs_init_power.sv`` (rows 61 to 70), then in ``qs_qos_bucket.sv``, ``qs_qos_admit.sv``, ``qs_refresh_rh.sv`` and ``qs_scheduler.sv`` (rows 71 to 75), and the table was committed before they ran. Every earlier row still finds its line by its text, so no row has left the table. The new rows were run with ``scripts/run_mutants.sh`` on a table of those rows alone. The earlier rows were last run after the rebuild of the issue loop, in a ``make mutants`` run that was cut short. Row 55 keeps its waiver, the only one in use.
 
 .. list-table::
    :header-rows: 1
@@ -752,10 +772,35 @@ Planted faults
    * - 37, 38, 43, 44, 45, 46, 47, 48, 49, 50, 52 to 56, 59, 60
      - not run against this tree
 
+Continuous integration
+----------------------
+
+``.ci/run`` installs make, g++, python3, perl and ccache from Debian's packages, checks the tools of the machine image, and runs ``make -k -j<cores> ci`` with the core count from ``nproc``. The parts of ``make ci`` overlap as follows, because the top-level coverage build spends most of its time compiling the C++ of the test tasks, one file on one core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Parts, in order
+   * - checks
+     - ``lint``, ``elab``, ``formal``
+   * - top-level build
+     - ``coverage-top``, the coverage simulator of ``tb_top``
+   * - unit builds, then tests
+     - ``coverage-units``, the coverage simulators of the unit testbenches, then ``coverage``, the CI list and the report, once the top-level build is done
+   * - planted faults
+     - ``mutants``, from the end of ``coverage-units``
+
+Each part's output is printed when it ends and is followed by a line ``ci: <part> took <wall> s wall, <user> s user and <system> s system CPU``, in which the CPU time covers every process the part started. A failed part fails ``make ci`` but stops no other part. Every job count follows the core count, as the overview of the repository lists under Running.
+
+Verilator's object builds go through ccache (``OBJCACHE``). The cache is ``$(BUILD)/ccache`` unless ``CCACHE_DIR`` is set, so a run needs no HOME.
+
+The wall and CPU time of each part, measured on this machine beside other jobs, and the times of ``.ci/run`` on eight and two cores are given in the overview of the repository, under Running. The two-core time is an estimate from those CPU times, and it exceeds the 90 minutes allowed.
+
 Running
 -------
 
-``make test-top`` builds ``tb_top`` and runs every line of ``dv/tests/cases/top_tests.txt`` (``<test> <seed>``), printing one result per line with its METRIC lines. A failing test listed in ``dv/tests/known_failures.txt`` (``<test> <reason>``) is reported as a known failure and does not fail the target. Every run uses ``+verilator+rand+reset+2`` on a build with ``--x-initial unique`` and ``--x-assign unique``, so state that the design does not reset starts random.
+``make test-top`` builds ``tb_top`` and runs every line of ``dv/tests/cases/top_tests.txt`` (``<test> <seed>``), printing one result per line with its METRIC lines. ``make coverage`` runs only the line with the lowest seed of each test, and ``make regress`` runs the other lines on the plain build, outside CI. A failing test listed in ``dv/tests/known_failures.txt`` (``<test> <reason>``) is reported as a known failure and does not fail the target. Every run uses ``+verilator+rand+reset+2`` on a build with ``--x-initial unique`` and ``--x-assign unique``, so state that the design does not reset starts random.
 
 One test can be built with the testbench lint on and run alone with the Makefile in ``dv/tb``, which builds into ``build/tb`` unless ``BUILD`` is given. ``COVERAGE=1`` adds ``--coverage-user``, and a passing run then writes ``coverage.dat``.
 

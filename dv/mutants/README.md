@@ -11,4 +11,6 @@ Every row of mutants.tsv is a deliberate test bug: a one-line change to an RTL f
 | test | the unit test that must catch the fault (dv/unit/TEST, its seed list) |
 | old, new | the line before and after the change |
 
+The copy builds the row's unit test with the flags of `make coverage` and through the object cache of the build folder, which the unchanged coverage builds fill first, so it recompiles only the generated files that its change touches.
+
 A row counts as killed only when the test fails, a bound checker prints `%Error`, or its cycle watchdog fires. A build error or a wall-clock time-out is not a kill. waivers.txt lists at most two rows that are not killed, each with its reason.
