@@ -72,7 +72,7 @@ Verilator's object builds go through ccache (OBJCACHE), whose cache sits in buil
 | .ci/run on a clean clone, nothing else running | 8 | not yet measured | |
 | .ci/run on a clean clone, nothing else running, `taskset -c 0,1` | 2 | not measured, estimated at about 95 minutes, over the 90-minute budget | the CPU time of every part below, 11,330 s in all, divided by two |
 
-The estimate is the sum of the CPU times of the parts, measured one by one on this machine while seven other jobs ran beside them (load averages of 10 to 16 on 8 cores), so each figure includes the slowdown that sharing cores causes. Two of its terms were not measured as they run in CI. The unit coverage builds were measured with grouped files, before the change that lets a mutant reuse them, and `make mutants` was not run, so its term is an upper bound from the parts of one row: the Verilator CPU time of the unit build, 10 s of compile and link, and the unit test's seed 1 for a killed row or all its seeds for the waived row 55.
+The estimate is the sum of the CPU times of the parts, measured one by one on this machine while seven other jobs ran beside them (load averages of 10 to 16 on 8 cores), so each figure includes the slowdown that sharing cores causes. Two of its terms were not measured as they run in CI. The unit coverage builds were measured with grouped files, before the change that lets a mutant reuse them, and `make mutants` was not run, so its term is an upper bound summed over the rows, each taken as the Verilator CPU time of its unit's coverage build, 10 s of compile and link (row 24 took 6.0 s beyond Verilator's own 16.6 s), and the unit test's seed 1 for a killed row or all its seeds for the waived row 55.
 
 | Part | Work | Wall time | CPU time (user and system) |
 |---|---|---|---|
@@ -81,12 +81,12 @@ The estimate is the sum of the CPU times of the parts, measured one by one on th
 | formal, two tasks at a time | 8 tasks, all passed | 12 min 11 s | 512 s |
 | coverage builds of the unit testbenches, one at a time | 14 builds, grouped files | | 1,439 s |
 | coverage build of tb_top, JOBS=4 | 1 build, 5.6 GB at its peak | 12 min 27 s | 770 s |
-| unit tests, two at a time | 46 runs, all passed | | 665 s |
+| unit tests, two at a time | 46 runs, all passed | | 665 s, the simulators' own figures |
 | top-level tests of the CI list, two at a time | 87 runs, 84 passed and 3 known failures | 55 min 5 s | 5,185 s |
 | coverage report | lines 98.9%, branches 98.5%, 92 of 92 cover points | 5 s | 5 s |
 | mutants | 59 rows | not run | at most 2,620 s (estimate) |
 
-The largest terms are the top-level tests, of which the QoS tests take 1,447 s, and the compile of the test-task file of tb_top, which runs at -O0 for the reason given under Known issues. `make regress` (51 lines) has not been run on this tree.
+The QoS tests take 1,447 s of the top-level tests' 5,185 s. `make regress` (51 lines) has not been run on this tree.
 
 ## Measured results
 
