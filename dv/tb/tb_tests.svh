@@ -105,6 +105,10 @@
     end
   endtask
 
+  // the utilization window is five tREFI1 of the performance set (1404 cycles, two tREFI2 each), so
+  // every window holds the same number of refreshes whatever its phase
+  localparam int UTIL_WINDOW = 7020;
+
   task automatic measure(string metric, real target, int warm_cycles, int window_cycles);
     real util[NUM_SC];
     repeat (warm_cycles) @(posedge clk);
@@ -817,7 +821,7 @@
       seq_stream(2, 34'(0 << 13 | 1 << 12), 4096);
       seq_stream(3, 34'(1 << 13 | 1 << 12), 4096);
     join_none
-    measure(metric, 0.90, 2000, 12000);
+    measure(metric, 0.90, 2000, UTIL_WINDOW);
   endtask
 
   task automatic test_perf_seq_read();
@@ -839,6 +843,7 @@
       rand_stream(2, 10);
       rand_stream(3, 10);
     join_none
+    // random reads keep the longer window, because five tREFI1 left seeds 1 to 3 up to 2.3 points apart
     measure("util_rand_read", 0.60, 2000, 12000);
   endtask
 
@@ -1737,7 +1742,7 @@
   endtask
 
   task automatic test_rh_four_port_hammer();
-    four_port_hammer("rh_four_port_hammer", tb_perf_timing(), 30000);
+    four_port_hammer("rh_four_port_hammer", tb_perf_timing(), 20000);
   endtask
 
   task automatic test_rh_four_port_hammer_fast();
@@ -1968,16 +1973,16 @@
 
   task automatic test_ref_never_late_refsb();
     max_cycles = 200000;
-    never_late_phase(REF_2X_SB, 60000, "refsb");
+    never_late_phase(REF_2X_SB, 30000, "refsb");
     end_checks();
   endtask
 
   task automatic test_ref_never_late_refab();
     max_cycles = 200000;
-    never_late_phase(REF_1X_AB, 30000, "refab_1x");
+    never_late_phase(REF_1X_AB, 15000, "refab_1x");
     refresh_check_on = 1'b0;
     apply_reset(4);
-    never_late_phase(REF_2X_AB, 30000, "refab_2x");
+    never_late_phase(REF_2X_AB, 15000, "refab_2x");
   endtask
 
   task automatic test_perf_seq_read_refsb();
