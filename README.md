@@ -86,7 +86,19 @@ The estimate is the sum of the CPU times of the parts, measured one by one on th
 | coverage report | lines 98.9%, branches 98.5%, 92 of 92 cover points | 5 s | 5 s |
 | mutants | 59 rows | not run | at most 2,620 s (estimate) |
 
-The QoS tests take 1,447 s of the top-level tests' 5,185 s. `make regress` (51 lines) has not been run on this tree.
+The QoS tests take 1,447 s of the top-level tests' 5,185 s. After these measurements the windows of perf_seq_read, perf_seq_read_refsb, max_phy_rdlat, ref_never_late_refsb, ref_never_late_refab and rh_four_port_hammer were shortened. Scaled by the simulated time of each, which fell from 42 to 28 or 29 us, 173 to 94 us, 187 to 129 us and 87 to 59 us, this saves about 290 s of CPU, which brings the two-core estimate to about 92 minutes, still over the budget. The shortened tests were run on the plain build of `make test-top` with their seeds of the table below.
+
+| Test | Window | Result on seeds 1 to 3 |
+|---|---|---|
+| perf_seq_read | 12000 to 7020 cycles, five tREFI1 | 93.5% (sc0) and 93.6% (sc1) on each seed, against 92.6% with the old window |
+| perf_seq_read_refsb | 12000 to 7020 cycles | 94.0% and 94.1% on each seed |
+| max_phy_rdlat | 12000 to 7020 cycles | 91.9% on each seed |
+| perf_rand_read | kept at 12000 cycles | with 7020 cycles, 74.5% to 76.8% (sc0) and 75.2% to 76.2% (sc1), more than a point apart |
+| ref_never_late_refsb | 60000 to 30000 cycles | seed 1 passed, 192 REFsb per subchannel, credit from -2 to 1 against limits of -2 and 1 |
+| ref_never_late_refab | 30000 to 15000 cycles in each mode | seed 1 passed, 19 REFab per rank in the 1x mode and 29 in the 2x mode, credit from -2 to 1 |
+| rh_four_port_hammer | 30000 to 20000 cycles | seed 1 passed, 783 ACTs to the bank against the 520 the test needs, 3 RFMs, at most 32 ACTs to a row against 64 |
+
+`make regress` (51 lines) has not been run on this tree.
 
 ## Measured results
 
