@@ -2,7 +2,8 @@ SHELL := /bin/bash
 .SHELLFLAGS := -eo pipefail -c
 
 BUILD ?= build
-JOBS ?= $(shell nproc)
+CORES := $(shell nproc)
+JOBS ?= $(CORES)
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
@@ -14,18 +15,71 @@ WAIVERS := rtl/lint/verilator.vlt
 RTL_SRCS := $(shell sed -e 's/\#.*//' $(RTL_F) | grep -v '^\s*$$')
 SVA_SRCS := $(shell sed -e 's/\#.*//' $(SVA_F) | grep -v '^\s*$$')
 
-SIM_FLAGS := --binary --timing --assert -j $(JOBS) -O2 \
+# job counts
+# JOBS drives the top-level builds. Unit builds run several at a time under make -j, so each
+# gets UNIT_JOBS. Simulations and formal tasks run up to one per core. Mutant rows run beside the
+# top-level tests in ci, so they take half the cores, and a row, which mostly verilates and
+# simulates on one thread, builds with one compile job.
+UNIT_JOBS ?= 2
+TEST_JOBS ?= $(CORES)
+FORMAL_JOBS ?= $(CORES)
+MUTANT_JOBS ?= $(shell echo $$(( $(CORES) > 1 ? $(CORES) / 2 : 1 )))
+MUTANT_BUILD_JOBS ?= 1
+MUTANT_BASE ?= $(BUILD)
+export TEST_JOBS
+
+# object cache
+# Verilator's generated makefile prefixes every compile with OBJCACHE. The cache lives in the
+# build folder so it works without HOME, and the mutant copies share it through the environment.
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_MAXSIZE ?= 20G
+export OBJCACHE CCACHE_DIR CCACHE_MAXSIZE
+
+# Each generated file of a unit build compiles on its own, without Verilator's grouping of files
+# by job count, so a mutant's rebuild recompiles only the files that its change touches.
+UNIT_OUTPUT ?= --output-groups 0
+
+SIM_FLAGS = --binary --timing --assert -O2 \
 	--x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
 	-CFLAGS "-O1 -std=c++17" --Mdir
 
 UNITS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
 
-.PHONY: all ci lint lint-verilator lint-slang test test-unit test-top coverage formal elab model synth pnr gate mutants clean
+.PHONY: all ci lint lint-verilator lint-slang test test-unit test-top regress coverage coverage-units coverage-top formal elab model synth pnr gate mutants clean
 
 all: ci
 
-ci: lint test elab mutants formal
+# coverage is the test run of ci. Its top-level build spends most of its time compiling one file
+# on one core, so lint, elab and formal run beside it, and the mutant rows start as soon as the
+# coverage builds of the unit tests have filled the object cache. Every part runs even after
+# another fails. The output of each part is printed whole when it ends, with its wall and CPU time,
+# so that the time on fewer cores can be estimated from one run.
+CI_LOG = $(BUILD)/ci
+
+ci:
+	@mkdir -p $(CI_LOG); \
+	part() { \
+	  TIMEFORMAT="ci: $$1 took %0R s wall, %0U s user and %0S s system CPU"; \
+	  { time $(MAKE) --no-print-directory $$1 > $(CI_LOG)/$$1.log 2>&1; } 2> $(CI_LOG)/$$1.time; \
+	  code=$$?; \
+	  cat $(CI_LOG)/$$1.log $(CI_LOG)/$$1.time; \
+	  [ $$code -eq 0 ] || { echo "ci: $$1 failed"; return 1; }; \
+	}; \
+	status=0; \
+	{ checks=0; part lint || checks=1; part elab || checks=1; part formal || checks=1; exit $$checks; } & \
+	checks_pid=$$!; \
+	part coverage-top & \
+	top_pid=$$!; \
+	part coverage-units || status=1; \
+	part mutants & \
+	mutants_pid=$$!; \
+	wait $$top_pid || status=1; \
+	part coverage || status=1; \
+	wait $$mutants_pid || status=1; \
+	wait $$checks_pid || status=1; \
+	exit $$status
 
 # lint
 
@@ -50,7 +104,7 @@ test: test-unit test-top
 define unit_rule
 $(BUILD)/unit/$(1)/Vtb_$(1): $(RTL_SRCS) $(SVA_SRCS) dv/unit/$(1)/tb.f $$(shell cat dv/unit/$(1)/tb.f)
 	@mkdir -p $$(dir $$@)
-	$(VERILATOR) $(SIM_FLAGS) $$(dir $$@)obj --top-module tb_$(1) -o ../Vtb_$(1) \
+	$(VERILATOR) -j $(UNIT_JOBS) $(SIM_FLAGS) $$(dir $$@)obj $(UNIT_OUTPUT) --top-module tb_$(1) -o ../Vtb_$(1) \
 	  -f $(RTL_F) -f $(SVA_F) -f dv/unit/$(1)/tb.f > $$(dir $$@)build.log 2>&1 || \
 	  { tail -n 40 $$(dir $$@)build.log; exit 1; }
 endef
@@ -63,13 +117,17 @@ test-unit: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb_$(u))
 # hour at -O1, against minutes at -O0, and the whole test list still runs in minutes.
 $(BUILD)/top/Vtb_top: $(RTL_SRCS) $(SVA_SRCS) dv/tb/tb.f $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) $(dir $@)obj -CFLAGS -O0 --top-module tb_top -o ../Vtb_top \
+	$(VERILATOR) -j $(JOBS) $(SIM_FLAGS) $(dir $@)obj -CFLAGS -O0 --top-module tb_top -o ../Vtb_top \
 	  -Idv/tb --timescale 1ps/1ps --output-split-cfuncs 3000 dv/tb/tb.vlt \
 	  -f $(RTL_F) -f $(SVA_F) -f dv/tb/tb.f > $(dir $@)build.log 2>&1 || \
 	  { tail -n 40 $(dir $@)build.log; exit 1; }
 
 test-top: $(BUILD)/top/Vtb_top
 	scripts/run_tests.sh top $(BUILD) dv/tests/cases/top_tests.txt dv/tests/known_failures.txt
+
+# the seeds of each top-level test after its lowest, which ci leaves out
+regress: $(BUILD)/top/Vtb_top
+	scripts/run_tests.sh top $(BUILD) dv/tests/cases/top_tests.txt dv/tests/known_failures.txt regress
 
 # coverage
 
@@ -85,7 +143,7 @@ COV_UNIT_FLAGS = $(if $(filter scheduler timing_engine,$(1)),-CFLAGS -O0 --outpu
 define cov_unit_rule
 $(COV_BUILD)/unit/$(1)/Vtb_$(1).bin: $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vlt dv/unit/$(1)/tb.f $$(shell cat dv/unit/$(1)/tb.f)
 	@mkdir -p $$(dir $$@)
-	$(VERILATOR) $(SIM_FLAGS) $$(dir $$@)obj $(COV_FLAGS) $(COV_UNIT_FLAGS) --top-module tb_$(1) -o ../Vtb_$(1).bin \
+	$(VERILATOR) -j $(UNIT_JOBS) $(SIM_FLAGS) $$(dir $$@)obj $(UNIT_OUTPUT) $(COV_FLAGS) $(COV_UNIT_FLAGS) --top-module tb_$(1) -o ../Vtb_$(1).bin \
 	  -f $(RTL_F) -f $(SVA_F) -f dv/unit/$(1)/tb.f > $$(dir $$@)build.log 2>&1 || \
 	  { tail -n 40 $$(dir $$@)build.log; exit 1; }
 
@@ -97,7 +155,7 @@ $(foreach u,$(UNITS),$(eval $(call cov_unit_rule,$(u))))
 # compiled at -O0 like the plain top build, for the same reason
 $(COV_BUILD)/top/Vtb_top.bin: $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vlt dv/tb/tb.f $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) $(dir $@)obj $(COV_FLAGS) -CFLAGS -O0 --top-module tb_top -o ../Vtb_top.bin \
+	$(VERILATOR) -j $(JOBS) $(SIM_FLAGS) $(dir $@)obj $(COV_FLAGS) -CFLAGS -O0 --top-module tb_top -o ../Vtb_top.bin \
 	  -Idv/tb --timescale 1ps/1ps --output-split-cfuncs 3000 dv/tb/tb.vlt \
 	  -f $(RTL_F) -f $(SVA_F) -f dv/tb/tb.f > $(dir $@)build.log 2>&1 || \
 	  { tail -n 40 $(dir $@)build.log; exit 1; }
@@ -105,19 +163,23 @@ $(COV_BUILD)/top/Vtb_top.bin: $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vlt d
 $(COV_BUILD)/top/Vtb_top: $(COV_BUILD)/top/Vtb_top.bin
 	ln -sf $(shell realpath -m --relative-to=$(dir $@) scripts/coverage_exec.sh) $@
 
-# every test runs once here, so ci runs this target in place of test
-coverage: $(foreach u,$(UNITS),$(COV_BUILD)/unit/$(u)/Vtb_$(u)) $(COV_BUILD)/top/Vtb_top
+coverage-units: $(foreach u,$(UNITS),$(COV_BUILD)/unit/$(u)/Vtb_$(u))
+
+coverage-top: $(COV_BUILD)/top/Vtb_top
+
+# the test run of ci: every unit test on its seeds and the lowest seed of each top-level test
+coverage: coverage-units coverage-top
 	rm -f $(COV_BUILD)/unit/*/coverage/*.dat $(COV_BUILD)/top/coverage/*.dat
 	status=0; \
 	scripts/run_tests.sh unit $(COV_BUILD) $(UNITS) || status=1; \
-	scripts/run_tests.sh top $(COV_BUILD) dv/tests/cases/top_tests.txt dv/tests/known_failures.txt || status=1; \
+	scripts/run_tests.sh top $(COV_BUILD) dv/tests/cases/top_tests.txt dv/tests/known_failures.txt ci || status=1; \
 	scripts/coverage_report.py $(COV_BUILD) $(RTL_F) dv/coverage/exclusions.txt || status=1; \
 	exit $$status
 
 # formal
 
 formal:
-	TMPDIR=/tmp scripts/run_formal.sh $(BUILD)/formal dv/formal
+	TMPDIR=/tmp FORMAL_JOBS=$(FORMAL_JOBS) scripts/run_formal.sh $(BUILD)/formal dv/formal
 
 # elaboration checks
 
@@ -160,7 +222,7 @@ gate:
 	scripts/gate_sim.sh $(BUILD)
 
 mutants:
-	scripts/run_mutants.sh $(BUILD)/mutants dv/mutants/mutants.tsv 3
+	UNIT_JOBS=$(MUTANT_BUILD_JOBS) BASE_BUILD=$(MUTANT_BASE) scripts/run_mutants.sh $(BUILD)/mutants dv/mutants/mutants.tsv $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)
