@@ -497,20 +497,22 @@ The scheduler picks, each cycle, at most one CAS (RD or WR, with or without auto
 Stage one
 ~~~~~~~~~
 
-Stage one sees the queue through two views of 96 leaves. The batch view holds the read table during a read batch and the write table during a drain (leaves 64 to 95 are then empty). The crossing view holds the other table, restricted to the commands that may issue against the batch: RMW reads and writes with ``wr_dep`` during a read batch, and reads with ``rd_dep`` during a drain. An RMW read in a drain is in the batch view. A leaf takes part when its entry is valid, has ``cas_ok`` and is not the entry of the previous cycle's CAS. It is a CAS leaf when it is a row hit and a miss leaf otherwise.
+Stage one sees the queue through two views of 96 leaves. The batch view holds the read table during a read batch and the write table during a drain (leaves 64 to 95 are then empty). The crossing view holds the other table, restricted to the commands that may issue against the batch: RMW reads and writes with ``wr_dep`` during a read batch, and reads with ``rd_dep`` during a drain. An RMW read in a drain is in the batch view. A leaf takes part when its entry is valid, has ``cas_ok`` and is not the entry of the previous cycle's CAS. That entry number is decoded in two halves of four bits, so each leaf ANDs one bit of each. It is a CAS leaf when it is a row hit and a miss leaf otherwise.
 
 Per-bank conditions are formed once per bank from the timing engine's soon bits (``te_sch_*_rdy``, legal in the cycle after the coming one), the bank table, the hit counters and the previous cycle's issue record. A bank that received a command in the previous cycle or is in the close mask is blocked.
 
 The hit cap is registered inside ``qs_scheduler`` before it is compared with the hit counters, because the compare feeds the miss trees and the configuration input arrives late in the cycle. A new ``HIT_CAP`` therefore takes effect in the cycle after it reaches the unit input, one cycle later than the other scheduler settings, which are read directly.
 
-Every leaf selects its table with its own copies of the direction flop, one for the batch view and one for the crossing view. Each copy is an instance of ``qs_sch_drain_copy``, which synthesis keeps as a level of hierarchy so that the copies are not merged back into one flop. A bound assertion checks that every copy equals ``sch_il_drain``.
+Every leaf selects its table with its own copies of the direction flop, one for the batch view and one for the crossing view. Each copy is an instance of ``qs_sch_drain_copy``, which synthesis keeps as a level of hierarchy so that the copies are not merged back into one flop. A bound assertion checks that every copy equals ``sch_il_drain``. The phase counters that turn the trees over their bank groups are copied the same way, because the next phase is known a cycle ahead. Every tree has one copy per slice of 16 leaves, which selects the bank conditions of the slice's group and drives the group compare of its leaves, and every bank group has one copy that selects between a new and a held record. No assertion checks the phase copies.
 
 * RD or WR ready: the bank is open, its soon bit is set, it is not blocked, and its streak has not ended. A streak ends when the group's miss record wants the bank and the bank is at its hit cap or the miss is escalated. In the cycle after a CAS to the bank's group, the soon bit of the cycle before also counts.
 * ACT ready: the bank is closed, its soon bit is set, it is not blocked and the refresh unit does not block ACTs to it.
 * PRE ready: the bank is open, its PRE soon bit is set, it is not blocked, the row has served a CAS since its ACT (or the group has no CAS winner), and the group's CAS winner is on another bank or the bank is at its hit cap.
 * Miss ready: ACT ready, or the PRE condition without its soon bit when the bank is at its hit cap. An escalated miss is also ready on an open row that has served a CAS since its ACT.
 
-Each tree (``qs_sch_group_pick``) serves one bank group in a cycle. It selects the leaves of that group and looks up their bank among the group's four conditions by the 2-bit bank address, so no leaf reads a 64-bank vector. The key is the entry's ``urgent``, ``high`` and ``tier`` bits from the summary, then one rotation bit, set when the leaf index is below the index that last received a CAS (or ACT) in the group. A tie goes to the higher index, so entries of one key are served in descending index order from the last served entry, wrapping at the top. An escalated entry is therefore served within one pass over the escalated entries of its group. The pick itself (``qs_sch_prio_pick``) finds the best key one bit at a time from the top, each bit an OR over the leaves still in, and then the highest remaining index in segments of eight. Only the one-hot winner drives the index and payload, so no leaf carries its payload through a tree of compares.
+Each tree (``qs_sch_group_pick``) serves one bank group in a cycle. It selects the leaves of that group and looks up their bank among the group's four conditions by the 2-bit bank address, so no leaf reads a 64-bank vector. The key is the entry's ``urgent``, ``high`` and ``tier`` bits from the summary, then one rotation bit, set when the leaf index is below the index that last received a CAS (or ACT) in the group. A tie goes to the higher index, so entries of one key are served in descending index order from the last served entry, wrapping at the top. An escalated entry is therefore served within one pass over the escalated entries of its group. The rotation compare is split into the upper index bits and the lowest three, and both parts are registered per tree a cycle ahead from the last served index of the group that the tree serves next, so each leaf forms its rotation bit with one gate.
+
+The pick itself (``qs_sch_prio_pick``) finds every level at once. The scheduler decodes each leaf's ``urgent``, ``high`` and ``tier`` bits into one of 16 levels, shared by all trees. Each tree ORs its valid leaves per level over a balanced tree. A leaf is at the best level when no level above its own holds a leaf, so every level bit reaches the leaves through one OR over the levels above it and one AND-OR with the leaf's one-hot level. The rotation bit then splits the marked leaves. The highest marked index is searched among the leaves with the rotation bit and among all of them at once, and the first is taken when it holds a leaf. Each search ANDs a leaf with the inverse of the blocks above it in a binary tree over the indexes, so it is as deep as that tree. The index and the payload leave the one-hot grant through balanced OR trees. A second balanced tree over pairs of leaves gives ``found`` and whether a second leaf is valid, which tells the adaptive page policy whether the winner was alone. Every step grows with the logarithm of the leaf count.
 
 .. list-table::
    :header-rows: 1
@@ -527,10 +529,10 @@ Each tree (``qs_sch_group_pick``) serves one bank group in a cycle. It selects t
      - Tree k serves group 4k + p, where p counts 0 to 3.
    * - Crossing CAS
      - 1
-     - All groups. Its winner's bank is checked after the pick.
+     - All groups. Its winner's bank is checked after the pick, within each group.
    * - Crossing miss
      - 1
-     - All groups. Its winner's bank is checked after the pick.
+     - All groups. Its winner's bank is checked after the pick, within each group.
 
 A group that is not served in a cycle keeps its record from the previous cycle. A held CAS record is dropped when its entry's CAS issued, its bank is blocked, the batch turned or a hold covers its direction. A held miss record is dropped when its ACT issued or its bank is blocked. A CAS tree serves each group every second cycle. A CAS holds the other banks of its group for tCCD_L, and when that ends three or more cycles later it can end on either parity of the turn. The soon bit of the cycle before the CAS therefore also makes a bank ready in the cycle after it, so a winner is in place by the first legal cycle (with tCCD_L of 17 nCK the next RD of the group follows three cycles later, not four). Stage two still requires the legal bit, and a winner formed this way that is not yet ready only holds its group's record for a cycle. The crossing winner replaces its group's record unless that record is escalated and the crossing one is not.
 

@@ -6,20 +6,30 @@ module qs_sch_group_pick
     parameter int unsigned PAY_W = 1,
     parameter int unsigned IDX_W = $clog2(N),
     parameter int unsigned PRIO_KEY_W = PRIO_W + CQ_TIER_W,
+    parameter int unsigned PRIO_LEVELS = 1 << PRIO_KEY_W,
     parameter int unsigned PHASE_W = 1,
+    parameter int unsigned SLICE = 16,
+    parameter int unsigned SLICES = (N + SLICE - 1) / SLICE,
     parameter int unsigned GROUP_BASE = 0
 ) (
+    input logic clk,
+    input logic rst_n,
+
     input logic [N-1:0]                   leaf_valid,
     input logic [N-1:0][BANK_GROUP_W-1:0] leaf_group,
     input logic [N-1:0][        BA_W-1:0] leaf_ba,
     input logic [N-1:0]                   leaf_alt,
-    input logic [N-1:0][  PRIO_KEY_W-1:0] leaf_prio,
+    input logic [N-1:0][ PRIO_LEVELS-1:0] leaf_level,
     input logic [N-1:0][       PAY_W-1:0] leaf_pay,
 
-    input logic [     PHASE_W-1:0] phase,
-    input logic [      NUM_BA-1:0] bank_ok,
-    input logic [      NUM_BA-1:0] bank_alt_ok,
-    input logic [       IDX_W-1:0] last,
+    // the group served now, one copy per slice of leaves, and the conditions of every group
+    // the tree serves in turn
+    input logic [     SLICES-1:0][PHASE_W-1:0] phase,
+    input logic [(1<<PHASE_W)-1:0][ NUM_BA-1:0] bank_ok,
+    input logic [(1<<PHASE_W)-1:0][ NUM_BA-1:0] bank_alt_ok,
+
+    // last served index of the group that the tree serves in the next cycle
+    input logic [IDX_W-1:0] last_next,
 
     output logic                  found,
     output logic                  multi,
@@ -31,61 +41,82 @@ module qs_sch_group_pick
   localparam int unsigned LOW_W = 3;
   localparam int unsigned LOW_N = 1 << LOW_W;
   localparam int unsigned HIGH_N = (N + LOW_N - 1) / LOW_N;
-  localparam int unsigned KEY_W = PRIO_KEY_W + 1;
 
-  // the rotation compare e < last, split so that each leaf needs one gate
-  logic [HIGH_N-1:0] high_below;
-  logic [HIGH_N-1:0] high_equal;
-  logic [ LOW_N-1:0] low_below;
+  // The rotation compare e < last is split into a high and a low part and registered a cycle
+  // ahead from the index of the group served next, so each leaf needs one gate of it.
+  logic [HIGH_N-1:0] high_below_q;
+  logic [HIGH_N-1:0] high_equal_q;
+  logic [ LOW_N-1:0] low_below_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      high_below_q <= '0;
+      high_equal_q <= '0;
+      low_below_q <= '0;
+    end else begin
+      for (int unsigned h = 0; h < HIGH_N; h++) begin
+        high_below_q[h] <= (IDX_W'(h) < (last_next >> LOW_W));
+        high_equal_q[h] <= (IDX_W'(h) == (last_next >> LOW_W));
+      end
+      for (int unsigned l = 0; l < LOW_N; l++) begin
+        low_below_q[l] <= (LOW_W'(l) < last_next[LOW_W-1:0]);
+      end
+    end
+  end
+
+  // bank conditions of the group served now, selected once per slice
+  logic [SLICES-1:0][NUM_BA-1:0] slice_ok;
+  logic [SLICES-1:0][NUM_BA-1:0] slice_alt_ok;
 
   always_comb begin
-    for (int unsigned h = 0; h < HIGH_N; h++) begin
-      high_below[h] = (IDX_W'(h) < (last >> LOW_W));
-      high_equal[h] = (IDX_W'(h) == (last >> LOW_W));
-    end
-    for (int unsigned l = 0; l < LOW_N; l++) begin
-      low_below[l] = (LOW_W'(l) < last[LOW_W-1:0]);
+    for (int unsigned s = 0; s < SLICES; s++) begin
+      slice_ok[s] = bank_ok[phase[s]];
+      slice_alt_ok[s] = bank_alt_ok[phase[s]];
     end
   end
 
   // leaves of this group whose bank is ready for their kind
   logic [N-1:0] valid;
-  logic [N-1:0][KEY_W-1:0] key;
+  logic [N-1:0] below;
 
   always_comb begin
     for (int unsigned e = 0; e < N; e++) begin
       logic ready;
-      logic below;
-      ready = leaf_alt[e] ? bank_alt_ok[leaf_ba[e]] : bank_ok[leaf_ba[e]];
-      below = high_below[e>>LOW_W] || (high_equal[e>>LOW_W] && low_below[e%LOW_N]);
-      valid[e] = leaf_valid[e] && (leaf_group[e] >> PHASE_W == BANK_GROUP_W'(GROUP_BASE)) &&
-                 (leaf_group[e][PHASE_W-1:0] == phase) && ready;
-      key[e] = {leaf_prio[e], below};
+      logic member;
+      int unsigned s;
+
+      s = e / SLICE;
+      ready = leaf_alt[e] ? slice_alt_ok[s][leaf_ba[e]] : slice_ok[s][leaf_ba[e]];
+      below[e] = high_below_q[e>>LOW_W] || (high_equal_q[e>>LOW_W] && low_below_q[e%LOW_N]);
+      member = (leaf_group[e] >> PHASE_W == BANK_GROUP_W'(GROUP_BASE)) &&
+               (leaf_group[e][PHASE_W-1:0] == phase[s]);
+      valid[e] = leaf_valid[e] && member && ready;
     end
   end
 
-  // entries below the last served one go first, the highest index among equals, so a tier is
-  // served in descending order from the last served entry and wraps at the bottom
+  // the best priority level first, then entries below the last served one, the highest index
+  // among equals, so a tier is served in descending order from the last served entry and wraps
+  // at the bottom
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [KEY_W-1:0] best_key;
+  logic best_below;
   /* verilator lint_on UNUSEDSIGNAL */
 
   qs_sch_prio_pick #(
-      .N    (N),
-      .KEY_W(KEY_W),
-      .PAY_W(PAY_W),
-      .IDX_W(IDX_W)
+      .N     (N),
+      .LEVELS(PRIO_LEVELS),
+      .PAY_W (PAY_W),
+      .IDX_W (IDX_W)
   ) u_pick (
       .valid       (valid),
-      .key         (key),
+      .level       (leaf_level),
+      .low         (below),
       .payload     (leaf_pay),
       .found       (found),
       .multi       (multi),
-      .best_key    (best_key),
+      .best_level  (best_prio),
+      .best_low    (best_below),
       .idx         (idx),
       .best_payload(best_pay)
   );
-
-  assign best_prio = best_key[KEY_W-1:1];
 
 endmodule

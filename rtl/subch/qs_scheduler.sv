@@ -38,12 +38,12 @@ module qs_scheduler
     output qs_service_t                 sch_qa_service
 );
 
-  localparam int unsigned READ_IDX_W = $clog2(READ_DEPTH);
   localparam int unsigned WRITE_IDX_W = $clog2(WRITE_DEPTH);
   localparam int unsigned WRITE_CNT_W = $clog2(WRITE_DEPTH + 1);
   localparam int unsigned LEAVES = (READ_DEPTH > WRITE_DEPTH) ? READ_DEPTH : WRITE_DEPTH;
   localparam int unsigned LEAF_W = $clog2(LEAVES);
   localparam int unsigned PRIO_KEY_W = PRIO_W + CQ_TIER_W;
+  localparam int unsigned PRIO_LEVELS = 1 << PRIO_KEY_W;
 
   // a CAS tree serves one of two bank groups and a miss tree one of four, in turn
   localparam int unsigned CAS_PHASES = 2;
@@ -52,6 +52,8 @@ module qs_scheduler
   localparam int unsigned MISS_PHASES = 4;
   localparam int unsigned MISS_PHASE_W = 2;
   localparam int unsigned MISS_TREES = NUM_BANK_GROUPS / MISS_PHASES;
+  localparam int unsigned SLICE = 16;
+  localparam int unsigned SLICES = (LEAVES + SLICE - 1) / SLICE;
 
   localparam int unsigned HI_PHASES = 8;
   localparam int unsigned HI_PHASE_W = $clog2(HI_PHASES);
@@ -204,13 +206,26 @@ module qs_scheduler
   logic [ READ_DEPTH-1:0] rd_masked;
   logic [WRITE_DEPTH-1:0] wr_masked;
 
+  // The entry number is decoded in two halves, so each leaf ANDs one bit of each instead of
+  // comparing the whole number.
+  localparam int unsigned MASK_LOW_W = 4;
+  localparam int unsigned MASK_HIGH_N = 1 << (ENT_W - MASK_LOW_W);
+
+  logic [(1<<MASK_LOW_W)-1:0] cas_entry_low;
+  logic [MASK_HIGH_N-1:0] cas_entry_high;
+
   always_comb begin
-    rd_masked = '0;
-    wr_masked = '0;
-    if (issue.cas_valid) begin
-      if (issue.cas_entry < ENT_W'(READ_DEPTH)) rd_masked[READ_IDX_W'(issue.cas_entry)] = 1'b1;
-      else if (issue.cas_entry >= ENT_W'(RQ_DEPTH))
-        wr_masked[WRITE_IDX_W'(issue.cas_entry - ENT_W'(RQ_DEPTH))] = 1'b1;
+    for (int unsigned l = 0; l < (1 << MASK_LOW_W); l++) begin
+      cas_entry_low[l] = (issue.cas_entry[MASK_LOW_W-1:0] == MASK_LOW_W'(l));
+    end
+    for (int unsigned h = 0; h < MASK_HIGH_N; h++) begin
+      cas_entry_high[h] = issue.cas_valid && (issue.cas_entry[ENT_W-1:MASK_LOW_W] == (ENT_W - MASK_LOW_W)'(h));
+    end
+    for (int unsigned i = 0; i < READ_DEPTH; i++) begin
+      rd_masked[i] = cas_entry_high[i>>MASK_LOW_W] && cas_entry_low[i%(1<<MASK_LOW_W)];
+    end
+    for (int unsigned j = 0; j < WRITE_DEPTH; j++) begin
+      wr_masked[j] = cas_entry_high[(RQ_DEPTH+j)>>MASK_LOW_W] && cas_entry_low[(RQ_DEPTH+j)%(1<<MASK_LOW_W)];
     end
   end
 
@@ -221,14 +236,15 @@ module qs_scheduler
   logic [LEAVES-1:0] batch_miss;
   logic [LEAVES-1:0] batch_is_rd;
   logic [LEAVES-1:0] batch_urgent;
-  logic [LEAVES-1:0][PRIO_KEY_W-1:0] batch_prio;
+  logic [LEAVES-1:0][PRIO_LEVELS-1:0] batch_level;
   logic [LEAVES-1:0][BANK_GROUP_W-1:0] batch_group;
   logic [LEAVES-1:0][BA_W-1:0] batch_ba;
   logic [LEAVES-1:0][$bits(cas_pay_t)-1:0] batch_cas_pay;
   logic [LEAVES-1:0][$bits(miss_pay_t)-1:0] batch_miss_pay;
   logic [LEAVES-1:0] cross_cas;
   logic [LEAVES-1:0] cross_miss;
-  logic [LEAVES-1:0][PRIO_W-1:0] cross_prio;
+  logic [LEAVES-1:0][1:0] cross_level;
+  logic [LEAVES-1:0] cross_high;
   logic [LEAVES-1:0][$bits(cross_cas_pay_t)-1:0] cross_cas_pay;
   logic [LEAVES-1:0][$bits(cross_miss_pay_t)-1:0] cross_miss_pay;
 
@@ -242,15 +258,15 @@ module qs_scheduler
     qs_sch_drain_copy u_batch_drain (
         .clk    (clk),
         .rst_n  (rst_n),
-        .drain_d(drain_d),
-        .drain_q(batch_drain_q[i])
+        .state_d(drain_d),
+        .state_q(batch_drain_q[i])
     );
 
     qs_sch_drain_copy u_cross_drain (
         .clk    (clk),
         .rst_n  (rst_n),
-        .drain_d(drain_d),
-        .drain_q(cross_drain_q[i])
+        .state_d(drain_d),
+        .state_q(cross_drain_q[i])
     );
   end
 
@@ -292,7 +308,7 @@ module qs_scheduler
       batch_cas[i] = batch_base && batch.row_hit && !(batch_is_rd[i] ? hold_rd_q : hold_wr_q);
       batch_miss[i] = batch_base && !batch.row_hit;
       batch_urgent[i] = batch.urgent;
-      batch_prio[i] = {batch.urgent, batch.high, batch.tier};
+      batch_level[i] = PRIO_LEVELS'(1'b1) << {batch.urgent, batch.high, batch.tier};
       batch_group[i] = {batch.addr.rank, batch.addr.bg};
       batch_ba[i] = batch.addr.ba;
       cas_pay = '{col: batch.addr.col, src: batch.src, ba: batch.addr.ba, is_rd: batch_is_rd[i]};
@@ -307,7 +323,8 @@ module qs_scheduler
                    (cross_drain_q[i] ? rd.rd_dep : (wr.need_rd || wr.wr_dep));
       cross_cas[i] = cross_base && crossing.row_hit && !(!cross_drain_q[i] && wr.need_rd && hold_rd_q);
       cross_miss[i] = cross_base && !crossing.row_hit;
-      cross_prio[i] = {crossing.urgent, crossing.high};
+      cross_level[i] = crossing.urgent ? 2'b10 : 2'b01;
+      cross_high[i] = crossing.high;
       cross_cas_rec = '{
           group: {crossing.addr.rank, crossing.addr.bg},
           pay: '{col: crossing.addr.col, src: crossing.src, ba: crossing.addr.ba, is_rd: cross_is_rd}
@@ -321,6 +338,68 @@ module qs_scheduler
     end
   end
 
+  // Every tree takes its own copies of the phase, one per slice of leaves, and every bank group
+  // its own copy for its record, so no phase flop drives the whole table. The copies load the
+  // next phase, which is known a cycle ahead.
+  logic [CAS_PHASE_W-1:0] cas_phase_d;
+  logic [MISS_PHASE_W-1:0] miss_phase_d;
+  logic [NUM_BANK_GROUPS-1:0] cas_served_q;
+  logic [NUM_BANK_GROUPS-1:0] miss_served_q;
+
+  assign cas_phase_d = cas_phase_q + 1'b1;
+  assign miss_phase_d = miss_phase_q + 1'b1;
+
+  for (genvar g = 0; g < NUM_BANK_GROUPS; g++) begin : g_served_copy
+    qs_sch_drain_copy #(
+        .RESET_VALUE(g % CAS_PHASES == 0)
+    ) u_cas_served (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .state_d(cas_phase_d == CAS_PHASE_W'(unsigned'(g))),
+        .state_q(cas_served_q[g])
+    );
+
+    qs_sch_drain_copy #(
+        .RESET_VALUE(g % MISS_PHASES == 0)
+    ) u_miss_served (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .state_d(miss_phase_d == MISS_PHASE_W'(unsigned'(g))),
+        .state_q(miss_served_q[g])
+    );
+  end
+
+  // last served index per bank group, as an index of its own table
+  function automatic logic [LEAF_W-1:0] table_index(logic [ENT_W-1:0] entry);
+    return (entry >= ENT_W'(RQ_DEPTH)) ? LEAF_W'(entry - ENT_W'(RQ_DEPTH)) : LEAF_W'(entry);
+  endfunction
+
+  logic [NUM_BANK_GROUPS-1:0][LEAF_W-1:0] last_cas_d;
+  logic [NUM_BANK_GROUPS-1:0][LEAF_W-1:0] last_act_d;
+
+  always_comb begin
+    last_cas_d = last_cas_q;
+    last_act_d = last_act_q;
+    if (issue.cas_valid) last_cas_d[issue.cas_bank[BANK_W-1:BA_W]] = table_index(issue.cas_entry);
+    if (issue.act_valid) last_act_d[issue.act_bank[BANK_W-1:BA_W]] = table_index(issue.act_entry);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_cas_q <= '0;
+    end else if (issue.cas_valid) begin
+      last_cas_q <= last_cas_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_act_q <= '0;
+    end else if (issue.act_valid) begin
+      last_act_q <= last_act_d;
+    end
+  end
+
   // batch trees
   logic [CAS_TREES-1:0] cas_found;
   logic [CAS_TREES-1:0] cas_multi;
@@ -329,31 +408,49 @@ module qs_scheduler
   logic [CAS_TREES-1:0][$bits(cas_pay_t)-1:0] cas_pay_bits;
 
   for (genvar k = 0; k < CAS_TREES; k++) begin : g_cas_tree
-    logic [BANK_GROUP_W-1:0] group;
-    logic [NUM_BA-1:0] wr_ok;
-    logic [NUM_BA-1:0] rd_ok;
+    logic [SLICES-1:0][CAS_PHASE_W-1:0] phase;
+    logic [CAS_PHASES-1:0][NUM_BA-1:0] wr_ok;
+    logic [CAS_PHASES-1:0][NUM_BA-1:0] rd_ok;
+    logic [LEAF_W-1:0] last_next;
 
-    assign group = {BANK_GROUP_W'(k) << CAS_PHASE_W} | BANK_GROUP_W'(cas_phase_q);
-    assign wr_ok = bank_wr_ok[group*NUM_BA+:NUM_BA];
-    assign rd_ok = bank_rd_ok[group*NUM_BA+:NUM_BA];
+    for (genvar s = 0; s < SLICES; s++) begin : g_phase_copy
+      qs_sch_drain_copy #(
+          .WIDTH(CAS_PHASE_W)
+      ) u_phase (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .state_d(cas_phase_d),
+          .state_q(phase[s])
+      );
+    end
+
+    for (genvar p = 0; p < CAS_PHASES; p++) begin : g_group
+      assign wr_ok[p] = bank_wr_ok[(k*CAS_PHASES+p)*NUM_BA+:NUM_BA];
+      assign rd_ok[p] = bank_rd_ok[(k*CAS_PHASES+p)*NUM_BA+:NUM_BA];
+    end
+
+    assign last_next = last_cas_d[{BANK_GROUP_W'(k) << CAS_PHASE_W} | BANK_GROUP_W'(cas_phase_d)];
 
     qs_sch_group_pick #(
-        .N    (LEAVES),
-        .PAY_W($bits(cas_pay_t)),
-        .IDX_W  (LEAF_W),
-        .PHASE_W(CAS_PHASE_W),
+        .N         (LEAVES),
+        .PAY_W     ($bits(cas_pay_t)),
+        .IDX_W     (LEAF_W),
+        .PHASE_W   (CAS_PHASE_W),
+        .SLICE     (SLICE),
         .GROUP_BASE(k)
     ) u_pick (
+        .clk        (clk),
+        .rst_n      (rst_n),
         .leaf_valid (batch_cas),
         .leaf_group (batch_group),
         .leaf_ba    (batch_ba),
         .leaf_alt   (batch_is_rd),
-        .leaf_prio  (batch_prio),
+        .leaf_level (batch_level),
         .leaf_pay   (batch_cas_pay),
-        .phase      (cas_phase_q),
+        .phase      (phase),
         .bank_ok    (wr_ok),
         .bank_alt_ok(rd_ok),
-        .last       (last_cas_q[group]),
+        .last_next  (last_next),
         .found      (cas_found[k]),
         .multi      (cas_multi[k]),
         .best_prio  (cas_prio[k]),
@@ -368,34 +465,52 @@ module qs_scheduler
   logic [MISS_TREES-1:0][$bits(miss_pay_t)-1:0] miss_pay_bits;
 
   for (genvar k = 0; k < MISS_TREES; k++) begin : g_miss_tree
-    logic [BANK_GROUP_W-1:0] group;
-    logic [NUM_BA-1:0] miss_ok;
-    logic [NUM_BA-1:0] urgent_ok;
+    logic [SLICES-1:0][MISS_PHASE_W-1:0] phase;
+    logic [MISS_PHASES-1:0][NUM_BA-1:0] miss_ok;
+    logic [MISS_PHASES-1:0][NUM_BA-1:0] urgent_ok;
+    logic [LEAF_W-1:0] last_next;
     /* verilator lint_off UNUSEDSIGNAL */
     logic multi;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign group = {BANK_GROUP_W'(k) << MISS_PHASE_W} | BANK_GROUP_W'(miss_phase_q);
-    assign miss_ok = bank_miss_ok[group*NUM_BA+:NUM_BA];
-    assign urgent_ok = bank_miss_urgent_ok[group*NUM_BA+:NUM_BA];
+    for (genvar s = 0; s < SLICES; s++) begin : g_phase_copy
+      qs_sch_drain_copy #(
+          .WIDTH(MISS_PHASE_W)
+      ) u_phase (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .state_d(miss_phase_d),
+          .state_q(phase[s])
+      );
+    end
+
+    for (genvar p = 0; p < MISS_PHASES; p++) begin : g_group
+      assign miss_ok[p] = bank_miss_ok[(k*MISS_PHASES+p)*NUM_BA+:NUM_BA];
+      assign urgent_ok[p] = bank_miss_urgent_ok[(k*MISS_PHASES+p)*NUM_BA+:NUM_BA];
+    end
+
+    assign last_next = last_act_d[{BANK_GROUP_W'(k) << MISS_PHASE_W} | BANK_GROUP_W'(miss_phase_d)];
 
     qs_sch_group_pick #(
-        .N    (LEAVES),
-        .PAY_W($bits(miss_pay_t)),
-        .IDX_W  (LEAF_W),
-        .PHASE_W(MISS_PHASE_W),
+        .N         (LEAVES),
+        .PAY_W     ($bits(miss_pay_t)),
+        .IDX_W     (LEAF_W),
+        .PHASE_W   (MISS_PHASE_W),
+        .SLICE     (SLICE),
         .GROUP_BASE(k)
     ) u_pick (
+        .clk        (clk),
+        .rst_n      (rst_n),
         .leaf_valid (batch_miss),
         .leaf_group (batch_group),
         .leaf_ba    (batch_ba),
         .leaf_alt   (batch_urgent),
-        .leaf_prio  (batch_prio),
+        .leaf_level (batch_level),
         .leaf_pay   (batch_miss_pay),
-        .phase      (miss_phase_q),
+        .phase      (phase),
         .bank_ok    (miss_ok),
         .bank_alt_ok(urgent_ok),
-        .last       (last_act_q[group]),
+        .last_next  (last_next),
         .found      (miss_found[k]),
         .multi      (multi),
         .best_prio  (miss_prio[k]),
@@ -419,34 +534,40 @@ module qs_scheduler
   logic cross_miss_multi;
   /* verilator lint_on UNUSEDSIGNAL */
 
+
   qs_sch_prio_pick #(
-      .N    (LEAVES),
-      .KEY_W(PRIO_W),
-      .PAY_W($bits(cross_cas_pay_t)),
-      .IDX_W(LEAF_W)
+      .N     (LEAVES),
+      .LEVELS(2),
+      .PAY_W ($bits(cross_cas_pay_t)),
+      .IDX_W (LEAF_W)
   ) u_cross_cas_pick (
       .valid       (cross_cas),
-      .key         (cross_prio),
+      .level       (cross_level),
+      .low         (cross_high),
       .payload     (cross_cas_pay),
       .found       (cross_cas_found),
       .multi       (cross_cas_multi),
-      .best_key    (cross_cas_prio),
+      .best_level  (cross_cas_prio[1]),
+      .best_low    (cross_cas_prio[0]),
       .idx         (cross_cas_idx),
       .best_payload(cross_cas_bits)
   );
 
+
   qs_sch_prio_pick #(
-      .N    (LEAVES),
-      .KEY_W(PRIO_W),
-      .PAY_W($bits(cross_miss_pay_t)),
-      .IDX_W(LEAF_W)
+      .N     (LEAVES),
+      .LEVELS(2),
+      .PAY_W ($bits(cross_miss_pay_t)),
+      .IDX_W (LEAF_W)
   ) u_cross_miss_pick (
       .valid       (cross_miss),
-      .key         (cross_prio),
+      .level       (cross_level),
+      .low         (cross_high),
       .payload     (cross_miss_pay),
       .found       (cross_miss_found),
       .multi       (cross_miss_multi),
-      .best_key    (cross_miss_prio),
+      .best_level  (cross_miss_prio[1]),
+      .best_low    (cross_miss_prio[0]),
       .idx         (cross_miss_idx),
       .best_payload(cross_miss_bits)
   );
@@ -473,21 +594,12 @@ module qs_scheduler
     cross_miss_pay_t cross_miss_rec;
     qs_sch_cas_win_t cross_cas_win;
     qs_sch_act_win_t cross_miss_win;
-    logic [BANK_W-1:0] cross_cas_bank;
-    logic [BANK_W-1:0] cross_miss_bank;
-    logic cross_cas_ready;
-    logic cross_miss_ready;
 
     cross_cas_rec = cross_cas_pay_t'(cross_cas_bits);
     cross_miss_rec = cross_miss_pay_t'(cross_miss_bits);
-    cross_cas_bank = {cross_cas_rec.group, cross_cas_rec.pay.ba};
-    cross_miss_bank = {cross_miss_rec.group, cross_miss_rec.pay.ba};
-    cross_cas_ready = cross_cas_rec.pay.is_rd ? bank_cross_rd_ok[cross_cas_bank] :
-                                                bank_cross_wr_ok[cross_cas_bank];
-    cross_miss_ready = bank_act_ok[cross_miss_bank] || bank_pre_urgent_ok[cross_miss_bank];
 
     cross_cas_win = '0;
-    cross_cas_win.valid = cross_cas_found && cross_cas_ready;
+    cross_cas_win.valid = cross_cas_found;
     cross_cas_win.prio = cross_cas_prio;
     cross_cas_win.entry = batch_entry(cross_cas_idx, !drain_q);
     cross_cas_win.ba = cross_cas_rec.pay.ba;
@@ -498,7 +610,7 @@ module qs_scheduler
     cross_cas_win.src = cross_cas_rec.pay.src;
 
     cross_miss_win = '0;
-    cross_miss_win.valid = cross_miss_found && cross_miss_ready;
+    cross_miss_win.valid = cross_miss_found;
     cross_miss_win.prio = cross_miss_prio;
     cross_miss_win.entry = batch_entry(cross_miss_idx, !drain_q);
     cross_miss_win.ba = cross_miss_rec.pay.ba;
@@ -515,6 +627,8 @@ module qs_scheduler
       logic [BANK_W-1:0] held_miss_bank;
       logic [BANK_W-1:0] cas_bank;
       logic [BANK_W-1:0] miss_bank;
+      logic [BANK_W-1:0] cross_bank;
+      logic cross_ready;
       logic cas_ready;
       logic miss_open;
       logic rmw_rd;
@@ -539,7 +653,7 @@ module qs_scheduler
         cas_next.valid = 1'b0;
       end
 
-      if (CAS_PHASE_W'(g) == cas_phase_q) begin
+      if (cas_served_q[g]) begin
         k = g / CAS_PHASES;
         pay = cas_pay_t'(cas_pay_bits[k]);
         rmw_rd = drain_q && pay.is_rd;
@@ -561,8 +675,11 @@ module qs_scheduler
         cas_next.src = pay.src;
       end
 
-      // a crossing command takes its group unless it would pass an escalated one
-      if (cross_cas_win.valid && cross_cas_rec.group == BANK_GROUP_W'(g) &&
+      // a ready crossing command takes its group unless it would pass an escalated one. Its
+      // bank is looked up within each group, so no lookup spans the 64 banks.
+      cross_bank = {BANK_GROUP_W'(g), cross_cas_rec.pay.ba};
+      cross_ready = cross_cas_rec.pay.is_rd ? bank_cross_rd_ok[cross_bank] : bank_cross_wr_ok[cross_bank];
+      if (cross_cas_win.valid && cross_ready && cross_cas_rec.group == BANK_GROUP_W'(g) &&
           (!cas_next.valid || !cas_next.prio[PRIO_W-1] || cross_cas_win.prio[PRIO_W-1])) begin
         cas_next = cross_cas_win;
       end
@@ -584,7 +701,7 @@ module qs_scheduler
         miss_next.valid = 1'b0;
       end
 
-      if (MISS_PHASE_W'(g) == miss_phase_q) begin
+      if (miss_served_q[g]) begin
         k = g / MISS_PHASES;
         mpay = miss_pay_t'(miss_pay_bits[k]);
         miss_next = '0;
@@ -597,7 +714,9 @@ module qs_scheduler
         miss_next.src = mpay.src;
       end
 
-      if (cross_miss_win.valid && cross_miss_rec.group == BANK_GROUP_W'(g) &&
+      cross_bank = {BANK_GROUP_W'(g), cross_miss_rec.pay.ba};
+      cross_ready = bank_act_ok[cross_bank] || bank_pre_urgent_ok[cross_bank];
+      if (cross_miss_win.valid && cross_ready && cross_miss_rec.group == BANK_GROUP_W'(g) &&
           (!miss_next.valid || !miss_next.prio[PRIO_W-1] || cross_miss_win.prio[PRIO_W-1])) begin
         miss_next = cross_miss_win;
       end
@@ -662,35 +781,14 @@ module qs_scheduler
       pre_win_q <= pre_win_d;
       pre_want_q <= pre_want_d;
       pre_urgent_q <= pre_urgent_d;
-      cas_phase_q <= cas_phase_q + 1'b1;
-      miss_phase_q <= miss_phase_q + 1'b1;
+      cas_phase_q <= cas_phase_d;
+      miss_phase_q <= miss_phase_d;
     end
   end
 
   assign sch_il_cas_win = cas_win_q;
   assign sch_il_act_win = act_win_q;
   assign sch_il_pre_win = pre_win_q;
-
-  // last served entry per bank group, as an index of its own table
-  function automatic logic [LEAF_W-1:0] table_index(logic [ENT_W-1:0] entry);
-    return (entry >= ENT_W'(RQ_DEPTH)) ? LEAF_W'(entry - ENT_W'(RQ_DEPTH)) : LEAF_W'(entry);
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_cas_q <= '0;
-    end else if (issue.cas_valid) begin
-      last_cas_q[issue.cas_bank[BANK_W-1:BA_W]] <= table_index(issue.cas_entry);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_act_q <= '0;
-    end else if (issue.act_valid) begin
-      last_act_q[issue.act_bank[BANK_W-1:BA_W]] <= table_index(issue.act_entry);
-    end
-  end
 
   // row-hit streaks
   always_ff @(posedge clk or negedge rst_n) begin
@@ -716,41 +814,85 @@ module qs_scheduler
   logic [NUM_RANKS-1:0][NUM_BA-1:0] work;
   logic [NUM_BANKS-1:0] bank_work;
 
+  // per-entry terms, then balanced reductions over the entries
+  localparam int unsigned COUNT_SIZE = 1 << $clog2(WRITE_DEPTH);
+
+  logic [ READ_DEPTH-1:0] rd_pend;
+  logic [ READ_DEPTH-1:0] rd_hi_pend;
+  logic [ READ_DEPTH-1:0] rd_dep_ready;
+  logic [WRITE_DEPTH-1:0] wr_pend;
+  logic [WRITE_DEPTH-1:0] wr_urgent;
+  logic [WRITE_DEPTH-1:0] wr_dep_ready;
+  logic [ READ_DEPTH-1:0][BANK_W-1:0] rd_bank;
+  logic [WRITE_DEPTH-1:0][BANK_W-1:0] wr_bank;
+  logic [ READ_DEPTH-1:0] rd_valid;
+  logic [WRITE_DEPTH-1:0] wr_valid;
+
   always_comb begin
-    wocc = '0;
-    rd_pending = 1'b0;
-    hi_rd_pending = 1'b0;
-    urgent_wr = 1'b0;
-    dep_wr_ready = 1'b0;
-    dep_rd_ready = 1'b0;
-    work = '0;
-    bank_work = '0;
     for (int unsigned i = 0; i < READ_DEPTH; i++) begin
       /* verilator lint_off UNUSEDSIGNAL */
       qs_cq_entry_t rd;
       /* verilator lint_on UNUSEDSIGNAL */
       rd = cq_sch_rd_entry[i];
-      if (rd.valid) work[rd.addr.rank][rd.addr.ba] = 1'b1;
-      if (rd.valid) bank_work[{rd.addr.rank, rd.addr.bg, rd.addr.ba}] = 1'b1;
-      if (rd.valid && rd.rd_dep && rd.cas_ok && rd.row_hit) dep_rd_ready = 1'b1;
-      if (rd.valid && !rd.rd_blocked) begin
-        rd_pending = 1'b1;
-        if (rd.high || rd.urgent) hi_rd_pending = 1'b1;
-      end
+      rd_pend[i] = rd.valid && !rd.rd_blocked;
+      rd_hi_pend[i] = rd_pend[i] && (rd.high || rd.urgent);
+      rd_dep_ready[i] = rd.valid && rd.rd_dep && rd.cas_ok && rd.row_hit;
+      rd_valid[i] = rd.valid;
+      rd_bank[i] = {rd.addr.rank, rd.addr.bg, rd.addr.ba};
     end
     for (int unsigned j = 0; j < WRITE_DEPTH; j++) begin
       /* verilator lint_off UNUSEDSIGNAL */
       qs_cq_entry_t wr;
       /* verilator lint_on UNUSEDSIGNAL */
       wr = cq_sch_wr_entry[j];
-      if (wr.valid) work[wr.addr.rank][wr.addr.ba] = 1'b1;
-      if (wr.valid) bank_work[{wr.addr.rank, wr.addr.bg, wr.addr.ba}] = 1'b1;
-      if (wr.valid && !wr.need_rd && wr.wr_dep && wr.cas_ok && wr.row_hit) dep_wr_ready = 1'b1;
-      if (wr.valid && !wr.rd_blocked) begin
-        wocc = wocc + 1'b1;
-        if (wr.urgent) urgent_wr = 1'b1;
+      wr_pend[j] = wr.valid && !wr.rd_blocked;
+      wr_urgent[j] = wr_pend[j] && wr.urgent;
+      wr_dep_ready[j] = wr.valid && !wr.need_rd && wr.wr_dep && wr.cas_ok && wr.row_hit;
+      wr_valid[j] = wr.valid;
+      wr_bank[j] = {wr.addr.rank, wr.addr.bg, wr.addr.ba};
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_work
+    logic [ READ_DEPTH-1:0] rd_here;
+    logic [WRITE_DEPTH-1:0] wr_here;
+
+    always_comb begin
+      for (int unsigned i = 0; i < READ_DEPTH; i++) rd_here[i] = rd_valid[i] && (rd_bank[i] == BANK_W'(unsigned'(b)));
+      for (int unsigned j = 0; j < WRITE_DEPTH; j++) wr_here[j] = wr_valid[j] && (wr_bank[j] == BANK_W'(unsigned'(b)));
+    end
+
+    assign bank_work[b] = |rd_here || |wr_here;
+  end
+
+  always_comb begin
+    rd_pending = |rd_pend;
+    hi_rd_pending = |rd_hi_pend;
+    dep_rd_ready = |rd_dep_ready;
+    urgent_wr = |wr_urgent;
+    dep_wr_ready = |wr_dep_ready;
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      for (int unsigned a = 0; a < NUM_BA; a++) begin
+        work[r][a] = 1'b0;
+        for (int unsigned g = 0; g < NUM_BG; g++) begin
+          work[r][a] = work[r][a] || bank_work[(r*NUM_BG+g)*NUM_BA+a];
+        end
       end
     end
+  end
+
+  // write occupancy by an adder tree, leaves at the top half of the array
+  logic [2*COUNT_SIZE-1:0][WRITE_CNT_W-1:0] count_node;
+
+  always_comb begin
+    count_node = '0;
+    for (int unsigned j = 0; j < WRITE_DEPTH; j++) begin
+      count_node[COUNT_SIZE+j] = WRITE_CNT_W'(wr_pend[j]);
+    end
+    for (int unsigned n = COUNT_SIZE - 1; n > 0; n--) begin
+      count_node[n] = count_node[2*n] + count_node[2*n+1];
+    end
+    wocc = count_node[1];
   end
 
   // write batching
@@ -834,8 +976,9 @@ module qs_scheduler
   logic [NUM_BANKS-1:0] hi_acc_q;
   logic [NUM_BANKS-1:0] hi_acc_d;
 
+  logic [NUM_BANKS-1:0][HI_SLICE-1:0] hi_at_bank;
+
   always_comb begin
-    hi_acc_d = (hi_phase_q == '0) ? '0 : hi_acc_q;
     for (int unsigned i = 0; i < HI_SLICE; i++) begin
       logic high;
       logic [BANK_W-1:0] bank;
@@ -855,8 +998,13 @@ module qs_scheduler
           end
         end
       end
-      if (high) hi_acc_d[bank] = 1'b1;
+      for (int unsigned b = 0; b < NUM_BANKS; b++) hi_at_bank[b][i] = high && (bank == BANK_W'(b));
     end
+  end
+
+  always_comb begin
+    hi_acc_d = (hi_phase_q == '0) ? '0 : hi_acc_q;
+    for (int unsigned b = 0; b < NUM_BANKS; b++) hi_acc_d[b] = hi_acc_d[b] || |hi_at_bank[b];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
