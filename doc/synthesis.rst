@@ -76,11 +76,11 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sch_cq_cas[0]`` to ``cq_phy_rd_tag[10]``, an input-to-output path
    * - qs_scheduler
-     - 132613
+     - 164332
      - 0
-     - -547.6
-     - -389420.1
-     - ``cq_sch_wr_entry[1292]`` through the leaf selection and a miss tree to ``sch_il_pre_win``
+     - -267.1
+     - -40884.6
+     - ``il_sch_issue[152]`` (the entry of the previous CAS) through the leaf mask, a miss tree and the miss record to ``sch_il_pre_win``
    * - qs_timing_engine
      - 39782
      - 0
@@ -152,7 +152,35 @@ The size parameters of ``qs_read_return``, ``qs_phy_if``, ``qs_scheduler`` and `
 
 The whole-controller run (see Whole controller) synthesized the units again on the sources in the tree. Its figures match the table except for ``qs_host_port`` (21,817 cells and 1250.4 ps at ``PORT_ID`` 0) and ``qs_ecc`` (111,572 cells). The cause of these differences has not been looked into. ``qs_scheduler`` has changed since that run, so its row comes from its own synthesis.
 
-``qs_timing_engine`` meets its cell and slack budgets. Its worst path starts at the maintenance command input, whose quarter-period input delay stands for stage two. ``qs_issue_loop``, synthesized flat, meets its slack budget and the 2.5 ns loop budget. Both figures come from the sources in the tree. ``qs_scheduler`` misses both its budgets after two attempts. The first attempt on the rebuilt stage one gave 162,216 cells and -2677.2 ps and the second 118,223 cells and -2203.2 ps. The fixes found by the first top-level runs (the ready bit of the cycle after a CAS to a bank group) and the closing of idle banks under HOLD then added flops and a per-bank OR over every queue entry, which gave 132,007 cells and -2368.7 ps (TNS -3,134,404.3 ps), with the critical path from the drain flop through the direction multiplexer of the batch view. The hit cap registered in the unit and a copy of the direction flop per leaf and view give the figures above. The worst paths now start at the queue summary input (and at ``il_sch_issue``) and run through the leaf selection and the 96-leaf pick trees, so the unit still misses both budgets.
+``qs_timing_engine`` meets its cell and slack budgets. Its worst path starts at the maintenance command input, whose quarter-period input delay stands for stage two. ``qs_issue_loop``, synthesized flat, meets its slack budget and the 2.5 ns loop budget. Both figures come from the sources in the tree. ``qs_scheduler`` misses both its budgets after two attempts. The first attempt on the rebuilt stage one gave 162,216 cells and -2677.2 ps and the second 118,223 cells and -2203.2 ps. The fixes found by the first top-level runs (the ready bit of the cycle after a CAS to a bank group) and the closing of idle banks under HOLD then added flops and a per-bank OR over every queue entry, which gave 132,007 cells and -2368.7 ps (TNS -3,134,404.3 ps), with the critical path from the drain flop through the direction multiplexer of the batch view. The hit cap registered in the unit and a copy of the direction flop per leaf and view give the figures above. The worst paths now start at the queue summary input (and at ``il_sch_issue``) and run through the leaf selection and the 96-leaf pick trees, so the unit still misses both budgets. Those figures came from picks that found the best key one bit at a time and the highest index through chains of ORs (-547.6 ps, 132,613 cells, TNS -389,420.1 ps).
+
+The picks have since been rebuilt in logarithmic depth (see the design description). Three synthesis runs of ``make synth UNIT=qs_scheduler`` at full size followed, each on the sources of its time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage one
+     - Cells
+     - WNS (ps)
+     - TNS (ps)
+     - Worst path
+   * - tournament of key and index, payload through the node choices
+     - 179,671
+     - -572.0
+     - -388,540.1
+     - ``il_sch_issue[151]`` through the leaf mask and a miss tree (1.47 ns in the tree) to ``sch_il_pre_win``
+   * - levels found at once, leaf level compared with the best, phase copies, registered rotation
+     - 154,675
+     - -410.8
+     - -338,415.3
+     - ``il_sch_issue[158]`` through the leaf mask, the crossing miss pick and its 64-bank lookup to ``sch_il_pre_win``
+   * - as above with the best level reached by a suffix OR, the previous CAS entry decoded in halves and the crossing lookup within each group (the sources in the tree)
+     - 164,332
+     - -267.1
+     - -40,884.6
+     - ``il_sch_issue[152]`` through the leaf mask and a miss tree to ``sch_il_pre_win``
+
+The unit still misses both budgets. Of the worst path, 505 ps lie between the input (after its 694.5 ps of input delay) and the tree, where the entry of the previous CAS masks its leaf, 1349 ps in the miss tree, and 485 ps in the miss record and the choice of the PRE winner. Inside the tree, the leaf's group, bank condition and mask take 171 ps, the level ORs, the search and the grant 888 ps, and the payload OR over the 96 leaves 290 ps, mapped as an AO222 followed by a chain of four OR4 cells. The path from ``cas_phase_q`` that failed in the whole-controller run is gone, because no phase flop reaches the leaves or the records any more. The reduced size (``UNIT_PARAMS="READ_DEPTH 12 WRITE_DEPTH 12"``) has not been synthesized again on these sources, so its row below is from the sources before the rebuild.
 
 The worst path of ``qs_cmd_queue`` runs from an input port to an output port without a register, so it uses the input and the output budget in one cycle. ``qs_regs`` had such a path from ``paddr`` to ``prdata`` (715.3 ps of slack), through the decode of a transfer whose setup phase fell in reset. Its response registers now load in every setup phase, in reset as well, and the figure above is measured after that change. ``qs_cmd_queue``, ``qs_scheduler``, ``qs_issue_loop``, ``qs_refresh_rh``, ``qs_ecc_rd``, ``qs_ecc``, ``qs_read_return``, ``qs_phy_if`` and ``qs_ras`` are past the 40,000 cells that one layout run can take.
 
@@ -177,7 +205,7 @@ Only a parameter of the unit's own module can set a reduced size, because ``VERI
      - ``READ_DEPTH`` and ``WRITE_DEPTH`` (read and write entries, ``RQ_DEPTH`` and ``WQ_DEPTH`` by default)
      - ``NUM_BANKS`` (64), through the bank state that each entry compares
    * - qs_scheduler
-     - 132,613
+     - 164,332
      - ``READ_DEPTH`` and ``WRITE_DEPTH`` (read and write queue entries that it takes, ``RQ_DEPTH`` and ``WQ_DEPTH`` by default)
      - ``NUM_BANKS`` (64)
    * - qs_ecc
