@@ -180,7 +180,7 @@ The picks have since been rebuilt in logarithmic depth (see the design descripti
      - -40,884.6
      - ``il_sch_issue[152]`` through the leaf mask and a miss tree to ``sch_il_pre_win``
 
-The unit still misses both budgets. Of the worst path, 505 ps lie between the input (after its 694.5 ps of input delay) and the tree, where the entry of the previous CAS masks its leaf, 1349 ps in the miss tree, and 485 ps in the miss record and the choice of the PRE winner. Inside the tree, the leaf's group, bank condition and mask take 171 ps, the level ORs, the search and the grant 888 ps, and the payload OR over the 96 leaves 290 ps, mapped as an AO222 followed by a chain of four OR4 cells. The path from ``cas_phase_q`` that failed in the whole-controller run is gone, because no phase flop reaches the leaves or the records any more. The reduced size (``UNIT_PARAMS="READ_DEPTH 12 WRITE_DEPTH 12"``) has not been synthesized again on these sources, so its row below is from the sources before the rebuild.
+The unit still misses both budgets. Of the worst path, 505 ps lie between the input (after its 694.5 ps of input delay) and the tree, where the entry of the previous CAS masks its leaf, 1349 ps in the miss tree, and 485 ps in the miss record and the choice of the PRE winner. Inside the tree, the leaf's group, bank condition and mask take 171 ps, the level ORs, the search and the grant 888 ps, and the payload OR over the 96 leaves 290 ps, mapped as an AO222 followed by a chain of four OR4 cells. The path from ``cas_phase_q`` that failed in the whole-controller run is gone, because no phase flop reaches the leaves or the records any more. At the reduced size (``UNIT_PARAMS="READ_DEPTH 12 WRITE_DEPTH 12"``) the sources in the tree give 37,700 cells and 256.2 ps (the row below), against 34,277 cells and 154.5 ps before the rebuild.
 
 The worst path of ``qs_cmd_queue`` runs from an input port to an output port without a register, so it uses the input and the output budget in one cycle. ``qs_regs`` had such a path from ``paddr`` to ``prdata`` (715.3 ps of slack), through the decode of a transfer whose setup phase fell in reset. Its response registers now load in every setup phase, in reset as well, and the figure above is measured after that change. ``qs_cmd_queue``, ``qs_scheduler``, ``qs_issue_loop``, ``qs_refresh_rh``, ``qs_ecc_rd``, ``qs_ecc``, ``qs_read_return``, ``qs_phy_if`` and ``qs_ras`` are past the 40,000 cells that one layout run can take.
 
@@ -254,11 +254,11 @@ The cell counts are those of the whole-controller run (see Whole controller). Th
      - not recorded
    * - qs_scheduler
      - ``READ_DEPTH 12 WRITE_DEPTH 12``
-     - 34277
+     - 37700
      - 0
-     - 154.5
+     - 256.2
      - 0.0
-     - ``cq_sch_wr_entry[42]`` through the leaf selection and a miss tree to ``sch_il_act_win``
+     - ``te_cq_bank_open[17]`` through the bank conditions and the miss record to ``sch_il_pre_win``
    * - qs_ras
      - ``RECORD_DEVS 3``
      - 27799
@@ -329,7 +329,7 @@ Most of what remains of ``qs_rh_bill`` at 16 banks is the sum over the triggerin
 
 At the default size the logic is the same as without the parameter. ``make synth UNIT=qs_refresh_rh`` gives the 58,722 cells and 529.6 ps of the results table, and Yosys proves the flattened module, with its RAMs mapped to flops, equivalent to the module before the parameter was added (``equiv_make -inames``, then ``equiv_simple``, which proved every one of the 69,859 equivalence points, and ``equiv_induct``). The unit testbench builds only the default size, so the tied-off banks are not simulated.
 
-At its reduced size ``qs_scheduler`` gave 34,246 cells and -75.6 ps (TNS -2,138.4 ps), with the worst path from ``cfg[649]``, a bit of the hit cap, through the hit compare and a miss tree to ``pre_urgent_q``. With the hit cap registered in the unit the worst path moved to the direction flop, whose single net to every leaf was mapped to a chain of 17 buffers, and gave 34,491 cells and -138.8 ps. The figures in the table are with both changes, the second being a copy of the direction flop per leaf and view. The worst paths now start at the queue summary input, whose selected leaf field drives 76 loads of the pick trees from one unbuffered gate (325 ps) before placement. Removing that input delay would take a cycle of scheduling latency, so it has not been done.
+Before the rebuilt picks, at its reduced size ``qs_scheduler`` gave 34,246 cells and -75.6 ps (TNS -2,138.4 ps), with the worst path from ``cfg[649]``, a bit of the hit cap, through the hit compare and a miss tree to ``pre_urgent_q``. With the hit cap registered in the unit the worst path moved to the direction flop, whose single net to every leaf was mapped to a chain of 17 buffers, and gave 34,491 cells and -138.8 ps. With both changes, the second being a copy of the direction flop per leaf and view, it gave 34,277 cells and 154.5 ps, with the worst paths from the queue summary input, whose selected leaf field drove 76 loads of the pick trees from one unbuffered gate (325 ps) before placement. The figures in the table are from the rebuilt picks.
 
 ``qs_ecc_dec`` (33,806 cells) is the one part of ``qs_ecc`` that ``PNR_UNITS`` lists, because it fits whole. The other units in the table can be laid out only whole until they get a parameter for their size.
 
