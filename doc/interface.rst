@@ -388,6 +388,8 @@ The controller never issues a command that breaks one of these rules with the pr
      - bank
      - ACT only to a precharged bank, RD and WR only to a bank open on the addressed row, REFab and RFMab only with every bank of the rank precharged
 
+The rules are applied exactly as listed only for settings with tRTRS of at most 8 nCK and with tRRD_L, tCCD_L and tWTR_L at least tRRD_S, tCCD_S and tWTR_S. The start-time checks refuse other settings (STATUS cause bits 16 and 17). A larger tRTRS would let a rank that issues a CAS every second cycle hold off every CAS of the other rank without bound.
+
 Refresh
 -------
 

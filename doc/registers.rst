@@ -37,7 +37,7 @@ Control and status
    * - 0x008
      - STATUS
      - RO
-     - [0] RUNNING, [1] CFG_ERR, [2] QUIESCENT, [3] INIT_DONE, [4] SR_ACTIVE, [15:8] CFG_ERR_CAUSE
+     - [0] RUNNING, [1] CFG_ERR, [2] QUIESCENT, [3] INIT_DONE, [4] SR_ACTIVE, [17:8] CFG_ERR_CAUSE
      - 0
    * - 0x00C
      - INT_STATUS
@@ -113,6 +113,10 @@ While ``HOLD`` is set, an open bank with no request for it in the command queue 
      - the refresh limit cannot be kept after a self-refresh exit: POSTPONE_MAX is 0, or tXS, tRFC and tREFI of the refresh mode break the condition given under Self-refresh exit in :doc:`interface`
    * - 15
      - tRP is 8 nCK or less (a tRP of 0 sets bit 12 as well)
+   * - 16
+     - tRTRS is above 8 nCK
+   * - 17
+     - tRRD_L is less than tRRD_S, tCCD_L is less than tCCD_S, or tWTR_L is less than tWTR_S
 
 DRAM configuration (quiescent-only)
 -----------------------------------

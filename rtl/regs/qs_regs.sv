@@ -122,8 +122,8 @@ module qs_regs
   localparam int EVT_REFSB = 4;
   localparam int EVT_RFM = 5;
 
-  // start-time check causes, as bits of STATUS[15:8]
-  localparam int NUM_CAUSE = 8;
+  // start-time check causes, as bits of STATUS[17:8]
+  localparam int NUM_CAUSE = 10;
   localparam int CAUSE_OVERLAP = 0;
   localparam int CAUSE_COVER = 1;
   localparam int CAUSE_WRLAT = 2;
@@ -132,12 +132,15 @@ module qs_regs
   localparam int CAUSE_RESERVED = 5;
   localparam int CAUSE_SR_EXIT = 6;
   localparam int CAUSE_SHORT_TRP = 7;
+  localparam int CAUSE_LONG_RTRS = 8;
+  localparam int CAUSE_GROUP_ORDER = 9;
 
   // refresh after a self-refresh exit, in controller cycles: the pipeline, and every refresh
   // command that can fall due with it at four cycles each
   localparam logic [5:0] EXIT_MARGIN_AB = 6'd8;
   localparam logic [5:0] EXIT_MARGIN_SB = 6'd40;
   localparam logic [7:0] TRP_MIN_NCK = 8'd9;
+  localparam logic [7:0] RTRS_MAX_NCK = 8'd8;
 
   // address-map runs for the check
   localparam int NUM_RUN = 7;
@@ -562,7 +565,7 @@ module qs_regs
   end
 
   assign status_word = {
-    16'h0,
+    14'h0,
     cfg_err_cause_q,
     3'b000,
     status_sr_active,
@@ -678,6 +681,10 @@ module qs_regs
       exit_no_postpone_s1_q <= (store_q[R_REF_CFG][3:0] == '0);
       cause_s1_q <= '0;
       cause_s1_q[CAUSE_SHORT_TRP] <= (store_q[R_TIMING][31:24] < TRP_MIN_NCK);
+      cause_s1_q[CAUSE_LONG_RTRS] <= (store_q[R_TIMING+4][15:8] > RTRS_MAX_NCK);
+      cause_s1_q[CAUSE_GROUP_ORDER] <= (store_q[R_TIMING+2][23:16] < store_q[R_TIMING+2][15:8])
+          || (store_q[R_TIMING+3][7:0] < store_q[R_TIMING+2][31:24])
+          || (store_q[R_TIMING+3][31:24] < store_q[R_TIMING+3][23:16]);
       cause_s1_q[CAUSE_WRLAT] <= (write_latency < 9'd32);
       cause_s1_q[CAUSE_ENCODING] <= (store_q[R_DRAM_CFG][5:4] == 2'b11)
           || (store_q[R_DRAM_CFG][7:6] == 2'b11);

@@ -134,7 +134,7 @@ module tb_regs;
   // status model
   logic model_running;
   logic model_cfg_err;
-  logic [7:0] model_cause;
+  logic [9:0] model_cause;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -645,7 +645,7 @@ module tb_regs;
   task automatic check_status();
     logic [31:0] expected;
     apb_xfer(1'b0, 12'h008, '0, '0);
-    expected = {16'h0, model_cause, 3'b000,
+    expected = {14'h0, model_cause, 3'b000,
                 sc_reg_status[0].sr_active || sc_reg_status[1].sr_active,
                 sc_reg_status[0].init_done && sc_reg_status[1].init_done,
                 model_quiescent(), model_cfg_err, model_running};
@@ -654,7 +654,7 @@ module tb_regs;
   endtask
 
   // start attempt; returns with START set
-  task automatic start_and_check(logic [7:0] cause);
+  task automatic start_and_check(logic [9:0] cause);
     reg_write('h004, model['h004] | 32'h1, 4'h1);
     idle(8);
     model_running = (cause == '0);
@@ -804,8 +804,10 @@ module tb_regs;
       int unsigned zero_offset[8] = '{'h060, 'h060, 'h064, 'h068, 'h068, 'h06C, 'h074, 'h07C};
       logic [31:0] zero_mask[8] = '{32'h00FF_0000, 32'hFF00_0000, 32'h0000_00FF, 32'h0000_00FF,
                                     32'hFF00_0000, 32'h0000_00FF, 32'h0000_0FFF, 32'h0000_FFFF};
-      // a zero tRP is short as well, and a zero tREFI1 leaves no time for the refresh after an exit
-      logic [7:0] zero_cause[8] = '{8'h10, 8'h90, 8'h10, 8'h10, 8'h10, 8'h10, 8'h10, 8'h50};
+      // a zero tRP is short as well, a zero tCCD_L is below tCCD_S, and a zero tREFI1 leaves no
+      // time for the refresh after an exit
+      logic [9:0] zero_cause[8] = '{10'h010, 10'h090, 10'h010, 10'h010, 10'h010, 10'h210, 10'h010,
+                                    10'h050};
       for (int i = 0; i < 8; i++) begin
         reg_write(zero_offset[i], model[zero_offset[i]] & ~zero_mask[i], 4'hF);
         start_and_check(zero_cause[i]);
@@ -840,6 +842,8 @@ module tb_regs;
     stop();
     restore_defaults();
 
+    test_group_checks();
+
     test_exit_checks();
 
     // random legal and random illegal maps
@@ -857,6 +861,62 @@ module tb_regs;
       program_map(density, rank2, col_lo, m);
       start_and_check({4'b0000, mc});
       stop();
+    end
+    restore_defaults();
+  endtask
+
+  // tRTRS above 8 nCK, and a long timing below its short one
+  function automatic logic [9:0] group_causes(int unsigned rrd_s, int unsigned rrd_l,
+                                              int unsigned ccd_s, int unsigned ccd_l,
+                                              int unsigned wtr_s, int unsigned wtr_l,
+                                              int unsigned rtrs);
+    logic [9:0] c;
+    c = '0;
+    c[8] = rtrs > 8;
+    c[9] = rrd_l < rrd_s || ccd_l < ccd_s || wtr_l < wtr_s;
+    c[4] = ccd_s == 0 || ccd_l == 0;
+    return c;
+  endfunction
+
+  task automatic group_case(int unsigned rrd_s, int unsigned rrd_l, int unsigned ccd_s,
+                            int unsigned ccd_l, int unsigned wtr_s, int unsigned wtr_l,
+                            int unsigned rtrs);
+    reg_write('h068, (model['h068] & 32'h0000_00FF) | (ccd_s << 24) | (rrd_l << 16) | (rrd_s << 8),
+              4'hE);
+    reg_write('h06C, (model['h06C] & 32'h0000_FF00) | (wtr_l << 24) | (wtr_s << 16) | ccd_l, 4'hD);
+    reg_write('h070, (model['h070] & ~32'h0000_FF00) | (rtrs << 8), 4'h2);
+    start_and_check(group_causes(rrd_s, rrd_l, ccd_s, ccd_l, wtr_s, wtr_l, rtrs));
+    stop();
+  endtask
+
+  task automatic test_group_checks();
+    // tRTRS of 8 nCK accepted, 9 and 255 refused
+    group_case(8, 15, 8, 15, 8, 29, 8);
+    if (model_cfg_err) $fatal(1, "tRTRS 8 refused");
+    group_case(8, 15, 8, 15, 8, 29, 9);
+    if (model_cause != 10'h100) $fatal(1, "tRTRS 9 gave causes %b", model_cause);
+    group_case(8, 15, 8, 15, 8, 29, 255);
+
+    // each long value equal to its short one accepted, one below refused
+    group_case(15, 15, 15, 15, 29, 29, 2);
+    if (model_cfg_err) $fatal(1, "long timings equal to the short ones refused");
+    group_case(16, 15, 8, 15, 8, 29, 2);
+    if (model_cause != 10'h200) $fatal(1, "tRRD_L below tRRD_S gave causes %b", model_cause);
+    group_case(8, 15, 16, 15, 8, 29, 2);
+    if (model_cause != 10'h200) $fatal(1, "tCCD_L below tCCD_S gave causes %b", model_cause);
+    group_case(8, 15, 8, 15, 30, 29, 2);
+    if (model_cause != 10'h200) $fatal(1, "tWTR_L below tWTR_S gave causes %b", model_cause);
+
+    // both causes together, and the stress turnaround values
+    group_case(9, 8, 8, 15, 8, 29, 12);
+    if (model_cause != 10'h300) $fatal(1, "both checks gave causes %b", model_cause);
+    group_case(8, 15, 8, 15, 32, 64, 12);
+
+    // random values around the limits
+    for (int i = 0; i < 40; i++) begin
+      group_case($urandom_range(20, 1), $urandom_range(20, 1), $urandom_range(20, 1),
+                 $urandom_range(20, 1), $urandom_range(40, 1), $urandom_range(40, 1),
+                 $urandom_range(12, 0));
     end
     restore_defaults();
   endtask

@@ -157,7 +157,7 @@ Layout and gate-level sign-off is incomplete:
 
 Weaknesses found and left:
 
-- With TIMING4.tRTRS above 8 nCK, a rank that issues a CAS at least every second cycle keeps the other rank's soon bits clear, so an escalated read of the other rank waits until the stream pauses, which nothing bounds in the REFsb mode (doc/design_review.rst, T1). No start-time check refuses such settings.
+- TIMING4.tRTRS above 8 nCK is refused at start (STATUS cause bit 16). With such a value a rank that issues a CAS at least every second cycle would keep the other rank's soon bits clear, so an escalated read of the other rank would wait until the stream paused, which nothing bounds in the REFsb mode (doc/design_review.rst, T1). The wait is not bounded in the design.
 - When one subchannel never finishes power-up and the other does, a clear of CTRL.START is refused and QUIESCENT never reads 1, so only rst_n stops the controller (doc/design_review.rst, V4).
 - The start-time condition for refresh after a self-refresh exit is conservative. It applies the two-rank term to one rank and refuses POSTPONE_MAX of zero even where self-refresh is never used.
 - In the REFab modes an owed refresh skips the pull-in wait of tRFC only while every bank of its rank is closed. A rank that streams with rows open and whose queue empties only for gaps shorter than tRFC is still refreshed only when urgent, at every interval once its credit reaches POSTPONE_MAX, which stops its ACTs and closes its banks each time. Taking such a refresh in the first gap would, by hand calculation, bring perf_seq_read below its target (doc/design_review.rst, P1 and P8). With the closed or adaptive page policy the owed refresh is taken in a gap and the next burst waits up to tRFC, which no test measures.
@@ -174,7 +174,7 @@ Weaknesses found and left:
 - A write of SCHED0.HIT_CAP takes effect one cycle later than before, because the scheduler registers the cap. No top-level test writes it while traffic runs.
 - In ref_owed_at_idle a REFab that becomes owed at an interval boundary on the idle rank issues exactly 8 cycles after the boundary, the whole allowance, three or four times per run. The cause has not been traced.
 - With the 50 ps figure for the launching clock tree, units whose own trees are 100 ps to 160 ps at BC need a hold buffer on nearly every input path: 2044 on qs_ras and 19,732 (17.7% more area) on qs_read_return after clock tree synthesis.
-- The legal bits of the timing engine are exact only while tRRD_L, tCCD_L and tWTR_L are at least tRRD_S, tCCD_S and tWTR_S, as every DDR5 device has them. No start-time check refuses other settings.
+- The legal bits of the timing engine are exact only while tRRD_L, tCCD_L and tWTR_L are at least tRRD_S, tCCD_S and tWTR_S, as every DDR5 device has them, so other settings are refused at start (STATUS cause bit 17).
 - An RFMsb holds every rank-wide command for tRFMsb, but a REFsb holds only ACTs of its index and REFab, RFMab and SRE (doc/interface.rst, Timing rules), as the device model checks them.
 - Scheduler rules that served high-class reads ahead of other ports' streaks and drains lowered the high-class latency to 86 cycles, but a review showed that they let one tenant take bandwidth beyond its share, so they are not in the design (doc/design_review.rst, H1 to H6).
 - qs_cmd_queue drives its read and write tags combinationally from the registered CAS record.
