@@ -142,11 +142,11 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``cfg[383]`` to a marking count register, with the decay tick registered (141.1 ps before)
    * - qs_regs
-     - 17376
+     - 17356
      - 0
-     - 1272.9
+     - 1336.0
      - 0.0
-     - ``sc_reg_status[0]`` to an event counter register
+     - ``sc_reg_status[15]`` to an event counter register
 
 The size parameters of ``qs_read_return``, ``qs_phy_if``, ``qs_scheduler`` and ``qs_issue_loop`` leave their logic at the default sizes unchanged, which Yosys's ``equiv_simple`` and ``equiv_induct`` prove against the sources before the parameters, with the macros as black boxes. For ``qs_issue_loop`` the proof runs ``equiv_struct`` first and then ``equiv_induct`` over one step on what ``equiv_simple`` leaves unproven, because the induction over the whole flat module ran out of memory at 3.9 GB. The netlists of three of them differ all the same. The earlier sources gave 44,733 cells and 1012.7 ps on the same path for ``qs_read_return``, so the slack of that path varies by about 300 ps with the mapping alone, and 132,057 cells, -2415.3 ps and a TNS of -3,188,880.6 ps for ``qs_scheduler``. ``qs_phy_if`` gave the same figures as before with the two depths. The same proof holds at the default of its ``DATA_DEVS`` parameter, with the read data of the write-burst RAM cut to one input that both sides share. That parameter changed the netlist at the default all the same. The sources before it gave 65,594 cells and 1357.0 ps, from ``dfi_rddata_valid[1]`` to the read tag count register. The sources of ``qs_issue_loop`` before its ``BUILT_BG`` gave 52,676 cells, 906.0 ps and a loop arrival of 1808.3 ps. The timing-engine and scheduler unit tests pass at the default. ``qs_timing_engine``, which takes the same parameter, gives the figures of the table at its default.
 

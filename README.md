@@ -115,7 +115,7 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_phy_if at WR_DEPTH 16, TAG_DEPTH 16 and DATA_DEVS 5, the layout size | 29883 | +1388.7 |
 | qs_ras | 74635 | +380.5 |
 | qs_ras at RECORD_DEVS 3 (`UNIT_PARAMS="RECORD_DEVS 3"`), the layout size | 27799 | +1236.8 |
-| qs_regs | 17376 | +1272.9 |
+| qs_regs | 17356 | +1336.0 |
 
 Layout at 2778 ps, `make pnr`, each unit from the same config and SDC. Cells and area exclude tap, filler and decap cells, WNS and TNS are at the slow corner (WC) and hold at the fast corner (BC). doc/synthesis.rst gives the utilization and run time of each.
 
