@@ -248,7 +248,7 @@ Inside a subchannel the units exchange the following.
    * - ``rh_sch_maint``, ``sch_rh_maint_ack``
      - rh
      - il
-     - Refresh or RFM request and its registered acknowledge. Urgent requests are held until acknowledged, except a ready REFsb whose index is no longer ready and any request whose rank can no longer take a command, and others may be withdrawn.
+     - Refresh or RFM request and its registered acknowledge. Urgent requests are held until acknowledged, except a ready REFsb whose index is no longer ready or is held back by its rank's round, and any request whose rank can no longer take a command, and others may be withdrawn.
    * - ``rh_sch_act_block``
      - rh
      - sch, il
@@ -925,11 +925,13 @@ Refresh and row hammer
 Credits and refresh choice
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An interval timer advances eight nCK per cycle and ticks once per tREFI (tREFI1 in 1x mode, tREFI2 in both 2x modes). A tREFI of eight nCK or less ticks every cycle. The timer also reports when it is in the second half of the interval. It starts at phase zero in the first cycle with ``ip_rh_run`` high. ``qs_init_power`` raises ``ip_run`` on the acknowledge of the last power-up ZQCAL latch, which comes one cycle after the latch issues, and the PHY interface puts a command on the DFI two cycles after it issues, so that first cycle is the DFI cycle that carries the latch. A tick in the cycle that contains a boundary is seen in the credit from the next cycle.
+An interval timer advances eight nCK per cycle and ticks once per tREFI (tREFI1 in 1x mode, tREFI2 in both 2x modes). A tREFI of eight nCK or less ticks every cycle. Seven stagger points, floor(p * tREFI / 8) for p = 1 to 7, are registered from the timing register (a constant multiply and a shift), and the timer reports for each whether its phase has passed it. It starts at phase zero in the first cycle with ``ip_rh_run`` high. ``qs_init_power`` raises ``ip_run`` on the acknowledge of the last power-up ZQCAL latch, which comes one cycle after the latch issues, and the PHY interface puts a command on the DFI two cycles after it issues, so that first cycle is the DFI cycle that carries the latch. A tick in the cycle that contains a boundary is seen in the credit from the next cycle.
 
-The credit is a six-bit signed count per rank and bank index, eight in all. A tick adds one to every present index, and an acknowledged REFab subtracts one from every index of its rank, a REFsb from its own index. Indexes absent with 8 Gb devices and the absent rank stay at zero. While ``ip_rh_rank_asleep`` is set for a rank (self-refresh), its credits are held and do not tick, and a negative credit is raised to zero, so the rank leaves self-refresh with max(credit, 0). Rank 1 adds one to its credit for the urgency and due tests in the second half of the interval, which staggers the ranks by half an interval.
+The credit is a six-bit signed count per rank and bank index, eight in all. A tick adds one to every present index, and an acknowledged REFab subtracts one from every index of its rank, a REFsb from its own index. Indexes absent with 8 Gb devices and the absent rank stay at zero. While ``ip_rh_rank_asleep`` is set for a rank (self-refresh), its credits are held and do not tick, and a negative credit is raised to zero, so the rank leaves self-refresh with max(credit, 0). Each rank and index adds one to its credit for the urgency and due tests once the phase has passed its stagger point. The point is 4 for rank 1 and none for rank 0 in the REFab modes, which staggers the ranks by half an interval. In REFsb mode it is 2i + r (4i + 2r with two indexes), so indexes whose banks never close under load turn urgent one after another across the interval instead of together at one boundary.
 
 Each rank computes a request kind and a bank index from its credits, ``cq_rank_busy``, ``sch_rh_work``, ``te_rh_refsb_ready`` and the OR of ``sch_rh_hi_work`` over the eight bank groups of each index. The kinds rank: urgent refresh, blocking RFM, ready REFsb, RFM, due refresh, pull-in. A ready REFsb is sent as urgent, so that the issue loop takes it although its index holds queued work, and a due REFsb is sent as not urgent, so that the issue loop takes it only while no work is queued to its index. In REFsb mode the index is found by a rotating find-first over four bits, starting after the rank's last REFsb, on the candidates without high-class work if there are any.
+
+Each rank also keeps its round as a four-bit mask (``sb_round_q``, cleared while ``ip_rh_run`` is low). The acknowledge of a REFsb or RFMsb sets the bit of its index, or, when that would complete the present indexes, leaves only that bit set. An index of the round is removed from the ready and pull-in candidates (``sb_repeat``) while ``sch_rh_work`` is set for it and an allowed index lies outside the round. The due candidates need no term, because a due index has no queued work. An index leaves tRFCsb closed, so without this term a postponed index was ready again in the first cycle in which the ACT of a read waiting on it was legal, and the held REFsb won, which gave reads two to four tRFCsb in a row. A mask of the last index alone was not enough, because two postponed indexes then released each other and took turns every tRFCsb. Urgency does not look at the term, so the postponement limit is kept as before.
 
 In the REFab modes a rank is due when every index is allowed, its credit with the stagger is at least 1, ``cq_rank_busy`` is low and ``te_rh_refsb_ready`` is set for every present index of the rank. The last term stands for every bank closed and ready, because the REFab legal bit itself is not exported. It also excludes a powered-down rank. A due REFab is sent as not urgent, so the issue loop takes it only while no work is queued to the rank, and with every bank closed it needs no PREab.
 
@@ -945,7 +947,7 @@ Per-bank needs from the RAA counts and the trackers are ORed over the bank group
 Request and acknowledge
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The best of the rank choices and the RFM choice is loaded into the request register when it is empty. Only ranks that the subchannel reports as ready take part (``ip_rh_rank_ready``: active in power terms and not between SRX and the REFab after it), so a rank waiting out tXS or powered down never holds the other rank's refresh. The ranks with a refresh or RFM wanted at any level, ready or not, are registered separately as ``rh_ip_rank_want`` for the power unit. The issue loop acknowledges, one cycle later, the request that it saw in the cycle the command issued, so the acknowledge always refers to the request register's contents, which are kept after the valid bit falls. A request that is not urgent is withdrawn when a better kind appears, a REFab that is not urgent when its rank's own level falls below the level it was loaded at (queued work, or a due rank whose banks are no longer closed and ready), a ready REFsb when its index is no longer ready, and any request when its rank stops being ready. Nothing is loaded in the cycle after a withdrawal, because the withdrawn request may still be acknowledged then, nor in the cycle of an acknowledge, because the credits and counts have not yet seen it. Other urgent requests stay until acknowledged.
+The best of the rank choices and the RFM choice is loaded into the request register when it is empty. Only ranks that the subchannel reports as ready take part (``ip_rh_rank_ready``: active in power terms and not between SRX and the REFab after it), so a rank waiting out tXS or powered down never holds the other rank's refresh. The ranks with a refresh or RFM wanted at any level, ready or not, are registered separately as ``rh_ip_rank_want`` for the power unit. The issue loop acknowledges, one cycle later, the request that it saw in the cycle the command issued, so the acknowledge always refers to the request register's contents, which are kept after the valid bit falls. A request that is not urgent is withdrawn when a better kind appears, a REFab that is not urgent when its rank's own level falls below the level it was loaded at (queued work, or a due rank whose banks are no longer closed and ready), a ready REFsb when its index is no longer ready, a REFsb below the urgent level when its index enters ``sb_repeat``, and any request when its rank stops being ready. Nothing is loaded in the cycle after a withdrawal, because the withdrawn request may still be acknowledged then, nor in the cycle of an acknowledge, because the credits and counts have not yet seen it. Other urgent requests stay until acknowledged.
 
 An acknowledge produces a mask of the covered banks (a rank, or a rank and index), which drives the credit update, the RAA decrement, the tracker clear, the billing and the rotation pointers.
 

@@ -433,7 +433,7 @@ Postponement, pull-in and urgency
 
 In the REFab modes a rank with queued work postpones its refresh. A rank without queued work is refreshed in one of two ways:
 
-* An owed refresh (credit at least 1, counted with the rank stagger) is taken at once while every bank of the rank is closed and ready for a REFab, as the timing engine reports it for that cycle. A powered-down rank does not count as ready.
+* An owed refresh (credit at least 1, counted with the stagger) is taken at once while every bank of the rank is closed and ready for a REFab, as the timing engine reports it for that cycle. A powered-down rank does not count as ready.
 * Any other refresh waits until the rank has completed the pull-in wait below, and is then taken while the credit is above -PULLIN_MAX. An owed refresh of a rank with an open bank waits the same way.
 
 Work that arrives during a refresh waits up to tRFC. The wait keeps a rank whose queue empties only between the bursts of a stream from being refreshed more often than its interval requires, and an owed refresh skips it only with every bank closed, because closing rows in a short gap would cost the next burst its row hits. A refresh becomes urgent when the rank's credit reaches POSTPONE_MAX, a full interval before the limit would be passed.
@@ -470,12 +470,16 @@ In the REFsb mode each bank index of a rank is in one of these states, checked i
 
 An index is refreshed only while its credit is above -PULLIN_MAX, so that the REFsb leaves it at -PULLIN_MAX or above. When several indexes of a rank are in the same state, an index without queued high-class work is chosen before one with it, and among those the first in cyclic order after the index of the rank's previous REFsb (starting at index 0).
 
+Each rank keeps a round, the set of its bank indexes that have received a REFsb or RFMsb since the round began. A REFsb or RFMsb adds its index to the round, and one that completes the round (every present index of the rank) begins the next round, which then holds only that index. The round is empty after power-up and after a stop. An index in the round is held back from the ready, due and pull-in states while queued work targets it and a present index of the rank outside the round has credit above -PULLIN_MAX. It is still refreshed when urgent. Between two REFsb of an index with queued work below the urgent state, every other index of the rank that can be refreshed therefore receives one. Without this rule an index would be ready again when its tRFCsb or tRFMsb ends, because its banks are closed, in the same cycle in which the ACT of a request waiting on it first becomes legal, and the request would wait a second tRFCsb.
+
 A ready index refuses ACTs only for tRFCsb, because its banks are already closed, so a due refresh waits for readiness rather than closing banks that hold queued work. While the request for a ready index waits to issue, ACTs to the banks of that index are held. If an ACT reaches the index first, so that the index is no longer ready, the request is withdrawn and the index returns to the states above. An index that holds queued work and never becomes ready is refreshed when it becomes urgent, with the close-out of an urgent refresh.
 
-Rank stagger
-~~~~~~~~~~~~
+Stagger
+~~~~~~~
 
-With two ranks, rank 1 counts one interval more for urgency and for the due test during the second half of each interval of the controller's interval timer. The credit bounds above still hold, and a refresh that would take rank 1's credit below -PULLIN_MAX is not issued early. Under continuous traffic to both ranks, rank 0 is then refreshed near the start of each interval and rank 1 near its middle, so the two ranks are not refreshed at the same time while traffic waits, provided tRFC and the close-out fit in half an interval. Where POSTPONE_MAX - 1 is above -PULLIN_MAX, rank 1's credit stays at or below POSTPONE_MAX - 1 under load, as counted by the controller's interval timer.
+Each rank and bank index has a stagger position P from 0 to 7. From the point P eighths into each interval of the controller's interval timer (a phase of at least floor(P * tREFI / 8) nCK) to the end of the interval, it counts one interval more for urgency and for the due test. In the REFab modes P is 0 for rank 0 and 4 for rank 1. In the REFsb mode P is 2i + r for index i of rank r, and 4i + 2r with 8 Gb devices. The credit bounds above still hold, and a refresh that would take a credit below -PULLIN_MAX is not issued early.
+
+In the REFab modes, under continuous traffic to both ranks, rank 0 is then refreshed near the start of each interval and rank 1 near its middle, so the two ranks are not refreshed at the same time while traffic waits, provided tRFC and the close-out fit in half an interval. Where POSTPONE_MAX - 1 is above -PULLIN_MAX, rank 1's credit stays at or below POSTPONE_MAX - 1 under load, as counted by the controller's interval timer. In the REFsb mode, indexes that hold queued work and are never ready become urgent at their own points of the interval, so one index of a subchannel is closed out at a time, provided the close-out and tRFCsb fit in an eighth of the interval. Under the same condition on POSTPONE_MAX and PULLIN_MAX every index except index 0 of rank 0 then stays at or below POSTPONE_MAX - 1.
 
 Rolling activation counts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -516,7 +520,7 @@ The controller has one refresh or RFM request outstanding per subchannel and cho
 #. owed refresh taken without the pull-in wait (a REFab of a rank with every bank closed, or a due REFsb),
 #. pulled-in refresh.
 
-Between the ranks at one level, rank 0 goes first. A request of the last three kinds is withdrawn when a request of an earlier kind appears. In the REFab modes a refresh of the last two kinds is also withdrawn when its rank no longer meets the condition it was offered under, such as when work for the rank is queued or an owed refresh finds a bank no longer closed and ready. Requests of the first three kinds are held until issued, unless their rank stops being able to take a command, or a ready REFsb's index stops being ready.
+Between the ranks at one level, rank 0 goes first. A request of the last three kinds is withdrawn when a request of an earlier kind appears. In the REFab modes a refresh of the last two kinds is also withdrawn when its rank no longer meets the condition it was offered under, such as when work for the rank is queued or an owed refresh finds a bank no longer closed and ready. In the REFsb mode a ready, due or pulled-in REFsb is withdrawn when its index becomes held back by the round (Postponement, pull-in and urgency). Requests of the first three kinds are held until issued, unless their rank stops being able to take a command, or a ready REFsb's index stops being ready or is held back.
 
 RFM billing
 ~~~~~~~~~~~

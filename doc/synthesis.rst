@@ -94,9 +94,9 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sch_il_drain`` to ``te_all_idle``. The loop line reports 1803.1 ps of arrival through the ``il_te_*`` nets, from ``sch_il_cas_win[688]`` to the same register.
    * - qs_refresh_rh
-     - 58722
+     - 59714
      - 5
-     - 529.6
+     - 577.7
      - 0.0
      - ``cfg[598]`` to the ACT block register (``rh_sch_act_block``)
    * - qs_init_power
@@ -267,7 +267,7 @@ The cell counts are those of the whole-controller run (see Whole controller). Th
      - 0.0
      - ``sch_il_cas_win[77]`` to ``te_all_idle``. The loop line reports 1638.2 ps of arrival on the same path.
 
-The cells of ``qs_refresh_rh`` lie mostly in the per-bank state of its parts. The synthesis keeps each part as a module of its own, and its statistics give the following counts with ``make synth UNIT=qs_refresh_rh``, at the default size and with ``UNIT_PARAMS="HAMMER_BANKS 16"``:
+The cells of ``qs_refresh_rh`` lie mostly in the per-bank state of its parts. The synthesis keeps each part as a module of its own, and its statistics give the following counts with ``make synth UNIT=qs_refresh_rh``, at the default size and with ``UNIT_PARAMS="HAMMER_BANKS 16"``. The counts at 16 banks come from the sources before the REFsb round and the stagger per bank index, which added 924 cells to the refresh credits and the request at the default size (3178 before).
 
 .. list-table::
    :header-rows: 1
@@ -276,16 +276,16 @@ The cells of ``qs_refresh_rh`` lie mostly in the per-bank state of its parts. Th
      - Cells at 64 banks
      - Cells at 16 banks
    * - ``qs_rh_bill`` (per-source activation counts and the bill)
-     - 32771
+     - 32821
      - 11340
    * - ``qs_rh_raa`` (rolling activation counts)
-     - 15390
+     - 15419
      - 3926
    * - ``qs_rh_tracker`` (row trackers, without the RAM)
-     - 4613
+     - 4602
      - 3812
    * - ``qs_refresh_rh`` (refresh credits and the request)
-     - 3178
+     - 4102
      - 3083
    * - ``qs_rh_row_bill`` (new-row bill, without the RAM)
      - 2761
@@ -294,12 +294,12 @@ The cells of ``qs_refresh_rh`` lie mostly in the per-bank state of its parts. Th
      - 9
      - 9
    * - Total
-     - 58722
+     - 59714
      - 24937
 
 Most of what remains of ``qs_rh_bill`` at 16 banks is the sum over the triggering banks and the choice of the source, which do not depend on the number of banks built.
 
-At the default size the logic is the same as without the parameter. ``make synth UNIT=qs_refresh_rh`` gives the 58,722 cells and 529.6 ps of the results table, and Yosys proves the flattened module, with its RAMs mapped to flops, equivalent to the module before the parameter was added (``equiv_make -inames``, then ``equiv_simple``, which proved every one of the 69,859 equivalence points, and ``equiv_induct``). The unit testbench builds only the default size, so the tied-off banks are not simulated.
+At the default size the logic is the same as without the parameter. On the sources before the REFsb round, ``make synth UNIT=qs_refresh_rh`` gave 58,722 cells and 529.6 ps, and Yosys proved the flattened module, with its RAMs mapped to flops, equivalent to the module before the parameter was added (``equiv_make -inames``, then ``equiv_simple``, which proved every one of the 69,859 equivalence points, and ``equiv_induct``). The unit testbench builds only the default size, so the tied-off banks are not simulated.
 
 At its reduced size ``qs_scheduler`` gave 34,246 cells and -75.6 ps (TNS -2,138.4 ps), with the worst path from ``cfg[649]``, a bit of the hit cap, through the hit compare and a miss tree to ``pre_urgent_q``. With the hit cap registered in the unit the worst path moved to the direction flop, whose single net to every leaf was mapped to a chain of 17 buffers, and gave 34,491 cells and -138.8 ps. The figures in the table are with both changes, the second being a copy of the direction flop per leaf and view. The worst paths now start at the queue summary input, whose selected leaf field drives 76 loads of the pick trees from one unbuffered gate (325 ps) before placement. Removing that input delay would take a cycle of scheduling latency, so it has not been done.
 

@@ -44,6 +44,8 @@ module qs_refresh_rh
   localparam logic signed [CREDIT_W-1:0] CREDIT_ONE = 6'sd1;
   localparam logic signed [CREDIT_W-1:0] CREDIT_MAX = {1'b0, {(CREDIT_W - 1) {1'b1}}};
   localparam int unsigned IDLE_W = NCK_LONG_W - 2;
+  localparam int unsigned NUM_STAGGER = 8;
+  localparam int unsigned STAGGER_W = $clog2(NUM_STAGGER);
 
   // request levels, a higher level may displace a pending request that is not urgent
   typedef enum logic [2:0] {
@@ -58,12 +60,12 @@ module qs_refresh_rh
 
   logic [REFI_W-1:0] refi;
   logic [REFI_W:0] refi_less_cycle_q;
-  logic [REFI_W:0] refi_half_q;
+  logic [NUM_STAGGER-1:1][REFI_W:0] stagger_at_q;
   logic refi_short_q;
   logic [REFI_W:0] phase_q;
   logic [REFI_W:0] phase_wrap;
   logic interval_tick;
-  logic late_half;
+  logic [NUM_STAGGER-1:0] stagger_past;
 
   logic sb_mode;
   logic [NUM_RANKS-1:0] rank_present;
@@ -74,6 +76,7 @@ module qs_refresh_rh
 
   logic [NUM_RANKS-1:0][NUM_BA-1:0][CREDIT_W-1:0] credit_q;
   logic [NUM_RANKS-1:0][BA_W-1:0] sb_next_q;
+  logic [NUM_RANKS-1:0][NUM_BA-1:0] sb_round_q;
   logic [UNIT_W-1:0] rfm_next_q;
 
   qs_maint_req_t req_q;
@@ -120,18 +123,28 @@ module qs_refresh_rh
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refi_less_cycle_q <= '0;
-      refi_half_q       <= '0;
+      stagger_at_q      <= '0;
       refi_short_q      <= 1'b1;
     end else begin
       refi_less_cycle_q <= (REFI_W + 1)'(refi) - (REFI_W + 1)'(NCK_PER_CYCLE);
-      refi_half_q       <= (REFI_W + 1)'(refi >> 1);
+      for (int unsigned p = 1; p < NUM_STAGGER; p++) begin
+        stagger_at_q[p] <= (REFI_W + 1)'(((REFI_W + STAGGER_W)'(refi) *
+                                          (REFI_W + STAGGER_W)'(p)) >> STAGGER_W);
+      end
       refi_short_q      <= (refi <= REFI_W'(NCK_PER_CYCLE));
     end
   end
 
   assign interval_tick = refi_short_q || (phase_q >= refi_less_cycle_q);
   assign phase_wrap = phase_q - refi_less_cycle_q;
-  assign late_half = !refi_short_q && (phase_q >= refi_half_q);
+
+  // stagger position p counts one interval more from p eighths of each interval to its end
+  always_comb begin
+    stagger_past[0] = 1'b0;
+    for (int unsigned p = 1; p < NUM_STAGGER; p++) begin
+      stagger_past[p] = !refi_short_q && (phase_q >= stagger_at_q[p]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,8 +185,9 @@ module qs_refresh_rh
   end
 
   // refresh credit per rank and bank index
-  // rank 1 counts one interval more in the second half of each interval, so under load its
-  // refreshes fall between those of rank 0
+  // Each rank and index counts one interval more from its stagger position on, so that under load
+  // their urgent refreshes are spread over the interval instead of meeting at one boundary. The
+  // REFab modes stagger only rank 1, by half an interval.
   logic [NUM_RANKS-1:0][NUM_BA-1:0] idx_present;
   logic [NUM_RANKS-1:0][NUM_BA-1:0] idx_allowed;
   logic [NUM_RANKS-1:0][NUM_BA-1:0] idx_late;
@@ -181,20 +195,26 @@ module qs_refresh_rh
   logic [NUM_RANKS-1:0][NUM_BA-1:0] idx_hi;
 
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
-    logic stagger;
-
     // a rank in self-refresh neither counts intervals nor asks for refresh or rfm, and its credit
     // is held
     assign rank_present[r] = ((r == 0) || cfg.rank2) && !ip_rh_rank_asleep[r];
     assign rank_ready[r] = rank_present[r] && ip_rh_rank_ready[r];
-    assign stagger = (r == 1) && late_half;
 
     for (genvar i = 0; i < NUM_BA; i++) begin : g_index
       logic signed [CREDIT_W-1:0] credit;
       logic signed [CREDIT_W:0] effective;
+      logic [STAGGER_W-1:0] position;
+      logic stagger;
       logic issued;
       logic tick;
 
+      always_comb begin
+        if (!sb_mode) position = STAGGER_W'(4 * r);
+        else if (qs_ba_bits(cfg.density) == 2'd1) position = STAGGER_W'(4 * i + 2 * r);
+        else position = STAGGER_W'(2 * i + r);
+      end
+
+      assign stagger = stagger_past[position];
       assign credit = $signed(credit_q[r][i]);
       assign effective = $signed(
           {credit[CREDIT_W-1], credit}
@@ -269,6 +289,21 @@ module qs_refresh_rh
     assign rank_idle[r] = !cq_rank_busy[r] && (idle_count_q[r] >= idle_wait_q);
   end
 
+  // An index refreshed in the current round of its rank is not refreshed again below the urgent
+  // level while work is queued to it and an index outside the round could be refreshed, because
+  // its banks are closed when tRFCsb ends and a second REFsb would hold the waiting request for
+  // another tRFCsb. A REFsb or RFMsb that completes the round starts the next one with its own
+  // index.
+  logic [NUM_RANKS-1:0][NUM_BA-1:0] sb_repeat;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      logic other;
+      other = (idx_allowed[r] & ~sb_round_q[r]) != '0;
+      sb_repeat[r] = (sb_mode && other) ? (sb_round_q[r] & sch_rh_work[r]) : '0;
+    end
+  end
+
   // refresh choice per rank
   level_e [NUM_RANKS-1:0] rank_level;
   logic [NUM_RANKS-1:0][BA_W-1:0] rank_index;
@@ -289,9 +324,9 @@ module qs_refresh_rh
       logic all_closed;
 
       urgent_mask = idx_allowed[r] & idx_late[r];
-      ready_mask = idx_due[r] & te_rh_refsb_ready[r];
+      ready_mask = idx_due[r] & te_rh_refsb_ready[r] & ~sb_repeat[r];
       idle_mask = idx_due[r] & ~sch_rh_work[r];
-      pull_mask = rank_idle[r] ? idx_allowed[r] : '0;
+      pull_mask = rank_idle[r] ? (idx_allowed[r] & ~sb_repeat[r]) : '0;
       all_allowed = rank_present[r] && ((idx_allowed[r] | ~idx_present[r]) == '1);
       all_closed = (te_rh_refsb_ready[r] | ~index_present) == '1;
 
@@ -460,20 +495,24 @@ module qs_refresh_rh
 
   // one request at a time
   // a request that is not urgent is withdrawn for a better one, a ready REFsb once its index is
-  // no longer ready (an act reached it first), a REFab that is not urgent once its rank no longer
+  // no longer ready (an act reached it first), a REFsb below the urgent level once its index
+  // repeats the last one with work queued, a REFab that is not urgent once its rank no longer
   // qualifies for its level (queued work or an open bank), and any request once its rank is not
   // ready; an acknowledgement may still arrive in the cycle after, so nothing is loaded in that
   // cycle
   logic withdraw;
   logic load;
   logic ready_lost;
+  logic repeat_lost;
   logic refab_lapsed;
 
   assign ready_lost = (req_level_q == LVL_READY_SB) && !te_rh_refsb_ready[req_q.rank][req_q.ba];
+  assign repeat_lost = (req_q.cmd == CMD_REFSB) && (req_level_q != LVL_URGENT) &&
+      sb_repeat[req_q.rank][req_q.ba];
   assign refab_lapsed = (req_q.cmd == CMD_REFAB) && !req_q.urgent &&
       (rank_level[req_q.rank] < req_level_q);
   assign withdraw = req_q.valid && !sch_rh_maint_ack &&
-      ((!req_q.urgent && (best_level > req_level_q)) || ready_lost || refab_lapsed ||
+      ((!req_q.urgent && (best_level > req_level_q)) || ready_lost || repeat_lost || refab_lapsed ||
        !rank_ready[req_q.rank]);
   assign load = !req_q.valid && !sch_rh_maint_ack && !withdrawn_q && (best_level != LVL_NONE);
 
@@ -497,16 +536,27 @@ module qs_refresh_rh
     end
   end
 
-  // rotation pointers
+  // rotation pointers and the round of each rank
+  logic [NUM_BA-1:0] round_index;
+  logic [NUM_BA-1:0] round_next;
+
+  assign round_index = NUM_BA'(1) << req_q.ba;
+  assign round_next  = sb_round_q[req_q.rank] | round_index;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sb_next_q  <= '0;
+      sb_round_q <= '0;
       rfm_next_q <= '0;
     end else if (!ip_rh_run) begin
       sb_next_q  <= '0;
+      sb_round_q <= '0;
       rfm_next_q <= '0;
     end else begin
       if (ref_ack && req_q.cmd == CMD_REFSB) sb_next_q[req_q.rank] <= req_q.ba + 1'b1;
+      if (ack && req_q.cmd inside {CMD_REFSB, CMD_RFMSB}) begin
+        sb_round_q[req_q.rank] <= ((round_next | ~index_present) == '1) ? round_index : round_next;
+      end
       if (rfm_ack) begin
         rfm_next_q <= {req_q.rank, (req_q.cmd == CMD_RFMSB) ? req_q.ba : BA_W'(NUM_BA - 1)} + 1'b1;
       end

@@ -11,6 +11,8 @@ bind qs_refresh_rh qs_refresh_rh_chk u_refresh_rh_chk (
     .raa_block       (raa_block),
     .withdrawn       (withdrawn_q),
     .ready_level     (req_level_q == LVL_READY_SB),
+    .urgent_level    (req_level_q == LVL_URGENT),
+    .sb_repeat       (sb_repeat),
     .te_rh_refsb_ready(te_rh_refsb_ready),
     .rh_sch_maint    (rh_sch_maint),
     .sch_rh_maint_ack(sch_rh_maint_ack),

@@ -17,6 +17,8 @@ module qs_refresh_rh_chk
     input logic [NUM_BANKS-1:0] raa_block,
     input logic withdrawn,
     input logic ready_level,
+    input logic urgent_level,
+    input logic [NUM_RANKS-1:0][NUM_BA-1:0] sb_repeat,
     input logic [NUM_RANKS-1:0][NUM_BA-1:0] te_rh_refsb_ready,
     input qs_maint_req_t rh_sch_maint,
     input logic sch_rh_maint_ack,
@@ -33,6 +35,7 @@ module qs_refresh_rh_chk
   logic run_prev_q;
   logic ready_level_prev_q;
   logic [NUM_RANKS-1:0][NUM_BA-1:0] refsb_ready_prev_q;
+  logic [NUM_RANKS-1:0][NUM_BA-1:0] repeat_prev_q;
   logic ack_prev_q;
   logic rfm_pulse_prev_q;
   logic rfm_pulse_prev2_q;
@@ -55,6 +58,7 @@ module qs_refresh_rh_chk
     run_prev_q        <= ip_rh_run;
     ready_level_prev_q <= ready_level;
     refsb_ready_prev_q <= te_rh_refsb_ready;
+    repeat_prev_q     <= sb_repeat;
     ack_prev_q        <= sch_rh_maint_ack;
     rfm_pulse_prev_q  <= rh_rfm_pulse;
     rfm_pulse_prev2_q <= rfm_pulse_prev_q;
@@ -104,13 +108,26 @@ module qs_refresh_rh_chk
       sch_rh_maint_ack |-> rh_sch_maint.valid || withdrawn || !run_prev_q)
   else $error("ack without a request");
   // an urgent request leaves before its ack only once its rank cannot take it, or as a ready
-  // REFsb once its index is no longer ready
+  // REFsb once its index is no longer ready or repeats the rank's last index with work queued
   a_urgent_held :
   assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
       maint_prev_q.valid && maint_prev_q.urgent && run_prev_q && !ack_prev_q
       |-> rh_sch_maint == maint_prev_q || (withdrawn && !rank_ready_prev_q[maint_prev_q.rank]) ||
-          (withdrawn && ready_level_prev_q && !refsb_ready_prev_q[maint_prev_q.rank][maint_prev_q.ba]))
+          (withdrawn && ready_level_prev_q && !refsb_ready_prev_q[maint_prev_q.rank][maint_prev_q.ba]) ||
+          (withdrawn && ready_level_prev_q && repeat_prev_q[maint_prev_q.rank][maint_prev_q.ba]))
   else $error("urgent request changed before its ack");
+  // below the urgent level a REFsb never repeats the rank's last index while work is queued to it
+  a_no_repeat_load :
+  assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
+      rh_sch_maint.valid && !maint_prev_q.valid && run_prev_q && rh_sch_maint.cmd == CMD_REFSB &&
+          !urgent_level |-> !repeat_prev_q[rh_sch_maint.rank][rh_sch_maint.ba])
+  else $error("REFsb repeats the last index of its rank while work is queued to it");
+  a_repeat_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
+      maint_prev_q.valid && !ack_prev_q && run_prev_q && maint_prev_q.cmd == CMD_REFSB &&
+          $past(!urgent_level) && repeat_prev_q[maint_prev_q.rank][maint_prev_q.ba]
+      |-> !rh_sch_maint.valid)
+  else $error("REFsb kept for the last index of its rank while work is queued to it");
   // a request is loaded only for a rank that can take it, and withdrawn once it cannot
   a_load_ready :
   assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)

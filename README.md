@@ -103,8 +103,8 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_timing_engine | 39782 (budget 40,000) | +714.5 |
 | qs_issue_loop (flat) | 52455, loop path 1803.1 ps against 2.5 ns | +898.6 |
 | qs_issue_loop at BUILT_BG 4, the layout size | 28542, loop path 1638.2 ps | +1081.0 |
-| qs_refresh_rh | 58739 | +722.8 |
-| qs_refresh_rh at HAMMER_BANKS 16 (`UNIT_PARAMS="HAMMER_BANKS 16"`), the layout size | 24937 | +581.0 |
+| qs_refresh_rh | 59714 | +577.7 |
+| qs_refresh_rh at HAMMER_BANKS 16 (`UNIT_PARAMS="HAMMER_BANKS 16"`), the layout size, on the sources before the REFsb round | 24937 | +581.0 |
 | qs_init_power | 2920 | +1134.8 |
 | qs_ecc | 111319 | +1309.0 |
 | qs_ecc_rd | 93497 | +1266.3 |
