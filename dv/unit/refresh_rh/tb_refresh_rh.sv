@@ -117,6 +117,11 @@ module tb_refresh_rh;
   int postpone_max;
   int pullin_max;
   int sb_next[NUM_RANKS];
+  bit sb_round[NUM_RANKS][NUM_BA];
+  bit sb_repeat[NUM_RANKS][NUM_BA];
+  bit sb_repeat_prev[NUM_RANKS][NUM_BA];
+  longint repeat_skips_seen;
+  longint repeat_withdraws_seen;
   int rfm_next;
   longint last_ref_ack[NUM_RANKS];
   bit stagger_check;
@@ -288,8 +293,28 @@ module tb_refresh_rh;
     return (run_cycles * 8) / longint'(refi_nck) - issued_ab[r] - issued_sb[r][i];
   endfunction
 
-  function automatic bit late_half();
-    return ((run_cycles * 8) % longint'(refi_nck)) >= longint'(refi_nck / 2);
+  // stagger: rank r and index i count one interval more from position p eighths of each interval,
+  // with p = 2i + r in the REFsb mode (4i + 2r with two indexes) and 4r in the REFab modes
+  function automatic bit stagger(int r, int i);
+    int p;
+    if (!sb_mode()) p = 4 * r;
+    else if (num_index() == 2) p = 4 * i + 2 * r;
+    else p = 2 * i + r;
+    if (p == 0) return 1'b0;
+    return ((run_cycles * 8) % longint'(refi_nck)) >= (longint'(refi_nck) * p) / 8;
+  endfunction
+
+  // a REFsb or RFMsb joins its index to the rank's round, and one that completes the round starts
+  // the next with its own index
+  function automatic void round_add(int r, int i);
+    bit full;
+    sb_round[r][i] = 1'b1;
+    full = 1'b1;
+    for (int k = 0; k < num_index(); k++) if (!sb_round[r][k]) full = 1'b0;
+    if (full) begin
+      for (int k = 0; k < NUM_BA; k++) sb_round[r][k] = 1'b0;
+      sb_round[r][i] = 1'b1;
+    end
   endfunction
 
   // request choice of the specification
@@ -328,6 +353,7 @@ module tb_refresh_rh;
       idle = !cq_rank_busy[r] && idle_run[r] >= idle_wait();
       rank_index[r] = 0;
       for (int i = 0; i < NUM_BA; i++) urgent_idx[r][i] = 1'b0;
+      for (int i = 0; i < NUM_BA; i++) sb_repeat[r][i] = 1'b0;
       if (!rank_present(r)) continue;
       all_allowed = 1'b1;
       any_late = 1'b0;
@@ -337,7 +363,7 @@ module tb_refresh_rh;
         longint credit;
         longint eff;
         credit = model_credit(r, i);
-        eff = credit + ((r == 1 && late_half()) ? 1 : 0);
+        eff = credit + (stagger(r, i) ? 1 : 0);
         allowed[i] = credit > -longint'(pullin_max);
         late[i] = eff >= longint'(postpone_max);
         due[i] = allowed[i] && eff >= 1;
@@ -352,6 +378,15 @@ module tb_refresh_rh;
       end
       for (int i = 0; i < num_index(); i++) begin
         urgent_idx[r][i] = sb_mode() ? (allowed[i] && late[i]) : (all_allowed && any_late);
+      end
+
+      // an index of the rank's current round with work queued, while an index outside the round
+      // could be refreshed, is not taken below the urgent level
+      if (sb_mode()) begin
+        bit other;
+        other = 1'b0;
+        for (int i = 0; i < num_index(); i++) if (!sb_round[r][i] && allowed[i]) other = 1'b1;
+        for (int i = 0; i < num_index(); i++) sb_repeat[r][i] = other && sb_round[r][i] && work[i];
       end
       if (!sb_mode()) begin
         if (all_allowed && any_late) rank_level[r] = LVL_URGENT;
@@ -370,7 +405,8 @@ module tb_refresh_rh;
         rank_level[r] = LVL_URGENT;
       end else begin
         for (int i = 0; i < num_index(); i++) begin
-          cand[i] = due[i] && ready[i];
+          cand[i] = due[i] && ready[i] && !sb_repeat[r][i];
+          if (due[i] && ready[i] && sb_repeat[r][i]) repeat_skips_seen++;
           if (cand[i]) any_cand = 1'b1;
         end
         if (any_cand) rank_level[r] = LVL_READY_SB;
@@ -383,7 +419,7 @@ module tb_refresh_rh;
         end
         if (!any_cand && !cq_rank_busy[r]) begin
           for (int i = 0; i < num_index(); i++) begin
-            cand[i] = allowed[i];
+            cand[i] = allowed[i] && !sb_repeat[r][i];
             if (cand[i]) any_cand = 1'b1;
           end
           if (any_cand && idle) rank_level[r] = LVL_PULLIN;
@@ -556,6 +592,11 @@ module tb_refresh_rh;
       max_credit[r] = 0;
       min_credit[r] = 0;
       sb_next[r] = 0;
+      for (int i = 0; i < NUM_BA; i++) begin
+        sb_round[r][i] = 1'b0;
+        sb_repeat[r][i] = 1'b0;
+        sb_repeat_prev[r][i] = 1'b0;
+      end
       last_ref_ack[r] = -1_000_000;
     end
     rfm_next = 0;
@@ -728,13 +769,16 @@ module tb_refresh_rh;
       bit lost;
       bit lapsed;
       bit unready;
+      bit repeated;
       bit cause;
       better = !maint_prev.urgent && choice_level_prev > req_level;
       lost = req_level == LVL_READY_SB && !ready_prev[maint_prev.rank][maint_prev.ba];
+      repeated = maint_prev.cmd == CMD_REFSB && req_level != LVL_URGENT &&
+                 sb_repeat_prev[maint_prev.rank][maint_prev.ba];
       lapsed = maint_prev.cmd == CMD_REFAB && !maint_prev.urgent &&
                model_rank_level_prev[maint_prev.rank] < req_level;
       unready = !rank_ready_prev[maint_prev.rank];
-      cause = better || lost || lapsed || unready;
+      cause = better || lost || lapsed || unready || repeated;
       if (cause && req.valid) $fatal(1, "request not withdrawn");
       if (!cause && !req.valid) $fatal(1, "request withdrawn without a cause");
       if (!cause && req != maint_prev) $fatal(1, "request changed before its ack");
@@ -742,6 +786,7 @@ module tb_refresh_rh;
       if (lapsed && !better && !unready) lapsed_seen++;
       if (lost) ready_lost_seen++;
       if (unready) unready_withdraws_seen++;
+      if (repeated && !better && !lost && !unready) repeat_withdraws_seen++;
     end
     if (maint_prev.valid && ack_prev && req.valid) $fatal(1, "request still valid after its ack");
 
@@ -894,6 +939,7 @@ module tb_refresh_rh;
         CMD_REFSB: begin
           issued_sb[acked.rank][acked.ba]++;
           sb_next[acked.rank] = (int'(acked.ba) + 1) % NUM_BA;
+          round_add(int'(acked.rank), int'(acked.ba));
           refsb_seen++;
           if (acked_level == LVL_READY_SB) ready_refsb_seen++;
           if (acked_level == LVL_DUE) due_refsb_seen++;
@@ -943,6 +989,7 @@ module tb_refresh_rh;
           end
           rfm_next = (int'(acked.rank) * NUM_BA + ((acked.cmd == CMD_RFMSB) ? int'(acked.ba) : NUM_BA - 1) + 1)
                      % (NUM_RANKS * NUM_BA);
+          if (acked.cmd == CMD_RFMSB) round_add(int'(acked.rank), int'(acked.ba));
         end
         default: $fatal(1, "acknowledged command %0d", acked.cmd);
       endcase
@@ -992,7 +1039,12 @@ module tb_refresh_rh;
         choice_req   = '0;
         choice_want  = '0;
         choice_skipped = 1'b0;
-        for (int r = 0; r < NUM_RANKS; r++) for (int i = 0; i < NUM_BA; i++) urgent_idx[r][i] = 1'b0;
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          for (int i = 0; i < NUM_BA; i++) begin
+            urgent_idx[r][i] = 1'b0;
+            sb_repeat[r][i] = 1'b0;
+          end
+        end
         for (int r = 0; r < NUM_RANKS; r++) idle_run[r] = 0;
         for (int r = 0; r < NUM_RANKS; r++) model_rank_level[r] = LVL_NONE;
       end
@@ -1000,6 +1052,7 @@ module tb_refresh_rh;
       if (ip_rh_run) run_cycles++;
       choice_level_prev = choice_level;
       choice_req_prev = choice_req;
+      sb_repeat_prev = sb_repeat;
       for (int r = 0; r < NUM_RANKS; r++) model_rank_level_prev[r] = model_rank_level[r];
       choice_skipped_prev = choice_skipped;
       want_expect = choice_want;
@@ -1289,8 +1342,11 @@ module tb_refresh_rh;
     stop_run(0);
     $display("refsb choice: ready REFsb %0d, lost readiness %0d, due REFsb %0d", ready_refsb_seen,
              ready_lost_seen, due_refsb_seen);
+    $display("refsb choice: last index skipped in %0d cycles, withdrawn %0d times", repeat_skips_seen,
+             repeat_withdraws_seen);
     if (ready_refsb_seen == 0 || ready_lost_seen == 0 || due_refsb_seen == 0)
       $fatal(1, "a REFsb pull-in case was never exercised");
+    if (repeat_skips_seen == 0) $fatal(1, "a ready last index with queued work was never skipped");
   endtask
 
   // Owed refreshes in short gaps: both ranks take bursts of queued work with idle gaps far
@@ -1325,6 +1381,8 @@ module tb_refresh_rh;
     start_run();
     for (int r = 0; r < NUM_RANKS; r++) max_credit[r] = -100;
     run_phase(BUSY_GAPS, interval_cycles * 10);
+    // a withdrawal needs a gap that ends while the due REFab waits, so run on until one is seen
+    for (int k = 0; k < 30 && lapsed_seen == lapsed_before; k++) run_phase(BUSY_GAPS, interval_cycles);
     $display("owed refresh in short gaps, banks closed: wait %0d cycles, due REFab %0d, urgent REFab %0d, withdrawn %0d, peak credit %0d %0d",
              wait_cycles, due_refab_seen - due_before, urgent_refab_seen - urgent_before,
              lapsed_seen - lapsed_before, max_credit[0], max_credit[1]);
@@ -1338,6 +1396,8 @@ module tb_refresh_rh;
 
     ready_always = 1'b0;
     te_rh_refsb_ready <= '0;
+    // a due REFab offered while every bank was closed can still be acknowledged a few cycles on
+    repeat (8) @(posedge clk);
     due_before = due_refab_seen;
     urgent_before = urgent_refab_seen;
     for (int r = 0; r < NUM_RANKS; r++) max_credit[r] = -100;
@@ -1647,6 +1707,8 @@ module tb_refresh_rh;
     ready_always = 1'b0;
     ready_refsb_seen = 0;
     ready_lost_seen = 0;
+    repeat_skips_seen = 0;
+    repeat_withdraws_seen = 0;
     unready_withdraws_seen = 0;
     skip_loads_seen = 0;
     unready_chance = 0;
