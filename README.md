@@ -58,7 +58,7 @@ Top-level figures come from the tests of `make test-top` on seed 1 with the perf
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 92.6% (sc0 and sc1) on seeds 1 to 3, with a rank pulled in for refresh only once it has had no queued work for tRFC and an owed refresh taken at once only with every bank closed; 85.6% without the wait | `make test-top`, perf_seq_read |
-| The same in the 2x REFsb mode | 90% per subchannel | 94.1% (sc0 and sc1) | `make test-top`, perf_seq_read_refsb |
+| The same in the 2x REFsb mode | 90% per subchannel | 95.8% (sc0 and sc1) | `make test-top`, perf_seq_read_refsb |
 | Utilization at the largest supported PHY read latency (16 cycles) | 90% | 92.0% (sc0 and sc1) | `make test-top`, max_phy_rdlat |
 | Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 74.8% (sc0), 73.8% (sc1) | `make test-top`, perf_rand_read |
 | Delivered bandwidth with weights 4:2:1:1, all ports saturating with reads, counted on the DFI | within 5% of each share | 0.498, 0.253, 0.125 and 0.125 over the whole window | `make test-top`, qos_share_read |
@@ -74,8 +74,8 @@ Top-level figures come from the tests of `make test-top` on seed 1 with the perf
 | Streaming ports' share of the cost of service (bursts and ACT_COST per ACT) while two ports take turns in 32 banks | at least 90% of each share | 0.338 and 0.195 against 0.5 and 0.25, missed (seeds 1 to 3); 0.491 and 0.284 of the bursts | `make test-top`, qos_row_alternate |
 | RFM time billed to the hammering port | every RFM that its ACTs triggered (428 cycles by the test's billing model) | 428 cycles, none to the other ports | `make test-top`, qos_hammer_isolation |
 | Idle read latency of a high-class port from ARVALID, median | reported | 31 cycles in the 2x REFsb mode and 32 in the REFab mode | `make test-top`, qos_hi_latency |
-| High-priority 99th-percentile read latency from ARVALID, other ports saturating, 2x REFsb | at most three times idle (93 cycles) | 89 cycles on seed 1, 108 and 103 on seeds 2 and 3, missed, against an idle median of 31 | `make test-top`, qos_hi_latency |
-| The same in REFab mode | reported | 77 cycles on seed 1 against an idle median of 32 (65 before an owed REFab of a closed rank was taken without the pull-in wait) | `make test-top`, qos_hi_latency |
+| High-priority 99th-percentile read latency from ARVALID, other ports saturating, 2x REFsb | at most three times idle (93 cycles, 96 where the idle median is 32) | 78, 102, 99, 75 and 78 cycles on seeds 1 to 5, missed on seeds 2 and 3, against idle medians of 31 (seeds 1 to 3) and 32 | `make test-top`, qos_hi_latency (seeds 4 and 5 run by hand) |
+| The same in REFab mode | reported | 79, 63, 63, 65 and 81 cycles on seeds 1 to 5 against an idle median of 32 | `make test-top`, qos_hi_latency |
 | Rows past the activation threshold, four ports hammering one bank | none | none, at most 33 ACTs to a row against 64 | `make test-top`, rh_four_port_hammer |
 | RFM time billed to a bystander making occasional ACTs to the hammered bank | near zero | 0 cycles, against 2568 for the hammerer | `make test-top`, rh_billing_bystander |
 | Utilization after a device fails mid-burst and is marked | more than half of the healthy figure | 92.3% (sc0) and 92.7% (sc1) of it, all data correct | `make test-top`, ecc_device_fail_midburst |
@@ -139,7 +139,7 @@ Whole design, `make synth UNIT=qs_ddrc` (bottom-up: each unit and parameter set 
 
 Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 
-- qos_hi_latency: the high-priority p99 in the 2x REFsb mode is 89 cycles on seed 1 but 108 and 103 on seeds 2 and 3, against 93. The tail is reads whose bank index takes two to four catch-up REFsb in a row, about 49 cycles each. A hold that kept such an index from another ready REFsb until an ACT reached it gave 95, 96 and 108 cycles and is not in the design (doc/design_review.rst, C1 to C7).
+- qos_hi_latency: the high-priority p99 in the 2x REFsb mode is 78, 75 and 78 cycles on seeds 1, 4 and 5 but 102 and 99 on seeds 2 and 3, against 93. Reads no longer wait behind runs of catch-up REFsb to their bank index, because an index of its rank's round is held back while work is queued to it and the indexes are staggered over the interval (doc/interface.rst, Postponement, pull-in and urgency). The cause of the remaining tail has not been traced. Holding back only the index of the rank's last REFsb gave 85, 92, 103, 90 and 98 cycles on seeds 1 to 5, because two postponed indexes released each other in turn, and an earlier hold until an ACT reached the index gave 95, 96 and 108 cycles on seeds 1 to 3 (doc/design_review.rst, C1 to C7).
 - qos_turnaround: port 1 receives 0.311 against 0.286 within 5% on seeds 1 to 3, while port 0, limited by its outstanding lines, now receives 0.545, inside its band, because it is counted as wanting while its AXI transfers wait (0.498 before).
 - qos_row_alternate: ports 0 and 1 receive 0.338 and 0.195 of the cost of service (bursts and ACT_COST per ACT) against at least 0.45 and 0.225 on seeds 1 to 3, because the 2,344 and 2,337 ACTs of the two alternating ports are not charged to their share buckets (review row E1). Counted in bursts, ports 0 and 1 receive 0.491 and 0.284.
 - b2b_streams_ccd_l8: no data or timing error, but the test's own reached-case threshold of 200 same-group read pairs at tCCD_L of 8 nCK is not reached (27 to 118 per run on seeds 1 to 5). This holds even while every port reads only two banks of one bank group per subchannel, and the same streams give 2651 pairs within two cycles at tCCD_L of 12 nCK, so one bank group seldom takes reads in two cycles in a row, which the rule allows.
