@@ -24,7 +24,7 @@ The specification is doc/interface.rst, with the register map in doc/registers.r
 | QoS and admission | one insert per cycle per subchannel, reserved read and write entries per port and for the RAS manager, share buckets per port and for the patrol scrub shared among active ports only, three classes plus scrub with in-profile ports first, age escalation at admission and in the queues, hammer buckets with throttling, billing of bursts, ACTs, RFM time and forced turnarounds, HOLD |
 | Command queue | 96 read and 64 write entries per subchannel, address-conflict detection on every insert, forwarding from full-line writes, read-modify-write for partial writes and RAS write-backs through a 16-line merge buffer, writes never merged, row hits kept by bank broadcasts, 16-bit entry ages |
 | Scheduler and timing engine | two-stage FR-FCFS pick (stage one registers a CAS, ACT and PRE winner per bank group from the batch direction, with a small pick for commands that cross a batch and a rotating age order, and stage two in ``qs_issue_loop`` picks among the 16 winners of each kind) with a row-hit cap, escalated entries first, bank-group rotation, rank-switch limit, read/write batching with watermarks and minimum batch, open, closed and adaptive page policy, one CAS, ACT, PRE and maintenance command per cycle at fixed slots (CAS 0, maintenance 2, PRE 5, ACT 6), and a timing engine that applies every programmed rule of doc/interface.rst in whole cycles through registered legal bits |
-| Refresh and row hammer | REFab in the 1x and 2x modes and REFsb in the 2x mode, postponement and pull-in within the programmed limits, rank stagger, RAA counters with RFMab or RFMsb, space-saving row trackers (four entries per bank in a RAM), ACT blocking at RAAMMT and at the row threshold, RFM billing to the port with the largest aged ACT count in the banks that asked for the RFM |
+| Refresh and row hammer | REFab in the 1x and 2x modes and REFsb in the 2x mode, postponement and pull-in within the programmed limits, a stagger of ranks (REFab) or of ranks and bank indexes (REFsb) over the interval, REFsb rounds that keep an index with queued work from a second REFsb before the others, RAA counters with RFMab or RFMsb, space-saving row trackers (four entries per bank in a RAM), ACT blocking at RAAMMT and at the row threshold, RFM billing to the port with the largest aged ACT count in the banks that asked for the RFM |
 | ECC | RS(80,64) over GF(2^8) as galois builds it, one-stage encoder, zero-syndrome fast path, erasure stage for a marked device (two added cycles while a mark is set), iterative decoder (Berlekamp-Massey with erasures, Chien, Forney) correcting up to eight symbols, or a marked device plus four symbols, 32-entry correction buffer with RD credits, poison, modes off, detect and correct |
 | RAS | error log (first and last), corrected-symbol counters per subchannel, rank and device, automatic marking over distinct lines and rows with decay and the one-mark rule, software marks, patrol scrub as its own class, demand and scrub write-back with a dropped count, interrupt causes |
 | Read return | per-port reorder buffer in two banks, per-ID order, RRESP and RUSER poison per beat |
