@@ -540,7 +540,7 @@ module qs_refresh_rh
   logic [NUM_BA-1:0] round_index;
   logic [NUM_BA-1:0] round_next;
 
-  assign round_index = NUM_BA'(1) << req_q.ba;
+  assign round_index = NUM_BA'(1'b1) << req_q.ba;
   assign round_next  = sb_round_q[req_q.rank] | round_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
