@@ -24,7 +24,7 @@ The specification is doc/interface.rst, with the register map in doc/registers.r
 | QoS and admission | one insert per cycle per subchannel, reserved read and write entries per port and for the RAS manager, share buckets per port and for the patrol scrub shared among active ports only, three classes plus scrub with in-profile ports first, age escalation at admission and in the queues, hammer buckets with throttling, billing of bursts, ACTs, RFM time and forced turnarounds, HOLD |
 | Command queue | 96 read and 64 write entries per subchannel, address-conflict detection on every insert, forwarding from full-line writes, read-modify-write for partial writes and RAS write-backs through a 16-line merge buffer, writes never merged, row hits kept by bank broadcasts, 16-bit entry ages |
 | Scheduler and timing engine | two-stage FR-FCFS pick (stage one registers a CAS, ACT and PRE winner per bank group from the batch direction, with a small pick for commands that cross a batch and a rotating age order, and stage two in ``qs_issue_loop`` picks among the 16 winners of each kind) with a row-hit cap, escalated entries first, bank-group rotation, rank-switch limit, read/write batching with watermarks and minimum batch, open, closed and adaptive page policy, one CAS, ACT, PRE and maintenance command per cycle at fixed slots (CAS 0, maintenance 2, PRE 5, ACT 6), and a timing engine that applies every programmed rule of doc/interface.rst in whole cycles through registered legal bits |
-| Refresh and row hammer | REFab in the 1x and 2x modes and REFsb in the 2x mode, postponement and pull-in within the programmed limits, rank stagger, RAA counters with RFMab or RFMsb, space-saving row trackers (four entries per bank in a RAM), ACT blocking at RAAMMT and at the row threshold, RFM billing to the port with the largest aged ACT count in the banks that asked for the RFM |
+| Refresh and row hammer | REFab in the 1x and 2x modes and REFsb in the 2x mode, postponement and pull-in within the programmed limits, a stagger of ranks (REFab) or of ranks and bank indexes (REFsb) over the interval, REFsb rounds that keep an index with queued work from a second REFsb before the others, RAA counters with RFMab or RFMsb, space-saving row trackers (four entries per bank in a RAM), ACT blocking at RAAMMT and at the row threshold, RFM billing to the port with the largest aged ACT count in the banks that asked for the RFM |
 | ECC | RS(80,64) over GF(2^8) as galois builds it, one-stage encoder, zero-syndrome fast path, erasure stage for a marked device (two added cycles while a mark is set), iterative decoder (Berlekamp-Massey with erasures, Chien, Forney) correcting up to eight symbols, or a marked device plus four symbols, 32-entry correction buffer with RD credits, poison, modes off, detect and correct |
 | RAS | error log (first and last), corrected-symbol counters per subchannel, rank and device, automatic marking over distinct lines and rows with decay and the one-mark rule, software marks, patrol scrub as its own class, demand and scrub write-back with a dropped count, interrupt causes |
 | Read return | per-port reorder buffer in two banks, per-ID order, RRESP and RUSER poison per beat |
@@ -107,7 +107,7 @@ Top-level figures come from the tests of `make test-top` on seed 1 with the perf
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 92.6% (sc0 and sc1) on seeds 1 to 3, with a rank pulled in for refresh only once it has had no queued work for tRFC and an owed refresh taken at once only with every bank closed; 85.6% without the wait | `make test-top`, perf_seq_read |
-| The same in the 2x REFsb mode | 90% per subchannel | 94.1% (sc0 and sc1) | `make test-top`, perf_seq_read_refsb |
+| The same in the 2x REFsb mode | 90% per subchannel | 95.8% (sc0 and sc1) | `make test-top`, perf_seq_read_refsb |
 | Utilization at the largest supported PHY read latency (16 cycles) | 90% | 92.0% (sc0 and sc1) | `make test-top`, max_phy_rdlat |
 | Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 74.8% (sc0), 73.8% (sc1) | `make test-top`, perf_rand_read |
 | Delivered bandwidth with weights 4:2:1:1, all ports saturating with reads, counted on the DFI | within 5% of each share | 0.498, 0.253, 0.125 and 0.125 over the whole window | `make test-top`, qos_share_read |
@@ -123,8 +123,8 @@ Top-level figures come from the tests of `make test-top` on seed 1 with the perf
 | Streaming ports' share of the cost of service (bursts and ACT_COST per ACT) while two ports take turns in 32 banks | at least 90% of each share | 0.338 and 0.195 against 0.5 and 0.25, missed (seeds 1 to 3); 0.491 and 0.284 of the bursts | `make test-top`, qos_row_alternate |
 | RFM time billed to the hammering port | every RFM that its ACTs triggered (428 cycles by the test's billing model) | 428 cycles, none to the other ports | `make test-top`, qos_hammer_isolation |
 | Idle read latency of a high-class port from ARVALID, median | reported | 31 cycles in the 2x REFsb mode and 32 in the REFab mode | `make test-top`, qos_hi_latency |
-| High-priority 99th-percentile read latency from ARVALID, other ports saturating, 2x REFsb | at most three times idle (93 cycles) | 89 cycles on seed 1, 108 and 103 on seeds 2 and 3, missed, against an idle median of 31 | `make test-top`, qos_hi_latency |
-| The same in REFab mode | reported | 77 cycles on seed 1 against an idle median of 32 (65 before an owed REFab of a closed rank was taken without the pull-in wait) | `make test-top`, qos_hi_latency |
+| High-priority 99th-percentile read latency from ARVALID, other ports saturating, 2x REFsb | at most three times idle (93 cycles, 96 where the idle median is 32) | 78, 102, 99, 75 and 78 cycles on seeds 1 to 5, missed on seeds 2 and 3, against idle medians of 31 (seeds 1 to 3) and 32 | `make test-top`, qos_hi_latency (seeds 4 and 5 run by hand) |
+| The same in REFab mode | reported | 79, 63, 63, 65 and 81 cycles on seeds 1 to 5 against an idle median of 32 | `make test-top`, qos_hi_latency |
 | Rows past the activation threshold, four ports hammering one bank | none | none, at most 33 ACTs to a row against 64 | `make test-top`, rh_four_port_hammer |
 | RFM time billed to a bystander making occasional ACTs to the hammered bank | near zero | 0 cycles, against 2568 for the hammerer | `make test-top`, rh_billing_bystander |
 | Utilization after a device fails mid-burst and is marked | more than half of the healthy figure | 92.3% (sc0) and 92.7% (sc1) of it, all data correct | `make test-top`, ecc_device_fail_midburst |
@@ -152,8 +152,8 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_timing_engine | 39782 (budget 40,000) | +714.5 |
 | qs_issue_loop (flat) | 52455, loop path 1803.1 ps against 2.5 ns | +898.6 |
 | qs_issue_loop at BUILT_BG 4, the layout size | 28542, loop path 1638.2 ps | +1081.0 |
-| qs_refresh_rh | 58739 | +722.8 |
-| qs_refresh_rh at HAMMER_BANKS 16 (`UNIT_PARAMS="HAMMER_BANKS 16"`), the layout size | 24937 | +581.0 |
+| qs_refresh_rh | 59714 | +577.7 |
+| qs_refresh_rh at HAMMER_BANKS 16 (`UNIT_PARAMS="HAMMER_BANKS 16"`), the layout size, on the sources before the REFsb round | 24937 | +581.0 |
 | qs_init_power | 2920 | +1134.8 |
 | qs_ecc | 111319 | +1309.0 |
 | qs_ecc_rd | 93497 | +1266.3 |
@@ -164,7 +164,7 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_phy_if at WR_DEPTH 16, TAG_DEPTH 16 and DATA_DEVS 5, the layout size | 29883 | +1388.7 |
 | qs_ras | 74635 | +380.5 |
 | qs_ras at RECORD_DEVS 3 (`UNIT_PARAMS="RECORD_DEVS 3"`), the layout size | 27799 | +1236.8 |
-| qs_regs | 17376 | +1272.9 |
+| qs_regs | 17356 | +1336.0 |
 
 Layout at 2778 ps, `make pnr`, each unit from the same config and SDC. Cells and area exclude tap, filler and decap cells, WNS and TNS are at the slow corner (WC) and hold at the fast corner (BC). doc/synthesis.rst gives the utilization and run time of each.
 
@@ -188,7 +188,7 @@ Whole design, `make synth UNIT=qs_ddrc` (bottom-up: each unit and parameter set 
 
 Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 
-- qos_hi_latency: the high-priority p99 in the 2x REFsb mode is 89 cycles on seed 1 but 108 and 103 on seeds 2 and 3, against 93. The tail is reads whose bank index takes two to four catch-up REFsb in a row, about 49 cycles each. A hold that kept such an index from another ready REFsb until an ACT reached it gave 95, 96 and 108 cycles and is not in the design (doc/design_review.rst, C1 to C7).
+- qos_hi_latency: the high-priority p99 in the 2x REFsb mode is 78, 75 and 78 cycles on seeds 1, 4 and 5 but 102 and 99 on seeds 2 and 3, against 93. Reads no longer wait behind runs of catch-up REFsb to their bank index, because an index of its rank's round is held back while work is queued to it and the indexes are staggered over the interval (doc/interface.rst, Postponement, pull-in and urgency). The cause of the remaining tail has not been traced. Holding back only the index of the rank's last REFsb gave 85, 92, 103, 90 and 98 cycles on seeds 1 to 5, because two postponed indexes released each other in turn, and an earlier hold until an ACT reached the index gave 95, 96 and 108 cycles on seeds 1 to 3 (doc/design_review.rst, C1 to C7).
 - qos_turnaround: port 1 receives 0.311 against 0.286 within 5% on seeds 1 to 3, while port 0, limited by its outstanding lines, now receives 0.545, inside its band, because it is counted as wanting while its AXI transfers wait (0.498 before).
 - qos_row_alternate: ports 0 and 1 receive 0.338 and 0.195 of the cost of service (bursts and ACT_COST per ACT) against at least 0.45 and 0.225 on seeds 1 to 3, because the 2,344 and 2,337 ACTs of the two alternating ports are not charged to their share buckets (review row E1). Counted in bursts, ports 0 and 1 receive 0.491 and 0.284.
 - b2b_streams_ccd_l8: no data or timing error, but the test's own reached-case threshold of 200 same-group read pairs at tCCD_L of 8 nCK is not reached (27 to 118 per run on seeds 1 to 5). This holds even while every port reads only two banks of one bank group per subchannel, and the same streams give 2651 pairs within two cycles at tCCD_L of 12 nCK, so one bank group seldom takes reads in two cycles in a row, which the rule allows.
@@ -206,7 +206,7 @@ Layout and gate-level sign-off is incomplete:
 
 Weaknesses found and left:
 
-- With TIMING4.tRTRS above 8 nCK, a rank that issues a CAS at least every second cycle keeps the other rank's soon bits clear, so an escalated read of the other rank waits until the stream pauses, which nothing bounds in the REFsb mode (doc/design_review.rst, T1). No start-time check refuses such settings.
+- TIMING4.tRTRS above 8 nCK is refused at start (STATUS cause bit 16). With such a value a rank that issues a CAS at least every second cycle would keep the other rank's soon bits clear, so an escalated read of the other rank would wait until the stream paused, which nothing bounds in the REFsb mode (doc/design_review.rst, T1). The wait is not bounded in the design.
 - When one subchannel never finishes power-up and the other does, a clear of CTRL.START is refused and QUIESCENT never reads 1, so only rst_n stops the controller (doc/design_review.rst, V4).
 - The start-time condition for refresh after a self-refresh exit is conservative. It applies the two-rank term to one rank and refuses POSTPONE_MAX of zero even where self-refresh is never used.
 - In the REFab modes an owed refresh skips the pull-in wait of tRFC only while every bank of its rank is closed. A rank that streams with rows open and whose queue empties only for gaps shorter than tRFC is still refreshed only when urgent, at every interval once its credit reaches POSTPONE_MAX, which stops its ACTs and closes its banks each time. Taking such a refresh in the first gap would, by hand calculation, bring perf_seq_read below its target (doc/design_review.rst, P1 and P8). With the closed or adaptive page policy the owed refresh is taken in a gap and the next burst waits up to tRFC, which no test measures.
@@ -223,7 +223,7 @@ Weaknesses found and left:
 - A write of SCHED0.HIT_CAP takes effect one cycle later than before, because the scheduler registers the cap. No top-level test writes it while traffic runs.
 - In ref_owed_at_idle a REFab that becomes owed at an interval boundary on the idle rank issues exactly 8 cycles after the boundary, the whole allowance, three or four times per run. The cause has not been traced.
 - With the 50 ps figure for the launching clock tree, units whose own trees are 100 ps to 160 ps at BC need a hold buffer on nearly every input path: 2044 on qs_ras and 19,732 (17.7% more area) on qs_read_return after clock tree synthesis.
-- The legal bits of the timing engine are exact only while tRRD_L, tCCD_L and tWTR_L are at least tRRD_S, tCCD_S and tWTR_S, as every DDR5 device has them. No start-time check refuses other settings.
+- The legal bits of the timing engine are exact only while tRRD_L, tCCD_L and tWTR_L are at least tRRD_S, tCCD_S and tWTR_S, as every DDR5 device has them, so other settings are refused at start (STATUS cause bit 17).
 - An RFMsb holds every rank-wide command for tRFMsb, but a REFsb holds only ACTs of its index and REFab, RFMab and SRE (doc/interface.rst, Timing rules), as the device model checks them.
 - Scheduler rules that served high-class reads ahead of other ports' streaks and drains lowered the high-class latency to 86 cycles, but a review showed that they let one tenant take bandwidth beyond its share, so they are not in the design (doc/design_review.rst, H1 to H6).
 - qs_cmd_queue drives its read and write tags combinationally from the registered CAS record.
