@@ -1582,6 +1582,8 @@ package tb_env_pkg;
     int               max_rd_out = 8;
     int               wr_out;
     int               rd_out;
+    longint           wr_held_cycles;
+    longint           rd_held_cycles;
     int               bready_pct = 100;
     int               rready_pct = 100;
     int               wvalid_pct = 100;
@@ -1662,6 +1664,7 @@ package tb_env_pkg;
           aw_cur = null;
           vif.awvalid <= 1'b0;
         end
+        if (enabled && aw_cur == null && aw_q.size() > 0 && wr_out >= max_wr_out) wr_held_cycles++;
         if (enabled && aw_cur == null && aw_q.size() > 0 && wr_out < max_wr_out) begin
           aw_cur = aw_q.pop_front();
           aw_cur.t_valid = tb_cycle();
@@ -1723,6 +1726,7 @@ package tb_env_pkg;
           ar_cur = null;
           vif.arvalid <= 1'b0;
         end
+        if (enabled && ar_cur == null && ar_q.size() > 0 && rd_out >= max_rd_out) rd_held_cycles++;
         if (enabled && ar_cur == null && ar_q.size() > 0 && rd_out < max_rd_out) begin
           ar_cur = ar_q.pop_front();
           ar_cur.t_valid = tb_cycle();

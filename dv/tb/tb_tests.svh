@@ -1107,6 +1107,25 @@
   longint r_beats[NUM_PORTS];
   longint ar_waits[NUM_PORTS];
   longint counted_cycles;
+  real rd_held_fraction[NUM_PORTS];
+  real wr_held_fraction[NUM_PORTS];
+  longint rd_held_start[NUM_PORTS];
+  longint wr_held_start[NUM_PORTS];
+
+  // cycles in which a master kept a queued request back at its outstanding limit
+  function automatic void held_begin();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rd_held_start[p] = masters[p].rd_held_cycles;
+      wr_held_start[p] = masters[p].wr_held_cycles;
+    end
+  endfunction
+
+  function automatic void held_end(longint cycles);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rd_held_fraction[p] = (cycles == 0) ? 0.0 : real'(masters[p].rd_held_cycles - rd_held_start[p]) / real'(cycles);
+      wr_held_fraction[p] = (cycles == 0) ? 0.0 : real'(masters[p].wr_held_cycles - wr_held_start[p]) / real'(cycles);
+    end
+  endfunction
 
   task automatic count_window(int cycles, output longint count[NUM_PORTS]);
     longint axi_start[NUM_PORTS];
@@ -1126,9 +1145,11 @@
     end
     foreign_start = service_foreign;
     offered_window = 0;
+    held_begin();
     window_on = 1'b1;
     repeat (cycles) @(posedge clk);
     window_on = 1'b0;
+    held_end(cycles);
     for (int p = 0; p < NUM_PORTS; p++) begin
       count[p] = service_count[p] - dram_start[p];
       axi_count[p] = port_lines(p) - axi_start[p];
@@ -1203,6 +1224,8 @@
     longint r_total[NUM_PORTS];
     longint ar_total[NUM_PORTS];
     real offered_min[NUM_PORTS];
+    real rd_held_max[NUM_PORTS];
+    real wr_held_max[NUM_PORTS];
     real util[NUM_SC];
     longint busy[NUM_SC];
     longint phases[NUM_SC];
@@ -1212,6 +1235,8 @@
       r_total[p] = 0;
       ar_total[p] = 0;
       offered_min[p] = 1.0;
+      rd_held_max[p] = 0.0;
+      wr_held_max[p] = 0.0;
     end
     for (int s = 0; s < NUM_SC; s++) begin
       busy[s] = 0;
@@ -1230,6 +1255,8 @@
         r_total[p] += r_beats[p];
         ar_total[p] += ar_waits[p];
         if (offered_fraction[p] < offered_min[p]) offered_min[p] = offered_fraction[p];
+        if (rd_held_fraction[p] > rd_held_max[p]) rd_held_max[p] = rd_held_fraction[p];
+        if (wr_held_fraction[p] > wr_held_max[p]) wr_held_max[p] = wr_held_fraction[p];
       end
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1237,6 +1264,8 @@
       r_beats[p] = r_total[p];
       ar_waits[p] = ar_total[p];
       offered_fraction[p] = offered_min[p];
+      rd_held_fraction[p] = rd_held_max[p];
+      wr_held_fraction[p] = wr_held_max[p];
     end
     counted_cycles = SHARE_WINDOW / SHARE_PARTS * SHARE_PARTS;
     u_sc0_mon.busy_phases = busy[0];
@@ -1642,6 +1671,7 @@
       repeat (2000) @(posedge clk);
       for (int p = 0; p < NUM_PORTS; p++) offered_cycles[p] = 0;
       offered_window = 0;
+      held_begin();
       window_on = 1'b1;
     end
     sb[0].latency.delete();
@@ -1651,6 +1681,7 @@
     latency_stats(sb[0].latency, hs_p50, hs_p99, hs_worst);
     if (loaded) begin
       window_on = 1'b0;
+      held_end(offered_window);
       for (int p = 1; p < NUM_PORTS; p++)
         offered_fraction[p] = (offered_window == 0) ? 0.0 : real'(offered_cycles[p]) / real'(offered_window);
       check_saturated($sformatf("lat_%s", label), 4'hE);

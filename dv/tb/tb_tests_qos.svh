@@ -100,13 +100,20 @@
     join_none
   endtask
 
-  // a saturating port holds ARVALID, AWVALID or WVALID high in nearly every cycle, whatever the controller accepts
+  // A saturating port holds ARVALID, AWVALID or WVALID high in nearly every cycle, whatever the controller accepts,
+  // and its master seldom keeps a queued request back at its own outstanding limit.
   function automatic void check_saturated(string metric, bit [NUM_PORTS-1:0] ports);
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (!ports[p]) continue;
+      $display("METRIC %s p%0d held at the master's outstanding limit rd %0.3f wr %0.3f of the cycles (limits %0d and %0d)",
+               metric, p, rd_held_fraction[p], wr_held_fraction[p], masters[p].max_rd_out, masters[p].max_wr_out);
       if (offered_fraction[p] < 0.98)
         note_fail($sformatf("%s p%0d saturation", metric, p), "a request offered in at least 98% of the cycles",
                   $sformatf("%0.3f", offered_fraction[p]));
+      if (rd_held_fraction[p] > 0.02 || wr_held_fraction[p] > 0.02)
+        note_fail($sformatf("%s p%0d outstanding limit", metric, p),
+                  "a queued request held back by the master's outstanding limit in at most 2% of the cycles",
+                  $sformatf("reads %0.3f, writes %0.3f", rd_held_fraction[p], wr_held_fraction[p]));
     end
   endfunction
 
@@ -677,6 +684,7 @@
     t_end = tb_cycle() + RESERVE_CYCLES;
     for (int p = 0; p < NUM_PORTS; p++) offered_cycles[p] = 0;
     offered_window = 0;
+    held_begin();
     window_on = 1'b1;
     fork
       probe_loop(1, probes[1], t_end);
@@ -684,6 +692,7 @@
       probe_loop(3, probes[3], t_end);
     join
     window_on = 1'b0;
+    held_end(offered_window);
     offered_fraction[0] = (offered_window == 0) ? 0.0 : real'(offered_cycles[0]) / real'(offered_window);
     flood_stop = 1;
     repeat (2) @(posedge clk);
