@@ -363,7 +363,8 @@
   // Ports 2 and 3 take turns in 32 banks, each rereading its own row of every bank, with one read at a time per
   // bank, so nearly every access of either needs an ACT. Ports 0 and 1 stream. The shares are counted in the cost
   // of service, a burst plus ACT_COST for each ACT of a row that holds lines of one port only, and each streaming
-  // port must keep at least 90% of its configured share of the cost of all four ports.
+  // port must keep at least 90% of its configured share of the cost of all four ports. A first phase with ports 2
+  // and 3 streaming too gives each of ports 0 and 1 its baseline rate, and the turns must leave it 90% of that.
   localparam int ALT_BANKS = 32;
   localparam int ALT_BANK_RANK = 0;
   localparam int ALT_ROW = 4000;
@@ -390,6 +391,7 @@
   task automatic test_qos_row_alternate();
     int weight[NUM_PORTS] = '{4, 2, 1, 1};
     longint count[NUM_PORTS];
+    longint baseline[NUM_PORTS];
     longint acts_before[NUM_PORTS];
     longint acts[NUM_PORTS];
     real cost[NUM_PORTS];
@@ -415,6 +417,19 @@
       end
     end
     set_outstanding(16, 16);
+
+    // baseline, all four ports streaming
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_mode[p] = PM_READ;
+      port_depth[p] = 4;
+    end
+    start_drivers();
+    repeat (SHARE_WARM) @(posedge clk);
+    count_window(SHARE_WINDOW, baseline);
+    judge_shares("share_row_alternate_baseline", baseline, weight, 4'hF, 4'h0);
+    stop_drivers();
+
+    // ports 2 and 3 take turns
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_mode[p] = (p < 2) ? PM_READ : PM_IDLE;
       port_depth[p] = 4;
@@ -468,6 +483,16 @@
         note_fail($sformatf("share_row_alternate p%0d", p), $sformatf("at least 0.90 of its share %0.4f, %0.4f", share,
                                                                       0.90 * share),
                   $sformatf("%0.4f of the cost (%0d bursts, %0d ACTs)", measured, count[p], acts[p]));
+    end
+    for (int p = 0; p < 2; p++) begin
+      real rate = real'(count[p]) / real'(SHARE_WINDOW);
+      real base_rate = real'(baseline[p]) / real'(SHARE_WINDOW);
+      $display("METRIC share_row_alternate p%0d per_cycle %0.4f baseline %0.4f ratio %0.3f target 0.90", p, rate,
+               base_rate, (base_rate == 0.0) ? 0.0 : rate / base_rate);
+      if (rate < 0.90 * base_rate)
+        note_fail($sformatf("share_row_alternate p%0d against streaming neighbours", p),
+                  $sformatf("at least 0.90 of the baseline %0.4f bursts per cycle, %0.4f", base_rate, 0.90 * base_rate),
+                  $sformatf("%0.4f (%0d bursts against %0d)", rate, count[p], baseline[p]));
     end
     $display("METRIC share_row_alternate alternating reads %0d acts %0d", alt_reads, alt_acts);
     check_saturated("share_row_alternate", 4'h3);
