@@ -199,6 +199,8 @@ Tests
      - a write, a read beyond the capacity and an APB read of ID offered in the first cycle after ``rst_n`` rises, with the reset configuration
    * - apb_regs
      - reset values of every register, PSLVERR on unmapped, unaligned and read-only addresses, field masks, PSTRB, W1C, start refused on overlapping map runs, PSLVERR on quiescent-only writes while running, and HOLD holding new writes until it clears
+   * - cfg_start_timing
+     - the start-time timing checks of Registers. For each of tRTRS of 9 nCK (cause bit 16), and tRRD_L, tCCD_L and tWTR_L one below tRRD_S, tCCD_S and tWTR_S (cause bit 17), START is set and STATUS must show CFG_ERR with exactly that cause bit in CFG_ERR_CAUSE and RUNNING clear, INT_STATUS bit 5 must be set, a TIMING4 write must answer PSLVERR, and for 200 cycles no DFI command may issue and ``dfi_reset_n`` must stay low. The cause must be kept when START is cleared. The same register set at the boundary (tRTRS of 8 nCK, each long timing equal to its short one) must then start with CFG_ERR and every cause bit clear, reach INIT_DONE, and stop through HOLD. Both causes together are checked last, and the performance set then starts and carries 16 writes and reads.
    * - raw_during_drain
      - 60 writes to different rows fill the write queue. Each line is read from another port as soon as its B arrives, while WR commands are still being issued.
    * - refresh_in_hit_streak

@@ -2035,6 +2035,7 @@
       "b2b_bank_hits": test_b2b_bank_hits();
       "adaptive_hit_before_rda": test_adaptive_hit_before_rda();
       "waw_two_ports_drain": test_waw_two_ports_drain();
+      "cfg_start_timing": test_cfg_start_timing();
       "max_phy_rdlat": test_max_phy_rdlat();
       "partial_write_then_read": test_partial_write_then_read();
       "perf_seq_read": test_perf_seq_read();

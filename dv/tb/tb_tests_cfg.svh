@@ -1,0 +1,144 @@
+  // start-time timing checks
+
+  localparam bit [31:0] CAUSE_TRTRS = 32'h1 << 16;
+  localparam bit [31:0] CAUSE_LONG_BELOW_SHORT = 32'h1 << 17;
+  localparam bit [31:0] STATUS_JUDGED = 32'hFFFF_FF0B;
+  localparam int CFG_SETTLE = 20;
+  localparam int CFG_STOPPED_WATCH = 200;
+
+  function automatic longint dfi_command_total();
+    longint total = 0;
+    foreach (u_sc0_mon.cmd_count[i]) total += u_sc0_mon.cmd_count[i] + u_sc1_mon.cmd_count[i];
+    return total;
+  endfunction
+
+  // a refused start leaves the controller stopped, so no command and dfi_reset_n held low
+  task automatic cfg_refused(string label, qs_timing_cfg_t timing, bit [31:0] cause);
+    bit [31:0] v;
+    bit [31:0] regs[11];
+    bit err;
+    longint commands_before;
+    cfg.timing = timing;
+    fw.program_config();
+    commands_before = dfi_command_total();
+    apb_drv.write_ok(REG_CTRL, 32'h1);
+    repeat (CFG_SETTLE) @(posedge clk);
+    apb_drv.read_ok(REG_STATUS, v);
+    $display("METRIC cfg_start_timing %s STATUS 0x%08h expected 0x%08h", label, v, cause | (32'h1 << STATUS_CFG_ERR));
+    check_reg($sformatf("%s STATUS after START", label), v, cause | (32'h1 << STATUS_CFG_ERR), STATUS_JUDGED);
+    reg_expect(REG_INT_STATUS, 32'h20, 32'h20);
+
+    // the Q registers stay locked while START is set
+    timing_regs(timing, regs);
+    apb_drv.write(REG_TIMING0 + 12'h010, regs[4] ^ 32'h1, err);
+    if (!err) tb_fail($sformatf("%s TIMING4 write after a refused start", label), "PSLVERR", "OKAY");
+    reg_expect(REG_TIMING0 + 12'h010, regs[4]);
+
+    for (int i = 0; i < CFG_STOPPED_WATCH; i++) begin
+      @(posedge clk);
+      if (dfi_reset_n != '0)
+        tb_fail($sformatf("%s stopped", label), "dfi_reset_n low after a refused start",
+                $sformatf("dfi_reset_n %b in cycle %0d", dfi_reset_n, tb_cycle()));
+    end
+    if (dfi_command_total() != commands_before)
+      tb_fail($sformatf("%s stopped", label), "no DFI command after a refused start",
+              $sformatf("%0d commands", dfi_command_total() - commands_before));
+    apb_drv.read_ok(REG_STATUS, v);
+    check_reg($sformatf("%s STATUS while refused", label), v, cause | (32'h1 << STATUS_CFG_ERR), STATUS_JUDGED);
+
+    // the cause is kept when START is cleared
+    apb_drv.write_ok(REG_CTRL, 32'h0);
+    repeat (4) @(posedge clk);
+    apb_drv.read_ok(REG_STATUS, v);
+    check_reg($sformatf("%s STATUS after START is cleared", label), v, cause | (32'h1 << STATUS_CFG_ERR),
+              STATUS_JUDGED);
+    apb_drv.write_ok(REG_INT_STATUS, 32'h20);
+    reg_expect(REG_INT_STATUS, 32'h0, 32'h20);
+  endtask
+
+  // an accepted start clears the cause, runs power-up, and is stopped again through HOLD
+  task automatic cfg_accepted(string label, qs_timing_cfg_t timing);
+    bit [31:0] v;
+    longint t0;
+    cfg.timing = timing;
+    dram_cfg = cfg.dram_cfg();
+    fw.program_config();
+    apb_drv.write_ok(REG_CTRL, 32'h1);
+    repeat (CFG_SETTLE) @(posedge clk);
+    apb_drv.read_ok(REG_STATUS, v);
+    $display("METRIC cfg_start_timing %s STATUS 0x%08h expected 0x%08h", label, v, 32'h1 << STATUS_RUNNING);
+    check_reg($sformatf("%s STATUS after START", label), v, 32'h1 << STATUS_RUNNING,
+              STATUS_JUDGED & ~(32'h1 << STATUS_INIT_DONE));
+    reg_expect(REG_INT_STATUS, 32'h0, 32'h20);
+    poll_reg($sformatf("%s STATUS.INIT_DONE", label), REG_STATUS, 32'h9, 32'hB, 200000, v);
+
+    apb_drv.write_ok(REG_CTRL, 32'h3);
+    poll_reg($sformatf("%s STATUS.QUIESCENT", label), REG_STATUS, 32'h4, 32'h4, 20000, v);
+    apb_drv.write_ok(REG_CTRL, 32'h0);
+    t0 = tb_cycle();
+    while (dfi_reset_n != '0) begin
+      @(posedge clk);
+      if (tb_cycle() - t0 > 8)
+        tb_fail($sformatf("%s stop", label), "dfi_reset_n low within 8 cycles of the clear",
+                $sformatf("dfi_reset_n %b", dfi_reset_n));
+    end
+    repeat (4) @(posedge clk);
+    reg_expect(REG_STATUS, 32'h0, 32'h1);
+  endtask
+
+  task automatic test_cfg_start_timing();
+    qs_timing_cfg_t base = tb_perf_timing();
+    qs_timing_cfg_t t;
+    tb_axi_txn w[$];
+    tb_axi_txn r[$];
+    max_cycles = 400000;
+
+    // tRTRS at most 8 nCK
+    t = base;
+    t.rtrs = 8'd9;
+    cfg_refused("tRTRS 9", t, CAUSE_TRTRS);
+    t.rtrs = 8'd8;
+    cfg_accepted("tRTRS 8", t);
+
+    // each long timing at least its short one
+    t = base;
+    t.rrd_l = t.rrd_s - 8'd1;
+    cfg_refused("tRRD_L one below tRRD_S", t, CAUSE_LONG_BELOW_SHORT);
+    t.rrd_l = t.rrd_s;
+    cfg_accepted("tRRD_L equal to tRRD_S", t);
+
+    t = base;
+    t.ccd_l = t.ccd_s - 8'd1;
+    cfg_refused("tCCD_L one below tCCD_S", t, CAUSE_LONG_BELOW_SHORT);
+    t.ccd_l = t.ccd_s;
+    cfg_accepted("tCCD_L equal to tCCD_S", t);
+
+    t = base;
+    t.wtr_s = t.wtr_l + 8'd1;
+    cfg_refused("tWTR_L one below tWTR_S", t, CAUSE_LONG_BELOW_SHORT);
+    t.wtr_s = t.wtr_l;
+    cfg_accepted("tWTR_L equal to tWTR_S", t);
+
+    // both causes at once
+    t = base;
+    t.rtrs = 8'd9;
+    t.ccd_l = t.ccd_s - 8'd1;
+    cfg_refused("tRTRS 9 and tCCD_L below tCCD_S", t, CAUSE_TRTRS | CAUSE_LONG_BELOW_SHORT);
+
+    // the legal set again, with traffic on every port
+    cfg.timing = base;
+    bring_up();
+    for (int i = 0; i < 16; i++) begin
+      tb_axi_txn t_write;
+      write_line(i % NUM_PORTS, 34'(64 * i + 5), '1, t_write, 0);
+      w.push_back(t_write);
+    end
+    foreach (w[i]) wait_done(w[i]);
+    for (int i = 0; i < 16; i++) begin
+      tb_axi_txn t_read;
+      read_line((i + 1) % NUM_PORTS, 34'(64 * i + 5), t_read, 0);
+      r.push_back(t_read);
+    end
+    foreach (r[i]) wait_done(r[i]);
+  endtask
+
