@@ -1695,6 +1695,7 @@
 
   task automatic test_qos_hi_latency();
     int idle_p50, idle_p99, load_p50, load_p99;
+    int refsb_p99, refsb_idle;
     max_cycles = 300000;
     cfg.qos_port[0][5:4] = 2'(CLS_HIGH);
     cfg.ref_mode = REF_2X_SB;
@@ -1706,6 +1707,8 @@
     latency_phase("hi_loaded_refsb", 1'b1, 800, load_p50, load_p99);
     $display("METRIC lat_hi_refsb p99 %0d idle %0d ratio %0.2f target 3.00", load_p99, idle_p50,
              real'(load_p99) / real'(idle_p50));
+    refsb_p99 = load_p99;
+    refsb_idle = idle_p50;
     if (load_p99 > 3 * idle_p50)
       note_fail("high-class p99 read latency, REFsb", $sformatf("at most %0d cycles, three times the idle median %0d",
                                                                 3 * idle_p50, idle_p50),
@@ -1721,6 +1724,8 @@
     latency_phase("hi_loaded_refab", 1'b1, 400, load_p50, load_p99);
     $display("METRIC lat_hi_refab p99 %0d idle %0d ratio %0.2f reported", load_p99, idle_p50,
              real'(load_p99) / real'(idle_p50));
+    $display("METRIC lat_hi p99 refsb %0d (at most %0d judged) refab %0d (reported)", refsb_p99, 3 * refsb_idle,
+             load_p99);
     end_checks();
   endtask
 
