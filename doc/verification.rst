@@ -275,7 +275,7 @@ The QoS, row-hammer and refresh tests run with refresh on, two ranks of 16 Gb an
 
 A port's delivered bandwidth is the number of data bursts that the DRAM transfers for it in the window. The testbench counts them on the DFI: each RD and WR is mapped to its line through the row of the last ACT to its bank and the address map, and each line belongs to one port. Every burst of a window must map to a line of a port. The lines answered at the AXI ports (a read at its first R beat, a write at the B of its burst) are reported beside the count. They are not judged, because B is sent once a line is queued, so the write queue occupancy at the two edges of a window would enter the share.
 
-A port's measured share is its count divided by the sum of the counts of the ports measured together, and its configured share is its weight divided by the sum of their weights. A share passes when the measured share m and the configured share s satisfy \|m - s\| <= 0.05 s, so a configured share of 0.125 must measure between 0.11875 and 0.13125. The windows are 12,000 cycles after 3,000 cycles of warm-up, which at full load is about 20,000 bursts, so the smallest share is judged on about 2,500 bursts. Each window is also reported in four parts of 3,000 cycles. A port whose share is measured must saturate: its master holds ARVALID, AWVALID or WVALID high in at least 98% of the cycles of the window, so that no share is set by the testbench running out of requests. The masters allow 16 bursts of each direction outstanding, more than the reorder buffer and the write buffer of a port can hold. Each master also counts the cycles in which it holds a queued AR or AW back because its own outstanding limit is reached, and in at most 2% of the cycles of the window (of each quarter, for the tests reported in quarters) may a measured port be held so. Both fractions are printed for every measured port. The fraction of cycles in which a port takes an R beat (r_busy) and in which its ARVALID waits for ARREADY (ar_wait) are reported as well. An ar_wait near 1 means that the port's reads are held by its own reorder buffer.
+A port's measured share is its count divided by the sum of the counts of the ports measured together, and its configured share is its weight divided by the sum of their weights. A share passes when the measured share m and the configured share s satisfy \|m - s\| <= 0.05 s, so a configured share of 0.125 must measure between 0.11875 and 0.13125. The windows are 12,000 cycles after 3,000 cycles of warm-up, which at full load is about 20,000 bursts, so the smallest share is judged on about 2,500 bursts. Each window is also reported in four parts of 3,000 cycles. A port whose share is measured must saturate: its master holds ARVALID, AWVALID or WVALID high in at least 98% of the cycles of the window, so that no share is set by the testbench running out of requests. The masters allow 16 bursts of each direction outstanding, more than the reorder buffer and the write buffer of a port can hold. Each master also counts the cycles in which it holds a queued AR or AW back because its own outstanding limit is reached, and in at most 2% of the cycles of the window (of each quarter, for the tests reported in quarters) may a measured port be held so. Both fractions are printed for every measured port. In qos_share_read, qos_share_write, qos_share_mix, qos_turnaround, qos_idle_return, qos_runtime_change and both phases of qos_row_alternate on seed 1 (``make test-top``), no measured port was held at its master's limit in any window or quarter. In qos_turnaround port 0 holds ARVALID in every cycle and waits for ARREADY in 95% of them, so its rate is set by the controller and not by the master. The fraction of cycles in which a port takes an R beat (r_busy) and in which its ARVALID waits for ARREADY (ar_wait) are reported as well. An ar_wait near 1 means that the port's reads are held by its own reorder buffer.
 
 An idle port that wrongly earned tokens would reach the upper level bound of 32767 within 32767 / (w C) cycles, about 18,000 cycles for weight 1 at two bursts per cycle. qos_idle_return therefore idles port 3 for 40,000 cycles, which shows the largest hoard that the levels can hold. qos_idle_level reads the level itself, which no register shows, so any earning of the idle port fails it in the cycle it happens and a shorter idle stretch suffices. The 16 cycles before the level is taken let the port's last retirement and charges reach the level, which follows a report by four cycles. A later RFM billed to port 3 can only lower the level.
 
@@ -297,7 +297,7 @@ The bound of qos_reserves follows from Interface specification, Quality of servi
 
 qos_runtime_change waits longer than the settling time that the specification gives (Interface specification, Quality of service, Run-time changes), by a bound that does not rely on the levels being cleared at a weight change. The swap keeps W at 8, so a stored level keeps its scale. Right after the change, ports 0 and 3 still receive their old rates, so the level of port 0 falls and that of port 3 rises by 3R per cycle, where R is the service cost per cycle, which is at least the number of bursts per cycle measured over 6,000 cycles before the change. A level lies between -32768 and 32767, so after 32768 / (3R) cycles both levels have crossed every value at which the old order held. The test waits that time, rounded up to whole thousands (6,000 cycles at the 1.97 bursts per cycle measured with seed 1) and reported in four parts, then judges the new shares over 12,000 cycles.
 
-Read latency runs from the first cycle in which the master holds ARVALID to the first R beat, so a wait at AR counts. The latency from the AR handshake is reported beside it. In qos_hi_latency the idle median comes from 300 reads and the 99th percentile under load from 800 reads, after 2,000 cycles of warm-up, and ports 1 to 3 must saturate while the loaded reads are sampled. The REFab figures come from 200 and 400 reads.
+Read latency runs from the first cycle in which the master holds ARVALID to the first R beat, so a wait at AR counts. The latency from the AR handshake is reported beside it. In qos_hi_latency the idle median comes from 300 reads and the 99th percentile under load from 800 reads, after 2,000 cycles of warm-up, and ports 1 to 3 must saturate while the loaded reads are sampled. The idle reads are the same random single-line reads as the loaded ones, with ports 1 to 3 presenting no request. The REFab figures come from 200 and 400 reads, and a last line prints the REFsb 99th percentile, judged, beside the REFab one, reported.
 
 .. code-block:: text
 
