@@ -2035,12 +2035,13 @@
       "reset_mid_traffic": test_reset_mid_traffic();
       "reset_first_cycle": test_reset_first_cycle();
       "apb_regs": test_apb_regs();
+      "cfg_start_timing": test_cfg_start_timing();
+      "sched_hit_cap_write": test_sched_hit_cap_write();
       "raw_during_drain": test_raw_during_drain();
       "refresh_in_hit_streak": test_refresh_in_hit_streak();
       "b2b_bank_hits": test_b2b_bank_hits();
       "adaptive_hit_before_rda": test_adaptive_hit_before_rda();
       "waw_two_ports_drain": test_waw_two_ports_drain();
-      "cfg_start_timing": test_cfg_start_timing();
       "max_phy_rdlat": test_max_phy_rdlat();
       "partial_write_then_read": test_partial_write_then_read();
       "perf_seq_read": test_perf_seq_read();

@@ -142,3 +142,82 @@
     foreach (r[i]) wait_done(r[i]);
   endtask
 
+  // Ports 0 and 1 read their own rows of one bank, 32 reads outstanding each, so a miss of the other port waits
+  // through every streak of row hits and each streak is cut at the hit cap. HIT_CAP is lowered while the reads run.
+  // The specification leaves the register block's delay open, so streaks whose ACT comes 16 or more cycles after
+  // the write are judged.
+  localparam int HITCAP_HIGH = 16;
+  localparam int HITCAP_LOW = 2;
+  localparam int HITCAP_PHASE = 5000;
+  localparam int HITCAP_SETTLE = 16;
+
+  task automatic test_sched_hit_cap_write();
+    longint t_write;
+    int run = 0;
+    bit run_after = 0;
+    longint run_ck = 0;
+    int longest_before = 0, longest_after = 0;
+    int streaks_before = 0, streaks_after = 0;
+    longint longest_after_ck = 0;
+    cfg.sched0[29:24] = 6'(HITCAP_HIGH);
+    bring_up();
+    for (int p = 0; p < 2; p++) begin
+      port_list[p].delete();
+      for (int c = 0; c < 128; c++) begin
+        bit [33:0] l = coord_line(1'b0, 1'b0, 3'd0, 2'd0, 18'(3000 + 8 * p), 7'(c));
+        preload_line(l, random_line_data());
+        port_list[p].push_back(l);
+      end
+      port_mode[p] = PM_LIST;
+      port_depth[p] = 8;
+    end
+    set_outstanding(16, 32);
+    start_drivers();
+    repeat (1000) @(posedge clk);
+    trace_start();
+    repeat (HITCAP_PHASE) @(posedge clk);
+    apb_drv.write_ok(REG_SCHED0, {cfg.sched0[31:30], 6'(HITCAP_LOW), cfg.sched0[23:0]});
+    t_write = tb_cycle();
+    repeat (HITCAP_PHASE) @(posedge clk);
+    trace_on = 1'b0;
+    stop_drivers();
+
+    // CASes per ACT of the shared bank
+    for (int i = 0; i <= trace[0].size(); i++) begin
+      bit last = (i == trace[0].size());
+      qs_dfi_cmd_t c;
+      if (!last) begin
+        c = trace[0][i].cmd;
+        if (c.rank != 1'b0 || c.bg != 3'd0 || c.ba != 2'd0) continue;
+        if (c.cmd inside {CMD_RD, CMD_WR}) run++;
+      end
+      if (last || c.cmd == CMD_ACT) begin
+        if (run > 0 && run_after) begin
+          streaks_after++;
+          if (run > longest_after) begin
+            longest_after = run;
+            longest_after_ck = run_ck;
+          end
+        end else if (run > 0 && run_ck < 8 * t_write) begin
+          streaks_before++;
+          if (run > longest_before) longest_before = run;
+        end
+        if (last) break;
+        run = 0;
+        run_ck = trace[0][i].ck;
+        run_after = (trace[0][i].ck >= 8 * (t_write + HITCAP_SETTLE));
+      end
+    end
+    $display("METRIC hit_cap_write streaks before %0d longest %0d cap %0d, after %0d longest %0d cap %0d", streaks_before,
+             longest_before, HITCAP_HIGH, streaks_after, longest_after, HITCAP_LOW);
+    if (longest_before > HITCAP_HIGH)
+      note_fail("hit cap before the write", $sformatf("at most %0d CASes per ACT", HITCAP_HIGH),
+                $sformatf("%0d", longest_before));
+    if (longest_after > HITCAP_LOW)
+      note_fail("hit cap after the write", $sformatf("at most %0d CASes per ACT from cycle %0d", HITCAP_LOW,
+                                                     t_write + HITCAP_SETTLE),
+                $sformatf("%0d in the streak opened at nCK %0d", longest_after, longest_after_ck));
+    need_reached("hit_cap_write: a streak above the new cap before the write", longest_before, HITCAP_LOW + 2);
+    need_reached("hit_cap_write: streaks after the write", streaks_after, 50);
+    end_checks();
+  endtask
