@@ -199,6 +199,8 @@ Tests
      - a write, a read beyond the capacity and an APB read of ID offered in the first cycle after ``rst_n`` rises, with the reset configuration
    * - apb_regs
      - reset values of every register, PSLVERR on unmapped, unaligned and read-only addresses, field masks, PSTRB, W1C, start refused on overlapping map runs, PSLVERR on quiescent-only writes while running, and HOLD holding new writes until it clears
+   * - cfg_start_timing
+     - the start-time timing checks of Registers. For each of tRTRS of 9 nCK (cause bit 16), and tRRD_L, tCCD_L and tWTR_L one below tRRD_S, tCCD_S and tWTR_S (cause bit 17), START is set and STATUS must show CFG_ERR with exactly that cause bit in CFG_ERR_CAUSE and RUNNING clear, INT_STATUS bit 5 must be set, a TIMING4 write must answer PSLVERR, and for 200 cycles no DFI command may issue and ``dfi_reset_n`` must stay low. The cause must be kept when START is cleared. The same register set at the boundary (tRTRS of 8 nCK, each long timing equal to its short one) must then start with CFG_ERR and every cause bit clear, reach INIT_DONE, and stop through HOLD. Both causes together are checked last, and the performance set then starts and carries 16 writes and reads.
    * - raw_during_drain
      - 60 writes to different rows fill the write queue. Each line is read from another port as soon as its B arrives, while WR commands are still being issued.
    * - refresh_in_hit_streak
@@ -236,7 +238,9 @@ Tests
    * - qos_turnaround
      - weights 4:2:1:1. Port 3 loops on eight lines at once, each a one-byte write followed by a read of the same line, while ports 0 to 2 saturate with reads. The shares of ports 0 to 2 among themselves (4:2:1) are judged, and port 3 must complete at least one loop and cause at least one write-to-read switch of the data bus per 1,000 cycles.
    * - qos_row_alternate
-     - weights 4:2:1:1. Ports 2 and 3 take turns in 32 banks (rank 0, bank 2 and 3 of every group of both subchannels), each rereading its own row of every bank, one read at a time per bank, so every read of either needs an ACT, while ports 0 and 1 saturate with reads. The cost of service of each port is counted on the DFI as its bursts plus ACT_COST (2) for each ACT of a row that holds lines of that port only. Over 12,000 cycles ports 0 and 1 must each keep at least 90% of their configured share (0.5 and 0.25) of the cost of all four ports, and at least 90% of the 1,000 or more reads of the alternating rows must follow an ACT of their row.
+     - weights 4:2:1:1. Ports 2 and 3 take turns in 32 banks (rank 0, bank 2 and 3 of every group of both subchannels), each rereading its own row of every bank, one read at a time per bank, so every read of either needs an ACT, while ports 0 and 1 saturate with reads. The cost of service of each port is counted on the DFI as its bursts plus ACT_COST (2) for each ACT of a row that holds lines of that port only. Over 12,000 cycles ports 0 and 1 must each keep at least 90% of their configured share (0.5 and 0.25) of the cost of all four ports, and at least 90% of the 1,000 or more reads of the alternating rows must follow an ACT of their row. A first phase of the same run, with all four ports streaming reads at the same weights, gives the baseline. Ports 0 and 1 must each receive at least 90% of their baseline bursts per cycle while ports 2 and 3 take turns, and both figures are printed.
+   * - sched_hit_cap_write
+     - ports 0 and 1 read their own rows of one bank of sc0, 128 lines each with 32 reads outstanding, so a miss of the other port waits through every streak of row hits. HIT_CAP is 16 and is written to 2 after 5,000 cycles while the reads run. No ACT of the bank may be followed by more CASes than the cap before the write, nor by more than 2 if the ACT comes 16 or more cycles after the write completes, because the specification does not give the register block's delay. Before the write some streak must exceed 3 CASes, and at least 50 streaks must be judged after it. The device model checks every timing rule and the scoreboard every read.
    * - qos_reserves
      - port 0, class high at weight 4, floods both queues of both subchannels with 1 KB reads and writes that miss the row. Ports 1 to 3, class normal at weight 1, each write a line and then read one, with short gaps, for 16,000 cycles. Every probe write must reach its B within the bound below.
    * - qos_runtime_change
@@ -273,7 +277,7 @@ The QoS, row-hammer and refresh tests run with refresh on, two ranks of 16 Gb an
 
 A port's delivered bandwidth is the number of data bursts that the DRAM transfers for it in the window. The testbench counts them on the DFI: each RD and WR is mapped to its line through the row of the last ACT to its bank and the address map, and each line belongs to one port. Every burst of a window must map to a line of a port. The lines answered at the AXI ports (a read at its first R beat, a write at the B of its burst) are reported beside the count. They are not judged, because B is sent once a line is queued, so the write queue occupancy at the two edges of a window would enter the share.
 
-A port's measured share is its count divided by the sum of the counts of the ports measured together, and its configured share is its weight divided by the sum of their weights. A share passes when the measured share m and the configured share s satisfy \|m - s\| <= 0.05 s, so a configured share of 0.125 must measure between 0.11875 and 0.13125. The windows are 12,000 cycles after 3,000 cycles of warm-up, which at full load is about 20,000 bursts, so the smallest share is judged on about 2,500 bursts. Each window is also reported in four parts of 3,000 cycles. A port whose share is measured must saturate: its master holds ARVALID, AWVALID or WVALID high in at least 98% of the cycles of the window, so that no share is set by the testbench running out of requests. The masters allow 16 bursts of each direction outstanding, more than the reorder buffer and the write buffer of a port can hold. The fraction of cycles in which a port takes an R beat (r_busy) and in which its ARVALID waits for ARREADY (ar_wait) are reported as well. An ar_wait near 1 means that the port's reads are held by its own reorder buffer.
+A port's measured share is its count divided by the sum of the counts of the ports measured together, and its configured share is its weight divided by the sum of their weights. A share passes when the measured share m and the configured share s satisfy \|m - s\| <= 0.05 s, so a configured share of 0.125 must measure between 0.11875 and 0.13125. The windows are 12,000 cycles after 3,000 cycles of warm-up, which at full load is about 20,000 bursts, so the smallest share is judged on about 2,500 bursts. Each window is also reported in four parts of 3,000 cycles. A port whose share is measured must saturate: its master holds ARVALID, AWVALID or WVALID high in at least 98% of the cycles of the window, so that no share is set by the testbench running out of requests. The masters allow 16 bursts of each direction outstanding, more than the reorder buffer and the write buffer of a port can hold. Each master also counts the cycles in which it holds a queued AR or AW back because its own outstanding limit is reached, and in at most 2% of the cycles of the window (of each quarter, for the tests reported in quarters) may a measured port be held so. Both fractions are printed for every measured port. In qos_share_read, qos_share_write, qos_share_mix, qos_turnaround, qos_idle_return, qos_runtime_change and both phases of qos_row_alternate on seed 1 (``make test-top``), no measured port was held at its master's limit in any window or quarter. In qos_turnaround port 0 holds ARVALID in every cycle and waits for ARREADY in 95% of them, so its rate is set by the controller and not by the master. The fraction of cycles in which a port takes an R beat (r_busy) and in which its ARVALID waits for ARREADY (ar_wait) are reported as well. An ar_wait near 1 means that the port's reads are held by its own reorder buffer.
 
 An idle port that wrongly earned tokens would reach the upper level bound of 32767 within 32767 / (w C) cycles, about 18,000 cycles for weight 1 at two bursts per cycle. qos_idle_return therefore idles port 3 for 40,000 cycles, which shows the largest hoard that the levels can hold. qos_idle_level reads the level itself, which no register shows, so any earning of the idle port fails it in the cycle it happens and a shorter idle stretch suffices. The 16 cycles before the level is taken let the port's last retirement and charges reach the level, which follows a report by four cycles. A later RFM billed to port 3 can only lower the level.
 
@@ -295,7 +299,7 @@ The bound of qos_reserves follows from Interface specification, Quality of servi
 
 qos_runtime_change waits longer than the settling time that the specification gives (Interface specification, Quality of service, Run-time changes), by a bound that does not rely on the levels being cleared at a weight change. The swap keeps W at 8, so a stored level keeps its scale. Right after the change, ports 0 and 3 still receive their old rates, so the level of port 0 falls and that of port 3 rises by 3R per cycle, where R is the service cost per cycle, which is at least the number of bursts per cycle measured over 6,000 cycles before the change. A level lies between -32768 and 32767, so after 32768 / (3R) cycles both levels have crossed every value at which the old order held. The test waits that time, rounded up to whole thousands (6,000 cycles at the 1.97 bursts per cycle measured with seed 1) and reported in four parts, then judges the new shares over 12,000 cycles.
 
-Read latency runs from the first cycle in which the master holds ARVALID to the first R beat, so a wait at AR counts. The latency from the AR handshake is reported beside it. In qos_hi_latency the idle median comes from 300 reads and the 99th percentile under load from 800 reads, after 2,000 cycles of warm-up, and ports 1 to 3 must saturate while the loaded reads are sampled. The REFab figures come from 200 and 400 reads.
+Read latency runs from the first cycle in which the master holds ARVALID to the first R beat, so a wait at AR counts. The latency from the AR handshake is reported beside it. In qos_hi_latency the idle median comes from 300 reads and the 99th percentile under load from 800 reads, after 2,000 cycles of warm-up, and ports 1 to 3 must saturate while the loaded reads are sampled. The idle reads are the same random single-line reads as the loaded ones, with ports 1 to 3 presenting no request. The REFab figures come from 200 and 400 reads, and a last line prints the REFsb 99th percentile, judged, beside the REFab one, reported.
 
 .. code-block:: text
 

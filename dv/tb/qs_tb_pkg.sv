@@ -116,7 +116,7 @@ package qs_tb_pkg;
     t.rtw = 40;
     t.wtr_s = 32;
     t.wtr_l = 64;
-    t.rtrs = 12;
+    t.rtrs = 8;
     return t;
   endfunction
 
@@ -127,6 +127,8 @@ package qs_tb_pkg;
     if (t.rcd == 0 || t.rp == 0 || t.ras == 0 || t.rc == 0) return 1'b0;
     if (t.rp <= 8) return 1'b0;
     if (t.ccd_s == 0 || t.ccd_l == 0 || t.rfc1 == 0 || t.refi1 == 0) return 1'b0;
+    if (t.rtrs > 8) return 1'b0;
+    if (t.rrd_l < t.rrd_s || t.ccd_l < t.ccd_s || t.wtr_l < t.wtr_s) return 1'b0;
     return 1'b1;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

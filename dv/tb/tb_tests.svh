@@ -1112,6 +1112,25 @@
   longint r_beats[NUM_PORTS];
   longint ar_waits[NUM_PORTS];
   longint counted_cycles;
+  real rd_held_fraction[NUM_PORTS];
+  real wr_held_fraction[NUM_PORTS];
+  longint rd_held_start[NUM_PORTS];
+  longint wr_held_start[NUM_PORTS];
+
+  // cycles in which a master kept a queued request back at its outstanding limit
+  function automatic void held_begin();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rd_held_start[p] = masters[p].rd_held_cycles;
+      wr_held_start[p] = masters[p].wr_held_cycles;
+    end
+  endfunction
+
+  function automatic void held_end(longint cycles);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rd_held_fraction[p] = (cycles == 0) ? 0.0 : real'(masters[p].rd_held_cycles - rd_held_start[p]) / real'(cycles);
+      wr_held_fraction[p] = (cycles == 0) ? 0.0 : real'(masters[p].wr_held_cycles - wr_held_start[p]) / real'(cycles);
+    end
+  endfunction
 
   task automatic count_window(int cycles, output longint count[NUM_PORTS]);
     longint axi_start[NUM_PORTS];
@@ -1131,9 +1150,11 @@
     end
     foreign_start = service_foreign;
     offered_window = 0;
+    held_begin();
     window_on = 1'b1;
     repeat (cycles) @(posedge clk);
     window_on = 1'b0;
+    held_end(cycles);
     for (int p = 0; p < NUM_PORTS; p++) begin
       count[p] = service_count[p] - dram_start[p];
       axi_count[p] = port_lines(p) - axi_start[p];
@@ -1208,6 +1229,8 @@
     longint r_total[NUM_PORTS];
     longint ar_total[NUM_PORTS];
     real offered_min[NUM_PORTS];
+    real rd_held_max[NUM_PORTS];
+    real wr_held_max[NUM_PORTS];
     real util[NUM_SC];
     longint busy[NUM_SC];
     longint phases[NUM_SC];
@@ -1217,6 +1240,8 @@
       r_total[p] = 0;
       ar_total[p] = 0;
       offered_min[p] = 1.0;
+      rd_held_max[p] = 0.0;
+      wr_held_max[p] = 0.0;
     end
     for (int s = 0; s < NUM_SC; s++) begin
       busy[s] = 0;
@@ -1235,6 +1260,8 @@
         r_total[p] += r_beats[p];
         ar_total[p] += ar_waits[p];
         if (offered_fraction[p] < offered_min[p]) offered_min[p] = offered_fraction[p];
+        if (rd_held_fraction[p] > rd_held_max[p]) rd_held_max[p] = rd_held_fraction[p];
+        if (wr_held_fraction[p] > wr_held_max[p]) wr_held_max[p] = wr_held_fraction[p];
       end
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1242,6 +1269,8 @@
       r_beats[p] = r_total[p];
       ar_waits[p] = ar_total[p];
       offered_fraction[p] = offered_min[p];
+      rd_held_fraction[p] = rd_held_max[p];
+      wr_held_fraction[p] = wr_held_max[p];
     end
     counted_cycles = SHARE_WINDOW / SHARE_PARTS * SHARE_PARTS;
     u_sc0_mon.busy_phases = busy[0];
@@ -1647,6 +1676,7 @@
       repeat (2000) @(posedge clk);
       for (int p = 0; p < NUM_PORTS; p++) offered_cycles[p] = 0;
       offered_window = 0;
+      held_begin();
       window_on = 1'b1;
     end
     sb[0].latency.delete();
@@ -1656,6 +1686,7 @@
     latency_stats(sb[0].latency, hs_p50, hs_p99, hs_worst);
     if (loaded) begin
       window_on = 1'b0;
+      held_end(offered_window);
       for (int p = 1; p < NUM_PORTS; p++)
         offered_fraction[p] = (offered_window == 0) ? 0.0 : real'(offered_cycles[p]) / real'(offered_window);
       check_saturated($sformatf("lat_%s", label), 4'hE);
@@ -1669,6 +1700,7 @@
 
   task automatic test_qos_hi_latency();
     int idle_p50, idle_p99, load_p50, load_p99;
+    int refsb_p99, refsb_idle;
     max_cycles = 300000;
     cfg.qos_port[0][5:4] = 2'(CLS_HIGH);
     cfg.ref_mode = REF_2X_SB;
@@ -1680,6 +1712,8 @@
     latency_phase("hi_loaded_refsb", 1'b1, 800, load_p50, load_p99);
     $display("METRIC lat_hi_refsb p99 %0d idle %0d ratio %0.2f target 3.00", load_p99, idle_p50,
              real'(load_p99) / real'(idle_p50));
+    refsb_p99 = load_p99;
+    refsb_idle = idle_p50;
     if (load_p99 > 3 * idle_p50)
       note_fail("high-class p99 read latency, REFsb", $sformatf("at most %0d cycles, three times the idle median %0d",
                                                                 3 * idle_p50, idle_p50),
@@ -1695,6 +1729,8 @@
     latency_phase("hi_loaded_refab", 1'b1, 400, load_p50, load_p99);
     $display("METRIC lat_hi_refab p99 %0d idle %0d ratio %0.2f reported", load_p99, idle_p50,
              real'(load_p99) / real'(idle_p50));
+    $display("METRIC lat_hi p99 refsb %0d (at most %0d judged) refab %0d (reported)", refsb_p99, 3 * refsb_idle,
+             load_p99);
     end_checks();
   endtask
 
@@ -2004,6 +2040,8 @@
       "reset_mid_traffic": test_reset_mid_traffic();
       "reset_first_cycle": test_reset_first_cycle();
       "apb_regs": test_apb_regs();
+      "cfg_start_timing": test_cfg_start_timing();
+      "sched_hit_cap_write": test_sched_hit_cap_write();
       "raw_during_drain": test_raw_during_drain();
       "refresh_in_hit_streak": test_refresh_in_hit_streak();
       "b2b_bank_hits": test_b2b_bank_hits();
