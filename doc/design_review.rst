@@ -898,3 +898,43 @@ A change for P1, P3, P4 and P7 went to one reviewer who had no part in it, with 
      - low
      - Postponement, pull-in and urgency, the request order and the REFsb table now give the due REFab, the pull-in wait with its idle count and the withdrawal, and the unit test's model was checked against that text.
      - refresh unit test
+
+Review of the REFsb choice without catch-up and the index stagger
+-----------------------------------------------------------------
+
+The REFsb choice was changed so that an index with queued work is not refreshed twice in a row below the urgent level, and the rank stagger of the REFab modes became one position per rank and bank index in the REFsb mode. The first form of the rule held back only the last index refreshed in each rank. It went to one reviewer who had no part in it, with the requirements, the plan and the specification, who worked the cases by hand with the performance timing set. Cases that showed no fault were the postponement limit under every rule (urgency is unchanged and the stagger only raises the counted credit), an index excluded without end, the self-refresh exit condition, stop and restart, exactly one index loaded, 8 Gb devices and two ranks. The rule as built is the round of Postponement, pull-in and urgency in :doc:`interface`, which answers F1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - With only the last index remembered, two indexes release each other. Every index has queued reads. Index 2 turns urgent at cycle 351 and its REFsb issues at 380. A blocking RFMsb to index 3, caused by another tenant's hammering, issues at about 410 and makes index 3 the last index, so index 2 is taken again as ready at 427, then index 3 at 457, and index 2 a third time at 476. A high-class read queued to index 2 at 352 is refused for about 171 cycles.
+     - high
+     - Each rank keeps a round of the indexes refreshed since it began, and an index in the round is held back below the urgent level while work is queued to it and an index outside the round can be refreshed. An RFMsb joins the round like a REFsb.
+     - qos_hi_latency (REFsb p99 78, 102, 99, 75 and 78 cycles on seeds 1 to 5, missed on seeds 2 and 3), refresh unit test; no top test places an RFMsb inside another index's tRFCsb
+   * - S2
+     - With POSTPONE_MAX 1 and PULLIN_MAX 0 every index is urgent at each boundary and a REFsb taken early would take its credit to -1, so the stagger either blocks ACTs for most of each interval or has no effect.
+     - medium
+     - The specification states that a refresh that would take a credit below -PULLIN_MAX is not issued early. Whether the early count still blocks ACTs in that setting was not checked against the design.
+     - not covered
+   * - S3
+     - With catch-up removed under load, nearly every REFsb becomes urgent and has a close-out of 9 to 30 cycles, so the refusal per index and interval is 58 to 79 cycles and the p99 estimate is 78 to 99 cycles against 93.
+     - medium
+     - Not changed. The figure was measured instead: the tail fell (worst read of seed 2 from 161 to 124 cycles) and the p99 still misses on two of five seeds.
+     - qos_hi_latency, listed in the known failures
+   * - S4
+     - An index held back by the round is no candidate at all, so the preference for an index without queued high-class work no longer applies to it. Index 2 (held, low-class reads only) and index 0 (a high-class read waiting) are both ready, and index 0 is refreshed, so the high-class read waits about 47 cycles.
+     - low
+     - Not changed. The wait is one tRFCsb, bounded, and is not a chain.
+     - not covered
+   * - S5
+     - The withdrawal of an offer whose index joins the round comes one cycle after the work flag rises, because both are registered, so the REFsb can still issue and a read queued at that moment waits one tRFCsb.
+     - low
+     - Not changed. The withdrawal is registered like every other withdrawal, and an offer that issues is never taken back.
+     - refresh unit test checker assertion; the unit test does not reach the case
