@@ -938,3 +938,53 @@ The REFsb choice was changed so that an index with queued work is not refreshed 
      - low
      - Not changed. The withdrawal is registered like every other withdrawal, and an offer that issues is never taken back.
      - refresh unit test checker assertion; the unit test does not reach the case
+
+Review of the split ACT bill and the requester bill
+---------------------------------------------------
+
+Two ports that take turns in one bank, each rereading its own row, paid no ACT cost in their share buckets under the new-row bill, so a rule was sought that bills every ACT to exactly one share bucket. A split rule billed a reopen of a source's own row, after another source's ACT had replaced it, alternately to the requester and to that evictor, with a turn bit per bank and source, and every other ACT to its requester. It went to one reviewer who had no part in it, with the requirements, the plan and the specification, before it was built. The reviewer checked every sequence by hand and with a small model of the rule. Cases that showed no fault were one bill per ACT in every sequence, bills that never cross banks or subchannels, round robins of three and four sources, a hammerer between two rows and closes by RFM, REFab or PREab with no ACT between. The reviewer recommended billing every ACT to its requester. That rule was then built and measured, and row G7 gives why it is not in the design either. The design keeps the new-row bill of Quality of service, Cost of service in :doc:`interface`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - The split does not halve the cost of W1. A port that rereads one row per bank, one line per visit, where port 0 streams row 100, is billed 9 of 18 ACTs and port 0 the other 9, so the victim pays ACT_COST for every forced reopen (about 9.5% of its share at ACT_COST 2), as under the requester rule.
+     - high
+     - The split is not built.
+     - not applicable
+   * - G2
+     - The turn bit is kept per source, so a colluding source can set it. Ports 2 and 3 take turns in a bank so that port 2's turn bit is back at 1 whenever port 0, which opens new rows there, evicts it. Port 0 is then billed 16 ACTs for 8 of its own, the whole E1 loss.
+     - high
+     - The split is not built.
+     - not applicable
+   * - G3
+     - The evicted flag outlives closes that the evictor did not cause. Under the adaptive page policy a rereader's ACTs are billed in part to a streamer, a flag survives another sharer's reopen of the same row, and a flag set before a long idle period bills a port on its return, up to 1,024 cycles of debt at ACT_COST 2.
+     - medium
+     - The split is not built.
+     - not applicable
+   * - G4
+     - qos_row_alternate still misses its cost share wherever ports 0 and 1 activate rows in the alternating banks, because half of the alternating ports' reopens land on them, while the test charges each ACT to the port that owns its row.
+     - medium
+     - The split is not built.
+     - top test qos_row_alternate, a known failure
+   * - G5
+     - The turn bits live in the RAM word, which a stop or reset does not clear, so the first contested reopen of each source and bank after a restart follows leftover state.
+     - low
+     - The split is not built.
+     - not applicable
+   * - G6
+     - The patrol scrub rereads one row for a whole sweep of it, so tenants in its banks pay half of its ACTs, under one ACT_COST per 115,000 cycles per subchannel at the longest scrub interval.
+     - low
+     - Not needed.
+     - not applicable
+   * - G7
+     - The requester bill, built and measured on seed 1, breaks share tests that pass with the new-row bill. In a row that two ports of equal weight share, the port that opens it pays ACT_COST for the bursts of both, so qos_share_read gave 0.507, 0.252, 0.126 and 0.114 (port 3 below its band from 0.1187) and qos_share_write 0.506, 0.241, 0.134 and 0.119 (port 2 above its band). qos_row_alternate still missed its cost share (0.377 and 0.295 against 0.45 and 0.225).
+     - high
+     - Not in the design. The new-row bill stays, and the ACTs of two ports that take turns in a bank stay unbilled, as the known failure of qos_row_alternate says. A bill that tells a stream from a pair taking turns needs the bursts that each row visit served, or an allowance of ACTs per burst received, and neither is built or reviewed.
+     - top tests qos_share_read, qos_share_write and qos_row_alternate
