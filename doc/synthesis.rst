@@ -186,6 +186,50 @@ The worst path of ``qs_cmd_queue`` runs from an input port to an output port wit
 
 With the earlier minimum input delay of 20 ps, the hold check at BC before placement failed by about 30 ps on ``qs_host_port``, ``qs_read_return``, ``qs_phy_if`` and ``qs_refresh_rh``, and by 2 ps on ``qs_ecc``. In each case a port drives a macro pin through little or no logic. These units have not been synthesized again with the 270 ps minimum input delay, and hold before placement matters little, because hold is repaired after clock tree synthesis.
 
+Loop chains outside the scheduler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every RTL file was read for loops whose body carries an OR, AND, compare or select from one element to the next over more than about 16 elements, and each such chain outside the scheduler, the issue loop and the timing engine was timed on its unit's netlist with OpenSTA (``make synth UNIT=<unit>`` on the sources before the logarithmic-depth pick, then register-to-register paths through the chain). None lies on a path within 500 ps of the clock, so none was rewritten. The flow maps these loops with its ABC speed script, which restructures a chain of ORs and selects, and the 64-entry free search of ``qs_cmd_queue``, for example, comes out as about eight logic levels plus buffers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Chain
+     - Arrival and slack of the worst path through it (ps)
+   * - qs_cmd_queue
+     - lowest free merge-buffer slot, 16
+     - 447 and 1636 to ``cq_phy_rd_tag``, 1006 and 1760 to ``wr_cas_ok_q``
+   * - qs_cmd_queue
+     - youngest matching write (index, full line, source, slot), OR over 64
+     - 652 to 695, slack at least 2064
+   * - qs_cmd_queue
+     - lowest free read entry, 96, and lowest free write entry, 64
+     - 943 to 989 (slack at least 1770) and 661 to 854 (at least 1887)
+   * - qs_cmd_queue
+     - writes that a read waits on or depends on, 96 reads into 64 flags
+     - 584 to 589, slack at least 2155
+   * - qs_cmd_queue
+     - a read that still names a released slot, OR over 96, and the next forward request, lowest of 96
+     - 634 (slack 2108) and 948 to 958 (at least 1809)
+   * - qs_cmd_queue
+     - busy ranks over 96 reads and 64 writes
+     - its registers were not found by name in the netlist; bounded by the unit's WNS of 725.0
+   * - qs_read_return
+     - grant to index, 128; lowest free slot per bank, 64; link to the previous line of one ID, 128
+     - slack at least 1111, 1416 and 1798
+   * - qs_host_port
+     - lowest free write-buffer slot, 64
+     - slack at least 1696
+   * - qs_regs
+     - APB read select and register hit flags, 63
+     - 447 and 2312 from ``store_q``, 1329 and 1430 from ``paddr``
+   * - qs_ecc_rd
+     - lowest free correction-buffer slot, 32
+     - 846 and 1912
+
+The units with a path within 500 ps of the clock are ``qs_qos_admit`` (243.5 ps, about 25 cells of admission checks from ``hp_qa_rd_req`` to ``hp_qa_rd_ready``, with loops of at most ten elements) and ``qs_ras`` (380.5 ps, from ``cfg`` through the decay tick of the marking records into one gate that drives 196 loads before placement). Neither is a chain. The figures of this search were ``SYNTH qs_cmd_queue cells 152972 wns_ps 725.0``, ``SYNTH qs_ras cells 74635 wns_ps 380.5``, ``SYNTH qs_read_return cells 44700 wns_ps 703.1``, ``SYNTH qs_qos_admit cells 23315 wns_ps 243.5``, ``SYNTH qs_regs cells 17376 wns_ps 1272.9``, ``SYNTH qs_host_port cells 21817 wns_ps 1250.4`` and ``SYNTH qs_ecc_rd cells 93399 wns_ps 1266.3``. qs_refresh_rh, qs_init_power, qs_phy_if and qs_ecc were read but not timed for this search, because none of their loops is longer than 13 elements.
+
 Layout
 ------
 
