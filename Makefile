@@ -40,10 +40,17 @@ export OBJCACHE CCACHE_DIR CCACHE_MAXSIZE
 # by job count, so a mutant's rebuild recompiles only the files that its change touches.
 UNIT_OUTPUT ?= --output-groups 0
 
-SIM_FLAGS = --binary --timing --assert -O2 \
+SIM_COMMON = --binary --timing --assert -O2 \
 	--x-initial unique --x-assign unique \
-	-Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
-	-CFLAGS "-O1 -std=c++17" --Mdir
+	-Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT
+SIM_FLAGS = $(SIM_COMMON) -CFLAGS "-O1 -std=c++17" --Mdir
+
+# The top-level builds take their optimization levels file by file from dv/tb/tb_top_opt.mk, which
+# the generated makefile reads after its own. Only the files of the test tasks are compiled at -O0,
+# because they take over an hour at -O1, and the model of the controller is compiled at -O1.
+TOP_OPT_MK := dv/tb/tb_top_opt.mk
+TOP_SIM_FLAGS = $(SIM_COMMON) -CFLAGS -std=c++17 --output-groups 0 --output-split-cfuncs 3000 \
+	-MAKEFLAGS "-f $(abspath $(TOP_OPT_MK))" --Mdir
 
 UNITS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
 
@@ -113,12 +120,10 @@ $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 test-unit: $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/Vtb_$(u))
 	scripts/run_tests.sh unit $(BUILD) $(UNITS)
 
-# The top-level C++ is compiled without optimization. The file of the test tasks takes over an
-# hour at -O1, against minutes at -O0, and the whole test list still runs in minutes.
-$(BUILD)/top/Vtb_top: $(RTL_SRCS) $(SVA_SRCS) dv/tb/tb.f $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp)
+$(BUILD)/top/Vtb_top: $(RTL_SRCS) $(SVA_SRCS) dv/tb/tb.f $(TOP_OPT_MK) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) -j $(JOBS) $(SIM_FLAGS) $(dir $@)obj -CFLAGS -O0 --top-module tb_top -o ../Vtb_top \
-	  -Idv/tb --timescale 1ps/1ps --output-split-cfuncs 3000 dv/tb/tb.vlt \
+	$(VERILATOR) -j $(JOBS) $(TOP_SIM_FLAGS) $(dir $@)obj --top-module tb_top -o ../Vtb_top \
+	  -Idv/tb --timescale 1ps/1ps dv/tb/tb.vlt \
 	  -f $(RTL_F) -f $(SVA_F) -f dv/tb/tb.f > $(dir $@)build.log 2>&1 || \
 	  { tail -n 40 $(dir $@)build.log; exit 1; }
 
@@ -152,11 +157,10 @@ $(COV_BUILD)/unit/$(1)/Vtb_$(1): $(COV_BUILD)/unit/$(1)/Vtb_$(1).bin
 endef
 $(foreach u,$(UNITS),$(eval $(call cov_unit_rule,$(u))))
 
-# compiled at -O0 like the plain top build, for the same reason
-$(COV_BUILD)/top/Vtb_top.bin: $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vlt dv/tb/tb.f $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp)
+$(COV_BUILD)/top/Vtb_top.bin: $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vlt dv/tb/tb.f $(TOP_OPT_MK) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) -j $(JOBS) $(SIM_FLAGS) $(dir $@)obj $(COV_FLAGS) -CFLAGS -O0 --top-module tb_top -o ../Vtb_top.bin \
-	  -Idv/tb --timescale 1ps/1ps --output-split-cfuncs 3000 dv/tb/tb.vlt \
+	$(VERILATOR) -j $(JOBS) $(TOP_SIM_FLAGS) $(dir $@)obj $(COV_FLAGS) --top-module tb_top -o ../Vtb_top.bin \
+	  -Idv/tb --timescale 1ps/1ps dv/tb/tb.vlt \
 	  -f $(RTL_F) -f $(SVA_F) -f dv/tb/tb.f > $(dir $@)build.log 2>&1 || \
 	  { tail -n 40 $(dir $@)build.log; exit 1; }
 
