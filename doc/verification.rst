@@ -506,7 +506,7 @@ Verilator returns 0 from ``get_coverage()``, so the hits are read from the cover
 Coverage
 --------
 
-``make coverage`` is the test run of ``make ci``. It builds every unit testbench and ``tb_top`` with ``--coverage-line`` and ``--coverage-user`` into ``$(BUILD)/cov`` and runs the CI list through the runner of ``make test``, so every check fails the target as it fails ``make test`` and ``known_failures.txt`` applies in the same way. The CI list holds every unit testbench on its seeds (1 to 3, or the unit's ``seeds`` file) and, from ``dv/tests/cases/top_tests.txt``, the line with the lowest seed of each test, so a test joins CI with its first line. The other lines run in ``make regress`` on the plain build. The top-level coverage simulator is compiled at -O0 like the plain one. Each simulator is built as ``<name>.bin`` behind ``scripts/coverage_exec.sh``, which gives every run its own data file under ``coverage/`` beside the simulator. A run that passes without writing its file fails. ``tb_fail`` writes the data file of a top-level run before its ``$fatal`` (``dv/tb/tb_coverage_flush.cpp``), so a failing test keeps its coverage up to the failed check. A run stopped by its time-out writes none.
+``make coverage`` is the test run of ``make ci``. It builds every unit testbench and ``tb_top`` with ``--coverage-line`` and ``--coverage-user`` into ``$(BUILD)/cov`` and runs the CI list through the runner of ``make test``, so every check fails the target as it fails ``make test`` and ``known_failures.txt`` applies in the same way. The CI list holds every unit testbench on its seeds (1 to 3, or the unit's ``seeds`` file) and, from ``dv/tests/cases/top_tests.txt``, the line with the lowest seed of each test, so a test joins CI with its first line. The other lines run in ``make regress`` on the plain build. The top-level coverage simulator is compiled at the optimization levels of the plain one, given under Continuous integration. Each simulator is built as ``<name>.bin`` behind ``scripts/coverage_exec.sh``, which gives every run its own data file under ``coverage/`` beside the simulator. A run that passes without writing its file fails. ``tb_fail`` writes the data file of a top-level run before its ``$fatal`` (``dv/tb/tb_coverage_flush.cpp``), so a failing test keeps its coverage up to the failed check. A run stopped by its time-out writes none.
 
 ``scripts/coverage_report.py`` merges the files of the passing runs with ``verilator_coverage --write`` into ``$(BUILD)/cov/merged.dat`` and sums each point over instances. The target is judged on that merge alone, so a known failure cannot meet it. When some runs failed, all files are also merged into ``merged_all.dat``, its design figures are printed as not judged, and a cover point that only failing runs hit is named as such. Each run's verdict is read from the ``.verdict`` file that ``scripts/run_tests.sh`` leaves beside its log. A line is one of Verilator's ``line`` points (a statement block, or an arm of an ``if`` chain or ``case``), and a branch is one of its ``branch`` points (each side of an ``if`` without ``else`` and of a ``?:``). Only the files of ``rtl/qs.f`` are counted. The bound checkers and the testbench are not instrumented (``dv/coverage/coverage.vlt``), except ``tb_coverage.sv``, whose covergroup bins and cover properties are the cover points. Toggle coverage is not collected.
 
@@ -670,7 +670,7 @@ No unit is below 90% of lines or branches in this partial run. One file is:
 
 The other missed points are listed in ``$(BUILD)/cov/missed.txt``. Among them are the ``return`` arms of ``class_tier`` in ``qs_qos_bucket.sv`` and of ``age_tier`` in ``qs_cmd_queue.sv``, the saturation of a 16-bit tracker estimate (``qs_rh_tracker.sv`` line 126), which the formal harness of the tracker reaches with 3-bit estimates, and an unknown source in ``qs_rh_bill.sv`` (line 80).
 
-The coverage builds of the scheduler and timing-engine unit testbenches did not finish at -O1: one generated initialization file of each was still compiling after 28 and 32 minutes, and both builds were stopped. They are compiled at -O0 with split functions, like ``tb_top``, and now build in 74 and 41 seconds.
+The coverage builds of the scheduler and timing-engine unit testbenches did not finish at -O1: one generated initialization file of each was still compiling after 28 and 32 minutes, and both builds were stopped. They are compiled at -O0 with split functions, like the test tasks of ``tb_top``, and now build in 74 and 41 seconds.
 
 A failing test fails ``make coverage``. In a copy of the tree, one codeword of ``ecc_codewords.txt`` was changed, and ``make coverage UNITS=ecc`` with an empty top-level list was run on the simulators already built. The three seeds of the ecc unit test failed on the encoder check, and the target exited with an error. The report failed as well, because a unit run that fails writes no data file.
 
@@ -795,7 +795,9 @@ Each part's output is printed when it ends and is followed by a line ``ci: <part
 
 Verilator's object builds go through ccache (``OBJCACHE``). The cache is ``$(BUILD)/ccache`` unless ``CCACHE_DIR`` is set, so a run needs no HOME.
 
-The wall and CPU time of each part, measured on this machine beside other jobs, and the times of ``.ci/run`` on eight and two cores are given in the overview of the repository, under Running. The two-core time is an estimate from those CPU times, and it exceeds the 90 minutes allowed.
+The top-level builds, plain and coverage, set the optimization of each generated file through ``dv/tb/tb_top_opt.mk``, which Verilator's generated makefile reads after its own (``-MAKEFLAGS``). The files that define the processes of the ``tb_top`` initial block hold every test task, and gcc took over an hour on them at -O1, so they are compiled at -O0 with the precompiled header of the slow files. The rest of the fast files, the controller among them, is compiled at -O1 and the slow files at -O0. The test task files are found by their content, so these builds compile each generated file on its own (``--output-groups 0``), and the build stops if it finds none. On seed 1 of five tests of the plain build the simulators used 4.0 to 6.3 times less CPU than with every file at -O0, with the same results. The figures are given in the overview of the repository, under Running.
+
+The wall and CPU time of each part, measured on this machine beside other jobs, and the times of ``.ci/run`` on eight and two cores are given in the overview of the repository, under Running. The two-core time is an estimate from those CPU times, with the top-level tests scaled by the speed-up measured on the plain build, and it is within the 90 minutes allowed.
 
 Running
 -------
