@@ -21,6 +21,9 @@ foreach file [list $::env(RESULTS_DIR)/6_final.odb $spef_file $drc_file $route_l
 load_design 6_final.odb 6_final.sdc
 read_spef $spef_file
 set_propagated_clock [all_clocks]
+source $::env(QS_ROOT)/syn/launch_reference.tcl
+qs_launch_reference
+source $::env(QS_ROOT)/syn/io_budget.tcl
 
 # router violations from the final drc report, every line accounted for
 set drc_count 0
@@ -78,8 +81,8 @@ foreach {name value} [list wns $wns tns $tns hold $hold] {
   }
 }
 
-# insertion delay of the built tree at each corner, rising edge, for the
-# launching-unit assumption in the minimum input delay
+# insertion delay of the built tree at each corner, rising edge; the skew inside the tree at BC
+# must stay within the skew budget that the port delays assume between units
 set latency_text ""
 foreach scene {BC WC} {
   sta::redirect_string_begin
@@ -110,10 +113,16 @@ set handle [open $path_file a]
 puts $handle $latency_text
 close $handle
 
-set pass [expr { $routed && $drc_count == 0 && $wns >= 0 && $hold >= 0 }]
+set bc_skew [expr { [lindex $latency(BC) 1] - [lindex $latency(BC) 0] }]
+set skew_ok [expr { $bc_skew <= $qs_skew_budget }]
+if { !$skew_ok } {
+  puts stderr [format "pnr_report: BC skew %.1f ps exceeds the skew budget of %.1f ps" $bc_skew $qs_skew_budget]
+}
+
+set pass [expr { $routed && $drc_count == 0 && $wns >= 0 && $hold >= 0 && $skew_ok }]
 set out [open $report_file w]
 puts $out [format "PNR %s cells %d area_um2 %.1f wns_ps %.1f tns_ps %.1f hold_ps %.1f drc %d routed %d %s" \
   $unit $cells $area $wns $tns $hold $drc_count $routed [expr { $pass ? "pass" : "fail" }]]
-puts $out [format "CLOCK %s bc_min_ps %.1f bc_max_ps %.1f wc_min_ps %.1f wc_max_ps %.1f" $unit \
-  {*}$latency(BC) {*}$latency(WC)]
+puts $out [format "CLOCK %s bc_min_ps %.1f bc_max_ps %.1f wc_min_ps %.1f wc_max_ps %.1f bc_skew_ps %.1f budget_ps %.1f" \
+  $unit {*}$latency(BC) {*}$latency(WC) $bc_skew $qs_skew_budget]
 close $out

@@ -1,11 +1,14 @@
-# hold repair at unit inputs
-# The minimum input delay assumes a launching clock tree far shorter than the tree of a
-# unit with thousands of input registers, so repair there needs more hold buffers than the
-# flow's default limit of 20% of the instances. The limit is raised, not the input delay.
+source $::env(QS_ROOT)/syn/launch_reference.tcl
+
+# repair against the built tree
+# Port delays are moved onto the unit's earliest clock sink before each repair after clock
+# tree synthesis. Units with many input registers and macros may still need more hold
+# buffers than the flow's default limit of 20% of the instances, so the limit is raised.
 if { [info procs qs_flow_repair_timing_helper] eq "" } {
   rename repair_timing_helper qs_flow_repair_timing_helper
 
   proc repair_timing_helper { args } {
+    qs_launch_reference
     qs_flow_repair_timing_helper -max_buffer_percent $::env(QS_MAX_BUFFER_PERCENT) {*}$args
   }
 }

@@ -26,7 +26,7 @@ fi
 # a netlist is reused only while this hash of its sources, config, parameters and tools holds
 source_hash() {
   {
-    for file in $files "$root/syn/config.mk" "$root/syn/constraint.sdc"; do
+    for file in $files "$root/syn/config.mk" "$root/syn/constraint.sdc" "$root/syn/io_budget.tcl"; do
       sha256sum < "$file"
     done
     echo "$1 $2"
@@ -202,7 +202,7 @@ case $stage in
       exit 1
     fi
     clock=$(grep '^CLOCK ' pnr_report.rpt || true)
-    if ! [[ $clock =~ ^CLOCK\ $unit(\ (bc|wc)_(min|max)_ps\ $num){4}$ ]]; then
+    if ! [[ $clock =~ ^CLOCK\ $unit(\ (bc|wc)_(min|max)_ps\ $num){4}\ bc_skew_ps\ $num\ budget_ps\ $num$ ]]; then
       echo "PNR $unit failed: malformed clock latency line '$clock'"
       exit 1
     fi
