@@ -16,7 +16,7 @@ The flow writes its results, logs and reports below ``<build folder>/syn/<unit>`
 
 The cell count is the number of instances in the synthesized netlist, macros included. WNS and TNS are setup figures at the slow corner (WC) in picoseconds. The run fails, and prints no summary, when synthesis fails, when a figure cannot be read, or when the unit has no constrained path. ``synth_timing.rpt`` in the unit folder also contains the three worst endpoints and the worst hold slack at the fast corner (BC), and ``reports/asap7/<unit>/base/synth_paths.rpt`` contains the 20 worst endpoints and the five worst paths in full.
 
-The sources are ``rtl/qs.f`` followed by ``syn/syn.f``, the list of synthesis-only sources, which is empty at present. A file listed in both is read once. After a successful run the unit folder holds ``sources.sha256``, a hash of every source, ``syn/config.mk``, ``syn/constraint.sdc``, the parameters and the Yosys version, which the whole-controller run compares before it reuses the netlist.
+The sources are ``rtl/qs.f`` followed by ``syn/syn.f``, the list of synthesis-only sources, which is empty at present. A file listed in both is read once. After a successful run the unit folder holds ``sources.sha256``, a hash of every source, ``syn/config.mk``, ``syn/constraint.sdc``, ``syn/io_budget.tcl``, the parameters and the Yosys version, which the whole-controller run compares before it reuses the netlist.
 
 Constraints
 -----------
@@ -30,10 +30,12 @@ Constraints
      - 2778 ps (360 MHz)
    * - Maximum input and output delay
      - 694.5 ps (a quarter of the period) on every port except ``clk``
-   * - Minimum input delay
-     - 70 ps on every input except ``clk`` (20 ps and an assumed clock insertion delay of 50 ps)
-   * - Minimum output delay
-     - 20 ps on every output
+   * - Minimum input and output delay
+     - 20 ps less the skew budget of 40 ps, on every port except ``clk``
+   * - Reference of every port delay after clock tree synthesis
+     - the clock pin of the unit's earliest register or macro at the corner being checked
+   * - Skew budget between the trees of two units
+     - 40 ps
    * - ``rst_n``
      - false path
    * - Setup corner
@@ -41,7 +43,9 @@ Constraints
    * - Hold corner
      - BC (FF libraries and ``fakeregfile_64x64``)
 
-The quarter-period budget assumes that unit outputs are registered. The register that drives a unit input from a neighbouring unit sits on the same clock tree as the capturing register, so the earliest arrival at an input includes the insertion delay of that tree. The minimum input delay therefore adds 50 ps, the insertion delay assumed for a unit's clock tree at BC, to the 20 ps of the port. The figure is below the earliest BC insertion delay measured on the tree of any laid-out unit (53.3 ps on ``qs_init_power``, against 91.4 ps on ``qs_regs``, 99.6 ps on ``qs_qos_admit`` and 163 ps on ``qs_host_port``), so the hold check at unit inputs is not optimistic for any of those trees. Layout compares that figure with the insertion delay of each tree it builds (see Layout results). The issue loop is the exception. It lies inside ``qs_issue_loop``, which holds the scheduler's second stage, the maintenance choice and ``qs_timing_engine``, so the loop is timed by synthesizing that module (``make synth UNIT=qs_issue_loop``). Its ports to ``qs_scheduler`` are registered on both sides. For ``qs_issue_loop`` the summary is followed by a ``LOOP`` line, the worst path through the picks and the maintenance command handed to the timing engine (nets ``il_te_*``), with its start, end, arrival and slack. The loop budget is 2.5 ns of arrival. When ``qs_timing_engine`` is synthesized alone, its pick and maintenance inputs carry the quarter-period input delay, which stands for stage two, and its outputs are registered. ``rst_n`` is released by the synchronizer in the top level, and its tree is unbuffered before placement, so it is not timed here.
+The quarter-period budget assumes that unit outputs are registered. The top-level clock tree is balanced across the units, so the register in a neighbouring unit that drives an input is clocked at about the same time as the capturing unit's own registers, and the same holds for the register that captures an output. Before clock tree synthesis the clock is ideal and the port delays are taken from the clock edge. From clock tree synthesis on, ``syn/launch_reference.tcl`` re-issues every port delay relative to the clock pin of the unit's earliest sink, before each timing repair and again in the final report, so that OpenSTA takes that pin's insertion at each corner as the launch of an input and the capture of an output. The minimum delays then model a neighbouring register clocked up to the skew budget earlier (for an input) or later (for an output) than the earliest sink. The constants are in ``syn/io_budget.tcl``, which the constraint file and the layout scripts read.
+
+The skew budget stands for the difference between the insertion of two units at one corner, which the balanced top-level tree keeps small. It is 40 ps, which is above 30 ps and above the largest skew measured at BC inside the tree of a unit that has finished layout (30.9 ps on ``qs_ras`` under the earlier constraint). The layout report fails a unit whose own BC skew exceeds the budget, because the budget would then not cover a neighbour built the same way. Synthesis timing uses ideal clocks, where the minimum delay is simply 20 ps less the budget. The issue loop is the exception. It lies inside ``qs_issue_loop``, which holds the scheduler's second stage, the maintenance choice and ``qs_timing_engine``, so the loop is timed by synthesizing that module (``make synth UNIT=qs_issue_loop``). Its ports to ``qs_scheduler`` are registered on both sides. For ``qs_issue_loop`` the summary is followed by a ``LOOP`` line, the worst path through the picks and the maintenance command handed to the timing engine (nets ``il_te_*``), with its start, end, arrival and slack. The loop budget is 2.5 ns of arrival. When ``qs_timing_engine`` is synthesized alone, its pick and maintenance inputs carry the quarter-period input delay, which stands for stage two, and its outputs are registered. ``rst_n`` is released by the synchronizer in the top level, and its tree is unbuffered before placement, so it is not timed here.
 
 Results
 -------
@@ -307,17 +311,17 @@ At its reduced size ``qs_scheduler`` gave 34,246 cells and -75.6 ps (TNS -2,138.
 
 The die is square. Its core utilization is 40% unless the unit has many ports for its area, in which case ``syn/run_flow.sh`` lowers it so that every port bit fits on the die edge at about eight pin slots per micron, from the port count and area in the synthesis statistics. The configuration bundle alone gives ``qs_init_power`` 1179 input bits for about 350 um² of logic, so at 40% its ports would not fit on the edge and pin placement would fail. ``CORE_UTILIZATION`` set in the environment overrides the derived value.
 
-The minimum input delay assumes a launching clock tree of 50 ps, while a unit with thousands of input registers builds a tree of 100 ps to 160 ps at BC. The hold check at its inputs therefore fails after clock tree synthesis on every input path, and the flow repairs it with hold buffers. Two limits of the stock flow stop that repair on the larger units, so ``syn/repair_limits.tcl`` changes them before clock tree synthesis and before global routing. Repair may insert hold buffers up to 60% of the instances (``QS_MAX_BUFFER_PERCENT``) in place of 20%, and the legalization that follows repair may move a cell up to 3000 sites and 600 rows (``QS_MAX_DISPLACEMENT``) in place of 500 sites and 100 rows, because the hold buffers crowd the input pins of registers and macros. The input delay is not changed.
+Units with many input registers and macros can still need many hold buffers, and two limits of the stock flow stop that repair on the larger units, so ``syn/repair_limits.tcl`` changes them before clock tree synthesis and before global routing. Repair may insert hold buffers up to 60% of the instances (``QS_MAX_BUFFER_PERCENT``) in place of 20%, and the legalization that follows repair may move a cell up to 3000 sites and 600 rows (``QS_MAX_DISPLACEMENT``) in place of 500 sites and 100 rows, because hold buffers crowd the input pins of registers and macros. The same script moves the port delays onto the unit's earliest clock sink before each repair (see Constraints).
 
 After the flow, ``syn/pnr_report.tcl`` reads the final database with the parasitics extracted by the flow, the router's violation report and the routing log, and prints one line per unit::
 
-   PNR qs_init_power cells 3686 area_um2 403.5 wns_ps 1121.2 tns_ps 0.0 hold_ps 6.2 drc 0 routed 1 pass
+   PNR qs_init_power cells 3575 area_um2 397.0 wns_ps 958.7 tns_ps 0.0 hold_ps 1.2 drc 0 routed 1 pass
 
-Cells and area exclude tap, filler and decap cells and include macros. WNS and TNS are setup figures at WC, and the hold figure is the worst hold slack at BC, all with propagated clocks. ``drc`` counts the violations in the router's final report, which must agree with the last count in the routing log, and ``routed`` is 1 when every net is routed. A unit passes when every net is routed, no violation remains and neither slack is negative. The script fails, and prints no line, when a report is missing, a line of the violation report cannot be read, or a corner has no constrained path. A second line gives the insertion delay of the clock tree that the layout built, the earliest and the latest arrival of the rising clock edge at a register or macro clock pin, at BC and at WC, in picoseconds::
+Cells and area exclude tap, filler and decap cells and include macros. WNS and TNS are setup figures at WC, and the hold figure is the worst hold slack at BC, all with propagated clocks. ``drc`` counts the violations in the router's final report, which must agree with the last count in the routing log, and ``routed`` is 1 when every net is routed. A unit passes when every net is routed, no violation remains, neither slack is negative and the skew of its own tree at BC is within the skew budget. The script fails, and prints no line, when a report is missing, a line of the violation report cannot be read, or a corner has no constrained path. A second line gives the insertion delay of the clock tree that the layout built, the earliest and the latest arrival of the rising clock edge at a register or macro clock pin, at BC and at WC, in picoseconds::
 
-   CLOCK qs_host_port bc_min_ps 163.0 bc_max_ps 235.6 wc_min_ps 253.3 wc_max_ps 340.6
+   CLOCK qs_init_power bc_min_ps 53.3 bc_max_ps 62.9 wc_min_ps 97.7 wc_max_ps 112.0 bc_skew_ps 9.6 budget_ps 40.0
 
-The script fails when either corner has no clock latency. No layout has yet finished with this line, so the figures in the example were read the same way from the global-route database of ``qs_host_port``. The minimum input delay holds only while its assumed 250 ps does not exceed ``bc_min_ps`` of the unit that launches the input. ``reports/asap7/<unit>/base/pnr_paths.rpt`` holds the worst setup and hold endpoints and paths and the full clock latency reports.
+The script fails when either corner has no clock latency. ``bc_skew_ps`` is the difference of the two BC figures, and a unit whose skew exceeds ``budget_ps``, the skew budget of the constraint, fails. ``reports/asap7/<unit>/base/pnr_paths.rpt`` holds the worst setup and hold endpoints and paths and the full clock latency reports.
 
 Gate-level checks
 -----------------
