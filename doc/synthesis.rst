@@ -31,11 +31,11 @@ Constraints
    * - Maximum input and output delay
      - 694.5 ps (a quarter of the period) on every port except ``clk``
    * - Minimum input and output delay
-     - 20 ps less the skew budget of 40 ps, on every port except ``clk``
+     - 20 ps less the skew budget of 80 ps, on every port except ``clk``
    * - Reference of every port delay after clock tree synthesis
      - the clock pin of the unit's earliest register or macro at the corner being checked
    * - Skew budget between the trees of two units
-     - 40 ps
+     - 80 ps
    * - ``rst_n``
      - false path
    * - Setup corner
@@ -45,7 +45,7 @@ Constraints
 
 The quarter-period budget assumes that unit outputs are registered. The top-level clock tree is balanced across the units, so the register in a neighbouring unit that drives an input is clocked at about the same time as the capturing unit's own registers, and the same holds for the register that captures an output. Before clock tree synthesis the clock is ideal and the port delays are taken from the clock edge. From clock tree synthesis on, ``syn/launch_reference.tcl`` re-issues every port delay relative to the clock pin of the unit's earliest sink, before each timing repair and again in the final report, so that OpenSTA takes that pin's insertion at each corner as the launch of an input and the capture of an output. The minimum delays then model a neighbouring register clocked up to the skew budget earlier (for an input) or later (for an output) than the earliest sink. The constants are in ``syn/io_budget.tcl``, which the constraint file and the layout scripts read.
 
-The skew budget stands for the difference between the insertion of two units at one corner, which the balanced top-level tree keeps small. It is 40 ps, which is above 30 ps and above the largest skew measured at BC inside the tree of a unit that has finished layout (30.9 ps on ``qs_ras`` under the earlier constraint). The layout report fails a unit whose own BC skew exceeds the budget, because the budget would then not cover a neighbour built the same way. Synthesis timing uses ideal clocks, where the minimum delay is simply 20 ps less the budget. The issue loop is the exception. It lies inside ``qs_issue_loop``, which holds the scheduler's second stage, the maintenance choice and ``qs_timing_engine``, so the loop is timed by synthesizing that module (``make synth UNIT=qs_issue_loop``). Its ports to ``qs_scheduler`` are registered on both sides. For ``qs_issue_loop`` the summary is followed by a ``LOOP`` line, the worst path through the picks and the maintenance command handed to the timing engine (nets ``il_te_*``), with its start, end, arrival and slack. The loop budget is 2.5 ns of arrival. When ``qs_timing_engine`` is synthesized alone, its pick and maintenance inputs carry the quarter-period input delay, which stands for stage two, and its outputs are registered. ``rst_n`` is released by the synchronizer in the top level, and its tree is unbuffered before placement, so it is not timed here.
+The skew budget stands for the difference between the insertion of two units at one corner, which the balanced top-level tree keeps small. It is 80 ps, which is above 30 ps and above the largest skew measured at BC inside the tree of a unit (72.6 ps on ``qs_host_port``, between its macro and register clock pins, from the global-route database of an earlier attempt, against 30.9 ps on ``qs_ras``, the largest of a finished layout). The layout report fails a unit whose own BC skew exceeds the budget, because the budget would then not cover a neighbour built the same way. Synthesis timing uses ideal clocks, where the minimum delay is simply 20 ps less the budget. The issue loop is the exception. It lies inside ``qs_issue_loop``, which holds the scheduler's second stage, the maintenance choice and ``qs_timing_engine``, so the loop is timed by synthesizing that module (``make synth UNIT=qs_issue_loop``). Its ports to ``qs_scheduler`` are registered on both sides. For ``qs_issue_loop`` the summary is followed by a ``LOOP`` line, the worst path through the picks and the maintenance command handed to the timing engine (nets ``il_te_*``), with its start, end, arrival and slack. The loop budget is 2.5 ns of arrival. When ``qs_timing_engine`` is synthesized alone, its pick and maintenance inputs carry the quarter-period input delay, which stands for stage two, and its outputs are registered. ``rst_n`` is released by the synchronizer in the top level, and its tree is unbuffered before placement, so it is not timed here.
 
 Results
 -------

@@ -8,6 +8,6 @@ set qs_io_min 20
 # The top-level tree is balanced across the units, so a neighbouring unit's register is
 # clocked at about the capturing unit's own earliest sink insertion. This budget covers the
 # skew between two units' trees. It must be at least 30 ps and at least the largest skew
-# measured inside a laid-out unit's tree at BC (30.9 ps on qs_ras), and pnr_report.tcl
-# fails a unit whose own BC skew exceeds it.
-set qs_skew_budget 40
+# measured inside a unit's tree at BC (72.6 ps on qs_host_port, between its macro and
+# register sinks), and pnr_report.tcl fails a unit whose own BC skew exceeds it.
+set qs_skew_budget 80
