@@ -22,3 +22,6 @@ export ADDER_MAP_FILE :=
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY = 0.55
 export TNS_END_PERCENT = 100
+# Hold is repaired after clock tree synthesis and after global routing, and detailed routing
+# then loses up to about 10 ps on register-to-macro paths, so repair aims 20 ps above zero.
+export HOLD_SLACK_MARGIN ?= 20
