@@ -159,8 +159,8 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_host_port | 21589 | +1371.0 |
 | qs_qos_admit | 23315 | +243.5 |
 | qs_cmd_queue | 152966 | +660.5 |
-| qs_scheduler | 132613 (budget 100,000, missed) | -547.6 (missed) |
-| qs_scheduler at READ_DEPTH 12 and WRITE_DEPTH 12, the layout size (`make synth UNIT=qs_scheduler UNIT_PARAMS="READ_DEPTH 12 WRITE_DEPTH 12"`) | 34277 | +154.5 |
+| qs_scheduler | 164332 (budget 100,000, missed) | -267.1 (missed) |
+| qs_scheduler at READ_DEPTH 12 and WRITE_DEPTH 12, the layout size (`make synth UNIT=qs_scheduler UNIT_PARAMS="READ_DEPTH 12 WRITE_DEPTH 12"`) | 37700 | +256.2 |
 | qs_timing_engine | 39782 (budget 40,000) | +714.5 |
 | qs_issue_loop (flat) | 52455, loop path 1803.1 ps against 2.5 ns | +898.6 |
 | qs_issue_loop at BUILT_BG 4, the layout size | 28542, loop path 1638.2 ps | +1081.0 |
@@ -201,14 +201,15 @@ Whole design, `make synth UNIT=qs_ddrc` (bottom-up: each unit and parameter set 
 Failing top-level tests (dv/tests/known_failures.txt has the short cases):
 
 - qos_hi_latency: the high-priority p99 in the 2x REFsb mode is 78, 75 and 78 cycles on seeds 1, 4 and 5 but 102 and 99 on seeds 2 and 3, against 93. Reads no longer wait behind runs of catch-up REFsb to their bank index, because an index of its rank's round is held back while work is queued to it and the indexes are staggered over the interval (doc/interface.rst, Postponement, pull-in and urgency). The cause of the remaining tail has not been traced. Holding back only the index of the rank's last REFsb gave 85, 92, 103, 90 and 98 cycles on seeds 1 to 5, because two postponed indexes released each other in turn, and an earlier hold until an ACT reached the index gave 95, 96 and 108 cycles on seeds 1 to 3 (doc/design_review.rst, C1 to C7).
-- qos_turnaround: port 1 receives 0.311 against 0.286 within 5% on seeds 1 to 3, while port 0, limited by its outstanding lines, now receives 0.545, inside its band, because it is counted as wanting while its AXI transfers wait (0.498 before).
-- qos_row_alternate: ports 0 and 1 receive 0.338 and 0.195 of the cost of service (bursts and ACT_COST per ACT) against at least 0.45 and 0.225 on seeds 1 to 3, because the 2,344 and 2,337 ACTs of the two alternating ports are not charged to their share buckets (review row E1). Counted in bursts, ports 0 and 1 receive 0.491 and 0.284.
+- qos_turnaround: port 1 receives 0.311 against 0.286 within 5% on seeds 1 to 3, while port 0 receives 0.545, inside its band, and takes about 0.80 lines a cycle. Port 0 is held by its reorder buffer: its head line waited for a reorder-buffer slot in 18% of the cycles of seed 1 and for admission in under 2%, while its AXI master kept ARVALID high (the share tests now check that no master is held at its own outstanding limit). At the loaded latency of about 160 cycles from slot allocation to the R beat, half a line per cycle per subchannel needs about 80 slots per bank against 64. A reorder buffer of 128 lines per bank was built and run on seed 1: port 0 and port 1 came inside their bands, port 2 went above its band (0.153 against at most 0.150) and port 0's master then ran out of transactions. It is not in the design, because the units whose slot field grows (qs_cmd_queue, qs_ecc) were not synthesized again with it, the read-return proof of `make formal` was not run at the larger size, and qs_read_return met the clock by only 17.3 ps.
+- qos_row_alternate: ports 0 and 1 receive 0.346 and 0.178 of the cost of service (bursts and ACT_COST per ACT) against at least 0.45 and 0.225 on seeds 1 to 3, because the ACTs of the two alternating ports are not charged to their share buckets (doc/design_review.rst, E1 and G1 to G7). Its second check passes: ports 0 and 1 keep 0.971 and 0.991 of the bursts per cycle that they receive in the test's first phase, where ports 2 and 3 stream at the same weights.
 - b2b_streams_ccd_l8: no data or timing error, but the test's own reached-case threshold of 200 same-group read pairs at tCCD_L of 8 nCK is not reached (27 to 118 per run on seeds 1 to 5). This holds even while every port reads only two banks of one bank group per subchannel, and the same streams give 2651 pairs within two cycles at tCCD_L of 12 nCK, so one bank group seldom takes reads in two cycles in a row, which the rule allows.
+- sched_hit_cap_write: after SCHED0.HIT_CAP is written from 16 to 2 while two ports stream row hits in one bank, streaks end three CASes over the cap (5 CASes per ACT at a cap of 2, 19 at 16) on seeds 1 to 3, with no data or timing error. The overshoot is the same at both caps, so the write takes effect, and the specification does not state when a written cap applies.
 
 Missed budgets and targets, after two attempts each:
 
-- qs_scheduler: 132,613 cells and WNS -547.6 ps against 100,000 cells and WNS of at least zero (`make synth UNIT=qs_scheduler`). The critical path starts at the queue summary input and runs through the leaf selection and a 96-leaf miss tree. Before the direction flop was copied per leaf it started at that flop, with 132,007 cells and -2368.7 ps. A third design of stage one, two cycles deep with the batch view registered and the direction flop replicated per leaf, gave 176,618 cells and -2710.4 ps in its last complete synthesis, its flat synthesis passed the 30-minute budget, and it raised the REFsb p99 of qos_hi_latency from 96 to 123 cycles, so it is not in the design.
-- Two ports that take turns in one bank, each rereading its own row, pay no ACT cost in their share buckets. A rule that bills a reopen to the source whose ACT evicted the row was built and reviewed, but it lets a port that rereads one row in each bank where others stream bill its reopens to the streamers (about 9.5% of their share by hand calculation), and two sources that take turns pay one ACT_COST per ACT between them as under the rule rejected in review, so it is not in the design (doc/design_review.rst, E1). A rule based on the bursts that each open row served is not built.
+- qs_scheduler: 164,332 cells and WNS -267.1 ps against 100,000 cells and WNS of at least zero (`make synth UNIT=qs_scheduler`). Stage one now finds the best priority level over all leaves at once, the highest index by a block tree and the payload through balanced OR trees, with the phase counters copied per slice of 16 leaves (doc/design.rst). The critical path starts at the issue record input `il_sch_issue`, whose entry masks its leaf (505 ps after the 694.5 ps input delay), and runs through a 96-leaf miss tree (1349 ps) and the miss record to `sch_il_pre_win` (485 ps). The earlier attempt, which copied the direction flop per leaf, gave 132,613 cells and -547.6 ps, and a tournament tree of key and index gave 179,671 cells and -572.0 ps (doc/synthesis.rst). The whole controller (`make synth UNIT=qs_ddrc`) was not synthesized again on these sources.
+- Two ports that take turns in one bank, each rereading its own row, pay no ACT cost in their share buckets, because the share bucket pays ACT_COST only when an ACT opens a row new to its source. Three other rules were tried. Billing a reopen to the source whose ACT evicted the row lets a rereader bill the streamers (E1). Splitting contested reopens between requester and evictor was reviewed and not built (G1 to G6). Billing every ACT to its requester was built and run: in a row that two ports of equal weight share, the opener pays for both, and qos_share_read and qos_share_write left their bands (G7). A bill that tells a stream from a pair taking turns, from the bursts that each row visit served or from an allowance of ACTs per burst received, is not built.
 - The idle read overhead counted from the RTL is 13 cycles against the planned 12 (doc/design.rst, Latencies).
 
 Layout and gate-level sign-off is incomplete:
@@ -225,16 +226,16 @@ Weaknesses found and left:
 - A port counts as wanting more than it receives when its AXI transfers wait without an admission in more than one cycle in nine, which the AXI valid and ready bits measure. A host-port flag for a full reorder or write buffer would tell these waits from handshake latency exactly, and it does not exist.
 - A stop of a running controller now needs HOLD and QUIESCENT, so a stop with rows open on a powered-down rank can no longer be made, and pwr_restart_in_states no longer covers it.
 - The reference model holds at most 20,000 states of one line. Partial writes that keep overlapping one another with no read between them can approach that limit (2,668 states were seen with rare reads), although the random tests stay below 130.
-- Coverage is not part of `make ci`, because `make coverage` takes too long on the shared machine to run beside `make mutants`, which takes about 55 minutes. Under load averages of 11 to 33 the coverage simulators took about 20 minutes, the unit tests 12 and the first 82 of the 131 top-level lines 60, and the run was stopped there. The coverage figures above come from that unfinished run.
-- The C++ file of the top-level testbench's test tasks takes over an hour to compile at -O1 on this machine, so `make test-top` and the coverage build compile the top-level C++ at -O0.
+- The two-core time of .ci/run is an estimate formed from CPU times measured on a loaded machine, not a measurement (see CI above).
+- The C++ files of the top-level testbench's test tasks take over an hour to compile at -O1 on this machine, so the top-level builds compile those files at -O0 and the rest of the model at -O1.
 - qos_hammer_isolation judges the hammering port's progress through its probe writes, whose B marks admission. Its reads are reported and not judged, because the specification bounds admission and not the time the scheduler takes to serve an admitted request.
 - Age order within one priority tier of stage one is a descending rotation from the entry last served in the bank group, not exact age. Escalated entries go first, which bounds every wait.
 - Stage one refreshes the CAS winner of a bank group every second cycle and its miss winner every fourth, because one pick tree serves two or four groups in turn. This costs up to three cycles of idle read latency (doc/design.rst, Latencies).
 - In self-refresh entry the admission hold stops every rank of the subchannel.
 - qs_cmd_queue, qs_scheduler, qs_issue_loop, qs_ecc, qs_ecc_rd, qs_phy_if, qs_ras, qs_read_return and qs_refresh_rh are past the 40,000-cell layout size at their full size. Each has a module parameter for a reduced layout size except qs_ecc and qs_ecc_rd, of which qs_ecc_dec is laid out whole. The reduced sizes are linted and synthesized, and no simulation runs them.
-- A write of SCHED0.HIT_CAP takes effect one cycle later than before, because the scheduler registers the cap. No top-level test writes it while traffic runs.
+- A write of SCHED0.HIT_CAP takes effect one cycle later than before, because the scheduler registers the cap, and sched_hit_cap_write finds streaks three CASes over a cap written while traffic runs.
 - In ref_owed_at_idle a REFab that becomes owed at an interval boundary on the idle rank issues exactly 8 cycles after the boundary, the whole allowance, three or four times per run. The cause has not been traced.
-- With the 50 ps figure for the launching clock tree, units whose own trees are 100 ps to 160 ps at BC need a hold buffer on nearly every input path: 2044 on qs_ras and 19,732 (17.7% more area) on qs_read_return after clock tree synthesis.
+- The full-size pick of stage one is checked against the order model of the scheduler unit test for the read table in a read batch only. The write table during a drain and the crossing view are not, and doc/design.rst does not say which index the rotation pointer holds for a write. No assertion checks that the phase copies of stage one equal their master counters.
 - The legal bits of the timing engine are exact only while tRRD_L, tCCD_L and tWTR_L are at least tRRD_S, tCCD_S and tWTR_S, as every DDR5 device has them, so other settings are refused at start (STATUS cause bit 17).
 - An RFMsb holds every rank-wide command for tRFMsb, but a REFsb holds only ACTs of its index and REFab, RFMab and SRE (doc/interface.rst, Timing rules), as the device model checks them.
 - Scheduler rules that served high-class reads ahead of other ports' streaks and drains lowered the high-class latency to 86 cycles, but a review showed that they let one tenant take bandwidth beyond its share, so they are not in the design (doc/design_review.rst, H1 to H6).
