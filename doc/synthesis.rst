@@ -641,7 +641,45 @@ Not run: ``make synth UNIT=qs_ddrc`` with the ``BUILT_BG`` parameter of ``qs_iss
 Layout results
 --------------
 
-The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasitic extraction, on a machine that ran many other jobs at the same time, so the run times are long. Every unit listed went whole except ``qs_cmd_queue``, which went at the size given. The constraint of each run is given in the table. Only the runs with 70 ps (20 ps and the 50 ps insertion figure) are judged with the current constraint.
+The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasitic extraction, with four router threads on a machine that ran other builds and simulations at the same time. The first table holds the runs with the constraint of this document, port delays against the unit's earliest clock sink with a skew budget of 80 ps and a hold repair margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). Every unit in it went whole.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um²)
+     - WNS (ps)
+     - Hold at BC (ps)
+     - Router violations
+     - Clock insertion at BC (ps)
+     - Skew at BC (ps)
+     - Result
+     - Run time and peak memory
+   * - qs_host_port, first attempt, without the hold margin
+     - 31400
+     - 7973.9
+     - 1052.5
+     - -9.9
+     - 0
+     - 128.0 to 184.0
+     - 56.1
+     - fail (hold)
+     - 75 min, 11.6 GB
+   * - qs_init_power, without the hold margin
+     - 3882
+     - 419.4
+     - 916.6
+     - -1.6
+     - 0
+     - 53.3 to 62.8
+     - 9.5
+     - fail (hold)
+     - 8 min, 2.8 GB
+
+Clock tree synthesis of ``qs_host_port`` inserted 5299 hold buffers and global routing 46 more, against 11,131 with the fixed 70 ps delay, and legalization placed them all. Its earliest sink is the read clock of a write-buffer macro. Detailed routing then lost up to 10 ps of hold on paths from registers to the address and data pins of the write-buffer macros (the worst at ``raddr_in[4]``, -9.9 ps), which the repair had left at about zero, so the hold repair margin of 20 ps was added to the configuration for the runs after it. A run of ``qs_init_power`` with a skew budget of 40 ps, before the budget was raised above the 72.6 ps measured earlier on ``qs_host_port``, passed with +1.2 ps of hold, and a first run of ``qs_host_port`` with that budget was stopped after clock tree synthesis (2660 hold buffers) when the budget was raised, so neither counts. ``qs_ecc_dec`` was in detailed routing with the margin when this document was last written, and the other units have no layout with this constraint.
+
+The runs below used the earlier constraint, a fixed minimum input delay that assumed a launching clock insertion, and none of them is judged with the current constraint.
 
 .. list-table::
    :header-rows: 1
