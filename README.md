@@ -178,19 +178,14 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_ras at RECORD_DEVS 3 (`UNIT_PARAMS="RECORD_DEVS 3"`), the layout size | 27799 | +1236.8 |
 | qs_regs | 17356 | +1336.0 |
 
-Layout at 2778 ps, `make pnr`, each unit from the same config and SDC. Cells and area exclude tap, filler and decap cells, WNS and TNS are at the slow corner (WC) and hold at the fast corner (BC). doc/synthesis.rst gives the utilization and run time of each.
+Layout at 2778 ps, `make pnr`, each unit from the same config and SDC. After clock tree synthesis every port delay is taken from the unit's own earliest clock sink at each corner, with a skew budget of 80 ps between units (doc/synthesis.rst, Constraints). Cells and area exclude tap, filler and decap cells, WNS is at the slow corner (WC) and hold at the fast corner (BC).
 
-| Unit | Size | Cells | Area (um²) | WNS (ps) | TNS (ps) | Hold (ps) | Router violations | Result |
+| Unit | Size | Cells | Area (um²) | WNS (ps) | Hold (ps) | Router violations | Clock insertion and skew at BC (ps) | Result |
 |---|---|---|---|---|---|---|---|---|
-| qs_init_power | whole | 3542 | 394.6 | +1064.0 | 0.0 | +30.8 | 0 | pass (clock insertion 53.3 to 63.1 ps at BC) |
-| qs_regs | whole | 20903 | 2589.7 | +1115.6 | 0.0 | +25.3 | 0 | pass (clock insertion 91.4 to 109.5 ps at BC) |
-| qs_qos_admit | whole | 27696 | 3274.5 | +69.3 | 0.0 | +24.1 | 0 | pass (clock insertion 99.6 to 119.9 ps at BC) |
-| qs_cmd_queue | READ_DEPTH 8, WRITE_DEPTH 8 | 18070 | 2216.5 | +596.8 | 0.0 | +34.2 | 0 | pass (clock insertion 97.4 to 121.5 ps at BC) |
-| qs_ras | RECORD_DEVS 3 | 31431 | 4536.2 | +934.7 | 0.0 | +35.3 | 0 | pass (clock insertion 125.4 to 156.3 ps at BC) |
-| qs_host_port, first attempt with the current constraint | whole | stopped in clock tree synthesis: 11,131 hold buffers repaired hold to +0.011 ps, then legalization could not place 6 cells | | | | | | fail |
-| qs_host_port, second attempt, at 30% core utilization | whole | stopped in clock tree synthesis: legalization could not place a clock buffer | | | | | | fail |
+| qs_host_port, first attempt, without the hold repair margin | whole | 31400 | 7973.9 | +1052.5 | -9.9 | 0 | 128.0 to 184.0, 56.1 | fail |
+| qs_init_power, without the hold repair margin | whole | 3882 | 419.4 | +916.6 | -1.6 | 0 | 53.3 to 62.8, 9.5 | fail |
 
-qs_host_port misses its layout after two attempts with the current constraint (`make pnr PNR_UNITS=qs_host_port`). Both attempts failed in legalization inside clock tree synthesis, before the flow's limit on how far legalization may move a cell was raised. The best figure is the first attempt's hold slack of +0.011 ps after repair at CTS. Earlier attempts under the 20 ps and 270 ps input delays are described in doc/synthesis.rst.
+Both failed hold by a few picoseconds after detailed routing, so hold is now repaired to a 20 ps margin. No unit has yet passed with the current constraint. The layouts under the earlier constraint, a fixed minimum input delay, are kept in doc/synthesis.rst: qs_init_power, qs_regs, qs_qos_admit, qs_cmd_queue (at READ_DEPTH and WRITE_DEPTH 8) and qs_ras (at RECORD_DEVS 3) passed with it, and qs_host_port missed twice in legalization.
 
 Gate level, `make gate`: the synthesized qs_ecc_enc netlist matches galois on all 256 codewords, and the qs_init_power netlist, started from unknown state in Icarus, keeps every output known through a 16-cycle reset and 400 cycles after it. The gate script writes every cell inline from Liberty-generated models (scripts/gen_cell_models.py), which takes Icarus 4.8 to 5.7 kB per cell to compile. The reset check of the whole controller's linked netlist compiled within 5.93 GB but had not finished compiling after 12.5 minutes in Icarus's `nodangle` pass and was stopped, so `make gate` fails for the reset check, and the smoke test (initialization, then a write and a read-back on every port) has not run on the netlist. The smoke test passes on the RTL in Verilator.
 
@@ -214,7 +209,7 @@ Missed budgets and targets, after two attempts each:
 
 Layout and gate-level sign-off is incomplete:
 
-- Layout has passed for qs_init_power, qs_regs, qs_qos_admit, qs_cmd_queue (at READ_DEPTH and WRITE_DEPTH 8) and qs_ras (at RECORD_DEVS 3) with the minimum input delay that assumes 50 ps of launching clock insertion, below the 53.3 ps measured at BC on the tree of qs_init_power, the earliest of the trees measured (`make pnr`). qs_host_port misses its layout after two attempts with that constraint: both stopped in legalization inside clock tree synthesis, the first after hold repair had reached +0.011 ps with 11,131 hold buffers. The layout of qs_read_return (at BANK_ENTRIES 32) passed clock tree synthesis with 19,732 hold buffers and was stopped for time in detailed routing with 6434 violations left after the second of its iterations, at 15.4 GB; that run does not count as an attempt. qs_read_return (at BANK_ENTRIES 32), qs_ecc_dec, qs_timing_engine, qs_scheduler (at READ_DEPTH and WRITE_DEPTH 12, which meets setup with 154.5 ps in synthesis), qs_refresh_rh (at HAMMER_BANKS 16), qs_phy_if (at WR_DEPTH and TAG_DEPTH 16 with the data of devices 0 to 4, DATA_DEVS 5) and qs_issue_loop (at BUILT_BG 4, four of the eight bank groups of each rank) have no layout result with the current constraint.
+- No unit has passed layout with the current constraint. qs_host_port (first attempt, hold -9.9 ps) and qs_init_power (hold -1.6 ps) failed hold after detailed routing before the hold repair margin was added. qs_ecc_dec was being laid out with the margin when this was written. qs_regs, qs_qos_admit, qs_cmd_queue, qs_ras, qs_read_return (at BANK_ENTRIES 32), qs_timing_engine, qs_scheduler (at READ_DEPTH and WRITE_DEPTH 12), qs_refresh_rh (at HAMMER_BANKS 16), qs_phy_if (at WR_DEPTH and TAG_DEPTH 16, DATA_DEVS 5) and qs_issue_loop (at BUILT_BG 4) have no layout with it. One layout at a time takes 8 to 75 minutes and up to 11.6 GB.
 - The whole controller's netlist has not been simulated: neither its gate-level reset check nor a top-level test has run on it (`make gate`). Its Icarus compile fits in 6 GB with the inline cells but did not finish within 12.5 minutes.
 
 Weaknesses found and left:
