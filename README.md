@@ -114,13 +114,13 @@ The two-core estimate takes the top-level tests at 4,895 s (5,185 s less the 290
 
 ## Measured results
 
-Top-level figures come from the tests of `make test-top` on seed 1 with the performance timing set, refresh on and two ranks of 16 Gb devices, unit figures from `make test-unit`. The utilization, QoS and latency figures were measured on the tree as it stands, except where a row says otherwise. The row-hammer and ECC figures were measured on the first build of the rebuilt issue loop.
+Top-level figures come from the tests of `make test-top` on seed 1 with the performance timing set, refresh on and two ranks of 16 Gb devices, unit figures from `make test-unit`. The utilization and latency figures on seed 1 were read from the logs of the final CI run of this tree (`make coverage` runs the same tests on the coverage build). The QoS, row-hammer and ECC figures of the other rows were measured on earlier sources, before the logarithmic-depth pick of stage one and the REFsb round, and were not taken again. Every test behind them except the listed known failures passed on seed 1 in that CI run, where it judges its own target. The new pick issued the same commands as the earlier one in a side-by-side simulation of random queue states (100,000 cycles at 12 and 12 entries, 20,000 at full size). The row-hammer and ECC figures were measured on the first build of the rebuilt issue loop.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 92.6% (sc0 and sc1) on seeds 1 to 3, with a rank pulled in for refresh only once it has had no queued work for tRFC and an owed refresh taken at once only with every bank closed; 85.6% without the wait | `make test-top`, perf_seq_read |
-| The same in the 2x REFsb mode | 90% per subchannel | 95.8% (sc0 and sc1) | `make test-top`, perf_seq_read_refsb |
-| Utilization at the largest supported PHY read latency (16 cycles) | 90% | 92.0% (sc0 and sc1) | `make test-top`, max_phy_rdlat |
+| Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 93.5% (sc0) and 93.6% (sc1) over 7020 cycles, with a rank pulled in for refresh only once it has had no queued work for tRFC and an owed refresh taken at once only with every bank closed | `make test-top`, perf_seq_read |
+| The same in the 2x REFsb mode | 90% per subchannel | 95.6% (sc0) and 95.5% (sc1) | `make test-top`, perf_seq_read_refsb |
+| Utilization at the largest supported PHY read latency (16 cycles) | 90% | 91.9% (sc0 and sc1) | `make test-top`, max_phy_rdlat |
 | Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 74.8% (sc0), 73.8% (sc1) | `make test-top`, perf_rand_read |
 | Delivered bandwidth with weights 4:2:1:1, all ports saturating with reads, counted on the DFI | within 5% of each share | 0.498, 0.253, 0.125 and 0.125 over the whole window | `make test-top`, qos_share_read |
 | The same with writes | within 5% of each share | 0.500, 0.252, 0.126 and 0.123 over the whole window | `make test-top`, qos_share_write |
@@ -144,7 +144,7 @@ Top-level figures come from the tests of `make test-top` on seed 1 with the perf
 | Decoder throughput | one line per 20 cycles | 18 cycles per line, 15 with a mark | `make test-unit UNITS=ecc` |
 | AR handshake to line request at the admission FIFO head, idle | at most 4 cycles | 3 cycles | `make test-unit UNITS=host_port` |
 | Completed line to first R beat, idle | at most 4 cycles from DFI read data | 2 cycles in the reorder buffer | `make test-unit UNITS=read_return` |
-| Line and branch coverage of the RTL over all unit and top-level tests, passing runs only | 90% each, every cover point hit | lines 98.9% (964 of 975), branches 98.8% (1201 of 1216), 92 of 92 cover points, every unit at or above 90%, over the 120 passing runs of an earlier run of the whole list on an earlier tree, stopped after all 46 unit runs and 82 of the 131 top-level lines, so not judged on the whole list (doc/verification.rst, Coverage) | `make coverage` |
+| Line and branch coverage of the RTL over the CI list (every unit test on its seeds, every top-level test on its lowest seed), passing runs only | 90% each, every cover point hit | lines 98.9%, branches 98.7%, 92 of 92 cover points, every unit at or above 90% of lines and branches, over the 131 passing runs of the final CI run of this tree, with the 4 known failures reported beside them | `make coverage`, in `make ci` |
 | Row tracker: stage-one bypass, request and block flags against an in-order reference, row blocked at the threshold | proved | proved (abc pdr), cover task reached | `make formal` |
 | Read return: per-ID order, each line once, RLAST, RRESP, progress within three idle cycles | proved or bounded with its depth | bounded, depth 10, cover task reached | `make formal` |
 | Write buffer: no slot handed out while held, reads return the stored line | proved or bounded with its depth | bounded, depth 10, cover task reached | `make formal` |
