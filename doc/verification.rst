@@ -853,7 +853,75 @@ Verilator's object builds go through ccache (``OBJCACHE``). The cache is ``$(BUI
 
 The top-level builds, plain and coverage, set the optimization of each generated file through ``dv/tb/tb_top_opt.mk``, which Verilator's generated makefile reads after its own (``-MAKEFLAGS``). The files that define the processes of the ``tb_top`` initial block hold every test task, and gcc took over an hour on them at -O1, so they are compiled at -O0 with the precompiled header of the slow files. The rest of the fast files, the controller among them, is compiled at -O1 and the slow files at -O0. The test task files are found by their content, so these builds compile each generated file on its own (``--output-groups 0``), and the build stops if it finds none. On seed 1 of five tests of the plain build the simulators used 4.0 to 6.3 times less CPU than with every file at -O0, with the same results. The figures are given in the overview of the repository, under Running.
 
-The wall and CPU time of each part, measured on this machine beside other jobs, and the times of ``.ci/run`` on eight and two cores are given in the overview of the repository, under Running. The two-core time is an estimate from those CPU times, with the top-level tests scaled by the speed-up measured on the plain build, and it is within the 90 minutes allowed.
+Every job count follows the core count:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Rule
+     - 2 cores
+     - 8 cores
+   * - ``make -j``
+     - cores
+     - 2
+     - 8
+   * - ``JOBS``, compile jobs of the top-level build
+     - cores
+     - 2
+     - 8
+   * - ``UNIT_JOBS``, compile jobs of each unit build
+     - 2
+     - 2
+     - 2
+   * - ``TEST_JOBS``, simulations at once
+     - cores
+     - 2
+     - 8
+   * - ``FORMAL_JOBS``, SymbiYosys tasks at once
+     - cores
+     - 2
+     - 8
+   * - ``MUTANT_JOBS``, mutant rows at once, one compile job each
+     - half the cores, at least 1
+     - 1
+     - 4
+
+A mutant copy is built with the flags of the coverage build of its unit test, so it finds the unchanged objects in the cache and recompiles only the generated files that its change touches. The plain unit build of row 24 (``qs_cmd_queue.sv``) took 22.6 s of CPU with the cache filled by the unchanged build, against 129 s without the cache and with Verilator's grouping of generated files by job count, which unit builds used before.
+
+The windows of six tests were shortened where the measurement or check needed less. Each was run on the plain build on the seeds given, with all of the top-level C++ at -O0 at the time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Window
+     - Result
+   * - perf_seq_read
+     - 12,000 to 7,020 cycles, five tREFI1
+     - 93.5% (sc0) and 93.6% (sc1) on each of seeds 1 to 3, against 92.6% with the old window
+   * - perf_seq_read_refsb
+     - 12,000 to 7,020 cycles
+     - 94.0% and 94.1% on each of seeds 1 to 3
+   * - max_phy_rdlat
+     - 12,000 to 7,020 cycles
+     - 91.9% on each of seeds 1 to 3
+   * - perf_rand_read
+     - kept at 12,000 cycles
+     - with 7,020 cycles, 74.5% to 76.8% (sc0) and 75.2% to 76.2% (sc1) on seeds 1 to 3, more than a point apart
+   * - ref_never_late_refsb
+     - 60,000 to 30,000 cycles
+     - seed 1 passed, 192 REFsb per subchannel, credit from -2 to 1 against limits of -2 and 1
+   * - ref_never_late_refab
+     - 30,000 to 15,000 cycles in each mode
+     - seed 1 passed, 19 REFab per rank in the 1x mode and 29 in the 2x mode, credit from -2 to 1
+   * - rh_four_port_hammer
+     - 30,000 to 20,000 cycles
+     - seed 1 passed, 783 ACTs to the bank against the 520 the test needs, 3 RFMs, at most 32 ACTs to a row against 64
+
+With the test task files at -O0 and the rest of the model at -O1, five tests on seed 1 (smoke, perf_seq_read, qos_share_read, qos_idle_return and rand_rw) took 52.6 s of CPU on the plain build against 302.9 s with all of the C++ at -O0, and every TEST and METRIC line was the same on both builds.
+
+The times of ``.ci/run`` are given in the overview of the repository, under Running. The eight-core time was measured on a clean clone with nothing else running. The two-core time was not measured. It is estimated as the CPU time of the eight-core run divided by two, about 96 minutes, which is over the 90 minutes allowed.
 
 Running
 -------

@@ -54,61 +54,14 @@ A top-level test that fails on the design as it stands is listed with its short 
 
 ### CI
 
-.ci/run installs make, g++, python3, perl and ccache from Debian's packages and runs `make -k -j<cores> ci`, with the core count from `nproc`. `make ci` runs the coverage build of tb_top beside lint, elab and formal, because that build spends most of its time compiling one file on one core. The mutant rows start once the unit coverage builds are done and run beside the top-level tests. The Makefile takes every job count from the core count.
-
-| Setting | Rule | 2 cores | 8 cores |
-|---|---|---|---|
-| `make -j` | cores | 2 | 8 |
-| JOBS, compile jobs of the top-level build | cores | 2 | 8 |
-| UNIT_JOBS, compile jobs of each unit build | 2 | 2 | 2 |
-| TEST_JOBS, simulations at once | cores | 2 | 8 |
-| FORMAL_JOBS, SymbiYosys tasks at once | cores | 2 | 8 |
-| MUTANT_JOBS, mutant rows at once, one compile job each | half the cores, at least 1 | 1 | 4 |
-
-Verilator's object builds go through ccache (OBJCACHE), whose cache sits in build/ccache, so CI needs no HOME. A mutant copy is built with the flags of the coverage build of its unit test, so it finds the unchanged objects in the cache and recompiles only the generated files that its change touches. The plain unit build of row 24 (qs_cmd_queue.sv) took 22.6 s of CPU with the cache filled by the unchanged build, against 129 s without the cache and with Verilator's grouping of generated files by job count, which unit builds used before. It was measured before the rows moved to the coverage builds.
+.ci/run installs make, g++, python3, perl and ccache from Debian's packages and runs `make -k -j<cores> ci`, with the core count from `nproc`, from which the Makefile takes every job count. Verilator's object builds go through ccache, whose cache sits in build/ccache, so CI needs no HOME. doc/verification.rst (Continuous integration) describes the parts, the job counts, the optimization of the top-level simulators and the test windows.
 
 | Run | Cores | Time | How it was measured |
 |---|---|---|---|
-| .ci/run on a clean clone, nothing else running | 8 | not yet measured | |
-| .ci/run on a clean clone, nothing else running, `taskset -c 0,1` | 2 | not measured, estimated at about 61 minutes, within the 90-minute budget | the CPU time of every part below, with the top-level tests scaled as described under the table, 7,370 s in all, divided by two |
+| .ci/run on a clean clone with an empty HOME, nothing else running | 8 | 35 min 30 s, exit 0 | `/usr/bin/time` around `bash .ci/run` |
+| the same under `taskset -c 0,1` | 2 | not measured; estimated at about 96 minutes, over the 90-minute budget | the 11,572 s of CPU time (user and system) of the 8-core run divided by two |
 
-The estimate is the sum of the CPU times of the parts, measured one by one on this machine while seven other jobs ran beside them (load averages of 10 to 16 on 8 cores), so each figure includes the slowdown that sharing cores causes. Two of its terms were not measured as they run in CI. The unit coverage builds were measured with grouped files, before the change that lets a mutant reuse them, and `make mutants` was not run, so its term is an upper bound summed over the rows, each taken as the Verilator CPU time of its unit's coverage build, 10 s of compile and link (row 24 took 6.0 s beyond Verilator's own 16.6 s), and the unit test's seed 1 for a killed row or all its seeds for the waived row 55.
-
-| Part | Work | Wall time | CPU time (user and system) |
-|---|---|---|---|
-| lint | Verilator and slang | 158 s | 42 s |
-| elab | Yosys | 353 s | 92 s |
-| formal, two tasks at a time | 8 tasks, all passed | 12 min 11 s | 512 s |
-| coverage builds of the unit testbenches, one at a time | 14 builds, grouped files | | 1,439 s |
-| coverage build of tb_top, JOBS=4 | 1 build, 5.6 GB at its peak | 12 min 27 s | 770 s |
-| unit tests, two at a time | 46 runs, all passed | | 665 s, the simulators' own figures |
-| top-level tests of the CI list, two at a time | 87 runs, 84 passed and 3 known failures | 55 min 5 s | 5,185 s |
-| coverage report | lines 98.9%, branches 98.5%, 92 of 92 cover points | 5 s | 5 s |
-| mutants | 59 rows | not run | at most 2,620 s (estimate) |
-
-The QoS tests take 1,447 s of the top-level tests' 5,185 s. After these measurements the windows of perf_seq_read, perf_seq_read_refsb, max_phy_rdlat, ref_never_late_refsb, ref_never_late_refab and rh_four_port_hammer were shortened. Scaled by the simulated time of each, which fell from 42 to 28 or 29 us, 173 to 94 us, 187 to 129 us and 87 to 59 us, this saves about 290 s of CPU, which brought the two-core estimate to about 92 minutes, still over the budget. The shortened tests were run on the plain build of `make test-top` with their seeds of the table below.
-
-| Test | Window | Result on seeds 1 to 3 |
-|---|---|---|
-| perf_seq_read | 12000 to 7020 cycles, five tREFI1 | 93.5% (sc0) and 93.6% (sc1) on each seed, against 92.6% with the old window |
-| perf_seq_read_refsb | 12000 to 7020 cycles | 94.0% and 94.1% on each seed |
-| max_phy_rdlat | 12000 to 7020 cycles | 91.9% on each seed |
-| perf_rand_read | kept at 12000 cycles | with 7020 cycles, 74.5% to 76.8% (sc0) and 75.2% to 76.2% (sc1), more than a point apart |
-| ref_never_late_refsb | 60000 to 30000 cycles | seed 1 passed, 192 REFsb per subchannel, credit from -2 to 1 against limits of -2 and 1 |
-| ref_never_late_refab | 30000 to 15000 cycles in each mode | seed 1 passed, 19 REFab per rank in the 1x mode and 29 in the 2x mode, credit from -2 to 1 |
-| rh_four_port_hammer | 30000 to 20000 cycles | seed 1 passed, 783 ACTs to the bank against the 520 the test needs, 3 RFMs, at most 32 ACTs to a row against 64 |
-
-Every figure above was taken with all of the top-level C++ compiled at -O0. The top-level builds now compile only the files of the test tasks at -O0 and the rest of the model at -O1, as the verification manual describes under Continuous integration. Five tests were run on seed 1 with the plain simulator of `make test-top` built each way, two runs at a time on this machine beside other jobs, and every TEST and METRIC line was the same on both.
-
-| Test | CPU time, all at -O0 | CPU time, test tasks only at -O0 | Ratio |
-|---|---|---|---|
-| smoke | 3.1 s | 0.6 s | 5.4 |
-| perf_seq_read | 40.7 s | 6.4 s | 6.3 |
-| qos_share_read | 58.0 s | 9.6 s | 6.0 |
-| qos_idle_return | 187.5 s | 32.5 s | 5.8 |
-| rand_rw | 13.6 s | 3.4 s | 4.0 |
-
-The two-core estimate takes the top-level tests at 4,895 s (5,185 s less the 290 s of the shorter windows) divided by 4.0, the smallest ratio of the five, so 1,224 s. It is an estimate formed from CPU times on a loaded machine and not a measurement. The coverage simulator was not rebuilt and timed after the change, so its tests are assumed to speed up as the plain ones did, and the coverage build of tb_top keeps its term of 770 s. The plain build of tb_top took 891 s of CPU and 493 s of Verilator's wall time with JOBS=6 after the change, against 890 s and 690 s with JOBS=4 before, both with an empty object cache, and peaked at 5.6 GB both times.
+The parts of the 8-core run took, in wall and CPU time: lint 57 s and 44 s, elab 127 s and 111 s, formal 185 s and 424 s, the unit coverage builds 401 s and 2,548 s, the tb_top coverage build 721 s and 1,353 s, the CI list with its report 781 s and 3,114 s, and the 59 mutant rows 1,723 s and 4,550 s. The mutant rows of the scheduler run its coverage simulator, which is compiled at -O0, for several minutes a seed.
 
 `make regress` (51 lines) has not been run on this tree.
 
