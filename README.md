@@ -63,7 +63,7 @@ A top-level test that fails on the design as it stands is listed with its short 
 
 The parts of the 8-core run took, in wall and CPU time: lint 57 s and 44 s, elab 127 s and 111 s, formal 185 s and 424 s, the unit coverage builds 401 s and 2,548 s, the tb_top coverage build 721 s and 1,353 s, the CI list with its report 781 s and 3,114 s, and the 59 mutant rows 1,723 s and 4,550 s. The mutant rows of the scheduler run its coverage simulator, which is compiled at -O0, for several minutes a seed.
 
-`make regress` (51 lines) has not been run on this tree.
+`make regress` (51 lines) on this tree, with TEST_JOBS=4 beside a layout: 41 passed, 0 failed and 10 known failures (qos_hi_latency, qos_turnaround and qos_row_alternate on seeds 2 and 3, b2b_streams_ccd_l8 on seeds 2 to 5), in 15 minutes including the build of the plain simulator.
 
 ## Measured results
 
