@@ -666,6 +666,16 @@ The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasit
      - 56.1
      - fail (hold)
      - 75 min, 11.6 GB
+   * - qs_ecc_dec
+     - 33953
+     - 4393.3
+     - 1214.0
+     - 12.1
+     - 0
+     - 100.5 to 125.1
+     - 24.6
+     - pass
+     - 28 min of detailed routing after a resume, 11.2 GB
    * - qs_init_power, without the hold margin
      - 3882
      - 419.4
@@ -677,7 +687,7 @@ The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasit
      - fail (hold)
      - 8 min, 2.8 GB
 
-Clock tree synthesis of ``qs_host_port`` inserted 5299 hold buffers and global routing 46 more, against 11,131 with the fixed 70 ps delay, and legalization placed them all. Its earliest sink is the read clock of a write-buffer macro. Detailed routing then lost up to 10 ps of hold on paths from registers to the address and data pins of the write-buffer macros (the worst at ``raddr_in[4]``, -9.9 ps), which the repair had left at about zero, so the hold repair margin of 20 ps was added to the configuration for the runs after it. A run of ``qs_init_power`` with a skew budget of 40 ps, before the budget was raised above the 72.6 ps measured earlier on ``qs_host_port``, passed with +1.2 ps of hold, and a first run of ``qs_host_port`` with that budget was stopped after clock tree synthesis (2660 hold buffers) when the budget was raised, so neither counts. ``qs_ecc_dec`` was in detailed routing with the margin when this document was last written, and the other units have no layout with this constraint.
+Clock tree synthesis of ``qs_host_port`` inserted 5299 hold buffers and global routing 46 more, against 11,131 with the fixed 70 ps delay, and legalization placed them all. Its earliest sink is the read clock of a write-buffer macro. Detailed routing then lost up to 10 ps of hold on paths from registers to the address and data pins of the write-buffer macros (the worst at ``raddr_in[4]``, -9.9 ps), which the repair had left at about zero, so the hold repair margin of 20 ps was added to the configuration for the runs after it. A run of ``qs_init_power`` with a skew budget of 40 ps, before the budget was raised above the 72.6 ps measured earlier on ``qs_host_port``, passed with +1.2 ps of hold, and a first run of ``qs_host_port`` with that budget was stopped after clock tree synthesis (2660 hold buffers) when the budget was raised, so neither counts. ``qs_ecc_dec``, the first unit laid out with the margin, passed. Clock tree synthesis inserted 393 hold buffers and global routing 335. Its detailed route was stopped by the kernel for memory while other jobs ran and was resumed from the global-route database, which does not count as an attempt. The other units have no layout with this constraint.
 
 The runs below used the earlier constraint, a fixed minimum input delay that assumed a launching clock insertion, and none of them is judged with the current constraint.
 

@@ -136,9 +136,10 @@ Layout at 2778 ps, `make pnr`, each unit from the same config and SDC. After clo
 | Unit | Size | Cells | Area (um²) | WNS (ps) | Hold (ps) | Router violations | Clock insertion and skew at BC (ps) | Result |
 |---|---|---|---|---|---|---|---|---|
 | qs_host_port, first attempt, without the hold repair margin | whole | 31400 | 7973.9 | +1052.5 | -9.9 | 0 | 128.0 to 184.0, 56.1 | fail |
+| qs_ecc_dec | whole | 33953 | 4393.3 | +1214.0 | +12.1 | 0 | 100.5 to 125.1, 24.6 | pass |
 | qs_init_power, without the hold repair margin | whole | 3882 | 419.4 | +916.6 | -1.6 | 0 | 53.3 to 62.8, 9.5 | fail |
 
-Both failed hold by a few picoseconds after detailed routing, so hold is now repaired to a 20 ps margin. No unit has yet passed with the current constraint. The layouts under the earlier constraint, a fixed minimum input delay, are kept in doc/synthesis.rst: qs_init_power, qs_regs, qs_qos_admit, qs_cmd_queue (at READ_DEPTH and WRITE_DEPTH 8) and qs_ras (at RECORD_DEVS 3) passed with it, and qs_host_port missed twice in legalization.
+The first two failed hold by a few picoseconds after detailed routing, so hold is now repaired to a 20 ps margin, with which qs_ecc_dec passed (`make pnr PNR_UNITS=qs_ecc_dec`). The layouts under the earlier constraint, a fixed minimum input delay, are kept in doc/synthesis.rst: qs_init_power, qs_regs, qs_qos_admit, qs_cmd_queue (at READ_DEPTH and WRITE_DEPTH 8) and qs_ras (at RECORD_DEVS 3) passed with it, and qs_host_port missed twice in legalization.
 
 Gate level, `make gate`: the synthesized qs_ecc_enc netlist matches galois on all 256 codewords, and the qs_init_power netlist, started from unknown state in Icarus, keeps every output known through a 16-cycle reset and 400 cycles after it. The gate script writes every cell inline from Liberty-generated models (scripts/gen_cell_models.py), which takes Icarus 4.8 to 5.7 kB per cell to compile. The reset check of the whole controller's linked netlist compiled within 5.93 GB but had not finished compiling after 12.5 minutes in Icarus's `nodangle` pass and was stopped, so `make gate` fails for the reset check, and the smoke test (initialization, then a write and a read-back on every port) has not run on the netlist. The smoke test passes on the RTL in Verilator.
 
@@ -162,7 +163,7 @@ Missed budgets and targets, after two attempts each:
 
 Layout and gate-level sign-off is incomplete:
 
-- No unit has passed layout with the current constraint. qs_host_port (first attempt, hold -9.9 ps) and qs_init_power (hold -1.6 ps) failed hold after detailed routing before the hold repair margin was added. qs_ecc_dec was being laid out with the margin when this was written. qs_regs, qs_qos_admit, qs_cmd_queue, qs_ras, qs_read_return (at BANK_ENTRIES 32), qs_timing_engine, qs_scheduler (at READ_DEPTH and WRITE_DEPTH 12), qs_refresh_rh (at HAMMER_BANKS 16), qs_phy_if (at WR_DEPTH and TAG_DEPTH 16, DATA_DEVS 5) and qs_issue_loop (at BUILT_BG 4) have no layout with it. One layout at a time takes 8 to 75 minutes and up to 11.6 GB.
+- Only qs_ecc_dec has passed layout with the current constraint. qs_host_port (first attempt, hold -9.9 ps) and qs_init_power (hold -1.6 ps) failed hold after detailed routing before the hold repair margin was added, and neither has run again with it. qs_regs, qs_qos_admit, qs_cmd_queue, qs_ras, qs_read_return (at BANK_ENTRIES 32), qs_timing_engine, qs_scheduler (at READ_DEPTH and WRITE_DEPTH 12), qs_refresh_rh (at HAMMER_BANKS 16), qs_phy_if (at WR_DEPTH and TAG_DEPTH 16, DATA_DEVS 5) and qs_issue_loop (at BUILT_BG 4) have no layout with it. One layout at a time takes 8 to 75 minutes and up to 11.6 GB.
 - The whole controller's netlist has not been simulated: neither its gate-level reset check nor a top-level test has run on it (`make gate`). Its Icarus compile fits in 6 GB with the inline cells but did not finish within 12.5 minutes.
 
 Weaknesses found and left:
