@@ -496,7 +496,7 @@ module qs_refresh_rh
   // one request at a time
   // a request that is not urgent is withdrawn for a better one, a ready REFsb once its index is
   // no longer ready (an act reached it first), a REFsb below the urgent level once its index
-  // repeats the last one with work queued, a REFab that is not urgent once its rank no longer
+  // is held back by its rank's round, a REFab that is not urgent once its rank no longer
   // qualifies for its level (queued work or an open bank), and any request once its rank is not
   // ready; an acknowledgement may still arrive in the cycle after, so nothing is loaded in that
   // cycle

@@ -108,7 +108,7 @@ module qs_refresh_rh_chk
       sch_rh_maint_ack |-> rh_sch_maint.valid || withdrawn || !run_prev_q)
   else $error("ack without a request");
   // an urgent request leaves before its ack only once its rank cannot take it, or as a ready
-  // REFsb once its index is no longer ready or repeats the rank's last index with work queued
+  // REFsb once its index is no longer ready or is held back by its rank's round
   a_urgent_held :
   assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
       maint_prev_q.valid && maint_prev_q.urgent && run_prev_q && !ack_prev_q
@@ -116,18 +116,18 @@ module qs_refresh_rh_chk
           (withdrawn && ready_level_prev_q && !refsb_ready_prev_q[maint_prev_q.rank][maint_prev_q.ba]) ||
           (withdrawn && ready_level_prev_q && repeat_prev_q[maint_prev_q.rank][maint_prev_q.ba]))
   else $error("urgent request changed before its ack");
-  // below the urgent level a REFsb never repeats the rank's last index while work is queued to it
+  // below the urgent level a REFsb is never loaded for an index held back by its rank's round
   a_no_repeat_load :
   assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
       rh_sch_maint.valid && !maint_prev_q.valid && run_prev_q && rh_sch_maint.cmd == CMD_REFSB &&
           !urgent_level |-> !repeat_prev_q[rh_sch_maint.rank][rh_sch_maint.ba])
-  else $error("REFsb repeats the last index of its rank while work is queued to it");
+  else $error("REFsb loaded for an index held back by its rank's round");
   a_repeat_dropped :
   assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
       maint_prev_q.valid && !ack_prev_q && run_prev_q && maint_prev_q.cmd == CMD_REFSB &&
           $past(!urgent_level) && repeat_prev_q[maint_prev_q.rank][maint_prev_q.ba]
       |-> !rh_sch_maint.valid)
-  else $error("REFsb kept for the last index of its rank while work is queued to it");
+  else $error("REFsb kept for an index held back by its rank's round");
   // a request is loaded only for a rank that can take it, and withdrawn once it cannot
   a_load_ready :
   assert property (@(posedge clk) disable iff (!rst_n || !ip_rh_run)
