@@ -10,7 +10,7 @@ The block has one clock, ``clk``, at up to 360 MHz, which is one eighth of the D
 
 ``rst_n`` is active low and asynchronous. Its deassertion is synchronized inside the block, so the logic leaves reset two ``clk`` edges after ``rst_n`` rises. While the logic is in reset, every ``ready`` and ``valid`` output of the AXI ports is low, ``PREADY`` is low, ``irq`` is low, every DFI command slot is empty, ``dfi_wrdata_en`` is low and ``dfi_reset_n`` is low. The first transfer may be offered in the first cycle after ``rst_n`` rises and is accepted once the synchronizer has released the logic.
 
-A reset loses the contents of every queue and buffer, every register returns to its reset value, and the DRAM contents are lost because the power-up sequence reruns with ``dfi_reset_n``. Outstanding AXI transactions are abandoned without a response. A master must reset its own side of the AXI ports together with the controller.
+A reset loses the contents of every queue and buffer, every register returns to its reset value, and the DRAM contents are lost because the power-up sequence reruns with ``dfi_reset_n``. Outstanding AXI transactions are abandoned without a response. A master must reset its own side of the AXI ports together with the controller. The PHY is reset together with the controller and returns no read data for a command sent before the reset.
 
 AXI4 host ports
 ---------------
