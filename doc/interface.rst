@@ -54,12 +54,12 @@ A write burst's B response is sent after every line of the burst has been placed
    * - clean or corrected
      - OKAY
      - 0
-   * - other error detected in ECC detect mode (data returned uncorrected)
-     - SLVERR
-     - 0
    * - uncorrectable, or the line was written poisoned (in detect and correct modes)
      - SLVERR
      - 1
+   * - other error detected in ECC detect mode (data returned uncorrected)
+     - SLVERR
+     - 0
    * - beyond the configured capacity (data is zero)
      - DECERR
      - 0
