@@ -113,7 +113,7 @@ The controller serializes the accesses of a subchannel in the order in which the
    * - Case
      - Outcome
    * - read after full-line write
-     - the read returns the write's data, taken from the write buffer without a DRAM access
+     - the read returns the write's data, taken from the write buffer without a DRAM access, also before power-up has finished
    * - read after partial write
      - the read waits until the write has been issued to DRAM, then reads the line
    * - write after read
@@ -920,7 +920,7 @@ Errors
 Start-up
 --------
 
-Software programs the DRAM configuration, timing, address map and MR table while CTRL.START is clear, then sets START. When the start-time checks pass, STATUS.RUNNING is set and power-up runs on both subchannels. STATUS.INIT_DONE reports its end. Power-up ends with the ZQCAL latch to the last configured rank, and the refresh interval timer starts in the DFI cycle that carries it (Refresh credit). AXI requests may be issued at any time after reset and are served once power-up has finished. Clearing START stops the controller and returns both subchannels to their reset state, under the conditions given for CTRL in :doc:`registers`.
+Software programs the DRAM configuration, timing, address map and MR table while CTRL.START is clear, then sets START. When the start-time checks pass, STATUS.RUNNING is set and power-up runs on both subchannels. STATUS.INIT_DONE reports its end. Power-up ends with the ZQCAL latch to the last configured rank, and the refresh interval timer starts in the DFI cycle that carries it (Refresh credit). AXI requests may be issued at any time after reset and are served once power-up has finished, apart from a read answered from the write buffer (Memory ordering). Clearing START stops the controller and returns both subchannels to their reset state, under the conditions given for CTRL in :doc:`registers`.
 
 A port applies DRAM_CFG and the address map when it splits a burst into line requests, right after the address handshake, and the line keeps that mapping until it is served. A request accepted before software has programmed these registers, such as one offered in the first cycle after a reset, is therefore mapped with the values they held then (after a reset, their reset values), even though it waits for power-up to be served. Software that needs other values must program them before it issues requests.
 

@@ -58,7 +58,7 @@ A write that clears ``START`` is accepted only if one of these holds in the setu
 * neither subchannel has finished power-up,
 * ``HOLD`` is set and ``STATUS.QUIESCENT`` is 1.
 
-Otherwise the write answers ``PSLVERR`` and changes no field of ``CTRL``. The register block takes the status itself in that cycle. No host request, patrol-scrub read or mailbox command receives a DRAM command before its subchannel has finished power-up, so none is cut off by an accepted clear. A subchannel that finishes power-up between the setup and the access cycle runs for two cycles before it stops and can place only ACTs in them, because the bank of an ACT takes no CAS in the next cycle. ``STATUS.INIT_DONE`` is set only when both subchannels have finished, so a clear in the cycles between the two is refused although ``INIT_DONE`` still reads 0. To stop a running controller, software sets ``HOLD``, waits for ``QUIESCENT``, and clears ``START``. Ranks may then be powered down or in self-refresh. An accepted clear drops ``STATUS.RUNNING`` in the cycle after the write, commands already chosen are still sent, and ``dfi_reset_n`` is low within eight cycles of the write. From then on each subchannel is in its reset state: every bank is closed, every rank is active, and the power, refresh and ZQ state is cleared as given under Power states and Refresh credit in :doc:`interface`. Timing rules of commands sent before the stop keep counting, which can delay the first command of the next power-up but never makes it illegal. Requests still queued when an accepted clear takes effect, which can happen only before power-up has finished, wait and are served after the next power-up, beginning with an ACT of their row. Requests accepted while ``START`` is clear wait likewise.
+Otherwise the write answers ``PSLVERR`` and changes no field of ``CTRL``. The register block takes the status itself in that cycle. No host request, patrol-scrub read or mailbox command receives a DRAM command before its subchannel has finished power-up, so none is cut off by an accepted clear. A subchannel that finishes power-up between the setup and the access cycle runs for two cycles before it stops and can place only ACTs in them, because the bank of an ACT takes no CAS in the next cycle. ``STATUS.INIT_DONE`` is set only when both subchannels have finished, so a clear in the cycles between the two is refused although ``INIT_DONE`` still reads 0. To stop a running controller, software sets ``HOLD``, waits for ``QUIESCENT``, and clears ``START``. Ranks may then be powered down or in self-refresh. An accepted clear drops ``STATUS.RUNNING`` in the cycle after the write, commands already chosen are still sent, and ``dfi_reset_n`` is low within eight cycles of the write. From then on each subchannel is in its reset state: every bank is closed, every rank is active, and the power, refresh and ZQ state is cleared as given under Power states and Refresh credit in :doc:`interface`. Timing rules of commands sent before the stop keep counting, which can delay the first command of the next power-up but never makes it illegal. Requests still queued when an accepted clear takes effect, which can happen only before power-up has finished, wait and are served after the next power-up, beginning with an ACT of their row. Requests accepted while ``START`` is clear wait likewise, apart from a read answered from the write buffer (Memory ordering in :doc:`interface`).
 
 ``HOLD`` stops admission of new host requests and stops the patrol scrub from issuing new reads. Queued requests and pending write-backs still complete, banks are precharged and refresh continues. ``STATUS.QUIESCENT`` is 1 once these conditions have held for four cycles in a row, and 0 in the first cycle in which one of them fails: ``HOLD`` is set, nothing is waiting at admission or queued, no read or write data is in flight to or from DRAM, no mailbox command is busy, and every bank is precharged. The four cycles cover the write-back of a corrected scrub read, which is still on its way through the RAS manager for up to two cycles after ECC has gone idle. A refresh, RFM or ZQ command whose rules are still running does not clear it, so a quiescent-only write that follows a read of ``QUIESCENT`` as 1 is accepted.
 
