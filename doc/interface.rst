@@ -368,7 +368,7 @@ The controller never issues a command that breaks one of these rules with the pr
      - RD to WR, any ranks
    * - tRTRS
      - subchannel
-     - gap on the data bus between bursts of different ranks, so CAS to CAS of different ranks is at least 8 + tRTRS in the same direction, and the data of a WR ends tRTRS before a later RD's data starts
+     - gap on the data bus between bursts of different ranks, so CAS to CAS of different ranks is at least 8 + tRTRS in the same direction, and the data of a WR (from WR + CWL) ends tRTRS before a later RD's data (from RD + CL) starts, both at the DRAM
    * - tRFC1, tRFC2
      - rank
      - REFab to any command to the rank (tRFC2 in the 2x refresh modes)
