@@ -374,10 +374,10 @@ The controller never issues a command that breaks one of these rules with the pr
      - REFab to any command to the rank (tRFC2 in the 2x refresh modes)
    * - tRFCsb, tREFSBRD
      - rank
-     - REFsb to ACT of the refreshed bank index and to REFab, RFMab and SRE (tRFCsb), and to ACT of any other bank (tREFSBRD)
+     - REFsb to ACT, REFsb and RFMsb of its bank index and to REFab, RFMab and SRE to the rank (tRFCsb), and to ACT of any other bank (tREFSBRD)
    * - tRFMab, tRFMsb
      - rank
-     - RFM to any command to the covered banks, which includes every rank-wide command after an RFMsb
+     - RFMab to any command to the rank (tRFMab), and RFMsb to ACT, REFsb and RFMsb of its bank index and to every other maintenance command and MRR to the rank, except a REFsb or RFMsb of another index (tRFMsb)
    * - tMRD, tMRR
      - rank
      - MRW or MRR to the next command to the rank
