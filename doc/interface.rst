@@ -314,7 +314,7 @@ A rule between two commands therefore always spans at least one cycle boundary, 
 
 Write data of a WR in slot s of cycle T starts at CK 8T + s + CWL + PHY_WRLAT and takes eight consecutive phases, so a burst can straddle two cycles. The PHY model returns read data of a RD in slot s of cycle T starting at CK 8T + s + CL + PHY_RDLAT, in eight consecutive phases with ``dfi_rddata_valid`` set. An MRR returns a burst at the same latency, with the mode-register value in beat 0, DQ[7:0].
 
-At power-up the controller holds ``dfi_reset_n`` low for INIT_CFG.RESET_CYCLES cycles, raises it, raises ``dfi_init_start`` and waits for ``dfi_init_complete``. After INIT_CKE.CKE_CYCLES cycles it writes the MR table (MRW) in table order, each entry to every configured rank before the next entry, then runs ZQ calibration (MPC ZQCAL start, tZQCAL, MPC ZQCAL latch) on one rank after the other, rank 0 first. Host traffic starts after tZQLAT. The PHY model must keep ``dfi_init_complete`` high once raised until ``dfi_reset_n`` falls.
+At power-up the controller holds ``dfi_reset_n`` low for the time set by INIT_CFG.RESET_CYCLES, raises it, raises ``dfi_init_start`` and waits for ``dfi_init_complete``. After INIT_CKE.CKE_CYCLES cycles it writes the MR table (MRW) in table order, each entry to every configured rank before the next entry, then runs ZQ calibration (MPC ZQCAL start, tZQCAL, MPC ZQCAL latch) on one rank after the other, rank 0 first. Host traffic starts after tZQLAT. The PHY model must keep ``dfi_init_complete`` high once raised until ``dfi_reset_n`` falls.
 
 Timing rules
 ------------

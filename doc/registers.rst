@@ -50,7 +50,7 @@ Control and status
      - [9:0] one enable per cause
      - 0
 
-``START`` asks the controller to run. On the rising edge of ``START`` the start-time checks below are evaluated on the current settings, which takes three cycles. A read of ``STATUS`` whose access phase is six or more cycles after that of the write returns the result. A quiescent-only write accepted during the check restarts it, and every time given here from the write that sets ``START`` then counts from the cycle before the access phase of that quiescent-only write. ``STATUS.CFG_ERR`` and the cause bits are updated at every rising edge and kept when ``START`` is cleared. If any check fails, interrupt cause 5 is raised and the controller stays stopped, with the Q registers locked, until ``START`` is cleared and set again. Clearing ``START`` stops the controller, as described below, and setting it again reruns power-up. Otherwise ``STATUS.RUNNING`` is set, the power-up sequence runs, and ``STATUS.INIT_DONE`` is set when both subchannels have finished it. Host requests are accepted before ``INIT_DONE`` and wait in the queues.
+``START`` asks the controller to run. On the rising edge of ``START`` the start-time checks below are evaluated on the current settings, which takes three cycles. A read of ``STATUS`` whose access phase is six or more cycles after that of the write returns the result. A quiescent-only write accepted during the check restarts it, and the times that this register map counts from the write that sets ``START`` then count from the cycle before the access phase of that quiescent-only write. ``STATUS.CFG_ERR`` and the cause bits are updated at every rising edge and kept when ``START`` is cleared. If any check fails, interrupt cause 5 is raised and the controller stays stopped, with the Q registers locked, until ``START`` is cleared and set again. Clearing ``START`` stops the controller, as described below, and setting it again reruns power-up. Otherwise ``STATUS.RUNNING`` is set, the power-up sequence runs, and ``STATUS.INIT_DONE`` is set when both subchannels have finished it. Host requests are accepted before ``INIT_DONE`` and wait in the queues.
 
 A write that clears ``START`` is accepted only if one of these holds in the setup cycle of its transfer:
 
@@ -406,7 +406,7 @@ Power and initialization
    * - 0x0F0
      - INIT_CFG
      - Q
-     - [15:0] RESET_CYCLES (dfi_reset_n low), [20:16] MR_COUNT (table entries written at power-up; values above 16 are taken as 16)
+     - [15:0] RESET_CYCLES (``dfi_reset_n`` rises RESET_CYCLES + 7 cycles after the access phase of the write that sets ``START``), [20:16] MR_COUNT (table entries written at power-up; values above 16 are taken as 16)
      - 0x00000010
    * - 0x0F4
      - INIT_CKE
