@@ -406,7 +406,7 @@ Power and initialization
    * - 0x0F0
      - INIT_CFG
      - Q
-     - [15:0] RESET_CYCLES (``dfi_reset_n`` rises RESET_CYCLES + 7 cycles after the access phase of the write that sets ``START``), [20:16] MR_COUNT (table entries written at power-up; values above 16 are taken as 16)
+     - [15:0] RESET_CYCLES (dfi_reset_n rises RESET_CYCLES + 7 cycles after the access phase of the write that sets CTRL.START), [20:16] MR_COUNT (table entries written at power-up; values above 16 are taken as 16)
      - 0x00000010
    * - 0x0F4
      - INIT_CKE
