@@ -1,7 +1,7 @@
 Register map
 ============
 
-The register block is an APB4 slave on ``clk`` with a 12-bit byte address. Every register is 32 bits wide and word aligned. ``PREADY`` is asserted in the access phase of every transfer, so a transfer takes exactly two cycles. ``PSTRB`` selects the bytes written, and a byte lane with its strobe clear keeps its value. ``PPROT`` is ignored.
+The register block is an APB4 slave on ``clk`` with a 12-bit byte address. Every register is 32 bits wide and word aligned. Once the logic has left reset, ``PREADY`` is asserted in the access phase of every transfer, so a transfer takes exactly two cycles. A transfer offered earlier waits with ``PREADY`` low until it has. ``PSTRB`` selects the bytes written, and a byte lane with its strobe clear keeps its value. ``PPROT`` is ignored.
 
 A transfer answers ``PSLVERR`` and has no effect in these cases:
 
