@@ -542,4 +542,4 @@ Event counters
      - RO
      - RFM commands
 
-Event counters are 32 bits, wrap, and reset only with ``rst_n``.
+Event counters are 32 bits, wrap, and reset only with ``rst_n``. A counter includes a command from the cycle after the DFI cycle that carries it. Every command of its kind on the DFI is counted, the REFab after SRX and commands sent after an accepted ``START`` clear included.
