@@ -594,7 +594,7 @@ A burst has ten x4 devices. Device d (0 to 7) drives DQ[4d+3:4d], and devices 8 
      - data returned uncorrected with SLVERR, error logged
    * - correct
      - check symbols written
-     - up to eight symbol errors corrected, or with a mark on the line's rank the marked device plus up to four further symbol errors, returned OKAY, corrected symbols counted per device; otherwise SLVERR with RUSER set
+     - up to eight symbol errors corrected, or with a mark on the line's rank the marked device plus up to four further symbol errors, returned OKAY, corrected symbols counted per device (a symbol counts as corrected when decoding changed its value); otherwise SLVERR with RUSER set
 
 Device marks
 ~~~~~~~~~~~~
