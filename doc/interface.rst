@@ -629,7 +629,7 @@ RAS
 
 The RAS manager receives an error event for every read whose syndrome is nonzero in the detect and correct modes. Demand reads, patrol scrub reads and the old-data reads of read-modify-writes all produce events. An event carries its kind (corrected, uncorrectable, poisoned or detected), the line, the source (port 0 to 3, or 4 for the RAS manager) and the number of corrected symbols per device. From these events the RAS manager logs errors, counts them, marks failing devices and writes corrected lines back. The patrol scrub reads every line in the background so that errors are found before a host read meets them.
 
-Errors are logged in ERR_FIRST (kept until software writes ERR_CLEAR) and ERR_LAST. The device of a record is the lowest-numbered device with a corrected symbol, and when both subchannels report in one cycle, subchannel 0 is taken as the earlier. Every corrected event adds its corrected symbols to the DEV_CNT counter of each device, which saturates at 65535.
+Errors are logged in ERR_FIRST (kept until software writes ERR_CLEAR) and ERR_LAST. The DEVICE field of a corrected record is the lowest-numbered device with a corrected symbol. In records of other kinds DEVICE is free. When both subchannels report in one cycle, subchannel 0 is taken as the earlier. Every corrected event adds its corrected symbols to the DEV_CNT counter of each device, which saturates at 65535.
 
 .. list-table:: Interrupt causes raised by the RAS manager
    :header-rows: 1
