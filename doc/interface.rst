@@ -125,7 +125,7 @@ The controller serializes the accesses of a subchannel in the order in which the
    * - write over an uncorrectable line
      - a partial write is written poisoned, so later reads of the line answer SLVERR with RUSER set until a full-line write replaces it
 
-A read that waits for a write, and a write that waits for older reads, are both served across the read and write batches of the scheduler, and neither counts toward the batch decision while it waits. A sequence of reads followed by writes to the same lines therefore always completes. With the performance timing set, refresh on and no other traffic, a port that reads 64 lines of one bank and then writes the same 64 lines receives its last B response and last R beat within 2,000 cycles of the last address handshake.
+A read that waits for a write, and a write that waits for older reads, are both served across the read and write batches of the scheduler (Scheduling). A sequence of reads followed by writes to the same lines therefore always completes. With the performance timing set, refresh on and no other traffic, a port that reads 64 lines of one bank and then writes the same 64 lines receives its last B response and last R beat within 2,000 cycles of the last address handshake.
 
 The contents of a line that has not been written since reset are undefined, and reading one may report an error. Software writes memory before reading it.
 
@@ -389,6 +389,19 @@ The controller never issues a command that breaks one of these rules with the pr
      - ACT only to a precharged bank, RD and WR only to a bank open on the addressed row, REFab and RFMab only with every bank of the rank precharged
 
 The rules are applied exactly as listed only for settings with tRTRS of at most 8 nCK and with tRRD_L, tCCD_L and tWTR_L at least tRRD_S, tCCD_S and tWTR_S. The start-time checks refuse other settings (STATUS cause bits 16 and 17). A larger tRTRS would let a rank that issues a CAS every second cycle hold off every CAS of the other rank without bound.
+
+Scheduling
+----------
+
+The scheduler of each subchannel chooses among its queued requests by the rules below, within the timing rules and the escalation rule of Quality of service. SCHED0, SCHED1.RANK_SWITCH_LIMIT and DRAM_CFG.PAGE_POLICY set them.
+
+While a request to another row of a bank is queued, the open row serves at most HIT_CAP CASes after its ACT (0: no cap).
+
+Apart from the cases of Memory ordering, writes issue in drains. A drain starts when the write queue is full, when writes are queued and no read is pending, when WQ_HIGH writes are queued, or when an escalated write is queued. It ends when no write is left, or when reads are pending, at most WQ_LOW writes are queued and no escalated write is. A high-class or escalated read ends it once MIN_BATCH WRs have issued in it. While the write queue is full, a drain does not end. After a drain that such a read has ended, WQ_HIGH and escalated writes start no drain until no high-class or escalated read is pending. Writes that wait for an older read are not counted, and reads that wait for a write are not pending.
+
+After RANK_SWITCH_LIMIT consecutive CASes that each change rank, a CAS to the rank of the last CAS is preferred above class (0: switching free).
+
+The open page policy sends RD and WR, the closed policy RDA and WRA, and the adaptive policy auto-precharges a CAS that was the only row hit queued in its bank group. The old-data RD of a read-modify-write and every RD issued during a drain are sent without auto-precharge, and a WR issued outside a drain carries it only under the closed policy.
 
 Refresh
 -------

@@ -307,6 +307,8 @@ Scheduler
      - [3:0] RANK_SWITCH_LIMIT, [31:16] ESC_AGE in cycles
      - 0x01000008
 
+SCHED0, SCHED1.RANK_SWITCH_LIMIT and DRAM_CFG.PAGE_POLICY act as given under Scheduling in :doc:`interface`, and ESC_AGE as given under Escalation.
+
 QoS and admission
 -----------------
 
