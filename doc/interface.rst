@@ -10,7 +10,7 @@ The block has one clock, ``clk``, at up to 360 MHz, which is one eighth of the D
 
 ``rst_n`` is active low and asynchronous. Its deassertion is synchronized inside the block, so the logic leaves reset two ``clk`` edges after ``rst_n`` rises. While the logic is in reset, every ``ready`` and ``valid`` output of the AXI ports is low, ``PREADY`` is low, ``irq`` is low, every DFI command slot is empty, ``dfi_wrdata_en`` is low and ``dfi_reset_n`` is low. The first transfer may be offered in the first cycle after ``rst_n`` rises and is accepted once the synchronizer has released the logic.
 
-A reset loses the contents of every queue and buffer, every register returns to its reset value, and the DRAM contents are lost because the power-up sequence reruns with ``dfi_reset_n``. Outstanding AXI transactions are abandoned without a response. A master must reset its own side of the AXI ports together with the controller.
+A reset loses the contents of every queue and buffer, every register returns to its reset value, and the DRAM contents are lost because the power-up sequence reruns with ``dfi_reset_n``. Outstanding AXI transactions are abandoned without a response. A master must reset its own side of the AXI ports together with the controller. The PHY is reset together with the controller and returns no read data for a command sent before the reset.
 
 AXI4 host ports
 ---------------
@@ -54,12 +54,12 @@ A write burst's B response is sent after every line of the burst has been placed
    * - clean or corrected
      - OKAY
      - 0
-   * - error detected in ECC detect mode (data returned uncorrected)
-     - SLVERR
-     - 0
-   * - uncorrectable, or the line was written poisoned
+   * - uncorrectable, or the line was written poisoned (in detect and correct modes)
      - SLVERR
      - 1
+   * - other error detected in ECC detect mode (data returned uncorrected)
+     - SLVERR
+     - 0
    * - beyond the configured capacity (data is zero)
      - DECERR
      - 0
@@ -113,7 +113,7 @@ The controller serializes the accesses of a subchannel in the order in which the
    * - Case
      - Outcome
    * - read after full-line write
-     - the read returns the write's data, taken from the write buffer without a DRAM access
+     - the read returns the write's data, taken from the write buffer without a DRAM access, also before power-up has finished
    * - read after partial write
      - the read waits until the write has been issued to DRAM, then reads the line
    * - write after read
@@ -125,7 +125,7 @@ The controller serializes the accesses of a subchannel in the order in which the
    * - write over an uncorrectable line
      - a partial write is written poisoned, so later reads of the line answer SLVERR with RUSER set until a full-line write replaces it
 
-A read that waits for a write, and a write that waits for older reads, are both served across the read and write batches of the scheduler, and neither counts toward the batch decision while it waits. A sequence of reads followed by writes to the same lines therefore always completes. With the performance timing set, refresh on and no other traffic, a port that reads 64 lines of one bank and then writes the same 64 lines receives its last B response and last R beat within 2,000 cycles of the last address handshake.
+A read that waits for a write, and a write that waits for older reads, are both served across the read and write batches of the scheduler (Scheduling). A sequence of reads followed by writes to the same lines therefore always completes. With the performance timing set, refresh on and no other traffic, a port that reads 64 lines of one bank and then writes the same 64 lines receives its last B response and last R beat within 2,000 cycles of the last address handshake.
 
 The contents of a line that has not been written since reset are undefined, and reading one may report an error. Software writes memory before reading it.
 
@@ -314,7 +314,7 @@ A rule between two commands therefore always spans at least one cycle boundary, 
 
 Write data of a WR in slot s of cycle T starts at CK 8T + s + CWL + PHY_WRLAT and takes eight consecutive phases, so a burst can straddle two cycles. The PHY model returns read data of a RD in slot s of cycle T starting at CK 8T + s + CL + PHY_RDLAT, in eight consecutive phases with ``dfi_rddata_valid`` set. An MRR returns a burst at the same latency, with the mode-register value in beat 0, DQ[7:0].
 
-At power-up the controller holds ``dfi_reset_n`` low for INIT_CFG.RESET_CYCLES cycles, raises it, raises ``dfi_init_start`` and waits for ``dfi_init_complete``. After INIT_CKE.CKE_CYCLES cycles it writes the MR table (MRW) to every configured rank in table order, then runs ZQ calibration on each rank (MPC ZQCAL start, tZQCAL, MPC ZQCAL latch). Host traffic starts after tZQLAT. The PHY model must keep ``dfi_init_complete`` high once raised until ``dfi_reset_n`` falls.
+At power-up the controller holds ``dfi_reset_n`` low for the time set by INIT_CFG.RESET_CYCLES, raises it, raises ``dfi_init_start`` and waits for ``dfi_init_complete``. After INIT_CKE.CKE_CYCLES cycles it writes the MR table (MRW) in table order, each entry to every configured rank before the next entry, then runs ZQ calibration (MPC ZQCAL start, tZQCAL, MPC ZQCAL latch) on one rank after the other, rank 0 first. Host traffic starts after tZQLAT. The PHY model must keep ``dfi_init_complete`` high once raised until ``dfi_reset_n`` falls.
 
 Timing rules
 ------------
@@ -368,16 +368,16 @@ The controller never issues a command that breaks one of these rules with the pr
      - RD to WR, any ranks
    * - tRTRS
      - subchannel
-     - gap on the data bus between bursts of different ranks, so CAS to CAS of different ranks is at least 8 + tRTRS in the same direction, and the data of a WR ends tRTRS before a later RD's data starts
+     - gap on the data bus between bursts of different ranks, so CAS to CAS of different ranks is at least 8 + tRTRS in the same direction, and the data of a WR (from WR + CWL) ends tRTRS before a later RD's data (from RD + CL) starts, both at the DRAM
    * - tRFC1, tRFC2
      - rank
      - REFab to any command to the rank (tRFC2 in the 2x refresh modes)
    * - tRFCsb, tREFSBRD
      - rank
-     - REFsb to ACT of the refreshed bank index and to REFab, RFMab and SRE (tRFCsb), and to ACT of any other bank (tREFSBRD)
+     - REFsb to ACT, REFsb and RFMsb of its bank index and to REFab, RFMab and SRE to the rank (tRFCsb), and to ACT of any other bank (tREFSBRD)
    * - tRFMab, tRFMsb
      - rank
-     - RFM to any command to the covered banks, which includes every rank-wide command after an RFMsb
+     - RFMab to any command to the rank (tRFMab), and RFMsb to ACT, REFsb and RFMsb of its bank index and to every other maintenance command and MRR to the rank, except a REFsb or RFMsb of another index (tRFMsb)
    * - tMRD, tMRR
      - rank
      - MRW or MRR to the next command to the rank
@@ -389,6 +389,19 @@ The controller never issues a command that breaks one of these rules with the pr
      - ACT only to a precharged bank, RD and WR only to a bank open on the addressed row, REFab and RFMab only with every bank of the rank precharged
 
 The rules are applied exactly as listed only for settings with tRTRS of at most 8 nCK and with tRRD_L, tCCD_L and tWTR_L at least tRRD_S, tCCD_S and tWTR_S. The start-time checks refuse other settings (STATUS cause bits 16 and 17). A larger tRTRS would let a rank that issues a CAS every second cycle hold off every CAS of the other rank without bound.
+
+Scheduling
+----------
+
+The scheduler of each subchannel chooses among its queued requests by the rules below, within the timing rules and the escalation rule of Quality of service. SCHED0, SCHED1.RANK_SWITCH_LIMIT and DRAM_CFG.PAGE_POLICY set them.
+
+While a request to another row of a bank is queued, the open row serves at most HIT_CAP CASes after its ACT (0: no cap).
+
+Apart from the cases of Memory ordering, writes issue in drains. A drain starts when the write queue is full, when writes are queued and no read is pending, when WQ_HIGH writes are queued, or when an escalated write is queued. It ends when no write is left, or when reads are pending, at most WQ_LOW writes are queued and no escalated write is. A high-class or escalated read ends it once MIN_BATCH WRs have issued in it. While the write queue is full, a drain does not end. After a drain that such a read has ended, WQ_HIGH and escalated writes start no drain until no high-class or escalated read is pending. Writes that wait for an older read are not counted, and reads that wait for a write are not pending.
+
+After RANK_SWITCH_LIMIT consecutive CASes that each change rank, a CAS to the rank of the last CAS is preferred above class (0: switching free).
+
+The open page policy sends RD and WR, the closed policy RDA and WRA, and the adaptive policy auto-precharges a CAS that was the only row hit queued in its bank group. The old-data RD of a read-modify-write and every RD issued during a drain are sent without auto-precharge, and a WR issued outside a drain carries it only under the closed policy.
 
 Refresh
 -------
@@ -594,7 +607,7 @@ A burst has ten x4 devices. Device d (0 to 7) drives DQ[4d+3:4d], and devices 8 
      - data returned uncorrected with SLVERR, error logged
    * - correct
      - check symbols written
-     - up to eight symbol errors corrected, or with a mark on the line's rank the marked device plus up to four further symbol errors, returned OKAY, corrected symbols counted per device; otherwise SLVERR with RUSER set
+     - up to eight symbol errors corrected, or with a mark on the line's rank the marked device plus up to four further symbol errors, returned OKAY, corrected symbols counted per device (a symbol counts as corrected when decoding changed its value); otherwise SLVERR with RUSER set
 
 Device marks
 ~~~~~~~~~~~~
@@ -629,7 +642,7 @@ RAS
 
 The RAS manager receives an error event for every read whose syndrome is nonzero in the detect and correct modes. Demand reads, patrol scrub reads and the old-data reads of read-modify-writes all produce events. An event carries its kind (corrected, uncorrectable, poisoned or detected), the line, the source (port 0 to 3, or 4 for the RAS manager) and the number of corrected symbols per device. From these events the RAS manager logs errors, counts them, marks failing devices and writes corrected lines back. The patrol scrub reads every line in the background so that errors are found before a host read meets them.
 
-Errors are logged in ERR_FIRST (kept until software writes ERR_CLEAR) and ERR_LAST. The device of a record is the lowest-numbered device with a corrected symbol, and when both subchannels report in one cycle, subchannel 0 is taken as the earlier. Every corrected event adds its corrected symbols to the DEV_CNT counter of each device, which saturates at 65535.
+Errors are logged in ERR_FIRST (kept until software writes ERR_CLEAR) and ERR_LAST. The DEVICE field of a corrected record is the lowest-numbered device with a corrected symbol. In records of other kinds DEVICE is free. When both subchannels report in one cycle, subchannel 0 is taken as the earlier. Every corrected event adds its corrected symbols to the DEV_CNT counter of each device, which saturates at 65535.
 
 .. list-table:: Interrupt causes raised by the RAS manager
    :header-rows: 1
@@ -920,7 +933,7 @@ Errors
 Start-up
 --------
 
-Software programs the DRAM configuration, timing, address map and MR table while CTRL.START is clear, then sets START. When the start-time checks pass, STATUS.RUNNING is set and power-up runs on both subchannels. STATUS.INIT_DONE reports its end. Power-up ends with the ZQCAL latch to the last configured rank, and the refresh interval timer starts in the DFI cycle that carries it (Refresh credit). AXI requests may be issued at any time after reset and are served once power-up has finished. Clearing START stops the controller and returns both subchannels to their reset state, under the conditions given for CTRL in :doc:`registers`.
+Software programs the DRAM configuration, timing, address map and MR table while CTRL.START is clear, then sets START. When the start-time checks pass, STATUS.RUNNING is set and power-up runs on both subchannels. STATUS.INIT_DONE reports its end. Power-up ends with the ZQCAL latch to the last configured rank, and the refresh interval timer starts in the DFI cycle that carries it (Refresh credit). AXI requests may be issued at any time after reset and are served once power-up has finished, apart from a read answered from the write buffer (Memory ordering). Clearing START stops the controller and returns both subchannels to their reset state, under the conditions given for CTRL in :doc:`registers`.
 
 A port applies DRAM_CFG and the address map when it splits a burst into line requests, right after the address handshake, and the line keeps that mapping until it is served. A request accepted before software has programmed these registers, such as one offered in the first cycle after a reset, is therefore mapped with the values they held then (after a reset, their reset values), even though it waits for power-up to be served. Software that needs other values must program them before it issues requests.
 
