@@ -926,7 +926,16 @@ The times of ``.ci/run`` are given in the overview of the repository, under Runn
 Running
 -------
 
-``make test-top`` builds ``tb_top`` and runs every line of ``dv/tests/cases/top_tests.txt`` (``<test> <seed>``), printing one result per line with its METRIC lines. ``make coverage`` runs only the line with the lowest seed of each test, and ``make regress`` runs the other lines on the plain build, outside CI. A failing test listed in ``dv/tests/known_failures.txt`` (``<test> <reason>``) is reported as a known failure and does not fail the target. Every run uses ``+verilator+rand+reset+2`` on a build with ``--x-initial unique`` and ``--x-assign unique``, so state that the design does not reset starts random.
+``make test-top`` builds ``tb_top`` and runs every line of ``dv/tests/cases/top_tests.txt`` (``<test> <seed>``), printing one result per line with its METRIC lines. ``make coverage`` runs only the line with the lowest seed of each test, and ``make regress`` runs the other lines on the plain build, outside CI. Every run uses ``+verilator+rand+reset+2`` on a build with ``--x-initial unique`` and ``--x-assign unique``, so state that the design does not reset starts random.
+
+A test that fails on the design as it stands is listed in ``dv/tests/known_failures.txt``, one line per check as ``<test> | <seeds> | <check> | <reason>``. The seeds are a comma list, and the check is the name that ``tb_fail`` prints after ``check=`` or that a collected check prints after ``CHECK FAILED``. A failing run of a listed test is reported as XFAIL, and does not fail the target, only when all of the following hold:
+
+- the simulator exited with status 1, as ``tb_fail`` exits
+- the log holds the test's start line and one FAIL line of that test and seed, whose check is listed for that seed
+- every ``CHECK FAILED`` line names a check listed for that seed
+- the only ``%Error`` line is the ``Verilog $stop`` that follows the ``%Fatal`` line of ``tb_fail`` for that check
+
+Any other failure of a listed test fails, such as another check, an unlisted seed, a device-model violation, a failed assertion of a bound checker or the time-out of 900 s. The watchdog and the device-model checks cannot be listed, and a line of the list that cannot be parsed fails the target before any test runs. A listed test that passes on a listed seed is reported as XPASS and does not fail the target.
 
 One test can be built with the testbench lint on and run alone with the Makefile in ``dv/tb``, which builds into ``build/tb`` unless ``BUILD`` is given. ``COVERAGE=1`` adds ``--coverage-user``, and a passing run then writes ``coverage.dat``.
 
