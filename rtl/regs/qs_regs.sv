@@ -374,6 +374,7 @@ module qs_regs
   qs_density_e dram_density;
   qs_ecc_mode_e dram_ecc_mode;
   qs_ref_mode_e dram_ref_mode;
+  logic ref_mode_2x;
   logic dram_rank2;
   logic [NUM_RUN-1:0][LINE_POS_W-1:0] run_offset;
   logic [NUM_RUN-1:0][RUN_W_W-1:0] run_width;
@@ -624,6 +625,7 @@ module qs_regs
   assign dram_density = qs_density_e'(store_q[R_DRAM_CFG][3:2]);
   assign dram_ecc_mode = qs_ecc_mode_e'(store_q[R_DRAM_CFG][5:4]);
   assign dram_ref_mode = qs_ref_mode_e'(store_q[R_DRAM_CFG][7:6]);
+  assign ref_mode_2x = (dram_ref_mode == REF_2X_AB) || (dram_ref_mode == REF_2X_SB);
 
   assign run_offset[0] = store_q[R_AMAP_OFF0][5:0];
   assign run_offset[1] = store_q[R_AMAP_OFF0][13:8];
@@ -687,12 +689,15 @@ module qs_regs
           || (store_q[R_TIMING+3][31:24] < store_q[R_TIMING+3][23:16]);
       cause_s1_q[CAUSE_WRLAT] <= (write_latency < 9'd32);
       cause_s1_q[CAUSE_ENCODING] <= (store_q[R_DRAM_CFG][5:4] == 2'b11)
-          || (store_q[R_DRAM_CFG][7:6] == 2'b11);
+          || (store_q[R_DRAM_CFG][7:6] == 2'b11) || (store_q[R_DRAM_CFG][9:8] == 2'b11);
       cause_s1_q[CAUSE_ZERO_TIMING] <= (store_q[R_TIMING][23:16] == '0)
           || (store_q[R_TIMING][31:24] == '0) || (store_q[R_TIMING+1][7:0] == '0)
           || (store_q[R_TIMING+2][7:0] == '0) || (store_q[R_TIMING+2][31:24] == '0)
           || (store_q[R_TIMING+3][7:0] == '0) || (store_q[R_TIMING+5][11:0] == '0)
-          || (store_q[R_TIMING+7][15:0] == '0);
+          || (store_q[R_TIMING+7][15:0] == '0)
+          || (ref_mode_2x && (store_q[R_TIMING+5][27:16] == '0))
+          || (ref_mode_2x && (store_q[R_TIMING+7][31:16] == '0))
+          || ((dram_ref_mode == REF_2X_SB) && (store_q[R_TIMING+6][11:0] == '0));
       cause_s1_q[CAUSE_RESERVED] <= (rsv_rd_sum > 8'(RQ_DEPTH - 4))
           || (rsv_wr_sum > 8'(WQ_DEPTH - 4));
     end

@@ -846,6 +846,8 @@ module tb_regs;
 
     test_exit_checks();
 
+    test_refresh_checks();
+
     // random legal and random illegal maps
     for (int i = 0; i < 40; i++) begin
       density = $urandom_range(3, 0);
@@ -976,6 +978,147 @@ module tb_regs;
       exit_case($urandom_range(1200, 1), $urandom_range(900, 1), $urandom_range(600, 1),
                 $urandom_range(4000, 100), $urandom_range(2000, 50), $urandom_range(2, 0),
                 $urandom_range(3, 0));
+    end
+    restore_defaults();
+  endtask
+
+  // every start-time check of the register map on the model registers, for REF_MODE 0 to 2
+  function automatic logic [9:0] model_causes();
+    logic [9:0] c;
+    logic [31:0] dram;
+    logic [31:0] t0;
+    logic [31:0] t1;
+    logic [31:0] t2;
+    logic [31:0] t3;
+    int unsigned mode;
+    int unsigned rfc1;
+    int unsigned rfc2;
+    int unsigned rfcsb;
+    int unsigned refi1;
+    int unsigned refi2;
+    int unsigned rsv_rd;
+    int unsigned rsv_wr;
+    tb_map_t m;
+
+    dram = model['h020];
+    t0 = model['h060];
+    t1 = model['h064];
+    t2 = model['h068];
+    t3 = model['h06C];
+    mode = dram[7:6];
+    rfc1 = model['h074][11:0];
+    rfc2 = model['h074][27:16];
+    rfcsb = model['h078][11:0];
+    refi1 = model['h07C][15:0];
+    refi2 = model['h07C][31:16];
+    if (mode > 2) $fatal(1, "model_causes has no refresh-exit rule for REF_MODE %0d", mode);
+
+    m = map_widths(dram[3:2], dram[0], model['h034][18:16]);
+    m.offset[0] = model['h030][5:0];
+    m.offset[1] = model['h030][13:8];
+    m.offset[2] = model['h030][21:16];
+    m.offset[3] = model['h030][29:24];
+    m.offset[4] = model['h034][5:0];
+    m.offset[5] = model['h034][13:8];
+    m.offset[6] = model['h034][29:24];
+
+    rsv_rd = model['h0D0][4:0];
+    rsv_wr = model['h0D0][12:8];
+    for (int p = 0; p < 4; p++) begin
+      rsv_rd += model['h0C0+4*p][12:8];
+      rsv_wr += model['h0C0+4*p][20:16];
+    end
+
+    c = '0;
+    c[1:0] = map_causes(m);
+    c[2] = int'(t0[15:8]) + int'(model['h024][5:0]) < 32;
+    c[3] = dram[5:4] == 2'd3 || dram[7:6] == 2'd3 || dram[9:8] == 2'd3;
+    c[4] = t0[23:16] == 0 || t0[31:24] == 0 || t1[7:0] == 0 || t2[7:0] == 0 || t2[31:24] == 0
+        || t3[7:0] == 0 || rfc1 == 0 || refi1 == 0
+        || (mode != 0 && (rfc2 == 0 || refi2 == 0)) || (mode == 2 && rfcsb == 0);
+    c[5] = rsv_rd > 92 || rsv_wr > 60;
+    c[6] = exit_refused(model['h084][11:0], rfc1, rfc2, refi1, refi2, mode, model['h090][3:0]);
+    c[7] = t0[31:24] < 9;
+    c[8] = model['h070][15:8] > 8;
+    c[9] = t2[23:16] < t2[15:8] || t3[7:0] < t2[31:24] || t3[31:24] < t3[23:16];
+    return c;
+  endfunction
+
+  task automatic encoding_case(int unsigned ecc, int unsigned mode, int unsigned policy,
+                               logic [9:0] cause);
+    reg_write('h020, (model['h020] & ~32'h3F0) | (policy << 8) | (mode << 6) | (ecc << 4), 4'h3);
+    if (mode < 3 && model_causes() != cause)
+      $fatal(1, "model gives causes %b for ECC %0d REF %0d PAGE %0d, table %b", model_causes(), ecc,
+             mode, policy, cause);
+    start_and_check(cause);
+    stop();
+  endtask
+
+  // a refresh value set to zero, in one refresh mode
+  task automatic zero_refresh_case(string name, int unsigned mode, logic [9:0] cause);
+    reg_write('h020, (model['h020] & ~32'hC0) | (mode << 6), 4'h1);
+    case (name)
+      "tRFC1": reg_write('h074, model['h074] & ~32'h0000_0FFF, 4'h3);
+      "tRFC2": reg_write('h074, model['h074] & ~32'h0FFF_0000, 4'hC);
+      "tRFCsb": reg_write('h078, model['h078] & ~32'h0000_0FFF, 4'h3);
+      "tREFI1": reg_write('h07C, model['h07C] & ~32'h0000_FFFF, 4'h3);
+      "tREFI2": reg_write('h07C, model['h07C] & ~32'hFFFF_0000, 4'hC);
+      default: $fatal(1, "no refresh value %s", name);
+    endcase
+    if (model_causes() != cause)
+      $fatal(1, "model gives causes %b for %s zero in REF_MODE %0d, table %b", model_causes(), name,
+             mode, cause);
+    start_and_check(cause);
+    stop();
+    restore_defaults();
+  endtask
+
+  task automatic test_refresh_checks();
+    string names[5] = '{"tRFC1", "tRFC2", "tRFCsb", "tREFI1", "tREFI2"};
+    // causes with the performance set, by refresh mode and value: a zero interval of the mode
+    // also leaves no room for the refresh after an exit (bit 14)
+    logic [9:0] zero_cause[3][5] = '{
+        '{10'h010, 10'h000, 10'h000, 10'h050, 10'h000},
+        '{10'h010, 10'h010, 10'h000, 10'h010, 10'h050},
+        '{10'h010, 10'h010, 10'h010, 10'h010, 10'h050}
+    };
+
+    // every encoding of the three mode fields, 3 reserved in each
+    restore_defaults();
+    for (int policy = 0; policy < 4; policy++) begin
+      encoding_case(2, 0, policy, (policy == 3) ? 10'h008 : 10'h000);
+    end
+    for (int ecc = 0; ecc < 4; ecc++) encoding_case(ecc, 0, 2, (ecc == 3) ? 10'h008 : 10'h000);
+    for (int mode = 0; mode < 4; mode++) encoding_case(2, mode, 2, (mode == 3) ? 10'h008 : 10'h000);
+    encoding_case(3, 2, 3, 10'h008);
+    restore_defaults();
+
+    // each refresh value zero in each mode
+    for (int mode = 0; mode < 3; mode++) begin
+      for (int v = 0; v < 5; v++) zero_refresh_case(names[v], mode, zero_cause[mode][v]);
+    end
+
+    // random modes and refresh values, zero a quarter of the time
+    for (int i = 0; i < 60; i++) begin
+      int unsigned rfc1;
+      int unsigned rfc2;
+      int unsigned rfcsb;
+      int unsigned refi1;
+      int unsigned refi2;
+      rfc1 = ($urandom_range(3, 0) == 0) ? 0 : $urandom_range(900, 1);
+      rfc2 = ($urandom_range(3, 0) == 0) ? 0 : $urandom_range(600, 1);
+      rfcsb = ($urandom_range(3, 0) == 0) ? 0 : $urandom_range(4095, 1);
+      refi1 = ($urandom_range(3, 0) == 0) ? 0 : $urandom_range(12000, 100);
+      refi2 = ($urandom_range(3, 0) == 0) ? 0 : $urandom_range(6000, 50);
+      reg_write('h020, (model['h020] & ~32'h3F0) | ($urandom_range(3, 0) << 8)
+                | ($urandom_range(2, 0) << 6) | ($urandom_range(3, 0) << 4), 4'h3);
+      reg_write('h074, (rfc2 << 16) | rfc1, 4'hF);
+      reg_write('h078, (model['h078] & ~32'hFFF) | rfcsb, 4'h3);
+      reg_write('h07C, (refi2 << 16) | refi1, 4'hF);
+      reg_write('h084, (model['h084] & ~32'hFFF) | $urandom_range(1200, 1), 4'h3);
+      reg_write('h090, (model['h090] & ~32'hF) | $urandom_range(3, 0), 4'h1);
+      start_and_check(model_causes());
+      stop();
     end
     restore_defaults();
   endtask
