@@ -99,9 +99,12 @@ module qs_subchannel
   logic           [NUM_BANKS-1:0]    ip_sch_act_block;
   qs_maint_req_t                     rh_sch_maint_gated;
   logic           [NUM_BANKS-1:0]    sch_act_block;
+  // the event counters take these commands from the dfi slots
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                              rh_refab_pulse;
   logic                              rh_refsb_pulse;
   logic                              rh_rfm_pulse;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic           [NUM_RANKS-1:0]    rh_ip_sre_block;
   logic           [NUM_RANKS-1:0]    rh_ip_rank_want;
   logic           [NUM_RANKS-1:0]    ip_rh_rank_ready;
@@ -376,13 +379,21 @@ module qs_subchannel
     sc_reg_status.rank_pwr = ip_rank_pwr;
     sc_reg_status.sr_entry_pulse = ip_sr_entry_pulse;
     sc_reg_status.sr_exit_pulse = ip_sr_exit_pulse;
-    sc_reg_status.refab_pulse = rh_refab_pulse;
-    sc_reg_status.refsb_pulse = rh_refsb_pulse;
-    sc_reg_status.rfm_pulse = rh_rfm_pulse;
+
+    // Every event is counted from the dfi slots, because the REFab after SRX comes from the power
+    // logic and a command sent after a stop has no acknowledge. A cycle carries at most one
+    // command of each kind.
     for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (dfi_cmd[slot].valid && dfi_cmd[slot].cmd == CMD_ACT) sc_reg_status.act_pulse = 1'b1;
-      if (dfi_cmd[slot].valid && dfi_cmd[slot].cmd == CMD_RD) sc_reg_status.rd_pulse = 1'b1;
-      if (dfi_cmd[slot].valid && dfi_cmd[slot].cmd == CMD_WR) sc_reg_status.wr_pulse = 1'b1;
+      if (dfi_cmd[slot].valid) begin
+        if (dfi_cmd[slot].cmd == CMD_ACT) sc_reg_status.act_pulse = 1'b1;
+        if (dfi_cmd[slot].cmd == CMD_RD) sc_reg_status.rd_pulse = 1'b1;
+        if (dfi_cmd[slot].cmd == CMD_WR) sc_reg_status.wr_pulse = 1'b1;
+        if (dfi_cmd[slot].cmd == CMD_REFAB) sc_reg_status.refab_pulse = 1'b1;
+        if (dfi_cmd[slot].cmd == CMD_REFSB) sc_reg_status.refsb_pulse = 1'b1;
+        if (dfi_cmd[slot].cmd == CMD_RFMAB || dfi_cmd[slot].cmd == CMD_RFMSB) begin
+          sc_reg_status.rfm_pulse = 1'b1;
+        end
+      end
     end
   end
 
