@@ -153,7 +153,7 @@ Interfaces with a ready signal use the AXI valid and ready rule. Interfaces with
    * - ``sc_reg_status``
      - sc
      - reg
-     - Init done, quiescent, self-refresh state and per-cycle event pulses.
+     - Init done, quiescent, self-refresh state and per-cycle event pulses decoded from the DFI command slots.
 
 Inside a subchannel the units exchange the following.
 
@@ -922,7 +922,7 @@ Refresh and row hammer
      - RFM billing and the new-row bill, only those fields set.
    * - ``rh_refab_pulse``, ``rh_refsb_pulse``, ``rh_rfm_pulse``
      - out
-     - One cycle per acknowledged command, for the statistics counters.
+     - One cycle per acknowledged command. The event counters do not use them, because they count from the DFI command slots.
 
 Credits and refresh choice
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1252,8 +1252,8 @@ Setting the start bit runs a three-cycle configuration check. When it passes, ``
 
 * overlapping address-map runs, or runs that do not cover the configured line bits,
 * CWL plus PHY write latency below 32 nCK,
-* reserved ECC or refresh mode encodings,
-* a zero value of tRCD, tRP, tRAS, tRC, tCCD_S, tCCD_L, tRFC1 or tREFI1,
+* reserved ECC mode, refresh mode or page policy encodings,
+* a zero value of tRCD, tRP, tRAS, tRC, tCCD_S, tCCD_L, tRFC1 or tREFI1, of tRFC2 or tREFI2 in the 2x modes, or of tRFCsb in the REFsb mode,
 * read or write reserves that sum to more than the queue depth less four,
 * timing values that leave no room for the refresh limit after a self-refresh exit, or a tRP of 8 nCK or less,
 * a tRTRS above 8 nCK, because a rank streaming CAS commands would then hold off every CAS of the other rank without bound,

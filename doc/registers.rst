@@ -540,6 +540,6 @@ Event counters
    * - 0x424 + 0x20s
      - RFM_CNT_s
      - RO
-     - RFM commands
+     - RFMab and RFMsb commands
 
-Event counters are 32 bits, wrap, and reset only with ``rst_n``.
+Event counters are 32 bits, wrap, and reset only with ``rst_n``. Each counts the commands of its kind in the DFI command slots of its subchannel, whichever unit sent them, so the REFab after a self-refresh exit and the commands sent after ``START`` is cleared are included. A read includes a command when its setup phase falls after the DFI cycle that carries the command.
