@@ -2096,6 +2096,13 @@
       "ord_writeback_race": test_ord_writeback_race();
       "ord_turn_bill": test_ord_turn_bill();
       "ord_hot_rand": test_ord_hot_rand();
+      "sched_row_conflict": test_sched_row_conflict();
+      "sched_row_conflict_rand": test_sched_row_conflict_rand();
+      "sched_row_conflict_drain": test_sched_row_conflict_drain();
+      "sched_hit_cap_open": test_sched_hit_cap_open();
+      "cfg_start_reserved": test_cfg_start_reserved();
+      "cfg_start_refresh_zero": test_cfg_start_refresh_zero();
+      "evt_refab_count": test_evt_refab_count();
       default: begin
         bit known;
         run_loop_test(name, known);

@@ -24,7 +24,7 @@
     apb_drv.write_ok(REG_CTRL, 32'h1);
     repeat (CFG_SETTLE) @(posedge clk);
     apb_drv.read_ok(REG_STATUS, v);
-    $display("METRIC cfg_start_timing %s STATUS 0x%08h expected 0x%08h", label, v, cause | (32'h1 << STATUS_CFG_ERR));
+    $display("METRIC %s %s STATUS 0x%08h expected 0x%08h", test_name, label, v, cause | (32'h1 << STATUS_CFG_ERR));
     check_reg($sformatf("%s STATUS after START", label), v, cause | (32'h1 << STATUS_CFG_ERR), STATUS_JUDGED);
     reg_expect(REG_INT_STATUS, 32'h20, 32'h20);
 
@@ -66,7 +66,7 @@
     apb_drv.write_ok(REG_CTRL, 32'h1);
     repeat (CFG_SETTLE) @(posedge clk);
     apb_drv.read_ok(REG_STATUS, v);
-    $display("METRIC cfg_start_timing %s STATUS 0x%08h expected 0x%08h", label, v, 32'h1 << STATUS_RUNNING);
+    $display("METRIC %s %s STATUS 0x%08h expected 0x%08h", test_name, label, v, 32'h1 << STATUS_RUNNING);
     check_reg($sformatf("%s STATUS after START", label), v, 32'h1 << STATUS_RUNNING,
               STATUS_JUDGED & ~(32'h1 << STATUS_INIT_DONE));
     reg_expect(REG_INT_STATUS, 32'h0, 32'h20);
@@ -140,6 +140,139 @@
       r.push_back(t_read);
     end
     foreach (r[i]) wait_done(r[i]);
+  endtask
+
+  // start-time checks of reserved encodings and of the refresh values of each mode
+
+  localparam bit [31:0] CAUSE_RESERVED = 32'h1 << 11;
+  localparam bit [31:0] CAUSE_ZERO_TIMING = 32'h1 << 12;
+  localparam bit [31:0] CAUSE_SR_EXIT = 32'h1 << 14;
+
+  // As cfg_refused, but every check is noted, so that each case is reported. A start that is taken instead is
+  // ended with a reset, which gives the next case a clean controller.
+  task automatic start_refused(string label, bit [31:0] cause);
+    bit [31:0] v;
+    bit [31:0] int_status;
+    bit [31:0] regs[11];
+    bit [31:0] expected = cause | (32'h1 << STATUS_CFG_ERR);
+    bit err;
+    longint commands_before;
+    fw.program_config();
+    commands_before = dfi_command_total();
+    apb_drv.write_ok(REG_CTRL, 32'h1);
+    repeat (CFG_SETTLE) @(posedge clk);
+    apb_drv.read_ok(REG_STATUS, v);
+    apb_drv.read_ok(REG_INT_STATUS, int_status);
+    $display("METRIC %s %s STATUS 0x%08h expected 0x%08h INT_STATUS 0x%03h", test_name, label, v, expected,
+             int_status);
+    if ((v & STATUS_JUDGED) != expected)
+      note_fail($sformatf("%s STATUS after START", label), $sformatf("0x%08h (mask 0x%08h)", expected, STATUS_JUDGED),
+                $sformatf("0x%08h", v));
+    if (!int_status[5])
+      note_fail($sformatf("%s interrupt cause 5", label), "INT_STATUS bit 5 set", $sformatf("0x%03h", int_status));
+    if (v[STATUS_RUNNING]) begin
+      apply_reset(8);
+      return;
+    end
+
+    // the Q registers stay locked while START is set
+    timing_regs(cfg.timing, regs);
+    apb_drv.write(REG_TIMING0 + 12'h010, regs[4] ^ 32'h1, err);
+    if (!err) note_fail($sformatf("%s TIMING4 write after a refused start", label), "PSLVERR", "OKAY");
+
+    for (int i = 0; i < CFG_STOPPED_WATCH; i++) begin
+      @(posedge clk);
+      if (dfi_reset_n != '0) begin
+        note_fail($sformatf("%s stopped", label), "dfi_reset_n low after a refused start",
+                  $sformatf("dfi_reset_n %b in cycle %0d", dfi_reset_n, tb_cycle()));
+        break;
+      end
+    end
+    if (dfi_command_total() != commands_before)
+      note_fail($sformatf("%s stopped", label), "no DFI command after a refused start",
+                $sformatf("%0d commands", dfi_command_total() - commands_before));
+
+    // the cause is kept when START is cleared
+    apb_drv.write_ok(REG_CTRL, 32'h0);
+    repeat (4) @(posedge clk);
+    apb_drv.read_ok(REG_STATUS, v);
+    if ((v & STATUS_JUDGED) != expected)
+      note_fail($sformatf("%s STATUS after START is cleared", label),
+                $sformatf("0x%08h (mask 0x%08h)", expected, STATUS_JUDGED), $sformatf("0x%08h", v));
+    apb_drv.write_ok(REG_INT_STATUS, 32'h20);
+    apb_drv.read_ok(REG_INT_STATUS, int_status);
+    if (int_status[5]) note_fail($sformatf("%s interrupt cause 5 cleared", label), "INT_STATUS bit 5 clear", "set");
+  endtask
+
+  task automatic test_cfg_start_reserved();
+    tb_axi_txn w, r;
+    max_cycles = 200000;
+    cfg.page_policy = qs_page_policy_e'(2'd3);
+    start_refused("PAGE_POLICY 3", CAUSE_RESERVED);
+    cfg.page_policy = PAGE_OPEN;
+    cfg.ecc_mode = qs_ecc_mode_e'(2'd3);
+    start_refused("ECC_MODE 3", CAUSE_RESERVED);
+    cfg.page_policy = qs_page_policy_e'(2'd3);
+    start_refused("ECC_MODE 3 and PAGE_POLICY 3", CAUSE_RESERVED);
+    cfg.ecc_mode = ECC_CORRECT;
+    cfg.page_policy = PAGE_ADAPTIVE;
+    cfg_accepted("PAGE_POLICY 2", cfg.timing);
+    end_checks();
+
+    cfg.page_policy = PAGE_OPEN;
+    bring_up();
+    write_line(1, 34'h123, '1, w);
+    read_line(2, 34'h123, r);
+  endtask
+
+  // the 2x values must be nonzero in the 2x modes, and tRFCsb with REFsb
+  task automatic test_cfg_start_refresh_zero();
+    qs_timing_cfg_t base = tb_perf_timing();
+    qs_timing_cfg_t t;
+    tb_axi_txn w, r;
+    max_cycles = 300000;
+
+    cfg.ref_mode = REF_2X_AB;
+    cfg.timing = base;
+    cfg.timing.rfc2 = '0;
+    start_refused("REF_MODE 1 tRFC2 0", CAUSE_ZERO_TIMING);
+
+    cfg.ref_mode = REF_2X_SB;
+    cfg.timing = base;
+    cfg.timing.rfcsb = '0;
+    start_refused("REF_MODE 2 tRFCsb 0", CAUSE_ZERO_TIMING);
+
+    cfg.timing = base;
+    cfg.timing.rfc2 = '0;
+    start_refused("REF_MODE 2 tRFC2 0", CAUSE_ZERO_TIMING);
+
+    // the exit condition of a zero interval fails as well
+    cfg.ref_mode = REF_2X_AB;
+    cfg.timing = base;
+    cfg.timing.refi2 = '0;
+    start_refused("REF_MODE 1 tREFI2 0", CAUSE_ZERO_TIMING | CAUSE_SR_EXIT);
+
+    cfg.ref_mode = REF_2X_SB;
+    start_refused("REF_MODE 2 tREFI2 0", CAUSE_ZERO_TIMING | CAUSE_SR_EXIT);
+
+    // values that the mode does not use may be zero
+    cfg.ref_mode = REF_1X_AB;
+    t = base;
+    t.rfc2 = '0;
+    t.refi2 = '0;
+    t.rfcsb = '0;
+    cfg_accepted("REF_MODE 0 with zero tRFC2, tREFI2 and tRFCsb", t);
+    cfg.ref_mode = REF_2X_AB;
+    t = base;
+    t.rfcsb = '0;
+    cfg_accepted("REF_MODE 1 tRFCsb 0", t);
+    end_checks();
+
+    cfg.ref_mode = REF_1X_AB;
+    cfg.timing = base;
+    bring_up();
+    write_line(3, 34'h321, '1, w);
+    read_line(0, 34'h321, r);
   endtask
 
   // Ports 0 and 1 read their own rows of one bank, 32 reads outstanding each, so a miss of the other port waits
