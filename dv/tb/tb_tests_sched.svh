@@ -547,8 +547,9 @@
       repeat (50) @(posedge clk);
       apb_drv.write_ok(REG_CTRL, CTRL_START);
       t0 = tb_cycle();
-      while (evt_srx_refab < srx_refab_start + 2 * NUM_RANKS && tb_cycle() - t0 < 2000) @(posedge clk);
-      need_reached($sformatf("self-refresh exit %0d: REFabs after SRX", n), evt_srx_refab - srx_refab_start, 2 * NUM_RANKS);
+      while (evt_srx_refab < srx_refab_start + NUM_SC * NUM_RANKS && tb_cycle() - t0 < 2000) @(posedge clk);
+      need_reached($sformatf("self-refresh exit %0d: REFabs after SRX", n), evt_srx_refab - srx_refab_start,
+                   NUM_SC * NUM_RANKS);
       repeat (16) @(posedge clk);
       evt_compare_refab($sformatf("after self-refresh exit %0d", n));
     end
