@@ -131,8 +131,8 @@
     bank_census(mark, 1'b0, bg, ba, acts, pres, cases);
     worst = (first.t_resp == 0 || second.t_resp == 0) ? -1 :
         int'(((first.t_resp > second.t_resp) ? first.t_resp : second.t_resp) - first.t_valid);
-    $display("METRIC %s %s rows %0d %0d bg %0d ba %0d latency %0d bound %0d acts %0d pres %0d cas %0d", test_name, label,
-             row, row + 1, bg, ba, worst, bound, acts, pres, cases);
+    $display("METRIC %s %s rows %0d %0d bg %0d ba %0d latency %0d bound %0d acts %0d pres %0d cas %0d", test_name,
+             label, row, row + 1, bg, ba, worst, bound, acts, pres, cases);
     if (worst < 0 || worst > bound) begin
       note_fail("row conflict pair served", $sformatf("both reads answered within %0d cycles of the first ARVALID",
                                                      bound),
@@ -477,9 +477,9 @@
           note_fail($sformatf("%s_%0d %s", evt_name(kind), s, when),
                     $sformatf("%0d, the census of the DFI", evt_count[s][kind]), $sformatf("%0d", seen[kind]));
       end
-      $display("METRIC %s sc%0d %s ACT %0d/%0d RD %0d/%0d WR %0d/%0d REFab %0d/%0d REFsb %0d/%0d RFM %0d/%0d", test_name,
-               s, when, seen[0], evt_count[s][0], seen[1], evt_count[s][1], seen[2], evt_count[s][2], seen[3],
-               evt_count[s][3], seen[4], evt_count[s][4], seen[5], evt_count[s][5]);
+      $display("METRIC %s sc%0d %s ACT %0d/%0d RD %0d/%0d WR %0d/%0d REFab %0d/%0d REFsb %0d/%0d RFM %0d/%0d",
+               test_name, s, when, seen[0], evt_count[s][0], seen[1], evt_count[s][1], seen[2], evt_count[s][2],
+               seen[3], evt_count[s][3], seen[4], evt_count[s][4], seen[5], evt_count[s][5]);
     end
   endtask
 
@@ -580,8 +580,8 @@
       for (int s = 0; s < NUM_SC; s++)
         foreach (evt_refab_at[s][i]) if (evt_refab_at[s][i] >= clear_done) placed++;
       after_clear += placed;
-      $display("METRIC %s stop %0d mode %0d clear at boundary plus %0d cycles, REFabs placed after the clear %0d", test_name, n,
-               cfg.ref_mode, clear_done - boundary, placed);
+      $display("METRIC %s stop %0d mode %0d clear at boundary plus %0d cycles, REFabs placed after the clear %0d",
+               test_name, n, cfg.ref_mode, clear_done - boundary, placed);
       evt_compare_all($sformatf("after stop %0d", n));
 
       // the next power-up, in the REFsb mode for the last stops
