@@ -170,9 +170,13 @@
   endtask
 
 
-  // address handshake of the oldest transaction still open at a port, 0 when none is
+  // address handshake of the oldest transaction still open at a port, or the valid of an address still waiting for
+  // its handshake, 0 when there is none
   function automatic longint oldest_open(int port);
     longint oldest = 0;
+    if (masters[port].aw_cur != null) oldest = masters[port].aw_cur.t_valid;
+    if (masters[port].ar_cur != null && (oldest == 0 || masters[port].ar_cur.t_valid < oldest))
+      oldest = masters[port].ar_cur.t_valid;
     foreach (sb[port].b_exp[i])
       if (oldest == 0 || sb[port].b_exp[i].t_addr < oldest) oldest = sb[port].b_exp[i].t_addr;
     foreach (sb[port].r_exp[id])
