@@ -201,6 +201,10 @@ Tests
      - reset values of every register, PSLVERR on unmapped, unaligned and read-only addresses, field masks, PSTRB, W1C, start refused on overlapping map runs, PSLVERR on quiescent-only writes while running, and HOLD holding new writes until it clears
    * - cfg_start_timing
      - the start-time timing checks of Registers. For each of tRTRS of 9 nCK (cause bit 16), and tRRD_L, tCCD_L and tWTR_L one below tRRD_S, tCCD_S and tWTR_S (cause bit 17), START is set and STATUS must show CFG_ERR with exactly that cause bit in CFG_ERR_CAUSE and RUNNING clear, INT_STATUS bit 5 must be set, a TIMING4 write must answer PSLVERR, and for 200 cycles no DFI command may issue and ``dfi_reset_n`` must stay low. The cause must be kept when START is cleared. The same register set at the boundary (tRTRS of 8 nCK, each long timing equal to its short one) must then start with CFG_ERR and every cause bit clear, reach INIT_DONE, and stop through HOLD. Both causes together are checked last, and the performance set then starts and carries 16 writes and reads.
+   * - cfg_start_reserved
+     - cause bit 11 of Registers for PAGE_POLICY 3, ECC_MODE 3 and both, with every other setting legal. Each start is judged as in cfg_start_timing, except that every check is noted so that each case is reported, and a start that is taken instead is ended by a reset. PAGE_POLICY 2 must then start and stop through HOLD, and the open policy carries a write and a read.
+   * - cfg_start_refresh_zero
+     - cause bit 12 for tRFC2 of zero in the 2x REFab and REFsb modes, tRFCsb of zero in the REFsb mode, and tREFI2 of zero in both 2x modes, where bit 14 is set as well because the self-refresh exit condition cannot hold with a zero interval. The 1x mode with tRFC2, tREFI2 and tRFCsb at zero, and the 2x REFab mode with tRFCsb at zero, must start, because those values are not used there.
    * - raw_during_drain
      - 60 writes to different rows fill the write queue. Each line is read from another port as soon as its B arrives, while WR commands are still being issued.
    * - refresh_in_hit_streak
@@ -241,6 +245,16 @@ Tests
      - weights 4:2:1:1. Ports 2 and 3 take turns in 32 banks (rank 0, bank 2 and 3 of every group of both subchannels), each rereading its own row of every bank, one read at a time per bank, so every read of either needs an ACT, while ports 0 and 1 saturate with reads. The cost of service of each port is counted on the DFI as its bursts plus ACT_COST (2) for each ACT of a row that holds lines of that port only. Over 12,000 cycles ports 0 and 1 must each keep at least 90% of their configured share (0.5 and 0.25) of the cost of all four ports, and at least 90% of the 1,000 or more reads of the alternating rows must follow an ACT of their row. A first phase of the same run, with all four ports streaming reads at the same weights, gives the baseline. Ports 0 and 1 must each receive at least 90% of their baseline bursts per cycle while ports 2 and 3 take turns, and both figures are printed.
    * - sched_hit_cap_write
      - ports 0 and 1 read their own rows of one bank of sc0, 128 lines each with 32 reads outstanding, so a miss of the other port waits through every streak of row hits. HIT_CAP is 16 and is written to 2 after 5,000 cycles while the reads run. No ACT of the bank may be followed by more CASes than the cap before the write, nor by more than 2 if the ACT comes 16 or more cycles after the write completes, because the specification does not give the register block's delay. Before the write some streak must exceed 3 CASes, and at least 50 streaks must be judged after it. The device model checks every timing rule and the scoreboard every read.
+   * - sched_row_conflict
+     - one rank with tRCD 27, tRP 28, tRC 74 nCK and each tRAS of 28 to 31 nCK in turn, so that a PRE of a bank is legal a cycle before the RD of its new row. After each power-up port 0 reads a line of row 100 and in the next cycle a line of row 101 of one bank, and three more such pairs follow. Both reads of a pair must be answered within the escalation bound below. The page policy is open on seed 1, closed on seed 2 and adaptive on seed 3.
+   * - sched_row_conflict_rand
+     - the timing of sched_row_conflict with a random tRAS of 28 to 31 nCK, and four ports sending random bursts of up to four lines, 40% writes, over eight rows of every bank. Every transaction must be answered within the escalation bound, with every line that can be in flight counted as waiting on one bank and a partial write counted twice.
+   * - sched_row_conflict_drain
+     - the timing of sched_row_conflict, WQ_HIGH 12, WQ_LOW 4 and MIN_BATCH 4, and four ports reading and writing whole lines of their own two rows of one bank, so that drains keep meeting rows opened for reads. Every transaction must be answered within the escalation bound, with every line in flight counted as waiting on the bank.
+   * - sched_hit_cap_open
+     - the open page policy, with ports 0 and 1 reading their own rows of one bank of sc0, 32 reads outstanding each, so a miss always waits. For HIT_CAP 6, 12 and 5, written while the ports are idle, no ACT of the bank may be followed by more CASes than the cap over 4,000 cycles, at least 50 streaks must be judged, and some streak must reach the cap.
+   * - evt_refab_count
+     - event counters against the DFI census from the release of reset, counted by the rule of Registers (RD with RDA, WR with WRA, RFMab with RFMsb). Random traffic with RAAIMT 4 and tREFI1 1600 nCK, then three self-refresh exits by CTRL.SR_REQ, each followed by a REFab to every rank, after which REFAB_CNT must match the REFabs placed before the read (those of the last 8 cycles may be missing, because Registers gives no delay). Then eight stops through HOLD, QUIESCENT and a clear of START written around an interval boundary, six in the 1x mode and two in the 2x REFsb mode, each followed by power-up and traffic. After each stop every counter of both subchannels must equal its census, and at least one REFab must be placed after an accepted clear.
    * - qos_reserves
      - port 0, class high at weight 4, floods both queues of both subchannels with 1 KB reads and writes that miss the row. Ports 1 to 3, class normal at weight 1, each write a line and then read one, with short gaps, for 16,000 cycles. Every probe write must reach its B within the bound below.
    * - qos_runtime_change
@@ -296,6 +310,8 @@ While a port idles, the other ports share what the DRAM delivers by weight, but 
 In qos_turnaround the cost of a forced turnaround is billed to the share bucket of port 3, but no register shows a share level or the turnaround cycles billed, so the billing itself is not checked at the top level.
 
 The bound of qos_reserves follows from Interface specification, Quality of service. A probe port holds none of its reserved entries, and the flooding port can take no reserved entry of another source, so the queue of a probe request is never at its depth and the probe is eligible in every cycle. The flood can hold a higher tier, but a probe that waits SCHED1.ESC_AGE cycles is escalated into the top tier, where the requesters take turns and an eligible one is admitted within ten cycles. B is sent once the line is queued, so under the flood a probe write's time from AWVALID to B may exceed the largest time measured with the controller idle (eight writes per probe port) by at most ESC_AGE + 10 cycles, 266 cycles more at the reset ESC_AGE. The specification bounds admission but not the order in which the scheduler serves urgent entries, so a probe read's time to its first R beat is reported and not judged. A port holds at most 64 read entries per subchannel, the size of its reorder buffer, so the flood fills the write queue up to what the reserves of the other sources leave, but it cannot fill the read queue.
+
+The escalation bound of the row conflict tests follows from Interface specification, Quality of service, where age-based escalation bounds the time that any request waits and the scheduler serves urgent entries ahead of class and row hits. The specification gives no order among urgent entries, so the bound lets an urgent request wait for one service of every other line that can be in flight to its bank. A request is inserted within the four front-end cycles of the design description's budget and is urgent SCHED1.ESC_AGE cycles later. One service is the close of the open row (tRC after its ACT for a read, or CWL + 8 + tWR and then tRP for a write), tRCD to the CAS and three cycles for the fixed slots, all rounded up to whole cycles. One refresh with the close of a row (tRFC1 and tRAS) is added, and the return of the data (CL, PHY_RDLAT and the burst, four cycles to R and one spare). For a pair of reads after power-up with the timing of sched_row_conflict and the reset ESC_AGE of 256, the bound is 332 cycles.
 
 qos_runtime_change waits longer than the settling time that the specification gives (Interface specification, Quality of service, Run-time changes), by a bound that does not rely on the levels being cleared at a weight change. The swap keeps W at 8, so a stored level keeps its scale. Right after the change, ports 0 and 3 still receive their old rates, so the level of port 0 falls and that of port 3 rises by 3R per cycle, where R is the service cost per cycle, which is at least the number of bursts per cycle measured over 6,000 cycles before the change. A level lies between -32768 and 32767, so after 32768 / (3R) cycles both levels have crossed every value at which the old order held. The test waits that time, rounded up to whole thousands (6,000 cycles at the 1.97 bursts per cycle measured with seed 1) and reported in four parts, then judges the new shares over 12,000 cycles.
 
