@@ -169,7 +169,6 @@
     end_checks();
   endtask
 
-
   // address handshake of the oldest transaction still open at a port, or the valid of an address still waiting for
   // its handshake, 0 when there is none
   function automatic longint oldest_open(int port);
