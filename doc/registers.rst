@@ -542,6 +542,6 @@ Event counters
    * - 0x424 + 0x20s
      - RFM_CNT_s
      - RO
-     - RFM commands
+     - RFMab and RFMsb commands
 
-Event counters are 32 bits, wrap, and reset only with ``rst_n``. A counter includes a command from the cycle after the DFI cycle that carries it. Every command of its kind on the DFI is counted, the REFab after SRX and commands sent after an accepted ``START`` clear included.
+Event counters are 32 bits, wrap, and reset only with ``rst_n``. Each counts the commands of its kind in the DFI command slots of its subchannel, whichever unit sent them, so the REFab after SRX and the commands sent after an accepted ``START`` clear are included. A counter includes a command from the cycle after the DFI cycle that carries it.
