@@ -557,19 +557,29 @@
       evt_compare_refab($sformatf("after self-refresh exit %0d", n));
     end
 
-    // Stops while refresh runs. The clear is written around an interval boundary, where the pulled-in refreshes of
-    // the held controller fall, so that some are chosen before the clear and placed after it.
+    // Stops while refresh runs. The held controller pulls a refresh in at every interval boundary, and its delay
+    // after the boundary is measured on one boundary. The clear is then written so that its access phase falls one
+    // to six cycles before that delay after the next boundary, so that some REFabs are chosen before the clear and
+    // placed after it.
     for (int n = 0; n < EVT_STOPS; n++) begin
       int interval;
-      int offset = (n < EVT_STOPS_REFAB) ? n - 1 : n - EVT_STOPS_REFAB;
+      int ahead = n % EVT_STOPS_REFAB + 1;
       longint boundary;
+      longint lead = -1;
       longint clear_done;
       int placed = 0;
       interval = (cfg.ref_mode == REF_1X_AB) ? int'(cfg.timing.refi1) / 8 : int'(cfg.timing.refi2) / 8;
       apb_drv.write_ok(REG_CTRL, 32'h3);
       poll_reg($sformatf("stop %0d STATUS.QUIESCENT", n), REG_STATUS, 32'h4, 32'h4, 20000, v);
-      boundary = evt_origin + longint'(interval) * ((tb_cycle() + 2 * interval - evt_origin) / interval + 1);
-      while (tb_cycle() < boundary + offset - 2) @(posedge clk);
+      boundary = evt_origin + longint'(interval) * ((tb_cycle() + interval - evt_origin) / interval + 1);
+      while (tb_cycle() < boundary + interval / 2) @(posedge clk);
+      foreach (evt_refab_at[0][i]) begin
+        longint delay = evt_refab_at[0][i] - boundary;
+        if (delay >= 0 && delay < interval / 2 && (lead < 0 || delay < lead)) lead = delay;
+      end
+      if (lead < 0) lead = 0;
+      boundary += interval;
+      while (tb_cycle() < boundary + lead - ahead - 2) @(posedge clk);
       apb_drv.write_ok(REG_CTRL, 32'h0);
       clear_done = tb_cycle();
       t0 = tb_cycle();
@@ -583,8 +593,8 @@
       for (int s = 0; s < NUM_SC; s++)
         foreach (evt_refab_at[s][i]) if (evt_refab_at[s][i] >= clear_done) placed++;
       after_clear += placed;
-      $display("METRIC %s stop %0d mode %0d clear at boundary plus %0d cycles, REFabs placed after the clear %0d",
-               test_name, n, cfg.ref_mode, clear_done - boundary, placed);
+      $display("METRIC %s stop %0d mode %0d REFab delay %0d, clear done %0d after the boundary, REFabs after it %0d",
+               test_name, n, cfg.ref_mode, lead, clear_done - boundary, placed);
       evt_compare_all($sformatf("after stop %0d", n));
 
       // the next power-up, in the REFsb mode for the last stops
