@@ -1,7 +1,7 @@
 Register map
 ============
 
-The register block is an APB4 slave on ``clk`` with a 12-bit byte address. Every register is 32 bits wide and word aligned. ``PREADY`` is asserted in the access phase of every transfer, so a transfer takes exactly two cycles. ``PSTRB`` selects the bytes written, and a byte lane with its strobe clear keeps its value. ``PPROT`` is ignored.
+The register block is an APB4 slave on ``clk`` with a 12-bit byte address. Every register is 32 bits wide and word aligned. Once the logic has left reset, ``PREADY`` is asserted in the access phase of every transfer, so a transfer takes exactly two cycles. A transfer offered earlier waits with ``PREADY`` low until it has. ``PSTRB`` selects the bytes written, and a byte lane with its strobe clear keeps its value. ``PPROT`` is ignored.
 
 A transfer answers ``PSLVERR`` and has no effect in these cases:
 
@@ -50,7 +50,7 @@ Control and status
      - [9:0] one enable per cause
      - 0
 
-``START`` asks the controller to run. On the rising edge of ``START`` the start-time checks below are evaluated on the current settings, which takes three cycles. ``STATUS.CFG_ERR`` and the cause bits are updated at every rising edge and kept when ``START`` is cleared. If any check fails, interrupt cause 5 is raised and the controller stays stopped, with the Q registers locked, until ``START`` is cleared and set again. Clearing ``START`` stops the controller, as described below, and setting it again reruns power-up. Otherwise ``STATUS.RUNNING`` is set, the power-up sequence runs, and ``STATUS.INIT_DONE`` is set when both subchannels have finished it. Host requests are accepted before ``INIT_DONE`` and wait in the queues.
+``START`` asks the controller to run. On the rising edge of ``START`` the start-time checks below are evaluated on the current settings, which takes three cycles. A read of ``STATUS`` whose access phase is six or more cycles after that of the write returns the result. A quiescent-only write accepted during the check restarts it, and the times that this register map counts from the write that sets ``START`` then count from the cycle before the access phase of that quiescent-only write. ``STATUS.CFG_ERR`` and the cause bits are updated at every rising edge and kept when ``START`` is cleared. If any check fails, interrupt cause 5 is raised and the controller stays stopped, with the Q registers locked, until ``START`` is cleared and set again. Clearing ``START`` stops the controller, as described below, and setting it again reruns power-up. Otherwise ``STATUS.RUNNING`` is set, the power-up sequence runs, and ``STATUS.INIT_DONE`` is set when both subchannels have finished it. Host requests are accepted before ``INIT_DONE`` and wait in the queues.
 
 A write that clears ``START`` is accepted only if one of these holds in the setup cycle of its transfer:
 
@@ -58,7 +58,7 @@ A write that clears ``START`` is accepted only if one of these holds in the setu
 * neither subchannel has finished power-up,
 * ``HOLD`` is set and ``STATUS.QUIESCENT`` is 1.
 
-Otherwise the write answers ``PSLVERR`` and changes no field of ``CTRL``. The register block takes the status itself in that cycle. No host request, patrol-scrub read or mailbox command receives a DRAM command before its subchannel has finished power-up, so none is cut off by an accepted clear. A subchannel that finishes power-up between the setup and the access cycle runs for two cycles before it stops and can place only ACTs in them, because the bank of an ACT takes no CAS in the next cycle. ``STATUS.INIT_DONE`` is set only when both subchannels have finished, so a clear in the cycles between the two is refused although ``INIT_DONE`` still reads 0. To stop a running controller, software sets ``HOLD``, waits for ``QUIESCENT``, and clears ``START``. Ranks may then be powered down or in self-refresh. An accepted clear drops ``STATUS.RUNNING`` in the cycle after the write, commands already chosen are still sent, and ``dfi_reset_n`` is low within eight cycles of the write. From then on each subchannel is in its reset state: every bank is closed, every rank is active, and the power, refresh and ZQ state is cleared as given under Power states and Refresh credit in :doc:`interface`. Timing rules of commands sent before the stop keep counting, which can delay the first command of the next power-up but never makes it illegal. Requests still queued when an accepted clear takes effect, which can happen only before power-up has finished, wait and are served after the next power-up, beginning with an ACT of their row. Requests accepted while ``START`` is clear wait likewise.
+Otherwise the write answers ``PSLVERR`` and changes no field of ``CTRL``. The register block takes the status itself in that cycle. No host request, patrol-scrub read or mailbox command receives a DRAM command before its subchannel has finished power-up, so none is cut off by an accepted clear. A subchannel that finishes power-up between the setup and the access cycle runs for two cycles before it stops and can place only ACTs in them, because the bank of an ACT takes no CAS in the next cycle. ``STATUS.INIT_DONE`` is set only when both subchannels have finished, so a clear in the cycles between the two is refused although ``INIT_DONE`` still reads 0. To stop a running controller, software sets ``HOLD``, waits for ``QUIESCENT``, and clears ``START``. Ranks may then be powered down or in self-refresh. An accepted clear drops ``STATUS.RUNNING`` in the cycle after the write, commands already chosen are still sent, and ``dfi_reset_n`` is low within eight cycles of the write. From then on each subchannel is in its reset state: every bank is closed, every rank is active, and the power, refresh and ZQ state is cleared as given under Power states and Refresh credit in :doc:`interface`. Timing rules of commands sent before the stop keep counting, which can delay the first command of the next power-up but never makes it illegal. Requests still queued when an accepted clear takes effect, which can happen only before power-up has finished, wait and are served after the next power-up, beginning with an ACT of their row. Requests accepted while ``START`` is clear wait likewise, apart from a read answered from the write buffer (Memory ordering in :doc:`interface`).
 
 ``HOLD`` stops admission of new host requests and stops the patrol scrub from issuing new reads. Queued requests and pending write-backs still complete, banks are precharged and refresh continues. ``STATUS.QUIESCENT`` is 1 once these conditions have held for four cycles in a row, and 0 in the first cycle in which one of them fails: ``HOLD`` is set, nothing is waiting at admission or queued, no read or write data is in flight to or from DRAM, no mailbox command is busy, and every bank is precharged. The four cycles cover the write-back of a corrected scrub read, which is still on its way through the RAS manager for up to two cycles after ECC has gone idle. A refresh, RFM or ZQ command whose rules are still running does not clear it, so a quiescent-only write that follows a read of ``QUIESCENT`` as 1 is accepted.
 
@@ -307,6 +307,8 @@ Scheduler
      - [3:0] RANK_SWITCH_LIMIT, [31:16] ESC_AGE in cycles
      - 0x01000008
 
+SCHED0, SCHED1.RANK_SWITCH_LIMIT and DRAM_CFG.PAGE_POLICY act as given under Scheduling in :doc:`interface`, and ESC_AGE as given under Escalation.
+
 QoS and admission
 -----------------
 
@@ -406,7 +408,7 @@ Power and initialization
    * - 0x0F0
      - INIT_CFG
      - Q
-     - [15:0] RESET_CYCLES (dfi_reset_n low), [20:16] MR_COUNT (table entries written at power-up; values above 16 are taken as 16)
+     - [15:0] RESET_CYCLES (dfi_reset_n rises RESET_CYCLES + 7 cycles after the access phase of the write that sets CTRL.START), [20:16] MR_COUNT (table entries written at power-up; values above 16 are taken as 16)
      - 0x00000010
    * - 0x0F4
      - INIT_CKE
@@ -542,4 +544,4 @@ Event counters
      - RO
      - RFM commands
 
-Event counters are 32 bits, wrap, and reset only with ``rst_n``.
+Event counters are 32 bits, wrap, and reset only with ``rst_n``. A counter includes a command from the cycle after the DFI cycle that carries it. Every command of its kind on the DFI is counted, the REFab after SRX and commands sent after an accepted ``START`` clear included.
