@@ -254,7 +254,7 @@ Tests
    * - sched_hit_cap_open
      - the open page policy, with ports 0 and 1 reading their own rows of one bank of sc0, 32 reads outstanding each, so a miss always waits. For HIT_CAP 6, 12 and 5, written while the ports are idle, no ACT of the bank may be followed by more CASes than the cap over 4,000 cycles, at least 50 streaks must be judged, and some streak must reach the cap.
    * - evt_refab_count
-     - event counters against the DFI census from the release of reset, counted by the rule of Registers (RD with RDA, WR with WRA, RFMab with RFMsb). Random traffic with RAAIMT 4 and tREFI1 1600 nCK, then three self-refresh exits by CTRL.SR_REQ, each followed by a REFab to every rank, after which REFAB_CNT must match the REFabs placed before the read (those of the last 8 cycles may be missing, because Registers gives no delay). Then eight stops through HOLD, QUIESCENT and a clear of START written around an interval boundary, six in the 1x mode and two in the 2x REFsb mode, each followed by power-up and traffic. After each stop every counter of both subchannels must equal its census, and at least one REFab must be placed after an accepted clear.
+     - event counters against the DFI census from the release of reset, counted by the rule of Registers (RD with RDA, WR with WRA, RFMab with RFMsb). Random traffic with RAAIMT 4 and tREFI1 1600 nCK, then three self-refresh exits by CTRL.SR_REQ, each followed by a REFab to every rank, after which REFAB_CNT must match the REFabs placed before the read, each of which the counter includes from the cycle after it. Then eight stops through HOLD, QUIESCENT and a clear of START written around an interval boundary, six in the 1x mode and two in the 2x REFsb mode, each followed by power-up and traffic. After each stop every counter of both subchannels must equal its census, and at least one REFab must be placed after an accepted clear.
    * - qos_reserves
      - port 0, class high at weight 4, floods both queues of both subchannels with 1 KB reads and writes that miss the row. Ports 1 to 3, class normal at weight 1, each write a line and then read one, with short gaps, for 16,000 cycles. Every probe write must reach its B within the bound below.
    * - qos_runtime_change

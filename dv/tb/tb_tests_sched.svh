@@ -402,7 +402,7 @@
   // event counters against the commands on the dfi
 
   localparam int EVT_KINDS = 6;
-  localparam int EVT_LAG = 8;
+  localparam int EVT_LAG = 1;
   localparam int EVT_EXITS = 3;
   localparam int EVT_STOPS = 8;
   localparam int EVT_STOPS_REFAB = 6;
@@ -486,8 +486,8 @@
     end
   endtask
 
-  // While refresh runs, a read is compared with the REFabs placed before it. The register map gives no delay from
-  // the DFI to the counter, so REFabs placed in the last EVT_LAG cycles before the read may be missing.
+  // While refresh runs, a read is compared with the REFabs placed before it. A counter includes a command from the
+  // cycle after its DFI cycle, and EVT_LAG covers the offset between the census stamp and the access phase.
   task automatic evt_compare_refab(string when);
     for (int s = 0; s < NUM_SC; s++) begin
       bit [31:0] seen;
