@@ -33,6 +33,7 @@ module qs_sch_group_pick
 
     output logic                  found,
     output logic                  multi,
+    output logic [    NUM_BA-1:0] bank_any,
     output logic [PRIO_KEY_W-1:0] best_prio,
     output logic [     IDX_W-1:0] idx,
     output logic [     PAY_W-1:0] best_pay
@@ -78,19 +79,29 @@ module qs_sch_group_pick
   // leaves of this group whose bank is ready for their kind
   logic [N-1:0] valid;
   logic [N-1:0] below;
+  logic [N-1:0] member;
 
   always_comb begin
     for (int unsigned e = 0; e < N; e++) begin
       logic ready;
-      logic member;
       int unsigned s;
 
       s = e / SLICE;
       ready = leaf_alt[e] ? slice_alt_ok[s][leaf_ba[e]] : slice_ok[s][leaf_ba[e]];
       below[e] = high_below_q[e>>LOW_W] || (high_equal_q[e>>LOW_W] && low_below_q[e%LOW_N]);
-      member = (leaf_group[e] >> PHASE_W == BANK_GROUP_W'(GROUP_BASE)) &&
-               (leaf_group[e][PHASE_W-1:0] == phase[s]);
-      valid[e] = leaf_valid[e] && member && ready;
+      member[e] = leaf_valid[e] && (leaf_group[e] >> PHASE_W == BANK_GROUP_W'(GROUP_BASE)) &&
+                  (leaf_group[e][PHASE_W-1:0] == phase[s]);
+      valid[e] = member[e] && ready;
+    end
+  end
+
+  // banks of the group that hold a leaf, ready or not, off the pick
+  logic [NUM_BA-1:0][N-1:0] at_bank;
+
+  always_comb begin
+    for (int unsigned a = 0; a < NUM_BA; a++) begin
+      for (int unsigned e = 0; e < N; e++) at_bank[a][e] = member[e] && (leaf_ba[e] == BA_W'(a));
+      bank_any[a] = |at_bank[a];
     end
   end
 

@@ -139,66 +139,176 @@ module qs_scheduler
     end
   end
 
-  // The hit cap is registered here because its compare feeds the miss trees, which leave no
-  // room for the input delay of the configuration. A new cap therefore applies a cycle later.
-  logic [HIT_W-1:0] hit_cap_q;
+  // Row-hit streaks. The counters follow the issue record, which is a cycle old, and stage one
+  // registers a new winner before its last one has issued, so up to two CASes to a bank are not
+  // yet counted. The cap compares are registered for the count plus zero, one and two CASes, and
+  // each bank adds the CASes in flight in this cycle.
+  localparam int unsigned AHEAD = 3;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hit_cap_q <= '0;
-    end else if (hit_cap_q != cfg.sched.hit_cap) begin
-      hit_cap_q <= cfg.sched.hit_cap;
+  logic [NUM_BANKS-1:0][HIT_W-1:0] hits_d;
+  logic [NUM_BANKS-1:0] served_q;
+  logic [AHEAD-1:0][HIT_W-1:0] cap_less;
+  logic [NUM_BANKS-1:0][AHEAD-1:0] cap_ahead_d;
+  logic [NUM_BANKS-1:0][AHEAD-1:0] cap_ahead_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < AHEAD; k++) begin
+      cap_less[k] = (cfg.sched.hit_cap > HIT_W'(k)) ? cfg.sched.hit_cap - HIT_W'(k) : '0;
+    end
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      hits_d[b] = hits_q[b];
+      if (issue.act_valid && issue.act_bank == BANK_W'(b)) hits_d[b] = '0;
+      else if (issue.cas_valid && issue.cas_bank == BANK_W'(b) && hits_q[b] != '1) hits_d[b] = hits_q[b] + 1'b1;
+      for (int unsigned k = 0; k < AHEAD; k++) begin
+        cap_ahead_d[b][k] = (cfg.sched.hit_cap != '0) && (hits_d[b] >= cap_less[k]);
+      end
     end
   end
 
-  // per-bank conditions
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hits_q <= '0;
+      served_q <= '0;
+      cap_ahead_q <= '0;
+    end else begin
+      hits_q <= hits_d;
+      cap_ahead_q <= cap_ahead_d;
+      for (int unsigned b = 0; b < NUM_BANKS; b++) served_q[b] <= (hits_d[b] != '0);
+    end
+  end
+
+  // A row keeps its PRE back until the first CAS to the bank after its ACT, so a miss to another
+  // row cannot close it while the opener waits for its RD or WR (tRCD can end after tRAS). The
+  // hold lapses while the opener's table is not the batch direction, because the opener cannot
+  // issue until the batch turns, and after two to three ticks of 64 cycles.
+  localparam int unsigned TICK_W = 6;
+  localparam int unsigned HOLD_AGE_W = 2;
+
+  logic [TICK_W-1:0] hold_tick_q;
+  logic [NUM_BANKS-1:0] opener_wr_q;
+  logic [NUM_BANKS-1:0][HOLD_AGE_W-1:0] hold_age_q;
+  logic [NUM_BANKS-1:0] pre_hold_q;
+  logic [NUM_BANKS-1:0] opener_wr_d;
+  logic [NUM_BANKS-1:0][HOLD_AGE_W-1:0] hold_age_d;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      opener_wr_d[b] = opener_wr_q[b];
+      hold_age_d[b] = hold_age_q[b];
+      if (issue.act_valid && issue.act_bank == BANK_W'(b)) begin
+        opener_wr_d[b] = (issue.act_entry >= ENT_W'(RQ_DEPTH));
+        hold_age_d[b] = '0;
+      end else if (hold_tick_q == '1 && hold_age_q[b] != '1) begin
+        hold_age_d[b] = hold_age_q[b] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_tick_q <= '0;
+      opener_wr_q <= '0;
+      hold_age_q <= '0;
+      pre_hold_q <= '0;
+    end else begin
+      hold_tick_q <= hold_tick_q + 1'b1;
+      opener_wr_q <= opener_wr_d;
+      hold_age_q <= hold_age_d;
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        pre_hold_q[b] <= (hits_d[b] == '0) && (hold_age_d[b] != '1) && (opener_wr_d[b] == drain_d);
+      end
+    end
+  end
+
+  // banks that held a miss leaf when their group last passed its miss tree
+  logic [NUM_BANKS-1:0] miss_seen_q;
+  logic [NUM_BANKS-1:0] miss_seen_d;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_seen_q <= '0;
+    end else begin
+      miss_seen_q <= miss_seen_d;
+    end
+  end
+
+  // per-bank conditions, in two kinds where a CAS winner may already be in flight: for a new
+  // winner and for the held one
   logic [NUM_BANKS-1:0] bank_blocked;
   logic [NUM_BANKS-1:0] bank_rd_ok;
   logic [NUM_BANKS-1:0] bank_wr_ok;
+  logic [NUM_BANKS-1:0] bank_held_rd_ok;
+  logic [NUM_BANKS-1:0] bank_held_wr_ok;
   logic [NUM_BANKS-1:0] bank_cross_rd_ok;
   logic [NUM_BANKS-1:0] bank_cross_wr_ok;
+  logic [NUM_BANKS-1:0] bank_held_cross_rd_ok;
+  logic [NUM_BANKS-1:0] bank_held_cross_wr_ok;
   logic [NUM_BANKS-1:0] bank_act_ok;
   logic [NUM_BANKS-1:0] bank_pre_ok;
   logic [NUM_BANKS-1:0] bank_pre_urgent_ok;
   logic [NUM_BANKS-1:0] bank_miss_ok;
   logic [NUM_BANKS-1:0] bank_miss_urgent_ok;
 
+  // held winners whose CAS issued in the previous cycle
+  logic [NUM_BANK_GROUPS-1:0] held_issued;
+
+  always_comb begin
+    for (int unsigned g = 0; g < NUM_BANK_GROUPS; g++) begin
+      held_issued[g] = issue.cas_valid && (issue.cas_entry == cas_win_q[g].entry);
+    end
+  end
+
   always_comb begin
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
       logic [BANK_GROUP_W-1:0] group;
-      logic capped;
-      logic streak_end;
       logic cas_here;
-      logic served;
+      logic cas_issued;
+      logic capped;
+      logic capped_held;
+      logic miss_waits;
+      logic urgent_end;
+      logic rd_base;
+      logic wr_base;
       logic pre_base;
 
       group = BANK_GROUP_W'(b >> BA_W);
       bank_blocked[b] = issue.changed[b] || issue.close[b];
-      capped = (hit_cap_q != '0) && (hits_q[b] >= hit_cap_q);
-      served = (hits_q[b] != '0);
-
-      // a capped streak, or any streak an escalated miss waits behind, stops taking hits
-      // once the miss wants the bank
-      streak_end = pre_want_q[b] && (capped || pre_urgent_q[b]);
-      bank_cross_rd_ok[b] = te_cq_bank_open[b] && bank_rd_soon[b] && !bank_blocked[b];
-      bank_cross_wr_ok[b] = te_cq_bank_open[b] && bank_wr_soon[b] && !bank_blocked[b];
-      bank_rd_ok[b] = bank_cross_rd_ok[b] && !streak_end;
-      bank_wr_ok[b] = bank_cross_wr_ok[b] && !streak_end;
-
-      // an open row closes for a miss once it has served a hit and no hit of the group's
-      // CAS winner waits on it. A capped row takes the miss before its PRE is ready, because
-      // its streak only stops once a miss wants the bank.
       cas_here = cas_win_q[group].valid && (cas_win_q[group].ba == BA_W'(b));
-      pre_base = !bank_blocked[b] && te_cq_bank_open[b] && (served || !cas_win_q[group].valid);
-      bank_pre_ok[b] = pre_base && te_sch_pre_rdy[b] && (capped || !cas_here);
+      cas_issued = issue.cas_valid && (issue.cas_bank == BANK_W'(b));
+
+      // The cap counts last cycle's CAS, and for a new winner also the held one, unless the held
+      // one is that CAS.
+      capped_held = cap_ahead_q[b][0] || (cas_issued && cap_ahead_q[b][1]);
+      capped = capped_held || (cas_here && !held_issued[group] &&
+                               (cas_issued ? cap_ahead_q[b][2] : cap_ahead_q[b][1]));
+
+      // a capped streak stops once a miss waits for the bank, and a streak that has served a
+      // CAS also stops for an escalated miss
+      miss_waits = pre_want_q[b] || miss_seen_q[b];
+      urgent_end = pre_want_q[b] && pre_urgent_q[b] && served_q[b];
+      rd_base = te_cq_bank_open[b] && bank_rd_soon[b] && !bank_blocked[b];
+      wr_base = te_cq_bank_open[b] && bank_wr_soon[b] && !bank_blocked[b];
+      bank_cross_rd_ok[b] = rd_base && !(miss_waits && capped);
+      bank_cross_wr_ok[b] = wr_base && !(miss_waits && capped);
+      bank_held_cross_rd_ok[b] = rd_base && !(miss_waits && capped_held);
+      bank_held_cross_wr_ok[b] = wr_base && !(miss_waits && capped_held);
+      bank_rd_ok[b] = bank_cross_rd_ok[b] && !urgent_end;
+      bank_wr_ok[b] = bank_cross_wr_ok[b] && !urgent_end;
+      bank_held_rd_ok[b] = bank_held_cross_rd_ok[b] && !urgent_end;
+      bank_held_wr_ok[b] = bank_held_cross_wr_ok[b] && !urgent_end;
+
+      // An open row closes for a miss once its hold has ended and no hit of the group's CAS
+      // winner waits on it. A capped row takes the miss before its PRE is ready, because its
+      // streak only stops once a miss waits.
+      pre_base = !bank_blocked[b] && te_cq_bank_open[b] && !pre_hold_q[b];
+      bank_pre_ok[b] = pre_base && te_sch_pre_rdy[b] && (capped_held || !cas_here);
       bank_act_ok[b] = !bank_blocked[b] && !te_cq_bank_open[b] && te_sch_act_rdy[b] &&
                        !rh_sch_act_block[b];
       bank_miss_ok[b] = bank_act_ok[b] || (pre_base && (capped || (te_sch_pre_rdy[b] && !cas_here)));
 
-      // an escalated miss may close a row early, but only one that has served its own ACT
-      bank_pre_urgent_ok[b] = bank_pre_ok[b] ||
-                              (!bank_blocked[b] && te_cq_bank_open[b] && te_sch_pre_rdy[b] && served);
-      bank_miss_urgent_ok[b] = bank_miss_ok[b] || (!bank_blocked[b] && te_cq_bank_open[b] && served);
+      // an escalated miss may close any row whose hold has ended
+      bank_pre_urgent_ok[b] = bank_pre_ok[b] || (pre_base && te_sch_pre_rdy[b]);
+      bank_miss_urgent_ok[b] = bank_miss_ok[b] || pre_base;
     end
   end
 
@@ -412,6 +522,9 @@ module qs_scheduler
     logic [CAS_PHASES-1:0][NUM_BA-1:0] wr_ok;
     logic [CAS_PHASES-1:0][NUM_BA-1:0] rd_ok;
     logic [LEAF_W-1:0] last_next;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [NUM_BA-1:0] bank_any;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     for (genvar s = 0; s < SLICES; s++) begin : g_phase_copy
       qs_sch_drain_copy #(
@@ -453,6 +566,7 @@ module qs_scheduler
         .last_next  (last_next),
         .found      (cas_found[k]),
         .multi      (cas_multi[k]),
+        .bank_any   (bank_any),
         .best_prio  (cas_prio[k]),
         .idx        (cas_idx[k]),
         .best_pay   (cas_pay_bits[k])
@@ -463,6 +577,7 @@ module qs_scheduler
   logic [MISS_TREES-1:0][PRIO_KEY_W-1:0] miss_prio;
   logic [MISS_TREES-1:0][LEAF_W-1:0] miss_idx;
   logic [MISS_TREES-1:0][$bits(miss_pay_t)-1:0] miss_pay_bits;
+  logic [MISS_TREES-1:0][NUM_BA-1:0] miss_bank_any;
 
   for (genvar k = 0; k < MISS_TREES; k++) begin : g_miss_tree
     logic [SLICES-1:0][MISS_PHASE_W-1:0] phase;
@@ -513,6 +628,7 @@ module qs_scheduler
         .last_next  (last_next),
         .found      (miss_found[k]),
         .multi      (multi),
+        .bank_any   (miss_bank_any[k]),
         .best_prio  (miss_prio[k]),
         .idx        (miss_idx[k]),
         .best_pay   (miss_pay_bits[k])
@@ -619,6 +735,7 @@ module qs_scheduler
 
     pre_want_d = '0;
     pre_urgent_d = '0;
+    miss_seen_d = miss_seen_q;
 
     for (int unsigned g = 0; g < NUM_BANK_GROUPS; g++) begin
       qs_sch_cas_win_t cas_next;
@@ -629,7 +746,7 @@ module qs_scheduler
       logic [BANK_W-1:0] miss_bank;
       logic [BANK_W-1:0] cross_bank;
       logic cross_ready;
-      logic cas_ready;
+      logic held_ready;
       logic miss_open;
       logic rmw_rd;
       logic ap;
@@ -643,11 +760,18 @@ module qs_scheduler
       rmw_rd = 1'b0;
       ap = 1'b0;
 
-      // a held record is dropped once its entry issued, its bank changed or the batch turned.
+      // A held record is dropped once its entry issued, its bank changed or the batch turned.
       // Batch records come from the write table in a drain, crossing records from the other one.
+      // Only a held record is checked against its bank here, because the trees and the crossing
+      // pick look at the bank before they choose.
       cas_next = cas_win_q[g];
       held_cas_bank = {BANK_GROUP_W'(g), cas_next.ba};
-      if ((issue.cas_valid && issue.cas_entry == cas_next.entry) || bank_blocked[held_cas_bank] ||
+      if (cas_next.any_batch) begin
+        held_ready = cas_next.is_rd ? bank_held_cross_rd_ok[held_cas_bank] : bank_held_cross_wr_ok[held_cas_bank];
+      end else begin
+        held_ready = cas_next.is_rd ? bank_held_rd_ok[held_cas_bank] : bank_held_wr_ok[held_cas_bank];
+      end
+      if (held_issued[g] || !held_ready ||
           ((cas_next.entry >= ENT_W'(RQ_DEPTH)) != (drain_q != cas_next.any_batch)) ||
           (cas_next.is_rd ? hold_rd_q : hold_wr_q)) begin
         cas_next.valid = 1'b0;
@@ -685,13 +809,8 @@ module qs_scheduler
       end
 
       cas_bank = {BANK_GROUP_W'(g), cas_next.ba};
-      if (cas_next.any_batch) begin
-        cas_ready = cas_next.is_rd ? bank_cross_rd_ok[cas_bank] : bank_cross_wr_ok[cas_bank];
-      end else begin
-        cas_ready = cas_next.is_rd ? bank_rd_ok[cas_bank] : bank_wr_ok[cas_bank];
-      end
       cas_win_d[g] = cas_next;
-      cas_win_d[g].valid = cas_next.valid && cas_ready && !batch_turn;
+      cas_win_d[g].valid = cas_next.valid && !batch_turn;
       cas_win_d[g].row = te_cq_open_row[cas_bank];
 
       // miss record, held until its ACT issues or its bank changes
@@ -703,6 +822,7 @@ module qs_scheduler
 
       if (miss_served_q[g]) begin
         k = g / MISS_PHASES;
+        miss_seen_d[g*NUM_BA+:NUM_BA] = miss_bank_any[k];
         mpay = miss_pay_t'(miss_pay_bits[k]);
         miss_next = '0;
         miss_next.valid = miss_found[k];
@@ -789,19 +909,6 @@ module qs_scheduler
   assign sch_il_cas_win = cas_win_q;
   assign sch_il_act_win = act_win_q;
   assign sch_il_pre_win = pre_win_q;
-
-  // row-hit streaks
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hits_q <= '0;
-    end else begin
-      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        if (issue.act_valid && issue.act_bank == BANK_W'(b)) hits_q[b] <= '0;
-        else if (issue.cas_valid && issue.cas_bank == BANK_W'(b) && hits_q[b] != '1)
-          hits_q[b] <= hits_q[b] + 1'b1;
-      end
-    end
-  end
 
   // queue occupancy for batching and maintenance. Entries that wait on the other direction
   // count for neither, so a drain never waits on reads it cannot issue.
