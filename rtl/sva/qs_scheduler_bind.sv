@@ -14,5 +14,6 @@ bind qs_scheduler qs_scheduler_chk #(
     .cross_drain_q  (cross_drain_q),
     .te_cq_bank_open(te_cq_bank_open),
     .il_sch_issue   (il_sch_issue),
-    .sch_qa_service (sch_qa_service)
+    .sch_qa_service (sch_qa_service),
+    .hit_cap        (cfg.sched.hit_cap)
 );

@@ -19,7 +19,8 @@ module qs_scheduler_chk
     input logic            [         LEAVES-1:0] cross_drain_q,
     input logic            [      NUM_BANKS-1:0] te_cq_bank_open,
     input qs_sch_issue_t                         il_sch_issue,
-    input qs_service_t                           sch_qa_service
+    input qs_service_t                           sch_qa_service,
+    input logic            [          HIT_W-1:0] hit_cap
 );
 
   // the properties sample rst_n on clk while the design uses it as an asynchronous reset
@@ -133,6 +134,113 @@ module qs_scheduler_chk
   a_drain_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
     batch_drain_q == {LEAVES{sch_il_drain}} && cross_drain_q == {LEAVES{sch_il_drain}});
+
+  // rows opened and not yet served, and CASes per ACT, from the issue record
+  localparam int unsigned HOLD_MIN = 128;
+  localparam int unsigned AGE_W = 8;
+  localparam int unsigned COUNT_W = 8;
+  localparam int unsigned RUN_W = 3;
+  localparam int unsigned MISS_RUN = 4;
+
+  logic [NUM_BANKS-1:0] unserved_q;
+  logic [NUM_BANKS-1:0] opener_wr_q;
+  logic [NUM_BANKS-1:0][AGE_W-1:0] open_age_q;
+  logic [NUM_BANKS-1:0][COUNT_W-1:0] cas_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unserved_q <= '0;
+      opener_wr_q <= '0;
+      open_age_q <= '0;
+      cas_count_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        if (open_age_q[b] != '1) open_age_q[b] <= open_age_q[b] + 1'b1;
+        if (il_sch_issue.act_valid && il_sch_issue.act_bank == BANK_W'(b)) begin
+          unserved_q[b] <= 1'b1;
+          opener_wr_q[b] <= (il_sch_issue.act_entry >= ENT_W'(RQ_DEPTH));
+          open_age_q[b] <= '0;
+          cas_count_q[b] <= '0;
+        end else if (il_sch_issue.cas_valid && il_sch_issue.cas_bank == BANK_W'(b)) begin
+          unserved_q[b] <= 1'b0;
+          if (cas_count_q[b] != '1) cas_count_q[b] <= cas_count_q[b] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // a row held for its opener: not served, the opener's table is the batch direction, and the
+  // hold has run for less than its shortest bound
+  logic [NUM_BANKS-1:0] held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        held_q[b] <= unserved_q[b] && (opener_wr_q[b] == sch_il_drain) && (open_age_q[b] < AGE_W'(HOLD_MIN));
+      end
+    end
+  end
+
+  for (genvar g = 0; g < NUM_BANK_GROUPS; g++) begin : g_group_hold
+    localparam logic [BANK_GROUP_W-1:0] GROUP_ID = BANK_GROUP_W'(unsigned'(g));
+
+    // no PRE for a miss closes a row before it has served the entry it was opened for
+    a_pre_after_opener :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sch_il_pre_win[g].valid && !sch_il_pre_win[g].forced |-> !held_q[{GROUP_ID, sch_il_pre_win[g].ba}]);
+  end
+
+  // Cycles in a row with a miss of the batch direction queued for each bank. A miss present for
+  // four cycles has been seen by its group's miss tree, so the bank's streak stops at the cap.
+  logic [NUM_BANKS-1:0] miss_now;
+  logic [NUM_BANKS-1:0][RUN_W-1:0] miss_run_q;
+  logic [NUM_BANKS-1:0][RUN_W-1:0] miss_run_p1;
+  logic [NUM_BANKS-1:0][RUN_W-1:0] miss_run_p2;
+  logic [HIT_W-1:0] cap_p1;
+  logic [HIT_W-1:0] cap_p2;
+  logic [HIT_W-1:0] cap_p3;
+
+  always_comb begin
+    miss_now = '0;
+    for (int unsigned e = 0; e < READ_DEPTH; e++) begin
+      if (!sch_il_drain && cq_sch_rd_entry[e].valid && cq_sch_rd_entry[e].cas_ok && !cq_sch_rd_entry[e].row_hit)
+        miss_now[{cq_sch_rd_entry[e].addr.rank, cq_sch_rd_entry[e].addr.bg, cq_sch_rd_entry[e].addr.ba}] = 1'b1;
+    end
+    for (int unsigned e = 0; e < WRITE_DEPTH; e++) begin
+      if (sch_il_drain && cq_sch_wr_entry[e].valid && cq_sch_wr_entry[e].cas_ok && !cq_sch_wr_entry[e].row_hit)
+        miss_now[{cq_sch_wr_entry[e].addr.rank, cq_sch_wr_entry[e].addr.bg, cq_sch_wr_entry[e].addr.ba}] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_run_q <= '0;
+      miss_run_p1 <= '0;
+      miss_run_p2 <= '0;
+      cap_p1 <= '0;
+      cap_p2 <= '0;
+      cap_p3 <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        if (!miss_now[b]) miss_run_q[b] <= '0;
+        else if (miss_run_q[b] != '1) miss_run_q[b] <= miss_run_q[b] + 1'b1;
+      end
+      miss_run_p1 <= miss_run_q;
+      miss_run_p2 <= miss_run_p1;
+      cap_p1 <= hit_cap;
+      cap_p2 <= cap_p1;
+      cap_p3 <= cap_p2;
+    end
+  end
+
+  // A CAS seen in the issue record was chosen two cycles earlier against the cap of the cycle
+  // before. It may not pass the cap while a miss had waited four cycles by then.
+  a_hit_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    il_sch_issue.cas_valid && cap_p3 != '0 && cas_count_q[il_sch_issue.cas_bank] >= COUNT_W'(cap_p3) |->
+      miss_run_p2[il_sch_issue.cas_bank] < RUN_W'(MISS_RUN));
 
   // the refresh unit fills the rfm fields, never the scheduler
   a_no_rfm_billing :
