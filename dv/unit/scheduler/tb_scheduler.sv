@@ -173,6 +173,50 @@ module tb_scheduler;
     return count_cmd.exists(cmd) ? count_cmd[cmd] : 0;
   endfunction
 
+  // Rows opened and not yet served, and the streaks of one bank, as seen on the slots. A PRE
+  // to a row that has served no RD or WR since its ACT is counted as early.
+  bit [NUM_BANKS-1:0] row_unserved;
+  int early_pres;
+  int streak_bank;
+  int streak_len;
+  longint streak_from;
+  int streak_lens[$];
+  longint streak_starts[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      row_unserved = '0;
+      streak_len = 0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        int b;
+        b = (int'(slots[s].rank) * NUM_BG + int'(slots[s].bg)) * NUM_BA + int'(slots[s].ba);
+        if (slots[s].valid && slots[s].cmd == CMD_ACT) begin
+          row_unserved[b] = 1;
+          if (b == streak_bank) begin
+            if (streak_len > 0) begin
+              streak_lens.push_back(streak_len);
+              streak_starts.push_back(streak_from);
+            end
+            streak_len = 0;
+            streak_from = cycle;
+          end
+        end
+        if (slots[s].valid && slots[s].cmd inside {CMD_RD, CMD_WR}) begin
+          row_unserved[b] = 0;
+          if (b == streak_bank) streak_len++;
+        end
+        if (slots[s].valid && slots[s].cmd == CMD_PRE) begin
+          if (row_unserved[b]) early_pres++;
+          row_unserved[b] = 0;
+        end
+        if (slots[s].valid && slots[s].cmd == CMD_PREAB) begin
+          for (int k = 0; k < NUM_BG * NUM_BA; k++) row_unserved[int'(slots[s].rank) * NUM_BG * NUM_BA + k] = 0;
+        end
+      end
+    end
+  end
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -1241,6 +1285,144 @@ module tb_scheduler;
     wait_empty("uncapped", 4000);
   endtask
 
+  // Two requests to rows of one bank where the PRE of the bank is legal before the CAS of the row
+  // just opened (tRCD 27 nCK, tRAS 28 to 31 nCK). Each row serves the request it was opened for
+  // before a PRE closes it, so the bank takes one ACT per row and both requests are served.
+  task automatic test_pre_before_cas(int ras, qs_page_policy_e policy, bit writes, bit urgent, int credit_wait,
+                                     string name);
+    qs_timing_cfg_t t;
+    int first;
+    int second;
+    int acts_before;
+    int n;
+    t = tb_perf_timing();
+    t.rcd = 27;
+    t.rp = 28;
+    t.ras = ras;
+    t.rc = 74;
+    reset_all(t);
+    cfg.sched.page_policy = policy;
+    credit_random = 0;
+    early_pres = 0;
+    acts_before = acts_on_rank[0];
+    @(negedge clk);
+    first = insert(writes, 0, 3, 1, 100);
+    @(negedge clk);
+    second = insert(writes, 0, 3, 1, 101);
+    if (writes) wq[second].urgent = urgent;
+    else rq[second].urgent = urgent;
+
+    // an ECC credit held back after the first ACT keeps the RD from issuing for a while
+    if (credit_wait > 0) begin
+      n = 0;
+      while (acts_on_rank[0] == acts_before) begin
+        @(negedge clk);
+        if (++n > 200) $fatal(1, "%s: no ACT", name);
+      end
+      credit_hold = 1;
+      repeat (credit_wait) @(negedge clk);
+      credit_hold = 0;
+    end
+
+    n = 0;
+    while (writes ? (wq[first].valid || wq[second].valid) : (rq[first].valid || rq[second].valid)) begin
+      @(negedge clk);
+      if (++n > 600)
+        $fatal(1, "%s: requests not served after 600 cycles, %0d ACTs and %0d early PREs", name,
+               acts_on_rank[0] - acts_before, early_pres);
+    end
+    if (early_pres != 0) $fatal(1, "%s: %0d PREs to a row that had not served its opener", name, early_pres);
+    if (acts_on_rank[0] - acts_before != 2)
+      $fatal(1, "%s: %0d ACTs for two rows, expected 2", name, acts_on_rank[0] - acts_before);
+    $display("%s: both served after %0d cycles with two ACTs", name, n);
+    credit_random = 1;
+  endtask
+
+  // A row opened for a read while a drain starts is closed for the writes of another row of its
+  // bank, and everything completes.
+  task automatic test_drain_on_read_row();
+    int r;
+    int acts_before;
+    int n;
+    reset_all(tb_perf_timing());
+    cfg.sched.page_policy = PAGE_OPEN;
+    credit_random = 0;
+    acts_before = acts_on_rank[0];
+    r = insert(0, 0, 6, 2, 70);
+    n = 0;
+    while (acts_on_rank[0] == acts_before) begin
+      @(negedge clk);
+      if (++n > 200) $fatal(1, "drain on a read row: no ACT");
+    end
+    for (int i = 0; i < 50; i++) void'(insert(1, 0, 6, 2, 71));
+    n = 0;
+    while (rq[r].valid || wq_count() != 0) begin
+      @(negedge clk);
+      if (++n > 4000) $fatal(1, "drain on a read row: %0d writes and the read left after 4000 cycles", wq_count());
+    end
+    $display("drain on a read row: done after %0d cycles, read first: %0d", n, last_rd_cycle < last_wr_cycle);
+    credit_random = 1;
+  endtask
+
+  // Two rows of one bank with reads always queued to both, so a miss always waits for the bank.
+  // Every streak between two ACTs is at most HIT_CAP CASes, and most reach it. The cap is
+  // rewritten halfway and judged from the streaks that open a few cycles after the write.
+  task automatic test_cap_in_flight(qs_timing_cfg_t t, int cap_first, int cap_second, string name);
+    localparam int PHASE = 1500;
+    localparam int SETTLE = 4;
+    longint t_write;
+    int over;
+    int at_cap[2];
+    int judged[2];
+    int longest[2];
+    reset_all(t);
+    cfg.sched.page_policy = PAGE_OPEN;
+    cfg.sched.hit_cap = HIT_W'(cap_first);
+    credit_random = 0;
+    streak_bank = (0 * NUM_BG + 6) * NUM_BA + 1;
+    streak_lens.delete();
+    streak_starts.delete();
+    streak_len = 0;
+    for (int i = 0; i < 2 * PHASE; i++) begin
+      if (i == PHASE) begin
+        cfg.sched.hit_cap = HIT_W'(cap_second);
+        t_write = cycle;
+      end
+      keep_reads(0, 6, 1, 60, 16);
+      keep_reads(0, 6, 1, 61, 16);
+      @(negedge clk);
+    end
+    streak_bank = -1;
+    over = 0;
+    at_cap = '{0, 0};
+    judged = '{0, 0};
+    longest = '{0, 0};
+    foreach (streak_lens[i]) begin
+      int k;
+      int cap;
+      if (streak_starts[i] < t_write) k = 0;
+      else if (streak_starts[i] >= t_write + SETTLE) k = 1;
+      else continue;
+      cap = (k == 0) ? cap_first : cap_second;
+      judged[k]++;
+      if (streak_lens[i] > longest[k]) longest[k] = streak_lens[i];
+      if (streak_lens[i] > cap) over++;
+      if (streak_lens[i] == cap) at_cap[k]++;
+    end
+    $display("METRIC %s streaks %0d longest %0d at cap %0d (cap %0d), then %0d longest %0d at cap %0d (cap %0d)", name,
+             judged[0], longest[0], at_cap[0], cap_first, judged[1], longest[1], at_cap[1], cap_second);
+    if (over != 0) $fatal(1, "%s: %0d streaks over the cap, longest %0d at cap %0d and %0d at cap %0d", name, over,
+                          longest[0], cap_first, longest[1], cap_second);
+    for (int k = 0; k < 2; k++) begin
+      if (judged[k] < 20) $fatal(1, "%s: only %0d streaks judged in phase %0d", name, judged[k], k);
+      if (2 * at_cap[k] < judged[k])
+        $fatal(1, "%s: %0d of %0d streaks reach the cap in phase %0d", name, at_cap[k], judged[k], k);
+    end
+    cfg.sched.hit_cap = 16;
+    wait_empty(name, 4000);
+    credit_random = 1;
+  endtask
+
   // stage-one pick order at full size
   // The model ranks a leaf by escalation, class HIGH, age tier and a bit set below the entry of
   // its group's last CAS (CAS winner) or last ACT (ACT winner), and gives a tie to the higher
@@ -1667,6 +1849,7 @@ module tb_scheduler;
 
   initial begin
     qs_timing_cfg_t short_set;
+    qs_timing_cfg_t ccd8_set;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     cycle = 0;
@@ -1701,10 +1884,14 @@ module tb_scheduler;
     idle_bg = 0;
     idle_ba = 0;
     idle_pres = 0;
+    early_pres = 0;
+    streak_bank = -1;
 
     short_set = tb_perf_timing();
     short_set.rtp = 2;
     short_set.rcd = 3;
+    ccd8_set = tb_perf_timing();
+    ccd8_set.ccd_l = 8;
 
     gap_group = -1;
     test_pick_full();
@@ -1729,6 +1916,18 @@ module tb_scheduler;
     test_urgent_turns();
     test_flood_cut();
     test_uncapped_urgent_miss();
+    for (int ras = 28; ras <= 31; ras++) begin
+      test_pre_before_cas(ras, PAGE_OPEN, 0, 0, 0, $sformatf("pre before rd, tRAS %0d", ras));
+    end
+    test_pre_before_cas(28, PAGE_CLOSED, 0, 0, 0, "pre before rd, closed page");
+    test_pre_before_cas(28, PAGE_ADAPTIVE, 0, 0, 0, "pre before rd, adaptive page");
+    test_pre_before_cas(28, PAGE_OPEN, 0, 1, 0, "pre before rd, escalated miss");
+    test_pre_before_cas(28, PAGE_OPEN, 1, 0, 0, "pre before wr");
+    test_pre_before_cas(28, PAGE_OPEN, 0, 0, 60, "pre before rd, credit held");
+    test_drain_on_read_row();
+    test_cap_in_flight(tb_perf_timing(), 6, 2, "cap in flight");
+    test_cap_in_flight(tb_perf_timing(), 12, 5, "cap in flight 12 then 5");
+    test_cap_in_flight(ccd8_set, 16, 1, "cap in flight, tCCD_L 8");
     test_random(6000);
 
     $display("TEST PASSED");
