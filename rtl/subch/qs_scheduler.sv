@@ -146,7 +146,6 @@ module qs_scheduler
   localparam int unsigned AHEAD = 3;
 
   logic [NUM_BANKS-1:0][HIT_W-1:0] hits_d;
-  logic [NUM_BANKS-1:0] served_q;
   logic [AHEAD-1:0][HIT_W-1:0] cap_less;
   logic [NUM_BANKS-1:0][AHEAD-1:0] cap_ahead_d;
   logic [NUM_BANKS-1:0][AHEAD-1:0] cap_ahead_q;
@@ -168,35 +167,42 @@ module qs_scheduler
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hits_q <= '0;
-      served_q <= '0;
       cap_ahead_q <= '0;
     end else begin
       hits_q <= hits_d;
       cap_ahead_q <= cap_ahead_d;
-      for (int unsigned b = 0; b < NUM_BANKS; b++) served_q[b] <= (hits_d[b] != '0);
     end
   end
 
   // A row keeps its PRE back until the first CAS to the bank after its ACT, so a miss to another
-  // row cannot close it while the opener waits for its RD or WR (tRCD can end after tRAS). The
-  // hold lapses while the opener's table is not the batch direction, because the opener cannot
-  // issue until the batch turns, and after two to three ticks of 64 cycles.
+  // row cannot close it while the opener waits for its RD or WR (tRCD can end after tRAS). An
+  // opener of the batch view cannot issue while the batch has turned to the other table, so its
+  // hold is suspended then. A crossing opener can issue in either direction and keeps its hold.
+  // The hold ends on the third tick of 64 cycles after the ACT.
   localparam int unsigned TICK_W = 6;
   localparam int unsigned HOLD_AGE_W = 2;
 
   logic [TICK_W-1:0] hold_tick_q;
+  logic drain_prev_q;
   logic [NUM_BANKS-1:0] opener_wr_q;
+  logic [NUM_BANKS-1:0] opener_cross_q;
   logic [NUM_BANKS-1:0][HOLD_AGE_W-1:0] hold_age_q;
   logic [NUM_BANKS-1:0] pre_hold_q;
+  logic [NUM_BANKS-1:0] hold_over_q;
   logic [NUM_BANKS-1:0] opener_wr_d;
+  logic [NUM_BANKS-1:0] opener_cross_d;
   logic [NUM_BANKS-1:0][HOLD_AGE_W-1:0] hold_age_d;
 
+  // Miss records are dropped when the batch turns, so the ACT of cycle t was chosen in the
+  // direction of cycle t - 1, which is the direction a cycle before the issue record.
   always_comb begin
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
       opener_wr_d[b] = opener_wr_q[b];
+      opener_cross_d[b] = opener_cross_q[b];
       hold_age_d[b] = hold_age_q[b];
       if (issue.act_valid && issue.act_bank == BANK_W'(b)) begin
         opener_wr_d[b] = (issue.act_entry >= ENT_W'(RQ_DEPTH));
+        opener_cross_d[b] = ((issue.act_entry >= ENT_W'(RQ_DEPTH)) != drain_prev_q);
         hold_age_d[b] = '0;
       end else if (hold_tick_q == '1 && hold_age_q[b] != '1) begin
         hold_age_d[b] = hold_age_q[b] + 1'b1;
@@ -207,15 +213,22 @@ module qs_scheduler
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_tick_q <= '0;
+      drain_prev_q <= 1'b0;
       opener_wr_q <= '0;
+      opener_cross_q <= '0;
       hold_age_q <= '0;
       pre_hold_q <= '0;
+      hold_over_q <= '0;
     end else begin
       hold_tick_q <= hold_tick_q + 1'b1;
+      drain_prev_q <= drain_q;
       opener_wr_q <= opener_wr_d;
+      opener_cross_q <= opener_cross_d;
       hold_age_q <= hold_age_d;
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        pre_hold_q[b] <= (hits_d[b] == '0) && (hold_age_d[b] != '1) && (opener_wr_d[b] == drain_d);
+        hold_over_q[b] <= (hits_d[b] != '0) || (hold_age_d[b] == '1);
+        pre_hold_q[b] <= (hits_d[b] == '0) && (hold_age_d[b] != '1) &&
+                         (opener_cross_d[b] || (opener_wr_d[b] == drain_d));
       end
     end
   end
@@ -249,12 +262,17 @@ module qs_scheduler
   logic [NUM_BANKS-1:0] bank_miss_ok;
   logic [NUM_BANKS-1:0] bank_miss_urgent_ok;
 
-  // held winners whose CAS issued in the previous cycle
-  logic [NUM_BANK_GROUPS-1:0] held_issued;
+  // The previous cycle's CAS is an input that arrives late, so every cap term is formed from
+  // registers for both cases and the CAS to the bank selects between them last. A held record
+  // that was kept in the previous cycle and whose bank took that CAS is the CAS itself.
+  logic [NUM_BANK_GROUPS-1:0] held_kept_q;
+  logic [NUM_BANK_GROUPS-1:0] held_kept_d;
 
-  always_comb begin
-    for (int unsigned g = 0; g < NUM_BANK_GROUPS; g++) begin
-      held_issued[g] = issue.cas_valid && (issue.cas_entry == cas_win_q[g].entry);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_kept_q <= '0;
+    end else begin
+      held_kept_q <= held_kept_d;
     end
   end
 
@@ -263,9 +281,14 @@ module qs_scheduler
       logic [BANK_GROUP_W-1:0] group;
       logic cas_here;
       logic cas_issued;
-      logic capped;
-      logic capped_held;
       logic miss_waits;
+      logic end_none;
+      logic end_one;
+      logic end_held;
+      logic cap_end;
+      logic cap_end_held;
+      logic capped_held;
+      logic capped_soon;
       logic urgent_end;
       logic rd_base;
       logic wr_base;
@@ -276,35 +299,41 @@ module qs_scheduler
       cas_here = cas_win_q[group].valid && (cas_win_q[group].ba == BA_W'(b));
       cas_issued = issue.cas_valid && (issue.cas_bank == BANK_W'(b));
 
-      // The cap counts last cycle's CAS, and for a new winner also the held one, unless the held
-      // one is that CAS.
-      capped_held = cap_ahead_q[b][0] || (cas_issued && cap_ahead_q[b][1]);
-      capped = capped_held || (cas_here && !held_issued[group] &&
-                               (cas_issued ? cap_ahead_q[b][2] : cap_ahead_q[b][1]));
-
-      // a capped streak stops once a miss waits for the bank, and a streak that has served a
-      // CAS also stops for an escalated miss
+      // A capped streak stops once a miss waits for the bank. The cap counts the previous
+      // cycle's CAS, and for a new winner also the held one.
       miss_waits = pre_want_q[b] || miss_seen_q[b];
-      urgent_end = pre_want_q[b] && pre_urgent_q[b] && served_q[b];
+      end_none = miss_waits && (cap_ahead_q[b][0] || (cas_here && cap_ahead_q[b][1]));
+      end_one = miss_waits && (cap_ahead_q[b][1] || (cas_here && !held_kept_q[group] && cap_ahead_q[b][2]));
+      end_held = miss_waits && (cas_issued ? cap_ahead_q[b][1] : cap_ahead_q[b][0]);
+      cap_end = cas_issued ? end_one : end_none;
+      cap_end_held = end_held;
+      capped_held = cas_issued ? cap_ahead_q[b][1] : cap_ahead_q[b][0];
+      capped_soon = cap_ahead_q[b][1] || (cas_here && cap_ahead_q[b][2]);
+
+      // A streak also stops for an escalated miss once the row has served a CAS or its hold
+      // has run out, so an opener that keeps losing stage two cannot hold the escalated miss
+      // back beyond the bound.
+      urgent_end = pre_want_q[b] && pre_urgent_q[b] && hold_over_q[b];
       rd_base = te_cq_bank_open[b] && bank_rd_soon[b] && !bank_blocked[b];
       wr_base = te_cq_bank_open[b] && bank_wr_soon[b] && !bank_blocked[b];
-      bank_cross_rd_ok[b] = rd_base && !(miss_waits && capped);
-      bank_cross_wr_ok[b] = wr_base && !(miss_waits && capped);
-      bank_held_cross_rd_ok[b] = rd_base && !(miss_waits && capped_held);
-      bank_held_cross_wr_ok[b] = wr_base && !(miss_waits && capped_held);
+      bank_cross_rd_ok[b] = rd_base && !cap_end;
+      bank_cross_wr_ok[b] = wr_base && !cap_end;
+      bank_held_cross_rd_ok[b] = rd_base && !cap_end_held;
+      bank_held_cross_wr_ok[b] = wr_base && !cap_end_held;
       bank_rd_ok[b] = bank_cross_rd_ok[b] && !urgent_end;
       bank_wr_ok[b] = bank_cross_wr_ok[b] && !urgent_end;
       bank_held_rd_ok[b] = bank_held_cross_rd_ok[b] && !urgent_end;
       bank_held_wr_ok[b] = bank_held_cross_wr_ok[b] && !urgent_end;
 
       // An open row closes for a miss once its hold has ended and no hit of the group's CAS
-      // winner waits on it. A capped row takes the miss before its PRE is ready, because its
-      // streak only stops once a miss waits.
+      // winner waits on it. A row near its cap lets the miss leaf in before its PRE is ready,
+      // because its streak only stops once a miss waits. That early term counts the previous
+      // cycle's CAS whether or not it was to the bank, to keep the late input off the trees.
       pre_base = !bank_blocked[b] && te_cq_bank_open[b] && !pre_hold_q[b];
       bank_pre_ok[b] = pre_base && te_sch_pre_rdy[b] && (capped_held || !cas_here);
       bank_act_ok[b] = !bank_blocked[b] && !te_cq_bank_open[b] && te_sch_act_rdy[b] &&
                        !rh_sch_act_block[b];
-      bank_miss_ok[b] = bank_act_ok[b] || (pre_base && (capped || (te_sch_pre_rdy[b] && !cas_here)));
+      bank_miss_ok[b] = bank_act_ok[b] || (pre_base && (capped_soon || (te_sch_pre_rdy[b] && !cas_here)));
 
       // an escalated miss may close any row whose hold has ended
       bank_pre_urgent_ok[b] = bank_pre_ok[b] || (pre_base && te_sch_pre_rdy[b]);
@@ -771,7 +800,7 @@ module qs_scheduler
       end else begin
         held_ready = cas_next.is_rd ? bank_held_rd_ok[held_cas_bank] : bank_held_wr_ok[held_cas_bank];
       end
-      if (held_issued[g] || !held_ready ||
+      if ((issue.cas_valid && issue.cas_entry == cas_next.entry) || !held_ready ||
           ((cas_next.entry >= ENT_W'(RQ_DEPTH)) != (drain_q != cas_next.any_batch)) ||
           (cas_next.is_rd ? hold_rd_q : hold_wr_q)) begin
         cas_next.valid = 1'b0;
@@ -803,9 +832,11 @@ module qs_scheduler
       // bank is looked up within each group, so no lookup spans the 64 banks.
       cross_bank = {BANK_GROUP_W'(g), cross_cas_rec.pay.ba};
       cross_ready = cross_cas_rec.pay.is_rd ? bank_cross_rd_ok[cross_bank] : bank_cross_wr_ok[cross_bank];
+      held_kept_d[g] = !cas_served_q[g];
       if (cross_cas_win.valid && cross_ready && cross_cas_rec.group == BANK_GROUP_W'(g) &&
           (!cas_next.valid || !cas_next.prio[PRIO_W-1] || cross_cas_win.prio[PRIO_W-1])) begin
         cas_next = cross_cas_win;
+        held_kept_d[g] = 1'b0;
       end
 
       cas_bank = {BANK_GROUP_W'(g), cas_next.ba};
@@ -840,13 +871,17 @@ module qs_scheduler
           (!miss_next.valid || !miss_next.prio[PRIO_W-1] || cross_miss_win.prio[PRIO_W-1])) begin
         miss_next = cross_miss_win;
       end
+
+      // A record chosen for one direction does not outlive a turn of the batch. The PRE of the
+      // turn cycle may still go, because it serves either direction.
       miss_rec_d[g] = miss_next;
+      miss_rec_d[g].valid = miss_next.valid && !batch_turn;
 
       // the miss is an ACT on a closed bank and a PRE on an open one
       miss_bank = {BANK_GROUP_W'(g), miss_next.ba};
       miss_open = te_cq_bank_open[miss_bank];
       act_win_d[g] = miss_next;
-      act_win_d[g].valid = miss_next.valid && !miss_open && bank_act_ok[miss_bank];
+      act_win_d[g].valid = miss_next.valid && !batch_turn && !miss_open && bank_act_ok[miss_bank];
 
       // banks a refresh needs closed go first
       pre_win_d[g] = '0;
