@@ -142,23 +142,29 @@ module qs_scheduler_chk
   localparam int unsigned RUN_W = 3;
   localparam int unsigned MISS_RUN = 4;
 
+  logic drain_p1;
   logic [NUM_BANKS-1:0] unserved_q;
   logic [NUM_BANKS-1:0] opener_wr_q;
+  logic [NUM_BANKS-1:0] opener_cross_q;
   logic [NUM_BANKS-1:0][AGE_W-1:0] open_age_q;
   logic [NUM_BANKS-1:0][COUNT_W-1:0] cas_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      drain_p1 <= 1'b0;
       unserved_q <= '0;
       opener_wr_q <= '0;
+      opener_cross_q <= '0;
       open_age_q <= '0;
       cas_count_q <= '0;
     end else begin
+      drain_p1 <= sch_il_drain;
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
         if (open_age_q[b] != '1) open_age_q[b] <= open_age_q[b] + 1'b1;
         if (il_sch_issue.act_valid && il_sch_issue.act_bank == BANK_W'(b)) begin
           unserved_q[b] <= 1'b1;
           opener_wr_q[b] <= (il_sch_issue.act_entry >= ENT_W'(RQ_DEPTH));
+          opener_cross_q[b] <= ((il_sch_issue.act_entry >= ENT_W'(RQ_DEPTH)) != drain_p1);
           open_age_q[b] <= '0;
           cas_count_q[b] <= '0;
         end else if (il_sch_issue.cas_valid && il_sch_issue.cas_bank == BANK_W'(b)) begin
@@ -169,8 +175,10 @@ module qs_scheduler_chk
     end
   end
 
-  // a row held for its opener: not served, the opener's table is the batch direction, and the
-  // hold has run for less than its shortest bound
+  // A row held for its opener: not served, the hold younger than its shortest bound, and the
+  // opener able to issue, because its table is the batch direction or it opened the row as a
+  // crossing command. An ACT in cycle t was chosen in the direction of cycle t - 1, because the
+  // miss records are dropped when the batch turns.
   logic [NUM_BANKS-1:0] held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -178,7 +186,8 @@ module qs_scheduler_chk
       held_q <= '0;
     end else begin
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        held_q[b] <= unserved_q[b] && (opener_wr_q[b] == sch_il_drain) && (open_age_q[b] < AGE_W'(HOLD_MIN));
+        held_q[b] <= unserved_q[b] && (opener_cross_q[b] || opener_wr_q[b] == sch_il_drain) &&
+                     (open_age_q[b] < AGE_W'(HOLD_MIN));
       end
     end
   end
@@ -192,8 +201,9 @@ module qs_scheduler_chk
       sch_il_pre_win[g].valid && !sch_il_pre_win[g].forced |-> !held_q[{GROUP_ID, sch_il_pre_win[g].ba}]);
   end
 
-  // Cycles in a row with a miss of the batch direction queued for each bank. A miss present for
-  // four cycles has been seen by its group's miss tree, so the bank's streak stops at the cap.
+  // Cycles in a row with a miss leaf of the batch direction (valid, cas_ok, no row hit) for each
+  // bank. A leaf present for four cycles has been seen by its group's miss tree, so the bank's
+  // streak stops at the cap.
   logic [NUM_BANKS-1:0] miss_now;
   logic [NUM_BANKS-1:0][RUN_W-1:0] miss_run_q;
   logic [NUM_BANKS-1:0][RUN_W-1:0] miss_run_p1;
