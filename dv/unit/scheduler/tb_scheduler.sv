@@ -1338,13 +1338,62 @@ module tb_scheduler;
     credit_random = 1;
   endtask
 
-  // A row opened for a read while a drain starts is closed for the writes of another row of its
-  // bank, and everything completes.
-  task automatic test_drain_on_read_row();
-    int r;
+  // Two partial writes to rows of one bank that reads wait for, in a read batch that other reads
+  // keep going. Both cross the batch, and each row must serve its opener's RMW read before a PRE
+  // for the other write closes it.
+  task automatic test_pre_before_crossing(int rcd, string name);
+    qs_timing_cfg_t t;
+    int x;
+    int y;
     int acts_before;
     int n;
-    reset_all(tb_perf_timing());
+    t = tb_perf_timing();
+    t.rcd = rcd;
+    t.rp = 28;
+    t.ras = 28;
+    t.rc = 74;
+    reset_all(t);
+    cfg.sched.page_policy = PAGE_OPEN;
+    credit_random = 0;
+    keep_reads(0, 5, 0, 9, 4);
+    repeat (20) begin
+      @(negedge clk);
+      keep_reads(0, 5, 0, 9, 4);
+    end
+    early_pres = 0;
+    acts_before = acts_on_rank[0];
+    x = insert(1, 0, 2, 3, 120, 1, CLS_NORMAL, 1);
+    @(negedge clk);
+    y = insert(1, 0, 2, 3, 121, 1, CLS_NORMAL, 1);
+    n = 0;
+    while (wq[x].valid || wq[y].valid) begin
+      @(negedge clk);
+      keep_reads(0, 5, 0, 9, 4);
+      if (drain) $fatal(1, "%s: a drain started", name);
+      if (++n > 600)
+        $fatal(1, "%s: writes not served after 600 cycles, %0d ACTs and %0d early PREs", name,
+               acts_on_rank[0] - acts_before, early_pres);
+    end
+    if (early_pres != 0) $fatal(1, "%s: %0d PREs to a row that had not served its opener", name, early_pres);
+    $display("%s: both writes served after %0d cycles with %0d ACTs", name, n, acts_on_rank[0] - acts_before);
+    credit_random = 1;
+    wait_empty(name, 2000);
+  endtask
+
+  // A row opened for a read while a drain starts is closed for the writes of another row of its
+  // bank. The read cannot issue in the drain, so the first write must not wait for it.
+  task automatic test_drain_on_read_row();
+    qs_timing_cfg_t t;
+    int r;
+    int acts_before;
+    int wr_before;
+    int n;
+    t = tb_perf_timing();
+    t.rcd = 27;
+    t.rp = 28;
+    t.ras = 28;
+    t.rc = 74;
+    reset_all(t);
     cfg.sched.page_policy = PAGE_OPEN;
     credit_random = 0;
     acts_before = acts_on_rank[0];
@@ -1354,13 +1403,20 @@ module tb_scheduler;
       @(negedge clk);
       if (++n > 200) $fatal(1, "drain on a read row: no ACT");
     end
+    wr_before = served_wr;
     for (int i = 0; i < 50; i++) void'(insert(1, 0, 6, 2, 71));
+    n = 0;
+    while (served_wr == wr_before) begin
+      @(negedge clk);
+      if (++n > 150) $fatal(1, "drain on a read row: no WR within 150 cycles of the drain");
+    end
+    if (!rq[r].valid) $fatal(1, "drain on a read row: the drain waited for the read");
+    $display("drain on a read row: first WR %0d cycles after the writes, before the read", n);
     n = 0;
     while (rq[r].valid || wq_count() != 0) begin
       @(negedge clk);
       if (++n > 4000) $fatal(1, "drain on a read row: %0d writes and the read left after 4000 cycles", wq_count());
     end
-    $display("drain on a read row: done after %0d cycles, read first: %0d", n, last_rd_cycle < last_wr_cycle);
     credit_random = 1;
   endtask
 
@@ -1924,6 +1980,8 @@ module tb_scheduler;
     test_pre_before_cas(28, PAGE_OPEN, 0, 1, 0, "pre before rd, escalated miss");
     test_pre_before_cas(28, PAGE_OPEN, 1, 0, 0, "pre before wr");
     test_pre_before_cas(28, PAGE_OPEN, 0, 0, 60, "pre before rd, credit held");
+    test_pre_before_crossing(27, "pre before crossing rd, tRCD 27");
+    test_pre_before_crossing(43, "pre before crossing rd, tRCD 43");
     test_drain_on_read_row();
     test_cap_in_flight(tb_perf_timing(), 6, 2, "cap in flight");
     test_cap_in_flight(tb_perf_timing(), 12, 5, "cap in flight 12 then 5");
