@@ -501,16 +501,16 @@ Stage one sees the queue through two views of 96 leaves. The batch view holds th
 
 Per-bank conditions are formed once per bank from the timing engine's soon bits (``te_sch_*_rdy``, legal in the cycle after the coming one), the bank table, the hit counters and the previous cycle's issue record. A bank that received a command in the previous cycle or is in the close mask is blocked.
 
-The hit counter of a bank counts the CASes of the issue record since the bank's last ACT. Stage one registers a winner before the previous one has issued, so up to two CASes to a bank are not yet counted: the CAS of the previous cycle, and the group's held winner, which may issue in the current cycle. The counter is compared with ``HIT_CAP`` less zero, one and two, and these compares are registered with the counter, because they feed the trees and the configuration input arrives late in the cycle. A bank is at its cap for its held winner when the counter plus the previous cycle's CAS reaches the cap, and for a new winner when the held winner on the bank also counts. A new winner of the same entry as the held one is therefore counted twice, so when the last CAS under the cap loses stage two in the cycle its tree turns, it waits for the next turn and the PRE may go first. A new ``HIT_CAP`` applies to the winners formed from the cycle after it reaches the unit input.
+The hit counter of a bank counts the CASes of the issue record since the bank's last ACT. Stage one registers a winner before the previous one has issued, so up to two CASes to a bank are not yet counted: the CAS of the previous cycle, and the group's held winner, which may issue in the current cycle. The counter is compared with ``HIT_CAP`` less zero, one and two, and these compares are registered with the counter, because they feed the trees and the configuration input arrives late in the cycle. A bank is at its cap for its held winner when the counter plus the previous cycle's CAS reaches the cap, and for a new winner when the held winner on the bank also counts. A new winner of the same entry as the held one is therefore counted twice, so when the last CAS under the cap loses stage two in the cycle its tree turns, it waits for the next turn and the PRE may go first. The compares are loaded from the ``HIT_CAP`` input and the counter's next value, so a new cap applies to the winners formed from the cycle after it reaches the unit input, and at most two CASes chosen under the old cap issue after that.
 
-A row is held for the entry that opened it. From its ACT until the first CAS to the bank no PRE is offered for a miss, escalated or not, because with tRCD ending after tRAS a PRE for another row could otherwise close every row before its RD and neither request would ever be served. The hold lapses while the table of the opening entry (taken from the ACT's entry number) is not the batch direction, so a drain can close a row opened for a read and a read batch one opened for a write, and it lapses for good on the third tick of a free-running 64-cycle counter after the ACT, between 129 and 192 cycles later. An entry that opened its row as a crossing command therefore holds it only once the batch has turned to its own table. The hold is one flop per bank, set from the next-cycle values of the counter, the opener's table and the direction.
+A row is held for the entry that opened it. From its ACT until the first CAS to the bank no PRE is offered for a miss, escalated or not, because with tRCD ending after tRAS a PRE for another row could otherwise close every row before its CAS and neither request would ever be served. An entry of the batch view cannot issue while the batch has turned to the other table, so its hold is suspended then and resumes if the batch turns back. A drain can therefore close a row opened for a read, and a read batch one opened for a write. An entry that opened its row as a crossing command can issue in either direction and keeps its hold. The hold ends on the third tick of a free-running 64-cycle counter after the ACT, between 129 and 192 cycles later. Miss records are dropped when the batch turns, so the ACT of cycle t was chosen in the direction of cycle t - 1, and the opener counts as crossing when its table differs from that direction. The hold is one flop per bank, set from the next-cycle values of the counter, the opener's table and the direction.
 
 Every leaf selects its table with its own copies of the direction flop, one for the batch view and one for the crossing view. Each copy is an instance of ``qs_sch_drain_copy``, which synthesis keeps as a level of hierarchy so that the copies are not merged back into one flop. A bound assertion checks that every copy equals ``sch_il_drain``. The phase counters that turn the trees over their bank groups are copied the same way, because the next phase is known a cycle ahead. Every tree has one copy per slice of 16 leaves, which selects the bank conditions of the slice's group and drives the group compare of its leaves, and every bank group has one copy that selects between a new and a held record. No assertion checks the phase copies.
 
-* RD or WR ready: the bank is open, its soon bit is set, it is not blocked, and its streak has not ended. A streak ends when the bank is at its hit cap and a miss waits for it, or when the group's miss record wants the bank for an escalated miss and the row has served a CAS. A miss waits when the group's miss record wants the bank or when the bank held a miss leaf in the last pass of the group's miss tree, which each group has every four cycles. The cap also ends streaks of crossing commands, and the escalated miss does not. In the cycle after a CAS to the bank's group, the soon bit of the cycle before also counts.
+* RD or WR ready: the bank is open, its soon bit is set, it is not blocked, and its streak has not ended. A streak ends when the bank is at its hit cap and a miss waits for it, or when the group's miss record wants the bank for an escalated miss and the row has served a CAS or its hold has ended. An escalated miss therefore waits at most the bound of the hold for an opener that keeps losing stage two. A miss waits when the group's miss record wants the bank or when the bank held a miss leaf in the last pass of the group's miss tree, which each group has every four cycles. The cap also ends streaks of crossing commands, and the escalated miss does not. In the cycle after a CAS to the bank's group, the soon bit of the cycle before also counts.
 * ACT ready: the bank is closed, its soon bit is set, it is not blocked and the refresh unit does not block ACTs to it.
 * PRE ready: the bank is open, its PRE soon bit is set, it is not blocked, its row is not held, and the group's CAS winner is on another bank or the bank is at its hit cap for that winner.
-* Miss ready: ACT ready, or the PRE condition without its soon bit when the bank is at its hit cap for a new winner. An escalated miss is also ready on any open row that is not held.
+* Miss ready: ACT ready, or the PRE condition without its soon bit when the bank is at its hit cap for a new winner. An escalated miss is also ready on any open row that is not held, and its PRE is ready there once the PRE soon bit is set, whatever the group's CAS winner.
 
 Each tree (``qs_sch_group_pick``) serves one bank group in a cycle. It selects the leaves of that group and looks up their bank among the group's four conditions by the 2-bit bank address, so no leaf reads a 64-bank vector. The key is the entry's ``urgent``, ``high`` and ``tier`` bits from the summary, then one rotation bit, set when the leaf index is below the index that last received a CAS (or ACT) in the group. A tie goes to the higher index, so entries of one key are served in descending index order from the last served entry, wrapping at the top. An escalated entry is therefore served within one pass over the escalated entries of its group. The rotation compare is split into the upper index bits and the lowest three, and both parts are registered per tree a cycle ahead from the last served index of the group that the tree serves next, so each leaf forms its rotation bit with one gate.
 
@@ -536,7 +536,7 @@ The pick itself (``qs_sch_prio_pick``) finds every level at once. The scheduler 
      - 1
      - All groups. Its winner's bank is checked after the pick, within each group.
 
-A group that is not served in a cycle keeps its record from the previous cycle. A held CAS record is dropped when its entry's CAS issued, its bank is no longer ready for it, the batch turned or a hold covers its direction. A new record needs no such check, because the trees and the crossing pick look at the bank before they choose. A held miss record is dropped when its ACT issued or its bank is blocked. A CAS tree serves each group every second cycle. A CAS holds the other banks of its group for tCCD_L, and when that ends three or more cycles later it can end on either parity of the turn. The soon bit of the cycle before the CAS therefore also makes a bank ready in the cycle after it, so a winner is in place by the first legal cycle (with tCCD_L of 17 nCK the next RD of the group follows three cycles later, not four). Stage two still requires the legal bit, and a winner formed this way that is not yet ready only holds its group's record for a cycle. The crossing winner replaces its group's record unless that record is escalated and the crossing one is not.
+A group that is not served in a cycle keeps its record from the previous cycle. A held CAS record is dropped when its entry's CAS issued, its bank is no longer ready for it, the batch turned or a hold covers its direction. A new record needs no such check, because the trees and the crossing pick look at the bank before they choose. A held miss record is dropped when its ACT issued, its bank is blocked or the batch turns. A CAS tree serves each group every second cycle. A CAS holds the other banks of its group for tCCD_L, and when that ends three or more cycles later it can end on either parity of the turn. The soon bit of the cycle before the CAS therefore also makes a bank ready in the cycle after it, so a winner is in place by the first legal cycle (with tCCD_L of 17 nCK the next RD of the group follows three cycles later, not four). Stage two still requires the legal bit, and a winner formed this way that is not yet ready only holds its group's record for a cycle. The crossing winner replaces its group's record unless that record is escalated and the crossing one is not.
 
 Every cycle each record is checked again against the current bank conditions, and only a record whose bank is ready leaves as a winner. The miss record becomes the ACT winner when its bank is closed and ACT ready, and the PRE winner when its bank is open and PRE ready. A bank that maintenance asks to close, that is open and whose PRE soon bit is set takes the PRE winner's place with the forced flag. While CTRL.HOLD is set, an open bank with PRE soon and no entry of either queue takes the place next, as an urgent PRE without the forced flag, so rows left open by the open-page policy close without waiting for a refresh. The per-bank queue bits behind it are registered from the summary, like the work bits of the maintenance choice. The CAS winner's row is the timing engine's open row of its bank, and its column and source come from the tree.
 

@@ -550,6 +550,28 @@ On seeds 1 to 3 of ``make test-unit UNITS=scheduler`` all 18,688 checks of each 
 
 The cases cover the read table in a read batch. The write table in a drain, the crossing view and the held and replaced records of :doc:`design` are not covered, and :doc:`design` does not say whether the rotation pointer of a drain holds the write-table index or the entry index (write entries follow the 96 reads).
 
+Row hold and hit cap
+~~~~~~~~~~~~~~~~~~~~
+
+A slot monitor keeps, for every bank, whether its row has served an RD or WR since its ACT, and counts a PRE to a row that has not as early. It also records the streak lengths of one chosen bank, the CASes between two of its ACTs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Input and expected result
+   * - PRE before the CAS
+     - tRCD 27, tRP 28, tRC 74 and tRAS 28 to 31 nCK, where the PRE of a bank is legal a cycle before the RD of the row just opened. One read of row 100 and, a cycle later, one of row 101 of the same bank. Both must be served within 600 cycles with two ACTs and no early PRE. The case runs with tRAS 28 to 31 under the open page policy, and with tRAS 28 under the closed and adaptive policies, with the second read escalated, with two writes instead of reads, and with the ECC credit held for 60 cycles after the first ACT.
+   * - PRE before a crossing CAS
+     - tRP 28, tRAS 28, tRC 74 and tRCD 27 or 43 nCK. Reads to another bank group keep a read batch going, and two partial writes with ``wr_dep`` to rows 120 and 121 of one bank cross it, each with its RMW read and then its WR. No drain may start, both writes must complete within 600 cycles, and no PRE may close a row before its RMW read.
+   * - drain on a read row
+     - the same timing. A read opens its row, then 50 writes to another row of the bank start a drain. The first WR must issue within 150 cycles and before the read, because the read cannot issue in the drain, and everything must complete.
+   * - cap in flight
+     - reads to two rows of one bank are kept at 16 each, so a miss always waits. Every streak must be at most HIT_CAP long and at least half of the streaks must reach it, at caps 6, 12 and 16 (the last with tCCD_L of 8 nCK). After 1,500 cycles the cap is rewritten to 2, 5 and 1, and the streaks that open four or more cycles after the write are judged against the new cap.
+
+Against the sources before the row hold, on seed 1, the PRE-before-CAS cases with tRAS 28 fail with 50 ACTs and 50 early PREs in 600 cycles (56 and 55 with the credit held), and the cap cases find streaks of 9 at a cap of 6, 15 at 12, 7 at 5, 19 at 16 and 3 at 1. The cases with tRAS 29 to 31 were not run alone on those sources. The drain case passes on them too, and it guards the exception of the hold for an opener in the other table.
+
 Cover points
 ------------
 
