@@ -570,7 +570,7 @@ A slot monitor keeps, for every bank, whether its row has served an RD or WR sin
    * - cap in flight
      - reads to two rows of one bank are kept at 16 each, so a miss always waits. Every streak must be at most HIT_CAP long and at least half of the streaks must reach it, at caps 6, 12 and 16 (the last with tCCD_L of 8 nCK). After 1,500 cycles the cap is rewritten to 2, 5 and 1, and the streaks that open four or more cycles after the write are judged against the new cap.
 
-Against the sources before the row hold, on seed 1, the PRE-before-CAS cases with tRAS 28 fail with 50 ACTs and 50 early PREs in 600 cycles (56 and 55 with the credit held), and the cap cases find streaks of 9 at a cap of 6, 15 at 12, 7 at 5, 19 at 16 and 3 at 1. The cases with tRAS 29 to 31 were not run alone on those sources. The drain case passes on them too, and it guards the exception of the hold for an opener in the other table.
+Against the sources before the row hold, on seed 1, the PRE-before-CAS cases with tRAS 28 fail with 50 ACTs and 50 early PREs in 600 cycles (56 and 55 with the credit held), the crossing cases fail with 60 ACTs and 60 early PREs, and the cap cases find streaks of 9 at a cap of 6, 15 at 12, 7 at 5, 19 at 16 and 3 at 1. The cases with tRAS 29 to 31 were not run alone on those sources. The drain case passes on them too, and it guards the exception of the hold for an opener in the other table.
 
 Cover points
 ------------
