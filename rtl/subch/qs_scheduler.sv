@@ -139,66 +139,205 @@ module qs_scheduler
     end
   end
 
-  // The hit cap is registered here because its compare feeds the miss trees, which leave no
-  // room for the input delay of the configuration. A new cap therefore applies a cycle later.
-  logic [HIT_W-1:0] hit_cap_q;
+  // Row-hit streaks. The counters follow the issue record, which is a cycle old, and stage one
+  // registers a new winner before its last one has issued, so up to two CASes to a bank are not
+  // yet counted. The cap compares are registered for the count plus zero, one and two CASes, and
+  // each bank adds the CASes in flight in this cycle.
+  localparam int unsigned AHEAD = 3;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hit_cap_q <= '0;
-    end else if (hit_cap_q != cfg.sched.hit_cap) begin
-      hit_cap_q <= cfg.sched.hit_cap;
+  logic [NUM_BANKS-1:0][HIT_W-1:0] hits_d;
+  logic [AHEAD-1:0][HIT_W-1:0] cap_less;
+  logic [NUM_BANKS-1:0][AHEAD-1:0] cap_ahead_d;
+  logic [NUM_BANKS-1:0][AHEAD-1:0] cap_ahead_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < AHEAD; k++) begin
+      cap_less[k] = (cfg.sched.hit_cap > HIT_W'(k)) ? cfg.sched.hit_cap - HIT_W'(k) : '0;
+    end
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      hits_d[b] = hits_q[b];
+      if (issue.act_valid && issue.act_bank == BANK_W'(b)) hits_d[b] = '0;
+      else if (issue.cas_valid && issue.cas_bank == BANK_W'(b) && hits_q[b] != '1) hits_d[b] = hits_q[b] + 1'b1;
+      for (int unsigned k = 0; k < AHEAD; k++) begin
+        cap_ahead_d[b][k] = (cfg.sched.hit_cap != '0) && (hits_d[b] >= cap_less[k]);
+      end
     end
   end
 
-  // per-bank conditions
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hits_q <= '0;
+      cap_ahead_q <= '0;
+    end else begin
+      hits_q <= hits_d;
+      cap_ahead_q <= cap_ahead_d;
+    end
+  end
+
+  // A row keeps its PRE back until the first CAS to the bank after its ACT, so a miss to another
+  // row cannot close it while the opener waits for its RD or WR (tRCD can end after tRAS). An
+  // opener of the batch view cannot issue while the batch has turned to the other table, so its
+  // hold is suspended then. A crossing opener can issue in either direction and keeps its hold.
+  // The hold ends on the third tick of 64 cycles after the ACT.
+  localparam int unsigned TICK_W = 6;
+  localparam int unsigned HOLD_AGE_W = 2;
+
+  logic [TICK_W-1:0] hold_tick_q;
+  logic drain_prev_q;
+  logic [NUM_BANKS-1:0] opener_wr_q;
+  logic [NUM_BANKS-1:0] opener_cross_q;
+  logic [NUM_BANKS-1:0][HOLD_AGE_W-1:0] hold_age_q;
+  logic [NUM_BANKS-1:0] pre_hold_q;
+  logic [NUM_BANKS-1:0] hold_over_q;
+  logic [NUM_BANKS-1:0] opener_wr_d;
+  logic [NUM_BANKS-1:0] opener_cross_d;
+  logic [NUM_BANKS-1:0][HOLD_AGE_W-1:0] hold_age_d;
+
+  // Miss records are dropped when the batch turns, so the ACT of cycle t was chosen in the
+  // direction of cycle t - 1, which is the direction a cycle before the issue record.
+  always_comb begin
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      opener_wr_d[b] = opener_wr_q[b];
+      opener_cross_d[b] = opener_cross_q[b];
+      hold_age_d[b] = hold_age_q[b];
+      if (issue.act_valid && issue.act_bank == BANK_W'(b)) begin
+        opener_wr_d[b] = (issue.act_entry >= ENT_W'(RQ_DEPTH));
+        opener_cross_d[b] = ((issue.act_entry >= ENT_W'(RQ_DEPTH)) != drain_prev_q);
+        hold_age_d[b] = '0;
+      end else if (hold_tick_q == '1 && hold_age_q[b] != '1) begin
+        hold_age_d[b] = hold_age_q[b] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_tick_q <= '0;
+      drain_prev_q <= 1'b0;
+      opener_wr_q <= '0;
+      opener_cross_q <= '0;
+      hold_age_q <= '0;
+      pre_hold_q <= '0;
+      hold_over_q <= '0;
+    end else begin
+      hold_tick_q <= hold_tick_q + 1'b1;
+      drain_prev_q <= drain_q;
+      opener_wr_q <= opener_wr_d;
+      opener_cross_q <= opener_cross_d;
+      hold_age_q <= hold_age_d;
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        hold_over_q[b] <= (hits_d[b] != '0) || (hold_age_d[b] == '1);
+        pre_hold_q[b] <= (hits_d[b] == '0) && (hold_age_d[b] != '1) &&
+                         (opener_cross_d[b] || (opener_wr_d[b] == drain_d));
+      end
+    end
+  end
+
+  // banks that held a miss leaf when their group last passed its miss tree
+  logic [NUM_BANKS-1:0] miss_seen_q;
+  logic [NUM_BANKS-1:0] miss_seen_d;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_seen_q <= '0;
+    end else begin
+      miss_seen_q <= miss_seen_d;
+    end
+  end
+
+  // per-bank conditions, in two kinds where a CAS winner may already be in flight: for a new
+  // winner and for the held one
   logic [NUM_BANKS-1:0] bank_blocked;
   logic [NUM_BANKS-1:0] bank_rd_ok;
   logic [NUM_BANKS-1:0] bank_wr_ok;
+  logic [NUM_BANKS-1:0] bank_held_rd_ok;
+  logic [NUM_BANKS-1:0] bank_held_wr_ok;
   logic [NUM_BANKS-1:0] bank_cross_rd_ok;
   logic [NUM_BANKS-1:0] bank_cross_wr_ok;
+  logic [NUM_BANKS-1:0] bank_held_cross_rd_ok;
+  logic [NUM_BANKS-1:0] bank_held_cross_wr_ok;
   logic [NUM_BANKS-1:0] bank_act_ok;
   logic [NUM_BANKS-1:0] bank_pre_ok;
   logic [NUM_BANKS-1:0] bank_pre_urgent_ok;
   logic [NUM_BANKS-1:0] bank_miss_ok;
   logic [NUM_BANKS-1:0] bank_miss_urgent_ok;
 
+  // The previous cycle's CAS is an input that arrives late, so every cap term is formed from
+  // registers for both cases and the CAS to the bank selects between them last. A held record
+  // that was kept in the previous cycle and whose bank took that CAS is the CAS itself.
+  logic [NUM_BANK_GROUPS-1:0] held_kept_q;
+  logic [NUM_BANK_GROUPS-1:0] held_kept_d;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_kept_q <= '0;
+    end else begin
+      held_kept_q <= held_kept_d;
+    end
+  end
+
   always_comb begin
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
       logic [BANK_GROUP_W-1:0] group;
-      logic capped;
-      logic streak_end;
       logic cas_here;
-      logic served;
+      logic cas_issued;
+      logic miss_waits;
+      logic end_none;
+      logic end_one;
+      logic end_held;
+      logic cap_end;
+      logic cap_end_held;
+      logic capped_held;
+      logic capped_soon;
+      logic urgent_end;
+      logic rd_base;
+      logic wr_base;
       logic pre_base;
 
       group = BANK_GROUP_W'(b >> BA_W);
       bank_blocked[b] = issue.changed[b] || issue.close[b];
-      capped = (hit_cap_q != '0) && (hits_q[b] >= hit_cap_q);
-      served = (hits_q[b] != '0);
-
-      // a capped streak, or any streak an escalated miss waits behind, stops taking hits
-      // once the miss wants the bank
-      streak_end = pre_want_q[b] && (capped || pre_urgent_q[b]);
-      bank_cross_rd_ok[b] = te_cq_bank_open[b] && bank_rd_soon[b] && !bank_blocked[b];
-      bank_cross_wr_ok[b] = te_cq_bank_open[b] && bank_wr_soon[b] && !bank_blocked[b];
-      bank_rd_ok[b] = bank_cross_rd_ok[b] && !streak_end;
-      bank_wr_ok[b] = bank_cross_wr_ok[b] && !streak_end;
-
-      // an open row closes for a miss once it has served a hit and no hit of the group's
-      // CAS winner waits on it. A capped row takes the miss before its PRE is ready, because
-      // its streak only stops once a miss wants the bank.
       cas_here = cas_win_q[group].valid && (cas_win_q[group].ba == BA_W'(b));
-      pre_base = !bank_blocked[b] && te_cq_bank_open[b] && (served || !cas_win_q[group].valid);
-      bank_pre_ok[b] = pre_base && te_sch_pre_rdy[b] && (capped || !cas_here);
+      cas_issued = issue.cas_valid && (issue.cas_bank == BANK_W'(b));
+
+      // A capped streak stops once a miss waits for the bank. The cap counts the previous
+      // cycle's CAS, and for a new winner also the held one.
+      miss_waits = pre_want_q[b] || miss_seen_q[b];
+      end_none = miss_waits && (cap_ahead_q[b][0] || (cas_here && cap_ahead_q[b][1]));
+      end_one = miss_waits && (cap_ahead_q[b][1] || (cas_here && !held_kept_q[group] && cap_ahead_q[b][2]));
+      end_held = miss_waits && (cas_issued ? cap_ahead_q[b][1] : cap_ahead_q[b][0]);
+      cap_end = cas_issued ? end_one : end_none;
+      cap_end_held = end_held;
+      capped_held = cas_issued ? cap_ahead_q[b][1] : cap_ahead_q[b][0];
+      capped_soon = cap_ahead_q[b][1] || (cas_here && cap_ahead_q[b][2]);
+
+      // A streak also stops for an escalated miss once the row has served a CAS or its hold
+      // has run out, so an opener that keeps losing stage two cannot hold the escalated miss
+      // back beyond the bound.
+      urgent_end = pre_want_q[b] && pre_urgent_q[b] && hold_over_q[b];
+      rd_base = te_cq_bank_open[b] && bank_rd_soon[b] && !bank_blocked[b];
+      wr_base = te_cq_bank_open[b] && bank_wr_soon[b] && !bank_blocked[b];
+      bank_cross_rd_ok[b] = rd_base && !cap_end;
+      bank_cross_wr_ok[b] = wr_base && !cap_end;
+      bank_held_cross_rd_ok[b] = rd_base && !cap_end_held;
+      bank_held_cross_wr_ok[b] = wr_base && !cap_end_held;
+      bank_rd_ok[b] = bank_cross_rd_ok[b] && !urgent_end;
+      bank_wr_ok[b] = bank_cross_wr_ok[b] && !urgent_end;
+      bank_held_rd_ok[b] = bank_held_cross_rd_ok[b] && !urgent_end;
+      bank_held_wr_ok[b] = bank_held_cross_wr_ok[b] && !urgent_end;
+
+      // An open row closes for a miss once its hold has ended and no hit of the group's CAS
+      // winner waits on it. A row near its cap lets the miss leaf in before its PRE is ready,
+      // because its streak only stops once a miss waits. That early term counts the previous
+      // cycle's CAS whether or not it was to the bank, to keep the late input off the trees.
+      pre_base = !bank_blocked[b] && te_cq_bank_open[b] && !pre_hold_q[b];
+      bank_pre_ok[b] = pre_base && te_sch_pre_rdy[b] && (capped_held || !cas_here);
       bank_act_ok[b] = !bank_blocked[b] && !te_cq_bank_open[b] && te_sch_act_rdy[b] &&
                        !rh_sch_act_block[b];
-      bank_miss_ok[b] = bank_act_ok[b] || (pre_base && (capped || (te_sch_pre_rdy[b] && !cas_here)));
+      bank_miss_ok[b] = bank_act_ok[b] || (pre_base && (capped_soon || (te_sch_pre_rdy[b] && !cas_here)));
 
-      // an escalated miss may close a row early, but only one that has served its own ACT
-      bank_pre_urgent_ok[b] = bank_pre_ok[b] ||
-                              (!bank_blocked[b] && te_cq_bank_open[b] && te_sch_pre_rdy[b] && served);
-      bank_miss_urgent_ok[b] = bank_miss_ok[b] || (!bank_blocked[b] && te_cq_bank_open[b] && served);
+      // an escalated miss may close any row whose hold has ended
+      bank_pre_urgent_ok[b] = bank_pre_ok[b] || (pre_base && te_sch_pre_rdy[b]);
+      bank_miss_urgent_ok[b] = bank_miss_ok[b] || pre_base;
     end
   end
 
@@ -412,6 +551,9 @@ module qs_scheduler
     logic [CAS_PHASES-1:0][NUM_BA-1:0] wr_ok;
     logic [CAS_PHASES-1:0][NUM_BA-1:0] rd_ok;
     logic [LEAF_W-1:0] last_next;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [NUM_BA-1:0] bank_any;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     for (genvar s = 0; s < SLICES; s++) begin : g_phase_copy
       qs_sch_drain_copy #(
@@ -453,6 +595,7 @@ module qs_scheduler
         .last_next  (last_next),
         .found      (cas_found[k]),
         .multi      (cas_multi[k]),
+        .bank_any   (bank_any),
         .best_prio  (cas_prio[k]),
         .idx        (cas_idx[k]),
         .best_pay   (cas_pay_bits[k])
@@ -463,6 +606,7 @@ module qs_scheduler
   logic [MISS_TREES-1:0][PRIO_KEY_W-1:0] miss_prio;
   logic [MISS_TREES-1:0][LEAF_W-1:0] miss_idx;
   logic [MISS_TREES-1:0][$bits(miss_pay_t)-1:0] miss_pay_bits;
+  logic [MISS_TREES-1:0][NUM_BA-1:0] miss_bank_any;
 
   for (genvar k = 0; k < MISS_TREES; k++) begin : g_miss_tree
     logic [SLICES-1:0][MISS_PHASE_W-1:0] phase;
@@ -513,6 +657,7 @@ module qs_scheduler
         .last_next  (last_next),
         .found      (miss_found[k]),
         .multi      (multi),
+        .bank_any   (miss_bank_any[k]),
         .best_prio  (miss_prio[k]),
         .idx        (miss_idx[k]),
         .best_pay   (miss_pay_bits[k])
@@ -619,6 +764,7 @@ module qs_scheduler
 
     pre_want_d = '0;
     pre_urgent_d = '0;
+    miss_seen_d = miss_seen_q;
 
     for (int unsigned g = 0; g < NUM_BANK_GROUPS; g++) begin
       qs_sch_cas_win_t cas_next;
@@ -629,7 +775,7 @@ module qs_scheduler
       logic [BANK_W-1:0] miss_bank;
       logic [BANK_W-1:0] cross_bank;
       logic cross_ready;
-      logic cas_ready;
+      logic held_ready;
       logic miss_open;
       logic rmw_rd;
       logic ap;
@@ -643,11 +789,18 @@ module qs_scheduler
       rmw_rd = 1'b0;
       ap = 1'b0;
 
-      // a held record is dropped once its entry issued, its bank changed or the batch turned.
+      // A held record is dropped once its entry issued, its bank changed or the batch turned.
       // Batch records come from the write table in a drain, crossing records from the other one.
+      // Only a held record is checked against its bank here, because the trees and the crossing
+      // pick look at the bank before they choose.
       cas_next = cas_win_q[g];
       held_cas_bank = {BANK_GROUP_W'(g), cas_next.ba};
-      if ((issue.cas_valid && issue.cas_entry == cas_next.entry) || bank_blocked[held_cas_bank] ||
+      if (cas_next.any_batch) begin
+        held_ready = cas_next.is_rd ? bank_held_cross_rd_ok[held_cas_bank] : bank_held_cross_wr_ok[held_cas_bank];
+      end else begin
+        held_ready = cas_next.is_rd ? bank_held_rd_ok[held_cas_bank] : bank_held_wr_ok[held_cas_bank];
+      end
+      if ((issue.cas_valid && issue.cas_entry == cas_next.entry) || !held_ready ||
           ((cas_next.entry >= ENT_W'(RQ_DEPTH)) != (drain_q != cas_next.any_batch)) ||
           (cas_next.is_rd ? hold_rd_q : hold_wr_q)) begin
         cas_next.valid = 1'b0;
@@ -679,19 +832,16 @@ module qs_scheduler
       // bank is looked up within each group, so no lookup spans the 64 banks.
       cross_bank = {BANK_GROUP_W'(g), cross_cas_rec.pay.ba};
       cross_ready = cross_cas_rec.pay.is_rd ? bank_cross_rd_ok[cross_bank] : bank_cross_wr_ok[cross_bank];
+      held_kept_d[g] = !cas_served_q[g];
       if (cross_cas_win.valid && cross_ready && cross_cas_rec.group == BANK_GROUP_W'(g) &&
           (!cas_next.valid || !cas_next.prio[PRIO_W-1] || cross_cas_win.prio[PRIO_W-1])) begin
         cas_next = cross_cas_win;
+        held_kept_d[g] = 1'b0;
       end
 
       cas_bank = {BANK_GROUP_W'(g), cas_next.ba};
-      if (cas_next.any_batch) begin
-        cas_ready = cas_next.is_rd ? bank_cross_rd_ok[cas_bank] : bank_cross_wr_ok[cas_bank];
-      end else begin
-        cas_ready = cas_next.is_rd ? bank_rd_ok[cas_bank] : bank_wr_ok[cas_bank];
-      end
       cas_win_d[g] = cas_next;
-      cas_win_d[g].valid = cas_next.valid && cas_ready && !batch_turn;
+      cas_win_d[g].valid = cas_next.valid && !batch_turn;
       cas_win_d[g].row = te_cq_open_row[cas_bank];
 
       // miss record, held until its ACT issues or its bank changes
@@ -703,6 +853,7 @@ module qs_scheduler
 
       if (miss_served_q[g]) begin
         k = g / MISS_PHASES;
+        miss_seen_d[g*NUM_BA+:NUM_BA] = miss_bank_any[k];
         mpay = miss_pay_t'(miss_pay_bits[k]);
         miss_next = '0;
         miss_next.valid = miss_found[k];
@@ -720,13 +871,17 @@ module qs_scheduler
           (!miss_next.valid || !miss_next.prio[PRIO_W-1] || cross_miss_win.prio[PRIO_W-1])) begin
         miss_next = cross_miss_win;
       end
+
+      // A record chosen for one direction does not outlive a turn of the batch. The PRE of the
+      // turn cycle may still go, because it serves either direction.
       miss_rec_d[g] = miss_next;
+      miss_rec_d[g].valid = miss_next.valid && !batch_turn;
 
       // the miss is an ACT on a closed bank and a PRE on an open one
       miss_bank = {BANK_GROUP_W'(g), miss_next.ba};
       miss_open = te_cq_bank_open[miss_bank];
       act_win_d[g] = miss_next;
-      act_win_d[g].valid = miss_next.valid && !miss_open && bank_act_ok[miss_bank];
+      act_win_d[g].valid = miss_next.valid && !batch_turn && !miss_open && bank_act_ok[miss_bank];
 
       // banks a refresh needs closed go first
       pre_win_d[g] = '0;
@@ -789,19 +944,6 @@ module qs_scheduler
   assign sch_il_cas_win = cas_win_q;
   assign sch_il_act_win = act_win_q;
   assign sch_il_pre_win = pre_win_q;
-
-  // row-hit streaks
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hits_q <= '0;
-    end else begin
-      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        if (issue.act_valid && issue.act_bank == BANK_W'(b)) hits_q[b] <= '0;
-        else if (issue.cas_valid && issue.cas_bank == BANK_W'(b) && hits_q[b] != '1)
-          hits_q[b] <= hits_q[b] + 1'b1;
-      end
-    end
-  end
 
   // queue occupancy for batching and maintenance. Entries that wait on the other direction
   // count for neither, so a drain never waits on reads it cannot issue.
