@@ -2096,6 +2096,11 @@
       "ord_writeback_race": test_ord_writeback_race();
       "ord_turn_bill": test_ord_turn_bill();
       "ord_hot_rand": test_ord_hot_rand();
+      "qos_hammer_share": test_qos_hammer_share();
+      "qos_hammer_share_p3": test_qos_hammer_share_p3();
+      "qos_share_mix_own": test_qos_share_mix_own();
+      "qos_byte_loops": test_qos_byte_loops();
+      "qos_hi_latency_p99": test_qos_hi_latency_p99();
       default: begin
         bit known;
         run_loop_test(name, known);

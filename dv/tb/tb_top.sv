@@ -524,6 +524,7 @@ module tb_top;
   `include "tb_tests_loop.svh"
   `include "tb_tests_ord.svh"
   `include "tb_tests_cfg.svh"
+  `include "tb_tests_share.svh"
 
   initial begin
     // start high and fall at once, so the asynchronous reset acts before the first clock edge
