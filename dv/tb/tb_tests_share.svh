@@ -137,11 +137,10 @@
     join_none
   endtask
 
-  // Shares of the ports in among, judged in a band of 5% around the configured share. A port in upper_only is
-  // judged against the top of its band only, and the saturation checks cover the ports in saturating.
+  // shares of the ports in among, each within 5% of its configured share; only the ports in saturating must
+  // saturate
   function automatic void single_judge(string metric, longint count[NUM_PORTS], int weight[NUM_PORTS],
-                                       bit [NUM_PORTS-1:0] among, bit [NUM_PORTS-1:0] upper_only,
-                                       bit [NUM_PORTS-1:0] saturating);
+                                       bit [NUM_PORTS-1:0] among, bit [NUM_PORTS-1:0] saturating);
     longint total = 0;
     int weight_sum = 0;
     $display("METRIC %s utilization sc0 %0.3f sc1 %0.3f", metric, u_sc0_mon.utilization(), u_sc1_mon.utilization());
@@ -159,11 +158,10 @@
                metric, p, measured, share, 0.95 * share, 1.05 * share, count[p],
                real'(count[p]) / real'(counted_cycles), offered_fraction[p], rd_held_fraction[p],
                real'(ar_waits[p]) / real'(counted_cycles));
-      if (measured > 1.05 * share || (!upper_only[p] && measured < 0.95 * share))
-        note_fail($sformatf("%s p%0d", metric, p),
-                  $sformatf("%sshare %0.4f within 5%% (%0.4f to %0.4f)", upper_only[p] ? "at most the top of " : "",
-                            share, 0.95 * share, 1.05 * share), $sformatf("%0.4f (%0d of %0d bursts)", measured,
-                                                                          count[p], total));
+      if (measured > 1.05 * share || measured < 0.95 * share)
+        note_fail($sformatf("%s p%0d", metric, p), $sformatf("share %0.4f within 5%% (%0.4f to %0.4f)", share,
+                                                             0.95 * share, 1.05 * share),
+                  $sformatf("%0.4f (%0d of %0d bursts)", measured, count[p], total));
     end
     check_saturated(metric, saturating);
     check_census(metric);
@@ -196,7 +194,7 @@
     // baseline
     repeat (SINGLE_WARM) @(posedge clk);
     count_window(SINGLE_WINDOW, base);
-    single_judge($sformatf("%s_baseline", metric), base, weight, 4'hF, 4'h0, 4'hF);
+    single_judge($sformatf("%s_baseline", metric), base, weight, 4'hF, 4'hF);
 
     // one port hammers, the others go on
     single_hammer_row[hammer] = SINGLE_ROWS * hammer + $urandom_range(SINGLE_ROWS - 3);
@@ -221,9 +219,9 @@
     if (held && measured < 0.95 * share) begin
       $display("METRIC %s p%0d held at its outstanding limit in %0.3f of the cycles with share %0.4f, others judged among themselves",
                metric, hammer, rd_held_fraction[hammer], measured);
-      single_judge($sformatf("%s_others", metric), load, weight, others, 4'h0, others);
+      single_judge($sformatf("%s_others", metric), load, weight, others, others);
     end else begin
-      single_judge($sformatf("%s_hammer", metric), load, weight, 4'hF, 4'h0, held ? others : 4'hF);
+      single_judge($sformatf("%s_hammer", metric), load, weight, 4'hF, held ? others : 4'hF);
     end
 
     // isolation
@@ -277,7 +275,7 @@
       $display("METRIC share_mix_own p%0d waiting %0.3f of the cycles, reads %0d writes %0d", p,
                real'(single_waiting[p] - waiting_before[p]) / real'(SINGLE_WINDOW), count[p] - writes, writes);
     end
-    single_judge("share_mix_own", count, weight, 4'hF, 4'h0, 4'hF);
+    single_judge("share_mix_own", count, weight, 4'hF, 4'hF);
     single_finish();
     end_checks();
   endtask
@@ -326,7 +324,7 @@
     $display("METRIC byte_loops p3 loops %0d bursts %0d bus_turns %0d row %0d", turn_loops - loops_before, count[3],
              bus_turns - turns_before, row);
     report_latency("byte_loops p3 read", sb[3].latency);
-    single_judge("byte_loops", count, weight, 4'h7, 4'h0, 4'h7);
+    single_judge("byte_loops", count, weight, 4'h7, 4'h7);
     if (turn_loops - loops_before < SINGLE_WINDOW / 1000)
       note_fail("byte_loops loop progress", $sformatf("at least %0d loops of port 3 in the window",
                                                       SINGLE_WINDOW / 1000), $sformatf("%0d",
@@ -412,13 +410,17 @@
         tb_coord_t where = cfg.decode(t.groups[0].line);
         int s = int'(where.sc);
         bit seen = 0;
+        string nearby = "no";
         foreach (single_refresh[s][k])
           if (single_refresh[s][k] >= t.t_addr - P99_REFRESH_LEAD && single_refresh[s][k] <= t.groups[0].t_first)
             seen = 1;
         above++;
-        if (seen) near_refresh++;
-        $display("METRIC hi_latency_p99 slow read AR cycle %0d latency %0d sc%0d %s", t.t_addr, latency, s,
-                 seen ? "refresh or RFM nearby" : "no refresh or RFM nearby");
+        if (seen) begin
+          near_refresh++;
+          nearby = "a";
+        end
+        $display("METRIC hi_latency_p99 slow read AR cycle %0d latency %0d sc%0d, %s refresh or RFM nearby", t.t_addr,
+                 latency, s, nearby);
       end
     end
     latency_stats(loaded_latency, p50, p99, worst);
