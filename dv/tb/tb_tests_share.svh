@@ -154,14 +154,15 @@
       if (!among[p]) continue;
       measured = (total == 0) ? 0.0 : real'(count[p]) / real'(total);
       share = real'(weight[p]) / real'(weight_sum);
-      $display("METRIC %s p%0d %0.4f share %0.4f band %0.4f to %0.4f bursts %0d per_cycle %0.4f offered %0.3f held %0.3f ar_wait %0.3f",
+      $display("METRIC %s p%0d %0.5f share %0.5f band %0.5f to %0.5f bursts %0d per_cycle %0.4f offered %0.3f held %0.3f ar_wait %0.3f",
                metric, p, measured, share, 0.95 * share, 1.05 * share, count[p],
                real'(count[p]) / real'(counted_cycles), offered_fraction[p], rd_held_fraction[p],
                real'(ar_waits[p]) / real'(counted_cycles));
       if (measured > 1.05 * share || measured < 0.95 * share)
-        note_fail($sformatf("%s p%0d", metric, p), $sformatf("share %0.4f within 5%% (%0.4f to %0.4f)", share,
+        note_fail($sformatf("%s p%0d", metric, p), $sformatf("share %0.5f within 5%% (%0.5f to %0.5f)", share,
                                                              0.95 * share, 1.05 * share),
-                  $sformatf("%0.4f (%0d of %0d bursts)", measured, count[p], total));
+                  $sformatf("%0.5f (%0d of %0d bursts, window from cycle %0d)", measured, count[p], total,
+                            tb_cycle() - counted_cycles));
     end
     check_saturated(metric, saturating);
     check_census(metric);
