@@ -2103,6 +2103,11 @@
       "cfg_start_reserved": test_cfg_start_reserved();
       "cfg_start_refresh_zero": test_cfg_start_refresh_zero();
       "evt_refab_count": test_evt_refab_count();
+      "qos_hammer_share": test_qos_hammer_share();
+      "qos_hammer_share_p3": test_qos_hammer_share_p3();
+      "qos_share_mix_own": test_qos_share_mix_own();
+      "qos_byte_loops": test_qos_byte_loops();
+      "qos_hi_latency_p99": test_qos_hi_latency_p99();
       default: begin
         bit known;
         run_loop_test(name, known);
