@@ -887,6 +887,10 @@ module tb_qos_admit;
       if (qa_sc_insert_valid !== '0 || qa_reg_idle !== 1'b0 || qa_reg_throttled !== '0 || qa_reg_in_profile !== '1)
         $fatal(1, "status outputs not at reset values in reset");
     end else if (rst_n && !in_reset) begin
+      if (reseed_driver) begin
+        process::self().srandom(seed * 32'd1000 + resets + 32'd500);
+        reseed_driver = 1'b0;
+      end
       check_cycle();
       drive_inputs();
       n++;
@@ -985,10 +989,18 @@ module tb_qos_admit;
   endfunction
 
   // reset at a negedge, optionally in the middle of traffic
+  // each reset starts both random streams afresh from the seed and the reset count, so the
+  // stimulus of a test does not depend on how the design behaved in the tests before it
+  int unsigned resets;
+  bit reseed_driver;
+
   task automatic do_reset(qs_cfg_t c);
     in_reset = 1'b1;
     @(negedge clk);
     rst_n = 1'b0;
+    resets++;
+    process::self().srandom(seed * 32'd1000 + resets);
+    reseed_driver = 1'b1;
     idle_inputs();
     cfg = c;
     repeat ($urandom_range(1, 4)) @(negedge clk);
