@@ -350,7 +350,7 @@ Billing pipeline
    * - Stage
      - Work
    * - 1
-     - Per source, the cost of the report (bursts, ACT_COST per new-row bill, turnaround and RFM cycles) and the hammer part (ACT_COST per ACT, RFM cycles). The satisfied flag of each source, from its current level (at least 512), its refusal count (below 8), its want count (below 16) and the absence of an RFM bill for it in the report. The source billed for each turnaround, the first set bit of ``turn_srcs`` after the source billed last, kept per subchannel. The total cost C of the cycle and the cost C_U of the sources that are not satisfied. The weight of each active source, their sum W and the sum W_U over the active sources that are not satisfied, from the registered activity flags. A compare of the weights with last cycle's, and the sources active now but not in the previous cycle.
+     - Per source, the cost of the report (bursts, turnaround and RFM cycles) and the hammer part (ACT_COST per ACT, RFM cycles). The new-row fields of the report are not read. The satisfied flag of each source, from its current level (at least 512), its refusal count (below 8), its want count (below 16) and the absence of an RFM bill for it in the report. The source billed for each turnaround, the first set bit of ``turn_srcs`` after the source billed last, kept per subchannel. The total cost C of the cycle and the cost C_U of the sources that are not satisfied. The weight of each active source, their sum W and the sum W_U over the active sources that are not satisfied, from the registered activity flags. A compare of the weights with last cycle's, and the sources active now but not in the previous cycle.
    * - 2
      - Earnings w(s) * C or w(s) * C_U (4 x 11 bits) and charges cost(s) * W or cost(s) * W_U (11 x 7 bits) into flops, the pair chosen by the source's satisfied flag.
    * - 3

@@ -331,7 +331,7 @@ QoS and admission
    * - 0x0D4
      - QOS_COST
      - RW
-     - [7:0] ACT_COST in data-bus cycles
+     - [7:0] ACT_COST, the hammer-bucket charge per ACT in data-bus cycles
      - 0x00000002
    * - 0x0D8
      - HAMMER0

@@ -73,8 +73,7 @@ module qs_qos_bucket
   // share levels, stage three
   logic [NUM_SRC-1:0][LEVEL_W-1:0] level_q;
 
-  // the share buckets pay the act cost only for a row new to its source, the hammer buckets for
-  // every act
+  // the share buckets pay bursts, turnarounds and rfm time, the hammer buckets acts and rfm time
   function automatic logic [COST_W-1:0] billed(logic valid, logic [SRC_W-1:0] src,
                                                logic [SRC_W-1:0] s, logic [COST_W-1:0] cycles);
     return (valid && (src == s)) ? cycles : '0;
@@ -122,11 +121,6 @@ module qs_qos_bucket
           COST_W'(service_q[sc].rfm_cycles)
         );
         cost_part[s][sc] = billed(
-          service_q[sc].new_row_valid,
-          service_q[sc].new_row_src,
-          SRC_W'(s),
-          COST_W'(cfg_act_cost)
-        ) + billed(
           service_q[sc].rfm_valid,
           service_q[sc].rfm_src,
           SRC_W'(s),

@@ -376,7 +376,6 @@ module tb_qos_admit;
       if (r.act_valid && int'(r.act_src) == s) cost += c.qos.act_cost;
       return cost;
     end
-    if (r.new_row_valid && int'(r.new_row_src) == s) cost += c.qos.act_cost;
     if (r.cas_valid && int'(r.cas_src) == s) cost += 1;
     if (turn_pick[sc][s]) cost += r.turn_cycles;
     return cost;
@@ -1242,9 +1241,9 @@ module tb_qos_admit;
     if (max_admit_wait[3] < esc || admitted[3] == 0) $fatal(1, "escalation: port 3 did not wait for escalation");
   endtask
 
-  // two equal ports that ACT on every burst: one opens new rows, the other reopens its own, so
-  // only the first pays ACT_COST in its share bucket and gets a third of the other's bursts,
-  // while both hammer buckets pay every ACT
+  // two equal ports that ACT on every burst: one opens new rows, the other reopens its own. The
+  // share buckets pay bursts only, so both get the same bursts, while both hammer buckets pay
+  // every ACT
   task automatic test_new_row();
     qs_cfg_t c;
     real ratio;
@@ -1264,9 +1263,9 @@ module tb_qos_admit;
     clear_measurements();
     repeat (40000) @(negedge clk);
     ratio = real'(served[1]) / real'(served[0]);
-    $display("new row: port 0 (new rows) served %0d, port 1 (own row reopened) %0d, ratio %0.3f against 3", served[0],
+    $display("new row: port 0 (new rows) served %0d, port 1 (own row reopened) %0d, ratio %0.3f against 1", served[0],
              served[1], ratio);
-    if (ratio < 2.85 || ratio > 3.15) $fatal(1, "new row: burst ratio %0.3f, not 3 within 5%%", ratio);
+    if (ratio < 0.95 || ratio > 1.05) $fatal(1, "new row: burst ratio %0.3f, not 1 within 5%%", ratio);
     if (hammer[0] > hammer[1] + 64 || hammer[1] > hammer[0] + 64)
       $fatal(1, "new row: hammer levels %0d and %0d differ, both pay every ACT", hammer[0], hammer[1]);
   endtask
