@@ -297,7 +297,9 @@ Inside a subchannel the units exchange the following.
 Host port
 ---------
 
-A host port holds, per direction, a burst splitter and a small mapped-line FIFO, and per subchannel a four-entry request FIFO. The write side adds a four-entry write descriptor FIFO, a one-line staging register, one write buffer per subchannel (``qs_ram_1r1w``, 64 x 576 bits, line and strobes) with a 64-bit free map, and the B tracker of 32 outstanding bursts.
+A host port holds, per direction, a burst splitter and a small mapped-line FIFO, and per subchannel an eight-entry request FIFO. The write side adds a four-entry write descriptor FIFO, a one-line staging register, one write buffer per subchannel (``qs_ram_1r1w``, 64 x 576 bits, line and strobes) with a 64-bit free map, and the B tracker of 32 outstanding bursts.
+
+Lines leave each mapped-line FIFO in order, so a line that waits for the full request FIFO of one subchannel also holds back the port's lines for the other. The request FIFOs are eight deep to shorten those waits. Sixteen entries would take the port past its layout budget of 40,000 cells (33,430 cells after synthesis, against 25,423 at eight).
 
 Splitting and mapping
 ~~~~~~~~~~~~~~~~~~~~~

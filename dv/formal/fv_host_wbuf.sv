@@ -39,8 +39,12 @@ module fv_host_wbuf
   qs_wbuf_data_t [NUM_SC-1:0] wbuf_data;
   logic empty;
 
+  // request fifos of four entries, which a short bound can fill
+  localparam int unsigned REQ_DEPTH = 4;
+
   qs_host_wbuf #(
-      .PORT_ID(0)
+      .PORT_ID  (0),
+      .REQ_DEPTH(REQ_DEPTH)
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -87,8 +91,8 @@ module fv_host_wbuf
   logic [LINE_STRB_W-1:0] expect_strb_q[2];
 
   // lines in request order per subchannel, to know what a popped request holds
-  logic [LINE_W-1:0] queue_data_q[NUM_SC][HP_REQ_FIFO_DEPTH];
-  logic [LINE_STRB_W-1:0] queue_strb_q[NUM_SC][HP_REQ_FIFO_DEPTH];
+  logic [LINE_W-1:0] queue_data_q[NUM_SC][REQ_DEPTH];
+  logic [LINE_STRB_W-1:0] queue_strb_q[NUM_SC][REQ_DEPTH];
   logic [2:0] queue_count_q[NUM_SC];
 
   logic [NUM_SC-1:0] queue_push;
@@ -189,7 +193,7 @@ module fv_host_wbuf
     end else begin
       for (int sc = 0; sc < NUM_SC; sc++) begin
         if (pop[sc]) begin
-          for (int k = 0; k < HP_REQ_FIFO_DEPTH - 1; k++) begin
+          for (int k = 0; k < REQ_DEPTH - 1; k++) begin
             queue_data_q[sc][k] <= queue_data_q[sc][k+1];
             queue_strb_q[sc][k] <= queue_strb_q[sc][k+1];
           end

@@ -6,7 +6,7 @@ package qs_host_pkg;
   localparam int unsigned HP_TAG_W = 5;
   localparam int unsigned HP_PEND_W = 8;
 
-  localparam int unsigned HP_REQ_FIFO_DEPTH = 4;
+  localparam int unsigned HP_REQ_FIFO_DEPTH = 8;
   localparam int unsigned HP_MAP_FIFO_DEPTH = 2;
   localparam int unsigned HP_DESC_FIFO_DEPTH = 4;
 

@@ -2,7 +2,8 @@ module qs_host_wbuf
   import qs_pkg::*;
   import qs_host_pkg::*;
 #(
-    parameter int unsigned PORT_ID = 0
+    parameter int unsigned PORT_ID   = 0,
+    parameter int unsigned REQ_DEPTH = HP_REQ_FIFO_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,7 +42,7 @@ module qs_host_wbuf
 
   localparam int unsigned WORD_W = LINE_STRB_W + LINE_W;
   localparam int unsigned WREQ_W = $bits(qs_host_wreq_t);
-  localparam int unsigned FIFO_CNT_W = $clog2(HP_REQ_FIFO_DEPTH + 1);
+  localparam int unsigned FIFO_CNT_W = $clog2(REQ_DEPTH + 1);
 
   logic [BEAT_CNT_W-1:0] beat_q;
   logic [LINE_W-1:0] stage_data_q;
@@ -176,7 +177,7 @@ module qs_host_wbuf
     end
 
     qs_fifo #(
-        .DEPTH(HP_REQ_FIFO_DEPTH),
+        .DEPTH(REQ_DEPTH),
         .WIDTH(WREQ_W)
     ) u_req_fifo (
         .clk       (clk),
