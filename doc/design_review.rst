@@ -988,3 +988,38 @@ Two ports that take turns in one bank, each rereading its own row, paid no ACT c
      - high
      - Not in the design. The new-row bill stays, and the ACTs of two ports that take turns in a bank stay unbilled, as the known failure of qos_row_alternate says. A bill that tells a stream from a pair taking turns needs the bursts that each row visit served, or an allowance of ACTs per burst received, and neither is built or reviewed.
      - top tests qos_share_read, qos_share_write and qos_row_alternate
+
+Review of the burst share bill
+------------------------------
+
+A port whose queued reads mostly found their row open paid about 1.7 per burst under the new-row bill, against 3 for a port whose reads each needed an ACT, so a port hammering two rows per bank took about 0.4 of the bursts at weight 2 of 8. The share buckets now pay bursts, turnaround cycles and billed RFM time, and ACT_COST prices ACTs in the hammer buckets only. The rule went to one reviewer who had no part in it, with the requirements, the plan, the specification and the rule, after it was built. The reviewer worked the cases by hand with the register reset values and the performance timing set, and ran nothing. Cases that showed no fault were the hammering case that led to the change, a one-bank thrasher beside random readers, a port reading one burst per row across all banks, an RFM storm billed to one port, the patrol scrub, partial writes, turnaround billing, idle and returning ports, weight writes, and rows E1 and G1 to G7, of which only G4 still holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - The settling time of Run-time changes (ESC_AGE + 1,600 cycles) assumes that a weight-1 source moves one step of 256 units within 160 cycles, at 1.6 bursts per cycle or more. The new-row bill counted ACT_COST in that rate. Uniform random reads deliver about 1.49 bursts per cycle, so eight steps now take 1,378 cycles, and the settling time is ESC_AGE + 320 + 2,048 / C cycles for C bursts per cycle, 1,954 cycles at the reset ESC_AGE.
+     - medium
+     - Open. The specification still gives the bound for 1.6 bursts per cycle.
+     - not covered (qos_runtime_change and qos_idle_return stream 1 KB bursts at about 1.8 bursts per cycle)
+   * - K2
+     - qos_row_alternate judges the streaming ports' share of a cost that counts ACT_COST for each ACT, which no share bucket pays any more. If the alternating ports receive x of the bursts, port 0's share of that cost is (2/3)(1 - x) / (1 + 2x), at least 0.45 only for x up to 0.138, while their weights entitle them to 0.25.
+     - medium
+     - Not changed. The check follows the earlier bill. Counted in bursts, ports 0 and 1 receive 0.515 and 0.256 of the bursts, and 1.012 and 0.995 of their bursts per cycle in the test's streaming phase (seed 1).
+     - top test qos_row_alternate, a known failure
+   * - K3
+     - The hammer bucket is now the only price on ACTs and has no margin at reset. A port that takes random reads at 0.8 and random full-line writes at 0.3 lines per cycle is charged 2.2 per cycle against the refill of 2.0, so it is throttled after about 5,000 cycles and held near one line per cycle, although no row comes near an RFM.
+     - low
+     - Not changed. The hammer charge and the reset HAMMER_REFILL are as before the change.
+     - not covered
+   * - K4
+     - The specification's Cost of service still gives the new-row bill, and the new-row table of the refresh unit (``qs_rh_row_bill``) is still built although admission no longer reads it. The rule also claimed that the total does not fall while a port hammers, which the figures of the earlier bill did not show.
+     - low
+     - The register map and the billing pipeline of this document give the new bill. The specification and the row table are not changed. The total was measured instead: with ACT_COST 0 on the earlier design, which bills the share buckets in the same way, the four ports received 1.665 bursts per cycle before port 1 hammered and 1.663 while it did (seed 1).
+     - top tests qos_hammer_share and qos_hammer_share_p3
