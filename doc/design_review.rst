@@ -1006,7 +1006,7 @@ A port whose queued reads mostly found their row open paid about 1.7 per burst u
    * - K1
      - The settling time of Run-time changes (ESC_AGE + 1,600 cycles) assumes that a weight-1 source moves one step of 256 units within 160 cycles, at 1.6 bursts per cycle or more. The new-row bill counted ACT_COST in that rate. Uniform random reads deliver about 1.49 bursts per cycle, so eight steps now take 1,378 cycles, and the settling time is ESC_AGE + 320 + 2,048 / C cycles for C bursts per cycle, 1,954 cycles at the reset ESC_AGE.
      - medium
-     - Open. The specification still gives the bound for 1.6 bursts per cycle.
+     - The specification gives the bound as ESC_AGE + 320 + 2,048 / C cycles, with both figures.
      - not covered (qos_runtime_change and qos_idle_return stream 1 KB bursts at about 1.8 bursts per cycle)
    * - K2
      - qos_row_alternate judges the streaming ports' share of a cost that counts ACT_COST for each ACT, which no share bucket pays any more. If the alternating ports receive x of the bursts, port 0's share of that cost is (2/3)(1 - x) / (1 + 2x), at least 0.45 only for x up to 0.138, while their weights entitle them to 0.25.
@@ -1021,5 +1021,5 @@ A port whose queued reads mostly found their row open paid about 1.7 per burst u
    * - K4
      - The specification's Cost of service still gives the new-row bill, and the new-row table of the refresh unit (``qs_rh_row_bill``) is still built although admission no longer reads it. The rule also claimed that the total does not fall while a port hammers, which the figures of the earlier bill did not show.
      - low
-     - The register map and the billing pipeline of this document give the new bill. The specification and the row table are not changed. The total was measured instead: with ACT_COST 0 on the earlier design, which bills the share buckets in the same way, the four ports received 1.665 bursts per cycle before port 1 hammered and 1.663 while it did (seed 1).
+     - The specification, the register map and the design description give the new bill. The row table is not removed, so it is built and read by nothing. The total was measured instead: with ACT_COST 0 on the earlier design, which bills the share buckets in the same way, the four ports received 1.665 bursts per cycle before port 1 hammered and 1.663 while it did (seed 1).
      - top tests qos_hammer_share and qos_hammer_share_p3

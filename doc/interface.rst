@@ -395,7 +395,9 @@ Scheduling
 
 The scheduler of each subchannel chooses among its queued requests by the rules below, within the timing rules and the escalation rule of Quality of service. SCHED0, SCHED1.RANK_SWITCH_LIMIT and DRAM_CFG.PAGE_POLICY set them.
 
-While a request to another row of a bank is queued, the open row serves at most HIT_CAP CASes after its ACT (0: no cap).
+A row that the scheduler opens for a request is not closed for a request to another row of its bank before a CAS to that bank has issued. The exceptions are an ordinary read that opened the row while a write drain runs, an ordinary write that opened it while reads are batched, and any row from 129 cycles after its ACT (192 at the latest). Closes for refresh, RFM and self-refresh are not held back. An escalated request to another row closes a row once it has served a CAS or its hold has ended.
+
+From the sixth cycle after a request to another row of a bank enters the command queue, and for as long as that request can issue in the current batch direction, the open row serves at most SCHED0.HIT_CAP CASes after its ACT (0: no cap). A written HIT_CAP applies from the cycle after it reaches the scheduler, so at most two CASes chosen under the old cap may still follow.
 
 Apart from the cases of Memory ordering, writes issue in drains. A drain starts when the write queue is full, when writes are queued and no read is pending, when WQ_HIGH writes are queued, or when an escalated write is queued. It ends when no write is left, or when reads are pending, at most WQ_LOW writes are queued and no escalated write is. A high-class or escalated read ends it once MIN_BATCH WRs have issued in it. While the write queue is full, a drain does not end. After a drain that such a read has ended, WQ_HIGH and escalated writes start no drain until no high-class or escalated read is pending. Writes that wait for an older read are not counted, and reads that wait for a write are not pending.
 
@@ -757,10 +759,6 @@ Service is counted in data-bus cycles. Each subchannel reports the service of a 
      - QOS_COST.ACT_COST
      - no
      - yes
-   * - new_row_valid, new_row_src
-     - QOS_COST.ACT_COST
-     - yes
-     - no
    * - turn_valid, turn_srcs, turn_cycles
      - turn_cycles
      - yes
@@ -770,9 +768,9 @@ Service is counted in data-bus cycles. Each subchannel reports the service of a 
      - yes
      - yes
 
-An ACT is reported on act_valid with the source of the request that caused it, and every ACT is charged to that source's hammer bucket. Its cost reaches the share bucket only when the ACT opens a row that is new to its source. Each subchannel keeps, for each of its 64 banks and each of the five sources, the row that the source last activated in that bank, a table of 64 x 5 rows that is cleared while the subchannel is not running. new_row_valid is reported with the ACT's source unless that source's previous ACT to the bank opened the same row, one cycle after the ACT's own report. A source that reopens its own row after another source's ACT, a refresh, an RFM close-out or a write drain closed it therefore pays no ACT cost in its share bucket, and a source that moves between rows of a bank, or to a new row, pays for every such ACT. Two sources that take turns in one bank, each rereading its own row, pay no ACT cost in their share buckets, but their hammer buckets and the RFM billing still charge them.
+An ACT is reported on act_valid with the source of the request that caused it, and every ACT is charged to that source's hammer bucket only. The share buckets pay bursts, turnaround cycles and billed RFM time, so saturating ports divide the delivered bursts by weight whatever their row-hit rate. The new_row_valid and new_row_src fields of a report are not billed.
 
-Every RFM is billed to at most one source, chosen by the rule given under RFM billing in the Refresh section. The data-bus turnaround lost when a write issues outside a write drain, because reads of the same line wait for it, is billed once. turn_srcs has a bit for the source of each of those reads, counted from the first read that waits while no other does, and the turnaround is billed to the first source of turn_srcs after the source billed last for a turnaround in that subchannel (in the order 0, 1, 2, 3, 4, 0, starting after 4 at reset). Writes that issue outside a drain with no RD between them share one turnaround, which the first of them reports. Source numbers 5 to 7 in the other fields are ignored. Source 4 has no hammer bucket, so its ACT and RFM costs reach only its share bucket.
+Every RFM is billed to at most one source, chosen by the rule given under RFM billing in the Refresh section. The data-bus turnaround lost when a write issues outside a write drain, because reads of the same line wait for it, is billed once. turn_srcs has a bit for the source of each of those reads, counted from the first read that waits while no other does, and the turnaround is billed to the first source of turn_srcs after the source billed last for a turnaround in that subchannel (in the order 0, 1, 2, 3, 4, 0, starting after 4 at reset). Writes that issue outside a drain with no RD between them share one turnaround, which the first of them reports. Source numbers 5 to 7 in the other fields are ignored. Source 4 has no hammer bucket, so its ACTs are billed to no bucket and its RFM cost reaches only its share bucket.
 
 Let cost(s) be the sum over both subchannels of the costs billed to source s in one cycle, and C the sum of cost(s) over the five sources.
 
@@ -870,7 +868,7 @@ Admission registers its settings, its service input and its decision state, so e
    * - Event
      - Takes effect
    * - report of cycle t
-     - priced with the weights and ACT_COST of cycle t + 1, shared among the sources active in cycle t, with the satisfied set formed from the levels of cycle t + 1 and the refusal and want counts of cycle t + 1, and included in the levels of cycle t + 4. Its ``cas_valid`` decides whether the quarter limit can apply in cycle t + 1
+     - priced with the weights of cycle t + 1 (and the ACT_COST of cycle t + 1 in the hammer buckets), shared among the sources active in cycle t, with the satisfied set formed from the levels of cycle t + 1 and the refusal and want counts of cycle t + 1, and included in the levels of cycle t + 4. Its ``cas_valid`` decides whether the quarter limit can apply in cycle t + 1
    * - refusal of a source in cycle t
      - its refusal count of cycle t + 2
    * - AXI valid and ready bits and admissions of cycle t
@@ -895,7 +893,7 @@ Weights, classes, ACT_COST, the hammer settings, ESC_AGE and the reserves can be
 
 * A weight change applies to later reports, sets every positive share level to zero and keeps every negative one, as given in the table above. Stored credit was earned in the old proportions and is dropped, while a debt is service already received beyond the share and stays owed, so rewriting the weights gives no source service it has not paid for. A change of the active weight sum W without a weight write (a source becoming active or inactive) keeps the levels.
 * A class change moves the port to its new tier in the next cycle.
-* The shares settle after a weight change, or after a port returns from idle, within ESC_AGE + 1,600 cycles (1,856 cycles with the reset ESC_AGE of 256), provided that no share level is below -1024 at the event. Entries admitted before the event are served first. A subchannel holds at most 96 reads and 64 writes, which take at most 320 cycles at the 0.5 bursts per cycle per subchannel that saturating ports keep, and writes below the drain watermark can wait ESC_AGE cycles until they escalate. The sources that want more than they receive then hold levels between -1024 and 1024, which differ by at most eight steps of 256 units, and a source of weight 1 moves one step against the others within 160 cycles at the 1.6 bursts per cycle or more that saturating ports keep over both subchannels, so their tiers are in order after 1,280 cycles more. After that, the cost delivered to a source over any window differs from its max-min share by the change of its level across the window divided by W_U. A source that owes more than 1024 units receives less than its share until it has repaid the excess, which is the purpose of keeping debt.
+* The shares settle after a weight change, or after a port returns from idle, within ESC_AGE + 320 + 2,048 / C cycles, where C is the cost delivered per cycle over both subchannels, provided that no share level is below -1024 at the event. Entries admitted before the event are served first. A subchannel holds at most 96 reads and 64 writes, which take at most 320 cycles at the 0.5 bursts per cycle per subchannel that saturating ports keep, and writes below the drain watermark can wait ESC_AGE cycles until they escalate. The sources that want more than they receive then hold levels between -1024 and 1024, which differ by at most eight steps of 256 units, and a source of weight 1 moves one step against the others within 256 / C cycles, so their tiers are in order after 2,048 / C cycles more. With the reset ESC_AGE of 256 that is 1,856 cycles at 1.6 bursts per cycle and 1,954 cycles at the 1.49 bursts per cycle of uniform random reads over two ranks. After that, the cost delivered to a source over any window differs from its max-min share by the change of its level across the window divided by W_U. A source that owes more than 1024 units receives less than its share until it has repaid the excess, which is the purpose of keeping debt.
 * A lower HAMMER_BUDGET clamps the levels into the new range at the next update, and a higher one is reached by refill only. A budget written to zero releases every throttled port.
 * A new THROTTLE_INTERVAL applies from the next admission of each port, so a running gap is not shortened.
 * A new ESC_AGE compares with the waits and ages that are already counted, so requests older than the new value escalate at once.
