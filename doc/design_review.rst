@@ -1023,3 +1023,48 @@ A port whose queued reads mostly found their row open paid about 1.7 per burst u
      - low
      - The specification, the register map and the design description give the new bill. The row table is not removed, so it is built and read by nothing. The total was measured instead: with ACT_COST 0 on the earlier design, which bills the share buckets in the same way, the four ports received 1.665 bursts per cycle before port 1 hammered and 1.663 while it did (seed 1).
      - top tests qos_hammer_share and qos_hammer_share_p3
+
+Review of the row hold and the exact hit cap
+--------------------------------------------
+
+With tRCD 27, tRP 28, tRAS 28 and tRC 74 nCK, a PRE became legal one cycle before the RD of the row just opened, and stage one let a miss to another row of the bank close it, so two reads to two rows of one bank took turns opening and closing the bank and neither was served. The row-hit cap was also passed by up to three CASes, because the hit count followed the issue record while stage one had already registered the next winner. A row hold after each ACT and a hit count that includes the CASes in flight went to one reviewer who had no part in them, with the requirements, the plan, the specification, the design description and the rules, before they were finished. The reviewer worked the cases by hand with the fixed command slots, and read no RTL. Cases that showed no fault were an opener that retires before its CAS, the HOLD close and self-refresh entry, a refresh or RFM during a hold, two banks of one group both holding, a drain starting on a row opened for a read, a winner that loses stage two several times in a row, caps of 1 and 0, and a hold that starts just before the 64-cycle tick.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - The first form held only rows opened from the batch view. A read batch with two partial writes to rows A and B of one bank, both waited on by reads, opens row A for the first RMW read, and the crossing miss of the second closes it four cycles later, before the RD is legal (tRCD 43, tRAS 28 nCK), so the two writes take turns opening the bank. Escalation does not end it while a high-class reader keeps a drain from starting.
+     - high
+     - A crossing opener keeps its hold in both batch directions.
+     - scheduler unit test, crossing cases at tRCD 27 and 43 nCK
+   * - N2
+     - An escalated miss waits behind an opener that keeps losing stage two. With a failed device and a high-class port taking every correction-buffer credit, a normal-class read that opened the row stays the group's CAS winner, and the escalated patrol read to another row waits until that read itself escalates (up to ESC_AGE). This predates the hold.
+     - medium
+     - The escalated streak end applies once the hold has ended, so the escalated miss waits at most 192 cycles and the PRE. Priority inheritance by the opener is not built.
+     - not covered by a test of the credit case
+   * - N3
+     - The rule said the hold is dropped while the opener's table is not the batch direction, while the assertion expected it back after a short drain.
+     - low
+     - The hold is suspended and resumes when the batch turns back, as the RTL and the assertion do. The text says so.
+     - scheduler unit test, the drain case; assertion a_pre_after_opener
+   * - N4
+     - The specification's hit-cap sentence allowed no CAS after a miss is queued, but the design sees a miss at its group's next miss-tree pass and counts only misses that can issue in the batch direction.
+     - low
+     - The specification states the cap from the sixth cycle after the request enters the queue, for as long as it can issue in the current direction.
+     - top test sched_hit_cap_open; assertion a_hit_cap
+   * - N5
+     - With ROW_THRESHOLD 1, or RAAIMT 1 with RH_RAA_DEC 0, each ACT makes the blocking RFM urgent, and its close-out takes the row before its first CAS, so the same request repeats the ACT and no CAS reaches the rank. This predates the hold.
+     - low
+     - Not built. Neither a start-time check for these settings nor a close mask that spares an unserved row exists.
+     - not covered
+   * - N6
+     - A registered cap and registered compares would apply a written HIT_CAP two cycles late, so three CASes could follow the old cap.
+     - low
+     - The compares load from the written value directly, so at most two CASes follow the old cap, as the specification says.
+     - top test sched_hit_cap_write
