@@ -26,11 +26,24 @@ proc qs_launch_reference {} {
 
   set inputs [all_inputs -no_clocks]
   set outputs [all_outputs]
+  set reset_port [get_ports -quiet rst_n]
+  set data_inputs {}
+  foreach port $inputs {
+    if { [get_full_name $port] ne "rst_n" } {
+      lappend data_inputs $port
+    }
+  }
   unset_input_delay $inputs
   unset_output_delay $outputs
   set io_hold [expr {$qs_io_min - $qs_skew_budget}]
-  set_input_delay -max $qs_io_max -clock $clock -reference_pin $earliest $inputs
-  set_input_delay -min $io_hold -clock $clock -reference_pin $earliest $inputs
+  set_input_delay -max $qs_io_max -clock $clock -reference_pin $earliest $data_inputs
+  set_input_delay -min $io_hold -clock $clock -reference_pin $earliest $data_inputs
   set_output_delay -max $qs_io_max -clock $clock -reference_pin $earliest $outputs
   set_output_delay -min $io_hold -clock $clock -reference_pin $earliest $outputs
+
+  # the synchronizer is clocked from the top-level tree like any neighbouring register
+  if { [llength $reset_port] > 0 } {
+    set_input_delay -max $qs_reset_max -clock $clock -reference_pin $earliest $reset_port
+    set_input_delay -min $qs_reset_min -clock $clock -reference_pin $earliest $reset_port
+  }
 }

@@ -1,5 +1,8 @@
 source $::env(QS_ROOT)/syn/launch_reference.tcl
 
+# recovery and removal on the reset pins are repaired with setup and hold
+sta::set_recovery_removal_checks_enabled 1
+
 # repair against the built tree
 # Port delays are moved onto the unit's earliest clock sink before each repair after clock
 # tree synthesis. Units with many input registers and macros may still need more hold

@@ -14,10 +14,27 @@ foreach inst [[ord::get_db_block] getInsts] {
   }
 }
 
-# timing before placement, no parasitics
+# Timing before placement, no parasitics. The rst_n port has no driving cell, so the reset
+# reaches every pin at its input delay with no slew, and recovery and removal measure the
+# budget alone. The unit's own reset tree is built, and timed, from placement on.
+sta::set_recovery_removal_checks_enabled 1
 set wns [sta::worst_slack -max -scene $scene]
 set tns [sta::total_negative_slack -max -scene $scene]
 set wns_hold [sta::worst_slack -min -scene BC]
+set reset_line ""
+if { [llength [get_ports -quiet rst_n]] > 0 } {
+  # a search frees the paths of the one before
+  set slacks {}
+  foreach {min_max check_scene} [list max $scene min BC] {
+    set ends [find_timing_paths -path_delay $min_max -scenes $check_scene -path_group asynchronous]
+    if { [llength $ends] == 0 } {
+      puts stderr "synth_timing: no recovery or removal check in $unit"
+      exit 1
+    }
+    lappend slacks [get_property [lindex $ends 0] slack]
+  }
+  set reset_line [format "reset recovery_wc_ps %.1f removal_bc_ps %.1f" {*}$slacks]
+}
 
 foreach {name value} [list cells $cells wns $wns tns $tns] {
   if { $value eq "" || ![string is double -strict $value] } {
@@ -55,7 +72,10 @@ proc path_summary { path_end } {
 
 set out [open $report_file w]
 puts $out [format "macros %d wns_hold_bc_ps %.1f" $macros $wns_hold]
-foreach path_end [find_timing_paths -path_delay max -scenes $scene -group_path_count 3 -unique_paths_to_endpoint] {
+if { $reset_line ne "" } {
+  puts $out $reset_line
+}
+foreach path_end [lrange [find_timing_paths -path_delay max -scenes $scene -group_path_count 3 -unique_paths_to_endpoint -sort_by_slack] 0 2] {
   puts $out "worst [path_summary $path_end]"
 }
 if { [info exists loop_nets] } {
