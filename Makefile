@@ -217,7 +217,7 @@ pnr:
 	@status=0; \
 	$(foreach unit,$(PNR_UNITS),UNIT_PARAMS="$(PNR_PARAMS_$(unit))" \
 	  syn/run_flow.sh pnr $(BUILD)/pnr $(unit) > $(BUILD)/pnr/$(unit).log 2>&1 || status=1; \
-	  grep -h '^PNR ' $(BUILD)/pnr/$(unit)/pnr_report.rpt 2>/dev/null || \
+	  grep -h '^\(PNR\|RESET\|CLOCK\) ' $(BUILD)/pnr/$(unit)/pnr_report.rpt 2>/dev/null || \
 	  echo "PNR $(unit) failed, see $(BUILD)/pnr/$(unit).log";) \
 	exit $$status
 

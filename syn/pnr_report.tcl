@@ -6,6 +6,7 @@ set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
 set route_log $::env(LOG_DIR)/5_2_route.log
 set report_file $::env(WORK_HOME)/pnr_report.rpt
 set path_file $::env(REPORTS_DIR)/pnr_paths.rpt
+file delete -force $path_file
 
 proc fail { message } {
   puts stderr "pnr_report: $message"
@@ -68,21 +69,47 @@ foreach inst [[ord::get_db_block] getInsts] {
   set area [expr { $area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu) }]
 }
 
-if { [catch {
-  set wns [sta::worst_slack -max -scene WC]
-  set tns [sta::total_negative_slack -max -scene WC]
-  set hold [sta::worst_slack -min -scene BC]
-} message] } {
-  fail "corner missing: $message"
+# Setup and hold at both corners. The worst slacks include the recovery and removal checks
+# on the asynchronous reset pins, which are also given apart, and a unit without any of
+# them fails, because every unit clears its control state with rst_n.
+sta::set_recovery_removal_checks_enabled 1
+proc group_slack { min_max scene group } {
+  set ends [find_timing_paths -path_delay $min_max -scenes $scene -path_group $group \
+    -group_path_count 1]
+  if { [llength $ends] == 0 } {
+    return ""
+  }
+  return [get_property [lindex $ends 0] slack]
 }
-foreach {name value} [list wns $wns tns $tns hold $hold] {
-  if { $value eq "" || ![string is double -strict $value] || abs($value) > 1e6 } {
-    fail "no constrained $name path in $unit"
+
+set corners {WC BC}
+foreach scene $corners {
+  if { [catch {
+    set wns($scene) [sta::worst_slack -max -scene $scene]
+    set tns($scene) [sta::total_negative_slack -max -scene $scene]
+    set hold($scene) [sta::worst_slack -min -scene $scene]
+    set recovery($scene) [group_slack max $scene asynchronous]
+    set removal($scene) [group_slack min $scene asynchronous]
+  } message] } {
+    fail "corner $scene missing: $message"
+  }
+  foreach {name value} [list wns $wns($scene) tns $tns($scene) hold $hold($scene) \
+    recovery $recovery($scene) removal $removal($scene)] {
+    if { $value eq "" || ![string is double -strict $value] || abs($value) > 1e6 } {
+      fail "no constrained $name path in $unit at $scene"
+    }
   }
 }
 
-# insertion delay of the built tree at each corner, rising edge; the skew inside the tree at BC
-# must stay within the skew budget that the port delays assume between units
+# reset pins with a recovery check, counted at the slow corner
+set reset_ends [llength [find_timing_paths -path_delay max -scenes WC -path_group asynchronous \
+  -group_path_count 1000000 -endpoint_path_count 1]]
+if { $reset_ends == 0 } {
+  fail "no recovery check in $unit"
+}
+
+# insertion delay of the built tree at each corner, rising edge; the skew inside the tree at
+# either corner must stay within the skew budget that the port delays assume between units
 set latency_text ""
 foreach scene {BC WC} {
   sta::redirect_string_begin
@@ -105,24 +132,40 @@ foreach scene {BC WC} {
   }
 }
 
-report_checks -path_delay max -scenes WC -group_path_count 10 -format end > $path_file
-report_checks -path_delay max -scenes WC -group_path_count 3 -fields {fanout cap slew} >> $path_file
-report_checks -path_delay min -scenes BC -group_path_count 10 -format end >> $path_file
-report_checks -path_delay min -scenes BC -group_path_count 3 >> $path_file
+foreach scene $corners {
+  report_checks -path_delay max -scenes $scene -group_path_count 10 -format end >> $path_file
+  report_checks -path_delay max -scenes $scene -group_path_count 3 -fields {fanout cap slew} >> $path_file
+  report_checks -path_delay min -scenes $scene -group_path_count 10 -format end >> $path_file
+  report_checks -path_delay min -scenes $scene -group_path_count 3 >> $path_file
+}
 set handle [open $path_file a]
 puts $handle $latency_text
 close $handle
 
-set bc_skew [expr { [lindex $latency(BC) 1] - [lindex $latency(BC) 0] }]
-set skew_ok [expr { $bc_skew <= $qs_skew_budget }]
-if { !$skew_ok } {
-  puts stderr [format "pnr_report: BC skew %.1f ps exceeds the skew budget of %.1f ps" $bc_skew $qs_skew_budget]
+set skew_ok 1
+foreach scene {BC WC} {
+  set skew($scene) [expr { [lindex $latency($scene) 1] - [lindex $latency($scene) 0] }]
+  if { $skew($scene) > $qs_skew_budget } {
+    set skew_ok 0
+    puts stderr [format "pnr_report: %s skew %.1f ps exceeds the skew budget of %.1f ps" \
+      $scene $skew($scene) $qs_skew_budget]
+  }
 }
 
-set pass [expr { $routed && $drc_count == 0 && $wns >= 0 && $hold >= 0 && $skew_ok }]
+set pass [expr { $routed && $drc_count == 0 && $skew_ok }]
+foreach scene $corners {
+  foreach value [list $wns($scene) $hold($scene) $recovery($scene) $removal($scene)] {
+    if { $value < 0 } {
+      set pass 0
+    }
+  }
+}
 set out [open $report_file w]
-puts $out [format "PNR %s cells %d area_um2 %.1f wns_ps %.1f tns_ps %.1f hold_ps %.1f drc %d routed %d %s" \
-  $unit $cells $area $wns $tns $hold $drc_count $routed [expr { $pass ? "pass" : "fail" }]]
-puts $out [format "CLOCK %s bc_min_ps %.1f bc_max_ps %.1f wc_min_ps %.1f wc_max_ps %.1f bc_skew_ps %.1f budget_ps %.1f" \
-  $unit {*}$latency(BC) {*}$latency(WC) $bc_skew $qs_skew_budget]
+puts $out [format "PNR %s cells %d area_um2 %.1f tns_wc_ps %.1f tns_bc_ps %.1f wns_wc_ps %.1f wns_bc_ps %.1f hold_wc_ps %.1f hold_bc_ps %.1f drc %d routed %d %s" \
+  $unit $cells $area $tns(WC) $tns(BC) $wns(WC) $wns(BC) $hold(WC) $hold(BC) $drc_count $routed \
+  [expr { $pass ? "pass" : "fail" }]]
+puts $out [format "RESET %s pins %d recovery_wc_ps %.1f recovery_bc_ps %.1f removal_wc_ps %.1f removal_bc_ps %.1f" \
+  $unit $reset_ends $recovery(WC) $recovery(BC) $removal(WC) $removal(BC)]
+puts $out [format "CLOCK %s bc_min_ps %.1f bc_max_ps %.1f wc_min_ps %.1f wc_max_ps %.1f bc_skew_ps %.1f wc_skew_ps %.1f budget_ps %.1f" \
+  $unit {*}$latency(BC) {*}$latency(WC) $skew(BC) $skew(WC) $qs_skew_budget]
 close $out

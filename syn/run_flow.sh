@@ -114,6 +114,7 @@ if [[ $stage == synth && $unit == qs_ddrc ]]; then
   fi
   echo "TOTAL seconds $SECONDS" | tee -a "$summary"
   grep '^DATA ' synth_timing.rpt || { echo "SYNTH qs_ddrc failed: no timing without the reset tree"; exit 1; }
+  grep '^RESET ' synth_timing.rpt || { echo "SYNTH qs_ddrc failed: no timing of the reset tree"; exit 1; }
   echo "$line"
   exit 0
 fi
@@ -197,16 +198,22 @@ case $stage in
     [[ -f pnr_report.rpt ]] || { echo "PNR $unit failed: no layout report"; exit 1; }
     line=$(grep '^PNR ' pnr_report.rpt || true)
     num='-?[0-9.]+'
-    if ! [[ $line =~ ^PNR\ $unit\ cells\ [0-9]+\ area_um2\ $num\ wns_ps\ $num\ tns_ps\ $num\ hold_ps\ $num\ drc\ [0-9]+\ routed\ [01]\ (pass|fail)$ ]]; then
+    if ! [[ $line =~ ^PNR\ $unit\ cells\ [0-9]+\ area_um2\ $num(\ tns_(wc|bc)_ps\ $num){2}(\ wns_(wc|bc)_ps\ $num){2}(\ hold_(wc|bc)_ps\ $num){2}\ drc\ [0-9]+\ routed\ [01]\ (pass|fail)$ ]]; then
       echo "PNR $unit failed: malformed summary '$line'"
       exit 1
     fi
     clock=$(grep '^CLOCK ' pnr_report.rpt || true)
-    if ! [[ $clock =~ ^CLOCK\ $unit(\ (bc|wc)_(min|max)_ps\ $num){4}\ bc_skew_ps\ $num\ budget_ps\ $num$ ]]; then
+    if ! [[ $clock =~ ^CLOCK\ $unit(\ (bc|wc)_(min|max)_ps\ $num){4}(\ (bc|wc)_skew_ps\ $num){2}\ budget_ps\ $num$ ]]; then
       echo "PNR $unit failed: malformed clock latency line '$clock'"
       exit 1
     fi
+    reset=$(grep '^RESET ' pnr_report.rpt || true)
+    if ! [[ $reset =~ ^RESET\ $unit\ pins\ [1-9][0-9]*(\ (recovery|removal)_(wc|bc)_ps\ $num){4}$ ]]; then
+      echo "PNR $unit failed: malformed reset line '$reset'"
+      exit 1
+    fi
     echo "$line"
+    echo "$reset"
     echo "$clock"
     [[ $line == *' pass' ]]
     ;;
