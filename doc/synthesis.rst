@@ -14,7 +14,7 @@ The flow writes its results, logs and reports below ``<build folder>/syn/<unit>`
 
    SYNTH qs_regs cells 14991 wns_ps 1240.2 tns_ps 0.0
 
-The cell count is the number of instances in the synthesized netlist, macros included. WNS and TNS are setup figures at the slow corner (WC) in picoseconds. The run fails, and prints no summary, when synthesis fails, when a figure cannot be read, or when the unit has no constrained path. ``synth_timing.rpt`` in the unit folder also contains the three worst endpoints and the worst hold slack at the fast corner (BC), and ``reports/asap7/<unit>/base/synth_paths.rpt`` contains the 20 worst endpoints and the five worst paths in full.
+The cell count is the number of instances in the synthesized netlist, macros included. WNS and TNS are setup figures at the slow corner (WC) in picoseconds. The run fails, and prints no summary, when synthesis fails, when a figure cannot be read, or when the unit has no constrained path. ``synth_timing.rpt`` in the unit folder also contains the three worst endpoints, the worst hold slack at the fast corner (BC) and, for a unit with ``rst_n``, a ``reset`` line with the worst recovery slack at WC and the worst removal slack at BC (see Constraints), and ``reports/asap7/<unit>/base/synth_paths.rpt`` contains the 20 worst endpoints and the five worst paths in full.
 
 The sources are ``rtl/qs.f`` followed by ``syn/syn.f``, the list of synthesis-only sources, which is empty at present. A file listed in both is read once. After a successful run the unit folder holds ``sources.sha256``, a hash of every source, ``syn/config.mk``, ``syn/constraint.sdc``, ``syn/io_budget.tcl``, the parameters and the Yosys version, which the whole-controller run compares before it reuses the netlist.
 
@@ -29,23 +29,29 @@ Constraints
    * - Clock ``clk``
      - 2778 ps (360 MHz)
    * - Maximum input and output delay
-     - 694.5 ps (a quarter of the period) on every port except ``clk``
+     - 694.5 ps (a quarter of the period) on every port except ``clk`` and ``rst_n``
    * - Minimum input and output delay
-     - 20 ps less the skew budget of 80 ps, on every port except ``clk``
+     - 20 ps less the skew budget of 80 ps, on every port except ``clk`` and ``rst_n``
+   * - Maximum input delay of ``rst_n``
+     - 1131.5 ps, the synchronizer's clock-to-Q of 131.5 ps at WC and 1000 ps for the top-level reset tree
+   * - Minimum input delay of ``rst_n``
+     - -35.7 ps, the synchronizer's clock-to-Q of 44.3 ps at BC less the skew budget
    * - Reference of every port delay after clock tree synthesis
      - the clock pin of the unit's earliest register or macro at the corner being checked
    * - Skew budget between the trees of two units
      - 80 ps
-   * - ``rst_n``
-     - false path
-   * - Setup corner
-     - WC (SS libraries and ``fakeregfile_64x64``)
-   * - Hold corner
-     - BC (FF libraries and ``fakeregfile_64x64``)
+   * - ``rst_n`` of ``qs_ddrc``
+     - false path, because it is the asynchronous board reset into the synchronizer
+   * - Corners
+     - WC (SS libraries and ``fakeregfile_64x64``) and BC (FF libraries and ``fakeregfile_64x64``), setup, hold, recovery and removal at both
 
 The quarter-period budget assumes that unit outputs are registered. The top-level clock tree is balanced across the units, so the register in a neighbouring unit that drives an input is clocked at about the same time as the capturing unit's own registers, and the same holds for the register that captures an output. Before clock tree synthesis the clock is ideal and the port delays are taken from the clock edge. From clock tree synthesis on, ``syn/launch_reference.tcl`` re-issues every port delay relative to the clock pin of the unit's earliest sink, before each timing repair and again in the final report, so that OpenSTA takes that pin's insertion at each corner as the launch of an input and the capture of an output. The minimum delays then model a neighbouring register clocked up to the skew budget earlier (for an input) or later (for an output) than the earliest sink. The constants are in ``syn/io_budget.tcl``, which the constraint file and the layout scripts read.
 
-The skew budget stands for the difference between the insertion of two units at one corner, which the balanced top-level tree keeps small. It is 80 ps, which is above 30 ps and above the largest skew measured at BC inside the tree of a unit (72.6 ps on ``qs_host_port``, between its macro and register clock pins, from the global-route database of an earlier attempt, against 30.9 ps on ``qs_ras``, the largest of a finished layout). The layout report fails a unit whose own BC skew exceeds the budget, because the budget would then not cover a neighbour built the same way. Synthesis timing uses ideal clocks, where the minimum delay is simply 20 ps less the budget. The issue loop is the exception. It lies inside ``qs_issue_loop``, which holds the scheduler's second stage, the maintenance choice and ``qs_timing_engine``, so the loop is timed by synthesizing that module (``make synth UNIT=qs_issue_loop``). Its ports to ``qs_scheduler`` are registered on both sides. For ``qs_issue_loop`` the summary is followed by a ``LOOP`` line, the worst path through the picks and the maintenance command handed to the timing engine (nets ``il_te_*``), with its start, end, arrival and slack. The loop budget is 2.5 ns of arrival. When ``qs_timing_engine`` is synthesized alone, its pick and maintenance inputs carry the quarter-period input delay, which stands for stage two, and its outputs are registered. ``rst_n`` is released by the synchronizer in the top level, and its tree is unbuffered before placement, so it is not timed here.
+The ``rst_n`` of a unit is the synchronized reset. It is released on a clock edge by the last flop of ``qs_reset_sync`` in ``qs_ddrc`` and clears every flop of the unit through its asynchronous reset or set pin, and every unit must leave reset on the same edge (the phase counters of the scheduler's first stage and their copies rely on it). The port therefore carries its own input delays, re-issued against the earliest sink like the others, so that recovery and removal are repaired and checked on the unit's reset tree. The launch is that flop (``DFFASRHQNx1``) and its output inverter (``INVx3``), 131.5 ps at WC into 10 fF and 44.3 ps at BC into 1 fF, read with OpenSTA from the Liberty files of the flow. The top-level tree from the synchronizer to the unit pins has not been laid out. It is budgeted at 1000 ps, about twice an estimate of 500 ps for a repeated route across a die of about 0.7 mm, which is the size of the controller's cells at 40% utilization, with the flow's signal wire resistance and capacitance and a fanout to the units. Its shortest delay is taken as zero. The ASAP7 flops with an asynchronous reset (``DFFASRHQNx1``) have recovery and removal arcs on ``RESETN`` and ``SETN`` in both the SS and the FF libraries, and OpenSTA checks them in its ``asynchronous`` path group. These checks are on by default in the OpenSTA and OpenROAD of the flow, and every timing script of the project turns them on explicitly.
+
+Before placement the port has no driving cell and no wire, so the reset reaches every pin at its input delay with no slew. Synthesis timing keeps ``rst_n`` constrained, so that a path from it through logic is timed, and its recovery and removal slacks then measure the budget alone. They are reported apart from the summary and are not judged there, because the unit's reset tree is built from placement on and is repaired and judged in the layout.
+
+The skew budget stands for the difference between the insertion of two units at one corner, which the balanced top-level tree keeps small. It is 80 ps, which is above 30 ps and above the largest skew measured at BC inside the tree of a unit (72.6 ps on ``qs_host_port``, between its macro and register clock pins, from the global-route database of an earlier attempt, against 30.9 ps on ``qs_ras``, the largest of a finished layout). The layout report fails a unit whose own skew exceeds the budget at either corner, because the budget would then not cover a neighbour built the same way. Synthesis timing uses ideal clocks, where the minimum delay is simply 20 ps less the budget. The issue loop is the exception. It lies inside ``qs_issue_loop``, which holds the scheduler's second stage, the maintenance choice and ``qs_timing_engine``, so the loop is timed by synthesizing that module (``make synth UNIT=qs_issue_loop``). Its ports to ``qs_scheduler`` are registered on both sides. For ``qs_issue_loop`` the summary is followed by a ``LOOP`` line, the worst path through the picks and the maintenance command handed to the timing engine (nets ``il_te_*``), with its start, end, arrival and slack. The loop budget is 2.5 ns of arrival. When ``qs_timing_engine`` is synthesized alone, its pick and maintenance inputs carry the quarter-period input delay, which stands for stage two, and its outputs are registered.
 
 Results
 -------
@@ -385,15 +391,15 @@ The die is square. Its core utilization is 40% unless the unit has many ports fo
 
 Units with many input registers and macros can still need many hold buffers, and two limits of the stock flow stop that repair on the larger units, so ``syn/repair_limits.tcl`` changes them before clock tree synthesis and before global routing. Repair may insert hold buffers up to 60% of the instances (``QS_MAX_BUFFER_PERCENT``) in place of 20%, and the legalization that follows repair may move a cell up to 3000 sites and 600 rows (``QS_MAX_DISPLACEMENT``) in place of 500 sites and 100 rows, because hold buffers crowd the input pins of registers and macros. The same script moves the port delays onto the unit's earliest clock sink before each repair (see Constraints).
 
-After the flow, ``syn/pnr_report.tcl`` reads the final database with the parasitics extracted by the flow, the router's violation report and the routing log, and prints one line per unit::
+The flow calls ``repair_timing`` after placement, after clock tree synthesis and after global routing without naming a corner, and in the OpenROAD of the flow the command has no corner option. It takes the slack of every endpoint as the worst over the defined corners (WC and BC), so setup and recovery are repaired at both corners together, and so are hold and removal from clock tree synthesis on, with the margin of 20 ps.
 
-   PNR qs_init_power cells 3575 area_um2 397.0 wns_ps 958.7 tns_ps 0.0 hold_ps 1.2 drc 0 routed 1 pass
+After the flow, ``syn/pnr_report.tcl`` reads the final database with the parasitics extracted by the flow, the router's violation report and the routing log, and prints three lines per unit::
 
-Cells and area exclude tap, filler and decap cells and include macros. WNS and TNS are setup figures at WC, and the hold figure is the worst hold slack at BC, all with propagated clocks. ``drc`` counts the violations in the router's final report, which must agree with the last count in the routing log, and ``routed`` is 1 when every net is routed. A unit passes when every net is routed, no violation remains, neither slack is negative and the skew of its own tree at BC is within the skew budget. The script fails, and prints no line, when a report is missing, a line of the violation report cannot be read, or a corner has no constrained path. A second line gives the insertion delay of the clock tree that the layout built, the earliest and the latest arrival of the rising clock edge at a register or macro clock pin, at BC and at WC, in picoseconds::
+   PNR qs_init_power cells 4153 area_um2 439.8 tns_wc_ps 0.0 tns_bc_ps 0.0 wns_wc_ps 904.1 wns_bc_ps 1447.5 hold_wc_ps 67.3 hold_bc_ps 14.8 drc 0 routed 1 pass
+   RESET qs_init_power pins 256 recovery_wc_ps 1185.1 recovery_bc_ps 1447.5 removal_wc_ps 87.7 removal_bc_ps 20.1
+   CLOCK qs_init_power bc_min_ps 54.1 bc_max_ps 64.5 wc_min_ps 98.5 wc_max_ps 114.0 bc_skew_ps 10.4 wc_skew_ps 15.5 budget_ps 80.0
 
-   CLOCK qs_init_power bc_min_ps 53.3 bc_max_ps 62.9 wc_min_ps 97.7 wc_max_ps 112.0 bc_skew_ps 9.6 budget_ps 40.0
-
-The script fails when either corner has no clock latency. ``bc_skew_ps`` is the difference of the two BC figures, and a unit whose skew exceeds ``budget_ps``, the skew budget of the constraint, fails. ``reports/asap7/<unit>/base/pnr_paths.rpt`` holds the worst setup and hold endpoints and paths and the full clock latency reports.
+Cells and area exclude tap, filler and decap cells and include macros. The ``PNR`` line gives the total and the worst setup slack and the worst hold slack at each corner, with propagated clocks. These slacks include the recovery and removal checks of the asynchronous reset and set pins, which the ``RESET`` line also gives apart, with the number of pins that have a recovery check. ``drc`` counts the violations in the router's final report, which must agree with the last count in the routing log, and ``routed`` is 1 when every net is routed. The ``CLOCK`` line gives the insertion delay of the clock tree that the layout built, the earliest and the latest arrival of the rising clock edge at a register or macro clock pin at each corner, the skew at each corner (the difference of the two) and the skew budget of the constraint. A unit passes when every net is routed, no violation remains, no slack at either corner is negative and the skew at each corner is within the budget. The script fails, and prints no line, when a report is missing, a line of the violation report cannot be read, a corner has no constrained path or no clock latency, or the unit has no recovery check, and ``syn/run_flow.sh`` fails when one of the three lines cannot be parsed. ``reports/asap7/<unit>/base/pnr_paths.rpt`` holds the worst setup and hold endpoints and paths at both corners and the full clock latency reports.
 
 Gate-level checks
 -----------------
@@ -428,14 +434,15 @@ Every flop of a netlist starts unknown. The checks are:
 Whole controller
 ----------------
 
-``make synth UNIT=qs_ddrc BUILD=<build folder>`` synthesizes the controller bottom-up, so no single Yosys run holds the generic logic of the whole design. Every unit is synthesized once for each parameter set with which the top level instantiates it, in its own folder and from the same configuration and constraint file as a single unit. The subchannel units are the same in both subchannels except ``qs_init_power``, whose ``SC_ID`` differs, and ``qs_host_port`` and ``qs_read_return`` differ per ``PORT_ID``. ``qs_issue_loop`` contains ``qs_timing_engine`` and is synthesized flat, as on its own. The top level (``qs_ddrc``, ``qs_subchannel``, the reset synchronizer and the glue between the units) is then synthesized with the twelve unit modules as black boxes. It is flattened, because Yosys keeps no hierarchy around a black box whose size it does not know. ``syn/link_netlists.py`` binds every black box to the netlist of its unit and parameter set and renames the modules inside each unit netlist, so that netlists of one unit with different parameters can be read together. OpenSTA (``syn/ddrc_timing.tcl``) reads the linked netlists with the WC libraries and ``syn/constraint.sdc``, and the run ends with the summary line of the whole design::
+``make synth UNIT=qs_ddrc BUILD=<build folder>`` synthesizes the controller bottom-up, so no single Yosys run holds the generic logic of the whole design. Every unit is synthesized once for each parameter set with which the top level instantiates it, in its own folder and from the same configuration and constraint file as a single unit. The subchannel units are the same in both subchannels except ``qs_init_power``, whose ``SC_ID`` differs, and ``qs_host_port`` and ``qs_read_return`` differ per ``PORT_ID``. ``qs_issue_loop`` contains ``qs_timing_engine`` and is synthesized flat, as on its own. The top level (``qs_ddrc``, ``qs_subchannel``, the reset synchronizer and the glue between the units) is then synthesized with the twelve unit modules as black boxes. It is flattened, because Yosys keeps no hierarchy around a black box whose size it does not know. ``syn/link_netlists.py`` binds every black box to the netlist of its unit and parameter set and renames the modules inside each unit netlist, so that netlists of one unit with different parameters can be read together. OpenSTA (``syn/ddrc_timing.tcl``) reads the linked netlists with the WC libraries and ``syn/constraint.sdc``, and the run ends with three lines for the whole design::
 
-   DATA qs_ddrc wns_ps -304.3 tns_ps -176020.2
-   SYNTH qs_ddrc cells 1547807 wns_ps -373673.5 tns_ps -19034840242.6
+   DATA qs_ddrc wns_ps <slack> tns_ps <total>
+   RESET qs_ddrc pins <loads> recovery_ps <slack> removal_ps <slack>
+   SYNTH qs_ddrc cells <cells> wns_ps <slack> tns_ps <total>
 
 ``syn/run_flow.sh`` clears the make command line (``MAKEFLAGS``) before it calls the flow, because a variable given there, such as ``UNIT=qs_ddrc``, would override the unit that the script sets for each netlist. A unit netlist is reused when its ``sources.sha256`` matches (see Running), so a ``make synth UNIT=<unit>`` run in the same build folder is reused as long as nothing has changed since. ``<build folder>/syn/qs_ddrc/units.txt`` lists every unit netlist with its figures, whether it was built or reused, and the run time and peak memory of its synthesis steps as the flow's logs give them. The timing is before placement, with ideal clocks and no wire parasitics, as for a unit.
 
-The synchronized reset drives every flop of the controller through one unbuffered net before placement, just as ``rst_n`` does in a unit, where it is a false path. Its recovery checks and the paths it launches therefore carry slacks of hundreds of nanoseconds, which say nothing about the design. ``syn/ddrc_timing.tcl`` times the design a second time with every path from the reset synchronizer excluded and prints a ``DATA`` line before the summary. ``synth_timing.rpt`` in ``<build folder>/syn/qs_ddrc`` holds the three worst endpoints of both, and ``synth_paths.rpt`` the 20 worst endpoints and five worst paths of the full timing.
+Before placement the synchronized reset would reach every flop of the controller through one unbuffered net from the last flop of the synchronizer, with a delay that says nothing about the design. ``syn/ddrc_timing.tcl`` therefore gives that flop and its output inverter the launch of the budget (131.5 ps longest, 44.3 ps shortest) and the net the top-level tree budget (1000 ps longest, zero shortest) with no slew, which is how a unit's ``rst_n`` is timed on its own (see Constraints). The trees inside the units are ideal before placement, as in a unit. The summary covers every path, the reset's included. The ``RESET`` line gives the number of pins that the synchronized reset reaches and the worst recovery and removal slack from the synchronizer, and the ``DATA`` line repeats the timing with every path from the synchronizer excluded. The whole design is timed with the WC libraries only, so its removal check is made at WC. ``synth_timing.rpt`` in ``<build folder>/syn/qs_ddrc`` holds the three worst endpoints of the full timing and of the timing without the reset, and ``synth_paths.rpt`` the 20 worst endpoints and five worst paths of the full timing.
 
 Results of the whole controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -634,14 +641,54 @@ The new run took 3580 s of wall time in all, with 3133 s in the flow's steps of 
 
 The cell count of the whole design is that of the distinct netlists, with the six subchannel units counted twice, plus the glue. The worst endpoints of the full timing are the asynchronous set and reset pins of the write-buffer free list of ``qs_host_port`` and the ``pready`` output, all launched by the reset synchronizer. Without those paths the worst path lies inside ``qs_scheduler``, in both subchannels, from ``cas_phase_q`` to ``sch_il_cas_win[422]`` (-304.3 ps), and the next from ``cas_phase_q`` to ``sch_il_pre_win[71]`` (-295.5 ps). The slack is better than the -547.6 ps of the unit alone, because there the inputs carry the quarter-period input delay, while in the linked design they arrive from the registers of the neighbouring units. No failing path between units has been found in the report, whose endpoints were read only as far as the scheduler's. The budgets are those of the units (see Results), and the whole design has no budget of its own. Synthesis of the whole design does not meet the clock, because ``qs_scheduler`` does not.
 
-The DATA and SYNTH lines above come from the new run.
+These figures were measured before the reset was budgeted, when the reset paths were timed through the unbuffered net and the units' ``rst_n`` was a false path. ``make synth UNIT=qs_ddrc`` has not been run with the budget, so the whole design has no ``RESET`` line yet. The budget was tried on a hand-written netlist of the synchronizer and two units, where the recovery paths arrived at 1131.5 ps.
 
 Not run: ``make synth UNIT=qs_ddrc`` with the ``BUILT_BG`` parameter of ``qs_issue_loop``, the hold check at BC on the whole design, and a flat synthesis. The one flat attempt was killed for memory in Yosys's generic passes after 1 h 38 min.
 
 Layout results
 --------------
 
-The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasitic extraction, with four router threads on a machine that ran other builds and simulations at the same time. The first table holds the runs with the constraint of this document, port delays against the unit's earliest clock sink with a skew budget of 80 ps and a hold repair margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). Every unit in it went whole.
+The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasitic extraction, with four router threads on a machine that ran other builds and simulations at the same time. The first table holds the runs with the constraint and checks of this document: port delays against the unit's earliest clock sink with a skew budget of 80 ps, ``rst_n`` constrained from the synchronizer, a hold repair margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), and setup, hold, recovery, removal and skew judged at both corners. Each unit was laid out on the sources of the tree at the time, in a fresh copy, with ``make pnr PNR_UNITS=<unit>`` and ``NUM_CORES=4``. The peak memory is the largest resident size of one process of the run, which is that of the detailed router.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um²)
+     - WNS at WC and BC (ps)
+     - Hold at WC and BC (ps)
+     - Recovery at WC and BC (ps)
+     - Removal at WC and BC (ps)
+     - Router violations
+     - Skew at WC and BC (ps)
+     - Result
+     - Run time and peak memory
+   * - qs_init_power
+     - 4153
+     - 439.8
+     - 904.1 and 1447.5
+     - 67.3 and 14.8
+     - 1185.1 and 1447.5
+     - 87.7 and 20.1
+     - 0
+     - 15.5 and 10.4
+     - pass
+     - 13 min, 2.8 GB
+
+The lines of the report are:
+
+.. code-block:: text
+
+   PNR qs_init_power cells 4153 area_um2 439.8 tns_wc_ps 0.0 tns_bc_ps 0.0 wns_wc_ps 904.1 wns_bc_ps 1447.5 hold_wc_ps 67.3 hold_bc_ps 14.8 drc 0 routed 1 pass
+   RESET qs_init_power pins 256 recovery_wc_ps 1185.1 recovery_bc_ps 1447.5 removal_wc_ps 87.7 removal_bc_ps 20.1
+   CLOCK qs_init_power bc_min_ps 54.1 bc_max_ps 64.5 wc_min_ps 98.5 wc_max_ps 114.0 bc_skew_ps 10.4 wc_skew_ps 15.5 budget_ps 80.0
+
+Clock tree synthesis of ``qs_init_power`` found 314 endpoints with hold violations, reset pins among them, and inserted 638 hold buffers, which left a worst hold slack of 20.1 ps, the repair margin. That figure is the removal slack at BC in the final report.
+
+The other units of ``PNR_UNITS`` (``qs_qos_admit``, ``qs_regs``, ``qs_host_port``, ``qs_read_return``, ``qs_ras``, ``qs_ecc_dec``, ``qs_cmd_queue``, ``qs_timing_engine``, ``qs_scheduler``, ``qs_refresh_rh``, ``qs_phy_if`` and ``qs_issue_loop``) have no layout under these checks.
+
+The runs below used the same port delays with ``rst_n`` as a false path, and judged setup at WC only and hold and skew at BC only. None of them is judged with the present checks.
 
 .. list-table::
    :header-rows: 1
@@ -676,18 +723,8 @@ The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasit
      - 24.6
      - pass
      - 28 min of detailed routing after a resume, 11.2 GB
-   * - qs_init_power, without the hold margin
-     - 3882
-     - 419.4
-     - 916.6
-     - -1.6
-     - 0
-     - 53.3 to 62.8
-     - 9.5
-     - fail (hold)
-     - 8 min, 2.8 GB
 
-Clock tree synthesis of ``qs_host_port`` inserted 5299 hold buffers and global routing 46 more, against 11,131 with the fixed 70 ps delay, and legalization placed them all. Its earliest sink is the read clock of a write-buffer macro. Detailed routing then lost up to 10 ps of hold on paths from registers to the address and data pins of the write-buffer macros (the worst at ``raddr_in[4]``, -9.9 ps), which the repair had left at about zero, so the hold repair margin of 20 ps was added to the configuration for the runs after it. A run of ``qs_init_power`` with a skew budget of 40 ps, before the budget was raised above the 72.6 ps measured earlier on ``qs_host_port``, passed with +1.2 ps of hold, and a first run of ``qs_host_port`` with that budget was stopped after clock tree synthesis (2660 hold buffers) when the budget was raised, so neither counts. ``qs_ecc_dec``, the first unit laid out with the margin, passed. Clock tree synthesis inserted 393 hold buffers and global routing 335. Its detailed route was stopped by the kernel for memory while other jobs ran and was resumed from the global-route database, which does not count as an attempt. The other units have no layout with this constraint.
+Clock tree synthesis of ``qs_host_port`` inserted 5299 hold buffers and global routing 46 more, against 11,131 with the fixed 70 ps delay, and legalization placed them all. Its earliest sink is the read clock of a write-buffer macro. Detailed routing then lost up to 10 ps of hold on paths from registers to the address and data pins of the write-buffer macros (the worst at ``raddr_in[4]``, -9.9 ps), which the repair had left at about zero, so the hold repair margin of 20 ps was added to the configuration for the runs after it. A first run of ``qs_host_port`` with a skew budget of 40 ps was stopped after clock tree synthesis (2660 hold buffers) when the budget was raised above the 72.6 ps measured earlier on ``qs_host_port``, so it does not count. ``qs_ecc_dec``, the first unit laid out with the margin, passed. Clock tree synthesis inserted 393 hold buffers and global routing 335. Its detailed route was stopped by the kernel for memory while other jobs ran and was resumed from the global-route database, which does not count as an attempt. The other units have no layout with those checks.
 
 The runs below used the earlier constraint, a fixed minimum input delay that assumed a launching clock insertion, and none of them is judged with the current constraint.
 
@@ -705,17 +742,6 @@ The runs below used the earlier constraint, a fixed minimum input delay that ass
      - Clock insertion at BC (ps)
      - Result
      - Peak memory
-   * - qs_init_power
-     - 70
-     - 3542
-     - 394.6
-     - 1064.0
-     - 0.0
-     - 30.8
-     - 0
-     - 53.3 to 63.1
-     - pass
-     - 2.8 GB
    * - qs_regs
      - 70
      - 20903
@@ -760,17 +786,6 @@ The runs below used the earlier constraint, a fixed minimum input delay that ass
      - 125.4 to 156.3
      - pass
      - 10.0 GB
-   * - qs_init_power
-     - 180
-     - 3514
-     - 392.6
-     - 1064.4
-     - 0.0
-     - 30.8
-     - 0
-     - 53.6 to 63.5
-     - pass under the earlier figure
-     - not recorded
    * - qs_regs
      - 180
      - 20479
@@ -805,17 +820,6 @@ The runs with 180 ps (20 ps and an insertion figure of 160 ps) measured an earli
      - Router violations
      - Result
      - Run time
-   * - qs_init_power
-     - whole
-     - 20
-     - 3686
-     - 403.5
-     - 1121.2
-     - 0.0
-     - 6.2
-     - 0
-     - pass
-     - 50 min
    * - qs_host_port, first attempt (20 ps minimum input delay)
      - whole
      - 40
