@@ -131,15 +131,14 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_ras at RECORD_DEVS 3 (`UNIT_PARAMS="RECORD_DEVS 3"`), the layout size | 27799 | +1236.8 |
 | qs_regs | 17356 | +1336.0 |
 
-Layout at 2778 ps, `make pnr`, each unit from the same config and SDC. After clock tree synthesis every port delay is taken from the unit's own earliest clock sink at each corner, with a skew budget of 80 ps between units (doc/synthesis.rst, Constraints). Cells and area exclude tap, filler and decap cells, WNS is at the slow corner (WC) and hold at the fast corner (BC).
+Layout at 2778 ps, `make pnr`, each unit from the same config and SDC. After clock tree synthesis every port delay is taken from the unit's own earliest clock sink at each corner, with a skew budget of 80 ps between units, and rst_n carries the synchronizer's launch and a budget of 1000 ps for the top-level reset tree (Synthesis, Constraints). Setup, hold, recovery, removal and skew are judged at both corners (WC and BC). Cells and area exclude tap, filler and decap cells.
 
-| Unit | Size | Cells | Area (um²) | WNS (ps) | Hold (ps) | Router violations | Clock insertion and skew at BC (ps) | Result |
+| Unit | Size | Cells | Area (um²) | WNS at WC and BC (ps) | Hold at WC and BC (ps) | Router violations | Skew at WC and BC (ps) | Result |
 |---|---|---|---|---|---|---|---|---|
-| qs_host_port, first attempt, without the hold repair margin | whole | 31400 | 7973.9 | +1052.5 | -9.9 | 0 | 128.0 to 184.0, 56.1 | fail |
-| qs_ecc_dec | whole | 33953 | 4393.3 | +1214.0 | +12.1 | 0 | 100.5 to 125.1, 24.6 | pass |
-| qs_init_power, without the hold repair margin | whole | 3882 | 419.4 | +916.6 | -1.6 | 0 | 53.3 to 62.8, 9.5 | fail |
+| qs_init_power | whole | 4153 | 439.8 | +904.1, +1447.5 | +67.3, +14.8 | 0 | 15.5, 10.4 | pass |
+| qs_timing_engine, after global routing | whole | 52234 | 6561.5 | +481.2, +1200.3 | +88.5, +19.5 | not reached | 35.8, 28.5 | not finished, detailed routing passed 13 GB |
 
-The first two failed hold by a few picoseconds after detailed routing, so hold is now repaired to a 20 ps margin, with which qs_ecc_dec passed (`make pnr PNR_UNITS=qs_ecc_dec`). The layouts under the earlier constraint, a fixed minimum input delay, are kept in doc/synthesis.rst: qs_init_power, qs_regs, qs_qos_admit, qs_cmd_queue (at READ_DEPTH and WRITE_DEPTH 8) and qs_ras (at RECORD_DEVS 3) passed with it, and qs_host_port missed twice in legalization.
+The layouts under the earlier checks, with rst_n as a false path, setup judged at WC only and hold and skew at BC only, are kept in the Synthesis document (Layout results). qs_ecc_dec passed with them, and qs_host_port failed hold by 9.9 ps after detailed routing, before hold was repaired to a margin of 20 ps.
 
 Gate level, `make gate`: the synthesized qs_ecc_enc netlist matches galois on all 256 codewords, and the qs_init_power netlist, started from unknown state in Icarus, keeps every output known through a 16-cycle reset and 400 cycles after it. The gate script writes every cell inline from Liberty-generated models (scripts/gen_cell_models.py), which takes Icarus 4.8 to 5.7 kB per cell to compile. The reset check of the whole controller's linked netlist compiled within 5.93 GB but had not finished compiling after 12.5 minutes in Icarus's `nodangle` pass and was stopped, so `make gate` fails for the reset check, and the smoke test (initialization, then a write and a read-back on every port) has not run on the netlist. The smoke test passes on the RTL in Verilator.
 
@@ -163,7 +162,7 @@ Missed budgets and targets, after two attempts each:
 
 Layout and gate-level sign-off is incomplete:
 
-- Only qs_ecc_dec has passed layout with the current constraint. qs_host_port (first attempt, hold -9.9 ps) and qs_init_power (hold -1.6 ps) failed hold after detailed routing before the hold repair margin was added, and neither has run again with it. qs_regs, qs_qos_admit, qs_cmd_queue, qs_ras, qs_read_return (at BANK_ENTRIES 32), qs_timing_engine, qs_scheduler (at READ_DEPTH and WRITE_DEPTH 12), qs_refresh_rh (at HAMMER_BANKS 16), qs_phy_if (at WR_DEPTH and TAG_DEPTH 16, DATA_DEVS 5) and qs_issue_loop (at BUILT_BG 4) have no layout with it. One layout at a time takes 8 to 75 minutes and up to 11.6 GB.
+- Only qs_init_power has passed layout under the checks at both corners. qs_timing_engine met every check after global routing, but its detailed route needs more than the 13 GB that it could take on the machine. qs_regs, qs_qos_admit, qs_host_port, qs_ecc_dec, qs_cmd_queue, qs_ras, qs_read_return (at BANK_ENTRIES 32), qs_scheduler (at READ_DEPTH and WRITE_DEPTH 12), qs_refresh_rh (at HAMMER_BANKS 16), qs_phy_if (at WR_DEPTH and TAG_DEPTH 16, DATA_DEVS 5) and qs_issue_loop (at BUILT_BG 4) have no layout under them. One layout at a time takes 13 to 75 minutes and 3 to more than 13 GB.
 - The whole controller's netlist has not been simulated: neither its gate-level reset check nor a top-level test has run on it (`make gate`). Its Icarus compile fits in 6 GB with the inline cells but did not finish within 12.5 minutes.
 
 Weaknesses found and left:
