@@ -20,10 +20,10 @@ The specification is doc/interface.rst, with the register map in doc/registers.r
 
 | Area | Built |
 |---|---|
-| Host ports | four AXI4 slaves (512-bit data, 40-bit address, ID width a parameter), INCR, WRAP and FIXED bursts, narrow and unaligned beats merged per line, exclusive access answered OKAY, DECERR beyond the configured capacity, B in AW order, run-time address map with split column and row-parity XOR hashing, write buffers of 64 lines per port and subchannel |
-| QoS and admission | one insert per cycle per subchannel, reserved read and write entries per port and for the RAS manager, share buckets per port and for the patrol scrub shared among active ports only, three classes plus scrub with in-profile ports first, age escalation at admission and in the queues, hammer buckets with throttling, billing of bursts, ACTs, RFM time and forced turnarounds, HOLD |
+| Host ports | four AXI4 slaves (512-bit data, 40-bit address, ID width a parameter), INCR, WRAP and FIXED bursts, narrow and unaligned beats merged per line, exclusive access answered OKAY, DECERR beyond the configured capacity, B in AW order, run-time address map with split column and row-parity XOR hashing, write buffers of 64 lines per port and subchannel, request FIFOs of eight lines per port, subchannel and direction |
+| QoS and admission | one insert per cycle per subchannel, reserved read and write entries per port and for the RAS manager, share buckets per port and for the patrol scrub shared among active ports only, three classes plus scrub with in-profile ports first, age escalation at admission and in the queues, share buckets billed in bursts, RFM time and forced turnarounds, hammer buckets billed in ACTs and RFM time with throttling, HOLD |
 | Command queue | 96 read and 64 write entries per subchannel, address-conflict detection on every insert, forwarding from full-line writes, read-modify-write for partial writes and RAS write-backs through a 16-line merge buffer, writes never merged, row hits kept by bank broadcasts, 16-bit entry ages |
-| Scheduler and timing engine | two-stage FR-FCFS pick (stage one registers a CAS, ACT and PRE winner per bank group from the batch direction, with a small pick for commands that cross a batch and a rotating age order, and stage two in ``qs_issue_loop`` picks among the 16 winners of each kind) with a row-hit cap, escalated entries first, bank-group rotation, rank-switch limit, read/write batching with watermarks and minimum batch, open, closed and adaptive page policy, one CAS, ACT, PRE and maintenance command per cycle at fixed slots (CAS 0, maintenance 2, PRE 5, ACT 6), and a timing engine that applies every programmed rule of doc/interface.rst in whole cycles through registered legal bits |
+| Scheduler and timing engine | two-stage FR-FCFS pick (stage one registers a CAS, ACT and PRE winner per bank group from the batch direction, with a small pick for commands that cross a batch and a rotating age order, and stage two in ``qs_issue_loop`` picks among the 16 winners of each kind) with a row-hit cap that counts the CASes in flight, a row hold that keeps a miss from closing a row before it has served the request that opened it, escalated entries first, bank-group rotation, rank-switch limit, read/write batching with watermarks and minimum batch, open, closed and adaptive page policy, one CAS, ACT, PRE and maintenance command per cycle at fixed slots (CAS 0, maintenance 2, PRE 5, ACT 6), and a timing engine that applies every programmed rule of doc/interface.rst in whole cycles through registered legal bits |
 | Refresh and row hammer | REFab in the 1x and 2x modes and REFsb in the 2x mode, postponement and pull-in within the programmed limits, a stagger of ranks (REFab) or of ranks and bank indexes (REFsb) over the interval, REFsb rounds that keep an index with queued work from a second REFsb before the others, RAA counters with RFMab or RFMsb, space-saving row trackers (four entries per bank in a RAM), ACT blocking at RAAMMT and at the row threshold, RFM billing to the port with the largest aged ACT count in the banks that asked for the RFM |
 | ECC | RS(80,64) over GF(2^8) as galois builds it, one-stage encoder, zero-syndrome fast path, erasure stage for a marked device (two added cycles while a mark is set), iterative decoder (Berlekamp-Massey with erasures, Chien, Forney) correcting up to eight symbols, or a marked device plus four symbols, 32-entry correction buffer with RD credits, poison, modes off, detect and correct |
 | RAS | error log (first and last), corrected-symbol counters per subchannel, rank and device, automatic marking over distinct lines and rows with decay and the one-mark rule, software marks, patrol scrub as its own class, demand and scrub write-back with a dropped count, interrupt causes |
