@@ -686,6 +686,17 @@ The figures below come from ``make pnr`` at 2778 ps, with the flow's own parasit
      - 35.8 and 28.5
      - not finished, stopped for memory in detailed routing
      - 67 min to the stop, 13.4 GB
+   * - qs_issue_loop at ``BUILT_BG 4``, after global routing
+     - 38521
+     - 4523.9
+     - 307.5 and 1163.9
+     - 83.7 and 19.6
+     - 777.4 and 1208.1
+     - 88.9 and 31.7
+     - not reached
+     - 71.8 and 56.8
+     - not finished, stopped for memory in detailed routing
+     - 43 min to the stop, 13.3 GB
 
 The lines of the report are:
 
@@ -697,9 +708,9 @@ The lines of the report are:
 
 Clock tree synthesis of ``qs_init_power`` found 314 endpoints with hold violations, reset pins among them, and inserted 638 hold buffers, which left a worst hold slack of 20.1 ps, the repair margin. That figure is the removal slack at BC in the final report.
 
-``qs_timing_engine`` went whole at a core utilization of 40%. Clock tree synthesis inserted 3868 hold buffers and global routing 415, with no setup violation at either step. Its figures above are read by the layout report from the global-route database with the flow's global-route parasitics, because detailed routing did not finish. The detailed router with four threads passed 12 GB in its first iteration and was stopped at 13.4 GB, 70% through that iteration with 5232 violations, 36 minutes into detailed routing, because a layout may take at most 13 GB on the machine that ran it. The stop does not count as an attempt, and the unit must be laid out on a machine with more memory (``make pnr PNR_UNITS=qs_timing_engine``).
+``qs_timing_engine`` went whole at a core utilization of 40%, and ``qs_issue_loop`` at ``BUILT_BG 4`` at 14%, which the script lowered for its 5040 port bits. Clock tree synthesis inserted 3868 and 3734 hold buffers and global routing 415 and 188, with no setup violation at either step. Their figures above are read by the layout report from the global-route database with the flow's global-route parasitics, because detailed routing did not finish. The detailed router with four threads passed 12 GB in its first iteration on both units and was stopped above 13 GB, because a layout may take at most 13 GB on the machine that ran them. ``qs_timing_engine`` was 70% through that iteration with 5232 violations, 36 minutes into detailed routing, and ``qs_issue_loop`` 40% through it with 1934 violations, after 7 minutes. Neither stop counts as an attempt, and both units must be laid out on a machine with more memory (``make pnr PNR_UNITS=qs_timing_engine`` and ``make pnr PNR_UNITS=qs_issue_loop``).
 
-The other units of ``PNR_UNITS`` (``qs_qos_admit``, ``qs_regs``, ``qs_host_port``, ``qs_read_return``, ``qs_ras``, ``qs_ecc_dec``, ``qs_cmd_queue``, ``qs_scheduler``, ``qs_refresh_rh``, ``qs_phy_if`` and ``qs_issue_loop``) have no layout under these checks.
+The other units of ``PNR_UNITS`` (``qs_qos_admit``, ``qs_regs``, ``qs_host_port``, ``qs_read_return``, ``qs_ras``, ``qs_ecc_dec``, ``qs_cmd_queue``, ``qs_scheduler``, ``qs_refresh_rh`` and ``qs_phy_if``) have no layout under these checks.
 
 The runs below used the same port delays with ``rst_n`` as a false path, and judged setup at WC only and hold and skew at BC only. None of them is judged with the present checks.
 

@@ -137,6 +137,7 @@ Layout at 2778 ps, `make pnr`, each unit from the same config and SDC. After clo
 |---|---|---|---|---|---|---|---|---|
 | qs_init_power | whole | 4153 | 439.8 | +904.1, +1447.5 | +67.3, +14.8 | 0 | 15.5, 10.4 | pass |
 | qs_timing_engine, after global routing | whole | 52234 | 6561.5 | +481.2, +1200.3 | +88.5, +19.5 | not reached | 35.8, 28.5 | not finished, detailed routing passed 13 GB |
+| qs_issue_loop, after global routing | BUILT_BG 4 | 38521 | 4523.9 | +307.5, +1163.9 | +83.7, +19.6 | not reached | 71.8, 56.8 | not finished, detailed routing passed 13 GB |
 
 The layouts under the earlier checks, with rst_n as a false path, setup judged at WC only and hold and skew at BC only, are kept in the Synthesis document (Layout results). qs_ecc_dec passed with them, and qs_host_port failed hold by 9.9 ps after detailed routing, before hold was repaired to a margin of 20 ps.
 
@@ -162,7 +163,7 @@ Missed budgets and targets, after two attempts each:
 
 Layout and gate-level sign-off is incomplete:
 
-- Only qs_init_power has passed layout under the checks at both corners. qs_timing_engine met every check after global routing, but its detailed route needs more than the 13 GB that it could take on the machine. qs_regs, qs_qos_admit, qs_host_port, qs_ecc_dec, qs_cmd_queue, qs_ras, qs_read_return (at BANK_ENTRIES 32), qs_scheduler (at READ_DEPTH and WRITE_DEPTH 12), qs_refresh_rh (at HAMMER_BANKS 16), qs_phy_if (at WR_DEPTH and TAG_DEPTH 16, DATA_DEVS 5) and qs_issue_loop (at BUILT_BG 4) have no layout under them. One layout at a time takes 13 to 75 minutes and 3 to more than 13 GB.
+- Only qs_init_power has passed layout under the checks at both corners. qs_timing_engine and qs_issue_loop (at BUILT_BG 4) met every check after global routing, but their detailed routes need more than the 13 GB that they could take on the machine. qs_regs, qs_qos_admit, qs_host_port, qs_ecc_dec, qs_cmd_queue, qs_ras, qs_read_return (at BANK_ENTRIES 32), qs_scheduler (at READ_DEPTH and WRITE_DEPTH 12), qs_refresh_rh (at HAMMER_BANKS 16) and qs_phy_if (at WR_DEPTH and TAG_DEPTH 16, DATA_DEVS 5) have no layout under them. One layout at a time takes 13 to 75 minutes and 3 to more than 13 GB.
 - The whole controller's netlist has not been simulated: neither its gate-level reset check nor a top-level test has run on it (`make gate`). Its Icarus compile fits in 6 GB with the inline cells but did not finish within 12.5 minutes.
 
 Weaknesses found and left:
