@@ -68,13 +68,13 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - TNS (ps)
      - Worst path
    * - qs_host_port
-     - 21589
+     - 25423
      - 18
-     - 1371.0
+     - 1389.3
      - 0.0
-     - ``u_wbuf/beat_q[5]`` to ``hp_reg_idle``
+     - not recorded for this run
    * - qs_qos_admit
-     - 23315
+     - 22786
      - 0
      - 243.5
      - 0.0
@@ -86,11 +86,11 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``sch_cq_cas[0]`` to ``cq_phy_rd_tag[10]``, an input-to-output path
    * - qs_scheduler
-     - 164332
+     - 171863
      - 0
-     - -267.1
-     - -40884.6
-     - ``il_sch_issue[152]`` (the entry of the previous CAS) through the leaf mask, a miss tree and the miss record to ``sch_il_pre_win``
+     - -283.4
+     - not recorded for this run
+     - ``il_sch_issue`` (the bank of the previous CAS) through the CAS trees to ``sch_il_cas_win``
    * - qs_timing_engine
      - 39782
      - 0
@@ -152,11 +152,11 @@ Every figure below was measured with ``make synth UNIT=<unit>`` on the sources o
      - 0.0
      - ``cfg[383]`` to a marking count register, with the decay tick registered (141.1 ps before)
    * - qs_regs
-     - 17356
+     - 17503
      - 0
-     - 1336.0
+     - 1339.5
      - 0.0
-     - ``sc_reg_status[15]`` to an event counter register
+     - not recorded for this run
 
 The size parameters of ``qs_read_return``, ``qs_phy_if``, ``qs_scheduler`` and ``qs_issue_loop`` leave their logic at the default sizes unchanged, which Yosys's ``equiv_simple`` and ``equiv_induct`` prove against the sources before the parameters, with the macros as black boxes. For ``qs_issue_loop`` the proof runs ``equiv_struct`` first and then ``equiv_induct`` over one step on what ``equiv_simple`` leaves unproven, because the induction over the whole flat module ran out of memory at 3.9 GB. The netlists of three of them differ all the same. The earlier sources gave 44,733 cells and 1012.7 ps on the same path for ``qs_read_return``, so the slack of that path varies by about 300 ps with the mapping alone, and 132,057 cells, -2415.3 ps and a TNS of -3,188,880.6 ps for ``qs_scheduler``. ``qs_phy_if`` gave the same figures as before with the two depths. The same proof holds at the default of its ``DATA_DEVS`` parameter, with the read data of the write-burst RAM cut to one input that both sides share. That parameter changed the netlist at the default all the same. The sources before it gave 65,594 cells and 1357.0 ps, from ``dfi_rddata_valid[1]`` to the read tag count register. The sources of ``qs_issue_loop`` before its ``BUILT_BG`` gave 52,676 cells, 906.0 ps and a loop arrival of 1808.3 ps. The timing-engine and scheduler unit tests pass at the default. ``qs_timing_engine``, which takes the same parameter, gives the figures of the table at its default.
 
@@ -184,13 +184,13 @@ The picks have since been rebuilt in logarithmic depth (see the design descripti
      - -410.8
      - -338,415.3
      - ``il_sch_issue[158]`` through the leaf mask, the crossing miss pick and its 64-bank lookup to ``sch_il_pre_win``
-   * - as above with the best level reached by a suffix OR, the previous CAS entry decoded in halves and the crossing lookup within each group (the sources in the tree)
+   * - as above with the best level reached by a suffix OR, the previous CAS entry decoded in halves and the crossing lookup within each group
      - 164,332
      - -267.1
      - -40,884.6
      - ``il_sch_issue[152]`` through the leaf mask and a miss tree to ``sch_il_pre_win``
 
-The unit still misses both budgets. Of the worst path, 505 ps lie between the input (after its 694.5 ps of input delay) and the tree, where the entry of the previous CAS masks its leaf, 1349 ps in the miss tree, and 485 ps in the miss record and the choice of the PRE winner. Inside the tree, the leaf's group, bank condition and mask take 171 ps, the level ORs, the search and the grant 888 ps, and the payload OR over the 96 leaves 290 ps, mapped as an AO222 followed by a chain of four OR4 cells. The path from ``cas_phase_q`` that failed in the whole-controller run is gone, because no phase flop reaches the leaves or the records any more. At the reduced size (``UNIT_PARAMS="READ_DEPTH 12 WRITE_DEPTH 12"``) the sources in the tree give 37,700 cells and 256.2 ps (the row below), against 34,277 cells and 154.5 ps before the rebuild.
+The row hold after each ACT and the hit cap counted with the CASes in flight then gave 171,863 cells and -283.4 ps, with the worst path from the bank of the previous CAS through the CAS trees to ``sch_il_cas_win``, and the reduced size was not synthesized again with them. The unit still misses both budgets. Of the worst path of the version before them, 505 ps lie between the input (after its 694.5 ps of input delay) and the tree, where the entry of the previous CAS masks its leaf, 1349 ps in the miss tree, and 485 ps in the miss record and the choice of the PRE winner. Inside the tree, the leaf's group, bank condition and mask take 171 ps, the level ORs, the search and the grant 888 ps, and the payload OR over the 96 leaves 290 ps, mapped as an AO222 followed by a chain of four OR4 cells. The path from ``cas_phase_q`` that failed in the whole-controller run is gone, because no phase flop reaches the leaves or the records any more. At the reduced size (``UNIT_PARAMS="READ_DEPTH 12 WRITE_DEPTH 12"``) that version gave 37,700 cells and 256.2 ps (the row below), against 34,277 cells and 154.5 ps before the rebuild.
 
 The worst path of ``qs_cmd_queue`` runs from an input port to an output port without a register, so it uses the input and the output budget in one cycle. ``qs_regs`` had such a path from ``paddr`` to ``prdata`` (715.3 ps of slack), through the decode of a transfer whose setup phase fell in reset. Its response registers now load in every setup phase, in reset as well, and the figure above is measured after that change. ``qs_cmd_queue``, ``qs_scheduler``, ``qs_issue_loop``, ``qs_refresh_rh``, ``qs_ecc_rd``, ``qs_ecc``, ``qs_read_return``, ``qs_phy_if`` and ``qs_ras`` are past the 40,000 cells that one layout run can take.
 
@@ -259,7 +259,7 @@ Only a parameter of the unit's own module can set a reduced size, because ``VERI
      - ``READ_DEPTH`` and ``WRITE_DEPTH`` (read and write entries, ``RQ_DEPTH`` and ``WQ_DEPTH`` by default)
      - ``NUM_BANKS`` (64), through the bank state that each entry compares
    * - qs_scheduler
-     - 164,332
+     - 171,863
      - ``READ_DEPTH`` and ``WRITE_DEPTH`` (read and write queue entries that it takes, ``RQ_DEPTH`` and ``WQ_DEPTH`` by default)
      - ``NUM_BANKS`` (64)
    * - qs_ecc

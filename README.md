@@ -67,32 +67,40 @@ The parts of the 8-core run took, in wall and CPU time: lint 57 s and 44 s, elab
 
 ## Measured results
 
-Top-level figures come from the tests of `make test-top` on seed 1 with the performance timing set, refresh on and two ranks of 16 Gb devices, unit figures from `make test-unit`. The utilization and latency figures on seed 1 were read from the logs of the final CI run of this tree (`make coverage` runs the same tests on the coverage build). The QoS, row-hammer and ECC figures of the other rows were measured on earlier sources, before the logarithmic-depth pick of stage one and the REFsb round, and were not taken again. Every test behind them except the listed known failures passed on seed 1 in that CI run, where it judges its own target. The new pick issued the same commands as the earlier one in a side-by-side simulation of random queue states (100,000 cycles at 12 and 12 entries, 20,000 at full size). The row-hammer and ECC figures were measured on the first build of the rebuilt issue loop.
+Top-level figures come from `make test-top` and `make regress` on this tree, on seed 1 unless seeds are named, with the performance timing set, refresh on and two ranks of 16 Gb devices unless the row says otherwise, and unit figures from `make test-unit`. Every test behind them passed except the known failures listed below.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 93.5% (sc0) and 93.6% (sc1) over 7020 cycles, with a rank pulled in for refresh only once it has had no queued work for tRFC and an owed refresh taken at once only with every bank closed | `make test-top`, perf_seq_read |
-| The same in the 2x REFsb mode | 90% per subchannel | 95.6% (sc0) and 95.5% (sc1) | `make test-top`, perf_seq_read_refsb |
-| Utilization at the largest supported PHY read latency (16 cycles) | 90% | 91.9% (sc0 and sc1) | `make test-top`, max_phy_rdlat |
-| Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 74.8% (sc0), 73.8% (sc1) | `make test-top`, perf_rand_read |
-| Delivered bandwidth with weights 4:2:1:1, all ports saturating with reads, counted on the DFI | within 5% of each share | 0.498, 0.253, 0.125 and 0.125 over the whole window | `make test-top`, qos_share_read |
-| The same with writes | within 5% of each share | 0.500, 0.252, 0.126 and 0.123 over the whole window | `make test-top`, qos_share_write |
-| The same with a mix | within 5% of each share | 0.499, 0.254, 0.123 and 0.124 over the whole window | `make test-top`, qos_share_mix |
-| Shares of ports 0 to 2 while port 3 idles, against weighted max-min shares among the ports with requests, then all four after port 3 returns and the settling time | within 5% of each share | 0.571, 0.286, 0.143 against 0.571, 0.286, 0.143 while port 3 idles, then 0.505, 0.250, 0.126 and 0.119 after the settling time (seeds 1 to 3) | `make test-top`, qos_idle_return |
-| Shares of three reading ports at 4:2:1 while a fourth loops on one-byte writes and reads | within 5% of each share | 0.545, 0.311, 0.145 against 0.571, 0.286, 0.143, port 1 missed (seeds 1 to 3) | `make test-top`, qos_turnaround |
-| Shares after the weights are swapped to 1:2:1:4 under load, from the settling time on | within 5% of each share | 0.125, 0.250, 0.126, 0.499 against 0.125, 0.25, 0.125, 0.5 | `make test-top`, qos_runtime_change |
-| Time from AWVALID to B of a port's write while another port floods the queues | at most idle + ESC_AGE + 10 (271 cycles) | at most 186 cycles | `make test-top`, qos_reserves |
-| Admission wait of an escalated write of an out-of-profile port | at most ESC_AGE + 10 (138 cycles in the test) | at most 128 cycles on seeds 1 to 3 | `make test-top`, qos_escalated_write |
-| Every accepted AXI transaction completes while CTRL.START is cleared at random times under traffic, or the clear is refused with PSLVERR | no watchdog expiry, no lost response | met on seeds 1 to 5 | `make test-top`, stop_under_traffic |
-| Other ports' share while one port hammers one bank | at least 90% | 104.1%, 103.1% and 99.6% of their bursts before the hammering | `make test-top`, qos_hammer_isolation |
-| Streaming ports' share of the cost of service (bursts and ACT_COST per ACT) while two ports take turns in 32 banks | at least 90% of each share | 0.338 and 0.195 against 0.5 and 0.25, missed (seeds 1 to 3); 0.491 and 0.284 of the bursts | `make test-top`, qos_row_alternate |
+| Data-bus utilization, four ports streaming sequential reads | 90% per subchannel | 93.9% (sc0 and sc1) | `make test-top`, perf_seq_read |
+| The same in the 2x REFsb mode | 90% per subchannel | 96.4% (sc0) and 96.3% (sc1) | `make test-top`, perf_seq_read_refsb |
+| Utilization at the largest supported PHY read latency (16 cycles) | 90% | 93.5% (sc0 and sc1) | `make test-top`, max_phy_rdlat |
+| Data-bus utilization, uniform random 64-byte reads over two ranks | 60% per subchannel | 74.1% (sc0), 74.8% (sc1) | `make test-top`, perf_rand_read |
+| Delivered bandwidth with weights 4:2:1:1, all ports saturating with 1 KB reads, counted on the DFI | within 5% of each share | 0.496, 0.251, 0.126 and 0.127 over the whole window | `make test-top`, qos_share_read |
+| The same with writes | within 5% of each share | 0.499, 0.249, 0.127 and 0.125 over the whole window | `make test-top`, qos_share_write |
+| The same with a mix | within 5% of each share | 0.493, 0.253, 0.126 and 0.128 over the whole window | `make test-top`, qos_share_mix |
+| The same with random single-line reads and full-line writes half and half over each port's own rows, reset register values | within 5% of each share | 0.496, 0.256, 0.129 and 0.120 on seed 1, 0.488, 0.254, 0.129, 0.129 on seed 2 and 0.481, 0.261, 0.128, 0.131 on seed 3 | `make test-top` and `make regress`, qos_share_mix_own |
+| Shares of ports 0 to 2 while port 3 idles, against weighted max-min shares among the ports with requests, then all four after port 3 returns and the settling time | within 5% of each share | 0.567, 0.290, 0.143 against 0.571, 0.286, 0.143 while port 3 idles, then 0.504, 0.249, 0.122 and 0.124 after the settling time | `make test-top`, qos_idle_return |
+| Shares of three reading ports at 4:2:1 while a fourth loops on one-byte writes and reads, 16 transactions outstanding per reader | within 5% of each share | 0.541, 0.308, 0.151 against 0.571, 0.286, 0.143, every port missed on seed 1 | `make test-top`, qos_turnaround |
+| The same with random single-line reads over each port's own rows, one rank, 256 reads outstanding per reader | within 5% of each share | 0.540, 0.307, 0.153 on seed 1, 0.531, 0.311, 0.158 on seed 2 and 0.529, 0.314, 0.157 on seed 3 against 0.571, 0.286, 0.143, every port missed | `make test-top` and `make regress`, qos_byte_loops |
+| Shares after the weights are swapped to 1:2:1:4 under load, from the settling time on | within 5% of each share | 0.123, 0.252, 0.123, 0.502 against 0.125, 0.25, 0.125, 0.5 | `make test-top`, qos_runtime_change |
+| Time from AWVALID to B of a port's write while another port floods the queues | at most idle + ESC_AGE + 10 (271 cycles) | at most 93 cycles | `make test-top`, qos_reserves |
+| Admission wait of an escalated write of an out-of-profile port | at most ESC_AGE + 10 (138 cycles in the test) | at most 128 cycles | `make test-top`, qos_escalated_write |
+| Every accepted AXI transaction completes while CTRL.START is cleared at random times under traffic, or the clear is refused with PSLVERR | no watchdog expiry, no lost response | met on seeds 1 to 5 | `make test-top` and `make regress`, stop_under_traffic |
+| Other ports' share while one port hammers one bank | at least 90% | 112.2%, 108.0% and 108.2% of their bursts before the hammering | `make test-top`, qos_hammer_isolation |
+| Other ports' bandwidth while port 1 hammers rows R and R + 2 of bank 0 in four bank groups, against their bandwidth before, reset register values, weights 4:2:1:1 | at least 90% | at least 94.0% of it on seeds 1 to 3 (102.1%, 95.5% and 95.6% on seed 1), with shares of 0.501, 0.249, 0.126 and 0.125 while port 1 hammers on seed 1 and every share within its band on seeds 1 to 3 | `make test-top` and `make regress`, qos_hammer_share |
+| The same while port 3 hammers | at least 90% | at least 95.1% of it on seeds 1 to 3, with shares of 0.499, 0.251, 0.126 and 0.124 on seed 1 and every share within its band on seeds 1 to 3 | `make test-top` and `make regress`, qos_hammer_share_p3 |
+| Streaming ports' share of the cost of service (bursts and ACT_COST per ACT) while two ports take turns in 32 banks | at least 90% of each share | 0.353 and 0.174 against 0.5 and 0.25, missed; 0.514 and 0.256 of the bursts | `make test-top`, qos_row_alternate |
 | RFM time billed to the hammering port | every RFM that its ACTs triggered (428 cycles by the test's billing model) | 428 cycles, none to the other ports | `make test-top`, qos_hammer_isolation |
 | Idle read latency of a high-class port from ARVALID, median | reported | 31 cycles in the 2x REFsb mode and 32 in the REFab mode | `make test-top`, qos_hi_latency |
-| High-priority 99th-percentile read latency from ARVALID, other ports saturating, 2x REFsb | at most three times idle (93 cycles, 96 where the idle median is 32) | 78, 102, 99, 75 and 78 cycles on seeds 1 to 5, missed on seeds 2 and 3, against idle medians of 31 (seeds 1 to 3) and 32 | `make test-top`, qos_hi_latency (seeds 4 and 5 run by hand) |
-| The same in REFab mode | reported | 79, 63, 63, 65 and 81 cycles on seeds 1 to 5 against an idle median of 32 | `make test-top`, qos_hi_latency |
-| Rows past the activation threshold, four ports hammering one bank | none | none, at most 33 ACTs to a row against 64 | `make test-top`, rh_four_port_hammer |
-| RFM time billed to a bystander making occasional ACTs to the hammered bank | near zero | 0 cycles, against 2568 for the hammerer | `make test-top`, rh_billing_bystander |
-| Utilization after a device fails mid-burst and is marked | more than half of the healthy figure | 92.3% (sc0) and 92.7% (sc1) of it, all data correct | `make test-top`, ecc_device_fail_midburst |
+| High-priority 99th-percentile read latency from ARVALID, other ports saturating with 1 KB reads, performance timing set, 2x REFsb | at most three times idle (93 cycles) | 76, 82 and 91 cycles on seeds 1 to 3 against an idle median of 31 | `make test-top` and `make regress`, qos_hi_latency |
+| The same in REFab mode | reported | 64, 64 and 61 cycles on seeds 1 to 3 against an idle median of 32 | `make test-top`, qos_hi_latency |
+| High-priority 99th-percentile read latency from the AR handshake, other ports saturating with random single-line reads, reset timing set, 2x REFsb | at most three times idle (93 cycles) | 107, 116 and 128 cycles on seeds 1 to 3 against an idle median of 31, missed. Of the 25 reads above 93 cycles, 23 met a REFsb, REFab or RFM on their subchannel between 60 cycles before the AR and the R | `make test-top` and `make regress`, qos_hi_latency_p99 |
+| Two reads to two rows of one bank with tRCD 27, tRP 28, tRAS 28 to 31 and tRC 74 nCK, in every page policy | both answered within the escalation bound (332 cycles in the test) | at most 63 cycles, 2 ACTs and 1 PRE per pair | `make test-top`, sched_row_conflict |
+| Row hits per ACT while a read to another row of the bank waits, open page policy, HIT_CAP 6, 12 and 5 | at most HIT_CAP | at most 6, 12 and 5 | `make test-top`, sched_hit_cap_open |
+| Event counters against the commands on the DFI over self-refresh exits and stops | equal | equal after each of 3 exits and 8 stops on seed 1 | `make test-top`, evt_refab_count |
+| Rows past the activation threshold, four ports hammering one bank | none | none, at most 32 ACTs to a row against 64 | `make test-top`, rh_four_port_hammer |
+| RFM time billed to a bystander making occasional ACTs to the hammered bank | near zero | 0 cycles, against 856 for the hammerer | `make test-top`, rh_billing_bystander |
+| Utilization after a device fails mid-burst and is marked | more than half of the healthy figure | 91.9% (sc0) and 96.7% (sc1) of it, all data correct | `make test-top`, ecc_device_fail_midburst |
 | Miscorrection on random two-device errors | reported | 0 of 1600 lines at the top level, 0 of 4000 at unit level, 1 to 2 of 4000 with one of the two devices marked | `make test-top`, ecc_two_device_rate, and `make test-unit UNITS=ecc` |
 | Decoder throughput | one line per 20 cycles | 18 cycles per line, 15 with a mark | `make test-unit UNITS=ecc` |
 | AR handshake to line request at the admission FIFO head, idle | at most 4 cycles | 3 cycles | `make test-unit UNITS=host_port` |
@@ -109,11 +117,11 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 
 | Unit | Cells | WNS (ps) |
 |---|---|---|
-| qs_host_port | 21589 | +1371.0 |
-| qs_qos_admit | 23315 | +243.5 |
+| qs_host_port (PORT_ID 0, request FIFOs of eight lines) | 25423 | +1389.3 |
+| qs_qos_admit | 22786 | +243.5 |
 | qs_cmd_queue | 152966 | +660.5 |
-| qs_scheduler | 164332 (budget 100,000, missed) | -267.1 (missed) |
-| qs_scheduler at READ_DEPTH 12 and WRITE_DEPTH 12, the layout size (`make synth UNIT=qs_scheduler UNIT_PARAMS="READ_DEPTH 12 WRITE_DEPTH 12"`) | 37700 | +256.2 |
+| qs_scheduler | 171863 (budget 100,000, missed) | -283.4 (missed) |
+| qs_scheduler at READ_DEPTH 12 and WRITE_DEPTH 12, the layout size (`make synth UNIT=qs_scheduler UNIT_PARAMS="READ_DEPTH 12 WRITE_DEPTH 12"`), on the sources before the row hold and the exact hit cap | 37700 | +256.2 |
 | qs_timing_engine | 39782 (budget 40,000) | +714.5 |
 | qs_issue_loop (flat) | 52455, loop path 1803.1 ps against 2.5 ns | +898.6 |
 | qs_issue_loop at BUILT_BG 4, the layout size | 28542, loop path 1638.2 ps | +1081.0 |
@@ -129,7 +137,7 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_phy_if at WR_DEPTH 16, TAG_DEPTH 16 and DATA_DEVS 5, the layout size | 29883 | +1388.7 |
 | qs_ras | 74635 | +380.5 |
 | qs_ras at RECORD_DEVS 3 (`UNIT_PARAMS="RECORD_DEVS 3"`), the layout size | 27799 | +1236.8 |
-| qs_regs | 17356 | +1336.0 |
+| qs_regs | 17503 | +1339.5 |
 
 Layout at 2778 ps, `make pnr`, each unit from the same config and SDC. After clock tree synthesis every port delay is taken from the unit's own earliest clock sink at each corner, with a skew budget of 80 ps between units, and rst_n carries the synchronizer's launch and a budget of 1000 ps for the top-level reset tree (Synthesis, Constraints). Setup, hold, recovery, removal and skew are judged at both corners (WC and BC). Cells and area exclude tap, filler and decap cells.
 
@@ -147,18 +155,17 @@ Whole design, `make synth UNIT=qs_ddrc` (bottom-up: each unit and parameter set 
 
 ## Known issues
 
-Failing top-level tests (dv/tests/known_failures.txt has the short cases):
+Failing top-level tests (dv/tests/known_failures.txt names the check and the seeds of each):
 
-- qos_hi_latency: the high-priority p99 in the 2x REFsb mode is 78, 75 and 78 cycles on seeds 1, 4 and 5 but 102 and 99 on seeds 2 and 3, against 93. Reads no longer wait behind runs of catch-up REFsb to their bank index, because an index of its rank's round is held back while work is queued to it and the indexes are staggered over the interval (doc/interface.rst, Postponement, pull-in and urgency). The cause of the remaining tail has not been traced. Holding back only the index of the rank's last REFsb gave 85, 92, 103, 90 and 98 cycles on seeds 1 to 5, because two postponed indexes released each other in turn, and an earlier hold until an ACT reached the index gave 95, 96 and 108 cycles on seeds 1 to 3 (doc/design_review.rst, C1 to C7).
-- qos_turnaround: port 1 receives 0.311 against 0.286 within 5% on seeds 1 to 3, while port 0 receives 0.545, inside its band, and takes about 0.80 lines a cycle. Port 0 is held by its reorder buffer: its head line waited for a reorder-buffer slot in 18% of the cycles of seed 1 and for admission in under 2%, while its AXI master kept ARVALID high (the share tests now check that no master is held at its own outstanding limit). At the loaded latency of about 160 cycles from slot allocation to the R beat, half a line per cycle per subchannel needs about 80 slots per bank against 64. A reorder buffer of 128 lines per bank was built and run on seed 1: port 0 and port 1 came inside their bands, port 2 went above its band (0.153 against at most 0.150) and port 0's master then ran out of transactions. It is not in the design, because the units whose slot field grows (qs_cmd_queue, qs_ecc) were not synthesized again with it, the read-return proof of `make formal` was not run at the larger size, and qs_read_return met the clock by only 17.3 ps.
-- qos_row_alternate: ports 0 and 1 receive 0.346 and 0.178 of the cost of service (bursts and ACT_COST per ACT) against at least 0.45 and 0.225 on seeds 1 to 3, because the ACTs of the two alternating ports are not charged to their share buckets (doc/design_review.rst, E1 and G1 to G7). Its second check passes: ports 0 and 1 keep 0.971 and 0.991 of the bursts per cycle that they receive in the test's first phase, where ports 2 and 3 stream at the same weights.
-- b2b_streams_ccd_l8: no data or timing error, but the test's own reached-case threshold of 200 same-group read pairs at tCCD_L of 8 nCK is not reached (27 to 118 per run on seeds 1 to 5). This holds even while every port reads only two banks of one bank group per subchannel, and the same streams give 2651 pairs within two cycles at tCCD_L of 12 nCK, so one bank group seldom takes reads in two cycles in a row, which the rule allows.
-- sched_hit_cap_write: after SCHED0.HIT_CAP is written from 16 to 2 while two ports stream row hits in one bank, streaks end three CASes over the cap (5 CASes per ACT at a cap of 2, 19 at 16) on seeds 1 to 3, with no data or timing error. The overshoot is the same at both caps, so the write takes effect, and the specification does not state when a written cap applies.
+- qos_hi_latency_p99: with the reset timing set, the 2x REFsb mode and three ports saturating with random single-line reads of their own rows, the high-class p99 from the AR handshake is 107, 116 and 128 cycles on seeds 1 to 3 against 93 (three times the idle median of 31). Of the 25 reads above 93 cycles, 23 met a REFsb, REFab or RFM on their subchannel between 60 cycles before their AR and their R. The two others have not been traced. qos_hi_latency, which loads the other ports with 1 KB reads on the performance timing set, meets the same target (76, 82 and 91 cycles).
+- qos_turnaround and qos_byte_loops: while port 3 loops on one-byte writes and reads, ports 0 to 2 receive 0.541, 0.308 and 0.151 (qos_turnaround, seed 1) and 0.529 to 0.540, 0.307 to 0.314 and 0.153 to 0.158 (qos_byte_loops, seeds 1 to 3) against 0.571, 0.286 and 0.143. Port 0 is limited by its reorder buffer, so ports 1 and 2 take the rest. Before the share buckets were billed in bursts only and the request FIFOs deepened to eight lines, qos_byte_loops passed on seeds 1 and 3 (port 0 at 0.557 and 0.558) and qos_turnaround missed on port 1 only. Which of the two changes lowered port 0 was not measured. The 1-bit AXI ID build of these cases, which lowers port 0 further, was not run.
+- qos_row_alternate: ports 0 and 1 receive 0.353 and 0.174 of the cost of service (bursts and ACT_COST per ACT) against at least 0.45 and 0.225, because the ACTs of the two alternating ports reach no share bucket. Counted in bursts they receive 0.514 and 0.256, and the check against the test's streaming phase passes. The check prices ACTs as the share buckets did before they were billed in bursts (doc/design_review.rst, K2).
+- b2b_streams_ccd_l8: no data or timing error, but the test's own threshold of 200 same-group read pairs at tCCD_L of 8 nCK is not reached on seeds 1 to 5, because one bank group seldom takes RDs in two cycles in a row, which the rule allows.
 
 Missed budgets and targets, after two attempts each:
 
-- qs_scheduler: 164,332 cells and WNS -267.1 ps against 100,000 cells and WNS of at least zero (`make synth UNIT=qs_scheduler`). Stage one now finds the best priority level over all leaves at once, the highest index by a block tree and the payload through balanced OR trees, with the phase counters copied per slice of 16 leaves (doc/design.rst). The critical path starts at the issue record input `il_sch_issue`, whose entry masks its leaf (505 ps after the 694.5 ps input delay), and runs through a 96-leaf miss tree (1349 ps) and the miss record to `sch_il_pre_win` (485 ps). The earlier attempt, which copied the direction flop per leaf, gave 132,613 cells and -547.6 ps, and a tournament tree of key and index gave 179,671 cells and -572.0 ps (doc/synthesis.rst). The whole controller (`make synth UNIT=qs_ddrc`) was not synthesized again on these sources.
-- Two ports that take turns in one bank, each rereading its own row, pay no ACT cost in their share buckets, because the share bucket pays ACT_COST only when an ACT opens a row new to its source. Three other rules were tried. Billing a reopen to the source whose ACT evicted the row lets a rereader bill the streamers (E1). Splitting contested reopens between requester and evictor was reviewed and not built (G1 to G6). Billing every ACT to its requester was built and run: in a row that two ports of equal weight share, the opener pays for both, and qos_share_read and qos_share_write left their bands (G7). A bill that tells a stream from a pair taking turns, from the bursts that each row visit served or from an allowance of ACTs per burst received, is not built.
+- qs_scheduler: 171,863 cells and WNS -283.4 ps against 100,000 cells and WNS of at least zero (`make synth UNIT=qs_scheduler`). Stage one finds the best priority level over all leaves at once, the highest index by a block tree and the payload through balanced OR trees, with the phase counters copied per slice of 16 leaves (doc/design.rst). The worst path runs from the bank of the previous CAS on `il_sch_issue` through the CAS trees to `sch_il_cas_win`. Before the row hold and the exact hit cap the unit gave 164,332 cells and -267.1 ps, and two earlier attempts gave 132,613 cells and -547.6 ps and 179,671 cells and -572.0 ps (doc/synthesis.rst). The whole controller (`make synth UNIT=qs_ddrc`) was not synthesized again on these sources.
+- The share buckets pay bursts, turnaround cycles and RFM time, and ACT_COST reaches only the hammer buckets, so the DRAM time that a port's ACTs cost lowers the total that all ports divide by weight. While one port hammers two rows per bank group the others keep at least 94% of their bandwidth (qos_hammer_share), but a port whose requests each need an ACT pays the same share price per burst as a port that streams row hits. The new-row table of the refresh unit (`qs_rh_row_bill`), which the earlier bill read, is still built and is read by nothing. The hammer bucket has no margin at the reset HAMMER_REFILL for a port that takes more than one line per cycle of random traffic (doc/design_review.rst, K3), which no test covers.
 - The idle read overhead counted from the RTL is 13 cycles against the planned 12 (doc/design.rst, Latencies).
 
 Layout and gate-level sign-off is incomplete:
@@ -182,11 +189,18 @@ Weaknesses found and left:
 - Stage one refreshes the CAS winner of a bank group every second cycle and its miss winner every fourth, because one pick tree serves two or four groups in turn. This costs up to three cycles of idle read latency (doc/design.rst, Latencies).
 - In self-refresh entry the admission hold stops every rank of the subchannel.
 - qs_cmd_queue, qs_scheduler, qs_issue_loop, qs_ecc, qs_ecc_rd, qs_phy_if, qs_ras, qs_read_return and qs_refresh_rh are past the 40,000-cell layout size at their full size. Each has a module parameter for a reduced layout size except qs_ecc and qs_ecc_rd, of which qs_ecc_dec is laid out whole. The reduced sizes are linted and synthesized, and no simulation runs them.
-- A write of SCHED0.HIT_CAP takes effect one cycle later than before, because the scheduler registers the cap, and sched_hit_cap_write finds streaks three CASes over a cap written while traffic runs.
+- A written SCHED0.HIT_CAP applies from the next cycle, and up to two CASes chosen under the old cap can still follow. A streak sometimes ends one CAS short of the cap, when its last hit loses stage two in the cycle that its group's tree turns.
+- The row hold keeps a miss from closing a row until the row has served a CAS, for at most 192 cycles. An escalated miss therefore waits up to 192 cycles and its PRE behind an opener that keeps losing stage two, for example to a high-class port's reads for the correction-buffer credit, where priority inheritance would serve it sooner (doc/design_review.rst, N2). No test covers that case.
+- With RH_ROW.ROW_THRESHOLD of 1, or RAAIMT of 1 with RH_RAA_DEC of 0, every ACT makes the blocking RFM urgent, whose close-out takes the row before its first CAS, so no CAS reaches the rank. No start-time check refuses these settings (doc/design_review.rst, N5).
+- In the REFsb mode only the banks of the one offered refresh are closed, so with the open page policy each urgent REFsb waits for its own close-out. When eight close-outs and tRFCsb do not fit in one interval (tREFI2 of 800 nCK with the stress set of evt_refab_count) a refresh credit of rank 1 passed POSTPONE_MAX, on seeds 2, 3, 5 and 7 of an earlier build of that test, against the specification's Refresh credit. The start-time check of tREFI2 against tRFCsb assumes that urgent indexes have no close-out. On this tree evt_refab_count passes on its seeds 1 and 2, and the case has no test of its own.
+- The refresh unit still drives the REFab, REFsb and RFM pulses that the event counters used before they counted from the DFI slots. Nothing but the refresh unit's checker reads them, and the Verilator waiver in qs_subchannel says so.
+- The top-level reset tree from the synchronizer to the units is budgeted at 1000 ps in the unit constraints, an estimate, because the top level has not been laid out.
+- qos_turnaround, qos_row_alternate and sched_hit_cap_write give the same figures on seeds 1 to 3, so their further seeds add no coverage.
+- No test runs the share and latency cases with a 1-bit AXI ID.
 - In ref_owed_at_idle a REFab that becomes owed at an interval boundary on the idle rank issues exactly 8 cycles after the boundary, the whole allowance, three or four times per run. The cause has not been traced.
 - The full-size pick of stage one is checked against the order model of the scheduler unit test for the read table in a read batch only. The write table during a drain and the crossing view are not, and doc/design.rst does not say which index the rotation pointer holds for a write. No assertion checks that the phase copies of stage one equal their master counters.
 - The legal bits of the timing engine are exact only while tRRD_L, tCCD_L and tWTR_L are at least tRRD_S, tCCD_S and tWTR_S, as every DDR5 device has them, so other settings are refused at start (STATUS cause bit 17).
-- An RFMsb holds every rank-wide command for tRFMsb, but a REFsb holds only ACTs of its index and REFab, RFMab and SRE (doc/interface.rst, Timing rules), as the device model checks them.
+- An RFMsb holds ACTs, REFsb and RFMsb of its bank index and every other maintenance command and MRR to its rank for tRFMsb, but not a REFsb or RFMsb of another index, and a REFsb holds only ACTs, REFsb and RFMsb of its index and REFab, RFMab and SRE (doc/interface.rst, Timing rules), as the device model checks them. Whether a DDR5 device allows a REFsb to another index within tRFMsb was not checked.
 - Scheduler rules that served high-class reads ahead of other ports' streaks and drains lowered the high-class latency to 86 cycles, but a review showed that they let one tenant take bandwidth beyond its share, so they are not in the design (doc/design_review.rst, H1 to H6).
 - qs_cmd_queue drives its read and write tags combinationally from the registered CAS record.
 - Simulation applies an asynchronous reset held from time zero only at the first clock edge, so the reset checks skip that edge.
