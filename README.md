@@ -58,12 +58,11 @@ A top-level test that fails on the design as it stands is listed in dv/tests/kno
 
 | Run | Cores | Time | How it was measured |
 |---|---|---|---|
-| .ci/run on a clean clone with an empty HOME, nothing else running | 8 | 35 min 30 s, exit 0 | `/usr/bin/time` around `bash .ci/run` |
-| the same under `taskset -c 0,1` | 2 | not measured; estimated at about 96 minutes, over the 90-minute budget | the 11,572 s of CPU time (user and system) of the 8-core run divided by two |
+| .ci/run on a clean clone with an empty HOME, on the tree before the scheduler, billing, counter and start-check mends, nothing else running | 8 | 35 min 30 s, exit 0 | `/usr/bin/time` around `bash .ci/run` |
+| .ci/run on a clean clone of this tree with an empty HOME, beside a layout and `make regress` | 8 | not finished: lint (228 s), elab (614 s), the unit coverage builds and runs (1,656 s) and formal (851 s) passed, and the run was stopped while the tb_top coverage build and the mutant rows were still running | `/usr/bin/time` around `bash .ci/run` |
+| the same under `taskset -c 0,1` | 2 | not measured; estimated at about 96 minutes for the earlier tree, over the 90-minute budget | the 11,572 s of CPU time (user and system) of the earlier 8-core run divided by two |
 
-The parts of the 8-core run took, in wall and CPU time: lint 57 s and 44 s, elab 127 s and 111 s, formal 185 s and 424 s, the unit coverage builds 401 s and 2,548 s, the tb_top coverage build 721 s and 1,353 s, the CI list with its report 781 s and 3,114 s, and the 59 mutant rows 1,723 s and 4,550 s. The mutant rows of the scheduler run its coverage simulator, which is compiled at -O0, for several minutes a seed.
-
-`make regress` (51 lines) on this tree, with TEST_JOBS=4 beside a layout: 41 passed, 0 failed and 10 known failures (qos_hi_latency, qos_turnaround and qos_row_alternate on seeds 2 and 3, b2b_streams_ccd_l8 on seeds 2 to 5), in 15 minutes including the build of the plain simulator.
+On this tree the CI selection of top-level tests was run on the plain build (`scripts/run_tests.sh top build dv/tests/cases/top_tests.txt dv/tests/known_failures.txt ci` with TEST_JOBS=7): every test passed except the listed known failures, with the list as committed. `make regress` (69 lines) on this tree, with TEST_JOBS=7 beside a layout: 57 passed, 0 failed and 12 known failures, and the three runs that passed although listed (qos_hi_latency on seeds 2 and 3, qos_share_mix_own on seed 2) are no longer listed.
 
 ## Measured results
 
@@ -105,7 +104,7 @@ Top-level figures come from `make test-top` and `make regress` on this tree, on 
 | Decoder throughput | one line per 20 cycles | 18 cycles per line, 15 with a mark | `make test-unit UNITS=ecc` |
 | AR handshake to line request at the admission FIFO head, idle | at most 4 cycles | 3 cycles | `make test-unit UNITS=host_port` |
 | Completed line to first R beat, idle | at most 4 cycles from DFI read data | 2 cycles in the reorder buffer | `make test-unit UNITS=read_return` |
-| Line and branch coverage of the RTL over the CI list (every unit test on its seeds, every top-level test on its lowest seed), passing runs only | 90% each, every cover point hit | lines 98.9%, branches 98.7%, 92 of 92 cover points, every unit at or above 90% of lines and branches, over the 131 passing runs of the final CI run of this tree, with the 4 known failures reported beside them | `make coverage`, in `make ci` |
+| Line and branch coverage of the RTL over the CI list (every unit test on its seeds, every top-level test on its lowest seed), passing runs only | 90% each, every cover point hit | lines 98.9%, branches 98.7%, 92 of 92 cover points, every unit at or above 90% of lines and branches, over the 131 passing runs of the CI run of the tree before the scheduler, billing, counter and start-check mends; not measured on this tree, whose CI run was stopped before its coverage report | `make coverage`, in `make ci` |
 | Row tracker: stage-one bypass, request and block flags against an in-order reference, row blocked at the threshold | proved | proved (abc pdr), cover task reached | `make formal` |
 | Read return: per-ID order, each line once, RLAST, RRESP, progress within three idle cycles | proved or bounded with its depth | bounded, depth 10, cover task reached | `make formal` |
 | Write buffer: no slot handed out while held, reads return the stored line | proved or bounded with its depth | bounded, depth 10, cover task reached | `make formal` |
