@@ -284,10 +284,9 @@ module qs_scheduler
       logic miss_waits;
       logic end_none;
       logic end_one;
-      logic end_held;
       logic cap_end;
-      logic cap_end_held;
       logic capped_held;
+      logic end_held;
       logic capped_soon;
       logic urgent_end;
       logic rd_base;
@@ -304,10 +303,9 @@ module qs_scheduler
       miss_waits = pre_want_q[b] || miss_seen_q[b];
       end_none = miss_waits && (cap_ahead_q[b][0] || (cas_here && cap_ahead_q[b][1]));
       end_one = miss_waits && (cap_ahead_q[b][1] || (cas_here && !held_kept_q[group] && cap_ahead_q[b][2]));
-      end_held = miss_waits && (cas_issued ? cap_ahead_q[b][1] : cap_ahead_q[b][0]);
       cap_end = cas_issued ? end_one : end_none;
-      cap_end_held = end_held;
       capped_held = cas_issued ? cap_ahead_q[b][1] : cap_ahead_q[b][0];
+      end_held = miss_waits && capped_held;
       capped_soon = cap_ahead_q[b][1] || (cas_here && cap_ahead_q[b][2]);
 
       // A streak also stops for an escalated miss once the row has served a CAS or its hold
@@ -318,8 +316,8 @@ module qs_scheduler
       wr_base = te_cq_bank_open[b] && bank_wr_soon[b] && !bank_blocked[b];
       bank_cross_rd_ok[b] = rd_base && !cap_end;
       bank_cross_wr_ok[b] = wr_base && !cap_end;
-      bank_held_cross_rd_ok[b] = rd_base && !cap_end_held;
-      bank_held_cross_wr_ok[b] = wr_base && !cap_end_held;
+      bank_held_cross_rd_ok[b] = rd_base && !end_held;
+      bank_held_cross_wr_ok[b] = wr_base && !end_held;
       bank_rd_ok[b] = bank_cross_rd_ok[b] && !urgent_end;
       bank_wr_ok[b] = bank_cross_wr_ok[b] && !urgent_end;
       bank_held_rd_ok[b] = bank_held_cross_rd_ok[b] && !urgent_end;
