@@ -362,14 +362,15 @@
 
   // Ports 2 and 3 take turns in 32 banks, each rereading its own row of every bank, with one read at a time per
   // bank, so nearly every access of either needs an ACT. Ports 0 and 1 stream. The shares are counted in the cost
-  // of service, a burst plus ACT_COST for each ACT of a row that holds lines of one port only, and each streaming
-  // port must keep at least 90% of its configured share of the cost of all four ports. A first phase with ports 2
-  // and 3 streaming too gives each of ports 0 and 1 its baseline rate, and the turns must leave it 90% of that.
+  // of service that the share buckets bill: a burst, plus the RFM time in RFM_BILL. An ACT reaches the hammer
+  // buckets only, so it is not counted. Every transfer is a read, so no turnaround is forced, and a WR in the
+  // window fails the test. Each streaming port must keep at least 90% of its configured share of the cost of all
+  // four ports. A first phase with ports 2 and 3 streaming too gives each of ports 0 and 1 its baseline rate, and
+  // the turns must leave it 90% of that.
   localparam int ALT_BANKS = 32;
   localparam int ALT_BANK_RANK = 0;
   localparam int ALT_ROW = 4000;
   localparam int ALT_LINES = 32;
-  localparam int ALT_ACT_COST = 2;
 
   bit [33:0] alt_lines[ALT_BANKS][NUM_PORTS][$];
 
@@ -394,6 +395,12 @@
     longint baseline[NUM_PORTS];
     longint acts_before[NUM_PORTS];
     longint acts[NUM_PORTS];
+    longint writes_before = 0;
+    longint writes = 0;
+    bit [31:0] rfm_before[NUM_PORTS], rfm_after[NUM_PORTS];
+    bit [31:0] act_before[NUM_PORTS], act_after[NUM_PORTS];
+    bit ok_before, ok_after;
+    longint rfm_cycles[NUM_PORTS];
     real cost[NUM_PORTS];
     real total = 0.0;
     longint bursts = 0;
@@ -443,11 +450,21 @@
     end
     repeat (SHARE_WARM) @(posedge clk);
     trace_start();
-    for (int p = 0; p < NUM_PORTS; p++) acts_before[p] = act_count[p];
+    read_bills(rfm_before, act_before, ok_before);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      acts_before[p] = act_count[p];
+      writes_before += port_writes[p];
+    end
     count_window(SHARE_WINDOW, count);
-    for (int p = 0; p < NUM_PORTS; p++) acts[p] = act_count[p] - acts_before[p];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      acts[p] = act_count[p] - acts_before[p];
+      writes += port_writes[p];
+    end
+    writes -= writes_before;
+    read_bills(rfm_after, act_after, ok_after);
     trace_on = 1'b0;
     stop_drivers();
+    bills_readable(ok_before && ok_after);
 
     // reads of the alternating rows, and the ACTs that opened them
     for (int sc = 0; sc < NUM_SC; sc++) begin
@@ -465,8 +482,10 @@
       end
     end
 
+    // RFM_BILL is read just before and after the window, so an RFM billed during the reads may fall on either side
     for (int p = 0; p < NUM_PORTS; p++) begin
-      cost[p] = real'(count[p]) + real'(ALT_ACT_COST) * real'(acts[p]);
+      rfm_cycles[p] = longint'(rfm_after[p] - rfm_before[p]);
+      cost[p] = real'(count[p]) + real'(rfm_cycles[p]);
       total += cost[p];
       bursts += count[p];
       weight_sum += weight[p];
@@ -476,14 +495,19 @@
     for (int p = 0; p < NUM_PORTS; p++) begin
       real measured = (total == 0.0) ? 0.0 : cost[p] / total;
       real share = real'(weight[p]) / real'(weight_sum);
-      $display("METRIC share_row_alternate p%0d cost %0.4f share %0.4f bursts %0d (%0.4f of bursts) acts %0d per_cycle %0.3f offered %0.3f%s",
-               p, measured, share, count[p], (bursts == 0) ? 0.0 : real'(count[p]) / real'(bursts), acts[p],
-               real'(count[p]) / real'(SHARE_WINDOW), offered_fraction[p], (p < 2) ? " target 0.90 of share" : "");
+      $display("METRIC share_row_alternate p%0d cost %0.4f share %0.4f bursts %0d (%0.4f of bursts) rfm_cycles %0d acts %0d act_bill %0d per_cycle %0.3f offered %0.3f%s",
+               p, measured, share, count[p], (bursts == 0) ? 0.0 : real'(count[p]) / real'(bursts), rfm_cycles[p],
+               acts[p], act_after[p] - act_before[p], real'(count[p]) / real'(SHARE_WINDOW), offered_fraction[p],
+               (p < 2) ? " target 0.90 of share" : "");
       if (p < 2 && measured < 0.90 * share)
         note_fail($sformatf("share_row_alternate p%0d", p), $sformatf("at least 0.90 of its share %0.4f, %0.4f", share,
                                                                       0.90 * share),
-                  $sformatf("%0.4f of the cost (%0d bursts, %0d ACTs)", measured, count[p], acts[p]));
+                  $sformatf("%0.4f of the cost (%0d bursts, %0d RFM cycles, of %0.0f)", measured, count[p],
+                            rfm_cycles[p], total));
     end
+    if (writes != 0)
+      note_fail("share_row_alternate reads only", "no WR in the window, so no turnaround is billed",
+                $sformatf("%0d", writes));
     for (int p = 0; p < 2; p++) begin
       real rate = real'(count[p]) / real'(SHARE_WINDOW);
       real base_rate = real'(baseline[p]) / real'(SHARE_WINDOW);
