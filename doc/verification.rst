@@ -242,7 +242,7 @@ Tests
    * - qos_turnaround
      - weights 4:2:1:1. Port 3 loops on eight lines at once, each a one-byte write followed by a read of the same line, while ports 0 to 2 saturate with reads. The shares of ports 0 to 2 among themselves (4:2:1) are judged, and port 3 must complete at least one loop and cause at least one write-to-read switch of the data bus per 1,000 cycles.
    * - qos_row_alternate
-     - weights 4:2:1:1. Ports 2 and 3 take turns in 32 banks (rank 0, bank 2 and 3 of every group of both subchannels), each rereading its own row of every bank, one read at a time per bank, so every read of either needs an ACT, while ports 0 and 1 saturate with reads. The cost of service of each port is counted on the DFI as its bursts plus ACT_COST (2) for each ACT of a row that holds lines of that port only. Over 12,000 cycles ports 0 and 1 must each keep at least 90% of their configured share (0.5 and 0.25) of the cost of all four ports, and at least 90% of the 1,000 or more reads of the alternating rows must follow an ACT of their row. A first phase of the same run, with all four ports streaming reads at the same weights, gives the baseline. Ports 0 and 1 must each receive at least 90% of their baseline bursts per cycle while ports 2 and 3 take turns, and both figures are printed.
+     - weights 4:2:1:1. Ports 2 and 3 take turns in 32 banks (rank 0, bank 2 and 3 of every group of both subchannels), each rereading its own row of every bank, one read at a time per bank, so every read of either needs an ACT, while ports 0 and 1 saturate with reads. The cost of service of each port is counted as the share buckets bill it (Interface specification, Quality of service, Cost of service): its bursts on the DFI plus the growth of its RFM_BILL register over the window. ACTs are billed to the hammer buckets only and are not counted, and the traffic is reads only, so no turnaround is billed and a WR in the window fails the test. Over 12,000 cycles ports 0 and 1 must each keep at least 90% of their configured share (0.5 and 0.25) of the cost of all four ports, and at least 90% of the 1,000 or more reads of the alternating rows must follow an ACT of their row. A first phase of the same run, with all four ports streaming reads at the same weights, gives the baseline. Ports 0 and 1 must each receive at least 90% of their baseline bursts per cycle while ports 2 and 3 take turns, and both figures are printed.
    * - sched_hit_cap_write
      - ports 0 and 1 read their own rows of one bank of sc0, 128 lines each with 32 reads outstanding, so a miss of the other port waits through every streak of row hits. HIT_CAP is 16 and is written to 2 after 5,000 cycles while the reads run. No ACT of the bank may be followed by more CASes than the cap before the write, nor by more than 2 if the ACT comes 16 or more cycles after the write completes, because the specification does not give the register block's delay. Before the write some streak must exceed 3 CASes, and at least 50 streaks must be judged after it. The device model checks every timing rule and the scoreboard every read.
    * - sched_row_conflict
