@@ -278,9 +278,9 @@
   // Ports 0 and 1 read their own rows of one bank, 32 reads outstanding each, so a miss of the other port waits
   // through every streak of row hits and each streak is cut at the hit cap. HIT_CAP is lowered while the reads run.
   // The specification leaves the register block's delay open, so streaks whose ACT comes 16 or more cycles after
-  // the write are judged.
+  // the write are judged. The bank, the rows, the order of the columns, the new cap and the time of the write are
+  // drawn per run.
   localparam int HITCAP_HIGH = 16;
-  localparam int HITCAP_LOW = 2;
   localparam int HITCAP_PHASE = 5000;
   localparam int HITCAP_SETTLE = 16;
 
@@ -292,15 +292,25 @@
     int longest_before = 0, longest_after = 0;
     int streaks_before = 0, streaks_after = 0;
     longint longest_after_ck = 0;
+    bit sc = 1'($urandom_range(1));
+    bit rank = 1'($urandom_range(1));
+    bit [2:0] bg = 3'($urandom_range(7));
+    bit [1:0] ba = 2'($urandom_range(3));
+    int row = $urandom_range(1024, 60000);
+    int low_cap = $urandom_range(1, 4);
+    int before_write = HITCAP_PHASE + $urandom_range(1000);
+    $display("METRIC hit_cap_write sc%0d rank %0d bg %0d ba %0d rows %0d and %0d, cap %0d to %0d after %0d cycles", sc,
+             rank, bg, ba, row, row + 8, HITCAP_HIGH, low_cap, before_write);
     cfg.sched0[29:24] = 6'(HITCAP_HIGH);
     bring_up();
     for (int p = 0; p < 2; p++) begin
       port_list[p].delete();
       for (int c = 0; c < 128; c++) begin
-        bit [33:0] l = coord_line(1'b0, 1'b0, 3'd0, 2'd0, 18'(3000 + 8 * p), 7'(c));
+        bit [33:0] l = coord_line(sc, rank, bg, ba, 18'(row + 8 * p), 7'(c));
         preload_line(l, random_line_data());
         port_list[p].push_back(l);
       end
+      port_list[p].shuffle();
       port_mode[p] = PM_LIST;
       port_depth[p] = 8;
     end
@@ -308,20 +318,20 @@
     start_drivers();
     repeat (1000) @(posedge clk);
     trace_start();
-    repeat (HITCAP_PHASE) @(posedge clk);
-    apb_drv.write_ok(REG_SCHED0, {cfg.sched0[31:30], 6'(HITCAP_LOW), cfg.sched0[23:0]});
+    repeat (before_write) @(posedge clk);
+    apb_drv.write_ok(REG_SCHED0, {cfg.sched0[31:30], 6'(low_cap), cfg.sched0[23:0]});
     t_write = tb_cycle();
     repeat (HITCAP_PHASE) @(posedge clk);
     trace_on = 1'b0;
     stop_drivers();
 
     // CASes per ACT of the shared bank
-    for (int i = 0; i <= trace[0].size(); i++) begin
-      bit last = (i == trace[0].size());
+    for (int i = 0; i <= trace[sc].size(); i++) begin
+      bit last = (i == trace[sc].size());
       qs_dfi_cmd_t c;
       if (!last) begin
-        c = trace[0][i].cmd;
-        if (c.rank != 1'b0 || c.bg != 3'd0 || c.ba != 2'd0) continue;
+        c = trace[sc][i].cmd;
+        if (c.rank != rank || c.bg != bg || c.ba != ba) continue;
         if (c.cmd inside {CMD_RD, CMD_WR}) run++;
       end
       if (last || c.cmd == CMD_ACT) begin
@@ -337,20 +347,20 @@
         end
         if (last) break;
         run = 0;
-        run_ck = trace[0][i].ck;
-        run_after = (trace[0][i].ck >= 8 * (t_write + HITCAP_SETTLE));
+        run_ck = trace[sc][i].ck;
+        run_after = (trace[sc][i].ck >= 8 * (t_write + HITCAP_SETTLE));
       end
     end
     $display("METRIC hit_cap_write streaks before %0d longest %0d cap %0d, after %0d longest %0d cap %0d", streaks_before,
-             longest_before, HITCAP_HIGH, streaks_after, longest_after, HITCAP_LOW);
+             longest_before, HITCAP_HIGH, streaks_after, longest_after, low_cap);
     if (longest_before > HITCAP_HIGH)
       note_fail("hit cap before the write", $sformatf("at most %0d CASes per ACT", HITCAP_HIGH),
                 $sformatf("%0d", longest_before));
-    if (longest_after > HITCAP_LOW)
-      note_fail("hit cap after the write", $sformatf("at most %0d CASes per ACT from cycle %0d", HITCAP_LOW,
+    if (longest_after > low_cap)
+      note_fail("hit cap after the write", $sformatf("at most %0d CASes per ACT from cycle %0d", low_cap,
                                                      t_write + HITCAP_SETTLE),
                 $sformatf("%0d in the streak opened at nCK %0d", longest_after, longest_after_ck));
-    need_reached("hit_cap_write: a streak above the new cap before the write", longest_before, HITCAP_LOW + 2);
+    need_reached("hit_cap_write: a streak above the new cap before the write", longest_before, low_cap + 2);
     need_reached("hit_cap_write: streaks after the write", streaks_after, 50);
     end_checks();
   endtask

@@ -368,18 +368,21 @@
   // four ports. A first phase with ports 2 and 3 streaming too gives each of ports 0 and 1 its baseline rate, and
   // the turns must leave it 90% of that.
   localparam int ALT_BANKS = 32;
-  localparam int ALT_BANK_RANK = 0;
-  localparam int ALT_ROW = 4000;
   localparam int ALT_LINES = 32;
 
+  // rank, the two bank indexes taken in every group, and the first row, drawn per run
+  bit alt_rank;
+  bit [1:0] alt_ba[2];
+  int alt_row;
   bit [33:0] alt_lines[ALT_BANKS][NUM_PORTS][$];
 
   function automatic bit alt_bank(qs_dfi_cmd_t c);
-    return int'(c.rank) == ALT_BANK_RANK && int'(c.ba) >= 2;
+    return c.rank == alt_rank && (c.ba == alt_ba[0] || c.ba == alt_ba[1]);
   endfunction
 
   task automatic alternate_rows(int k);
-    int i = 0;
+    int i = $urandom_range(ALT_LINES - 1);
+    repeat ($urandom_range(63)) @(posedge clk);
     while (!perf_stop) begin
       for (int p = 2; p < NUM_PORTS; p++) begin
         tb_axi_txn t;
@@ -407,6 +410,13 @@
     int weight_sum = 0;
     int alt_acts = 0;
     int alt_reads = 0;
+    int col_shift = $urandom_range(ALT_LINES - 1);
+    alt_rank = 1'($urandom_range(1));
+    alt_ba[0] = 2'($urandom_range(3));
+    alt_ba[1] = alt_ba[0] + 2'($urandom_range(1, 3));
+    alt_row = $urandom_range(1024, 60000);
+    $display("METRIC share_row_alternate rank %0d banks %0d and %0d of every group, rows %0d and %0d", alt_rank,
+             alt_ba[0], alt_ba[1], alt_row + 2, alt_row + 3);
     set_weights(weight);
     bring_up();
     start_service_watch();
@@ -415,8 +425,8 @@
       for (int p = 2; p < NUM_PORTS; p++) begin
         alt_lines[k][p].delete();
         for (int c = 0; c < ALT_LINES; c++) begin
-          bit [33:0] l = coord_line(1'(k % 2), 1'(ALT_BANK_RANK), 3'((k / 2) % 8), 2'(2 + k / 16),
-                                    18'(ALT_ROW + p), 7'(4 * c + p));
+          bit [33:0] l = coord_line(1'(k % 2), alt_rank, 3'((k / 2) % 8), alt_ba[k / 16], 18'(alt_row + p),
+                                    7'(4 * (c + col_shift) + p));
           preload_line(l, random_line_data());
           own_line(p, l);
           alt_lines[k][p].push_back(l);
@@ -473,12 +483,12 @@
       foreach (trace[sc][i]) begin
         qs_dfi_cmd_t c = trace[sc][i].cmd;
         int b = bank_index(int'(c.rank), int'(c.bg), int'(c.ba));
-        bit alt_row;
+        bit on_alt_row;
         if (!alt_bank(c) || !(c.cmd inside {CMD_ACT, CMD_RD})) continue;
         if (c.cmd == CMD_ACT) row_now[b] = c.row;
-        alt_row = (row_now[b] == 18'(ALT_ROW + 2)) || (row_now[b] == 18'(ALT_ROW + 3));
-        if (c.cmd == CMD_ACT && alt_row) alt_acts++;
-        if (c.cmd == CMD_RD && alt_row) alt_reads++;
+        on_alt_row = (row_now[b] == 18'(alt_row + 2)) || (row_now[b] == 18'(alt_row + 3));
+        if (c.cmd == CMD_ACT && on_alt_row) alt_acts++;
+        if (c.cmd == CMD_RD && on_alt_row) alt_reads++;
       end
     end
 
@@ -553,12 +563,19 @@
     longint loops_before, turns_before, writes_before;
     longint loops, turns, writes;
     bit [33:0] lines[$];
+    int first_row = $urandom_range(1024, 60000);
     set_weights(weight);
     bring_up();
     start_service_watch();
     preload_streams();
+
+    // two lines in each rank of each subchannel, in banks and columns drawn per run
     for (int i = 0; i < 8; i++) begin
-      bit [33:0] l = coord_line(1'(i % 2), 1'((i / 2) % 2), 3'(2 * i + 1), 2'(i % 4), 18'(2000 + i), 7'(9 * i));
+      bit [33:0] l = coord_line(1'(i % 2), 1'((i / 2) % 2), 3'($urandom_range(7)), 2'($urandom_range(3)),
+                                18'(first_row + i), 7'($urandom_range(127)));
+      tb_coord_t c = cfg.decode(l);
+      $display("METRIC share_turnaround p3 line %0d sc%0d rank %0d bg %0d ba %0d row %0d col %0d", i, c.sc, c.rank,
+               c.bg, c.ba, c.row, c.col);
       preload_line(l, random_line_data());
       own_line(3, l);
       lines.push_back(l);
@@ -574,8 +591,12 @@
     turn_loops = 0;
     foreach (lines[i]) begin
       automatic bit [33:0] l = lines[i];
+      automatic int delay = $urandom_range(31);
       fork
-        turnaround_loop(l);
+        begin
+          repeat (delay) @(posedge clk);
+          turnaround_loop(l);
+        end
       join_none
     end
     repeat (SHARE_WARM) @(posedge clk);
