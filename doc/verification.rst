@@ -240,11 +240,11 @@ Tests
    * - qos_hi_latency
      - port 0 in the high class makes random single-line reads, at most four outstanding, while ports 1 to 3 idle and then saturate with mixed bursts. In the 2x REFsb mode the 99th percentile under load must be at most three times the idle median. The same run in the 1x REFab mode is reported only.
    * - qos_turnaround
-     - weights 4:2:1:1. Port 3 loops on eight lines at once, two in each rank of each subchannel, each a one-byte write followed by a read of the same line, while ports 0 to 2 saturate with reads. The bank group, bank, column and first row of the lines and the start of each loop (within 31 cycles) are drawn from the seed. The shares of ports 0 to 2 among themselves (4:2:1) are judged, and port 3 must complete at least one loop and cause at least one write-to-read switch of the data bus per 1,000 cycles.
+     - weights 4:2:1:1. Port 3 loops on eight lines at once, two in each rank of each subchannel, each a one-byte write followed by a read of the same line, while ports 0 to 2 saturate with reads. On seed 1 line i lies in bank group 2i + 1 (modulo 8), bank i modulo 4, row 2000 + i and column 9i, and all loops start together. On other seeds the bank group, bank, column and first row of the lines and the start of each loop (within 31 cycles) are drawn. The shares of ports 0 to 2 among themselves (4:2:1) are judged, and port 3 must complete at least one loop and cause at least one write-to-read switch of the data bus per 1,000 cycles.
    * - qos_row_alternate
-     - weights 4:2:1:1. Ports 2 and 3 take turns in 32 banks (two bank indexes of every group of one rank of both subchannels, with the rank, the indexes, the rows, the columns and the start of each bank's turns drawn from the seed), each rereading its own row of every bank, one read at a time per bank, so every read of either needs an ACT, while ports 0 and 1 saturate with reads. The cost of service of each port is counted as the share buckets bill it (Interface specification, Quality of service, Cost of service): its bursts on the DFI plus the growth of its RFM_BILL register over the window. ACTs are billed to the hammer buckets only and are not counted, and the traffic is reads only, so no turnaround is billed and a WR in the window fails the test. Over 12,000 cycles ports 0 and 1 must each keep at least 90% of their configured share (0.5 and 0.25) of the cost of all four ports, and at least 90% of the 1,000 or more reads of the alternating rows must follow an ACT of their row. A first phase of the same run, with all four ports streaming reads at the same weights, gives the baseline. Ports 0 and 1 must each receive at least 90% of their baseline bursts per cycle while ports 2 and 3 take turns, and both figures are printed.
+     - weights 4:2:1:1. Ports 2 and 3 take turns in 32 banks (two bank indexes of every group of one rank of both subchannels, on seed 1 banks 2 and 3 of rank 0 with rows 4002 and 4003, and on other seeds with the rank, the indexes, the rows, the columns and the start of each bank's turns drawn), each rereading its own row of every bank, one read at a time per bank, so every read of either needs an ACT, while ports 0 and 1 saturate with reads. The cost of service of each port is counted as the share buckets bill it (Interface specification, Quality of service, Cost of service): its bursts on the DFI plus the growth of its RFM_BILL register over the window. ACTs are billed to the hammer buckets only and are not counted, and the traffic is reads only, so no turnaround is billed and a WR in the window fails the test. Over 12,000 cycles ports 0 and 1 must each keep at least 90% of their configured share (0.5 and 0.25) of the cost of all four ports, and at least 90% of the 1,000 or more reads of the alternating rows must follow an ACT of their row. A first phase of the same run, with all four ports streaming reads at the same weights, gives the baseline. Ports 0 and 1 must each receive at least 90% of their baseline bursts per cycle while ports 2 and 3 take turns, and both figures are printed.
    * - sched_hit_cap_write
-     - ports 0 and 1 read their own rows of one bank, 128 lines each in a shuffled order with 32 reads outstanding, so a miss of the other port waits through every streak of row hits. HIT_CAP is 16 and is written to a new cap of 1 to 4 after 5,000 to 6,000 cycles while the reads run. The bank, the rows, the order, the new cap and the time of the write are drawn from the seed. No ACT of the bank may be followed by more CASes than the cap before the write, nor by more than the new cap if the ACT comes 16 or more cycles after the write completes, because the specification does not give the register block's delay. Before the write some streak must exceed the new cap by at least 2 CASes, and at least 50 streaks must be judged after it. The device model checks every timing rule and the scoreboard every read.
+     - ports 0 and 1 read their own rows of one bank, 128 lines each in a shuffled order with 32 reads outstanding, so a miss of the other port waits through every streak of row hits. HIT_CAP is 16 and is written to a new cap while the reads run. On seed 1 the bank is bank 0 of group 0 of rank 0 of sc0, the columns are read in order and the cap is written to 2 after 5,000 cycles. On other seeds the bank, the rows, the order, the new cap (1 to 4) and the time of the write (5,000 to 6,000 cycles) are drawn. No ACT of the bank may be followed by more CASes than the cap before the write, nor by more than the new cap if the ACT comes 16 or more cycles after the write completes, because the specification does not give the register block's delay. Before the write some streak must exceed the new cap by at least 2 CASes, and at least 50 streaks must be judged after it. The device model checks every timing rule and the scoreboard every read.
    * - sched_row_conflict
      - one rank with tRCD 27, tRP 28, tRC 74 nCK and each tRAS of 28 to 31 nCK in turn, so that a PRE of a bank is legal a cycle before the RD of its new row. After each power-up port 0 reads a line of row 100 and in the next cycle a line of row 101 of one bank, and three more such pairs follow. Both reads of a pair must be answered within the escalation bound below. The page policy is open on seed 1, closed on seed 2 and adaptive on seed 3.
    * - sched_row_conflict_rand

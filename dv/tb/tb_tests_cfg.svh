@@ -278,8 +278,8 @@
   // Ports 0 and 1 read their own rows of one bank, 32 reads outstanding each, so a miss of the other port waits
   // through every streak of row hits and each streak is cut at the hit cap. HIT_CAP is lowered while the reads run.
   // The specification leaves the register block's delay open, so streaks whose ACT comes 16 or more cycles after
-  // the write are judged. The bank, the rows, the order of the columns, the new cap and the time of the write are
-  // drawn per run.
+  // the write are judged. On every seed but 1 the bank, the rows, the order of the columns, the new cap and the
+  // time of the write are drawn.
   localparam int HITCAP_HIGH = 16;
   localparam int HITCAP_PHASE = 5000;
   localparam int HITCAP_SETTLE = 16;
@@ -292,13 +292,14 @@
     int longest_before = 0, longest_after = 0;
     int streaks_before = 0, streaks_after = 0;
     longint longest_after_ck = 0;
-    bit sc = 1'($urandom_range(1));
-    bit rank = 1'($urandom_range(1));
-    bit [2:0] bg = 3'($urandom_range(7));
-    bit [1:0] ba = 2'($urandom_range(3));
-    int row = $urandom_range(1024, 60000);
-    int low_cap = $urandom_range(1, 4);
-    int before_write = HITCAP_PHASE + $urandom_range(1000);
+    bit drawn = (seed != 1);
+    bit sc = drawn ? 1'($urandom_range(1)) : 1'b0;
+    bit rank = drawn ? 1'($urandom_range(1)) : 1'b0;
+    bit [2:0] bg = drawn ? 3'($urandom_range(7)) : 3'd0;
+    bit [1:0] ba = drawn ? 2'($urandom_range(3)) : 2'd0;
+    int row = drawn ? $urandom_range(1024, 60000) : 3000;
+    int low_cap = drawn ? $urandom_range(1, 4) : 2;
+    int before_write = HITCAP_PHASE + (drawn ? $urandom_range(1000) : 0);
     $display("METRIC hit_cap_write sc%0d rank %0d bg %0d ba %0d rows %0d and %0d, cap %0d to %0d after %0d cycles", sc,
              rank, bg, ba, row, row + 8, HITCAP_HIGH, low_cap, before_write);
     cfg.sched0[29:24] = 6'(HITCAP_HIGH);
@@ -310,7 +311,7 @@
         preload_line(l, random_line_data());
         port_list[p].push_back(l);
       end
-      port_list[p].shuffle();
+      if (drawn) port_list[p].shuffle();
       port_mode[p] = PM_LIST;
       port_depth[p] = 8;
     end

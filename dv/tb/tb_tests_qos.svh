@@ -370,7 +370,7 @@
   localparam int ALT_BANKS = 32;
   localparam int ALT_LINES = 32;
 
-  // rank, the two bank indexes taken in every group, and the first row, drawn per run
+  // rank, the two bank indexes taken in every group, and the first row, drawn on every seed but 1
   bit alt_rank;
   bit [1:0] alt_ba[2];
   int alt_row;
@@ -380,9 +380,9 @@
     return c.rank == alt_rank && (c.ba == alt_ba[0] || c.ba == alt_ba[1]);
   endfunction
 
-  task automatic alternate_rows(int k);
-    int i = $urandom_range(ALT_LINES - 1);
-    repeat ($urandom_range(63)) @(posedge clk);
+  task automatic alternate_rows(int k, bit drawn);
+    int i = drawn ? $urandom_range(ALT_LINES - 1) : 0;
+    if (drawn) repeat ($urandom_range(63)) @(posedge clk);
     while (!perf_stop) begin
       for (int p = 2; p < NUM_PORTS; p++) begin
         tb_axi_txn t;
@@ -410,11 +410,12 @@
     int weight_sum = 0;
     int alt_acts = 0;
     int alt_reads = 0;
-    int col_shift = $urandom_range(ALT_LINES - 1);
-    alt_rank = 1'($urandom_range(1));
-    alt_ba[0] = 2'($urandom_range(3));
-    alt_ba[1] = alt_ba[0] + 2'($urandom_range(1, 3));
-    alt_row = $urandom_range(1024, 60000);
+    bit drawn = (seed != 1);
+    int col_shift = drawn ? $urandom_range(ALT_LINES - 1) : 0;
+    alt_rank = drawn ? 1'($urandom_range(1)) : 1'b0;
+    alt_ba[0] = drawn ? 2'($urandom_range(3)) : 2'd2;
+    alt_ba[1] = alt_ba[0] + (drawn ? 2'($urandom_range(1, 3)) : 2'd1);
+    alt_row = drawn ? $urandom_range(1024, 60000) : 4000;
     $display("METRIC share_row_alternate rank %0d banks %0d and %0d of every group, rows %0d and %0d", alt_rank,
              alt_ba[0], alt_ba[1], alt_row + 2, alt_row + 3);
     set_weights(weight);
@@ -455,7 +456,7 @@
     for (int k = 0; k < ALT_BANKS; k++) begin
       automatic int bank = k;
       fork
-        alternate_rows(bank);
+        alternate_rows(bank, drawn);
       join_none
     end
     repeat (SHARE_WARM) @(posedge clk);
@@ -563,16 +564,19 @@
     longint loops_before, turns_before, writes_before;
     longint loops, turns, writes;
     bit [33:0] lines[$];
-    int first_row = $urandom_range(1024, 60000);
+    bit drawn = (seed != 1);
+    int first_row = drawn ? $urandom_range(1024, 60000) : 2000;
     set_weights(weight);
     bring_up();
     start_service_watch();
     preload_streams();
 
-    // two lines in each rank of each subchannel, in banks and columns drawn per run
+    // two lines in each rank of each subchannel, in banks and columns drawn on every seed but 1
     for (int i = 0; i < 8; i++) begin
-      bit [33:0] l = coord_line(1'(i % 2), 1'((i / 2) % 2), 3'($urandom_range(7)), 2'($urandom_range(3)),
-                                18'(first_row + i), 7'($urandom_range(127)));
+      bit [33:0] l = drawn ? coord_line(1'(i % 2), 1'((i / 2) % 2), 3'($urandom_range(7)), 2'($urandom_range(3)),
+                                        18'(first_row + i), 7'($urandom_range(127)))
+                           : coord_line(1'(i % 2), 1'((i / 2) % 2), 3'(2 * i + 1), 2'(i % 4), 18'(first_row + i),
+                                        7'(9 * i));
       tb_coord_t c = cfg.decode(l);
       $display("METRIC share_turnaround p3 line %0d sc%0d rank %0d bg %0d ba %0d row %0d col %0d", i, c.sc, c.rank,
                c.bg, c.ba, c.row, c.col);
@@ -591,7 +595,7 @@
     turn_loops = 0;
     foreach (lines[i]) begin
       automatic bit [33:0] l = lines[i];
-      automatic int delay = $urandom_range(31);
+      automatic int delay = drawn ? $urandom_range(31) : 0;
       fork
         begin
           repeat (delay) @(posedge clk);
