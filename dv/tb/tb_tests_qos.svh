@@ -362,23 +362,27 @@
 
   // Ports 2 and 3 take turns in 32 banks, each rereading its own row of every bank, with one read at a time per
   // bank, so nearly every access of either needs an ACT. Ports 0 and 1 stream. The shares are counted in the cost
-  // of service, a burst plus ACT_COST for each ACT of a row that holds lines of one port only, and each streaming
-  // port must keep at least 90% of its configured share of the cost of all four ports. A first phase with ports 2
-  // and 3 streaming too gives each of ports 0 and 1 its baseline rate, and the turns must leave it 90% of that.
+  // of service that the share buckets bill: a burst, plus the RFM time in RFM_BILL. An ACT reaches the hammer
+  // buckets only, so it is not counted. Every transfer is a read, so no turnaround is forced, and a WR in the
+  // window fails the test. Each streaming port must keep at least 90% of its configured share of the cost of all
+  // four ports. A first phase with ports 2 and 3 streaming too gives each of ports 0 and 1 its baseline rate, and
+  // the turns must leave it 90% of that.
   localparam int ALT_BANKS = 32;
-  localparam int ALT_BANK_RANK = 0;
-  localparam int ALT_ROW = 4000;
   localparam int ALT_LINES = 32;
-  localparam int ALT_ACT_COST = 2;
 
+  // rank, the two bank indexes taken in every group, and the first row, drawn on every seed but 1
+  bit alt_rank;
+  bit [1:0] alt_ba[2];
+  int alt_row;
   bit [33:0] alt_lines[ALT_BANKS][NUM_PORTS][$];
 
   function automatic bit alt_bank(qs_dfi_cmd_t c);
-    return int'(c.rank) == ALT_BANK_RANK && int'(c.ba) >= 2;
+    return c.rank == alt_rank && (c.ba == alt_ba[0] || c.ba == alt_ba[1]);
   endfunction
 
-  task automatic alternate_rows(int k);
-    int i = 0;
+  task automatic alternate_rows(int k, bit drawn);
+    int i = drawn ? $urandom_range(ALT_LINES - 1) : 0;
+    if (drawn) repeat ($urandom_range(63)) @(posedge clk);
     while (!perf_stop) begin
       for (int p = 2; p < NUM_PORTS; p++) begin
         tb_axi_txn t;
@@ -394,12 +398,26 @@
     longint baseline[NUM_PORTS];
     longint acts_before[NUM_PORTS];
     longint acts[NUM_PORTS];
+    longint writes_before = 0;
+    longint writes = 0;
+    bit [31:0] rfm_before[NUM_PORTS], rfm_after[NUM_PORTS];
+    bit [31:0] act_before[NUM_PORTS], act_after[NUM_PORTS];
+    bit ok_before, ok_after;
+    longint rfm_cycles[NUM_PORTS];
     real cost[NUM_PORTS];
     real total = 0.0;
     longint bursts = 0;
     int weight_sum = 0;
     int alt_acts = 0;
     int alt_reads = 0;
+    bit drawn = (seed != 1);
+    int col_shift = drawn ? $urandom_range(ALT_LINES - 1) : 0;
+    alt_rank = drawn ? 1'($urandom_range(1)) : 1'b0;
+    alt_ba[0] = drawn ? 2'($urandom_range(3)) : 2'd2;
+    alt_ba[1] = alt_ba[0] + (drawn ? 2'($urandom_range(1, 3)) : 2'd1);
+    alt_row = drawn ? $urandom_range(1024, 60000) : 4000;
+    $display("METRIC share_row_alternate rank %0d banks %0d and %0d of every group, rows %0d and %0d", alt_rank,
+             alt_ba[0], alt_ba[1], alt_row + 2, alt_row + 3);
     set_weights(weight);
     bring_up();
     start_service_watch();
@@ -408,8 +426,8 @@
       for (int p = 2; p < NUM_PORTS; p++) begin
         alt_lines[k][p].delete();
         for (int c = 0; c < ALT_LINES; c++) begin
-          bit [33:0] l = coord_line(1'(k % 2), 1'(ALT_BANK_RANK), 3'((k / 2) % 8), 2'(2 + k / 16),
-                                    18'(ALT_ROW + p), 7'(4 * c + p));
+          bit [33:0] l = coord_line(1'(k % 2), alt_rank, 3'((k / 2) % 8), alt_ba[k / 16], 18'(alt_row + p),
+                                    7'(4 * (c + col_shift) + p));
           preload_line(l, random_line_data());
           own_line(p, l);
           alt_lines[k][p].push_back(l);
@@ -438,16 +456,26 @@
     for (int k = 0; k < ALT_BANKS; k++) begin
       automatic int bank = k;
       fork
-        alternate_rows(bank);
+        alternate_rows(bank, drawn);
       join_none
     end
     repeat (SHARE_WARM) @(posedge clk);
     trace_start();
-    for (int p = 0; p < NUM_PORTS; p++) acts_before[p] = act_count[p];
+    read_bills(rfm_before, act_before, ok_before);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      acts_before[p] = act_count[p];
+      writes_before += port_writes[p];
+    end
     count_window(SHARE_WINDOW, count);
-    for (int p = 0; p < NUM_PORTS; p++) acts[p] = act_count[p] - acts_before[p];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      acts[p] = act_count[p] - acts_before[p];
+      writes += port_writes[p];
+    end
+    writes -= writes_before;
+    read_bills(rfm_after, act_after, ok_after);
     trace_on = 1'b0;
     stop_drivers();
+    bills_readable(ok_before && ok_after);
 
     // reads of the alternating rows, and the ACTs that opened them
     for (int sc = 0; sc < NUM_SC; sc++) begin
@@ -456,17 +484,19 @@
       foreach (trace[sc][i]) begin
         qs_dfi_cmd_t c = trace[sc][i].cmd;
         int b = bank_index(int'(c.rank), int'(c.bg), int'(c.ba));
-        bit alt_row;
+        bit on_alt_row;
         if (!alt_bank(c) || !(c.cmd inside {CMD_ACT, CMD_RD})) continue;
         if (c.cmd == CMD_ACT) row_now[b] = c.row;
-        alt_row = (row_now[b] == 18'(ALT_ROW + 2)) || (row_now[b] == 18'(ALT_ROW + 3));
-        if (c.cmd == CMD_ACT && alt_row) alt_acts++;
-        if (c.cmd == CMD_RD && alt_row) alt_reads++;
+        on_alt_row = (row_now[b] == 18'(alt_row + 2)) || (row_now[b] == 18'(alt_row + 3));
+        if (c.cmd == CMD_ACT && on_alt_row) alt_acts++;
+        if (c.cmd == CMD_RD && on_alt_row) alt_reads++;
       end
     end
 
+    // RFM_BILL is read just before and after the window, so an RFM billed during the reads may fall on either side
     for (int p = 0; p < NUM_PORTS; p++) begin
-      cost[p] = real'(count[p]) + real'(ALT_ACT_COST) * real'(acts[p]);
+      rfm_cycles[p] = longint'(rfm_after[p] - rfm_before[p]);
+      cost[p] = real'(count[p]) + real'(rfm_cycles[p]);
       total += cost[p];
       bursts += count[p];
       weight_sum += weight[p];
@@ -476,14 +506,19 @@
     for (int p = 0; p < NUM_PORTS; p++) begin
       real measured = (total == 0.0) ? 0.0 : cost[p] / total;
       real share = real'(weight[p]) / real'(weight_sum);
-      $display("METRIC share_row_alternate p%0d cost %0.4f share %0.4f bursts %0d (%0.4f of bursts) acts %0d per_cycle %0.3f offered %0.3f%s",
-               p, measured, share, count[p], (bursts == 0) ? 0.0 : real'(count[p]) / real'(bursts), acts[p],
-               real'(count[p]) / real'(SHARE_WINDOW), offered_fraction[p], (p < 2) ? " target 0.90 of share" : "");
+      $display("METRIC share_row_alternate p%0d cost %0.4f share %0.4f bursts %0d (%0.4f of bursts) rfm_cycles %0d acts %0d act_bill %0d per_cycle %0.3f offered %0.3f%s",
+               p, measured, share, count[p], (bursts == 0) ? 0.0 : real'(count[p]) / real'(bursts), rfm_cycles[p],
+               acts[p], act_after[p] - act_before[p], real'(count[p]) / real'(SHARE_WINDOW), offered_fraction[p],
+               (p < 2) ? " target 0.90 of share" : "");
       if (p < 2 && measured < 0.90 * share)
         note_fail($sformatf("share_row_alternate p%0d", p), $sformatf("at least 0.90 of its share %0.4f, %0.4f", share,
                                                                       0.90 * share),
-                  $sformatf("%0.4f of the cost (%0d bursts, %0d ACTs)", measured, count[p], acts[p]));
+                  $sformatf("%0.4f of the cost (%0d bursts, %0d RFM cycles, of %0.0f)", measured, count[p],
+                            rfm_cycles[p], total));
     end
+    if (writes != 0)
+      note_fail("share_row_alternate reads only", "no WR in the window, so no turnaround is billed",
+                $sformatf("%0d", writes));
     for (int p = 0; p < 2; p++) begin
       real rate = real'(count[p]) / real'(SHARE_WINDOW);
       real base_rate = real'(baseline[p]) / real'(SHARE_WINDOW);
@@ -529,12 +564,22 @@
     longint loops_before, turns_before, writes_before;
     longint loops, turns, writes;
     bit [33:0] lines[$];
+    bit drawn = (seed != 1);
+    int first_row = drawn ? $urandom_range(1024, 60000) : 2000;
     set_weights(weight);
     bring_up();
     start_service_watch();
     preload_streams();
+
+    // two lines in each rank of each subchannel, in banks and columns drawn on every seed but 1
     for (int i = 0; i < 8; i++) begin
-      bit [33:0] l = coord_line(1'(i % 2), 1'((i / 2) % 2), 3'(2 * i + 1), 2'(i % 4), 18'(2000 + i), 7'(9 * i));
+      bit [33:0] l = drawn ? coord_line(1'(i % 2), 1'((i / 2) % 2), 3'($urandom_range(7)), 2'($urandom_range(3)),
+                                        18'(first_row + i), 7'($urandom_range(127)))
+                           : coord_line(1'(i % 2), 1'((i / 2) % 2), 3'(2 * i + 1), 2'(i % 4), 18'(first_row + i),
+                                        7'(9 * i));
+      tb_coord_t c = cfg.decode(l);
+      $display("METRIC share_turnaround p3 line %0d sc%0d rank %0d bg %0d ba %0d row %0d col %0d", i, c.sc, c.rank,
+               c.bg, c.ba, c.row, c.col);
       preload_line(l, random_line_data());
       own_line(3, l);
       lines.push_back(l);
@@ -550,8 +595,12 @@
     turn_loops = 0;
     foreach (lines[i]) begin
       automatic bit [33:0] l = lines[i];
+      automatic int delay = drawn ? $urandom_range(31) : 0;
       fork
-        turnaround_loop(l);
+        begin
+          repeat (delay) @(posedge clk);
+          turnaround_loop(l);
+        end
       join_none
     end
     repeat (SHARE_WARM) @(posedge clk);
