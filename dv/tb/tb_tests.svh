@@ -2112,6 +2112,7 @@
         bit known;
         run_loop_test(name, known);
         if (!known) run_pwr_test(name, known);
+        if (!known) run_weak_test(name, known);
         if (!known) tb_fail("test name", "a known test", name);
       end
     endcase

@@ -526,6 +526,7 @@ module tb_top;
   `include "tb_tests_cfg.svh"
   `include "tb_tests_sched.svh"
   `include "tb_tests_share.svh"
+  `include "tb_tests_weak.svh"
 
   initial begin
     // start high and fall at once, so the asynchronous reset acts before the first clock edge
