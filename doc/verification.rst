@@ -273,6 +273,14 @@ Tests
      - 60,000 cycles of random traffic in the 2x REFsb mode with POSTPONE_MAX 1 and PULLIN_MAX 2, alternating saturated stretches of 3,000 to 9,000 cycles with idle gaps of 300 to 3,000 cycles. REFsb commands must be seen.
    * - ref_never_late_refab
      - the same traffic for 30,000 cycles in the 1x mode, then, after a reset, for 30,000 cycles in the 2x REFab mode
+   * - refresh_refsb_short_trefi
+     - the 2x REFsb mode with the open page policy, two ranks, tREFI2 of 800 nCK, tRFC2 96 and tXS 192 (so that cause bit 14 stays clear) and the reset REF_CFG. Four ports send runs of four 1 KB bursts, 30% of them writes, to consecutive columns of random rows out of 256 of a random bank index and rank, so rows of every bank stay open. Two phases of 9,000 cycles with a reset between: tRFCsb 64 and tREFSBRD 16 nCK, then tRFCsb and tREFSBRD of 1 nCK, the shortest that the start-time checks accept. No credit may pass POSTPONE_MAX (Interface specification, Refresh credit), which the device model also checks in every cycle, and every bank index of both ranks of both subchannels must receive at least eight REFsb in each phase.
+   * - qos_rand_one_port
+     - the reset register values. Port 0 alone sends uniform random single-line reads over both ranks, all banks and 1024 rows, with up to 256 outstanding at its master, for 2,000 cycles of warm-up and a window of 12,000. Each subchannel must reach the 60% utilization of the requirements for uniform random reads over two ranks. QOS_STATUS is read every eight cycles or so through the window, and THROTTLED must stay clear for port 0, because the reset HAMMER_REFILL and ACT_COST allow one ACT per cycle (Interface specification, Hammer throttling). ACT_BILL_0 gives the ACTs per cycle. At least 500 reads of QOS_STATUS must be made, and no RFM may issue, or the run has not reached its case.
+   * - qos_rand_rw_one_port
+     - qos_rand_one_port with 35% of the lines full-line writes, so that AR and AW carry lines in the same cycles and the port can take more than one line per cycle. THROTTLED must stay clear for port 0, and the utilization is reported only.
+   * - sched_escalated_miss_wait
+     - ports 0 and 1 in the high class at weight 4 stream single-line reads through one row of seven banks each, in the bank groups of sc0 rank 0 other than that of a random bank B, keeping the shared read entries full. Port 2 (normal, weight 0) and port 3 (normal, weight 0, no read reserve) come from a first phase in which ports 0 and 1 keep one read each in flight while port 3 takes service, so ports 0 and 1 stay in profile and port 3 is out of profile. Four times, port 3 reads a row of B, which waits at admission until it escalates, and ESC_AGE - 40 cycles after its ARVALID port 2 reads another row of B, which opens before the miss is inserted and whose row hit loses the CAS pick to the stream. The miss must be answered within the escalation bound below, and within the hold bound below. At least two of the four trials must show the opener's ACT before the miss's and its RD at least 16 cycles after tRCD, or not before the miss's ACT.
 
 The performance tests use the performance timing set, refresh on and two ranks of 16 Gb, and measure over 12,000 cycles after 2,000 cycles of warm-up. Utilization is the number of DFI data phases with write enable or read valid over all phases of the window. A test that misses its target fails. They also print delivered bandwidth per port and the 50th and 99th percentile read latency per port, from AR handshake to the first R beat.
 
@@ -312,6 +320,8 @@ In qos_turnaround the cost of a forced turnaround is billed to the share bucket 
 The bound of qos_reserves follows from Interface specification, Quality of service. A probe port holds none of its reserved entries, and the flooding port can take no reserved entry of another source, so the queue of a probe request is never at its depth and the probe is eligible in every cycle. The flood can hold a higher tier, but a probe that waits SCHED1.ESC_AGE cycles is escalated into the top tier, where the requesters take turns and an eligible one is admitted within ten cycles. B is sent once the line is queued, so under the flood a probe write's time from AWVALID to B may exceed the largest time measured with the controller idle (eight writes per probe port) by at most ESC_AGE + 10 cycles, 266 cycles more at the reset ESC_AGE. The specification bounds admission but not the order in which the scheduler serves urgent entries, so a probe read's time to its first R beat is reported and not judged. A port holds at most 64 read entries per subchannel, the size of its reorder buffer, so the flood fills the write queue up to what the reserves of the other sources leave, but it cannot fill the read queue.
 
 The escalation bound of the row conflict tests follows from Interface specification, Quality of service, where age-based escalation bounds the time that any request waits and the scheduler serves urgent entries ahead of class and row hits. The specification gives no order among urgent entries, so the bound lets an urgent request wait for one service of every other line that can be in flight to its bank. A request is inserted within the four front-end cycles of the design description's budget and is urgent SCHED1.ESC_AGE cycles later. One service is the close of the open row (tRC after its ACT for a read, or CWL + 8 + tWR and then tRP for a write), tRCD to the CAS and three cycles for the fixed slots, all rounded up to whole cycles. One refresh with the close of a row (tRFC1 and tRAS) is added, and the return of the data (CL, PHY_RDLAT and the burst, four cycles to R and one spare). For a pair of reads after power-up with the timing of sched_row_conflict and the reset ESC_AGE of 256, the bound is 332 cycles.
+
+sched_escalated_miss_wait applies the escalation bound from the miss's ARVALID with one line ahead of it, the opener's, and adds ten cycles for the turn of an escalated request at admission, because the miss waits there for ESC_AGE before it enters. The refresh term is counted once for each REFab, RFMab, PREab, or REFsb or RFMsb of the bank's index, seen on rank 0 during the wait, and left out otherwise. With the performance set and the reset ESC_AGE that is 338 cycles without a refresh. Interface specification, Scheduling, lets an escalated request close a held row only once the row has served a CAS or its hold has ended, 192 cycles after its ACT at the latest. The hold bound therefore takes the later of the escalation point (ARVALID plus 270 cycles) and the opener's ACT plus 192 cycles, and adds tRP, tRCD, three cycles of slots, the return and the same refresh term.
 
 qos_runtime_change waits longer than the settling time that the specification gives (Interface specification, Quality of service, Run-time changes), by a bound that does not rely on the levels being cleared at a weight change. The swap keeps W at 8, so a stored level keeps its scale. Right after the change, ports 0 and 3 still receive their old rates, so the level of port 0 falls and that of port 3 rises by 3R per cycle, where R is the service cost per cycle, which is at least the number of bursts per cycle measured over 6,000 cycles before the change. A level lies between -32768 and 32767, so after 32768 / (3R) cycles both levels have crossed every value at which the old order held. The test waits that time, rounded up to whole thousands (6,000 cycles at the 1.97 bursts per cycle measured with seed 1) and reported in four parts, then judges the new shares over 12,000 cycles.
 

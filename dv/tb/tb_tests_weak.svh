@@ -369,6 +369,10 @@
   // keep one read each in flight raises ports 0 and 1 to the ceiling, so they stay in profile during the stream.
   task automatic test_sched_escalated_miss_wait();
     int reached_count = 0;
+    int flood_out = 64;
+    int lead = 40;
+    void'($value$plusargs("miss_flood_out=%d", flood_out));
+    void'($value$plusargs("miss_lead=%d", lead));
     max_cycles = 100000;
     cfg.qos_port[0] = 32'h0004_0434;
     cfg.qos_port[1] = 32'h0004_0434;
@@ -378,8 +382,6 @@
     miss_ba = $urandom_range(NUM_BA - 1);
     bring_up();
     trace_start();
-    masters[0].max_rd_out = 64;
-    masters[1].max_rd_out = 64;
     masters[3].max_rd_out = 16;
 
     // levels of ports 0 and 1 to the ceiling
@@ -395,6 +397,8 @@
     masters[3].max_rd_out = 8;
 
     // the stream, then one miss and its opener at a time
+    masters[0].max_rd_out = flood_out;
+    masters[1].max_rd_out = flood_out;
     perf_stop = 0;
     fork
       high_stream(0, 1000);
@@ -403,15 +407,15 @@
     repeat (800) @(posedge clk);
     for (int k = 0; k < MISS_TRIALS; k++) begin
       bit reached;
-      miss_trial(k, 40, reached);
+      miss_trial(k, lead, reached);
       if (reached) reached_count++;
       repeat (300) @(posedge clk);
     end
     perf_stop = 1;
     wait_all_idle(60000);
     trace_on = 1'b0;
-    $display("METRIC sched_escalated_miss_wait bg %0d ba %0d ESC_AGE %0d reached %0d of %0d", miss_bg, miss_ba,
-             esc_age(), reached_count, MISS_TRIALS);
+    $display("METRIC sched_escalated_miss_wait bg %0d ba %0d ESC_AGE %0d stream outstanding %0d lead %0d reached %0d of %0d",
+             miss_bg, miss_ba, esc_age(), flood_out, lead, reached_count, MISS_TRIALS);
     need_reached("escalated miss behind an opener that loses the CAS pick", reached_count, 2);
     end_checks();
   endtask
