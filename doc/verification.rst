@@ -321,7 +321,7 @@ The bound of qos_reserves follows from Interface specification, Quality of servi
 
 The escalation bound of the row conflict tests follows from Interface specification, Quality of service, where age-based escalation bounds the time that any request waits and the scheduler serves urgent entries ahead of class and row hits. The specification gives no order among urgent entries, so the bound lets an urgent request wait for one service of every other line that can be in flight to its bank. A request is inserted within the four front-end cycles of the design description's budget and is urgent SCHED1.ESC_AGE cycles later. One service is the close of the open row (tRC after its ACT for a read, or CWL + 8 + tWR and then tRP for a write), tRCD to the CAS and three cycles for the fixed slots, all rounded up to whole cycles. One refresh with the close of a row (tRFC1 and tRAS) is added, and the return of the data (CL, PHY_RDLAT and the burst, four cycles to R and one spare). For a pair of reads after power-up with the timing of sched_row_conflict and the reset ESC_AGE of 256, the bound is 332 cycles.
 
-sched_escalated_miss_wait applies the escalation bound from the miss's ARVALID with one line ahead of it, the opener's, and adds ten cycles for the turn of an escalated request at admission, because the miss waits there for ESC_AGE before it enters. The refresh term is counted once for each REFab, RFMab, PREab, or REFsb or RFMsb of the bank's index, seen on rank 0 during the wait, and left out otherwise. With the performance set and the reset ESC_AGE that is 338 cycles without a refresh. Interface specification, Scheduling, lets an escalated request close a held row only once the row has served a CAS or its hold has ended, 192 cycles after its ACT at the latest. The hold bound therefore takes the later of the escalation point (ARVALID plus 270 cycles) and the opener's ACT plus 192 cycles, and adds tRP, tRCD, three cycles of slots, the return and the same refresh term.
+sched_escalated_miss_wait applies the escalation bound from the miss's ARVALID with one line ahead of it, the opener's, and adds ten cycles for the turn of an escalated request at admission, because the miss waits there for ESC_AGE before it enters. The refresh term is counted once for each REFab, RFMab, PREab, or REFsb or RFMsb of the bank's index, seen on rank 0 during the wait, and left out otherwise. With the performance set and the reset ESC_AGE that is 338 cycles without a refresh. Interface specification, Scheduling, lets an escalated request close a held row only once the row has served a CAS or its hold has ended, 192 cycles after its ACT at the latest. The hold bound therefore takes the later of the escalation point (ARVALID plus 270 cycles) and the opener's ACT plus 192 cycles, and adds tRP, tRCD, three cycles of slots, the return and the same refresh term. The reads that each stream port keeps outstanding (64) and the opener's lead before the miss escalates (40 cycles) can be changed with ``+miss_flood_out=<n>`` and ``+miss_lead=<n>``.
 
 qos_runtime_change waits longer than the settling time that the specification gives (Interface specification, Quality of service, Run-time changes), by a bound that does not rely on the levels being cleared at a weight change. The swap keeps W at 8, so a stored level keeps its scale. Right after the change, ports 0 and 3 still receive their old rates, so the level of port 0 falls and that of port 3 rises by 3R per cycle, where R is the service cost per cycle, which is at least the number of bursts per cycle measured over 6,000 cycles before the change. A level lies between -32768 and 32767, so after 32768 / (3R) cycles both levels have crossed every value at which the old order held. The test waits that time, rounded up to whole thousands (6,000 cycles at the 1.97 bursts per cycle measured with seed 1) and reported in four parts, then judges the new shares over 12,000 cycles.
 
