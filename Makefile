@@ -43,7 +43,9 @@ UNIT_OUTPUT ?= --output-groups 0
 SIM_COMMON = --binary --timing --assert -O2 \
 	--x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT
-SIM_FLAGS = $(SIM_COMMON) -CFLAGS "-O1 -std=c++17" --Mdir
+# Unit builds compile the generated files of the evaluation loop at -O1 and the constructors and
+# initial blocks, which run once, at -O0.
+SIM_FLAGS = $(SIM_COMMON) -CFLAGS -std=c++17 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --Mdir
 
 # The top-level builds take their optimization levels file by file from dv/tb/tb_top_opt.mk, which
 # the generated makefile reads after its own. Only the files of the test tasks are compiled at -O0,
@@ -54,15 +56,16 @@ TOP_SIM_FLAGS = $(SIM_COMMON) -CFLAGS -std=c++17 --output-groups 0 --output-spli
 
 UNITS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
 
-.PHONY: all ci lint lint-verilator lint-slang test test-unit test-top regress coverage coverage-units coverage-top formal elab model synth pnr gate mutants clean
+.PHONY: all ci lint lint-verilator lint-slang test test-unit test-top regress coverage coverage-units coverage-top coverage-unit-runs coverage-top-runs formal elab model synth pnr gate mutants clean
 
 all: ci
 
 # coverage is the test run of ci. Its top-level build spends most of its time compiling one file
-# on one core, so lint, elab and formal run beside it, and the mutant rows start as soon as the
-# coverage builds of the unit tests have filled the object cache. Every part runs even after
-# another fails. The output of each part is printed whole when it ends, with its wall and CPU time,
-# so that the time on fewer cores can be estimated from one run.
+# on one core, so lint, elab, formal and the unit tests run beside it. The mutant rows start once
+# the unit tests have run, because their coverage builds fill the object cache and their wall times
+# set the limits of the rows. Every part runs even after another fails. The output of each part is
+# printed whole when it ends, with its wall and CPU time, so that the time on fewer cores can be
+# estimated from one run.
 CI_LOG = $(BUILD)/ci
 
 ci:
@@ -80,10 +83,11 @@ ci:
 	part coverage-top & \
 	top_pid=$$!; \
 	part coverage-units || status=1; \
+	part coverage-unit-runs || status=1; \
 	part mutants & \
 	mutants_pid=$$!; \
 	wait $$top_pid || status=1; \
-	part coverage || status=1; \
+	part coverage-top-runs || status=1; \
 	wait $$mutants_pid || status=1; \
 	wait $$checks_pid || status=1; \
 	exit $$status
@@ -139,9 +143,9 @@ regress: $(BUILD)/top/Vtb_top
 COV_BUILD := $(BUILD)/cov
 COV_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 
-# The coverage builds of the scheduler and timing-engine testbenches are compiled at -O0 with split
-# functions, because one generated file of each took over half an hour at -O1.
-COV_UNIT_FLAGS = $(if $(filter scheduler timing_engine,$(1)),-CFLAGS -O0 --output-split-cfuncs 3000)
+# The coverage builds of the scheduler and timing-engine testbenches split their functions, because
+# one generated file of each took over half an hour at -O1 when whole.
+COV_UNIT_FLAGS = $(if $(filter scheduler timing_engine,$(1)),--output-split-cfuncs 3000)
 
 # The simulator is built as .bin beside a link to the wrapper that names its data file. Make dates a
 # link by the wrapper it points to, so the build is keyed on the .bin and the link is remade each time.
@@ -171,11 +175,21 @@ coverage-units: $(foreach u,$(UNITS),$(COV_BUILD)/unit/$(u)/Vtb_$(u))
 
 coverage-top: $(COV_BUILD)/top/Vtb_top
 
-# the test run of ci: every unit test on its seeds and the lowest seed of each top-level test
+# the test run of ci: every unit test on its seeds, then the lowest seed of each top-level test and
+# the report over both
 coverage: coverage-units coverage-top
-	rm -f $(COV_BUILD)/unit/*/coverage/*.dat $(COV_BUILD)/top/coverage/*.dat
 	status=0; \
-	scripts/run_tests.sh unit $(COV_BUILD) $(UNITS) || status=1; \
+	$(MAKE) --no-print-directory coverage-unit-runs || status=1; \
+	$(MAKE) --no-print-directory coverage-top-runs || status=1; \
+	exit $$status
+
+coverage-unit-runs: coverage-units
+	rm -f $(COV_BUILD)/unit/*/coverage/*.dat
+	scripts/run_tests.sh unit $(COV_BUILD) $(UNITS)
+
+coverage-top-runs: coverage-top
+	rm -f $(COV_BUILD)/top/coverage/*.dat
+	status=0; \
 	scripts/run_tests.sh top $(COV_BUILD) dv/tests/cases/top_tests.txt dv/tests/known_failures.txt ci || status=1; \
 	scripts/coverage_report.py $(COV_BUILD) $(RTL_F) dv/coverage/exclusions.txt || status=1; \
 	exit $$status

@@ -7,6 +7,10 @@
 # UNIT_JOBS sets the compile jobs of each build. A row runs on the coverage build of its unit test,
 # with the flags of make coverage, and every copy compiles through one object cache, so after the
 # coverage builds of BASE_BUILD a mutant recompiles only the generated files that its change touches.
+# A seed's wall-clock limit is LIMIT_FACTOR times the wall time of the unchanged test on that seed, and
+# at least LIMIT_MIN seconds. That time is read from the passing run of make coverage in BASE_BUILD when
+# it is newer than the simulator, and is otherwise measured here first. The limit only guards against a
+# hang, because every unit testbench stops itself on its cycle watchdog well inside it.
 set -u
 build=${1:-build/mutants}
 table=${2:-dv/mutants/mutants.tsv}
@@ -14,7 +18,25 @@ parallel=${3:-4}
 root=$(pwd)
 mkdir -p "$build"
 base=${BASE_BUILD:-build}
+factor=${LIMIT_FACTOR:-5}
+minimum=${LIMIT_MIN:-600}
 export CCACHE_DIR=${CCACHE_DIR:-$root/$base/ccache}
+
+seeds_of() {
+  if [ -f "$1/dv/unit/$2/seeds" ]; then cat "$1/dv/unit/$2/seeds"; else echo 1 2 3; fi
+}
+
+# wall time of the unchanged test on one seed, whole seconds, or nothing when it does not pass
+baseline() {
+  local test=$1 seed=$2 exe="$base/cov/unit/$1/Vtb_$1.bin" log="$base/cov/unit/$1/seed$2.log"
+  if ! { [ "$(cat "$log.verdict" 2>/dev/null)" = pass ] && [ "$log" -nt "$exe" ]; }; then
+    log="$build/base-$test.seed$seed.log"
+    timeout 3600 "$exe" +verilator+rand+reset+2 +verilator+error+limit+100000 "+seed=$seed" \
+      "+verilator+coverage+file+$build/base-$test.seed$seed.dat" > "$log" 2>&1 || return
+    if ! grep -q '^TEST PASSED' "$log" || grep -q '%Error' "$log"; then return; fi
+  fi
+  awk '/walltime/ { for (i = 1; i < NF; i++) if ($i == "walltime") { printf "%d\n", $(i + 1) + 1; exit } }' "$log"
+}
 
 run_row() {
   local id=$1 file=$2 line=$3 operator=$4 test=$5 old=$6 new=$7
@@ -45,14 +67,19 @@ PY
     echo "NOBUILD mutant $id ($file:$line)" > "$result"
     return
   fi
-  local seeds="1 2 3" outcome=survived seed status
-  [ -f "$work/dv/unit/$test/seeds" ] && seeds=$(cat "$work/dv/unit/$test/seeds")
-  for seed in $seeds; do
-    (cd "$work" && timeout 600 "build/cov/unit/$test/Vtb_$test.bin" +verilator+rand+reset+2 \
+  local outcome=survived seed status wall limit
+  for seed in $(seeds_of "$work" "$test"); do
+    wall=$(awk -v seed="$seed" '$1 == seed { print $2 }' "$build/base-$test.times")
+    if [ -z "$wall" ]; then
+      outcome="unjudged, the unchanged test does not pass on seed $seed"
+      break
+    fi
+    limit=$((factor * wall > minimum ? factor * wall : minimum))
+    (cd "$work" && timeout "$limit" "build/cov/unit/$test/Vtb_$test.bin" +verilator+rand+reset+2 \
       +verilator+error+limit+100000 "+seed=$seed" > "run$seed.log" 2>&1)
     status=$?
     if [ $status -eq 124 ]; then
-      outcome=timeout
+      outcome="timeout on seed $seed after $limit s"
       break
     fi
     if ! grep -q '^TEST PASSED' "$work/run$seed.log" || grep -q '%Error' "$work/run$seed.log"; then
@@ -62,7 +89,8 @@ PY
   done
   case $outcome in
     killed*) echo "KILLED mutant $id by $test, $outcome ($file:$line $operator)" > "$result" ;;
-    timeout) echo "TIMEOUT mutant $id ($file:$line): wall-clock limit, not a kill" > "$result" ;;
+    timeout*) echo "TIMEOUT mutant $id ($file:$line): $outcome, wall-clock limit, not a kill" > "$result" ;;
+    unjudged*) echo "UNJUDGED mutant $id ($file:$line): $outcome" > "$result" ;;
     *) echo "SURVIVED mutant $id ($file:$line $operator)" > "$result" ;;
   esac
   rm -rf "$work/build/cov/unit/$test/obj"
@@ -74,6 +102,19 @@ for test in $tests; do
   while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do wait -n; done
   ${BUILD_WRAPPER:-} make BUILD="$base" UNIT_JOBS="${UNIT_JOBS:-2}" "$base/cov/unit/$test/Vtb_$test.bin" \
     > "$build/base-$test.log" 2>&1 || echo "unchanged build of $test failed ($build/base-$test.log)" &
+done
+wait
+
+# wall time of each unchanged test and seed, one "seed seconds" line a seed
+for test in $tests; do
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do wait -n; done
+  (
+    for seed in $(seeds_of "$root" "$test"); do
+      wall=$(baseline "$test" "$seed")
+      [ -n "$wall" ] && echo "$seed $wall"
+    done > "$build/base-$test.times"
+    sed "s/^/$test seed /;s/\$/ s unchanged/" "$build/base-$test.times"
+  ) &
 done
 wait
 
