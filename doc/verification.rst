@@ -881,15 +881,17 @@ Continuous integration
    * - top-level build
      - ``coverage-top``, the coverage simulator of ``tb_top``
    * - unit builds, then tests
-     - ``coverage-units``, the coverage simulators of the unit testbenches, then ``coverage``, the CI list and the report, once the top-level build is done
+     - ``coverage-units``, the coverage simulators of the unit testbenches, then ``coverage-unit-runs``, every unit test on its seeds, then ``coverage-top-runs``, the top-level part of the CI list and the report, once the top-level build is done
    * - planted faults
-     - ``mutants``, from the end of ``coverage-units``
+     - ``mutants``, from the end of ``coverage-unit-runs``
 
-Each part's output is printed when it ends and is followed by a line ``ci: <part> took <wall> s wall, <user> s user and <system> s system CPU``, in which the CPU time covers every process the part started. A failed part fails ``make ci`` but stops no other part. Every job count follows the core count, as the overview of the repository lists under Running.
+``make coverage`` is ``coverage-unit-runs`` followed by ``coverage-top-runs``. The report of ``coverage-top-runs`` merges the data files of both, so it is judged on the whole CI list only when the unit runs came first. Each part's output is printed when it ends and is followed by a line ``ci: <part> took <wall> s wall, <user> s user and <system> s system CPU``, in which the CPU time covers every process the part started. A failed part fails ``make ci`` but stops no other part.
 
 Verilator's object builds go through ccache (``OBJCACHE``). The cache is ``$(BUILD)/ccache`` unless ``CCACHE_DIR`` is set, so a run needs no HOME.
 
-The top-level builds, plain and coverage, set the optimization of each generated file through ``dv/tb/tb_top_opt.mk``, which Verilator's generated makefile reads after its own (``-MAKEFLAGS``). The files that define the processes of the ``tb_top`` initial block hold every test task, and gcc took over an hour on them at -O1, so they are compiled at -O0 with the precompiled header of the slow files. The rest of the fast files, the controller among them, is compiled at -O1 and the slow files at -O0. The test task files are found by their content, so these builds compile each generated file on its own (``--output-groups 0``), and the build stops if it finds none. On seed 1 of five tests of the plain build the simulators used 4.0 to 6.3 times less CPU than with every file at -O0, with the same results. The figures are given in the overview of the repository, under Running.
+The top-level builds, plain and coverage, set the optimization of each generated file through ``dv/tb/tb_top_opt.mk``, which Verilator's generated makefile reads after its own (``-MAKEFLAGS``). The files that define the processes of the ``tb_top`` initial block hold every test task, and gcc took over an hour on them at -O1, so they are compiled at -O0 with the precompiled header of the slow files. The rest of the fast files, the controller among them, is compiled at -O1 and the slow files at -O0. The test task files are found by their content, so these builds compile each generated file on its own (``--output-groups 0``), and the build stops if it finds none. With the test task files at -O0 and the rest of the model at -O1, five tests on seed 1 (smoke, perf_seq_read, qos_share_read, qos_idle_return and rand_rw) took 52.6 s of CPU on the plain build against 302.9 s with all of the C++ at -O0, and every TEST and METRIC line was the same on both builds.
+
+The unit builds, plain and coverage, pass the levels to the generated makefile as ``OPT_FAST=-O1``, ``OPT_SLOW=-O0`` and ``OPT_GLOBAL=-O1``, so the evaluation code and the run-time library are compiled at -O1 and the constructors and initial blocks, which run once, at -O0. The scheduler and timing-engine testbenches are also built with ``--output-split-cfuncs 3000``. Without the split, one generated file of each did not finish in half an hour at -O1, and their coverage simulators were compiled at -O0. With it, no file of the scheduler's coverage build took more than 25 s at -O1. On seed 1 of the scheduler unit test the coverage simulator used 197 s of CPU at -O1 against 833 s at -O0, and the five seeds of the timing-engine unit test used 11 to 13 s each against 50 to 65 s. The scheduler run printed the same lines and wrote the same coverage data file at both levels.
 
 Every job count follows the core count:
 
@@ -925,7 +927,7 @@ Every job count follows the core count:
      - 1
      - 4
 
-A mutant copy is built with the flags of the coverage build of its unit test, so it finds the unchanged objects in the cache and recompiles only the generated files that its change touches. The plain unit build of row 24 (``qs_cmd_queue.sv``) took 22.6 s of CPU with the cache filled by the unchanged build, against 129 s without the cache and with Verilator's grouping of generated files by job count, which unit builds used before.
+A mutant copy is built with the flags of the coverage build of its unit test, so it finds the unchanged objects in the cache and recompiles only the generated files that its change touches. The plain unit build of row 24 (``qs_cmd_queue.sv``) took 22.6 s of CPU with the cache filled by the unchanged build, against 129 s without the cache and with Verilator's grouping of generated files by job count, which unit builds used before. The wall-clock limit of a mutant's seed is five times the wall time of the unchanged test on that seed in ``coverage-unit-runs``, and at least 600 s. The limit only guards against a hang, because each unit testbench stops itself on its cycle watchdog. With the former fixed limit of 600 s, rows 55 and 56 (``qs_il_maint.sv``) timed out on seed 1 of the scheduler unit test on its -O0 coverage simulator, which takes longer than that on a loaded machine, so ``mutants`` failed on row 56. With the new limit and the -O1 simulator, row 56 was killed on seed 1 by the issue loop's checker (``a_urgent_refresh_served``), row 58 was killed on seed 1, and row 55 passed all three seeds, the first in 598 s of wall time, and keeps its waiver.
 
 The windows of six tests were shortened where the measurement or check needed less. Each was run on the plain build on the seeds given, with all of the top-level C++ at -O0 at the time.
 
@@ -957,9 +959,60 @@ The windows of six tests were shortened where the measurement or check needed le
      - 30,000 to 20,000 cycles
      - seed 1 passed, 783 ACTs to the bank against the 520 the test needs, 3 RFMs, at most 32 ACTs to a row against 64
 
-With the test task files at -O0 and the rest of the model at -O1, five tests on seed 1 (smoke, perf_seq_read, qos_share_read, qos_idle_return and rand_rw) took 52.6 s of CPU on the plain build against 302.9 s with all of the C++ at -O0, and every TEST and METRIC line was the same on both builds.
+CPU time
+~~~~~~~~
 
-The times of ``.ci/run`` are given in the overview of the repository, under Running. The eight-core time was measured on a clean clone with nothing else running. The two-core time was not measured. It is estimated as the CPU time of the eight-core run divided by two, about 96 minutes, which is over the 90 minutes allowed.
+The time of ``make ci`` on two cores is estimated from CPU time, as the sum of the user and system CPU of every part divided by two. The longest serial chain is the unit builds and runs followed by the mutant rows, which run one at a time on two cores. By the figures below it takes about 105 minutes, so the CPU total decides. The figures were taken on the shared eight-core machine under load averages of 11 to 17, which inflates CPU time somewhat. With the unit builds at one optimization level for all files and the scheduler and timing-engine coverage simulators at -O0, the estimate was about 183 minutes. With the levels above it is about 157 minutes, still over the 120 minutes that CI allows and well over the 75 minutes aimed at.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Before (s of CPU)
+     - After (s of CPU)
+     - Source
+   * - ``lint``
+     - 71
+     - 71
+     - a ``.ci/run`` on an earlier tree, stopped before its end, and not changed since
+   * - ``elab``
+     - 171
+     - 171
+     - the same run
+   * - ``formal``
+     - 695
+     - 695
+     - the same run
+   * - ``coverage-units``
+     - 3,446
+     - about 3,450
+     - before, the same run with the cache of ``make ci``. After, the sum of the 14 unit builds, each made alone without a cache
+   * - ``coverage-top``
+     - 2,232
+     - 2,232
+     - the same run, not changed since
+   * - ``coverage-unit-runs``
+     - about 3,150
+     - 1,075
+     - before, the runs of that ``.ci/run`` and three times seed 1 of the scheduler test at -O0 (833 s). After, the 46 runs on the builds above
+   * - ``coverage-top-runs``
+     - about 7,150
+     - about 7,150
+     - the 10,295 s of the ``coverage`` part of the last ``.ci/run`` on the tree before these changes, less the unit runs
+   * - ``mutants``
+     - about 5,000
+     - about 4,000
+     - estimated, not measured in full. The Verilator runs of the 59 rows took 1,833 s in the stopped run, and rows 55, 56 and 58 took 1,076 s here, 558 s of it for the three seeds of row 55
+   * - total
+     - about 21,900
+     - about 18,800
+     -
+   * - two cores
+     - about 183 min
+     - about 157 min
+     - total divided by two
+
+The top-level runs of ``coverage-top-runs`` are most of the total, and they go to the controller's evaluation code (78% of the samples of a profile of rand_rw on seed 1, against 4% in the testbench classes and under 2% in the covergroups). What remains to bring the total down is the simulation speed of that code. The fast files of the scheduler's coverage build at -O2 took 1,067 s to build against 736 s at -O1, and seed 1 of the scheduler unit test then used 169 s of CPU against 197 s. The same change to the top-level builds was not tried.
 
 Running
 -------

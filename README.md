@@ -35,7 +35,7 @@ The specification is doc/interface.rst, with the register map in doc/registers.r
 
 | Target | What it runs |
 |---|---|
-| `make ci` | the test command: `lint`, `elab`, `coverage`, `formal` and `mutants`, each followed by its wall and CPU time |
+| `make ci` | the test command: `lint`, `elab`, `formal`, the coverage builds and runs (`coverage-units`, `coverage-top`, `coverage-unit-runs` and `coverage-top-runs`, which make up `make coverage`) and `mutants`, each followed by its wall and CPU time |
 | `make lint` | Verilator `-Wall` and slang on the shipped build, with the waivers of rtl/lint/verilator.vlt, each with its reason |
 | `make elab` | Yosys (read_slang) elaboration of the whole design, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make coverage` | the test run of CI: every unit testbench of dv/unit on its seeds and the lowest seed of each test of dv/tests/cases/top_tests.txt, on builds with line and user coverage. It fails on any failed test as `make test` does, then on lines or branches below 90% over the passing runs, on a cover point never hit, or on an exclusion of dv/coverage/exclusions.txt that matches no point |
@@ -54,13 +54,14 @@ A top-level test that fails on the design as it stands is listed in dv/tests/kno
 
 ### CI
 
-.ci/run installs make, g++, python3, perl and ccache from Debian's packages and runs `make -k -j<cores> ci`, with the core count from `nproc`, from which the Makefile takes every job count. Verilator's object builds go through ccache, whose cache sits in build/ccache, so CI needs no HOME. doc/verification.rst (Continuous integration) describes the parts, the job counts, the optimization of the top-level simulators and the test windows.
+.ci/run installs make, g++, python3, perl and ccache from Debian's packages and runs `make -k -j<cores> ci`, with the core count from `nproc`, from which the Makefile takes every job count. Verilator's object builds go through ccache, whose cache sits in build/ccache, so CI needs no HOME. doc/verification.rst (Continuous integration) describes the parts, the job counts, the optimization levels of the simulators, the limit of the mutant rows, the CPU time of each part and the test windows.
 
 | Run | Cores | Time | How it was measured |
 |---|---|---|---|
 | .ci/run on a clean clone with an empty HOME, on the tree before the scheduler, billing, counter and start-check mends, nothing else running | 8 | 35 min 30 s, exit 0 | `/usr/bin/time` around `bash .ci/run` |
-| .ci/run on a clean clone of this tree with an empty HOME, beside a layout and `make regress` | 8 | not finished: lint (228 s), elab (614 s), the unit coverage builds and runs (1,656 s) and formal (851 s) passed, and the run was stopped while the tb_top coverage build and the mutant rows were still running | `/usr/bin/time` around `bash .ci/run` |
-| the same under `taskset -c 0,1` | 2 | not measured; estimated at about 96 minutes for the earlier tree, over the 90-minute budget | the 11,572 s of CPU time (user and system) of the earlier 8-core run divided by two |
+| .ci/run on a clean clone of the tree before the changes to the unit builds and the mutant limit | 8 | 2,266 s, exit 2. The coverage part passed in 1,122 s (9,991 s user and 304 s system CPU). The failing part was printed above the visible output. A stopped rehearsal on an older tree with the same build flags timed out mutant rows 55 and 56 on the scheduler unit test at the fixed 600 s limit, and seed 1 of that test took 1,566 s of wall time and 833 s of CPU on its -O0 coverage simulator | the run's own `ci:` lines, and `/usr/bin/time` around the scheduler test |
+| .ci/run on this tree | 8 | not run | |
+| `make ci` on two cores, this tree | 2 | not measured; estimated at about 157 minutes, over the 120 minutes that CI allows (about 183 minutes before the changes) | the CPU time of each part, measured part by part or taken from the runs above, summed and divided by two (doc/verification.rst, Continuous integration) |
 
 On this tree the CI selection of top-level tests was run on the plain build (`scripts/run_tests.sh top build dv/tests/cases/top_tests.txt dv/tests/known_failures.txt ci` with TEST_JOBS=7): every test passed except the listed known failures, with the list as committed. `make regress` (69 lines) on this tree, with TEST_JOBS=7 beside a layout: 57 passed, 0 failed and 12 known failures, and the three runs that passed although listed (qos_hi_latency on seeds 2 and 3, qos_share_mix_own on seed 2) are no longer listed.
 
