@@ -143,8 +143,8 @@ regress: $(BUILD)/top/Vtb_top
 COV_BUILD := $(BUILD)/cov
 COV_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 
-# The coverage builds of the scheduler and timing-engine testbenches split their functions, because
-# one generated file of each took over half an hour at -O1 when whole.
+# The coverage builds of the scheduler and timing-engine testbenches split their functions. Unsplit,
+# one initialization file of each took over half an hour at -O1.
 COV_UNIT_FLAGS = $(if $(filter scheduler timing_engine,$(1)),--output-split-cfuncs 3000)
 
 # The simulator is built as .bin beside a link to the wrapper that names its data file. Make dates a

@@ -764,7 +764,7 @@ No unit is below 90% of lines or branches in this partial run. One file is:
 
 The other missed points are listed in ``$(BUILD)/cov/missed.txt``. Among them are the ``return`` arms of ``class_tier`` in ``qs_qos_bucket.sv`` and of ``age_tier`` in ``qs_cmd_queue.sv``, the saturation of a 16-bit tracker estimate (``qs_rh_tracker.sv`` line 126), which the formal harness of the tracker reaches with 3-bit estimates, and an unknown source in ``qs_rh_bill.sv`` (line 80).
 
-The coverage builds of the scheduler and timing-engine unit testbenches did not finish at -O1: one generated initialization file of each was still compiling after 28 and 32 minutes, and both builds were stopped. They are compiled at -O0 with split functions, like the test tasks of ``tb_top``, and now build in 74 and 41 seconds.
+The coverage builds of the scheduler and timing-engine unit testbenches did not finish at -O1: one generated initialization file of each was still compiling after 28 and 32 minutes, and both builds were stopped. They were then compiled at -O0 with split functions, like the test tasks of ``tb_top``, and built in 74 and 41 seconds. Unit builds now compile only their initialization files at -O0 (Continuous integration).
 
 A failing test fails ``make coverage``. In a copy of the tree, one codeword of ``ecc_codewords.txt`` was changed, and ``make coverage UNITS=ecc`` with an empty top-level list was run on the simulators already built. The three seeds of the ecc unit test failed on the encoder check, and the target exited with an error. The report failed as well, because a unit run that fails writes no data file.
 
@@ -891,7 +891,7 @@ Verilator's object builds go through ccache (``OBJCACHE``). The cache is ``$(BUI
 
 The top-level builds, plain and coverage, set the optimization of each generated file through ``dv/tb/tb_top_opt.mk``, which Verilator's generated makefile reads after its own (``-MAKEFLAGS``). The files that define the processes of the ``tb_top`` initial block hold every test task, and gcc took over an hour on them at -O1, so they are compiled at -O0 with the precompiled header of the slow files. The rest of the fast files, the controller among them, is compiled at -O1 and the slow files at -O0. The test task files are found by their content, so these builds compile each generated file on its own (``--output-groups 0``), and the build stops if it finds none. With the test task files at -O0 and the rest of the model at -O1, five tests on seed 1 (smoke, perf_seq_read, qos_share_read, qos_idle_return and rand_rw) took 52.6 s of CPU on the plain build against 302.9 s with all of the C++ at -O0, and every TEST and METRIC line was the same on both builds.
 
-The unit builds, plain and coverage, pass the levels to the generated makefile as ``OPT_FAST=-O1``, ``OPT_SLOW=-O0`` and ``OPT_GLOBAL=-O1``, so the evaluation code and the run-time library are compiled at -O1 and the constructors and initial blocks, which run once, at -O0. The scheduler and timing-engine testbenches are also built with ``--output-split-cfuncs 3000``. Without the split, one generated file of each did not finish in half an hour at -O1, and their coverage simulators were compiled at -O0. With it, no file of the scheduler's coverage build took more than 25 s at -O1. On seed 1 of the scheduler unit test the coverage simulator used 197 s of CPU at -O1 against 833 s at -O0, and the five seeds of the timing-engine unit test used 11 to 13 s each against 50 to 65 s. The scheduler run printed the same lines and wrote the same coverage data file at both levels.
+The unit builds, plain and coverage, pass the levels to the generated makefile as ``OPT_FAST=-O1``, ``OPT_SLOW=-O0`` and ``OPT_GLOBAL=-O1``, so the evaluation code and the run-time library are compiled at -O1 and the constructors and initial blocks, which run once, at -O0. The scheduler and timing-engine testbenches are also built with ``--output-split-cfuncs 3000``. One generated initialization file of each did not finish in half an hour at -O1, so their coverage simulators were compiled at -O0. With the initialization files at -O0, no evaluation file of the scheduler's coverage build took more than 25 s at -O1. On seed 1 of the scheduler unit test the coverage simulator used 197 s of CPU at -O1 against 833 s at -O0, and the five seeds of the timing-engine unit test used 11 to 13 s each against 50 to 65 s. The scheduler run printed the same lines and wrote the same coverage data file at both levels.
 
 Every job count follows the core count:
 
