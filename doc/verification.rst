@@ -962,7 +962,7 @@ The windows of six tests were shortened where the measurement or check needed le
 CPU time
 ~~~~~~~~
 
-The time of ``make ci`` on two cores is estimated from CPU time, as the sum of the user and system CPU of every part divided by two. The longest serial chain is the unit builds and runs followed by the mutant rows, which run one at a time on two cores. By the figures below it takes about 105 minutes, so the CPU total decides. The figures were taken on the shared eight-core machine under load averages of 11 to 17, which inflates CPU time somewhat. With the unit builds at one optimization level for all files and the scheduler and timing-engine coverage simulators at -O0, the estimate was about 183 minutes. With the levels above it is about 157 minutes, still over the 120 minutes that CI allows and well over the 75 minutes aimed at.
+The time of ``make ci`` on two cores is estimated from CPU time, as the sum of the user and system CPU of every part divided by two. The longest serial chain is the unit builds and runs followed by the mutant rows, which run one at a time on two cores. By the figures below it takes about 106 minutes, so the CPU total decides. The figures were taken on the shared eight-core machine under load averages of 11 to 17, which inflates CPU time somewhat. With the unit builds at one optimization level for all files and the scheduler and timing-engine coverage simulators at -O0, the estimate was about 183 minutes. With the levels above it is about 158 minutes, still over the 120 minutes that CI allows and well over the 75 minutes aimed at.
 
 .. list-table::
    :header-rows: 1
@@ -985,8 +985,8 @@ The time of ``make ci`` on two cores is estimated from CPU time, as the sum of t
      - the same run
    * - ``coverage-units``
      - 3,446
-     - about 3,450
-     - before, the same run with the cache of ``make ci``. After, the sum of the 14 unit builds, each made alone without a cache
+     - 3,611
+     - before, the same run with the cache of ``make ci``. After, the sum of the 14 unit builds, each made alone without a cache, so the run-time library (about 21 s) was compiled 14 times
    * - ``coverage-top``
      - 2,232
      - 2,232
@@ -1005,14 +1005,14 @@ The time of ``make ci`` on two cores is estimated from CPU time, as the sum of t
      - estimated, not measured in full. The Verilator runs of the 59 rows took 1,833 s in the stopped run, and rows 55, 56 and 58 took 1,076 s here, 558 s of it for the three seeds of row 55
    * - total
      - about 21,900
-     - about 18,800
+     - about 19,000
      -
    * - two cores
      - about 183 min
-     - about 157 min
+     - about 158 min
      - total divided by two
 
-The top-level runs of ``coverage-top-runs`` are most of the total, and they go to the controller's evaluation code (78% of the samples of a profile of rand_rw on seed 1, against 4% in the testbench classes and under 2% in the covergroups). What remains to bring the total down is the simulation speed of that code. The fast files of the scheduler's coverage build at -O2 took 1,067 s to build against 736 s at -O1, and seed 1 of the scheduler unit test then used 169 s of CPU against 197 s. The same change to the top-level builds was not tried.
+The top-level runs of ``coverage-top-runs`` are most of the total, and they go to the controller's evaluation code (78% of the samples of a profile of rand_rw on seed 1, on the coverage simulator of an earlier tree, against 4% in the testbench classes and under 2% in the covergroups). What remains to bring the total down is the simulation speed of that code. The scheduler's coverage build with its evaluation files at -O2 used 1,067 s of CPU against 736 s at -O1, and seed 1 of the scheduler unit test then used 169 s of CPU against 197 s. The same change to the top-level builds was not tried.
 
 Running
 -------

@@ -61,7 +61,7 @@ A top-level test that fails on the design as it stands is listed in dv/tests/kno
 | .ci/run on a clean clone with an empty HOME, on the tree before the scheduler, billing, counter and start-check mends, nothing else running | 8 | 35 min 30 s, exit 0 | `/usr/bin/time` around `bash .ci/run` |
 | .ci/run on a clean clone of the tree before the changes to the unit builds and the mutant limit | 8 | 2,266 s, exit 2. The coverage part passed in 1,122 s (9,991 s user and 304 s system CPU). The failing part was printed above the visible output. A stopped rehearsal on an older tree with the same build flags timed out mutant rows 55 and 56 on the scheduler unit test at the fixed 600 s limit, and seed 1 of that test took 1,566 s of wall time and 833 s of CPU on its -O0 coverage simulator | the run's own `ci:` lines, and `/usr/bin/time` around the scheduler test |
 | .ci/run on this tree | 8 | not run | |
-| `make ci` on two cores, this tree | 2 | not measured; estimated at about 157 minutes, over the 120 minutes that CI allows (about 183 minutes before the changes) | the CPU time of each part, measured part by part or taken from the runs above, summed and divided by two (doc/verification.rst, Continuous integration) |
+| `make ci` on two cores, this tree | 2 | not measured; estimated at about 158 minutes, over the 120 minutes that CI allows (about 183 minutes before the changes) | the CPU time of each part, measured part by part or taken from the runs above, summed and divided by two (doc/verification.rst, Continuous integration) |
 
 On this tree the CI selection of top-level tests was run on the plain build (`scripts/run_tests.sh top build dv/tests/cases/top_tests.txt dv/tests/known_failures.txt ci` with TEST_JOBS=7): every test passed except the listed known failures, with the list as committed. `make regress` (69 lines) on this tree, with TEST_JOBS=7 beside a layout: 57 passed, 0 failed and 12 known failures, and the three runs that passed although listed (qos_hi_latency on seeds 2 and 3, qos_share_mix_own on seed 2) are no longer listed.
 
