@@ -20,7 +20,7 @@ mkdir -p "$build"
 base=${BASE_BUILD:-build}
 factor=${LIMIT_FACTOR:-5}
 minimum=${LIMIT_MIN:-600}
-export CCACHE_DIR=${CCACHE_DIR:-$root/$base/ccache}
+export CCACHE_DIR=${CCACHE_DIR:-$(realpath -m "$base")/ccache}
 
 seeds_of() {
   if [ -f "$1/dv/unit/$2/seeds" ]; then cat "$1/dv/unit/$2/seeds"; else echo 1 2 3; fi
