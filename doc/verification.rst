@@ -6,7 +6,7 @@ The top-level testbench checks Quickstep-DDRC at its ports against a transaction
 Environment
 -----------
 
-``tb_top`` instantiates ``qs_ddrc`` with ``ID_W`` = 8 and a 360 MHz ``clk``. Around it are the components below. The test is chosen with ``+test=<name>`` and every random choice follows ``+seed=<n>``.
+``tb_top`` instantiates ``qs_ddrc`` with ``ID_W`` = 8, unless the build sets it (Running), and a 360 MHz ``clk``. Around it are the components below. The test is chosen with ``+test=<name>`` and every random choice follows ``+seed=<n>``.
 
 .. list-table::
    :header-rows: 1
@@ -980,6 +980,32 @@ One test can be built with the testbench lint on and run alone with the Makefile
 .. code-block:: sh
 
    make -C dv/tb run TEST=rand_rw SEED=3
+
+The ID width of the host ports is a parameter of ``tb_top`` (``ID_W``), which passes it to ``qs_ddrc``. A build with 1-bit IDs is made outside CI, in a build folder of its own, by handing the parameter to Verilator through the ``VERILATOR`` variable, and its simulator is run as the plain one is:
+
+.. code-block:: sh
+
+   make VERILATOR="verilator -GID_W=1" BUILD=build_id1 build_id1/top/Vtb_top
+
+With one ID bit a port has only two IDs, so its read data returns in AR order within two long chains, and the reorder buffer holds many lines of one ID. Only qos_byte_loops, qos_share_mix_own and qos_hi_latency_p99 are run on this build. Their IDs are drawn below 2^ID_W, and ``write_line`` and ``read_line`` give a port its number modulo 2^ID_W as the ID. The other tests use IDs of up to 8 bits, which the 1-bit build truncates, so their scoreboards would see IDs they did not send.
+
+The three tests were run on the 1-bit build on seeds 1 to 3, with the known-failure list of the plain build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seeds 1, 2 and 3 with 1-bit IDs
+     - Seed 1 on the plain build
+   * - qos_byte_loops
+     - fails on all three: ports 0 to 2 at 0.408, 0.368 and 0.224 (seed 1), 0.427, 0.360 and 0.213, and 0.362, 0.356 and 0.282, against bands around 0.571, 0.286 and 0.143, with 121 to 137 loops
+     - fails, 0.540, 0.307 and 0.153
+   * - qos_share_mix_own
+     - passes on seeds 1 and 2. Fails on seed 3, where ports 2 and 3 receive 0.1323 and 0.1319 against at most 0.13125.
+     - passes
+   * - qos_hi_latency_p99
+     - fails on all three, 99th percentiles of 126, 135 and 121 cycles against a bound of 93 (idle median 31)
+     - fails, 107 cycles
 
 Current results
 ---------------

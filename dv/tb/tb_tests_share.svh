@@ -30,6 +30,7 @@
   // The register reset values differ from the testbench defaults in the page policy (adaptive) and the address
   // map, whose reset rank bit sits above the row. Two ranks of 16 Gb fit that map as it is.
   function automatic void single_reset_settings(bit two_ranks);
+    $display("METRIC axi_id_w %0d", ID_W);
     cfg.rank2 = two_ranks;
     cfg.density = DENS_16GB;
     cfg.page_policy = PAGE_ADAPTIVE;

@@ -1,9 +1,10 @@
-module tb_top;
+module tb_top
   import qs_pkg::*;
   import qs_tb_pkg::*;
   import tb_env_pkg::*;
-
-  localparam int unsigned ID_W = 8;
+#(
+    parameter int unsigned ID_W = 8
+);
 
   logic clk;
   logic rst_n;
@@ -426,13 +427,13 @@ module tb_top;
   endtask
 
   task automatic write_line(int port, bit [33:0] line, bit [63:0] strb, output tb_axi_txn t, input bit wait_resp = 1);
-    t = line_txn(1'b1, line, strb, 8'(port));
+    t = line_txn(1'b1, line, strb, 8'(port % (1 << ID_W)));
     masters[port].send(t);
     if (wait_resp) wait_done(t);
   endtask
 
   task automatic read_line(int port, bit [33:0] line, output tb_axi_txn t, input bit wait_resp = 1);
-    t = line_txn(1'b0, line, '1, 8'(port));
+    t = line_txn(1'b0, line, '1, 8'(port % (1 << ID_W)));
     masters[port].send(t);
     if (wait_resp) wait_done(t);
   endtask
