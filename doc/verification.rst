@@ -243,6 +243,16 @@ Tests
      - weights 4:2:1:1. Port 3 loops on eight lines at once, two in each rank of each subchannel, each a one-byte write followed by a read of the same line, while ports 0 to 2 saturate with reads. On seed 1 line i lies in bank group 2i + 1 (modulo 8), bank i modulo 4, row 2000 + i and column 9i, and all loops start together. On other seeds the bank group, bank, column and first row of the lines and the start of each loop (within 31 cycles) are drawn. The shares of ports 0 to 2 among themselves (4:2:1) are judged, and port 3 must complete at least one loop and cause at least one write-to-read switch of the data bus per 1,000 cycles.
    * - qos_row_alternate
      - weights 4:2:1:1. Ports 2 and 3 take turns in 32 banks (two bank indexes of every group of one rank of both subchannels, on seed 1 banks 2 and 3 of rank 0 with rows 4002 and 4003, and on other seeds with the rank, the indexes, the rows, the columns and the start of each bank's turns drawn), each rereading its own row of every bank, one read at a time per bank, so every read of either needs an ACT, while ports 0 and 1 saturate with reads. The cost of service of each port is counted as the share buckets bill it (Interface specification, Quality of service, Cost of service): its bursts on the DFI plus the growth of its RFM_BILL register over the window. ACTs are billed to the hammer buckets only and are not counted, and the traffic is reads only, so no turnaround is billed and a WR in the window fails the test. Over 12,000 cycles ports 0 and 1 must each keep at least 90% of their configured share (0.5 and 0.25) of the cost of all four ports, and at least 90% of the 1,000 or more reads of the alternating rows must follow an ACT of their row. A first phase of the same run, with all four ports streaming reads at the same weights, gives the baseline. Ports 0 and 1 must each receive at least 90% of their baseline bursts per cycle while ports 2 and 3 take turns, and both figures are printed.
+   * - qos_hammer_share
+     - weights 4:2:1:1, the reset page policy and address map, two ranks and the 1x mode. Every port makes random single-line reads over 4,096 rows of its own, up to 256 outstanding. After 2,500 cycles the four shares are judged over 8,000 cycles as the baseline. Port 1 then reads two rows in turn in bank 0 of bank groups 0 to 3 of rank 0 on both subchannels, up to 64 reads outstanding, so nearly every read needs an ACT, and after 3,000 cycles the shares are judged again over 8,000 cycles. ACTs are billed to the hammer buckets only (Interface specification, Quality of service, Cost of service), so every share must stay within 5% of 4:2:1:1, and each other port must keep at least 90% of its baseline bursts per cycle, the requirement's figure for a port that hammers rows. A hammering port held at its own outstanding limit below its band does not saturate, and the other three are then judged among themselves at 4:2:1. A hammering port above its band always fails. On seed 1 of both tests the other ports kept 0.95 to 1.02 of their baseline rates, and every share of the hammering window was within 1% of its configured share.
+   * - qos_hammer_share_p3
+     - qos_hammer_share with port 3, of weight 1, hammering, so the others are judged among themselves at 4:2:1 when port 3 is held at its limit
+   * - qos_share_mix_own
+     - weights 4:2:1:1, the reset page policy and address map and two ranks. Every port makes random single-line accesses over its own rows, half reads and half full-line writes, up to 256 outstanding. After 2,500 cycles every share must be within 5% of 4:2:1:1 over 8,000 cycles (Interface specification, Quality of service, Share buckets), and every port must saturate. The fraction of cycles in which each port's AXI transfers wait is reported. On seed 1 the shares were 0.496, 0.256, 0.129 and 0.120.
+   * - qos_byte_loops
+     - weights 4:2:1:1, the reset page policy and address map and one rank. Ports 0 to 2 make random single-line reads over their own rows. Port 3 loops on four lines of one row of one bank, 32 columns apart and drawn from the seed, each a one-byte write followed by a read of the same line, so its reads wait for writes that issue outside the drains and port 3 is billed the turnarounds (Interface specification, Quality of service, Cost of service). The shares of ports 0 to 2 among themselves must be within 5% of 4:2:1 over 8,000 cycles, and port 3 must complete at least 8 loops. On seed 1 ports 0 to 2 received 0.540, 0.307 and 0.153, so all three miss their bands, which is a listed known failure.
+   * - qos_hi_latency_p99
+     - the reset page policy and address map, two ranks, the 2x REFsb mode and port 0 in the high class. Port 0 reads one random line of its own at a time, 10 to 40 cycles after the previous read returned. 200 reads with the other ports idle give the idle median. Ports 1 to 3 then saturate with random single-line reads, and after 2,000 cycles the 99th percentile of port 0's reads over 12,000 cycles, from the AR handshake, must be at most three times the idle median, the requirement's latency target. Ports 1 to 3 must saturate and REFsb commands must be seen. Every read above the bound is printed with whether a REFsb, REFab or RFM of its subchannel fell between 60 cycles before its AR handshake and its first beat. On seed 1 the idle median was 31 cycles and the 99th percentile 107 against a bound of 93, a listed known failure, and 8 of the 9 reads above the bound met a refresh or RFM.
    * - sched_hit_cap_write
      - ports 0 and 1 read their own rows of one bank, 128 lines each in a shuffled order with 32 reads outstanding, so a miss of the other port waits through every streak of row hits. HIT_CAP is 16 and is written to a new cap while the reads run. On seed 1 the bank is bank 0 of group 0 of rank 0 of sc0, the columns are read in order and the cap is written to 2 after 5,000 cycles. On other seeds the bank, the rows, the order, the new cap (1 to 4) and the time of the write (5,000 to 6,000 cycles) are drawn. No ACT of the bank may be followed by more CASes than the cap before the write, nor by more than the new cap if the ACT comes 16 or more cycles after the write completes, because the specification does not give the register block's delay. Before the write some streak must exceed the new cap by at least 2 CASes, and at least 50 streaks must be judged after it. The device model checks every timing rule and the scoreboard every read.
    * - sched_row_conflict
