@@ -214,8 +214,10 @@
     end_checks();
   endtask
 
+  // One port's R channel carries at most one line per cycle, half of what two subchannels can
+  // deliver, so utilization is reported here and judged with four ports in perf_rand_read.
   task automatic test_qos_rand_one_port();
-    one_port_test("qos_rand_one_port", 0, 1'b1);
+    one_port_test("qos_rand_one_port", 0, 1'b0);
   endtask
 
   // random reads and full-line writes on AR and AW at once, so the port can take more than one line per cycle
