@@ -10,7 +10,9 @@ module qs_sch_group_pick
     parameter int unsigned PHASE_W = 1,
     parameter int unsigned SLICE = 16,
     parameter int unsigned SLICES = (N + SLICE - 1) / SLICE,
-    parameter int unsigned GROUP_BASE = 0
+    parameter int unsigned GROUP_BASE = 0,
+    parameter bit BANK_ANY = 1'b1,
+    parameter bit MULTI = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,6 +22,7 @@ module qs_sch_group_pick
     input logic [N-1:0][        BA_W-1:0] leaf_ba,
     input logic [N-1:0]                   leaf_alt,
     input logic [N-1:0][ PRIO_LEVELS-1:0] leaf_level,
+    input logic [N-1:0][ PRIO_LEVELS-2:0] leaf_over,
     input logic [N-1:0][       PAY_W-1:0] leaf_pay,
 
     // the group served now, one copy per slice of leaves, and the conditions of every group
@@ -96,13 +99,25 @@ module qs_sch_group_pick
   end
 
   // banks of the group that hold a leaf, ready or not, off the pick
-  logic [NUM_BA-1:0][N-1:0] at_bank;
+  if (BANK_ANY) begin : g_bank_any
+    for (genvar a = 0; a < NUM_BA; a++) begin : g_bank
+      localparam int unsigned SPAN_W = $clog2(N);
+      logic [SPAN_W:0][(1<<SPAN_W)-1:0] at_bank;
 
-  always_comb begin
-    for (int unsigned a = 0; a < NUM_BA; a++) begin
-      for (int unsigned e = 0; e < N; e++) at_bank[a][e] = member[e] && (leaf_ba[e] == BA_W'(a));
-      bank_any[a] = |at_bank[a];
+      always_comb begin
+        at_bank = '0;
+        for (int unsigned e = 0; e < N; e++) at_bank[0][e] = member[e] && (leaf_ba[e] == BA_W'(unsigned'(a)));
+        for (int unsigned j = 1; j <= SPAN_W; j++) begin
+          for (int unsigned n = 0; n < ((1 << SPAN_W) >> j); n++) begin
+            at_bank[j][n] = at_bank[j-1][2*n] || at_bank[j-1][2*n+1];
+          end
+        end
+      end
+
+      assign bank_any[a] = at_bank[SPAN_W][0];
     end
+  end else begin : g_no_bank_any
+    assign bank_any = '0;
   end
 
   // the best priority level first, then entries below the last served one, the highest index
@@ -116,10 +131,12 @@ module qs_sch_group_pick
       .N     (N),
       .LEVELS(PRIO_LEVELS),
       .PAY_W (PAY_W),
-      .IDX_W (IDX_W)
+      .IDX_W (IDX_W),
+      .MULTI (MULTI)
   ) u_pick (
       .valid       (valid),
       .level       (leaf_level),
+      .over        (leaf_over),
       .low         (below),
       .payload     (leaf_pay),
       .found       (found),

@@ -3,142 +3,169 @@ module qs_sch_prio_pick #(
     parameter int unsigned LEVELS = 2,
     parameter int unsigned LEVEL_W = $clog2(LEVELS),
     parameter int unsigned PAY_W = 1,
-    parameter int unsigned IDX_W = $clog2(N)
+    parameter int unsigned IDX_W = $clog2(N),
+    parameter bit MULTI = 1'b1
 ) (
-    input  logic [     N-1:0]             valid,
-    input  logic [     N-1:0][LEVELS-1:0] level,
-    input  logic [     N-1:0]             low,
-    input  logic [     N-1:0][ PAY_W-1:0] payload,
-    output logic                          found,
-    output logic                          multi,
-    output logic [LEVEL_W-1:0]            best_level,
-    output logic                          best_low,
-    output logic [ IDX_W-1:0]             idx,
-    output logic [ PAY_W-1:0]             best_payload
+    input  logic [     N-1:0]               valid,
+    input  logic [     N-1:0][  LEVELS-1:0] level,
+    input  logic [     N-1:0][LEVELS-2:0] over,
+    input  logic [     N-1:0]               low,
+    input  logic [     N-1:0][   PAY_W-1:0] payload,
+    output logic                            found,
+    output logic                            multi,
+    output logic [LEVEL_W-1:0]              best_level,
+    output logic                            best_low,
+    output logic [  IDX_W-1:0]              idx,
+    output logic [  PAY_W-1:0]              best_payload
 );
 
-  localparam int unsigned SPAN = 1 << $clog2(N);
-  localparam int unsigned SPAN_W = $clog2(SPAN);
+  localparam int unsigned SPAN_W = $clog2(N);
+  localparam int unsigned SPAN = 1 << SPAN_W;
 
-  // which levels hold a valid leaf, all levels at once
-  logic [LEVELS-1:0][N-1:0] level_hit;
-  logic [LEVELS-1:0] level_any;
+  // A leaf's level is given one-hot and as a thermometer (over[l] is set above level l). The
+  // thermometer ORs over the valid leaves give every level above which a leaf waits, so a leaf
+  // is at the best level when nothing waits above its own, without a search over the levels.
+  logic [LEVELS-1:0] over_any;
+
+  for (genvar l = 0; l < LEVELS; l++) begin : g_over
+    if (l + 1 < int'(LEVELS)) begin : g_tree
+      logic [SPAN_W:0][SPAN-1:0] hit;
+
+      always_comb begin
+        hit = '0;
+        for (int unsigned e = 0; e < N; e++) hit[0][e] = valid[e] && over[e][l];
+        for (int unsigned j = 1; j <= SPAN_W; j++) begin
+          for (int unsigned n = 0; n < (SPAN >> j); n++) hit[j][n] = hit[j-1][2*n] || hit[j-1][2*n+1];
+        end
+      end
+
+      assign over_any[l] = hit[SPAN_W][0];
+    end else begin : g_top
+      assign over_any[l] = 1'b0;
+    end
+  end
+
+  // best level, one-hot from the thermometer and then encoded
+  logic [LEVELS-1:0] best_hot;
 
   always_comb begin
     for (int unsigned l = 0; l < LEVELS; l++) begin
-      for (int unsigned e = 0; e < N; e++) level_hit[l][e] = valid[e] && level[e][l];
-      level_any[l] = |level_hit[l];
+      best_hot[l] = ((l == 0) || over_any[(l>0)?l-1:0]) && !over_any[l];
     end
   end
 
-  // A leaf is at the best level when no level above its own holds a leaf, so the level ORs
-  // reach the leaves through one suffix OR and one and-or of the leaf's one-hot level.
-  logic [LEVELS-1:0] level_above;
-
-  always_comb begin
-    for (int unsigned l = 0; l < LEVELS; l++) level_above[l] = |(level_any >> (l + 1));
-  end
-
-  logic [SPAN-1:0] match;
-  logic [SPAN-1:0] match_low;
-
-  always_comb begin
-    match = '0;
-    match_low = '0;
-    for (int unsigned e = 0; e < N; e++) begin
-      match[e] = valid[e] && |(level[e] & ~level_above);
-      match_low[e] = match[e] && low[e];
-    end
-  end
-
-  // best level, encoded
-  always_comb begin
-    for (int unsigned b = 0; b < LEVEL_W; b++) begin
-      logic [LEVELS-1:0] has_bit;
-      for (int unsigned l = 0; l < LEVELS; l++) begin
-        has_bit[l] = level_any[l] && !level_above[l] && ((l >> b) & 1) == 1;
-      end
-      best_level[b] = |has_bit;
-    end
-  end
-
-  assign best_low = |match_low;
-
-  // Highest set index, one-hot, for both sets at once. A leaf loses to every block above it in
-  // the binary tree over the indexes, so each grant is an and with one or of at most SPAN_W
-  // block bits.
-  logic [1:0][SPAN-1:0] search;
-  logic [1:0][SPAN-1:0] search_grant;
-
-  assign search[0] = match;
-  assign search[1] = match_low;
-
-  for (genvar k = 0; k < 2; k++) begin : g_search
-    logic [SPAN_W:0][SPAN-1:0] block_any;
+  for (genvar b = 0; b < LEVEL_W; b++) begin : g_best_level
+    logic [LEVEL_W:0][LEVELS-1:0] has_bit;
 
     always_comb begin
-      block_any = '0;
-      block_any[0] = search[k];
-      for (int unsigned j = 1; j <= SPAN_W; j++) begin
-        for (int unsigned b = 0; b < (SPAN >> j); b++) begin
-          block_any[j][b] = block_any[j-1][2*b] || block_any[j-1][2*b+1];
+      has_bit = '0;
+      for (int unsigned l = 0; l < LEVELS; l++) has_bit[0][l] = best_hot[l] && ((l >> b) & 1) == 1;
+      for (int unsigned j = 1; j <= LEVEL_W; j++) begin
+        for (int unsigned n = 0; n < (LEVELS >> j); n++) begin
+          has_bit[j][n] = has_bit[j-1][2*n] || has_bit[j-1][2*n+1];
         end
       end
     end
 
+    assign best_level[b] = has_bit[LEVEL_W][0];
+  end
+
+  // leaves at the best level, by an and-or of the leaf's one-hot level over a balanced tree
+  logic [N-1:0] match;
+  logic [N-1:0] match_low;
+
+  for (genvar e = 0; e < N; e++) begin : g_match
+    logic [LEVEL_W:0][LEVELS-1:0] term;
+
     always_comb begin
-      for (int unsigned e = 0; e < SPAN; e++) begin
-        logic above;
-        above = 1'b0;
-        for (int unsigned j = 0; j < SPAN_W; j++) begin
-          if (((e >> j) & 1) == 0) above = above || block_any[j][(e>>j)|1];
+      term = '0;
+      for (int unsigned l = 0; l < LEVELS; l++) term[0][l] = level[e][l] && !over_any[l];
+      for (int unsigned j = 1; j <= LEVEL_W; j++) begin
+        for (int unsigned n = 0; n < (LEVELS >> j); n++) term[j][n] = term[j-1][2*n] || term[j-1][2*n+1];
+      end
+    end
+
+    assign match[e] = valid[e] && term[LEVEL_W][0];
+    assign match_low[e] = match[e] && low[e];
+  end
+
+  // Tournament over the index tree. A node takes its upper half when that half holds a leaf with
+  // the rotation bit, or holds any leaf while the lower half has none with it, so the payload
+  // passes one select per level instead of a search followed by an or over all leaves. The
+  // payload of leaf 0 is gated so that nothing found gives a zero payload.
+  for (genvar j = 0; j <= SPAN_W; j++) begin : g_level
+    localparam int unsigned NODES = SPAN >> j;
+
+    // the root's any is the found of the pair tree
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [NODES-1:0] node_any;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [NODES-1:0] node_low;
+    logic [NODES-1:0][PAY_W-1:0] node_pay;
+    logic [NODES-1:0][IDX_W-1:0] node_idx;
+
+    if (j == 0) begin : g_leaf
+      always_comb begin
+        node_any = '0;
+        node_low = '0;
+        node_pay = '0;
+        node_idx = '0;
+        for (int unsigned e = 0; e < N; e++) begin
+          node_any[e] = match[e];
+          node_low[e] = match_low[e];
+          node_pay[e] = (e == 0) ? (payload[e] & {PAY_W{match[e]}}) : payload[e];
         end
-        search_grant[k][e] = search[k][e] && !above;
+      end
+    end else begin : g_node
+      always_comb begin
+        for (int unsigned n = 0; n < NODES; n++) begin
+          logic upper;
+          upper = g_level[j-1].node_low[2*n+1] ||
+                  (g_level[j-1].node_any[2*n+1] && !g_level[j-1].node_low[2*n]);
+          node_any[n] = g_level[j-1].node_any[2*n] || g_level[j-1].node_any[2*n+1];
+          node_low[n] = g_level[j-1].node_low[2*n] || g_level[j-1].node_low[2*n+1];
+          node_pay[n] = upper ? g_level[j-1].node_pay[2*n+1] : g_level[j-1].node_pay[2*n];
+          node_idx[n] = upper ? g_level[j-1].node_idx[2*n+1] : g_level[j-1].node_idx[2*n];
+          node_idx[n][j-1] = upper;
+        end
       end
     end
   end
 
-  logic [N-1:0] grant;
+  assign best_low = g_level[SPAN_W].node_low[0];
+  assign idx = g_level[SPAN_W].node_idx[0];
+  assign best_payload = g_level[SPAN_W].node_pay[0];
 
-  assign grant = best_low ? search_grant[1][N-1:0] : search_grant[0][N-1:0];
-
-  // index and payload of the one-hot grant, by balanced or trees
-  always_comb begin
-    for (int unsigned b = 0; b < IDX_W; b++) begin
-      logic [N-1:0] has_bit;
-      for (int unsigned e = 0; e < N; e++) has_bit[e] = grant[e] && ((e >> b) & 1) == 1;
-      idx[b] = |has_bit;
-    end
-  end
-
-  for (genvar p = 0; p < PAY_W; p++) begin : g_payload
-    logic [N-1:0] has_bit;
-
-    always_comb begin
-      for (int unsigned e = 0; e < N; e++) has_bit[e] = grant[e] && payload[e][p];
-    end
-
-    assign best_payload[p] = |has_bit;
-  end
-
-  // found, and whether a second leaf is valid, over a balanced tree of pairs
+  // found, and whether a second leaf is valid, over a balanced tree of pairs of valid leaves,
+  // which is shallower than the tournament
   logic [SPAN_W:0][SPAN-1:0] pair_any;
-  logic [SPAN_W:0][SPAN-1:0] pair_multi;
 
   always_comb begin
     pair_any = '0;
-    pair_multi = '0;
     for (int unsigned e = 0; e < N; e++) pair_any[0][e] = valid[e];
     for (int unsigned j = 1; j <= SPAN_W; j++) begin
-      for (int unsigned n = 0; n < (SPAN >> j); n++) begin
-        pair_any[j][n] = pair_any[j-1][2*n] || pair_any[j-1][2*n+1];
-        pair_multi[j][n] = pair_multi[j-1][2*n] || pair_multi[j-1][2*n+1] ||
-                           (pair_any[j-1][2*n] && pair_any[j-1][2*n+1]);
-      end
+      for (int unsigned n = 0; n < (SPAN >> j); n++) pair_any[j][n] = pair_any[j-1][2*n] || pair_any[j-1][2*n+1];
     end
   end
 
   assign found = pair_any[SPAN_W][0];
-  assign multi = pair_multi[SPAN_W][0];
+
+  if (MULTI) begin : g_multi
+    logic [SPAN_W:0][SPAN-1:0] pair_multi;
+
+    always_comb begin
+      pair_multi = '0;
+      for (int unsigned j = 1; j <= SPAN_W; j++) begin
+        for (int unsigned n = 0; n < (SPAN >> j); n++) begin
+          pair_multi[j][n] = pair_multi[j-1][2*n] || pair_multi[j-1][2*n+1] ||
+                             (pair_any[j-1][2*n] && pair_any[j-1][2*n+1]);
+        end
+      end
+    end
+
+    assign multi = pair_multi[SPAN_W][0];
+  end else begin : g_no_multi
+    assign multi = 1'b0;
+  end
 
 endmodule

@@ -374,6 +374,7 @@ module qs_scheduler
   logic [LEAVES-1:0] batch_is_rd;
   logic [LEAVES-1:0] batch_urgent;
   logic [LEAVES-1:0][PRIO_LEVELS-1:0] batch_level;
+  logic [LEAVES-1:0][PRIO_LEVELS-2:0] batch_over;
   logic [LEAVES-1:0][BANK_GROUP_W-1:0] batch_group;
   logic [LEAVES-1:0][BA_W-1:0] batch_ba;
   logic [LEAVES-1:0][$bits(cas_pay_t)-1:0] batch_cas_pay;
@@ -381,6 +382,7 @@ module qs_scheduler
   logic [LEAVES-1:0] cross_cas;
   logic [LEAVES-1:0] cross_miss;
   logic [LEAVES-1:0][1:0] cross_level;
+  logic [LEAVES-1:0][0:0] cross_over;
   logic [LEAVES-1:0] cross_high;
   logic [LEAVES-1:0][$bits(cross_cas_pay_t)-1:0] cross_cas_pay;
   logic [LEAVES-1:0][$bits(cross_miss_pay_t)-1:0] cross_miss_pay;
@@ -446,6 +448,9 @@ module qs_scheduler
       batch_miss[i] = batch_base && !batch.row_hit;
       batch_urgent[i] = batch.urgent;
       batch_level[i] = PRIO_LEVELS'(1'b1) << {batch.urgent, batch.high, batch.tier};
+      for (int unsigned l = 0; l + 1 < PRIO_LEVELS; l++) begin
+        batch_over[i][l] = ({batch.urgent, batch.high, batch.tier} > PRIO_KEY_W'(l));
+      end
       batch_group[i] = {batch.addr.rank, batch.addr.bg};
       batch_ba[i] = batch.addr.ba;
       cas_pay = '{col: batch.addr.col, src: batch.src, ba: batch.addr.ba, is_rd: batch_is_rd[i]};
@@ -461,6 +466,7 @@ module qs_scheduler
       cross_cas[i] = cross_base && crossing.row_hit && !(!cross_drain_q[i] && wr.need_rd && hold_rd_q);
       cross_miss[i] = cross_base && !crossing.row_hit;
       cross_level[i] = crossing.urgent ? 2'b10 : 2'b01;
+      cross_over[i] = crossing.urgent;
       cross_high[i] = crossing.high;
       cross_cas_rec = '{
           group: {crossing.addr.rank, crossing.addr.bg},
@@ -577,7 +583,9 @@ module qs_scheduler
         .IDX_W     (LEAF_W),
         .PHASE_W   (CAS_PHASE_W),
         .SLICE     (SLICE),
-        .GROUP_BASE(k)
+        .GROUP_BASE(k),
+        .BANK_ANY  (1'b0),
+        .MULTI     (1'b1)
     ) u_pick (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -586,6 +594,7 @@ module qs_scheduler
         .leaf_ba    (batch_ba),
         .leaf_alt   (batch_is_rd),
         .leaf_level (batch_level),
+        .leaf_over  (batch_over),
         .leaf_pay   (batch_cas_pay),
         .phase      (phase),
         .bank_ok    (wr_ok),
@@ -639,7 +648,9 @@ module qs_scheduler
         .IDX_W     (LEAF_W),
         .PHASE_W   (MISS_PHASE_W),
         .SLICE     (SLICE),
-        .GROUP_BASE(k)
+        .GROUP_BASE(k),
+        .BANK_ANY  (1'b1),
+        .MULTI     (1'b0)
     ) u_pick (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -648,6 +659,7 @@ module qs_scheduler
         .leaf_ba    (batch_ba),
         .leaf_alt   (batch_urgent),
         .leaf_level (batch_level),
+        .leaf_over  (batch_over),
         .leaf_pay   (batch_miss_pay),
         .phase      (phase),
         .bank_ok    (miss_ok),
@@ -682,10 +694,12 @@ module qs_scheduler
       .N     (LEAVES),
       .LEVELS(2),
       .PAY_W ($bits(cross_cas_pay_t)),
-      .IDX_W (LEAF_W)
+      .IDX_W (LEAF_W),
+      .MULTI (1'b0)
   ) u_cross_cas_pick (
       .valid       (cross_cas),
       .level       (cross_level),
+      .over        (cross_over),
       .low         (cross_high),
       .payload     (cross_cas_pay),
       .found       (cross_cas_found),
@@ -701,10 +715,12 @@ module qs_scheduler
       .N     (LEAVES),
       .LEVELS(2),
       .PAY_W ($bits(cross_miss_pay_t)),
-      .IDX_W (LEAF_W)
+      .IDX_W (LEAF_W),
+      .MULTI (1'b0)
   ) u_cross_miss_pick (
       .valid       (cross_miss),
       .level       (cross_level),
+      .over        (cross_over),
       .low         (cross_high),
       .payload     (cross_miss_pay),
       .found       (cross_miss_found),
@@ -731,6 +747,23 @@ module qs_scheduler
   // the new direction
   logic batch_turn;
   assign batch_turn = (drain_d != drain_q);
+
+  // lowest candidate bank of a group, over a balanced tree
+  function automatic logic [BA_W:0] lowest_bank(logic [NUM_BA-1:0] candidate);
+    logic [BA_W:0][NUM_BA-1:0] node_any;
+    logic [BA_W:0][NUM_BA-1:0][BA_W-1:0] node_ba;
+    node_any = '0;
+    node_ba = '0;
+    node_any[0] = candidate;
+    for (int unsigned j = 1; j <= BA_W; j++) begin
+      for (int unsigned n = 0; n < (NUM_BA >> j); n++) begin
+        node_any[j][n] = node_any[j-1][2*n] || node_any[j-1][2*n+1];
+        node_ba[j][n] = node_any[j-1][2*n] ? node_ba[j-1][2*n] : node_ba[j-1][2*n+1];
+        node_ba[j][n][j-1] = !node_any[j-1][2*n];
+      end
+    end
+    return {node_any[BA_W][0], node_ba[BA_W][0]};
+  endfunction
 
   always_comb begin
     cross_cas_pay_t cross_cas_rec;
@@ -765,77 +798,85 @@ module qs_scheduler
     miss_seen_d = miss_seen_q;
 
     for (int unsigned g = 0; g < NUM_BANK_GROUPS; g++) begin
+      qs_sch_cas_win_t cas_held;
+      qs_sch_cas_win_t cas_tree;
+      qs_sch_cas_win_t cas_base;
       qs_sch_cas_win_t cas_next;
+      qs_sch_act_win_t miss_held;
+      qs_sch_act_win_t miss_tree;
+      qs_sch_act_win_t miss_base;
       qs_sch_act_win_t miss_next;
       logic [BANK_W-1:0] held_cas_bank;
       logic [BANK_W-1:0] held_miss_bank;
       logic [BANK_W-1:0] cas_bank;
-      logic [BANK_W-1:0] miss_bank;
       logic [BANK_W-1:0] cross_bank;
       logic cross_ready;
+      logic cross_take;
       logic held_ready;
-      logic miss_open;
       logic rmw_rd;
       logic ap;
+      logic miss_urgent;
+      logic miss_act;
+      logic miss_pre;
+      logic [NUM_BA-1:0] bank_open;
+      logic [NUM_BA-1:0] bank_act;
+      logic [NUM_BA-1:0] bank_pre;
+      logic [NUM_BA-1:0] bank_pre_urgent;
+      logic [NUM_BA-1:0] forced_pre;
+      logic [NUM_BA-1:0] idle_pre;
+      logic [BA_W:0] forced_pick;
+      logic [BA_W:0] idle_pick;
       int unsigned k;
       cas_pay_t pay;
       miss_pay_t mpay;
-
-      k = '0;
-      pay = '0;
-      mpay = '0;
-      rmw_rd = 1'b0;
-      ap = 1'b0;
 
       // A held record is dropped once its entry issued, its bank changed or the batch turned.
       // Batch records come from the write table in a drain, crossing records from the other one.
       // Only a held record is checked against its bank here, because the trees and the crossing
       // pick look at the bank before they choose.
-      cas_next = cas_win_q[g];
-      held_cas_bank = {BANK_GROUP_W'(g), cas_next.ba};
-      if (cas_next.any_batch) begin
-        held_ready = cas_next.is_rd ? bank_held_cross_rd_ok[held_cas_bank] : bank_held_cross_wr_ok[held_cas_bank];
+      cas_held = cas_win_q[g];
+      held_cas_bank = {BANK_GROUP_W'(g), cas_held.ba};
+      if (cas_held.any_batch) begin
+        held_ready = cas_held.is_rd ? bank_held_cross_rd_ok[held_cas_bank] : bank_held_cross_wr_ok[held_cas_bank];
       end else begin
-        held_ready = cas_next.is_rd ? bank_held_rd_ok[held_cas_bank] : bank_held_wr_ok[held_cas_bank];
+        held_ready = cas_held.is_rd ? bank_held_rd_ok[held_cas_bank] : bank_held_wr_ok[held_cas_bank];
       end
-      if ((issue.cas_valid && issue.cas_entry == cas_next.entry) || !held_ready ||
-          ((cas_next.entry >= ENT_W'(RQ_DEPTH)) != (drain_q != cas_next.any_batch)) ||
-          (cas_next.is_rd ? hold_rd_q : hold_wr_q)) begin
-        cas_next.valid = 1'b0;
+      if ((issue.cas_valid && issue.cas_entry == cas_held.entry) || !held_ready ||
+          ((cas_held.entry >= ENT_W'(RQ_DEPTH)) != (drain_q != cas_held.any_batch)) ||
+          (cas_held.is_rd ? hold_rd_q : hold_wr_q)) begin
+        cas_held.valid = 1'b0;
       end
 
-      if (cas_served_q[g]) begin
-        k = g / CAS_PHASES;
-        pay = cas_pay_t'(cas_pay_bits[k]);
-        rmw_rd = drain_q && pay.is_rd;
-        case (cfg.sched.page_policy)
-          PAGE_CLOSED: ap = 1'b1;
-          PAGE_ADAPTIVE: ap = !cas_multi[k];
-          PAGE_OPEN: ap = 1'b0;
-          default: ap = 1'b0;
-        endcase
-        cas_next = '0;
-        cas_next.valid = cas_found[k];
-        cas_next.prio = cas_prio[k][PRIO_KEY_W-1-:PRIO_W];
-        cas_next.tier = TIER_W'(cas_prio[k][CQ_TIER_W-1:0]);
-        cas_next.entry = batch_entry(cas_idx[k], drain_q);
-        cas_next.ba = pay.ba;
-        cas_next.is_rd = pay.is_rd;
-        cas_next.ap = ap && !rmw_rd;
-        cas_next.col = pay.col;
-        cas_next.src = pay.src;
-      end
+      // new record from the tree that serves the group
+      k = g / CAS_PHASES;
+      pay = cas_pay_t'(cas_pay_bits[k]);
+      rmw_rd = drain_q && pay.is_rd;
+      case (cfg.sched.page_policy)
+        PAGE_CLOSED: ap = 1'b1;
+        PAGE_ADAPTIVE: ap = !cas_multi[k];
+        PAGE_OPEN: ap = 1'b0;
+        default: ap = 1'b0;
+      endcase
+      cas_tree = '0;
+      cas_tree.valid = cas_found[k];
+      cas_tree.prio = cas_prio[k][PRIO_KEY_W-1-:PRIO_W];
+      cas_tree.tier = TIER_W'(cas_prio[k][CQ_TIER_W-1:0]);
+      cas_tree.entry = batch_entry(cas_idx[k], drain_q);
+      cas_tree.ba = pay.ba;
+      cas_tree.is_rd = pay.is_rd;
+      cas_tree.ap = ap && !rmw_rd;
+      cas_tree.col = pay.col;
+      cas_tree.src = pay.src;
+      cas_base = cas_served_q[g] ? cas_tree : cas_held;
 
       // a ready crossing command takes its group unless it would pass an escalated one. Its
       // bank is looked up within each group, so no lookup spans the 64 banks.
       cross_bank = {BANK_GROUP_W'(g), cross_cas_rec.pay.ba};
       cross_ready = cross_cas_rec.pay.is_rd ? bank_cross_rd_ok[cross_bank] : bank_cross_wr_ok[cross_bank];
-      held_kept_d[g] = !cas_served_q[g];
-      if (cross_cas_win.valid && cross_ready && cross_cas_rec.group == BANK_GROUP_W'(g) &&
-          (!cas_next.valid || !cas_next.prio[PRIO_W-1] || cross_cas_win.prio[PRIO_W-1])) begin
-        cas_next = cross_cas_win;
-        held_kept_d[g] = 1'b0;
-      end
+      cross_take = cross_cas_win.valid && cross_ready && cross_cas_rec.group == BANK_GROUP_W'(g) &&
+                   (!cas_base.valid || !cas_base.prio[PRIO_W-1] || cross_cas_win.prio[PRIO_W-1]);
+      cas_next = cross_take ? cross_cas_win : cas_base;
+      held_kept_d[g] = !cas_served_q[g] && !cross_take;
 
       cas_bank = {BANK_GROUP_W'(g), cas_next.ba};
       cas_win_d[g] = cas_next;
@@ -843,77 +884,72 @@ module qs_scheduler
       cas_win_d[g].row = te_cq_open_row[cas_bank];
 
       // miss record, held until its ACT issues or its bank changes
-      miss_next = miss_rec_q[g];
-      held_miss_bank = {BANK_GROUP_W'(g), miss_next.ba};
-      if ((issue.act_valid && issue.act_entry == miss_next.entry) || bank_blocked[held_miss_bank]) begin
-        miss_next.valid = 1'b0;
+      miss_held = miss_rec_q[g];
+      held_miss_bank = {BANK_GROUP_W'(g), miss_held.ba};
+      if ((issue.act_valid && issue.act_entry == miss_held.entry) || bank_blocked[held_miss_bank]) begin
+        miss_held.valid = 1'b0;
       end
 
-      if (miss_served_q[g]) begin
-        k = g / MISS_PHASES;
-        miss_seen_d[g*NUM_BA+:NUM_BA] = miss_bank_any[k];
-        mpay = miss_pay_t'(miss_pay_bits[k]);
-        miss_next = '0;
-        miss_next.valid = miss_found[k];
-        miss_next.prio = miss_prio[k][PRIO_KEY_W-1-:PRIO_W];
-        miss_next.tier = TIER_W'(miss_prio[k][CQ_TIER_W-1:0]);
-        miss_next.entry = batch_entry(miss_idx[k], drain_q);
-        miss_next.ba = mpay.ba;
-        miss_next.row = mpay.row;
-        miss_next.src = mpay.src;
-      end
+      k = g / MISS_PHASES;
+      mpay = miss_pay_t'(miss_pay_bits[k]);
+      miss_tree = '0;
+      miss_tree.valid = miss_found[k];
+      miss_tree.prio = miss_prio[k][PRIO_KEY_W-1-:PRIO_W];
+      miss_tree.tier = TIER_W'(miss_prio[k][CQ_TIER_W-1:0]);
+      miss_tree.entry = batch_entry(miss_idx[k], drain_q);
+      miss_tree.ba = mpay.ba;
+      miss_tree.row = mpay.row;
+      miss_tree.src = mpay.src;
+      if (miss_served_q[g]) miss_seen_d[g*NUM_BA+:NUM_BA] = miss_bank_any[k];
+      miss_base = miss_served_q[g] ? miss_tree : miss_held;
 
       cross_bank = {BANK_GROUP_W'(g), cross_miss_rec.pay.ba};
       cross_ready = bank_act_ok[cross_bank] || bank_pre_urgent_ok[cross_bank];
-      if (cross_miss_win.valid && cross_ready && cross_miss_rec.group == BANK_GROUP_W'(g) &&
-          (!miss_next.valid || !miss_next.prio[PRIO_W-1] || cross_miss_win.prio[PRIO_W-1])) begin
-        miss_next = cross_miss_win;
-      end
+      cross_take = cross_miss_win.valid && cross_ready && cross_miss_rec.group == BANK_GROUP_W'(g) &&
+                   (!miss_base.valid || !miss_base.prio[PRIO_W-1] || cross_miss_win.prio[PRIO_W-1]);
+      miss_next = cross_take ? cross_miss_win : miss_base;
 
       // A record chosen for one direction does not outlive a turn of the batch. The PRE of the
       // turn cycle may still go, because it serves either direction.
       miss_rec_d[g] = miss_next;
       miss_rec_d[g].valid = miss_next.valid && !batch_turn;
 
-      // the miss is an ACT on a closed bank and a PRE on an open one
-      miss_bank = {BANK_GROUP_W'(g), miss_next.ba};
-      miss_open = te_cq_bank_open[miss_bank];
-      act_win_d[g] = miss_next;
-      act_win_d[g].valid = miss_next.valid && !batch_turn && !miss_open && bank_act_ok[miss_bank];
-
-      // banks a refresh needs closed go first
-      pre_win_d[g] = '0;
-      for (int unsigned a = NUM_BA; a > 0; a--) begin
+      // The bank conditions of the group are formed for its four banks ahead of the record,
+      // whose bank arrives late from the trees, and the record's bank selects among them last.
+      for (int unsigned a = 0; a < NUM_BA; a++) begin
         logic [BANK_W-1:0] b;
-        b = {BANK_GROUP_W'(g), BA_W'(a - 1)};
-        if (issue.close[b] && te_cq_bank_open[b] && te_sch_pre_rdy[b] && !issue.changed[b]) begin
-          pre_win_d[g] = '{valid: 1'b1, forced: 1'b1, urgent: 1'b1, ba: BA_W'(a - 1)};
-        end
+        b = {BANK_GROUP_W'(g), BA_W'(a)};
+        bank_open[a] = te_cq_bank_open[b];
+        bank_act[a] = !te_cq_bank_open[b] && bank_act_ok[b];
+        bank_pre[a] = te_cq_bank_open[b] && bank_pre_ok[b];
+        bank_pre_urgent[a] = te_cq_bank_open[b] && bank_pre_urgent_ok[b];
+        forced_pre[a] = issue.close[b] && te_cq_bank_open[b] && te_sch_pre_rdy[b] && !issue.changed[b];
+        idle_pre[a] = cfg.hold && !bank_work_q[b] && te_cq_bank_open[b] && te_sch_pre_rdy[b] && !bank_blocked[b];
+      end
+      miss_urgent = miss_next.prio[PRIO_W-1];
+      miss_act = miss_next.valid && bank_act[miss_next.ba];
+      miss_pre = miss_next.valid && (miss_urgent ? bank_pre_urgent[miss_next.ba] : bank_pre[miss_next.ba]);
+
+      // the miss is an ACT on a closed bank and a PRE on an open one
+      act_win_d[g] = miss_next;
+      act_win_d[g].valid = miss_act && !batch_turn;
+
+      // Banks a refresh needs closed go first. Under HOLD a row with nothing queued for its bank
+      // closes next, ahead of the misses, so that quiescence does not wait for a refresh.
+      forced_pick = lowest_bank(forced_pre);
+      idle_pick = lowest_bank(idle_pre);
+      if (forced_pick[BA_W]) begin
+        pre_win_d[g] = '{valid: 1'b1, forced: 1'b1, urgent: 1'b1, ba: forced_pick[BA_W-1:0]};
+      end else if (idle_pick[BA_W]) begin
+        pre_win_d[g] = '{valid: 1'b1, forced: 1'b0, urgent: 1'b1, ba: idle_pick[BA_W-1:0]};
+      end else begin
+        pre_win_d[g] = '{valid: miss_pre, forced: 1'b0, urgent: miss_pre && miss_urgent, ba: miss_pre ? miss_next.ba : '0};
       end
 
-      // under HOLD a row with nothing queued for its bank closes next, ahead of the misses, so
-      // that quiescence does not wait for a refresh
-      if (!pre_win_d[g].valid && cfg.hold) begin
-        for (int unsigned a = NUM_BA; a > 0; a--) begin
-          logic [BANK_W-1:0] b;
-          b = {BANK_GROUP_W'(g), BA_W'(a - 1)};
-          if (!bank_work_q[b] && te_cq_bank_open[b] && te_sch_pre_rdy[b] && !bank_blocked[b]) begin
-            pre_win_d[g] = '{valid: 1'b1, forced: 1'b0, urgent: 1'b1, ba: BA_W'(a - 1)};
-          end
-        end
+      for (int unsigned a = 0; a < NUM_BA; a++) begin
+        pre_want_d[g*NUM_BA+a] = miss_next.valid && (miss_next.ba == BA_W'(a)) && bank_open[a];
+        pre_urgent_d[g*NUM_BA+a] = miss_next.valid && (miss_next.ba == BA_W'(a)) && bank_open[a] && miss_urgent;
       end
-      if (!pre_win_d[g].valid && miss_next.valid && miss_open &&
-          (miss_next.prio[PRIO_W-1] ? bank_pre_urgent_ok[miss_bank] : bank_pre_ok[miss_bank])) begin
-        pre_win_d[g] = '{
-            valid: 1'b1,
-            forced: 1'b0,
-            urgent: miss_next.prio[PRIO_W-1],
-            ba: miss_next.ba
-        };
-      end
-
-      pre_want_d[miss_bank] = miss_next.valid && miss_open;
-      pre_urgent_d[miss_bank] = miss_next.valid && miss_open && miss_next.prio[PRIO_W-1];
     end
   end
 
@@ -1013,10 +1049,9 @@ module qs_scheduler
     dep_wr_ready = |wr_dep_ready;
     for (int unsigned r = 0; r < NUM_RANKS; r++) begin
       for (int unsigned a = 0; a < NUM_BA; a++) begin
-        work[r][a] = 1'b0;
-        for (int unsigned g = 0; g < NUM_BG; g++) begin
-          work[r][a] = work[r][a] || bank_work[(r*NUM_BG+g)*NUM_BA+a];
-        end
+        logic [NUM_BG-1:0] at_group;
+        for (int unsigned g = 0; g < NUM_BG; g++) at_group[g] = bank_work[(r*NUM_BG+g)*NUM_BA+a];
+        work[r][a] = |at_group;
       end
     end
   end
@@ -1117,27 +1152,36 @@ module qs_scheduler
   logic [NUM_BANKS-1:0] hi_acc_d;
 
   logic [NUM_BANKS-1:0][HI_SLICE-1:0] hi_at_bank;
+  logic [HI_PHASES-1:0][HI_SLICE-1:0] hi_entry_high;
+  logic [HI_PHASES-1:0][HI_SLICE-1:0][BANK_W-1:0] hi_entry_bank;
+
+  // both tables in one row per phase, reads first, then one select by the phase
+  always_comb begin
+    hi_entry_high = '0;
+    hi_entry_bank = '0;
+    for (int unsigned p = 0; p < HI_PHASES; p++) begin
+      for (int unsigned i = 0; i < HI_SLICE; i++) begin
+        if (p * HI_SLICE + i < READ_DEPTH) begin
+          hi_entry_high[p][i] = cq_sch_rd_entry[p*HI_SLICE+i].valid && cq_sch_rd_entry[p*HI_SLICE+i].high;
+          hi_entry_bank[p][i] = {cq_sch_rd_entry[p*HI_SLICE+i].addr.rank, cq_sch_rd_entry[p*HI_SLICE+i].addr.bg,
+                                 cq_sch_rd_entry[p*HI_SLICE+i].addr.ba};
+        end else if (p * HI_SLICE + i < READ_DEPTH + WRITE_DEPTH) begin
+          hi_entry_high[p][i] = cq_sch_wr_entry[p*HI_SLICE+i-READ_DEPTH].valid &&
+                                cq_sch_wr_entry[p*HI_SLICE+i-READ_DEPTH].high;
+          hi_entry_bank[p][i] = {cq_sch_wr_entry[p*HI_SLICE+i-READ_DEPTH].addr.rank,
+                                 cq_sch_wr_entry[p*HI_SLICE+i-READ_DEPTH].addr.bg,
+                                 cq_sch_wr_entry[p*HI_SLICE+i-READ_DEPTH].addr.ba};
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned i = 0; i < HI_SLICE; i++) begin
       logic high;
       logic [BANK_W-1:0] bank;
-      high = 1'b0;
-      bank = '0;
-      for (int unsigned p = 0; p < HI_PHASES; p++) begin
-        if (hi_phase_q == HI_PHASE_W'(p)) begin
-          if (p * HI_SLICE + i < READ_DEPTH) begin
-            high = cq_sch_rd_entry[p*HI_SLICE+i].valid && cq_sch_rd_entry[p*HI_SLICE+i].high;
-            bank = {cq_sch_rd_entry[p*HI_SLICE+i].addr.rank, cq_sch_rd_entry[p*HI_SLICE+i].addr.bg,
-                    cq_sch_rd_entry[p*HI_SLICE+i].addr.ba};
-          end else if (p * HI_SLICE + i < READ_DEPTH + WRITE_DEPTH) begin
-            high = cq_sch_wr_entry[p*HI_SLICE+i-READ_DEPTH].valid && cq_sch_wr_entry[p*HI_SLICE+i-READ_DEPTH].high;
-            bank = {cq_sch_wr_entry[p*HI_SLICE+i-READ_DEPTH].addr.rank,
-                    cq_sch_wr_entry[p*HI_SLICE+i-READ_DEPTH].addr.bg,
-                    cq_sch_wr_entry[p*HI_SLICE+i-READ_DEPTH].addr.ba};
-          end
-        end
-      end
+      high = hi_entry_high[hi_phase_q][i];
+      bank = hi_entry_bank[hi_phase_q][i];
       for (int unsigned b = 0; b < NUM_BANKS; b++) hi_at_bank[b][i] = high && (bank == BANK_W'(b));
     end
   end
