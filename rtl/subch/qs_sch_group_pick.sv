@@ -7,6 +7,9 @@ module qs_sch_group_pick
     parameter int unsigned IDX_W = $clog2(N),
     parameter int unsigned PRIO_KEY_W = PRIO_W + CQ_TIER_W,
     parameter int unsigned PRIO_LEVELS = 1 << PRIO_KEY_W,
+    parameter int unsigned PRIO_LOW_W = PRIO_KEY_W / 2,
+    parameter int unsigned PRIO_HIGH_LEVELS = 1 << (PRIO_KEY_W - PRIO_LOW_W),
+    parameter int unsigned PRIO_LOW_LEVELS = 1 << PRIO_LOW_W,
     parameter int unsigned PHASE_W = 1,
     parameter int unsigned SLICE = 16,
     parameter int unsigned SLICES = (N + SLICE - 1) / SLICE,
@@ -21,7 +24,8 @@ module qs_sch_group_pick
     input logic [N-1:0][BANK_GROUP_W-1:0] leaf_group,
     input logic [N-1:0][        BA_W-1:0] leaf_ba,
     input logic [N-1:0]                   leaf_alt,
-    input logic [N-1:0][ PRIO_LEVELS-1:0] leaf_level,
+    input logic [N-1:0][PRIO_HIGH_LEVELS-1:0] leaf_level_high,
+    input logic [N-1:0][ PRIO_LOW_LEVELS-1:0] leaf_level_low,
     input logic [N-1:0][ PRIO_LEVELS-2:0] leaf_over,
     input logic [N-1:0][       PAY_W-1:0] leaf_pay,
 
@@ -130,12 +134,14 @@ module qs_sch_group_pick
   qs_sch_prio_pick #(
       .N     (N),
       .LEVELS(PRIO_LEVELS),
+      .LOW_W (PRIO_LOW_W),
       .PAY_W (PAY_W),
       .IDX_W (IDX_W),
       .MULTI (MULTI)
   ) u_pick (
       .valid       (valid),
-      .level       (leaf_level),
+      .level_high  (leaf_level_high),
+      .level_low   (leaf_level_low),
       .over        (leaf_over),
       .low         (below),
       .payload     (leaf_pay),

@@ -2,12 +2,16 @@ module qs_sch_prio_pick #(
     parameter int unsigned N = 96,
     parameter int unsigned LEVELS = 2,
     parameter int unsigned LEVEL_W = $clog2(LEVELS),
+    parameter int unsigned LOW_W = LEVEL_W / 2,
+    parameter int unsigned HIGH_LEVELS = 1 << (LEVEL_W - LOW_W),
+    parameter int unsigned LOW_LEVELS = 1 << LOW_W,
     parameter int unsigned PAY_W = 1,
     parameter int unsigned IDX_W = $clog2(N),
     parameter bit MULTI = 1'b1
 ) (
     input  logic [     N-1:0]               valid,
-    input  logic [     N-1:0][  LEVELS-1:0] level,
+    input  logic [     N-1:0][HIGH_LEVELS-1:0] level_high,
+    input  logic [     N-1:0][ LOW_LEVELS-1:0] level_low,
     input  logic [     N-1:0][LEVELS-2:0] over,
     input  logic [     N-1:0]               low,
     input  logic [     N-1:0][   PAY_W-1:0] payload,
@@ -22,9 +26,24 @@ module qs_sch_prio_pick #(
   localparam int unsigned SPAN_W = $clog2(N);
   localparam int unsigned SPAN = 1 << SPAN_W;
 
-  // A leaf's level is given one-hot and as a thermometer (over[l] is set above level l). The
-  // thermometer ORs over the valid leaves give every level above which a leaf waits, so a leaf
-  // is at the best level when nothing waits above its own, without a search over the levels.
+  if (LEVELS != (1 << LEVEL_W) || LOW_W > LEVEL_W) begin : g_bad_levels
+    $error("LEVELS must be a power of two and LOW_W at most its width");
+  end
+
+  function automatic logic any_level(logic [LEVELS-1:0] bits);
+    logic [LEVEL_W:0][LEVELS-1:0] node;
+    node = '0;
+    node[0] = bits;
+    for (int unsigned j = 1; j <= LEVEL_W; j++) begin
+      for (int unsigned n = 0; n < (LEVELS >> j); n++) node[j][n] = node[j-1][2*n] || node[j-1][2*n+1];
+    end
+    return node[LEVEL_W][0];
+  endfunction
+
+  // A leaf's level is given as a thermometer (over[l] is set above level l) and as two one-hot
+  // digits. The thermometer ORs over the valid leaves give every level above which a leaf waits,
+  // so the best level is known without a search over the levels, and a leaf matches it when both
+  // of its digits match those of the best level.
   logic [LEVELS-1:0] over_any;
 
   for (genvar l = 0; l < LEVELS; l++) begin : g_over
@@ -54,38 +73,46 @@ module qs_sch_prio_pick #(
     end
   end
 
-  for (genvar b = 0; b < LEVEL_W; b++) begin : g_best_level
-    logic [LEVEL_W:0][LEVELS-1:0] has_bit;
-
-    always_comb begin
-      has_bit = '0;
-      for (int unsigned l = 0; l < LEVELS; l++) has_bit[0][l] = best_hot[l] && ((l >> b) & 1) == 1;
-      for (int unsigned j = 1; j <= LEVEL_W; j++) begin
-        for (int unsigned n = 0; n < (LEVELS >> j); n++) begin
-          has_bit[j][n] = has_bit[j-1][2*n] || has_bit[j-1][2*n+1];
-        end
-      end
+  always_comb begin
+    for (int unsigned b = 0; b < LEVEL_W; b++) begin
+      logic [LEVELS-1:0] has_bit;
+      for (int unsigned l = 0; l < LEVELS; l++) has_bit[l] = best_hot[l] && ((l >> b) & 1) == 1;
+      best_level[b] = any_level(has_bit);
     end
-
-    assign best_level[b] = has_bit[LEVEL_W][0];
   end
 
-  // leaves at the best level, by an and-or of the leaf's one-hot level over a balanced tree
+  // digits of the best level
+  logic [HIGH_LEVELS-1:0] best_high;
+  logic [ LOW_LEVELS-1:0] best_low_digit;
+
+  always_comb begin
+    for (int unsigned u = 0; u < HIGH_LEVELS; u++) begin
+      logic [LEVELS-1:0] in_digit;
+      for (int unsigned l = 0; l < LEVELS; l++) in_digit[l] = best_hot[l] && (l / LOW_LEVELS == u);
+      best_high[u] = any_level(in_digit);
+    end
+    for (int unsigned t = 0; t < LOW_LEVELS; t++) begin
+      logic [LEVELS-1:0] in_digit;
+      for (int unsigned l = 0; l < LEVELS; l++) in_digit[l] = best_hot[l] && (l % LOW_LEVELS == t);
+      best_low_digit[t] = any_level(in_digit);
+    end
+  end
+
   logic [N-1:0] match;
   logic [N-1:0] match_low;
 
   for (genvar e = 0; e < N; e++) begin : g_match
-    logic [LEVEL_W:0][LEVELS-1:0] term;
+    logic [LEVELS-1:0] high_hit;
+    logic [LEVELS-1:0] low_hit;
 
     always_comb begin
-      term = '0;
-      for (int unsigned l = 0; l < LEVELS; l++) term[0][l] = level[e][l] && !over_any[l];
-      for (int unsigned j = 1; j <= LEVEL_W; j++) begin
-        for (int unsigned n = 0; n < (LEVELS >> j); n++) term[j][n] = term[j-1][2*n] || term[j-1][2*n+1];
-      end
+      high_hit = '0;
+      low_hit = '0;
+      for (int unsigned u = 0; u < HIGH_LEVELS; u++) high_hit[u] = level_high[e][u] && best_high[u];
+      for (int unsigned t = 0; t < LOW_LEVELS; t++) low_hit[t] = level_low[e][t] && best_low_digit[t];
     end
 
-    assign match[e] = valid[e] && term[LEVEL_W][0];
+    assign match[e] = valid[e] && any_level(high_hit) && any_level(low_hit);
     assign match_low[e] = match[e] && low[e];
   end
 

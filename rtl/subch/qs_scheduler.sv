@@ -373,7 +373,8 @@ module qs_scheduler
   logic [LEAVES-1:0] batch_miss;
   logic [LEAVES-1:0] batch_is_rd;
   logic [LEAVES-1:0] batch_urgent;
-  logic [LEAVES-1:0][PRIO_LEVELS-1:0] batch_level;
+  logic [LEAVES-1:0][(1<<PRIO_W)-1:0] batch_level_high;
+  logic [LEAVES-1:0][(1<<CQ_TIER_W)-1:0] batch_level_low;
   logic [LEAVES-1:0][PRIO_LEVELS-2:0] batch_over;
   logic [LEAVES-1:0][BANK_GROUP_W-1:0] batch_group;
   logic [LEAVES-1:0][BA_W-1:0] batch_ba;
@@ -381,7 +382,8 @@ module qs_scheduler
   logic [LEAVES-1:0][$bits(miss_pay_t)-1:0] batch_miss_pay;
   logic [LEAVES-1:0] cross_cas;
   logic [LEAVES-1:0] cross_miss;
-  logic [LEAVES-1:0][1:0] cross_level;
+  logic [LEAVES-1:0][1:0] cross_level_high;
+  logic [LEAVES-1:0][0:0] cross_level_low;
   logic [LEAVES-1:0][0:0] cross_over;
   logic [LEAVES-1:0] cross_high;
   logic [LEAVES-1:0][$bits(cross_cas_pay_t)-1:0] cross_cas_pay;
@@ -447,7 +449,8 @@ module qs_scheduler
       batch_cas[i] = batch_base && batch.row_hit && !(batch_is_rd[i] ? hold_rd_q : hold_wr_q);
       batch_miss[i] = batch_base && !batch.row_hit;
       batch_urgent[i] = batch.urgent;
-      batch_level[i] = PRIO_LEVELS'(1'b1) << {batch.urgent, batch.high, batch.tier};
+      batch_level_high[i] = (1 << PRIO_W)'(1'b1) << {batch.urgent, batch.high};
+      batch_level_low[i] = (1 << CQ_TIER_W)'(1'b1) << batch.tier;
       for (int unsigned l = 0; l + 1 < PRIO_LEVELS; l++) begin
         batch_over[i][l] = ({batch.urgent, batch.high, batch.tier} > PRIO_KEY_W'(l));
       end
@@ -465,7 +468,8 @@ module qs_scheduler
                    (cross_drain_q[i] ? rd.rd_dep : (wr.need_rd || wr.wr_dep));
       cross_cas[i] = cross_base && crossing.row_hit && !(!cross_drain_q[i] && wr.need_rd && hold_rd_q);
       cross_miss[i] = cross_base && !crossing.row_hit;
-      cross_level[i] = crossing.urgent ? 2'b10 : 2'b01;
+      cross_level_high[i] = crossing.urgent ? 2'b10 : 2'b01;
+      cross_level_low[i] = 1'b1;
       cross_over[i] = crossing.urgent;
       cross_high[i] = crossing.high;
       cross_cas_rec = '{
@@ -593,7 +597,8 @@ module qs_scheduler
         .leaf_group (batch_group),
         .leaf_ba    (batch_ba),
         .leaf_alt   (batch_is_rd),
-        .leaf_level (batch_level),
+        .leaf_level_high(batch_level_high),
+        .leaf_level_low (batch_level_low),
         .leaf_over  (batch_over),
         .leaf_pay   (batch_cas_pay),
         .phase      (phase),
@@ -658,7 +663,8 @@ module qs_scheduler
         .leaf_group (batch_group),
         .leaf_ba    (batch_ba),
         .leaf_alt   (batch_urgent),
-        .leaf_level (batch_level),
+        .leaf_level_high(batch_level_high),
+        .leaf_level_low (batch_level_low),
         .leaf_over  (batch_over),
         .leaf_pay   (batch_miss_pay),
         .phase      (phase),
@@ -698,7 +704,8 @@ module qs_scheduler
       .MULTI (1'b0)
   ) u_cross_cas_pick (
       .valid       (cross_cas),
-      .level       (cross_level),
+      .level_high  (cross_level_high),
+      .level_low   (cross_level_low),
       .over        (cross_over),
       .low         (cross_high),
       .payload     (cross_cas_pay),
@@ -719,7 +726,8 @@ module qs_scheduler
       .MULTI (1'b0)
   ) u_cross_miss_pick (
       .valid       (cross_miss),
-      .level       (cross_level),
+      .level_high  (cross_level_high),
+      .level_low   (cross_level_low),
       .over        (cross_over),
       .low         (cross_high),
       .payload     (cross_miss_pay),
@@ -808,7 +816,6 @@ module qs_scheduler
       qs_sch_act_win_t miss_next;
       logic [BANK_W-1:0] held_cas_bank;
       logic [BANK_W-1:0] held_miss_bank;
-      logic [BANK_W-1:0] cas_bank;
       logic [BANK_W-1:0] cross_bank;
       logic cross_ready;
       logic cross_take;
@@ -878,10 +885,9 @@ module qs_scheduler
       cas_next = cross_take ? cross_cas_win : cas_base;
       held_kept_d[g] = !cas_served_q[g] && !cross_take;
 
-      cas_bank = {BANK_GROUP_W'(g), cas_next.ba};
       cas_win_d[g] = cas_next;
       cas_win_d[g].valid = cas_next.valid && !batch_turn;
-      cas_win_d[g].row = te_cq_open_row[cas_bank];
+      cas_win_d[g].row = '0;
 
       // miss record, held until its ACT issues or its bank changes
       miss_held = miss_rec_q[g];
@@ -975,7 +981,25 @@ module qs_scheduler
     end
   end
 
-  assign sch_il_cas_win = cas_win_q;
+  // The open rows are registered whole and the winner's row is selected after the flops,
+  // because the bank of a new winner arrives from the trees too late for the row select. The
+  // port sees the same row in every cycle as with the row registered in the record.
+  logic [NUM_BANKS-1:0][ROW_W-1:0] open_row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_row_q <= '0;
+    end else begin
+      open_row_q <= te_cq_open_row;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned g = 0; g < NUM_BANK_GROUPS; g++) begin
+      sch_il_cas_win[g] = cas_win_q[g];
+      sch_il_cas_win[g].row = open_row_q[{BANK_GROUP_W'(g), cas_win_q[g].ba}];
+    end
+  end
   assign sch_il_act_win = act_win_q;
   assign sch_il_pre_win = pre_win_q;
 
@@ -1029,16 +1053,35 @@ module qs_scheduler
     end
   end
 
+  // The bank number of every entry is decoded in two halves, so each bank ANDs one bit of
+  // each instead of comparing six bits per entry.
+  localparam int unsigned WORK_LOW_W = BANK_W / 2;
+  localparam int unsigned WORK_HIGH_W = BANK_W - WORK_LOW_W;
+
+  logic [READ_DEPTH+WRITE_DEPTH-1:0][(1<<WORK_HIGH_W)-1:0] work_high;
+  logic [READ_DEPTH+WRITE_DEPTH-1:0][(1<<WORK_LOW_W)-1:0] work_low;
+
+  always_comb begin
+    for (int unsigned i = 0; i < READ_DEPTH + WRITE_DEPTH; i++) begin
+      logic valid;
+      logic [BANK_W-1:0] bank;
+      valid = (i < READ_DEPTH) ? rd_valid[i] : wr_valid[i-READ_DEPTH];
+      bank = (i < READ_DEPTH) ? rd_bank[i] : wr_bank[i-READ_DEPTH];
+      work_high[i] = valid ? ((1 << WORK_HIGH_W)'(1'b1) << bank[BANK_W-1:WORK_LOW_W]) : '0;
+      work_low[i] = (1 << WORK_LOW_W)'(1'b1) << bank[WORK_LOW_W-1:0];
+    end
+  end
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_work
-    logic [ READ_DEPTH-1:0] rd_here;
-    logic [WRITE_DEPTH-1:0] wr_here;
+    logic [READ_DEPTH+WRITE_DEPTH-1:0] here;
 
     always_comb begin
-      for (int unsigned i = 0; i < READ_DEPTH; i++) rd_here[i] = rd_valid[i] && (rd_bank[i] == BANK_W'(unsigned'(b)));
-      for (int unsigned j = 0; j < WRITE_DEPTH; j++) wr_here[j] = wr_valid[j] && (wr_bank[j] == BANK_W'(unsigned'(b)));
+      for (int unsigned i = 0; i < READ_DEPTH + WRITE_DEPTH; i++) begin
+        here[i] = work_high[i][b>>WORK_LOW_W] && work_low[i][b%(1<<WORK_LOW_W)];
+      end
     end
 
-    assign bank_work[b] = |rd_here || |wr_here;
+    assign bank_work[b] = |here;
   end
 
   always_comb begin
