@@ -2,143 +2,197 @@ module qs_sch_prio_pick #(
     parameter int unsigned N = 96,
     parameter int unsigned LEVELS = 2,
     parameter int unsigned LEVEL_W = $clog2(LEVELS),
+    parameter int unsigned LOW_W = LEVEL_W / 2,
+    parameter int unsigned HIGH_LEVELS = 1 << (LEVEL_W - LOW_W),
+    parameter int unsigned LOW_LEVELS = 1 << LOW_W,
     parameter int unsigned PAY_W = 1,
-    parameter int unsigned IDX_W = $clog2(N)
+    parameter int unsigned IDX_W = $clog2(N),
+    parameter bit MULTI = 1'b1
 ) (
-    input  logic [     N-1:0]             valid,
-    input  logic [     N-1:0][LEVELS-1:0] level,
-    input  logic [     N-1:0]             low,
-    input  logic [     N-1:0][ PAY_W-1:0] payload,
-    output logic                          found,
-    output logic                          multi,
-    output logic [LEVEL_W-1:0]            best_level,
-    output logic                          best_low,
-    output logic [ IDX_W-1:0]             idx,
-    output logic [ PAY_W-1:0]             best_payload
+    input  logic [     N-1:0]               valid,
+    input  logic [     N-1:0][HIGH_LEVELS-1:0] level_high,
+    input  logic [     N-1:0][ LOW_LEVELS-1:0] level_low,
+    input  logic [     N-1:0][LEVELS-2:0] over,
+    input  logic [     N-1:0]               low,
+    input  logic [     N-1:0][   PAY_W-1:0] payload,
+    output logic                            found,
+    output logic                            multi,
+    output logic [LEVEL_W-1:0]              best_level,
+    output logic                            best_low,
+    output logic [  IDX_W-1:0]              idx,
+    output logic [  PAY_W-1:0]              best_payload
 );
 
-  localparam int unsigned SPAN = 1 << $clog2(N);
-  localparam int unsigned SPAN_W = $clog2(SPAN);
+  localparam int unsigned SPAN_W = $clog2(N);
+  localparam int unsigned SPAN = 1 << SPAN_W;
 
-  // which levels hold a valid leaf, all levels at once
-  logic [LEVELS-1:0][N-1:0] level_hit;
-  logic [LEVELS-1:0] level_any;
+  if (LEVELS != (1 << LEVEL_W) || LOW_W > LEVEL_W) begin : g_bad_levels
+    $error("LEVELS must be a power of two and LOW_W at most its width");
+  end
+
+  function automatic logic any_level(logic [LEVELS-1:0] bits);
+    logic [LEVEL_W:0][LEVELS-1:0] node;
+    node = '0;
+    node[0] = bits;
+    for (int unsigned j = 1; j <= LEVEL_W; j++) begin
+      for (int unsigned n = 0; n < (LEVELS >> j); n++) node[j][n] = node[j-1][2*n] || node[j-1][2*n+1];
+    end
+    return node[LEVEL_W][0];
+  endfunction
+
+  // A leaf's level is given as a thermometer (over[l] is set above level l) and as two one-hot
+  // digits. The thermometer ORs over the valid leaves give every level above which a leaf waits,
+  // so the best level is known without a search over the levels, and a leaf matches it when both
+  // of its digits match those of the best level.
+  logic [LEVELS-1:0] over_any;
+
+  for (genvar l = 0; l < LEVELS; l++) begin : g_over
+    if (l + 1 < int'(LEVELS)) begin : g_tree
+      logic [SPAN_W:0][SPAN-1:0] hit;
+
+      always_comb begin
+        hit = '0;
+        for (int unsigned e = 0; e < N; e++) hit[0][e] = valid[e] && over[e][l];
+        for (int unsigned j = 1; j <= SPAN_W; j++) begin
+          for (int unsigned n = 0; n < (SPAN >> j); n++) hit[j][n] = hit[j-1][2*n] || hit[j-1][2*n+1];
+        end
+      end
+
+      assign over_any[l] = hit[SPAN_W][0];
+    end else begin : g_top
+      assign over_any[l] = 1'b0;
+    end
+  end
+
+  // best level, one-hot from the thermometer and then encoded
+  logic [LEVELS-1:0] best_hot;
 
   always_comb begin
     for (int unsigned l = 0; l < LEVELS; l++) begin
-      for (int unsigned e = 0; e < N; e++) level_hit[l][e] = valid[e] && level[e][l];
-      level_any[l] = |level_hit[l];
+      best_hot[l] = ((l == 0) || over_any[(l>0)?l-1:0]) && !over_any[l];
     end
   end
 
-  // A leaf is at the best level when no level above its own holds a leaf, so the level ORs
-  // reach the leaves through one suffix OR and one and-or of the leaf's one-hot level.
-  logic [LEVELS-1:0] level_above;
-
-  always_comb begin
-    for (int unsigned l = 0; l < LEVELS; l++) level_above[l] = |(level_any >> (l + 1));
-  end
-
-  logic [SPAN-1:0] match;
-  logic [SPAN-1:0] match_low;
-
-  always_comb begin
-    match = '0;
-    match_low = '0;
-    for (int unsigned e = 0; e < N; e++) begin
-      match[e] = valid[e] && |(level[e] & ~level_above);
-      match_low[e] = match[e] && low[e];
-    end
-  end
-
-  // best level, encoded
   always_comb begin
     for (int unsigned b = 0; b < LEVEL_W; b++) begin
       logic [LEVELS-1:0] has_bit;
-      for (int unsigned l = 0; l < LEVELS; l++) begin
-        has_bit[l] = level_any[l] && !level_above[l] && ((l >> b) & 1) == 1;
-      end
-      best_level[b] = |has_bit;
+      for (int unsigned l = 0; l < LEVELS; l++) has_bit[l] = best_hot[l] && ((l >> b) & 1) == 1;
+      best_level[b] = any_level(has_bit);
     end
   end
 
-  assign best_low = |match_low;
+  // digits of the best level
+  logic [HIGH_LEVELS-1:0] best_high;
+  logic [ LOW_LEVELS-1:0] best_low_digit;
 
-  // Highest set index, one-hot, for both sets at once. A leaf loses to every block above it in
-  // the binary tree over the indexes, so each grant is an and with one or of at most SPAN_W
-  // block bits.
-  logic [1:0][SPAN-1:0] search;
-  logic [1:0][SPAN-1:0] search_grant;
-
-  assign search[0] = match;
-  assign search[1] = match_low;
-
-  for (genvar k = 0; k < 2; k++) begin : g_search
-    logic [SPAN_W:0][SPAN-1:0] block_any;
-
-    always_comb begin
-      block_any = '0;
-      block_any[0] = search[k];
-      for (int unsigned j = 1; j <= SPAN_W; j++) begin
-        for (int unsigned b = 0; b < (SPAN >> j); b++) begin
-          block_any[j][b] = block_any[j-1][2*b] || block_any[j-1][2*b+1];
-        end
-      end
-    end
-
-    always_comb begin
-      for (int unsigned e = 0; e < SPAN; e++) begin
-        logic above;
-        above = 1'b0;
-        for (int unsigned j = 0; j < SPAN_W; j++) begin
-          if (((e >> j) & 1) == 0) above = above || block_any[j][(e>>j)|1];
-        end
-        search_grant[k][e] = search[k][e] && !above;
-      end
-    end
-  end
-
-  logic [N-1:0] grant;
-
-  assign grant = best_low ? search_grant[1][N-1:0] : search_grant[0][N-1:0];
-
-  // index and payload of the one-hot grant, by balanced or trees
   always_comb begin
-    for (int unsigned b = 0; b < IDX_W; b++) begin
-      logic [N-1:0] has_bit;
-      for (int unsigned e = 0; e < N; e++) has_bit[e] = grant[e] && ((e >> b) & 1) == 1;
-      idx[b] = |has_bit;
+    for (int unsigned u = 0; u < HIGH_LEVELS; u++) begin
+      logic [LEVELS-1:0] in_digit;
+      for (int unsigned l = 0; l < LEVELS; l++) in_digit[l] = best_hot[l] && (l / LOW_LEVELS == u);
+      best_high[u] = any_level(in_digit);
+    end
+    for (int unsigned t = 0; t < LOW_LEVELS; t++) begin
+      logic [LEVELS-1:0] in_digit;
+      for (int unsigned l = 0; l < LEVELS; l++) in_digit[l] = best_hot[l] && (l % LOW_LEVELS == t);
+      best_low_digit[t] = any_level(in_digit);
     end
   end
 
-  for (genvar p = 0; p < PAY_W; p++) begin : g_payload
-    logic [N-1:0] has_bit;
+  logic [N-1:0] match;
+  logic [N-1:0] match_low;
+
+  for (genvar e = 0; e < N; e++) begin : g_match
+    logic [LEVELS-1:0] high_hit;
+    logic [LEVELS-1:0] low_hit;
 
     always_comb begin
-      for (int unsigned e = 0; e < N; e++) has_bit[e] = grant[e] && payload[e][p];
+      high_hit = '0;
+      low_hit = '0;
+      for (int unsigned u = 0; u < HIGH_LEVELS; u++) high_hit[u] = level_high[e][u] && best_high[u];
+      for (int unsigned t = 0; t < LOW_LEVELS; t++) low_hit[t] = level_low[e][t] && best_low_digit[t];
     end
 
-    assign best_payload[p] = |has_bit;
+    assign match[e] = valid[e] && any_level(high_hit) && any_level(low_hit);
+    assign match_low[e] = match[e] && low[e];
   end
 
-  // found, and whether a second leaf is valid, over a balanced tree of pairs
+  // Tournament over the index tree. A node takes its upper half when that half holds a leaf with
+  // the rotation bit, or holds any leaf while the lower half has none with it, so the payload
+  // passes one select per level instead of a search followed by an or over all leaves. The
+  // payload of leaf 0 is gated so that nothing found gives a zero payload.
+  for (genvar j = 0; j <= SPAN_W; j++) begin : g_level
+    localparam int unsigned NODES = SPAN >> j;
+
+    // the root's any is the found of the pair tree
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [NODES-1:0] node_any;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [NODES-1:0] node_low;
+    logic [NODES-1:0][PAY_W-1:0] node_pay;
+    logic [NODES-1:0][IDX_W-1:0] node_idx;
+
+    if (j == 0) begin : g_leaf
+      always_comb begin
+        node_any = '0;
+        node_low = '0;
+        node_pay = '0;
+        node_idx = '0;
+        for (int unsigned e = 0; e < N; e++) begin
+          node_any[e] = match[e];
+          node_low[e] = match_low[e];
+          node_pay[e] = (e == 0) ? (payload[e] & {PAY_W{match[e]}}) : payload[e];
+        end
+      end
+    end else begin : g_node
+      always_comb begin
+        for (int unsigned n = 0; n < NODES; n++) begin
+          logic upper;
+          upper = g_level[j-1].node_low[2*n+1] ||
+                  (g_level[j-1].node_any[2*n+1] && !g_level[j-1].node_low[2*n]);
+          node_any[n] = g_level[j-1].node_any[2*n] || g_level[j-1].node_any[2*n+1];
+          node_low[n] = g_level[j-1].node_low[2*n] || g_level[j-1].node_low[2*n+1];
+          node_pay[n] = upper ? g_level[j-1].node_pay[2*n+1] : g_level[j-1].node_pay[2*n];
+          node_idx[n] = upper ? g_level[j-1].node_idx[2*n+1] : g_level[j-1].node_idx[2*n];
+          node_idx[n][j-1] = upper;
+        end
+      end
+    end
+  end
+
+  assign best_low = g_level[SPAN_W].node_low[0];
+  assign idx = g_level[SPAN_W].node_idx[0];
+  assign best_payload = g_level[SPAN_W].node_pay[0];
+
+  // found, and whether a second leaf is valid, over a balanced tree of pairs of valid leaves,
+  // which is shallower than the tournament
   logic [SPAN_W:0][SPAN-1:0] pair_any;
-  logic [SPAN_W:0][SPAN-1:0] pair_multi;
 
   always_comb begin
     pair_any = '0;
-    pair_multi = '0;
     for (int unsigned e = 0; e < N; e++) pair_any[0][e] = valid[e];
     for (int unsigned j = 1; j <= SPAN_W; j++) begin
-      for (int unsigned n = 0; n < (SPAN >> j); n++) begin
-        pair_any[j][n] = pair_any[j-1][2*n] || pair_any[j-1][2*n+1];
-        pair_multi[j][n] = pair_multi[j-1][2*n] || pair_multi[j-1][2*n+1] ||
-                           (pair_any[j-1][2*n] && pair_any[j-1][2*n+1]);
-      end
+      for (int unsigned n = 0; n < (SPAN >> j); n++) pair_any[j][n] = pair_any[j-1][2*n] || pair_any[j-1][2*n+1];
     end
   end
 
   assign found = pair_any[SPAN_W][0];
-  assign multi = pair_multi[SPAN_W][0];
+
+  if (MULTI) begin : g_multi
+    logic [SPAN_W:0][SPAN-1:0] pair_multi;
+
+    always_comb begin
+      pair_multi = '0;
+      for (int unsigned j = 1; j <= SPAN_W; j++) begin
+        for (int unsigned n = 0; n < (SPAN >> j); n++) begin
+          pair_multi[j][n] = pair_multi[j-1][2*n] || pair_multi[j-1][2*n+1] ||
+                             (pair_any[j-1][2*n] && pair_any[j-1][2*n+1]);
+        end
+      end
+    end
+
+    assign multi = pair_multi[SPAN_W][0];
+  end else begin : g_no_multi
+    assign multi = 1'b0;
+  end
 
 endmodule
