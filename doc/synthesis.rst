@@ -88,11 +88,11 @@ Every figure below comes from ``make synth UNIT=<unit>`` at full size, with WNS 
      - not recorded
      - the tree, also in ``make synth UNIT=qs_ddrc``
    * - qs_scheduler
-     - 171863
+     - 175767
      - 0
-     - -283.4, TNS not recorded
-     - ``il_sch_issue`` (the bank of the previous CAS) through the CAS trees to ``sch_il_cas_win``
-     - before the held cap end was formed from one select
+     - -66.5, TNS -446.7
+     - ``il_sch_issue[156]`` (the bank of the previous CAS) through the miss trees to ``sch_il_pre_win[71]``
+     - the tree
    * - qs_timing_engine
      - 39782
      - 0
@@ -162,7 +162,7 @@ Every figure below comes from ``make synth UNIT=<unit>`` at full size, with WNS 
 
 Later runs of the same ECC sources gave 111,572 cells for ``qs_ecc`` (in ``make synth UNIT=qs_ddrc``) and 93,399 for ``qs_ecc_rd``, with the same WNS, for a cause not looked into. The mapping alone can move a path by about 300 ps, as the worst path of ``qs_read_return`` had 1012.7 ps before its ``BANK_ENTRIES`` parameter, which leaves the logic unchanged.
 
-``qs_scheduler`` misses both its budgets. ``make synth UNIT=qs_scheduler`` has run at full size on eight versions of the unit since stage one was rebuilt. The fewest cells were 118,223 (WNS -2203.2 ps), on the second, and the best slack was -267.1 ps (164,332 cells, TNS -40,884.6 ps), on the sources before the row hold after each ACT and the hit cap counted with the CASes in flight. The cause is the depth of the stage-one pick trees over 96 leaves, which the bank of the previous CAS (``il_sch_issue``) reaches only after the quarter-period input delay.
+``qs_scheduler`` misses both its budgets. ``make synth UNIT=qs_scheduler`` has run at full size on ten versions of the unit since stage one was rebuilt. The fewest cells were 118,223 (WNS -2203.2 ps), on the second, and the best slack is that of the tree, -66.5 ps (175,767 cells, TNS -446.7 ps). The last two versions wrote the pick in logarithmic depth: the best level of a leaf is matched by its two digits from thermometer ORs, the payload and index leave through one select per level of the index tree, and the row of the CAS winner is selected after the flops from registered open rows. They took the slack from -283.4 ps to -66.5 ps and added 3,904 cells. The worst path still starts at the bank of the previous CAS (``il_sch_issue``), which reaches the leaves only after the quarter-period input delay, and ends at the registered PRE winner. The worst hold slack at BC before placement is -70.0 ps, which the layout repairs.
 
 Loop chains outside the scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -369,10 +369,23 @@ The figures come from ``make pnr PNR_UNITS=<unit>`` with ``NUM_CORES=4``, on a m
      - 71.8 and 56.8
      - not finished, stopped for memory in detailed routing
      - 43 min to the stop, 13.3 GB
+   * - qs_regs
+     - 21823
+     - 2662.6
+     - 482.4 and 808.4
+     - 81.7 and 12.1
+     - 482.4 and 1093.9
+     - 81.7 and 28.5
+     - 0
+     - 27.3 and 18.2
+     - pass
+     - 53 min, 7.3 GB
 
 The removal slack of ``qs_init_power`` at BC, 20.1 ps, is the hold repair margin. ``qs_issue_loop`` went at a core utilization of 14%, derived from its 5040 port bits. The figures of ``qs_timing_engine`` and ``qs_issue_loop`` are from the global-route database, because their detailed router passed 12 GB in its first iteration and was stopped above 13 GB, the most that one layout could take on the machine, with ``qs_timing_engine`` 70% through it at 5232 violations and ``qs_issue_loop`` 40% through it at 1934. Neither stop counts as an attempt, and both units must be laid out on a machine with more memory.
 
-Not run: a layout under these checks of ``qs_qos_admit``, ``qs_regs``, ``qs_host_port``, ``qs_read_return``, ``qs_ras``, ``qs_ecc_dec``, ``qs_cmd_queue``, ``qs_scheduler``, ``qs_refresh_rh`` and ``qs_phy_if``.
+``qs_regs`` went with ``NUM_CORES=4``. Its hold slack at BC, 12.1 ps, lies below the repair margin of 20 ps because detailed routing took some of it, and it is positive, so the unit passes. A layout of ``qs_ras`` at ``RECORD_DEVS 3`` with ``NUM_CORES=3`` reached the first optimization iteration of detailed routing (2948 violations at 70% of it, 9.9 GB) and was stopped after 102 minutes, when a simulator build beside it left less than 1.5 GB of the machine free. It does not count as an attempt.
+
+Not run: a layout under these checks of ``qs_qos_admit``, ``qs_host_port``, ``qs_read_return``, ``qs_ras`` (stopped, above), ``qs_ecc_dec``, ``qs_cmd_queue``, ``qs_scheduler``, ``qs_refresh_rh`` and ``qs_phy_if``.
 
 Layouts under earlier constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
