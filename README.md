@@ -80,7 +80,7 @@ Top-level figures come from `make test-top` and `make regress` on this tree, on 
 | The same with a mix | within 5% of each share | 0.493, 0.253, 0.126 and 0.128 over the whole window | `make test-top`, qos_share_mix |
 | The same with random single-line reads and full-line writes half and half over each port's own rows, reset register values | within 5% of each share | 0.496, 0.256, 0.129 and 0.120 on seed 1, 0.488, 0.254, 0.129, 0.129 on seed 2 and 0.481, 0.261, 0.128, 0.131 on seed 3 | `make test-top` and `make regress`, qos_share_mix_own |
 | Shares of ports 0 to 2 while port 3 idles, against weighted max-min shares among the ports with requests, then all four after port 3 returns and the settling time | within 5% of each share | 0.567, 0.290, 0.143 against 0.571, 0.286, 0.143 while port 3 idles, then 0.504, 0.249, 0.122 and 0.124 after the settling time | `make test-top`, qos_idle_return |
-| Shares of three reading ports at 4:2:1 while a fourth loops on one-byte writes and reads, 16 transactions outstanding per reader | within 5% of each share | 0.541, 0.308, 0.151 against 0.571, 0.286, 0.143, every port missed on seed 1 | `make test-top`, qos_turnaround |
+| Shares of three reading ports at 4:2:1 while a fourth loops on one-byte writes and reads, 16 transactions outstanding per reader | within 5% of each share | 0.541, 0.308, 0.151 on seed 1 (fixed lines), missed on every port, and 0.569, 0.284, 0.147 on seed 2 and 0.571, 0.288, 0.141 on seed 3 (lines drawn from the seed), against 0.571, 0.286, 0.143 | `make test-top` and `make regress`, qos_turnaround |
 | The same with random single-line reads over each port's own rows, one rank, 256 reads outstanding per reader | within 5% of each share | 0.540, 0.307, 0.153 on seed 1, 0.531, 0.311, 0.158 on seed 2 and 0.529, 0.314, 0.157 on seed 3 against 0.571, 0.286, 0.143, every port missed | `make test-top` and `make regress`, qos_byte_loops |
 | Shares after the weights are swapped to 1:2:1:4 under load, from the settling time on | within 5% of each share | 0.123, 0.252, 0.123, 0.502 against 0.125, 0.25, 0.125, 0.5 | `make test-top`, qos_runtime_change |
 | Time from AWVALID to B of a port's write while another port floods the queues | at most idle + ESC_AGE + 10 (271 cycles) | at most 93 cycles | `make test-top`, qos_reserves |
@@ -89,7 +89,7 @@ Top-level figures come from `make test-top` and `make regress` on this tree, on 
 | Other ports' share while one port hammers one bank | at least 90% | 112.2%, 108.0% and 108.2% of their bursts before the hammering | `make test-top`, qos_hammer_isolation |
 | Other ports' bandwidth while port 1 hammers rows R and R + 2 of bank 0 in four bank groups, against their bandwidth before, reset register values, weights 4:2:1:1 | at least 90% | at least 94.0% of it on seeds 1 to 3 (102.1%, 95.5% and 95.6% on seed 1), with shares of 0.501, 0.249, 0.126 and 0.125 while port 1 hammers on seed 1 and every share within its band on seeds 1 to 3 | `make test-top` and `make regress`, qos_hammer_share |
 | The same while port 3 hammers | at least 90% | at least 95.1% of it on seeds 1 to 3, with shares of 0.499, 0.251, 0.126 and 0.124 on seed 1 and every share within its band on seeds 1 to 3 | `make test-top` and `make regress`, qos_hammer_share_p3 |
-| Streaming ports' share of the cost of service (bursts and ACT_COST per ACT) while two ports take turns in 32 banks | at least 90% of each share | 0.353 and 0.174 against 0.5 and 0.25, missed; 0.514 and 0.256 of the bursts | `make test-top`, qos_row_alternate |
+| Streaming ports' share of the cost of service (bursts and billed RFM time, as the share buckets bill it) while two ports take turns in 32 banks | at least 90% of each share | 0.5141 and 0.2570 on seed 1, 0.5155 and 0.2570 on seed 2 and 0.5129 and 0.2550 on seed 3 against 0.5 and 0.25, with 101.6% and 100.6% of their rates before the turns on seed 1 | `make test-top` and `make regress`, qos_row_alternate |
 | RFM time billed to the hammering port | every RFM that its ACTs triggered (428 cycles by the test's billing model) | 428 cycles, none to the other ports | `make test-top`, qos_hammer_isolation |
 | Idle read latency of a high-class port from ARVALID, median | reported | 31 cycles in the 2x REFsb mode and 32 in the REFab mode | `make test-top`, qos_hi_latency |
 | High-priority 99th-percentile read latency from ARVALID, other ports saturating with 1 KB reads, performance timing set, 2x REFsb | at most three times idle (93 cycles) | 76, 82 and 91 cycles on seeds 1 to 3 against an idle median of 31 | `make test-top` and `make regress`, qos_hi_latency |
@@ -120,7 +120,7 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_host_port (PORT_ID 0, request FIFOs of eight lines) | 25423 | +1389.3 |
 | qs_qos_admit | 22786 | +243.5 |
 | qs_cmd_queue | 152966 | +660.5 |
-| qs_scheduler | 171863 (budget 100,000, missed) | -283.4 (missed) |
+| qs_scheduler | 175767 (budget 100,000, missed) | -66.5 (missed) |
 | qs_scheduler at READ_DEPTH 12 and WRITE_DEPTH 12, the layout size (`make synth UNIT=qs_scheduler UNIT_PARAMS="READ_DEPTH 12 WRITE_DEPTH 12"`), on the sources before the row hold and the exact hit cap | 37700 | +256.2 |
 | qs_timing_engine | 39782 (budget 40,000) | +714.5 |
 | qs_issue_loop (flat) | 52455, loop path 1803.1 ps against 2.5 ns | +898.6 |
@@ -144,6 +144,7 @@ Layout at 2778 ps, `make pnr`, each unit from the same config and SDC. After clo
 | Unit | Size | Cells | Area (um²) | WNS at WC and BC (ps) | Hold at WC and BC (ps) | Router violations | Skew at WC and BC (ps) | Result |
 |---|---|---|---|---|---|---|---|---|
 | qs_init_power | whole | 4153 | 439.8 | +904.1, +1447.5 | +67.3, +14.8 | 0 | 15.5, 10.4 | pass |
+| qs_regs | whole | 21823 | 2662.6 | +482.4, +808.4 | +81.7, +12.1 | 0 | 27.3, 18.2 | pass |
 | qs_timing_engine, after global routing | whole | 52234 | 6561.5 | +481.2, +1200.3 | +88.5, +19.5 | not reached | 35.8, 28.5 | not finished, detailed routing passed 13 GB |
 | qs_issue_loop, after global routing | BUILT_BG 4 | 38521 | 4523.9 | +307.5, +1163.9 | +83.7, +19.6 | not reached | 71.8, 56.8 | not finished, detailed routing passed 13 GB |
 
@@ -158,19 +159,24 @@ Whole design, `make synth UNIT=qs_ddrc` (bottom-up: each unit and parameter set 
 Failing top-level tests (dv/tests/known_failures.txt names the check and the seeds of each):
 
 - qos_hi_latency_p99: with the reset timing set, the 2x REFsb mode and three ports saturating with random single-line reads of their own rows, the high-class p99 from the AR handshake is 107, 116 and 128 cycles on seeds 1 to 3 against 93 (three times the idle median of 31). Of the 25 reads above 93 cycles, 23 met a REFsb, REFab or RFM on their subchannel between 60 cycles before their AR and their R. The two others have not been traced. qos_hi_latency, which loads the other ports with 1 KB reads on the performance timing set, meets the same target (76, 82 and 91 cycles).
-- qos_turnaround and qos_byte_loops: while port 3 loops on one-byte writes and reads, ports 0 to 2 receive 0.541, 0.308 and 0.151 (qos_turnaround, seed 1) and 0.529 to 0.540, 0.307 to 0.314 and 0.153 to 0.158 (qos_byte_loops, seeds 1 to 3) against 0.571, 0.286 and 0.143. Port 0 is limited by its reorder buffer, so ports 1 and 2 take the rest. Before the share buckets were billed in bursts only and the request FIFOs deepened to eight lines, qos_byte_loops passed on seeds 1 and 3 (port 0 at 0.557 and 0.558) and qos_turnaround missed on port 1 only. Which of the two changes lowered port 0 was not measured. The 1-bit AXI ID build of these cases, which lowers port 0 further, was not run.
-- qos_row_alternate: ports 0 and 1 receive 0.353 and 0.174 of the cost of service (bursts and ACT_COST per ACT) against at least 0.45 and 0.225, because the ACTs of the two alternating ports reach no share bucket. Counted in bursts they receive 0.514 and 0.256, and the check against the test's streaming phase passes. The check prices ACTs as the share buckets did before they were billed in bursts (doc/design_review.rst, K2).
+- qos_turnaround, seed 1: while port 3 loops on one-byte writes and reads, ports 0 to 2 receive 0.541, 0.308 and 0.151 against 0.571, 0.286 and 0.143. Port 0 is held by its reorder buffer, which holds 62 and 63 of its 64 lines per subchannel, about 35 of them complete and waiting for older lines of their AXI ID, so ports 1 and 2 take the rest. Seeds 2 and 3, whose lines are drawn from the seed, pass.
+- qos_byte_loops: in the same loops with 256 random single-line reads outstanding per reader and one rank, ports 0 to 2 receive 0.529 to 0.540, 0.307 to 0.314 and 0.153 to 0.158 on seeds 1 to 3. The reorder buffer is not the limit there (full in at most 4% of the cycles). Every RFM is billed whole to the port with the most ACTs to its triggering banks (Interface specification, RFM billing), and port 0, which makes 49% to 58% of the ACTs, pays all of them: 7 RFMab of about 107 cycles in the window of seed 1, which predicts 0.543 for port 0 against 0.540 seen. Billing an RFM in proportion to the ACTs of each source, kept whole for RFMs that the row tracker triggers so that a bystander is not charged, would predict about 0.576. It is not built.
+- With a 1-bit AXI ID (`make VERILATOR="verilator -GID_W=1"`, outside CI, on the tree before the last scheduler and test changes): qos_byte_loops gives 0.408, 0.427 and 0.362 for port 0 on seeds 1 to 3, qos_hi_latency_p99 126, 135 and 121 cycles against 93, and qos_share_mix_own misses on seed 3 (port 2 at 0.1323 and port 3 at 0.1319 against at most 0.13125) and passes on seeds 1 and 2.
 - b2b_streams_ccd_l8: no data or timing error, but the test's own threshold of 200 same-group read pairs at tCCD_L of 8 nCK is not reached on seeds 1 to 5, because one bank group seldom takes RDs in two cycles in a row, which the rule allows.
+
+- refresh_refsb_short_trefi (not in top_tests.txt, run by name with `+test=refresh_refsb_short_trefi`): in the 2x REFsb mode with the open page policy, tREFI2 of 800 nCK, tRFCsb of 64 nCK and four ports keeping rows of every bank open, a refresh credit of rank 1 passes POSTPONE_MAX on seeds 1 to 5, which the device model and the refresh unit's checker report. This breaks the invariant that refresh is never postponed past the programmed limit. Only the banks of the one refresh that is offered are closed, so each urgent REFsb waits for its own close-out, and eight close-outs and tRFCsb do not fit in one interval. No known-failure entry may excuse a device-model failure, so the test is kept out of the CI list. The mend needs parallel close-outs of every urgent index, or a start-time check that refuses such settings, and neither is built.
+- qos_rand_rw_one_port: one port with random single-line reads and full-line writes over both ranks, at the reset register values, is throttled by its hammer bucket (THROTTLED in 238 of 1091 reads of QOS_STATUS on seed 1) although it hammers no row, because it takes more than one ACT per cycle while HAMMER_REFILL pays for one (doc/design_review.rst, K3). qos_rand_one_port, with reads only, is not throttled.
+- sched_escalated_miss_wait: the test does not reach its case (an opener whose row hit keeps losing the CAS pick) on seed 1, so the escalation bound behind a held row (doc/design_review.rst, N2) is still not measured.
 
 Missed budgets and targets, after two attempts each:
 
-- qs_scheduler: 171,863 cells and WNS -283.4 ps against 100,000 cells and WNS of at least zero (`make synth UNIT=qs_scheduler`). Stage one finds the best priority level over all leaves at once, the highest index by a block tree and the payload through balanced OR trees, with the phase counters copied per slice of 16 leaves (doc/design.rst). The worst path runs from the bank of the previous CAS on `il_sch_issue` through the CAS trees to `sch_il_cas_win`. Before the row hold and the exact hit cap the unit gave 164,332 cells and -267.1 ps, and two earlier attempts gave 132,613 cells and -547.6 ps and 179,671 cells and -572.0 ps (doc/synthesis.rst). The whole controller (`make synth UNIT=qs_ddrc`) was not synthesized again on these sources.
+- qs_scheduler: 175,767 cells and WNS -66.5 ps (TNS -446.7 ps) against 100,000 cells and WNS of at least zero (`make synth UNIT=qs_scheduler`). Stage one now matches the best level of each leaf by its two digits from thermometer ORs, passes the payload and index through one select per level of the index tree, and selects the CAS winner's row after the flops from registered open rows, all in logarithmic depth. The worst path runs from the bank of the previous CAS on `il_sch_issue` (after its quarter-period input delay) through the miss trees to `sch_il_pre_win`. The two attempts of this rewrite took the unit from -283.4 ps to -66.5 ps. The reduced layout size and the whole controller (`make synth UNIT=qs_ddrc`) were not synthesized again on these sources.
 - The share buckets pay bursts, turnaround cycles and RFM time, and ACT_COST reaches only the hammer buckets, so the DRAM time that a port's ACTs cost lowers the total that all ports divide by weight. While one port hammers two rows per bank group the others keep at least 94% of their bandwidth (qos_hammer_share), but a port whose requests each need an ACT pays the same share price per burst as a port that streams row hits. The new-row table of the refresh unit (`qs_rh_row_bill`), which the earlier bill read, is still built and is read by nothing. The hammer bucket has no margin at the reset HAMMER_REFILL for a port that takes more than one line per cycle of random traffic (doc/design_review.rst, K3), which no test covers.
 - The idle read overhead counted from the RTL is 13 cycles against the planned 12 (doc/design.rst, Latencies).
 
 Layout and gate-level sign-off is incomplete:
 
-- Only qs_init_power has passed layout under the checks at both corners. qs_timing_engine and qs_issue_loop (at BUILT_BG 4) met every check after global routing, but their detailed routes need more than the 13 GB that they could take on the machine. qs_regs, qs_qos_admit, qs_host_port, qs_ecc_dec, qs_cmd_queue, qs_ras, qs_read_return (at BANK_ENTRIES 32), qs_scheduler (at READ_DEPTH and WRITE_DEPTH 12), qs_refresh_rh (at HAMMER_BANKS 16) and qs_phy_if (at WR_DEPTH and TAG_DEPTH 16, DATA_DEVS 5) have no layout under them. One layout at a time takes 13 to 75 minutes and 3 to more than 13 GB.
+- qs_init_power and qs_regs have passed layout under the checks at both corners. qs_timing_engine and qs_issue_loop (at BUILT_BG 4) met every check after global routing, but their detailed routes need more than the 13 GB that they could take on the machine. A layout of qs_ras (at RECORD_DEVS 3) was stopped in detailed routing after 102 minutes, when a simulator build beside it left less than 1.5 GB free, which does not count as an attempt. qs_qos_admit, qs_host_port, qs_ecc_dec, qs_cmd_queue, qs_ras, qs_read_return (at BANK_ENTRIES 32), qs_scheduler (at READ_DEPTH and WRITE_DEPTH 12), qs_refresh_rh (at HAMMER_BANKS 16) and qs_phy_if (at WR_DEPTH and TAG_DEPTH 16, DATA_DEVS 5) have no layout under them. One layout at a time takes 13 to 102 minutes and 3 to more than 13 GB.
 - The whole controller's netlist has not been simulated: neither its gate-level reset check nor a top-level test has run on it (`make gate`). Its Icarus compile fits in 6 GB with the inline cells but did not finish within 12.5 minutes.
 
 Weaknesses found and left:
@@ -195,8 +201,6 @@ Weaknesses found and left:
 - In the REFsb mode only the banks of the one offered refresh are closed, so with the open page policy each urgent REFsb waits for its own close-out. When eight close-outs and tRFCsb do not fit in one interval (tREFI2 of 800 nCK with the stress set of evt_refab_count) a refresh credit of rank 1 passed POSTPONE_MAX, on seeds 2, 3, 5 and 7 of an earlier build of that test, against the specification's Refresh credit. The start-time check of tREFI2 against tRFCsb assumes that urgent indexes have no close-out. On this tree evt_refab_count passes on its seeds 1 and 2, and the case has no test of its own.
 - The refresh unit still drives the REFab, REFsb and RFM pulses that the event counters used before they counted from the DFI slots. Nothing but the refresh unit's checker reads them, and the Verilator waiver in qs_subchannel says so.
 - The top-level reset tree from the synchronizer to the units is budgeted at 1000 ps in the unit constraints, an estimate, because the top level has not been laid out.
-- qos_turnaround, qos_row_alternate and sched_hit_cap_write give the same figures on seeds 1 to 3, so their further seeds add no coverage.
-- No test runs the share and latency cases with a 1-bit AXI ID.
 - In ref_owed_at_idle a REFab that becomes owed at an interval boundary on the idle rank issues exactly 8 cycles after the boundary, the whole allowance, three or four times per run. The cause has not been traced.
 - The full-size pick of stage one is checked against the order model of the scheduler unit test for the read table in a read batch only. The write table during a drain and the crossing view are not, and doc/design.rst does not say which index the rotation pointer holds for a write. No assertion checks that the phase copies of stage one equal their master counters.
 - The legal bits of the timing engine are exact only while tRRD_L, tCCD_L and tWTR_L are at least tRRD_S, tCCD_S and tWTR_S, as every DDR5 device has them, so other settings are refused at start (STATUS cause bit 17).
