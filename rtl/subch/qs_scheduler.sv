@@ -773,6 +773,13 @@ module qs_scheduler
     return {node_any[BA_W][0], node_ba[BA_W][0]};
   endfunction
 
+  // ACT and PRE readiness of a miss record from the conditions of its group's banks
+  function automatic logic [1:0] miss_go(logic valid, logic urgent, logic [BA_W-1:0] ba,
+                                         logic [NUM_BA-1:0] act, logic [NUM_BA-1:0] pre,
+                                         logic [NUM_BA-1:0] pre_urgent);
+    return {valid && act[ba], valid && (urgent ? pre_urgent[ba] : pre[ba])};
+  endfunction
+
   always_comb begin
     cross_cas_pay_t cross_cas_rec;
     cross_miss_pay_t cross_miss_rec;
@@ -825,6 +832,9 @@ module qs_scheduler
       logic miss_urgent;
       logic miss_act;
       logic miss_pre;
+      logic [1:0] tree_go;
+      logic [1:0] held_go;
+      logic [1:0] cross_go;
       logic [NUM_BA-1:0] bank_open;
       logic [NUM_BA-1:0] bank_act;
       logic [NUM_BA-1:0] bank_pre;
@@ -932,9 +942,13 @@ module qs_scheduler
         forced_pre[a] = issue.close[b] && te_cq_bank_open[b] && te_sch_pre_rdy[b] && !issue.changed[b];
         idle_pre[a] = cfg.hold && !bank_work_q[b] && te_cq_bank_open[b] && te_sch_pre_rdy[b] && !bank_blocked[b];
       end
+      // every candidate looks up its own bank, so the tree's late bank meets one select and
+      // the choice among the candidates comes last
       miss_urgent = miss_next.prio[PRIO_W-1];
-      miss_act = miss_next.valid && bank_act[miss_next.ba];
-      miss_pre = miss_next.valid && (miss_urgent ? bank_pre_urgent[miss_next.ba] : bank_pre[miss_next.ba]);
+      tree_go = miss_go(miss_tree.valid, miss_tree.prio[PRIO_W-1], miss_tree.ba, bank_act, bank_pre, bank_pre_urgent);
+      held_go = miss_go(miss_held.valid, miss_held.prio[PRIO_W-1], miss_held.ba, bank_act, bank_pre, bank_pre_urgent);
+      cross_go = miss_go(cross_miss_win.valid, cross_miss_win.prio[PRIO_W-1], cross_miss_win.ba, bank_act, bank_pre, bank_pre_urgent);
+      {miss_act, miss_pre} = cross_take ? cross_go : (miss_served_q[g] ? tree_go : held_go);
 
       // the miss is an ACT on a closed bank and a PRE on an open one
       act_win_d[g] = miss_next;
