@@ -172,7 +172,7 @@ Inside a subchannel the units exchange the following.
    * - ``sch_il_cas_win``, ``sch_il_act_win``, ``sch_il_pre_win``
      - sch
      - il
-     - Stage-one winners, one CAS, one ACT and one PRE record per bank group (``qs_sch_cas_win_t``, ``qs_sch_act_win_t``, ``qs_sch_pre_win_t``, 16 of each). Registered.
+     - Stage-one winners, one CAS, one ACT and one PRE record per bank group (``qs_sch_cas_win_t``, ``qs_sch_act_win_t``, ``qs_sch_pre_win_t``, 16 of each). Registered, except the row of the CAS record, which a 4-to-1 select takes from registered open rows.
    * - ``sch_il_drain``, ``sch_il_work``
      - sch
      - il
