@@ -88,10 +88,10 @@ Every figure below comes from ``make synth UNIT=<unit>`` at full size, with WNS 
      - not recorded
      - the tree, also in ``make synth UNIT=qs_ddrc``
    * - qs_scheduler
-     - 175767
+     - 176567
      - 0
-     - -66.5, TNS -446.7
-     - ``il_sch_issue[156]`` (the bank of the previous CAS) through the miss trees to ``sch_il_pre_win[71]``
+     - 0.2, TNS 0.0
+     - ``il_sch_issue[151]`` (the entry of the previous CAS, which masks its leaf) through the miss trees to ``sch_il_pre_win[75]``
      - the tree
    * - qs_timing_engine
      - 39782
@@ -162,7 +162,7 @@ Every figure below comes from ``make synth UNIT=<unit>`` at full size, with WNS 
 
 Later runs of the same ECC sources gave 111,572 cells for ``qs_ecc`` (in ``make synth UNIT=qs_ddrc``) and 93,399 for ``qs_ecc_rd``, with the same WNS, for a cause not looked into. The mapping alone can move a path by about 300 ps, as the worst path of ``qs_read_return`` had 1012.7 ps before its ``BANK_ENTRIES`` parameter, which leaves the logic unchanged.
 
-``qs_scheduler`` misses both its budgets. ``make synth UNIT=qs_scheduler`` has run at full size on ten versions of the unit since stage one was rebuilt. The fewest cells were 118,223 (WNS -2203.2 ps), on the second, and the best slack is that of the tree, -66.5 ps (175,767 cells, TNS -446.7 ps). The last two versions wrote the pick in logarithmic depth: the best level of a leaf is matched by its two digits from thermometer ORs, the payload and index leave through one select per level of the index tree, and the row of the CAS winner is selected after the flops from registered open rows. They took the slack from -283.4 ps to -66.5 ps and added 3,904 cells. The worst path still starts at the bank of the previous CAS (``il_sch_issue``), which reaches the leaves only after the quarter-period input delay, and ends at the registered PRE winner. The worst hold slack at BC before placement is -70.0 ps, which the layout repairs.
+``qs_scheduler`` meets its slack budget by 0.2 ps and misses its cell budget. ``make synth UNIT=qs_scheduler`` has run at full size on eleven versions of the unit since stage one was rebuilt, and the fewest cells were 118,223 (WNS -2203.2 ps), on the second. The last two versions wrote stage one in logarithmic depth: each leaf's level comes as a thermometer, a leaf matches the best level by its two digits, the index and payload leave through one select per level of the index tree, the PRE priority loops and the work and high-work gathers are balanced selects or reductions, each miss candidate looks up its bank before the choice among candidates, and the row of the CAS winner is selected after the flops from registered open rows. The first of them gave 175,767 cells and -66.5 ps (TNS -446.7 ps), the second the figure of the table, against 171,558 cells and -270.6 ps on the sources before them. Of the worst path, 537 ps lie between the input (after its quarter-period input delay) and the tree, 1120 ps in the miss tree and 415 ps in the miss record and the choice of the PRE winner, so a margin of 0.2 ps will not survive placement. The cells lie mostly in the pick trees and in the rest of the unit (about 57,000, of which about 12,000 decode the banks of the 160 entries into 64 work bits), and the 100,000 budget needs an architectural change. The worst hold slack at BC before placement is -70.0 ps, which the layout repairs. The row of ``sch_il_cas_win`` now leaves through a four-way select after its flops, and ``qs_issue_loop`` has not been synthesized again with it.
 
 Loop chains outside the scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -276,11 +276,11 @@ The layout sizes give the following figures with ``make synth UNIT=<unit> UNIT_P
      - the tree
    * - qs_scheduler
      - ``READ_DEPTH 12 WRITE_DEPTH 12``
-     - 37700
+     - 42152
      - 0
-     - 256.2
-     - ``te_cq_bank_open[17]`` through the bank conditions and the miss record to ``sch_il_pre_win``
-     - before the row hold after each ACT and the hit cap counted with the CASes in flight
+     - 498.5
+     - ``il_sch_issue[156]`` through the miss trees to ``sch_il_pre_win[66]``
+     - the tree, past the 40,000 cells of one layout run because the registered open rows do not shrink with the depth
    * - qs_ras
      - ``RECORD_DEVS 3``
      - 27799

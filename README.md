@@ -120,8 +120,8 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_host_port (PORT_ID 0, request FIFOs of eight lines) | 25423 | +1389.3 |
 | qs_qos_admit | 22786 | +243.5 |
 | qs_cmd_queue | 152966 | +660.5 |
-| qs_scheduler | 175767 (budget 100,000, missed) | -66.5 (missed) |
-| qs_scheduler at READ_DEPTH 12 and WRITE_DEPTH 12, the layout size (`make synth UNIT=qs_scheduler UNIT_PARAMS="READ_DEPTH 12 WRITE_DEPTH 12"`), on the sources before the row hold and the exact hit cap | 37700 | +256.2 |
+| qs_scheduler | 176567 (budget 100,000, missed) | +0.2 |
+| qs_scheduler at READ_DEPTH 12 and WRITE_DEPTH 12, the layout size (`make synth UNIT=qs_scheduler UNIT_PARAMS="READ_DEPTH 12 WRITE_DEPTH 12"`), past the 40,000 cells of one layout run | 42152 | +498.5 |
 | qs_timing_engine | 39782 (budget 40,000) | +714.5 |
 | qs_issue_loop (flat) | 52455, loop path 1803.1 ps against 2.5 ns | +898.6 |
 | qs_issue_loop at BUILT_BG 4, the layout size | 28542, loop path 1638.2 ps | +1081.0 |
@@ -170,7 +170,7 @@ Failing top-level tests (dv/tests/known_failures.txt names the check and the see
 
 Missed budgets and targets, after two attempts each:
 
-- qs_scheduler: 175,767 cells and WNS -66.5 ps (TNS -446.7 ps) against 100,000 cells and WNS of at least zero (`make synth UNIT=qs_scheduler`). Stage one now matches the best level of each leaf by its two digits from thermometer ORs, passes the payload and index through one select per level of the index tree, and selects the CAS winner's row after the flops from registered open rows, all in logarithmic depth. The worst path runs from the bank of the previous CAS on `il_sch_issue` (after its quarter-period input delay) through the miss trees to `sch_il_pre_win`. The two attempts of this rewrite took the unit from -283.4 ps to -66.5 ps. The reduced layout size and the whole controller (`make synth UNIT=qs_ddrc`) were not synthesized again on these sources.
+- qs_scheduler: 176,567 cells against 100,000 (`make synth UNIT=qs_scheduler`). Its WNS before placement is +0.2 ps, which meets the clock but will not survive placement. Stage one now matches the best level of each leaf by its two digits from thermometer ORs, passes the payload and index through one select per level of the index tree, looks up each miss candidate's bank before the choice among candidates, and selects the CAS winner's row after the flops from registered open rows, all in logarithmic depth. The two attempts of this rewrite took the unit from -270.6 ps to -66.5 ps and then to +0.2 ps. The worst path runs from the entry of the previous CAS on `il_sch_issue` (after its quarter-period input delay) through the miss trees to `sch_il_pre_win`. The cell budget needs an architectural change. At the layout size (READ_DEPTH and WRITE_DEPTH 12) the unit now has 42,152 cells, past the 40,000 of one layout run, because the registered open rows do not shrink with the depth. qs_issue_loop and the whole controller (`make synth UNIT=qs_ddrc`) were not synthesized again with the new row select on `sch_il_cas_win`.
 - The share buckets pay bursts, turnaround cycles and RFM time, and ACT_COST reaches only the hammer buckets, so the DRAM time that a port's ACTs cost lowers the total that all ports divide by weight. While one port hammers two rows per bank group the others keep at least 94% of their bandwidth (qos_hammer_share), but a port whose requests each need an ACT pays the same share price per burst as a port that streams row hits. The new-row table of the refresh unit (`qs_rh_row_bill`), which the earlier bill read, is still built and is read by nothing. The hammer bucket has no margin at the reset HAMMER_REFILL for a port that takes more than one line per cycle of random traffic (doc/design_review.rst, K3), which no test covers.
 - The idle read overhead counted from the RTL is 13 cycles against the planned 12 (doc/design.rst, Latencies).
 
