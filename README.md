@@ -63,11 +63,11 @@ A top-level test that fails on the design as it stands is listed in dv/tests/kno
 | .ci/run on this tree | 8 | not run | |
 | `make ci` on two cores, this tree | 2 | not measured; estimated at about 158 minutes, over the 120 minutes that CI allows (about 183 minutes before the changes) | the CPU time of each part, measured part by part or taken from the runs above, summed and divided by two (doc/verification.rst, Continuous integration) |
 
-On this tree the CI selection of top-level tests was run on the plain build (`scripts/run_tests.sh top build dv/tests/cases/top_tests.txt dv/tests/known_failures.txt ci` with TEST_JOBS=7): every test passed except the listed known failures, with the list as committed. `make regress` (69 lines) on this tree, with TEST_JOBS=7 beside a layout: 57 passed, 0 failed and 12 known failures, and the three runs that passed although listed (qos_hi_latency on seeds 2 and 3, qos_share_mix_own on seed 2) are no longer listed.
+The CI selection of top-level tests was run on the plain build of this tree before the last scheduler change (each miss candidate's bank looked up before the choice), with `scripts/run_tests.sh top <build> dv/tests/cases/top_tests.txt dv/tests/known_failures.txt ci` and TEST_JOBS=8: 98 passed, 4 known failures, and 3 failures of new tests, which are now listed (qos_rand_rw_one_port and sched_escalated_miss_wait) or kept out of the list (refresh_refsb_short_trefi, see Known issues). Seeds 2 and 3 of the new tests were run on the same build. On the final scheduler, the scheduler unit test (seeds 1 to 3) and the top tests smoke, rand_rw, perf_seq_read, perf_rand_read, qos_share_read, qos_hi_latency, sched_hit_cap_open and sched_row_conflict (seed 1) pass. `make regress` was not run on this tree.
 
 ## Measured results
 
-Top-level figures come from `make test-top` and `make regress` on this tree, on seed 1 unless seeds are named, with the performance timing set, refresh on and two ranks of 16 Gb devices unless the row says otherwise, and unit figures from `make test-unit`. Every test behind them passed except the known failures listed below.
+Top-level figures come from `make test-top` and `make regress`, on seed 1 unless seeds are named, with the performance timing set, refresh on and two ranks of 16 Gb devices unless the row says otherwise, and unit figures from `make test-unit`. Figures of tests that this tree changed or added, and perf_seq_read, perf_rand_read, qos_hi_latency and qos_share_read, were measured on this tree or the one before its last scheduler change. The others come from earlier trees whose changes since then these runs did not touch, and were not measured again. Every test behind them passed except the known failures listed below.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
