@@ -67,7 +67,7 @@ The CI selection of top-level tests was run on the plain build of this tree befo
 
 ## Measured results
 
-Top-level figures come from `make test-top` and `make regress`, on seed 1 unless seeds are named, with the performance timing set, refresh on and two ranks of 16 Gb devices unless the row says otherwise, and unit figures from `make test-unit`. Figures of tests that this tree changed or added, and perf_seq_read, perf_rand_read, qos_hi_latency and qos_share_read, were measured on this tree or the one before its last scheduler change. The others come from earlier trees whose changes since then these runs did not touch, and were not measured again. Every test behind them passed except the known failures listed below.
+Top-level figures come from `make test-top` and `make regress`, on seed 1 unless seeds are named, with the performance timing set, refresh on and two ranks of 16 Gb devices unless the row says otherwise, and unit figures from `make test-unit`. Figures of tests that this tree changed or added, and perf_seq_read, perf_rand_read, qos_hi_latency and qos_share_read, were measured on this tree or the one before its last scheduler change. The others were measured on earlier trees and not again on this one, although the CI selection above ran every test of top_tests.txt on seed 1. Every test behind them passed except the known failures listed below.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
