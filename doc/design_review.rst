@@ -1068,3 +1068,43 @@ With tRCD 27, tRP 28, tRAS 28 and tRC 74 nCK, a PRE became legal one cycle befor
      - low
      - The compares load from the written value directly, so at most two CASes follow the old cap, as the specification says.
      - top test sched_hit_cap_write
+
+Review of the REFsb yield to high-class work and the first RD under a close mask
+--------------------------------------------------------------------------------
+
+Two rules for the high-class tail in the REFsb mode went to one reviewer who had no part in them, with the requirements, the plan, the specification and the design description. The first let a bank index that is urgent only through its stagger point wait while high-class work is queued to it, and withdrew an offered REFsb of such an index when that work appeared. The second let a bank opened before a maintenance close mask take one RD while its PRE is not yet legal. In their author's runs they gave 119, 95 and 112 cycles for the high-class 99th percentile of qos_hi_latency_p99 on seeds 1 to 3, against 107, 116 and 128 without them, so the target of 93 was still missed. Because of F1 they were not taken into the design. Cases that showed no fault were the postponement limit at the shortest tREFI2 that the start-time checks allow with the performance timing set, self-refresh exit beside a rank that refreshes, withdrawal in and after the cycle of an acknowledge, and the RD under the mask against REFab, RFM, PREab and SRE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Y1
+     - A high-class port that keeps one request queued at every rank and index (about 32 random reads in flight per subchannel) makes every index yield at its stagger point, so all eight reach POSTPONE_MAX at the same interval boundary. ACTs then stop on every bank of the subchannel for 42 to 58 cycles and more in every interval, which takes bandwidth and latency from every port.
+     - high
+     - Rules not taken. A yield limited to one stagger slot, or to one index per subchannel, is not built.
+     - not covered, the rules are not in the design
+   * - Y2
+     - A late index whose high-class hint clears is loaded as urgent, its rows are closed by forced PREs, and the next high-class read to it withdraws the request before the REFsb, so the close-out is lost and repeats until the boundary.
+     - medium
+     - Rules not taken. Deciding the yield at load only is not built.
+     - not covered, the rules are not in the design
+   * - Y3
+     - The start-time checks do not tie tRFCsb or the close-out time to tREFI2. tREFI2 of 2120 nCK with tRFCsb of 4095 nCK passes them, and each index then takes at most one REFsb every 512 cycles while its credit rises every 265, so a credit passes POSTPONE_MAX within about ten intervals with no traffic. This is in the design.
+     - medium
+     - Not built. A start-time check of tRFCsb and the close-out budget against tREFI2 is needed.
+     - refresh_refsb_short_trefi covers the close-out case at tREFI2 of 800 nCK and fails, out of the CI list (README, Known issues). The tRFCsb case has no test.
+   * - Y4
+     - The RD under the mask delays the forced PRE by one cycle even when no RD is taken, because stage one sees the bank outside its mask until the PRE soon bit is set.
+     - low
+     - Rules not taken.
+     - not covered, the rules are not in the design
+   * - Y5
+     - During a drain, stage one can choose a WR to a bank under the RD rule as its group's CAS winner, which stage two then drops every cycle until the PRE soon bit is set.
+     - low
+     - Rules not taken.
+     - not covered, the rules are not in the design
