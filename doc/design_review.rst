@@ -1011,13 +1011,13 @@ A port whose queued reads mostly found their row open paid about 1.7 per burst u
    * - K2
      - qos_row_alternate judges the streaming ports' share of a cost that counts ACT_COST for each ACT, which no share bucket pays any more. If the alternating ports receive x of the bursts, port 0's share of that cost is (2/3)(1 - x) / (1 + 2x), at least 0.45 only for x up to 0.138, while their weights entitle them to 0.25.
      - medium
-     - Not changed. The check follows the earlier bill. Counted in bursts, ports 0 and 1 receive 0.515 and 0.256 of the bursts, and 1.012 and 0.995 of their bursts per cycle in the test's streaming phase (seed 1).
-     - top test qos_row_alternate, a known failure
+     - The check now prices each port's service as the specification bills it to the share bucket (bursts and billed RFM time), with the target of 0.90 of the share unchanged. Ports 0 and 1 receive 0.514 and 0.257 of that cost on seed 1, and 96% to 102% of their rates before the turns on seeds 1 to 3.
+     - top test qos_row_alternate, seeds 1 to 3
    * - K3
      - The hammer bucket is now the only price on ACTs and has no margin at reset. A port that takes random reads at 0.8 and random full-line writes at 0.3 lines per cycle is charged 2.2 per cycle against the refill of 2.0, so it is throttled after about 5,000 cycles and held near one line per cycle, although no row comes near an RFM.
      - low
      - Not changed. The hammer charge and the reset HAMMER_REFILL are as before the change.
-     - not covered
+     - top test qos_rand_rw_one_port, a known failure (throttled in 188 to 238 of 1091 reads of QOS_STATUS on seeds 1 to 3); qos_rand_one_port, with reads alone, is not throttled
    * - K4
      - The specification's Cost of service still gives the new-row bill, and the new-row table of the refresh unit (``qs_rh_row_bill``) is still built although admission no longer reads it. The rule also claimed that the total does not fall while a port hammers, which the figures of the earlier bill did not show.
      - low
