@@ -171,7 +171,7 @@ Failing top-level tests (dv/tests/known_failures.txt names the check and the see
 Missed budgets and targets, after two attempts each:
 
 - qs_scheduler: 176,567 cells against 100,000 (`make synth UNIT=qs_scheduler`). Its WNS before placement is +0.2 ps, which meets the clock but will not survive placement. Stage one now matches the best level of each leaf by its two digits from thermometer ORs, passes the payload and index through one select per level of the index tree, looks up each miss candidate's bank before the choice among candidates, and selects the CAS winner's row after the flops from registered open rows, all in logarithmic depth. The two attempts of this rewrite took the unit from -270.6 ps to -66.5 ps and then to +0.2 ps. The worst path runs from the entry of the previous CAS on `il_sch_issue` (after its quarter-period input delay) through the miss trees to `sch_il_pre_win`. The cell budget needs an architectural change. At the layout size (READ_DEPTH and WRITE_DEPTH 12) the unit now has 42,152 cells, past the 40,000 of one layout run, because the registered open rows do not shrink with the depth. qs_issue_loop and the whole controller (`make synth UNIT=qs_ddrc`) were not synthesized again with the new row select on `sch_il_cas_win`.
-- The share buckets pay bursts, turnaround cycles and RFM time, and ACT_COST reaches only the hammer buckets, so the DRAM time that a port's ACTs cost lowers the total that all ports divide by weight. While one port hammers two rows per bank group the others keep at least 94% of their bandwidth (qos_hammer_share), but a port whose requests each need an ACT pays the same share price per burst as a port that streams row hits. The new-row table of the refresh unit (`qs_rh_row_bill`), which the earlier bill read, is still built and is read by nothing. The hammer bucket has no margin at the reset HAMMER_REFILL for a port that takes more than one line per cycle of random traffic (doc/design_review.rst, K3), which no test covers.
+- The share buckets pay bursts, turnaround cycles and RFM time, and ACT_COST reaches only the hammer buckets, so the DRAM time that a port's ACTs cost lowers the total that all ports divide by weight. While one port hammers two rows per bank group the others keep at least 94% of their bandwidth (qos_hammer_share), but a port whose requests each need an ACT pays the same share price per burst as a port that streams row hits. The new-row table of the refresh unit (`qs_rh_row_bill`), which the earlier bill read, is still built and is read by nothing. The hammer bucket has no margin at the reset HAMMER_REFILL for a port that takes more than one line per cycle of random traffic (doc/design_review.rst, K3), which qos_rand_rw_one_port shows (see the failing tests above).
 - The idle read overhead counted from the RTL is 13 cycles against the planned 12 (doc/design.rst, Latencies).
 
 Layout and gate-level sign-off is incomplete:
@@ -196,7 +196,7 @@ Weaknesses found and left:
 - In self-refresh entry the admission hold stops every rank of the subchannel.
 - qs_cmd_queue, qs_scheduler, qs_issue_loop, qs_ecc, qs_ecc_rd, qs_phy_if, qs_ras, qs_read_return and qs_refresh_rh are past the 40,000-cell layout size at their full size. Each has a module parameter for a reduced layout size except qs_ecc and qs_ecc_rd, of which qs_ecc_dec is laid out whole. The reduced sizes are linted and synthesized, and no simulation runs them.
 - A written SCHED0.HIT_CAP applies from the next cycle, and up to two CASes chosen under the old cap can still follow. A streak sometimes ends one CAS short of the cap, when its last hit loses stage two in the cycle that its group's tree turns.
-- The row hold keeps a miss from closing a row until the row has served a CAS, for at most 192 cycles. An escalated miss therefore waits up to 192 cycles and its PRE behind an opener that keeps losing stage two, for example to a high-class port's reads for the correction-buffer credit, where priority inheritance would serve it sooner (doc/design_review.rst, N2). No test covers that case.
+- The row hold keeps a miss from closing a row until the row has served a CAS, for at most 192 cycles. An escalated miss therefore waits up to 192 cycles and its PRE behind an opener that keeps losing stage two, for example to a high-class port's reads for the correction-buffer credit, where priority inheritance would serve it sooner (doc/design_review.rst, N2). sched_escalated_miss_wait, written for that case, does not reach it (see the failing tests above).
 - With RH_ROW.ROW_THRESHOLD of 1, or RAAIMT of 1 with RH_RAA_DEC of 0, every ACT makes the blocking RFM urgent, whose close-out takes the row before its first CAS, so no CAS reaches the rank. No start-time check refuses these settings (doc/design_review.rst, N5).
 - In the REFsb mode only the banks of the one offered refresh are closed, so with the open page policy each urgent REFsb waits for its own close-out. When eight close-outs and tRFCsb do not fit in one interval (tREFI2 of 800 nCK with the stress set of evt_refab_count) a refresh credit of rank 1 passed POSTPONE_MAX, on seeds 2, 3, 5 and 7 of an earlier build of that test, against the specification's Refresh credit. The start-time check of tREFI2 against tRFCsb assumes that urgent indexes have no close-out. On this tree evt_refab_count passes on its seeds 1 and 2, and the case has no test of its own.
 - The refresh unit still drives the REFab, REFsb and RFM pulses that the event counters used before they counted from the DFI slots. Nothing but the refresh unit's checker reads them, and the Verilator waiver in qs_subchannel says so.
