@@ -198,7 +198,6 @@ Weaknesses found and left:
 - A written SCHED0.HIT_CAP applies from the next cycle, and up to two CASes chosen under the old cap can still follow. A streak sometimes ends one CAS short of the cap, when its last hit loses stage two in the cycle that its group's tree turns.
 - The row hold keeps a miss from closing a row until the row has served a CAS, for at most 192 cycles. An escalated miss therefore waits up to 192 cycles and its PRE behind an opener that keeps losing stage two, for example to a high-class port's reads for the correction-buffer credit, where priority inheritance would serve it sooner (doc/design_review.rst, N2). sched_escalated_miss_wait, written for that case, does not reach it (see the failing tests above).
 - With RH_ROW.ROW_THRESHOLD of 1, or RAAIMT of 1 with RH_RAA_DEC of 0, every ACT makes the blocking RFM urgent, whose close-out takes the row before its first CAS, so no CAS reaches the rank. No start-time check refuses these settings (doc/design_review.rst, N5).
-- In the REFsb mode only the banks of the one offered refresh are closed, so with the open page policy each urgent REFsb waits for its own close-out. When eight close-outs and tRFCsb do not fit in one interval (tREFI2 of 800 nCK with the stress set of evt_refab_count) a refresh credit of rank 1 passed POSTPONE_MAX, on seeds 2, 3, 5 and 7 of an earlier build of that test, against the specification's Refresh credit. The start-time check of tREFI2 against tRFCsb assumes that urgent indexes have no close-out. On this tree evt_refab_count passes on its seeds 1 and 2, and the case has no test of its own.
 - The refresh unit still drives the REFab, REFsb and RFM pulses that the event counters used before they counted from the DFI slots. Nothing but the refresh unit's checker reads them, and the Verilator waiver in qs_subchannel says so.
 - The top-level reset tree from the synchronizer to the units is budgeted at 1000 ps in the unit constraints, an estimate, because the top level has not been laid out.
 - In ref_owed_at_idle a REFab that becomes owed at an interval boundary on the idle rank issues exactly 8 cycles after the boundary, the whole allowance, three or four times per run. The cause has not been traced.
