@@ -164,7 +164,7 @@ Failing top-level tests (dv/tests/known_failures.txt names the check and the see
 - With a 1-bit AXI ID (`make VERILATOR="verilator -GID_W=1"`, outside CI, on the tree before the last scheduler and test changes): qos_byte_loops gives 0.408, 0.427 and 0.362 for port 0 on seeds 1 to 3, qos_hi_latency_p99 126, 135 and 121 cycles against 93, and qos_share_mix_own misses on seed 3 (port 2 at 0.1323 and port 3 at 0.1319 against at most 0.13125) and passes on seeds 1 and 2.
 - b2b_streams_ccd_l8: no data or timing error, but the test's own threshold of 200 same-group read pairs at tCCD_L of 8 nCK is not reached on seeds 1 to 5, because one bank group seldom takes RDs in two cycles in a row, which the rule allows.
 
-- refresh_refsb_short_trefi (not in top_tests.txt, run by name with `+test=refresh_refsb_short_trefi`): in the 2x REFsb mode with the open page policy, tREFI2 of 800 nCK, tRFCsb of 64 nCK and four ports keeping rows of every bank open, a refresh credit of rank 1 passes POSTPONE_MAX on seeds 1 to 5, which the device model and the refresh unit's checker report. This breaks the invariant that refresh is never postponed past the programmed limit. Only the banks of the one refresh that is offered are closed, so each urgent REFsb waits for its own close-out, and eight close-outs and tRFCsb do not fit in one interval. No known-failure entry may excuse a device-model failure, so the test is kept out of the CI list. The mend needs parallel close-outs of every urgent index, or a start-time check that refuses such settings, and neither is built.
+- refresh_refsb_short_trefi (not in top_tests.txt, run by name with `+test=refresh_refsb_short_trefi`): in the 2x REFsb mode with the open page policy, tREFI2 of 800 nCK, tRFCsb of 64 nCK and four ports keeping rows of every bank open, a refresh credit of rank 1 passes POSTPONE_MAX on seeds 1 to 5, which the device model and the refresh unit's checker report. This breaks the invariant that refresh is never postponed past the programmed limit. Only the banks of the one refresh that is offered are closed, so each urgent REFsb waits for its own close-out, and eight close-outs and tRFCsb do not fit in one interval. No known-failure entry may excuse a device-model failure, so the test is kept out of the CI list. The mend needs parallel close-outs of every urgent index, or a start-time check that refuses such settings, and neither is built. The start-time checks also do not tie tRFCsb to tREFI2, so tREFI2 of 2120 nCK with tRFCsb of 4095 nCK starts, which by hand calculation lets a credit pass POSTPONE_MAX with no traffic (doc/design_review.rst, Y3). No test covers that setting.
 - qos_rand_rw_one_port: one port with random single-line reads and full-line writes over both ranks, at the reset register values, is throttled by its hammer bucket (THROTTLED in 238 of 1091 reads of QOS_STATUS on seed 1) although it hammers no row, because it takes more than one ACT per cycle while HAMMER_REFILL pays for one (doc/design_review.rst, K3). qos_rand_one_port, with reads only, is not throttled.
 - sched_escalated_miss_wait: the test does not reach its case (an opener whose row hit keeps losing the CAS pick) on seed 1, so the escalation bound behind a held row (doc/design_review.rst, N2) is still not measured.
 
