@@ -868,23 +868,9 @@ The read-return and write-buffer harnesses are bounded because their buffers (tw
 Planted faults
 --------------
 
-``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the tree and runs the row's unit test on its seeds (``dv/mutants/README.md``). A copy builds the coverage simulator of its unit test with the flags of ``make coverage``, and every build compiles through ccache. The unchanged coverage builds of ``$(BUILD)/cov`` (``MUTANT_BASE``), which ``make coverage`` has made earlier in ``make ci`` or ``make mutants`` makes first, fill the cache, so a mutant recompiles only the generated files that its change touches. Unit builds keep each generated file as its own compile (``--output-groups 0``) for this reason. The rows run ``MUTANT_JOBS`` at a time, each compiling with one job. The table holds 59 rows, 32 on control lines. Rows 61 to 75 were drawn with ``--since`` from the lines changed since the previous draw in ``qs_regs.sv``, ``qs_cmd_queue.sv`` and ``qs_init_power.sv`` (rows 61 to 70), then in ``qs_qos_bucket.sv``, ``qs_qos_admit.sv``, ``qs_refresh_rh.sv`` and ``qs_scheduler.sv`` (rows 71 to 75), and the table was committed before they ran. Every earlier row still finds its line by its text, so no row has left the table. The new rows were run with ``scripts/run_mutants.sh`` on a table of those rows alone. The earlier rows were last run after the rebuild of the issue loop, in a ``make mutants`` run that was cut short. Row 55 keeps its waiver, the only one in use.
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the tree and runs the row's unit test on its seeds (``dv/mutants/README.md``). A copy builds the coverage simulator of its unit test with the flags of ``make coverage``, and every build compiles through ccache. The unchanged coverage builds of ``$(BUILD)/cov`` (``MUTANT_BASE``), which ``make coverage`` has made earlier in ``make ci`` or ``make mutants`` makes first, fill the cache, so a mutant recompiles only the generated files that its change touches. Unit builds keep each generated file as its own compile (``--output-groups 0``) for this reason. The rows run ``MUTANT_JOBS`` at a time, each compiling with one job. The table holds 57 rows, 30 on control lines. Rows 61 to 75 were drawn with ``--since`` from the lines changed since the previous draw in ``qs_regs.sv``, ``qs_cmd_queue.sv`` and ``qs_init_power.sv`` (rows 61 to 70), then in ``qs_qos_bucket.sv``, ``qs_qos_admit.sv``, ``qs_refresh_rh.sv`` and ``qs_scheduler.sv`` (rows 71 to 75), and row 76 from the rebuilt pick of ``qs_scheduler.sv``. The table was committed before each draw ran. Rows 74 and 76 (``qs_scheduler.sv``, the PRE winner's hold condition and the batch level of a leaf) left the table when the logarithmic-depth rewrite of stage one removed their lines, which the runner reports as gone. Every other row still finds its line by its text. Row 55 keeps its waiver, the only one in use.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Rows
-     - Result
-   * - 1, 2, 3, 4, 5, 7, 8, 10, 11, 12, 13, 14, 15, 16, 17, 18, 20, 21, 24, 25, 31, 32, 33, 34, 36
-     - killed after the rebuild of the issue loop
-   * - 61 to 73
-     - killed on this tree, each on seed 1 of its unit test
-   * - 57, 58, 75
-     - killed on this tree, each on seed 1 of the scheduler unit test
-   * - 74 (``qs_scheduler.sv``, the PRE winner's hold condition)
-     - killed on seed 1 of the scheduler unit test by its idle bank case. Under the open page policy with CTRL.HOLD clear, a bank whose requests all hit one row must see no explicit PRE, neither a stage-one PRE winner nor a PRE on the slots, while misses keep the rest of its bank group and rank busy, and once HOLD is set it must be closed within the 80 cycles given for CTRL.HOLD.
-   * - 37, 38, 43, 44, 45, 46, 47, 48, 49, 50, 52 to 56, 59, 60
-     - not run against this tree
+In the ``mutants`` part of ``.ci/run`` on a clean clone of this tree before rows 74 and 76 left the table, every row of the present table but row 55 was killed, each on seed 1 of its unit test, and row 55 survived its three seeds.
 
 Continuous integration
 ----------------------
