@@ -60,8 +60,8 @@ A top-level test that fails on the design as it stands is listed in dv/tests/kno
 |---|---|---|---|
 | .ci/run on a clean clone with an empty HOME, on the tree before the scheduler, billing, counter and start-check mends, nothing else running | 8 | 35 min 30 s, exit 0 | `/usr/bin/time` around `bash .ci/run` |
 | .ci/run on a clean clone of the tree before the changes to the unit builds and the mutant limit | 8 | 2,266 s, exit 2. The coverage part passed in 1,122 s (9,991 s user and 304 s system CPU). The failing part was printed above the visible output. A stopped rehearsal on an older tree with the same build flags timed out mutant rows 55 and 56 on the scheduler unit test at the fixed 600 s limit, and seed 1 of that test took 1,566 s of wall time and 833 s of CPU on its -O0 coverage simulator | the run's own `ci:` lines, and `/usr/bin/time` around the scheduler test |
-| .ci/run on this tree | 8 | not run | |
-| `make ci` on two cores, this tree | 2 | not measured; estimated at about 158 minutes, over the 120 minutes that CI allows (about 183 minutes before the changes) | the CPU time of each part, measured part by part or taken from the runs above, summed and divided by two (doc/verification.rst, Continuous integration) |
+| .ci/run on a clean clone with an empty HOME, on this tree before mutant rows 74 and 76 left the table, nothing else running | 8 | 2,268 s, exit 2. lint (146 s), elab (221 s), formal (305 s), the unit coverage builds (663 s) and runs (160 s, 46 passed), the tb_top coverage build (1,452 s) and the top-level runs with the coverage report (715 s, lines 99.1%, branches 98.7%, 92 of 92 cover points, every failure a listed known failure) passed. mutants (1,439 s) killed 56 rows and kept row 55 waived, and failed on rows 74 and 76, whose lines the scheduler rewrite had removed. Those rows are now out of the table, and .ci/run was not run again | `/usr/bin/time` around `bash .ci/run`, and the run's own `ci:` lines |
+| `make ci` on two cores, this tree | 2 | not measured; estimated at about 145 minutes, over the 120 minutes that CI allows | the 17,453 s of CPU time (user and system) of the 8-core run above divided by two |
 
 The CI selection of top-level tests was run on the plain build of this tree before the last scheduler change (each miss candidate's bank looked up before the choice), with `scripts/run_tests.sh top <build> dv/tests/cases/top_tests.txt dv/tests/known_failures.txt ci` and TEST_JOBS=8: 98 passed, 4 known failures, and 3 failures of new tests, which are now listed (qos_rand_rw_one_port and sched_escalated_miss_wait) or kept out of the list (refresh_refsb_short_trefi, see Known issues). Seeds 2 and 3 of the new tests were run on the same build. On the final scheduler, the scheduler unit test (seeds 1 to 3) and the top tests smoke, rand_rw, perf_seq_read, perf_rand_read, qos_share_read, qos_hi_latency, sched_hit_cap_open and sched_row_conflict (seed 1) pass. `make regress` was not run on this tree.
 
