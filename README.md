@@ -170,6 +170,7 @@ Failing top-level tests (dv/tests/known_failures.txt names the check and the see
 
 Missed budgets and targets, after two attempts each:
 
+- CI on two cores: `make ci` is estimated at about 145 minutes on two cores from the CPU time of its 8-core run (see CI), against the 120 minutes that .ci/run has. The unit simulators now compile their evaluation code at -O1, which cut the scheduler unit test from 833 s to 197 s of CPU, but the top-level coverage build and runs alone take about 6,260 s of CPU and the mutant rows about 4,700 s. Nothing was moved out of CI.
 - qs_scheduler: 176,567 cells against 100,000 (`make synth UNIT=qs_scheduler`). Its WNS before placement is +0.2 ps, which meets the clock but will not survive placement. Stage one now matches the best level of each leaf by its two digits from thermometer ORs, passes the payload and index through one select per level of the index tree, looks up each miss candidate's bank before the choice among candidates, and selects the CAS winner's row after the flops from registered open rows, all in logarithmic depth. The two attempts of this rewrite took the unit from -270.6 ps to -66.5 ps and then to +0.2 ps. The worst path runs from the entry of the previous CAS on `il_sch_issue` (after its quarter-period input delay) through the miss trees to `sch_il_pre_win`. The cell budget needs an architectural change. At the layout size (READ_DEPTH and WRITE_DEPTH 12) the unit now has 42,152 cells, past the 40,000 of one layout run, because the registered open rows do not shrink with the depth. qs_issue_loop and the whole controller (`make synth UNIT=qs_ddrc`) were not synthesized again with the new row select on `sch_il_cas_win`.
 - The share buckets pay bursts, turnaround cycles and RFM time, and ACT_COST reaches only the hammer buckets, so the DRAM time that a port's ACTs cost lowers the total that all ports divide by weight. While one port hammers two rows per bank group the others keep at least 94% of their bandwidth (qos_hammer_share), but a port whose requests each need an ACT pays the same share price per burst as a port that streams row hits. The new-row table of the refresh unit (`qs_rh_row_bill`), which the earlier bill read, is still built and is read by nothing. The hammer bucket has no margin at the reset HAMMER_REFILL for a port that takes more than one line per cycle of random traffic (doc/design_review.rst, K3), which qos_rand_rw_one_port shows (see the failing tests above).
 - The idle read overhead counted from the RTL is 13 cycles against the planned 12 (doc/design.rst, Latencies).
