@@ -105,7 +105,7 @@ Top-level figures come from `make test-top` and `make regress`, on seed 1 unless
 | Decoder throughput | one line per 20 cycles | 18 cycles per line, 15 with a mark | `make test-unit UNITS=ecc` |
 | AR handshake to line request at the admission FIFO head, idle | at most 4 cycles | 3 cycles | `make test-unit UNITS=host_port` |
 | Completed line to first R beat, idle | at most 4 cycles from DFI read data | 2 cycles in the reorder buffer | `make test-unit UNITS=read_return` |
-| Line and branch coverage of the RTL over the CI list (every unit test on its seeds, every top-level test on its lowest seed), passing runs only | 90% each, every cover point hit | lines 98.9%, branches 98.7%, 92 of 92 cover points, every unit at or above 90% of lines and branches, over the 131 passing runs of the CI run of the tree before the scheduler, billing, counter and start-check mends; not measured on this tree, whose CI run was stopped before its coverage report | `make coverage`, in `make ci` |
+| Line and branch coverage of the RTL over the CI list (every unit test on its seeds, every top-level test on its lowest seed), passing runs only | 90% each, every cover point hit | lines 99.1%, branches 98.7%, 92 of 92 cover points, every unit at or above 90% of lines and branches, over the 144 passing runs (46 unit, 98 top-level) of the .ci/run of this tree | `make coverage`, in `make ci` |
 | Row tracker: stage-one bypass, request and block flags against an in-order reference, row blocked at the threshold | proved | proved (abc pdr), cover task reached | `make formal` |
 | Read return: per-ID order, each line once, RLAST, RRESP, progress within three idle cycles | proved or bounded with its depth | bounded, depth 10, cover task reached | `make formal` |
 | Write buffer: no slot handed out while held, reads return the stored line | proved or bounded with its depth | bounded, depth 10, cover task reached | `make formal` |
