@@ -19,11 +19,12 @@ SVA_SRCS := $(shell sed -e 's/\#.*//' $(SVA_F) | grep -v '^\s*$$')
 # JOBS drives the top-level builds. Unit builds run several at a time under make -j, so each
 # gets UNIT_JOBS. Simulations and formal tasks run up to one per core. Mutant rows run beside the
 # top-level tests in ci, so they take half the cores, and a row, which mostly verilates and
-# simulates on one thread, builds with one compile job.
+# simulates on one thread, builds with one compile job. At least two rows run at once, because
+# with one row the mutants outlast the top-level tests on two cores and leave a core idle.
 UNIT_JOBS ?= 2
 TEST_JOBS ?= $(CORES)
 FORMAL_JOBS ?= $(CORES)
-MUTANT_JOBS ?= $(shell echo $$(( $(CORES) > 1 ? $(CORES) / 2 : 1 )))
+MUTANT_JOBS ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 2 )))
 MUTANT_BUILD_JOBS ?= 1
 MUTANT_BASE ?= $(BUILD)
 export TEST_JOBS
@@ -43,9 +44,10 @@ UNIT_OUTPUT ?= --output-groups 0
 SIM_COMMON = --binary --timing --assert -O2 \
 	--x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT
-# Unit builds compile the generated files of the evaluation loop at -O1 and the constructors and
-# initial blocks, which run once, at -O0.
-SIM_FLAGS = $(SIM_COMMON) -CFLAGS -std=c++17 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --Mdir
+# Unit builds take their optimization levels file by file from dv/unit/unit_opt.mk, which compiles
+# the evaluation code at -O1 and the constructors and the testbench stimulus at -O0.
+UNIT_OPT_MK := dv/unit/unit_opt.mk
+SIM_FLAGS = $(SIM_COMMON) -CFLAGS -std=c++17 -MAKEFLAGS "-f $(abspath $(UNIT_OPT_MK))" --Mdir
 
 # The top-level builds take their optimization levels file by file from dv/tb/tb_top_opt.mk, which
 # the generated makefile reads after its own. Only the files of the test tasks are compiled at -O0,
@@ -113,7 +115,7 @@ lint-slang:
 test: test-unit test-top
 
 define unit_rule
-$(BUILD)/unit/$(1)/Vtb_$(1): $(RTL_SRCS) $(SVA_SRCS) dv/unit/$(1)/tb.f $$(shell cat dv/unit/$(1)/tb.f)
+$(BUILD)/unit/$(1)/Vtb_$(1): $(RTL_SRCS) $(SVA_SRCS) $(UNIT_OPT_MK) dv/unit/$(1)/tb.f $$(shell cat dv/unit/$(1)/tb.f)
 	@mkdir -p $$(dir $$@)
 	$(VERILATOR) -j $(UNIT_JOBS) $(SIM_FLAGS) $$(dir $$@)obj $(UNIT_OUTPUT) --top-module tb_$(1) -o ../Vtb_$(1) \
 	  -f $(RTL_F) -f $(SVA_F) -f dv/unit/$(1)/tb.f > $$(dir $$@)build.log 2>&1 || \
@@ -150,7 +152,7 @@ COV_UNIT_FLAGS = $(if $(filter scheduler timing_engine,$(1)),--output-split-cfun
 # The simulator is built as .bin beside a link to the wrapper that names its data file. Make dates a
 # link by the wrapper it points to, so the build is keyed on the .bin and the link is remade each time.
 define cov_unit_rule
-$(COV_BUILD)/unit/$(1)/Vtb_$(1).bin: $(RTL_SRCS) $(SVA_SRCS) dv/coverage/coverage.vlt dv/unit/$(1)/tb.f $$(shell cat dv/unit/$(1)/tb.f)
+$(COV_BUILD)/unit/$(1)/Vtb_$(1).bin: $(RTL_SRCS) $(SVA_SRCS) $(UNIT_OPT_MK) dv/coverage/coverage.vlt dv/unit/$(1)/tb.f $$(shell cat dv/unit/$(1)/tb.f)
 	@mkdir -p $$(dir $$@)
 	$(VERILATOR) -j $(UNIT_JOBS) $(SIM_FLAGS) $$(dir $$@)obj $(UNIT_OUTPUT) $(COV_FLAGS) $(COV_UNIT_FLAGS) --top-module tb_$(1) -o ../Vtb_$(1).bin \
 	  -f $(RTL_F) -f $(SVA_F) -f dv/unit/$(1)/tb.f > $$(dir $$@)build.log 2>&1 || \

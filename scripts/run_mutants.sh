@@ -75,8 +75,9 @@ PY
       break
     fi
     limit=$((factor * wall > minimum ? factor * wall : minimum))
+    # The first %Error kills the row, so the run stops there instead of going on to the end of the test.
     (cd "$work" && timeout "$limit" "build/cov/unit/$test/Vtb_$test.bin" +verilator+rand+reset+2 \
-      +verilator+error+limit+100000 "+seed=$seed" > "run$seed.log" 2>&1)
+      +verilator+error+limit+1 "+seed=$seed" > "run$seed.log" 2>&1)
     status=$?
     if [ $status -eq 124 ]; then
       outcome="timeout on seed $seed after $limit s"
