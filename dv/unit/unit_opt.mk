@@ -10,6 +10,7 @@ OPT_GLOBAL = -O1
 # evaluation dispatchers is compiled at the level of the slow files, with their precompiled header.
 # A file that also holds evaluation code of the design keeps the fast level. The files are told
 # apart by content, which needs each generated file to compile on its own (--output-groups 0).
+# STIMULUS_LEVEL=fast leaves the stimulus at the fast level.
 ifneq ($(filter $(VM_PREFIX)_vm_classes_%,$(VM_CLASSES_FAST)),)
 $(error the unit build groups its generated files, so the stimulus files cannot be told apart)
 endif
@@ -24,7 +25,9 @@ FNR == 1 { if (file != "" && initial && !other) print file; file = FILENAME; ini
 END { if (file != "" && initial && !other) print file }
 endef
 
+ifneq ($(STIMULUS_LEVEL),fast)
 STIMULUS_OBJS := $(patsubst %.cpp,%.o,$(shell awk '$(STIMULUS_FILES)' $(addsuffix .cpp,$(VM_CLASSES_FAST))))
+endif
 
 ifneq ($(STIMULUS_OBJS),)
 $(STIMULUS_OBJS): private OPT_FAST = $(OPT_SLOW)
