@@ -45,12 +45,13 @@ SIM_COMMON = --binary --timing --assert -O2 \
 	--x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT
 # Unit builds take their optimization levels file by file from dv/unit/unit_opt.mk, which compiles
-# the evaluation code at -O1 and the constructors and the testbench stimulus at -O0. The stimulus
-# of the units in UNIT_FAST_STIMULUS stays at -O1, because it computes the expected values of its
-# checks and runs several times slower at -O0.
+# the evaluation code at -O1 and the constructors at -O0. The stimulus of the units in
+# UNIT_SLOW_STIMULUS is compiled at -O0 as well, because it takes most of their build and little of
+# their run time. The other testbenches compute expected values in their stimulus, or were not
+# measured, and keep it at -O1 (the qos_admit test ran eight times slower at -O0).
 UNIT_OPT_MK := dv/unit/unit_opt.mk
-UNIT_FAST_STIMULUS := ecc
-UNIT_OPT_ARGS = $(if $(filter $(UNIT_FAST_STIMULUS),$(1)),STIMULUS_LEVEL=fast)
+UNIT_SLOW_STIMULUS := cmd_queue ddr5_model host_port ras regs
+UNIT_OPT_ARGS = $(if $(filter $(UNIT_SLOW_STIMULUS),$(1)),STIMULUS_LEVEL=slow)
 SIM_FLAGS = $(SIM_COMMON) -CFLAGS -std=c++17 -MAKEFLAGS "-f $(abspath $(UNIT_OPT_MK)) $(UNIT_OPT_ARGS)" --Mdir
 
 # The top-level builds take their optimization levels file by file from dv/tb/tb_top_opt.mk, which

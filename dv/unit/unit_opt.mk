@@ -5,12 +5,12 @@ OPT_SLOW = -O0
 OPT_GLOBAL = -O1
 
 # stimulus files
-# The initial block of a unit testbench holds its whole stimulus, and gcc spends most of a unit
+# The initial block of a unit testbench holds its whole stimulus, and gcc can spend most of a unit
 # build on it at -O1. A generated file that defines only processes of that initial block and the
 # evaluation dispatchers is compiled at the level of the slow files, with their precompiled header.
 # A file that also holds evaluation code of the design keeps the fast level. The files are told
 # apart by content, which needs each generated file to compile on its own (--output-groups 0).
-# STIMULUS_LEVEL=fast leaves the stimulus at the fast level.
+# Only STIMULUS_LEVEL=slow moves the stimulus files, and without it they keep the fast level.
 ifneq ($(filter $(VM_PREFIX)_vm_classes_%,$(VM_CLASSES_FAST)),)
 $(error the unit build groups its generated files, so the stimulus files cannot be told apart)
 endif
@@ -25,7 +25,7 @@ FNR == 1 { if (file != "" && initial && !other) print file; file = FILENAME; ini
 END { if (file != "" && initial && !other) print file }
 endef
 
-ifneq ($(STIMULUS_LEVEL),fast)
+ifeq ($(STIMULUS_LEVEL),slow)
 STIMULUS_OBJS := $(patsubst %.cpp,%.o,$(shell awk '$(STIMULUS_FILES)' $(addsuffix .cpp,$(VM_CLASSES_FAST))))
 endif
 
