@@ -897,7 +897,55 @@ Verilator's object builds go through ccache (``OBJCACHE``). The cache is ``$(BUI
 
 The top-level builds, plain and coverage, set the optimization of each generated file through ``dv/tb/tb_top_opt.mk``, which Verilator's generated makefile reads after its own (``-MAKEFLAGS``). The files that define the processes of the ``tb_top`` initial block hold every test task, and gcc took over an hour on them at -O1, so they are compiled at -O0 with the precompiled header of the slow files. The rest of the fast files, the controller among them, is compiled at -O1 and the slow files at -O0. The test task files are found by their content, so these builds compile each generated file on its own (``--output-groups 0``), and the build stops if it finds none. With the test task files at -O0 and the rest of the model at -O1, five tests on seed 1 (smoke, perf_seq_read, qos_share_read, qos_idle_return and rand_rw) took 52.6 s of CPU on the plain build against 302.9 s with all of the C++ at -O0, and every TEST and METRIC line was the same on both builds.
 
-The unit builds, plain and coverage, pass the levels to the generated makefile as ``OPT_FAST=-O1``, ``OPT_SLOW=-O0`` and ``OPT_GLOBAL=-O1``, so the evaluation code and the run-time library are compiled at -O1 and the constructors and initial blocks, which run once, at -O0. The scheduler and timing-engine testbenches are also built with ``--output-split-cfuncs 3000``. One generated initialization file of each did not finish in half an hour at -O1, so their coverage simulators were compiled at -O0. With the initialization files at -O0, no evaluation file of the scheduler's coverage build took more than 25 s at -O1. On seed 1 of the scheduler unit test the coverage simulator used 197 s of CPU at -O1 against 833 s at -O0, and the five seeds of the timing-engine unit test used 11 to 13 s each against 50 to 65 s. The scheduler run printed the same lines and wrote the same coverage data file at both levels.
+The unit builds, plain and coverage, take their levels file by file from ``dv/unit/unit_opt.mk`` in the same way. The evaluation code and the run-time library are compiled at -O1 and the constructors and initialization at -O0. The initial block of a unit testbench holds its whole stimulus, with every task call expanded in place, and Verilator writes it into files of its own. These files hold most of the fast C++ of several testbenches, 84 of 93 MB for the ecc testbench, 52 of 54 MB for the RAS manager's and 29 of 35 MB for the command queue's. A generated file that defines only processes of that initial block and the evaluation dispatchers is compiled at -O0 with the precompiled header of the slow files, as the test task files of ``tb_top`` are. A file that also holds evaluation code of the design stays at -O1. Where the stimulus computes expected values, it runs several times slower at -O0, so only the testbenches in ``UNIT_SLOW_STIMULUS`` of the Makefile compile it at -O0: the command queue, the DDR5 device model, the host port, the RAS manager and the register block. The coverage simulators of these five were built and run on seeds 1 to 3 at both levels. Every run passed at both levels, its log was the same apart from the time and memory lines, and its coverage data file was the same.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Coverage build, stimulus at -O1 (s of CPU)
+     - Stimulus at -O0 (s of CPU)
+     - One seed, stimulus at -O1 (s of CPU)
+     - Stimulus at -O0 (s of CPU)
+   * - ``cmd_queue``
+     - 308
+     - 175
+     - 34 to 36
+     - 30 to 34
+   * - ``ddr5_model``
+     - 129
+     - 65
+     - 0.3
+     - 0.6
+   * - ``host_port``
+     - 110
+     - 50
+     - 2.6 to 2.8
+     - 6.9 to 7.2
+   * - ``ras``
+     - 615
+     - 286
+     - 1.2 to 1.5
+     - 6.5 to 7.0
+   * - ``regs``
+     - 353
+     - 140
+     - 0.2
+     - 0.5 to 0.6
+   * - ``ecc``, kept at -O1
+     - 684
+     - 482
+     - 33 to 34
+     - 135 (seed 1)
+   * - ``qos_admit``, kept at -O1
+     - 74
+     - 71
+     - 28 to 31
+     - 244 and 247 (seeds 1 and 2)
+
+The stimulus of the scheduler, timing-engine and refresh testbenches was not run at -O0 and stays at -O1. The reference-model, read-return, init-and-power and PHY-interface testbenches have no file that holds only stimulus.
+
+The scheduler and timing-engine testbenches are also built with ``--output-split-cfuncs 3000``. One generated initialization file of each did not finish in half an hour at -O1, so their coverage simulators were compiled at -O0. With the initialization files at -O0, no evaluation file of the scheduler's coverage build took more than 25 s at -O1. On seed 1 of the scheduler unit test the coverage simulator used 197 s of CPU at -O1 against 833 s at -O0, and the five seeds of the timing-engine unit test used 11 to 13 s each against 50 to 65 s. The scheduler run printed the same lines and wrote the same coverage data file at both levels.
 
 Every job count follows the core count:
 
@@ -929,11 +977,11 @@ Every job count follows the core count:
      - 2
      - 8
    * - ``MUTANT_JOBS``, mutant rows at once, one compile job each
-     - half the cores, at least 1
-     - 1
+     - half the cores, at least 2
+     - 2
      - 4
 
-A mutant copy is built with the flags of the coverage build of its unit test, so it finds the unchanged objects in the cache and recompiles only the generated files that its change touches. The plain unit build of row 24 (``qs_cmd_queue.sv``) took 22.6 s of CPU with the cache filled by the unchanged build, against 129 s without the cache and with Verilator's grouping of generated files by job count, which unit builds used before. The wall-clock limit of a mutant's seed is five times the wall time of the unchanged test on that seed in ``coverage-unit-runs``, and at least 600 s. The limit only guards against a hang, because each unit testbench stops itself on its cycle watchdog. With the former fixed limit of 600 s, rows 55 and 56 (``qs_il_maint.sv``) timed out on seed 1 of the scheduler unit test on its -O0 coverage simulator, which takes longer than that on a loaded machine, so ``mutants`` failed on row 56. With the new limit and the -O1 simulator, row 56 was killed on seed 1 by the issue loop's checker (``a_urgent_refresh_served``), row 58 was killed on seed 1, and row 55 passed all three seeds, the first in 598 s of wall time, and keeps its waiver.
+A mutant copy is built with the flags of the coverage build of its unit test, so it finds the unchanged objects in the cache and recompiles only the generated files that its change touches. The plain unit build of row 24 (``qs_cmd_queue.sv``) took 22.6 s of CPU with the cache filled by the unchanged build, against 129 s without the cache and with Verilator's grouping of generated files by job count, which unit builds used before. The wall-clock limit of a mutant's seed is five times the wall time of the unchanged test on that seed in ``coverage-unit-runs``, and at least 600 s. The limit only guards against a hang, because each unit testbench stops itself on its cycle watchdog. With the former fixed limit of 600 s, rows 55 and 56 (``qs_il_maint.sv``) timed out on seed 1 of the scheduler unit test on its -O0 coverage simulator, which takes longer than that on a loaded machine, so ``mutants`` failed on row 56. With the new limit and the -O1 simulator, row 56 was killed on seed 1 by the issue loop's checker (``a_urgent_refresh_served``), row 58 was killed on seed 1, and row 55 passed all three seeds, the first in 598 s of wall time, and keeps its waiver. A mutant's seed runs with ``+verilator+error+limit+1``, so the simulator stops at its first ``%Error``, which kills the row whatever follows. Before, a run went on to the end of its test after a checker had fired, and a run that then passed the wall-clock limit would have counted as a time-out. No row of the last ``.ci/run`` did so. The unit and top-level tests of ``make coverage`` keep the raised error limit, because their verdicts and the known-failure list read the whole log.
 
 The windows of six tests were shortened where the measurement or check needed less. Each was run on the plain build on the seeds given, with all of the top-level C++ at -O0 at the time.
 
@@ -968,7 +1016,7 @@ The windows of six tests were shortened where the measurement or check needed le
 CPU time
 ~~~~~~~~
 
-The time of ``make ci`` on two cores is estimated from CPU time, as the sum of the user and system CPU of every part divided by two. The longest serial chain is the unit builds and runs followed by the mutant rows, which run one at a time on two cores. By the figures below it takes about 106 minutes, so the CPU total decides. The figures were taken on the shared eight-core machine under load averages of 11 to 17, which inflates CPU time somewhat. With the unit builds at one optimization level for all files and the scheduler and timing-engine coverage simulators at -O0, the estimate was about 183 minutes. With the levels above it is about 158 minutes, still over the 120 minutes that CI allows and well over the 75 minutes aimed at.
+The time of ``make ci`` on two cores is estimated, not measured. The parts were modelled in the Makefile's order and with its job counts on two cores, each core shared equally among the jobs that can run at that moment. A part's jobs take the CPU times below, a unit build its Verilator time on one thread and its compile on two, and a mutant row its build and then its runs on one thread. The model gives the time at which the last part ends. It shows that the old setting of one mutant row at a time on two cores left the mutants running alone on one core for the last 45 minutes, so the estimate of 145 minutes, which was half the CPU time, was short of the model's 164 minutes. With two rows at a time both cores stay busy to the end, and the estimate is half the CPU time.
 
 .. list-table::
    :header-rows: 1
@@ -977,48 +1025,40 @@ The time of ``make ci`` on two cores is estimated from CPU time, as the sum of t
      - Before (s of CPU)
      - After (s of CPU)
      - Source
-   * - ``lint``
-     - 71
-     - 71
-     - a ``.ci/run`` on an earlier tree, stopped before its end, and not changed since
-   * - ``elab``
-     - 171
-     - 171
-     - the same run
+   * - ``lint``, ``elab``
+     - 242
+     - 242
+     - a ``.ci/run`` on an earlier tree, not changed since
    * - ``formal``
      - 695
      - 695
-     - the same run
+     - the same run, split among the tasks by their wall times
    * - ``coverage-units``
-     - 3,446
-     - 3,611
-     - before, the same run with the cache of ``make ci``. After, the sum of the 14 unit builds, each made alone without a cache, so the run-time library (about 21 s) was compiled 14 times
-   * - ``coverage-top``
-     - 2,232
-     - 2,232
-     - the same run, not changed since
+     - 3,735
+     - 2,936
+     - the 14 unit builds, each made once at each setting on this machine, two at a time, with an object cache of its own for each setting, under load averages of 15 to 22 from other work
    * - ``coverage-unit-runs``
-     - about 3,150
-     - 1,075
-     - before, the runs of that ``.ci/run`` and three times seed 1 of the scheduler test at -O0 (833 s). After, the 46 runs on the builds above
-   * - ``coverage-top-runs``
-     - about 7,150
-     - about 7,150
-     - the 10,295 s of the ``coverage`` part of the last ``.ci/run`` on the tree before these changes, less the unit runs
+     - 1,122
+     - 1,144
+     - the 46 runs on those builds, with three seeds of 197 s for the scheduler and five of 12 s for the timing engine taken from the measurements above
+   * - ``coverage-top``, ``coverage-top-runs``
+     - 6,260
+     - 6,260
+     - the last ``.ci/run``, not changed
    * - ``mutants``
-     - about 5,000
-     - about 4,000
-     - estimated, not measured in full. The Verilator runs of the 59 rows took 1,833 s in the stopped run, and rows 55, 56 and 58 took 1,076 s here, 558 s of it for the three seeds of row 55
+     - 4,700
+     - about 4,720
+     - the last ``.ci/run``. After, the rows of the five testbenches above are charged the change of their seed-1 run
    * - total
-     - about 21,900
-     - about 19,000
+     - 16,754
+     - 15,996
      -
-   * - two cores
-     - about 183 min
-     - about 158 min
-     - total divided by two
+   * - two cores, model
+     - 164 min
+     - 135 min
+     -
 
-The top-level runs of ``coverage-top-runs`` are most of the total, and they go to the controller's evaluation code (78% of the samples of a profile of rand_rw on seed 1, on the coverage simulator of an earlier tree, against 4% in the testbench classes and under 2% in the covergroups). What remains to bring the total down is the simulation speed of that code. The scheduler's coverage build with its evaluation files at -O2 used 1,067 s of CPU against 736 s at -O1, and seed 1 of the scheduler unit test then used 169 s of CPU against 197 s. The same change to the top-level builds was not tried.
+The estimate remains over the 120 minutes that CI allows. A mutant row costs its Verilator run and the run of its unit test up to the kill. The copies of rows 12 and 24 compiled 12 and 6 generated files and found the others in the cache. Of 19 rows run with the present runner (rows 1 to 5, 10, 18, 24, 25, 31 to 34, 45, 46, 49, 50, 59 and 65), 17 were stopped by a check of the testbench and 2 by a bound checker, so stopping at the first ``%Error`` saved little there, and Verilator took 1.5 to 24 s of CPU for a row. An ecc row spends 152 s in Verilator, and the scheduler and register-block builds 139 s and 59 s. Most of that is the expanded stimulus of the testbench. In the ecc verilation, 52% of the time went to gate optimization and 22% to loop unrolling. A ``no_inline -task`` line in a Verilator control file would keep the tasks whole, but Verilator 5.052 refuses it ("Unsupported: no_inline for tasks"), so that would take the ``no_inline_task`` metacomment in the testbench sources. The top-level build and runs, 39% of the total, were not changed. A SymbiYosys run of ``host_wbuf`` with ``abc bmc3`` took 118 s of CPU against 158 s with ``smtbmc yices``, which was not adopted for the small gain.
 
 Running
 -------
