@@ -516,7 +516,7 @@ Every leaf selects its table with its own copies of the direction flop, one for 
 
 Each tree (``qs_sch_group_pick``) serves one bank group in a cycle. It selects the leaves of that group and looks up their bank among the group's four conditions by the 2-bit bank address, so no leaf reads a 64-bank vector. The key is the entry's ``urgent``, ``high`` and ``tier`` bits from the summary, then one rotation bit, set when the leaf index is below the index that last received a CAS (or ACT) in the group. A tie goes to the higher index, so entries of one key are served in descending index order from the last served entry, wrapping at the top. An escalated entry is therefore served within one pass over the escalated entries of its group. The rotation compare is split into the upper index bits and the lowest three, and both parts are registered per tree a cycle ahead from the last served index of the group that the tree serves next, so each leaf forms its rotation bit with one gate.
 
-The pick itself (``qs_sch_prio_pick``) finds the best level without a search over the levels. The scheduler gives each leaf's ``urgent``, ``high`` and ``tier`` bits, shared by all trees, as a thermometer of 15 bits (bit l set when the leaf's level is above l) and as two one-hot digits, one for ``urgent`` and ``high`` and one for ``tier``. Each tree ORs the thermometer bits of its valid leaves over balanced trees, which gives the thermometer of the best level directly. A leaf is at the best level when both of its digits equal those of the best level. The rotation bit then splits the marked leaves. The winner leaves through a tournament over the binary tree of the indexes: a node takes its upper half when that half holds a marked leaf with the rotation bit, or holds any marked leaf while the lower half has none with the rotation bit. The payload and the index therefore pass one select per level of that tree. The payload of leaf 0 is gated by its mark, so a tree that finds nothing gives a zero payload. A separate balanced tree over pairs of valid leaves gives ``found`` and, in the CAS trees, whether a second leaf is valid, which tells the adaptive page policy whether the winner was alone. Only the miss trees build the per-bank summary of their group. Every step grows with the logarithm of the leaf count.
+The pick itself (``qs_sch_prio_pick``) finds the best level without a search over the levels. The scheduler gives each leaf's ``urgent``, ``high`` and ``tier`` bits, shared by all trees, as a thermometer of 15 bits (bit l set when the leaf's level is above l) and as two one-hot digits, one for ``urgent`` and ``high`` and one for ``tier``. Each tree ORs the thermometer bits of its valid leaves over balanced trees, which gives the thermometer of the best level directly. A leaf is at the best level when both of its digits equal those of the best level. The rotation bit then splits the marked leaves. The winner leaves through a tournament over the binary tree of the indexes: a node takes its upper half when that half holds a marked leaf with the rotation bit, or holds any marked leaf while the lower half has none with the rotation bit. The payload and the index therefore pass one select per level of that tree. The payload of leaf 0 is gated by its mark, so a tree that finds nothing gives a zero payload. A separate balanced tree over pairs of valid leaves gives ``found`` and, in the CAS trees, whether a second leaf is valid, which tells the adaptive page policy whether the winner was alone. Only the miss trees build the per-bank summary of their group. Every step grows with the logarithm of the leaf count. Every balanced OR of stage one, in the picks and in the lowest-bank choice of the PRE winner, is one function of ``qs_sch_pkg`` as wide as the larger queue (128 leaves), whose zero padding synthesis removes.
 
 .. list-table::
    :header-rows: 1
@@ -540,7 +540,7 @@ The pick itself (``qs_sch_prio_pick``) finds the best level without a search ove
 
 A group that is not served in a cycle keeps its record from the previous cycle. A held CAS record is dropped when its entry's CAS issued, its bank is no longer ready for it, the batch turned or a hold covers its direction. A new record needs no such check, because the trees and the crossing pick look at the bank before they choose. A held miss record is dropped when its ACT issued, its bank is blocked or the batch turns. A CAS tree serves each group every second cycle. A CAS holds the other banks of its group for tCCD_L, and when that ends three or more cycles later it can end on either parity of the turn. The soon bit of the cycle before the CAS therefore also makes a bank ready in the cycle after it, so a winner is in place by the first legal cycle (with tCCD_L of 17 nCK the next RD of the group follows three cycles later, not four). Stage two still requires the legal bit, and a winner formed this way that is not yet ready only holds its group's record for a cycle. The crossing winner replaces its group's record unless that record is escalated and the crossing one is not.
 
-Every cycle each record is checked again against the current bank conditions, and only a record whose bank is ready leaves as a winner. The miss record becomes the ACT winner when its bank is closed and ACT ready, and the PRE winner when its bank is open and PRE ready. A bank that maintenance asks to close, that is open and whose PRE soon bit is set takes the PRE winner's place with the forced flag. While CTRL.HOLD is set, an open bank with PRE soon and no entry of either queue takes the place next, as an urgent PRE without the forced flag, so rows left open by the open-page policy close without waiting for a refresh. The per-bank queue bits behind it are registered from the summary, like the work bits of the maintenance choice. The CAS winner's row is the timing engine's open row of its bank, and its column and source come from the tree. The open rows of all banks are registered, and the row of each CAS winner is selected after the flops by the registered bank, because the bank of a new winner leaves the tree too late for the select. ``sch_il_cas_win`` therefore carries the same row in every cycle as a row registered with the record.
+Every cycle each record is checked again against the current bank conditions, and only a record whose bank is ready leaves as a winner. The miss record becomes the ACT winner when its bank is closed and ACT ready, and the PRE winner when its bank is open and PRE ready. A bank that maintenance asks to close, that is open and whose PRE soon bit is set takes the PRE winner's place with the forced flag. While CTRL.HOLD is set, an open bank with PRE soon and no entry of either queue takes the place next, as an urgent PRE without the forced flag, so rows left open by the open-page policy close without waiting for a refresh. The per-bank queue bits behind it are registered from the summary, like the work bits of the maintenance choice. The CAS winner's row is the timing engine's open row of its bank, and its column and source come from the tree. The open rows of all banks are registered, and the row of each CAS winner is selected after the flops by the registered bank, because the bank of a new winner leaves the tree too late for the select. The registered CAS record therefore has no row, and ``sch_il_cas_win`` carries the same row in every cycle as a row registered with the record.
 
 The page policy sets auto-precharge on the CAS winner: always when closed and never when open. When adaptive, it is set when the winner was the only CAS leaf of its group in that tree. An RMW RD never carries auto-precharge, and a crossing WR carries it only under the closed policy.
 

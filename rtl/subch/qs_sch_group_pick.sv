@@ -105,20 +105,14 @@ module qs_sch_group_pick
   // banks of the group that hold a leaf, ready or not, off the pick
   if (BANK_ANY) begin : g_bank_any
     for (genvar a = 0; a < NUM_BA; a++) begin : g_bank
-      localparam int unsigned SPAN_W = $clog2(N);
-      logic [SPAN_W:0][(1<<SPAN_W)-1:0] at_bank;
+      logic [OR_TREE_W-1:0] at_bank;
 
       always_comb begin
         at_bank = '0;
-        for (int unsigned e = 0; e < N; e++) at_bank[0][e] = member[e] && (leaf_ba[e] == BA_W'(unsigned'(a)));
-        for (int unsigned j = 1; j <= SPAN_W; j++) begin
-          for (int unsigned n = 0; n < ((1 << SPAN_W) >> j); n++) begin
-            at_bank[j][n] = at_bank[j-1][2*n] || at_bank[j-1][2*n+1];
-          end
-        end
+        for (int unsigned e = 0; e < N; e++) at_bank[e] = member[e] && (leaf_ba[e] == BA_W'(unsigned'(a)));
       end
 
-      assign bank_any[a] = at_bank[SPAN_W][0];
+      assign bank_any[a] = or_tree_any(at_bank, $clog2(N));
     end
   end else begin : g_no_bank_any
     assign bank_any = '0;

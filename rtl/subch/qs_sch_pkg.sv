@@ -21,6 +21,35 @@ package qs_sch_pkg;
   localparam int unsigned PRIO_W = 2;
   localparam int unsigned TIER_W = 3;
 
+  // Every balanced OR tree of stage one is this one function, on an array as wide as the larger
+  // table. A use gives the number of levels that its own width needs, and the nodes above them
+  // stay zero, so the loops unroll only as far as the use requires. Node n of level j is the OR
+  // of bits n * 2**j up to (n + 1) * 2**j - 1.
+  localparam int unsigned OR_TREE_LEVELS = $clog2((RQ_DEPTH > WQ_DEPTH) ? RQ_DEPTH : WQ_DEPTH);
+  localparam int unsigned OR_TREE_W = 1 << OR_TREE_LEVELS;
+
+  typedef logic [OR_TREE_LEVELS:0][OR_TREE_W-1:0] qs_sch_or_tree_t;
+
+  function automatic qs_sch_or_tree_t or_tree(logic [OR_TREE_W-1:0] bits, int unsigned levels);
+    qs_sch_or_tree_t node;
+    node = '0;
+    node[0] = bits;
+    for (int unsigned j = 1; j <= levels; j++) begin
+      for (int unsigned n = 0; n < (1 << (levels - j)); n++) node[j][n] = node[j-1][2*n] || node[j-1][2*n+1];
+    end
+    return node;
+  endfunction
+
+  // the root alone, folded in place, which simulates far faster than the whole array
+  function automatic logic or_tree_any(logic [OR_TREE_W-1:0] bits, int unsigned levels);
+    logic [OR_TREE_W-1:0] node;
+    node = bits;
+    for (int unsigned j = 1; j <= levels; j++) begin
+      for (int unsigned n = 0; n < (1 << (levels - j)); n++) node[n] = node[2*n] || node[2*n+1];
+    end
+    return node[0];
+  endfunction
+
   // stage one winners, one of each kind per bank group, registered
   typedef struct packed {
     logic              valid;

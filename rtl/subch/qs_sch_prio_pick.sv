@@ -1,4 +1,6 @@
-module qs_sch_prio_pick #(
+module qs_sch_prio_pick
+  import qs_sch_pkg::*;
+#(
     parameter int unsigned N = 96,
     parameter int unsigned LEVELS = 2,
     parameter int unsigned LEVEL_W = $clog2(LEVELS),
@@ -30,15 +32,9 @@ module qs_sch_prio_pick #(
     $error("LEVELS must be a power of two and LOW_W at most its width");
   end
 
-  function automatic logic any_level(logic [LEVELS-1:0] bits);
-    logic [LEVEL_W:0][LEVELS-1:0] node;
-    node = '0;
-    node[0] = bits;
-    for (int unsigned j = 1; j <= LEVEL_W; j++) begin
-      for (int unsigned n = 0; n < (LEVELS >> j); n++) node[j][n] = node[j-1][2*n] || node[j-1][2*n+1];
-    end
-    return node[LEVEL_W][0];
-  endfunction
+  if (SPAN > OR_TREE_W || LEVELS > OR_TREE_W) begin : g_bad_width
+    $error("N and LEVELS must fit the OR tree of the package");
+  end
 
   // A leaf's level is given as a thermometer (over[l] is set above level l) and as two one-hot
   // digits. The thermometer ORs over the valid leaves give every level above which a leaf waits,
@@ -48,17 +44,14 @@ module qs_sch_prio_pick #(
 
   for (genvar l = 0; l < LEVELS; l++) begin : g_over
     if (l + 1 < int'(LEVELS)) begin : g_tree
-      logic [SPAN_W:0][SPAN-1:0] hit;
+      logic [OR_TREE_W-1:0] hit;
 
       always_comb begin
         hit = '0;
-        for (int unsigned e = 0; e < N; e++) hit[0][e] = valid[e] && over[e][l];
-        for (int unsigned j = 1; j <= SPAN_W; j++) begin
-          for (int unsigned n = 0; n < (SPAN >> j); n++) hit[j][n] = hit[j-1][2*n] || hit[j-1][2*n+1];
-        end
+        for (int unsigned e = 0; e < N; e++) hit[e] = valid[e] && over[e][l];
       end
 
-      assign over_any[l] = hit[SPAN_W][0];
+      assign over_any[l] = or_tree_any(hit, SPAN_W);
     end else begin : g_top
       assign over_any[l] = 1'b0;
     end
@@ -75,9 +68,10 @@ module qs_sch_prio_pick #(
 
   always_comb begin
     for (int unsigned b = 0; b < LEVEL_W; b++) begin
-      logic [LEVELS-1:0] has_bit;
+      logic [OR_TREE_W-1:0] has_bit;
+      has_bit = '0;
       for (int unsigned l = 0; l < LEVELS; l++) has_bit[l] = best_hot[l] && ((l >> b) & 1) == 1;
-      best_level[b] = any_level(has_bit);
+      best_level[b] = or_tree_any(has_bit, LEVEL_W);
     end
   end
 
@@ -87,14 +81,16 @@ module qs_sch_prio_pick #(
 
   always_comb begin
     for (int unsigned u = 0; u < HIGH_LEVELS; u++) begin
-      logic [LEVELS-1:0] in_digit;
+      logic [OR_TREE_W-1:0] in_digit;
+      in_digit = '0;
       for (int unsigned l = 0; l < LEVELS; l++) in_digit[l] = best_hot[l] && (l / LOW_LEVELS == u);
-      best_high[u] = any_level(in_digit);
+      best_high[u] = or_tree_any(in_digit, LEVEL_W);
     end
     for (int unsigned t = 0; t < LOW_LEVELS; t++) begin
-      logic [LEVELS-1:0] in_digit;
+      logic [OR_TREE_W-1:0] in_digit;
+      in_digit = '0;
       for (int unsigned l = 0; l < LEVELS; l++) in_digit[l] = best_hot[l] && (l % LOW_LEVELS == t);
-      best_low_digit[t] = any_level(in_digit);
+      best_low_digit[t] = or_tree_any(in_digit, LEVEL_W);
     end
   end
 
@@ -102,8 +98,8 @@ module qs_sch_prio_pick #(
   logic [N-1:0] match_low;
 
   for (genvar e = 0; e < N; e++) begin : g_match
-    logic [LEVELS-1:0] high_hit;
-    logic [LEVELS-1:0] low_hit;
+    logic [OR_TREE_W-1:0] high_hit;
+    logic [OR_TREE_W-1:0] low_hit;
 
     always_comb begin
       high_hit = '0;
@@ -112,7 +108,7 @@ module qs_sch_prio_pick #(
       for (int unsigned t = 0; t < LOW_LEVELS; t++) low_hit[t] = level_low[e][t] && best_low_digit[t];
     end
 
-    assign match[e] = valid[e] && any_level(high_hit) && any_level(low_hit);
+    assign match[e] = valid[e] && or_tree_any(high_hit, LEVEL_W - LOW_W) && or_tree_any(low_hit, LOW_W);
     assign match_low[e] = match[e] && low[e];
   end
 
@@ -165,16 +161,9 @@ module qs_sch_prio_pick #(
 
   // found, and whether a second leaf is valid, over a balanced tree of pairs of valid leaves,
   // which is shallower than the tournament
-  logic [SPAN_W:0][SPAN-1:0] pair_any;
+  qs_sch_or_tree_t pair_any;
 
-  always_comb begin
-    pair_any = '0;
-    for (int unsigned e = 0; e < N; e++) pair_any[0][e] = valid[e];
-    for (int unsigned j = 1; j <= SPAN_W; j++) begin
-      for (int unsigned n = 0; n < (SPAN >> j); n++) pair_any[j][n] = pair_any[j-1][2*n] || pair_any[j-1][2*n+1];
-    end
-  end
-
+  assign pair_any = or_tree(OR_TREE_W'(valid), SPAN_W);
   assign found = pair_any[SPAN_W][0];
 
   if (MULTI) begin : g_multi

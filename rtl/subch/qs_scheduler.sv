@@ -86,6 +86,20 @@ module qs_scheduler
     cas_pay_t                pay;
   } cross_cas_pay_t;
 
+  // the registered CAS record, whose row is selected after the flops
+  typedef struct packed {
+    logic              valid;
+    logic [PRIO_W-1:0] prio;
+    logic [TIER_W-1:0] tier;
+    logic [ENT_W-1:0]  entry;
+    logic [BA_W-1:0]   ba;
+    logic              is_rd;
+    logic              any_batch;
+    logic              ap;
+    logic [COL_W-1:0]  col;
+    logic [SRC_W-1:0]  src;
+  } cas_rec_t;
+
   typedef struct packed {
     logic [BANK_GROUP_W-1:0] group;
     miss_pay_t               pay;
@@ -106,7 +120,7 @@ module qs_scheduler
   logic [NUM_BANKS-1:0] pre_urgent_q;
   logic [NUM_BANK_GROUPS-1:0][LEAF_W-1:0] last_cas_q;
   logic [NUM_BANK_GROUPS-1:0][LEAF_W-1:0] last_act_q;
-  qs_sch_cas_win_t [NUM_BANK_GROUPS-1:0] cas_win_q;
+  cas_rec_t [NUM_BANK_GROUPS-1:0] cas_win_q;
   qs_sch_act_win_t [NUM_BANK_GROUPS-1:0] miss_rec_q;
   qs_sch_act_win_t [NUM_BANK_GROUPS-1:0] act_win_q;
   qs_sch_pre_win_t [NUM_BANK_GROUPS-1:0] pre_win_q;
@@ -744,7 +758,7 @@ module qs_scheduler
     return writes ? ENT_W'(leaf) + ENT_W'(RQ_DEPTH) : ENT_W'(leaf);
   endfunction
 
-  qs_sch_cas_win_t [NUM_BANK_GROUPS-1:0] cas_win_d;
+  cas_rec_t [NUM_BANK_GROUPS-1:0] cas_win_d;
   qs_sch_act_win_t [NUM_BANK_GROUPS-1:0] miss_rec_d;
   qs_sch_act_win_t [NUM_BANK_GROUPS-1:0] act_win_d;
   qs_sch_pre_win_t [NUM_BANK_GROUPS-1:0] pre_win_d;
@@ -758,14 +772,12 @@ module qs_scheduler
 
   // lowest candidate bank of a group, over a balanced tree
   function automatic logic [BA_W:0] lowest_bank(logic [NUM_BA-1:0] candidate);
-    logic [BA_W:0][NUM_BA-1:0] node_any;
+    qs_sch_or_tree_t node_any;
     logic [BA_W:0][NUM_BA-1:0][BA_W-1:0] node_ba;
-    node_any = '0;
+    node_any = or_tree(OR_TREE_W'(candidate), BA_W);
     node_ba = '0;
-    node_any[0] = candidate;
     for (int unsigned j = 1; j <= BA_W; j++) begin
       for (int unsigned n = 0; n < (NUM_BA >> j); n++) begin
-        node_any[j][n] = node_any[j-1][2*n] || node_any[j-1][2*n+1];
         node_ba[j][n] = node_any[j-1][2*n] ? node_ba[j-1][2*n] : node_ba[j-1][2*n+1];
         node_ba[j][n][j-1] = !node_any[j-1][2*n];
       end
@@ -783,7 +795,7 @@ module qs_scheduler
   always_comb begin
     cross_cas_pay_t cross_cas_rec;
     cross_miss_pay_t cross_miss_rec;
-    qs_sch_cas_win_t cross_cas_win;
+    cas_rec_t cross_cas_win;
     qs_sch_act_win_t cross_miss_win;
 
     cross_cas_rec = cross_cas_pay_t'(cross_cas_bits);
@@ -813,10 +825,10 @@ module qs_scheduler
     miss_seen_d = miss_seen_q;
 
     for (int unsigned g = 0; g < NUM_BANK_GROUPS; g++) begin
-      qs_sch_cas_win_t cas_held;
-      qs_sch_cas_win_t cas_tree;
-      qs_sch_cas_win_t cas_base;
-      qs_sch_cas_win_t cas_next;
+      cas_rec_t cas_held;
+      cas_rec_t cas_tree;
+      cas_rec_t cas_base;
+      cas_rec_t cas_next;
       qs_sch_act_win_t miss_held;
       qs_sch_act_win_t miss_tree;
       qs_sch_act_win_t miss_base;
@@ -897,7 +909,6 @@ module qs_scheduler
 
       cas_win_d[g] = cas_next;
       cas_win_d[g].valid = cas_next.valid && !batch_turn;
-      cas_win_d[g].row = '0;
 
       // miss record, held until its ACT issues or its bank changes
       miss_held = miss_rec_q[g];
@@ -1010,8 +1021,19 @@ module qs_scheduler
 
   always_comb begin
     for (int unsigned g = 0; g < NUM_BANK_GROUPS; g++) begin
-      sch_il_cas_win[g] = cas_win_q[g];
-      sch_il_cas_win[g].row = open_row_q[{BANK_GROUP_W'(g), cas_win_q[g].ba}];
+      sch_il_cas_win[g] = '{
+          valid: cas_win_q[g].valid,
+          prio: cas_win_q[g].prio,
+          tier: cas_win_q[g].tier,
+          entry: cas_win_q[g].entry,
+          ba: cas_win_q[g].ba,
+          is_rd: cas_win_q[g].is_rd,
+          any_batch: cas_win_q[g].any_batch,
+          ap: cas_win_q[g].ap,
+          row: open_row_q[{BANK_GROUP_W'(g), cas_win_q[g].ba}],
+          col: cas_win_q[g].col,
+          src: cas_win_q[g].src
+      };
     end
   end
   assign sch_il_act_win = act_win_q;
