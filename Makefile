@@ -220,7 +220,7 @@ synth:
 PNR_UNITS ?= qs_init_power qs_qos_admit qs_regs qs_host_port qs_read_return qs_ras qs_ecc_dec qs_cmd_queue qs_timing_engine qs_scheduler qs_refresh_rh qs_phy_if qs_issue_loop
 PNR_PARAMS_qs_cmd_queue ?= READ_DEPTH 8 WRITE_DEPTH 8
 PNR_PARAMS_qs_read_return ?= BANK_ENTRIES 32
-PNR_PARAMS_qs_scheduler ?= READ_DEPTH 12 WRITE_DEPTH 12
+PNR_PARAMS_qs_scheduler ?= READ_DEPTH 8 WRITE_DEPTH 8
 PNR_PARAMS_qs_ras ?= RECORD_DEVS 3
 PNR_PARAMS_qs_refresh_rh ?= HAMMER_BANKS 16
 PNR_PARAMS_qs_phy_if ?= WR_DEPTH 16 TAG_DEPTH 16 DATA_DEVS 5

@@ -88,11 +88,11 @@ Every figure below comes from ``make synth UNIT=<unit>`` at full size, with WNS 
      - not recorded
      - the tree, also in ``make synth UNIT=qs_ddrc``
    * - qs_scheduler
-     - 176567
+     - 174517
      - 0
-     - 0.2, TNS 0.0
-     - ``il_sch_issue[151]`` (the entry of the previous CAS, which masks its leaf) through the miss trees to ``sch_il_pre_win[75]``
-     - the tree
+     - 28.0, TNS 0.0
+     - ``il_sch_issue[151]`` (the entry of the previous CAS, which masks its leaf) through the miss trees to ``sch_il_pre_win[65]``
+     - the tree, except that the OR function giving only the root returned the whole node array
    * - qs_timing_engine
      - 39782
      - 0
@@ -162,7 +162,13 @@ Every figure below comes from ``make synth UNIT=<unit>`` at full size, with WNS 
 
 Later runs of the same ECC sources gave 111,572 cells for ``qs_ecc`` (in ``make synth UNIT=qs_ddrc``) and 93,399 for ``qs_ecc_rd``, with the same WNS, for a cause not looked into. The mapping alone can move a path by about 300 ps, as the worst path of ``qs_read_return`` had 1012.7 ps before its ``BANK_ENTRIES`` parameter, which leaves the logic unchanged.
 
-``qs_scheduler`` meets its slack budget by 0.2 ps and misses its cell budget. ``make synth UNIT=qs_scheduler`` has run at full size on eleven versions of the unit since stage one was rebuilt, and the fewest cells were 118,223 (WNS -2203.2 ps), on the second. The last two versions wrote stage one in logarithmic depth: each leaf's level comes as a thermometer, a leaf matches the best level by its two digits, the index and payload leave through one select per level of the index tree, the PRE priority loops and the work and high-work gathers are balanced selects or reductions, each miss candidate looks up its bank before the choice among candidates, and the row of the CAS winner is selected after the flops from registered open rows. The first of them gave 175,767 cells and -66.5 ps (TNS -446.7 ps), the second the figure of the table, against 171,558 cells and -270.6 ps on the sources before them. Of the worst path, 537 ps lie between the input (after its quarter-period input delay) and the tree, 1120 ps in the miss tree and 415 ps in the miss record and the choice of the PRE winner, so a margin of 0.2 ps will not survive placement. The cells lie mostly in the pick trees and in the rest of the unit (about 57,000, of which about 12,000 decode the banks of the 160 entries into 64 work bits), and the 100,000 budget needs an architectural change. The worst hold slack at BC before placement is -70.0 ps, which the layout repairs. The row of ``sch_il_cas_win`` now leaves through a four-way select after its flops, and ``qs_issue_loop`` has not been synthesized again with it.
+``qs_scheduler`` meets its slack budget by 28.0 ps and misses its cell budget. ``make synth UNIT=qs_scheduler`` has run at full size on twelve versions of the unit since stage one was rebuilt, and the fewest cells were 118,223 (WNS -2203.2 ps), on the second. The last three versions wrote stage one in logarithmic depth: each leaf's level comes as a thermometer, a leaf matches the best level by its two digits, the index and payload leave through one select per level of the index tree, the PRE priority loops and the work and high-work gathers are balanced selects or reductions, each miss candidate looks up its bank before the choice among candidates, and the row of the CAS winner is selected after the flops from registered open rows. The first of them gave 175,767 cells and -66.5 ps (TNS -446.7 ps) and the second 176,567 cells and 0.2 ps, against 171,558 cells and -270.6 ps on the sources before them. The third, in which every balanced OR of stage one is one function of ``qs_sch_pkg`` and the registered CAS record has no row field, gave the figure of the table, 2050 cells fewer than the second. Of its worst path, 504 ps lie between the input (after its quarter-period input delay) and the tree, 200 ps of them in the buffers that spread the input bit, 1146 ps in the miss tree and 395 ps in the miss record and the choice of the PRE winner, so a margin of 28.0 ps will not survive placement. The cells lie mostly in the pick trees and in the rest of the unit (about 57,000, of which about 12,000 decode the banks of the 160 entries into 64 work bits), and the 100,000 budget needs an architectural change. The worst hold slack at BC before placement is -70.0 ps, which the layout repairs.
+
+The tree differs from the third version in one function: the OR that gives only the root folds its bits in place instead of building the whole node array, because the array made the scheduler's unit test about three times slower in Verilator. The tree has not been synthesized at full size. Yosys proves the picks of both forms equal to the picks before the shared function, as described below.
+
+The picks of the tree were proved equal to the picks before the shared OR function, with the Yosys passes ``equiv_make``, ``equiv_simple`` and ``equiv_induct`` over two steps on the flattened modules, at small sizes: ``qs_sch_prio_pick`` with 8 leaves and 4 levels, 6 leaves and 2 levels (the crossing picks), and 12 leaves and 32 levels, ``qs_sch_group_pick`` with 16 leaves served over four bank groups and with 12 leaves over two, and the lowest-bank choice of the PRE winner at four banks. A prio pick with one AND changed into an OR fails the same proof with three unproven points. Handing each pick the key and letting it form the thermometer and the digits itself was proved equal in the same way, and was not taken, because synthesis keeps every tree as a module of its own, so the 12 trees would each repeat the recoding of the 96 leaves that the scheduler now forms once, and no synthesis has shown its slack.
+
+``qs_issue_loop`` was synthesized again on the tree, after the row of ``sch_il_cas_win`` moved behind a four-way select after the scheduler's flops, and gave the figures of the table unchanged, because its input delay stands for that select. Bit 688 of the loop line is the ``is_rd`` bit of bank group 14. Timed with OpenSTA alone on the same netlist and constraints, without the flow's wire settings, the row bits reach only the command slot registers (``il_phy_slots``), with 908.4 ps of arrival and 1858.2 ps of slack, and the worst path from the bank bits of the record arrives at ``te_all_idle`` after 1810.7 ps.
 
 Loop chains outside the scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -244,7 +250,7 @@ Layout sizes
 A unit past 40,000 cells is laid out at a reduced size, which ``UNIT_PARAMS`` passes to the flow's ``VERILOG_TOP_PARAMS`` and ``make pnr`` takes from ``PNR_PARAMS_<unit>`` in the Makefile. Only a parameter of the unit's own module can set it, because ``VERILOG_TOP_PARAMS`` reaches the top module of the run and nothing else. The top level uses every default.
 
 - ``qs_cmd_queue`` goes with 8 read and 8 write entries (``READ_DEPTH`` and ``WRITE_DEPTH``, ``RQ_DEPTH`` and ``WQ_DEPTH`` by default).
-- ``qs_scheduler`` goes with 12 read and 12 write entries (the same parameters) and keeps every bank and bank group. Its port entry numbers keep the full layout, with writes from ``RQ_DEPTH`` on.
+- ``qs_scheduler`` goes with 8 read and 8 write entries (the same parameters) and keeps every bank and bank group. Its port entry numbers keep the full layout, with writes from ``RQ_DEPTH`` on. The registered open rows of the 64 banks do not shrink with the depth, so 12 entries of each kind came to 42,152 cells.
 - ``qs_ras`` goes with ``RECORD_DEVS`` at 3 (10 by default), which keeps the marking records of devices 0 to 2 of each subchannel and rank, 12 of the 40, and ties the others off. ``SCRUB_ROW_W`` (``ROW_W`` by default) can narrow the scrub row address.
 - ``qs_phy_if`` goes with 16 write bursts and 16 read tags in flight (``WR_DEPTH`` and ``TAG_DEPTH``, 64 by default) and ``DATA_DEVS`` at 5 (``NUM_DEV`` by default). Neither depth changes the 640-bit burst datapath, most of its area. ``DATA_DEVS`` therefore keeps the data of devices 0 to 4 and masks the others to zero, which synthesis removes. The ports and the write-burst RAM keep their full width.
 - ``qs_read_return`` goes with 32 entries in each reorder-buffer bank (``BANK_ENTRIES``, ``ROB_DEPTH`` by default). Its macros stay the same, because a bank of 32 words still takes whole ``fakeregfile_64x64`` macros.
@@ -253,7 +259,7 @@ A unit past 40,000 cells is laid out at a reduced size, which ``UNIT_PARAMS`` pa
 
 ``qs_ecc`` (whose RS(80,64) code fixes the encoder and syndrome trees) and ``qs_ecc_rd`` have no such parameter. ``PNR_UNITS`` lists ``qs_ecc_dec`` instead, which fits whole.
 
-Yosys proves with ``equiv_simple`` and ``equiv_induct`` that the parameters of ``qs_read_return``, ``qs_phy_if``, ``qs_scheduler`` and ``qs_issue_loop`` leave the logic at the default size as it was before them, with the macros as black boxes and the read data of the write-burst RAM of ``qs_phy_if`` as one input shared by both sides. For ``qs_issue_loop`` ``equiv_struct`` runs first and the induction covers one step, because over the flat module it ran out of memory at 3.9 GB. ``qs_refresh_rh`` was proved flattened, with its RAMs mapped to flops, on all 69,859 equivalence points. ``qs_ras`` and ``qs_cmd_queue`` have no such proof. The unit testbenches build only the default sizes, so no simulation runs a reduced size.
+Yosys proves with ``equiv_simple`` and ``equiv_induct`` that the parameters of ``qs_read_return``, ``qs_phy_if``, ``qs_scheduler`` and ``qs_issue_loop`` leave the logic at the default size as it was before them, with the macros as black boxes and the read data of the write-burst RAM of ``qs_phy_if`` as one input shared by both sides. For ``qs_issue_loop`` ``equiv_struct`` runs first and the induction covers one step, because over the flat module it ran out of memory at 3.9 GB. ``qs_refresh_rh`` was proved flattened, with its RAMs mapped to flops, on all 69,859 equivalence points. The proof of ``qs_scheduler`` was made on the sources of its time and cannot be repeated on the tree, because stage one has been rewritten since the parameters were added, so the scheduler's layout size has no such proof now. ``qs_ras`` and ``qs_cmd_queue`` have no such proof. The unit testbenches build only the default sizes, so no simulation runs a reduced size.
 
 The layout sizes give the following figures with ``make synth UNIT=<unit> UNIT_PARAMS="<parameters>"``:
 
@@ -275,12 +281,12 @@ The layout sizes give the following figures with ``make synth UNIT=<unit> UNIT_P
      - not recorded
      - the tree
    * - qs_scheduler
-     - ``READ_DEPTH 12 WRITE_DEPTH 12``
-     - 42152
+     - ``READ_DEPTH 8 WRITE_DEPTH 8``
+     - 35263
      - 0
-     - 498.5
-     - ``il_sch_issue[156]`` through the miss trees to ``sch_il_pre_win[66]``
-     - the tree, past the 40,000 cells of one layout run because the registered open rows do not shrink with the depth
+     - 568.5
+     - ``il_sch_issue[145]`` (a bank-group bit of the previous CAS) to the auto-precharge bit of a CAS record (``sch_il_cas_win[122]``)
+     - the tree
    * - qs_ras
      - ``RECORD_DEVS 3``
      - 27799
