@@ -164,7 +164,7 @@ Later runs of the same ECC sources gave 111,572 cells for ``qs_ecc`` (in ``make 
 
 ``qs_scheduler`` meets its slack budget by 28.0 ps and misses its cell budget. ``make synth UNIT=qs_scheduler`` has run at full size on twelve versions of the unit since stage one was rebuilt, and the fewest cells were 118,223 (WNS -2203.2 ps), on the second. The last three versions wrote stage one in logarithmic depth: each leaf's level comes as a thermometer, a leaf matches the best level by its two digits, the index and payload leave through one select per level of the index tree, the PRE priority loops and the work and high-work gathers are balanced selects or reductions, each miss candidate looks up its bank before the choice among candidates, and the row of the CAS winner is selected after the flops from registered open rows. The first of them gave 175,767 cells and -66.5 ps (TNS -446.7 ps) and the second 176,567 cells and 0.2 ps, against 171,558 cells and -270.6 ps on the sources before them. The third, in which every balanced OR of stage one is one function of ``qs_sch_pkg`` and the registered CAS record has no row field, gave the figure of the table, 2050 cells fewer than the second. Of its worst path, 504 ps lie between the input (after its quarter-period input delay) and the tree, 200 ps of them in the buffers that spread the input bit, 1146 ps in the miss tree and 395 ps in the miss record and the choice of the PRE winner, so a margin of 28.0 ps will not survive placement. The cells lie mostly in the pick trees and in the rest of the unit (about 57,000, of which about 12,000 decode the banks of the 160 entries into 64 work bits), and the 100,000 budget needs an architectural change. The worst hold slack at BC before placement is -70.0 ps, which the layout repairs.
 
-The tree differs from the third version in one function: the OR that gives only the root folds its bits in place instead of building the whole node array, because the array made the scheduler's unit test about three times slower in Verilator. The tree has not been synthesized at full size. Yosys proves the picks of both forms equal to the picks before the shared function, as described below.
+The tree differs from the third version in one function: the OR that gives only the root folds its bits in place instead of building the whole node array, because with the array seed 1 of the scheduler's unit test took 344 s of CPU time in Verilator, against 113 s before the shared function and 141 s with the root folded in place, on a machine that ran other jobs. The tree has not been synthesized at full size. Yosys proves the picks of both forms equal to the picks before the shared function, as described below.
 
 The picks of the tree were proved equal to the picks before the shared OR function, with the Yosys passes ``equiv_make``, ``equiv_simple`` and ``equiv_induct`` over two steps on the flattened modules, at small sizes: ``qs_sch_prio_pick`` with 8 leaves and 4 levels, 6 leaves and 2 levels (the crossing picks), and 12 leaves and 32 levels, ``qs_sch_group_pick`` with 16 leaves served over four bank groups and with 12 leaves over two, and the lowest-bank choice of the PRE winner at four banks. A prio pick with one AND changed into an OR fails the same proof with three unproven points. Handing each pick the key and letting it form the thermometer and the digits itself was proved equal in the same way, and was not taken, because synthesis keeps every tree as a module of its own, so the 12 trees would each repeat the recoding of the 96 leaves that the scheduler now forms once, and no synthesis has shown its slack.
 
