@@ -6,8 +6,8 @@ build=$(realpath -m "$1")
 root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts}"
 
-# the cells of every netlist are written inline from the functions of the flow's WC
-# libraries, because Icarus spends most of its memory on cell instances, and
+# the combinational cells of every netlist are written inline from the functions of the
+# flow's WC libraries, because Icarus spends most of its memory on cell instances, and
 # GATE_CELLS=modules uses the cell modules generated from the same functions instead
 libs=$(cd "$root" && QS_ROOT=$root UNIT=qs_ecc_enc UNIT_FILES= WORK_HOME=$build/gate/flow MAKEFLAGS= \
   make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" print-WC_LIB_FILES |
@@ -20,8 +20,26 @@ flatten() {
   if [[ ${GATE_CELLS:-inline} == modules ]]; then
     cat "$root/dv/gate/asap7_cells.v" "$@" > "$output"
   else
-    "$root/scripts/gen_cell_models.py" --flatten "$@" -- "$output" "${libs[@]}"
+    "$root/scripts/gen_cell_models.py" --sequential-modules --flatten "$@" -- "$output" "${libs[@]}"
   fi
+}
+
+# iverilog runs from a copy of its base folder whose vvp.conf drops the nodangle functor, because
+# nodangle compares the event of every flop with all others on the same clock net and took hours
+mkdir -p "$build/gate"
+echo 'module empty; endmodule' > "$build/gate/empty.v"
+IVERILOG_ICONFIG=$build/gate/iconfig.txt iverilog -o /dev/null "$build/gate/empty.v" 2> /dev/null ||
+  { echo "FAIL gate: iverilog does not run"; exit 1; }
+ivl_home=$(sed -n 's/^basedir://p' "$build/gate/iconfig.txt")
+[[ -f $ivl_home/vvp.conf ]] || { echo "FAIL gate: no vvp.conf in the Icarus base folder '$ivl_home'"; exit 1; }
+ivl_base=$build/gate/ivl
+rm -rf "$ivl_base"
+mkdir -p "$ivl_base"
+ln -s "$ivl_home"/* "$ivl_base"/
+rm "$ivl_base/vvp.conf"
+grep -v '^functor:nodangle$' "$ivl_home/vvp.conf" > "$ivl_base/vvp.conf"
+compile() {
+  iverilog -B "$ivl_base" -g2012 "$@"
 }
 
 netlist() {
@@ -36,7 +54,6 @@ for unit in qs_ecc_enc qs_init_power; do
   fi
 done
 
-mkdir -p "$build/gate"
 cd "$root"
 status=0
 flatten "$build/gate/enc_netlist.v" "$(netlist qs_ecc_enc)" || { echo "FAIL gate enc: netlist not flattened"; exit 1; }
@@ -44,14 +61,14 @@ flatten "$build/gate/init_power_netlist.v" "$(netlist qs_init_power)" ||
   { echo "FAIL gate init_power: netlist not flattened"; exit 1; }
 
 # the encoder netlist against the galois codewords
-iverilog -g2012 -o "$build/gate/enc.vvp" -s tb_gate_enc "$build/gate/enc_netlist.v" dv/gate/tb_gate_enc.sv \
+compile -o "$build/gate/enc.vvp" -s tb_gate_enc "$build/gate/enc_netlist.v" dv/gate/tb_gate_enc.sv \
   > "$build/gate/enc_build.log" 2>&1 ||
   { tail -n 20 "$build/gate/enc_build.log"; exit 1; }
 vvp -n "$build/gate/enc.vvp" +vectors=dv/tests/cases/ecc_codewords.txt | tee "$build/gate/enc.log"
 grep -q '^PASS gate enc' "$build/gate/enc.log" || status=1
 
 # init and power from unknown state through reset
-iverilog -g2012 -o "$build/gate/init_power.vvp" -s tb_gate_init_power rtl/pkg/qs_pkg.sv \
+compile -o "$build/gate/init_power.vvp" -s tb_gate_init_power rtl/pkg/qs_pkg.sv \
   "$build/gate/init_power_netlist.v" dv/gate/tb_gate_init_power.sv > "$build/gate/init_power_build.log" 2>&1 ||
   { tail -n 20 "$build/gate/init_power_build.log"; exit 1; }
 vvp -n "$build/gate/init_power.vvp" | tee "$build/gate/init_power.log"
@@ -93,7 +110,7 @@ wait_for_memory() {
 for bench in ${GATE_BENCHES:-reset smoke}; do
   wait_for_memory
   if ! (ulimit -v $limit_kb; /usr/bin/time -f '%e %M' -o "$build/gate/${bench}_build.time" \
-    iverilog -g2012 -I dv/gate -o "$build/gate/$bench.vvp" -s "tb_gate_$bench" rtl/pkg/qs_pkg.sv \
+    iverilog -B "$ivl_base" -g2012 -I dv/gate -o "$build/gate/$bench.vvp" -s "tb_gate_$bench" rtl/pkg/qs_pkg.sv \
     "$ddrc_netlist" dv/gate/fakeregfile_64x64.v "dv/gate/tb_gate_$bench.sv") > "$build/gate/${bench}_build.log" 2>&1; then
     tail -n 20 "$build/gate/${bench}_build.log"
     echo "FAIL gate $bench: netlist did not compile"
