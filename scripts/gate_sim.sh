@@ -6,8 +6,8 @@ build=$(realpath -m "$1")
 root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts}"
 
-# the combinational cells of every netlist are written inline from the functions of the
-# flow's WC libraries, because Icarus spends most of its memory on cell instances, and
+# the cells of every netlist become UDPs and small modules written from the functions of
+# the flow's WC libraries, because Icarus spends most of its memory on cell instances, and
 # GATE_CELLS=modules uses the cell modules generated from the same functions instead
 libs=$(cd "$root" && QS_ROOT=$root UNIT=qs_ecc_enc UNIT_FILES= WORK_HOME=$build/gate/flow MAKEFLAGS= \
   make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" print-WC_LIB_FILES |
@@ -20,7 +20,7 @@ flatten() {
   if [[ ${GATE_CELLS:-inline} == modules ]]; then
     cat "$root/dv/gate/asap7_cells.v" "$@" > "$output"
   else
-    "$root/scripts/gen_cell_models.py" --sequential-modules --flatten "$@" -- "$output" "${libs[@]}"
+    "$root/scripts/gen_cell_models.py" --instances --flatten "$@" -- "$output" "${libs[@]}"
   fi
 }
 

@@ -2,17 +2,21 @@
 """Write Verilog cell models from Liberty cell functions.
 
 usage: gen_cell_models.py OUTPUT LIBERTY...
-       gen_cell_models.py --flatten NETLIST... -- OUTPUT LIBERTY...
+       gen_cell_models.py [--instances] --flatten NETLIST... -- OUTPUT LIBERTY...
 
 Every cell becomes a module of continuous assigns, and every ff, latch or
 statetable group an always block, so unknown values spread by the Verilog
 operators alone.  With --flatten every cell instance of the netlists is
 written inline into the module that holds it, from the same functions, and
-the other instances and all nets are kept.
+the other instances and all nets are kept.  With --instances as well, each
+output of a combinational cell becomes an instance of a UDP whose table holds
+the same operators evaluated on 0, 1 and x, and a sequential cell an instance
+of a module that holds its inline form.
 """
 
 import argparse
 import gzip
+import itertools
 import re
 import sys
 
@@ -403,8 +407,50 @@ class Cell:
 IDENTIFIER = re.compile(r"(?<!')\b([A-Za-z_][A-Za-z0-9_]*)\b")
 
 
-def inline(cell, number, connections):
-    """The cell's functions written into its parent, on the instance's nets."""
+class Level:
+    """A 0, 1 or unknown (None) value under the Verilog bitwise operators."""
+
+    def __init__(self, value):
+        self.value = value
+
+    def __invert__(self):
+        return Level(None if self.value is None else 1 - self.value)
+
+    def __and__(self, other):
+        if 0 in (self.value, other.value):
+            return Level(0)
+        return Level(1 if self.value == other.value == 1 else None)
+
+    def __or__(self, other):
+        if 1 in (self.value, other.value):
+            return Level(1)
+        return Level(0 if self.value == other.value == 0 else None)
+
+    def __xor__(self, other):
+        if None in (self.value, other.value):
+            return Level(None)
+        return Level(self.value ^ other.value)
+
+
+def primitive(name, output, inputs, value):
+    """A combinational UDP whose table is the expression evaluated on 0, 1 and x."""
+    code = value.replace("1'b0", 'Level(0)').replace("1'b1", 'Level(1)')
+    lines = [f"primitive {name} ({output}, {', '.join(inputs)});", f"  output {output};",
+             f"  input {', '.join(inputs)};", "  table"]
+    for row in itertools.product('01x', repeat=len(inputs)):
+        values = {pin: Level(None if level == 'x' else int(level)) for pin, level in zip(inputs, row)}
+        result = eval(code, {'Level': Level}, values).value
+        lines.append(f"    {' '.join(row)} : {'x' if result is None else result};")
+    lines += ["  endtable", "endprimitive"]
+    return '\n'.join(lines)
+
+
+def inline(cell, number, connections, primitives=None):
+    """The cell's functions written into its parent, on the instance's nets.
+
+    With primitives given, an output that is a function of the inputs alone becomes an
+    instance of a UDP, which Icarus holds as one table where an expression takes a gate
+    and a net for every operator, and the UDP is added to primitives."""
     unknown = "1'bx"
     names = {pin: f"({connections.get(pin) or unknown})" for pin in cell.inputs}
     for state in cell.state:
@@ -457,7 +503,15 @@ def inline(cell, number, connections):
             if len(states) > 1 and states[1] in used:
                 lines.append(f"  wire {names[states[1]]} = ~{names[state]};")
     for name, value in cell.assigns:
-        if connections.get(name):
+        if not connections.get(name):
+            continue
+        pins = [pin for pin in cell.inputs if pin in IDENTIFIER.findall(value)]
+        if primitives is not None and pins and set(IDENTIFIER.findall(value)) <= set(cell.inputs):
+            udp = f"{cell.name}__{name}"
+            primitives.setdefault(udp, (name, pins, value))
+            terminals = [connections[name]] + [connections.get(pin) or unknown for pin in pins]
+            lines.append(f"  {udp} ({', '.join(terminals)});")
+        else:
             lines.append(f"  assign {connections[name]} = {substitute(value)};")
     return lines
 
@@ -467,9 +521,10 @@ ATTRIBUTE = re.compile(r'^\s*\(\*.*\*\)\s*$')
 PIN = re.compile(r'^\s*\.(\w+)\((.*)\),?\s*$')
 
 
-def flatten(netlists, cells, output, sequential_modules=False):
+def flatten(netlists, cells, output, instances=False):
     count = 0
     kept = set()
+    primitives = {} if instances else None
     for path in netlists:
         with open(path) as netlist:
             lines = iter(netlist)
@@ -495,14 +550,16 @@ def flatten(netlists, cells, output, sequential_modules=False):
                 # Icarus finds each signal that an always block reads by a linear search of
                 # the block's scope, so a flop written into a large flat module costs time in
                 # proportion to the module, and a sequential cell keeps a module of its own
-                if sequential_modules and cell.sequential:
+                if instances and cell.sequential:
                     output.write(''.join(instance))
                     kept.add(cell.name)
                 else:
-                    output.write('\n'.join(inline(cell, count, connections)) + '\n')
+                    output.write('\n'.join(inline(cell, count, connections, primitives)) + '\n')
                 count += 1
     for name in sorted(kept):
         output.write('\n' + wrapped(cells[name]) + '\n')
+    for name, (pin, pins, value) in sorted((primitives or {}).items()):
+        output.write('\n' + primitive(name, pin, pins, value) + '\n')
     return count
 
 
@@ -535,7 +592,7 @@ def read_cells(paths):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--flatten', nargs='+', metavar='NETLIST', default=[])
-    parser.add_argument('--sequential-modules', action='store_true')
+    parser.add_argument('--instances', action='store_true')
     parser.add_argument('output')
     parser.add_argument('liberty', nargs='+')
     options = parser.parse_args()
@@ -543,8 +600,8 @@ def main():
     with open(options.output, 'w') as handle:
         handle.write("// generated by scripts/gen_cell_models.py from the Liberty functions, do not edit\n")
         if options.flatten:
-            count = flatten(options.flatten, cells, handle, options.sequential_modules)
-            print(f"{count} cell instances written inline", file=sys.stderr)
+            count = flatten(options.flatten, cells, handle, options.instances)
+            print(f"{count} cell instances written", file=sys.stderr)
             return
         handle.write("`timescale 1ns / 1ps\n\n")
         for name in sorted(cells):
