@@ -217,7 +217,110 @@ The run took 3580 s of wall time, 952 s of it in ``qs_cmd_queue``, and its cell 
 
 The worst endpoints of the full timing are asynchronous pins of ``qs_host_port`` and the ``pready`` output, reached through the unbuffered reset net. Without them the worst paths lie inside ``qs_scheduler``, from ``cas_phase_q`` to ``sch_il_cas_win[422]`` (-304.3 ps) and to ``sch_il_pre_win[71]`` (-295.5 ps), and no phase flop reaches the leaves or records of the present scheduler. No failing path between units was found, but the report was read only as far as the scheduler's endpoints. The whole design has no budget of its own and misses the clock because ``qs_scheduler`` does.
 
-Not run: ``make synth UNIT=qs_ddrc`` on the sources in the tree or with the reset budget, the hold check at BC on the whole design, and a flat synthesis. The whole design therefore has no ``RESET`` line yet. The reset budget was tried on a hand-written netlist of the synchronizer and two units, where the recovery paths arrived at 1131.5 ps. The one flat attempt was killed for memory in Yosys's generic passes after 1 h 38 min.
+A second ``make synth UNIT=qs_ddrc``, on the sources of commit bcb0104 with the reset budget, ran in an empty build folder beside other jobs, at a load average of about 24 on 8 cores. Its unit netlists are below, with TNS 0.0 ps for each. The figures do not cover later changes to ``qs_regs``, ``qs_refresh_rh`` with ``qs_rh_bill``, ``qs_qos_admit`` with ``qs_qos_bucket`` and ``qs_scheduler``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit netlist
+     - Cells
+     - WNS (ps)
+     - Run time (s)
+     - Peak memory (MB)
+   * - qs_init_power (``SC_ID`` 0)
+     - 2920
+     - 1134.8
+     - 20
+     - 290
+   * - qs_init_power (``SC_ID`` 1)
+     - 2920
+     - 1134.8
+     - 27
+     - 290
+   * - qs_regs
+     - 17,503
+     - 930.6
+     - 95
+     - 324
+   * - qs_qos_admit
+     - 22,786
+     - 243.5
+     - 234
+     - 336
+   * - qs_host_port (``PORT_ID`` 0)
+     - 25,423
+     - 1389.3
+     - 115
+     - 348
+   * - qs_host_port (``PORT_ID`` 1)
+     - 25,409
+     - 1360.6
+     - 87
+     - 348
+   * - qs_host_port (``PORT_ID`` 2)
+     - 25,409
+     - 1360.6
+     - 113
+     - 348
+   * - qs_host_port (``PORT_ID`` 3)
+     - 25,412
+     - 1354.9
+     - 106
+     - 348
+   * - qs_read_return (``PORT_ID`` 0)
+     - 44,700
+     - 703.1
+     - 302
+     - 391
+   * - qs_read_return (``PORT_ID`` 1)
+     - 45,536
+     - 1018.1
+     - 336
+     - 394
+   * - qs_read_return (``PORT_ID`` 2)
+     - 45,536
+     - 1018.1
+     - 333
+     - 394
+   * - qs_read_return (``PORT_ID`` 3)
+     - 45,517
+     - 726.8
+     - 517
+     - 394
+   * - qs_issue_loop
+     - 52,455
+     - 898.6
+     - 863
+     - 953
+   * - qs_refresh_rh
+     - 59,714
+     - 577.7
+     - 328
+     - 423
+   * - qs_phy_if
+     - 65,879
+     - 1376.9
+     - 204
+     - 440
+   * - qs_ras
+     - 74,635
+     - 380.5
+     - 253
+     - 472
+   * - qs_ecc
+     - 111,572
+     - 1309.0
+     - 491
+     - 547
+   * - qs_cmd_queue
+     - 152,972
+     - 725.0
+     - 1342
+     - 1684
+
+The 19 unit netlists hold 1,022,865 cells. Their synthesis steps took 6545 s and at most 1684 MB (``qs_cmd_queue``), and the runs 7272 s of wall time. The top level with the units as black boxes gave 9293 cells of glue in 27 s and 213 MB. OpenSTA on the linked netlists was stopped unfinished, after more than five minutes of CPU time at 3.7 GB, so this run has no ``SYNTH``, ``DATA`` or ``RESET`` line.
+
+Not run: the timing of the second run, and therefore any ``RESET`` line for the whole design, the hold check at BC on the whole design, and a flat synthesis. The reset budget was tried on a hand-written netlist of the synchronizer and two units, where the recovery paths arrived at 1131.5 ps. The one flat attempt was killed for memory in Yosys's generic passes after 1 h 38 min.
 
 Layout
 ------
@@ -461,7 +564,9 @@ The units below have no layout under the present checks. Their last layouts are 
 Gate-level checks
 -----------------
 
-``make gate BUILD=<build folder>`` simulates synthesized netlists in Icarus Verilog, with every flop starting unknown. ``scripts/gen_cell_models.py`` writes every standard-cell instance inline from the ``function``, ``ff``, ``latch`` and ``statetable`` groups of the flow's WC Liberty files, and checks every factored function against its truth table. Unknown values spread by the Verilog operators alone, and every net keeps its name. ``GATE_CELLS=modules`` reads the netlists with ``dv/gate/asap7_cells.v`` instead, one module per cell from the same script::
+``make gate BUILD=<build folder>`` simulates synthesized netlists in Icarus Verilog, with every flop starting unknown. ``scripts/gen_cell_models.py`` builds every standard-cell model from the ``function``, ``ff``, ``latch`` and ``statetable`` groups of the flow's WC Liberty files, and checks every factored function against its truth table. Unknown values spread by the Verilog operators, and every net keeps its name. Each output of a combinational cell becomes an instance of a UDP, whose table is the cell's expression evaluated on 0, 1 and x with the Verilog operators. A sequential cell stays an instance of a small module that holds its ``ff``, ``latch`` or ``statetable`` group as an always block on the module's own ports. Both forms keep the memory and compile time of Icarus about linear in the cells. An expression written into the netlist takes a gate and a net for every operator, and Icarus finds every signal that an always block reads by a linear search of the block's scope, which made a flop written into a large flat module such as ``qs_issue_loop`` cost time in proportion to the module.
+
+``scripts/gate_sim.sh`` runs ``iverilog`` with ``-B`` on a folder of links to the Icarus base folder, whose ``vvp.conf`` lists ``cprop`` but not ``nodangle``. The ``nodangle`` functor removes unused nets and merges equal events, and its time grows with the square of the flops on one clock or reset net. ``GATE_CELLS=modules`` reads the netlists with ``dv/gate/asap7_cells.v`` instead, one module per cell from the same script::
 
    scripts/gen_cell_models.py dv/gate/asap7_cells.v <WC Liberty files without fakeregfile_64x64.lib>
 
@@ -491,7 +596,7 @@ The unit netlists are synthesized when they are missing. The controller checks t
 Gate-level results
 ------------------
 
-``make gate BUILD=build-syn`` gives, with the cells written inline:
+``make gate`` with UDPs and cell modules, in a build folder of its own, gives:
 
 .. list-table::
    :header-rows: 1
@@ -500,25 +605,58 @@ Gate-level results
      - Netlist
      - Result
    * - ``tb_gate_enc``
-     - ``qs_ecc_enc``, 13,873 cells, WNS 899.2 ps before placement
+     - ``qs_ecc_enc``, 13,873 cells
      - pass, 256 codewords match galois. A vector file with one check bit changed fails with 1 of 256 codewords different, so the comparison is live.
    * - ``tb_gate_init_power``
      - ``qs_init_power``, 2920 cells
      - pass, every output known for the 413 sampled cycles, 16 of them in reset
    * - ``tb_gate_reset``
-     - ``qs_ddrc``, linked from the unit netlists of the sources before the registered hit cap of ``qs_scheduler``, 1,546,025 cells
-     - fail, the compile did not finish
+     - ``qs_ddrc``
+     - not run, the compile did not start
    * - ``tb_gate_smoke``
-     - ``qs_ddrc``, the same netlists
-     - not run, because its compile is the same as that of ``tb_gate_reset``
+     - ``qs_ddrc``
+     - not run
 
-The two unit checks, and the changed vector file, give the same results with the PDK's RVT Verilog models and with ``dv/gate/asap7_cells.v``. A testbench not kept in the tree compared the generated cells with the PDK's models in Icarus, every combination of known inputs and, for a sequential cell, 4000 single-input changes, and found them equal except that a PDK flop stays unknown through a clock that rises from unknown.
+No gate-level check of the controller has passed, and no top-level test has run on its netlist. The linked netlists of the second ``make synth UNIT=qs_ddrc`` (commit bcb0104) were flattened with the command of ``scripts/gate_sim.sh`` into 1,031,961 cell instances (98 MB of Verilog) in 27 s. The controller compile was not started, because ``GATE_MEM_GB`` plus ``GATE_RESERVE_GB`` (8 and 10 GB) were never free on the shared machine in the time available. From the ten unit netlists below (4.6 kB per cell), the compile of the controller is estimated at about 7 GB, which is an estimate and not a measurement.
 
-The controller's reset check fails after one attempt (``GATE_BENCHES=reset GATE_MEM_GB=10 scripts/gate_sim.sh <build folder>``, the script of ``make gate``). The 972,310 cell instances of the unit netlists become 1,546,025 cells, because the subchannel units are instantiated twice. The compile peaked at 5.93 GB within three minutes, spent more than nine further minutes of CPU time in the ``nodangle`` pass of Icarus's ``ivl`` and was stopped after 12.5 minutes with ``FAIL gate reset: netlist did not compile``. The cause is the Icarus compile time, which grows faster than the cells (44 s for ``qs_issue_loop`` at 52,676 cells against 10 s for ``qs_phy_if`` at 65,594). No gate-level check of the controller has passed, and no top-level test has run on its netlist.
+The one attempt with the cells inline, on netlists of the sources before the registered hit cap of ``qs_scheduler``, failed (``GATE_BENCHES=reset GATE_MEM_GB=10``). The 972,310 cell instances of the unit netlists became 1,546,025 cells, because the subchannel units are instantiated twice. The compile peaked at 5.93 GB within three minutes, spent more than nine further minutes of CPU time in ``nodangle`` and was stopped after 12.5 minutes. The trials below found that cause and a second one, and they are the reason for the UDPs, the cell modules and the dropped functor.
+
+With the cells written inline, the two unit checks, and the changed vector file, gave the same results with the PDK's RVT Verilog models and with ``dv/gate/asap7_cells.v``. A testbench not kept in the tree compared the inline cells with the PDK's models in Icarus, every combination of known inputs and, for a sequential cell, 4000 single-input changes, and found them equal except that a PDK flop stays unknown through a clock that rises from unknown.
+
+The UDPs and cell modules were compared with the inline cells on two netlists, by the settled value of every net at every time step of a VCD dump. On ``qs_init_power`` under ``tb_gate_init_power`` the 1250 nets of the netlist agree at all 834 time steps. On ``qs_read_return`` (``PORT_ID`` 0), driven with random inputs for 300 cycles after a 5-cycle reset, the 45,382 nets that both forms have agree at all 601 time steps, against the inline cells compiled with both functors. The state variables inside the cell modules have no inline counterpart and were compared only through the cell outputs.
+
+The compile of ``qs_read_return`` alone (44,684 cells) shows where the time went. The machine ran other jobs at a load average of about 24 on 8 cores, so the CPU time of ``iverilog`` is given, with its peak resident memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells
+     - Functors
+     - CPU time (s)
+     - Peak memory (MB)
+   * - inline
+     - ``cprop`` and ``nodangle``
+     - 113.7
+     - 246
+   * - inline
+     - ``cprop``
+     - 89.0
+     - 281
+   * - sequential cells as modules, the rest inline
+     - ``cprop`` and ``nodangle``
+     - 47.1
+     - 262
+   * - sequential cells as modules, the rest inline
+     - ``cprop``
+     - 2.8
+     - 297
+   * - UDPs and cell modules
+     - ``cprop``
+     - 2.4
+     - 216
+
+Ten unit netlists read together (the four of ``qs_host_port`` and of ``qs_read_return``, ``qs_issue_loop`` and ``qs_refresh_rh``, 394,970 cells) compiled with UDPs and cell modules in 20.3 s of CPU time and 1.72 GB, against 28.5 s and 2.48 GB with the combinational cells inline, and loaded in ``vvp`` in 16.1 s and 794 MB.
 
 Both controller testbenches fail, as they must, against a module with the ports of ``qs_ddrc`` and nothing inside. ``tb_gate_smoke`` passes on the RTL in Verilator 5.052 (``verilator --binary --timing``, built in 181 s and 0.65 GB, run in 0.3 s), with INIT_DONE 817 cycles after START, the four lines in the DRAM models by cycle 994 and the test over after 1088 cycles. Each of its nine checks was made to fail in turn in a copy of the testbench, and each run printed its FAIL line and no PASS line.
 
 The smoke test has not run on the RTL in Icarus 13, which cannot compile it. Icarus rejects the packed-array parameters of ``qs_ecc_tables_pkg`` and 11 ``inside`` expressions, and it reports 23 syntax errors in ``qs_cmd_queue``, ``qs_scheduler``, ``qs_ras``, ``qs_ras_dev`` and ``qs_issue_loop``.
-
-Inline cells take 4.8 to 5.7 kB per cell to compile and 1.7 to 2.2 kB per cell to run in Icarus (peak resident memory of ``iverilog -g2012`` and ``vvp -n``). ``qs_read_return`` (44,700 cells) compiles in 224 MB inline against 512 MB with ``asap7_cells.v`` and 547 MB with the PDK models. Nine unit netlists read together (470,337 cells) compiled inline in 73 s and 2.19 GB and loaded in 9 s and 759 MB.
-
