@@ -318,7 +318,7 @@ A second ``make synth UNIT=qs_ddrc``, on the sources of commit bcb0104 with the 
      - 1342
      - 1684
 
-The 19 unit netlists hold 1,022,865 cells. Their synthesis steps took 6545 s and at most 1684 MB (``qs_cmd_queue``), and the runs 7272 s of wall time. The top level with the units as black boxes gave 9293 cells of glue in 27 s and 213 MB. OpenSTA on the linked netlists was stopped unfinished, after more than five minutes of CPU time at 3.7 GB, so this run has no ``SYNTH``, ``DATA`` or ``RESET`` line.
+The 19 unit netlists hold 1,022,865 cells. Their synthesis steps took 6545 s and at most 1684 MB (``qs_cmd_queue``), and the runs 7272 s of wall time. The top level with the units as black boxes gave 9293 cells of glue in 27 s and 213 MB. OpenSTA on the linked netlists was stopped after 13 minutes of wall time (12 min 55 s of CPU time) at 3.7 GB, before it had printed a result, against 134 s for the first run. This run therefore has no ``SYNTH``, ``DATA`` or ``RESET`` line, and the cause of the longer timing was not looked into.
 
 Not run: the timing of the second run, and therefore any ``RESET`` line for the whole design, the hold check at BC on the whole design, and a flat synthesis. The reset budget was tried on a hand-written netlist of the synchronizer and two units, where the recovery paths arrived at 1131.5 ps. The one flat attempt was killed for memory in Yosys's generic passes after 1 h 38 min.
 
