@@ -1823,24 +1823,29 @@
     end_checks();
   endtask
 
-  // port 2 streams and now and then reads a row of the bank that port 3 hammers
+  // Port 2 streams and now and then reads a row of the bank that port 3 hammers. The RFMs come from RAA counts,
+  // so each is split by the ACTs to its triggering banks, and the billing model judges every port's part.
   task automatic test_rh_billing_bystander();
     bit [31:0] rfm_before[NUM_PORTS], rfm_after[NUM_PORTS];
     bit [31:0] act_before[NUM_PORTS], act_after[NUM_PORTS];
     bit ok_before, ok_after;
     longint acts_before, acts_after, rfm;
+    longint t_before, t_after;
     start_watch();
     bring_up();
+    start_service_watch();
     // ports 0 and 1 stream rank 1 only, so none of their ACTs lands in a bank that a rank 0 RFM covers
     for (int p = 0; p < 2; p++) begin
       port_base[p] = stream_base(2 * p + 1);
       preload_region(port_base[p], STREAM_LINES);
+      for (int i = 0; i < STREAM_LINES; i++) own_line(p, port_base[p] + 34'(i));
     end
     port_list[2].delete();
     for (int k = 0; k < 512; k++) begin
       bit [33:0] l = (k % 64 == 63) ? coord_line(1'b0, 1'b0, 3'd0, 2'd0, 18'(7000 + k / 64), 7'(k % 128)) :
           coord_line(1'(k % 2), 1'b1, 3'((k / 2) % 8), 2'((k / 16) % 4), 18'(9), 7'(k / 64));
       preload_line(l, random_line_data());
+      own_line(2, l);
       port_list[2].push_back(l);
     end
     row_list(3, 1'b0, 1'b0, 3'd0, 2'd0, 600, 8, 1);
@@ -1852,6 +1857,7 @@
     port_depth[1] = 4;
     port_depth[2] = 4;
     port_depth[3] = 4;
+    t_before = tb_cycle();
     read_bills(rfm_before, act_before, ok_before);
     acts_before = watch_total(CMD_ACT);
     set_outstanding(16, 16);
@@ -1860,8 +1866,11 @@
     start_drivers();
     repeat (30000) @(posedge clk);
     stop_drivers();
-    repeat (100) @(posedge clk);
+
+    // RFMs that the idle ranks still owe are billed before the registers are read
+    repeat (1000) @(posedge clk);
     acts_after = watch_total(CMD_ACT);
+    t_after = tb_cycle();
     read_bills(rfm_after, act_after, ok_after);
     end_watch();
     rfm = watch_cmds[0][int'(CMD_RFMAB)] + watch_cmds[0][int'(CMD_RFMSB)];
@@ -1876,10 +1885,7 @@
       end
       if (rfm_after[3] == rfm_before[3])
         note_fail("RFM_BILL_3 of the hammering port", "RFM time billed", "no change");
-      else if (real'(rfm_after[2] - rfm_before[2]) > 0.05 * real'(rfm_after[3] - rfm_before[3]))
-        note_fail("RFM_BILL_2 of the bystander", $sformatf("at most 5%% of the hammerer's %0d cycles",
-                                                           rfm_after[3] - rfm_before[3]),
-                  $sformatf("%0d cycles", rfm_after[2] - rfm_before[2]));
+      check_bills("rh_billing_bystander", rfm_before, rfm_after, t_before, t_after);
       $display("METRIC rh_billing_bystander act_bill_sum %0d dfi_acts %0d", act_sum, acts_after - acts_before);
       if (act_sum != acts_after - acts_before)
         note_fail("ACT_BILL sum", $sformatf("%0d ACTs seen on the DFI", acts_after - acts_before),
@@ -2068,6 +2074,7 @@
       "rh_four_port_hammer_fast": test_rh_four_port_hammer_fast();
       "rh_rfm_under_load": test_rh_rfm_under_load();
       "rh_billing_bystander": test_rh_billing_bystander();
+      "rh_billing_split": test_rh_billing_split();
       "ref_streak_refsb": test_ref_streak_refsb();
       "ref_never_late_refsb": test_ref_never_late_refsb();
       "ref_never_late_refab": test_ref_never_late_refab();

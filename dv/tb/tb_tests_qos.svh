@@ -48,6 +48,7 @@
           end
     end
     if (c.cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB}) bill_maintenance(s, c);
+    if (c.cmd == CMD_SRX) bill_after_srx[s][c.rank] = 1'b1;
     if (c.cmd inside {CMD_RD, CMD_WR}) begin
       tb_coord_t k;
       bit [33:0] line;
@@ -95,6 +96,7 @@
   task automatic start_service_watch();
     if (service_running) return;
     service_running = 1'b1;
+    bill_clear();
     fork
       service_watch();
     join_none
@@ -125,55 +127,133 @@
 
   // RFM billing model: for each bank and port a lower and an upper bound of the billing count. An ACT adds one to
   // both bounds of the port when its row holds lines of that port only, and to the upper bound of every port with
-  // lines in the row otherwise. A refresh or an RFM covering the bank halves every count, and so both bounds.
+  // lines in the row otherwise. A refresh or an RFM covering the bank halves every count, and so both bounds. The
+  // tests that use the model leave the scrub off, so source 4 holds no count. The row trackers follow the ACTs on
+  // the DFI exactly, and they decide whether an RFM is billed whole or split.
 
   typedef enum int {
     BILL_NOBODY,
-    BILL_PORT3,
-    BILL_OTHER,
+    BILL_WHOLE,
+    BILL_SPLIT,
     BILL_UNKNOWN
-  } bill_outcome_e;
+  } bill_mode_e;
 
+  localparam int unsigned BILL_COUNT_MAX = 255;
+  localparam int BILL_TRACK_ENTRIES = 4;
+  localparam int BILL_NEED_LAG = 3;
+  localparam int BILL_FRACTION_BITS = 10;
+
+  // low and high bound the cycles billed to each port; share is T * S(p) / S of a split, for the report
   typedef struct {
-    longint        cycle;
-    int            sc;
-    bill_outcome_e outcome;
-    int            guess;
-    bit            someone;
-    bit            someone_known;
+    longint     cycle;
+    int         sc;
+    bill_mode_e mode;
+    bit         exact;
+    int         largest;
+    int         guess;
+    int         cycles;
+    int         sources;
+    bit [NUM_PORTS-1:0][8:0] low;
+    bit [NUM_PORTS-1:0][8:0] high;
+    bit [NUM_PORTS-1:0][15:0] count_low;
+    bit [NUM_PORTS-1:0][15:0] count_high;
+    int         sum_low;
+    int         sum_high;
   } bill_event_t;
 
   int unsigned bill_raa[NUM_SC][NUM_BANKS];
-  localparam int unsigned BILL_COUNT_MAX = 1023;
-
   int unsigned bill_low[NUM_SC][NUM_BANKS][NUM_PORTS];
   int unsigned bill_high[NUM_SC][NUM_BANKS][NUM_PORTS];
+  bit [17:0] track_row[NUM_SC][NUM_BANKS][BILL_TRACK_ENTRIES];
+  int unsigned track_estimate[NUM_SC][NUM_BANKS][BILL_TRACK_ENTRIES];
+  longint bill_last_act[NUM_SC][NUM_BANKS];
+  bit bill_after_srx[NUM_SC][NUM_RANKS];
+
+  // last source billed for an RFM, -1 once the model cannot tell
+  int bill_pointer[NUM_SC];
 
   // estimate for the report only: an ACT is given to the port of the next CAS to its bank
   int unsigned bill_guess[NUM_SC][NUM_BANKS][NUM_PORTS];
   bit act_open[NUM_SC][NUM_BANKS];
   bill_event_t bill_events[$];
 
+  // the subchannels start running with every count and tracker clear
+  function automatic void bill_clear();
+    for (int s = 0; s < NUM_SC; s++) begin
+      bill_pointer[s] = NUM_SRC - 1;
+      for (int r = 0; r < NUM_RANKS; r++) bill_after_srx[s][r] = 0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        bill_raa[s][b] = 0;
+        bill_last_act[s][b] = -100;
+        act_open[s][b] = 0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          bill_low[s][b][p] = 0;
+          bill_high[s][b][p] = 0;
+          bill_guess[s][b][p] = 0;
+        end
+        for (int e = 0; e < BILL_TRACK_ENTRIES; e++) begin
+          track_row[s][b][e] = '0;
+          track_estimate[s][b][e] = 0;
+        end
+      end
+    end
+    bill_events.delete();
+  endfunction
+
+  function automatic void track_act(int s, int b, bit [17:0] row);
+    int pick = 0;
+    for (int e = 0; e < BILL_TRACK_ENTRIES; e++)
+      if (track_estimate[s][b][e] != 0 && track_row[s][b][e] == row) begin
+        if (track_estimate[s][b][e] < 65535) track_estimate[s][b][e]++;
+        return;
+      end
+    for (int e = 1; e < BILL_TRACK_ENTRIES; e++) if (track_estimate[s][b][e] < track_estimate[s][b][pick]) pick = e;
+    track_row[s][b][pick] = row;
+    track_estimate[s][b][pick]++;
+  endfunction
+
+  function automatic int unsigned track_largest(int s, int b);
+    int unsigned largest = 0;
+    for (int e = 0; e < BILL_TRACK_ENTRIES; e++)
+      if (track_estimate[s][b][e] > largest) largest = track_estimate[s][b][e];
+    return largest;
+  endfunction
+
+  function automatic bit track_need(int s, int b);
+    int unsigned largest = track_largest(s, b);
+    return (cfg.row_req_level != 0 && largest >= cfg.row_req_level) ||
+        (cfg.row_threshold != 0 && largest >= cfg.row_threshold);
+  endfunction
+
   function automatic void bill_act(int s, qs_dfi_cmd_t c);
     int b = bank_index(int'(c.rank), int'(c.bg), int'(c.ba));
     bit [24:0] k = row_key(1'(s), c.rank, c.bg, c.ba, c.row);
     bit [NUM_PORTS-1:0] owners = row_owners.exists(k) ? row_owners[k] : '1;
+    bit sure = 0;
+    bit maybe = 0;
     if (bill_raa[s][b] < 1023) bill_raa[s][b]++;
     act_open[s][b] = 1'b1;
+    bill_last_act[s][b] = tb_cycle();
+    track_act(s, b, c.row);
+
+    // a requester count at 255 halves the bank first, which the bounds decide only for a known requester at 255
     for (int p = 0; p < NUM_PORTS; p++)
       if (owners[p] && bill_high[s][b][p] >= BILL_COUNT_MAX) begin
-        bill_halve(s, b);
-        break;
+        maybe = 1;
+        if ($countones(owners) == 1 && bill_low[s][b][p] >= BILL_COUNT_MAX) sure = 1;
       end
+    if (sure) begin
+      bill_halve(s, b);
+    end else if (maybe) begin
+      for (int p = 0; p < NUM_PORTS; p++) bill_low[s][b][p] >>= 1;
+    end
     for (int p = 0; p < NUM_PORTS; p++)
       if (owners[p]) begin
-        bill_high[s][b][p]++;
+        if (bill_high[s][b][p] < BILL_COUNT_MAX) bill_high[s][b][p]++;
         if ($countones(owners) == 1) bill_low[s][b][p]++;
       end
   endfunction
 
-  // a count about to saturate halves the bank's counts first; the model halves when the upper bound would, so
-  // this bound is only exact while no count comes near saturation
   function automatic void bill_halve(int s, int b);
     for (int p = 0; p < NUM_PORTS; p++) begin
       bill_low[s][b][p] >>= 1;
@@ -182,7 +262,47 @@
     end
   endfunction
 
-  // the triggering banks are the covered banks with a need, here those at or above RAAIMT
+  // first source of the set after the pointer, in the order 0, 1, 2, 3, 4, 0
+  function automatic int bill_rotate(bit [NUM_SRC-1:0] tied, int pointer);
+    for (int k = 1; k <= NUM_SRC; k++)
+      if (tied[(pointer + k) % NUM_SRC]) return (pointer + k) % NUM_SRC;
+    return -1;
+  endfunction
+
+  // the sources that may hold the largest sum, and the one that does when the bounds and pointer tell
+  function automatic int bill_largest(longint low[NUM_PORTS], longint high[NUM_PORTS], int pointer,
+                                      output bit [NUM_SRC-1:0] may);
+    longint top_low = 0;
+    bit exact = 1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (low[p] > top_low) top_low = low[p];
+      if (low[p] != high[p]) exact = 0;
+    end
+    may = '0;
+    for (int p = 0; p < NUM_PORTS; p++) if (high[p] > 0 && high[p] >= top_low) may[p] = 1;
+    if ($countones(may) == 1) begin
+      for (int p = 0; p < NUM_PORTS; p++) if (may[p]) return p;
+    end
+    if (exact && pointer >= 0) return bill_rotate(may, pointer);
+    return -1;
+  endfunction
+
+  // the split of one RFM with exact sums and a known largest source
+  function automatic void bill_split_exact(longint count[NUM_PORTS], int cycles, int largest,
+                                           output int part[NUM_PORTS]);
+    longint total = 0;
+    int given = 0;
+    for (int p = 0; p < NUM_PORTS; p++) total += count[p];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      longint fraction = (longint'(count[p]) << BILL_FRACTION_BITS) / total;
+      part[p] = int'((longint'(cycles) * fraction + (1 << (BILL_FRACTION_BITS - 1))) >> BILL_FRACTION_BITS);
+      if (count[p] == total) part[p] = cycles;
+      given += part[p];
+    end
+    part[largest] += cycles - given;
+  endfunction
+
+  // the triggering banks are the covered banks with a need, from the RAA count or from the tracker
   function automatic void bill_maintenance(int s, qs_dfi_cmd_t c);
     int r = int'(c.rank);
     bit is_rfm = c.cmd inside {CMD_RFMAB, CMD_RFMSB};
@@ -190,8 +310,14 @@
     bit covered[NUM_BANKS];
     bit trigger[NUM_BANKS];
     bit any_trigger = 0;
+    bit any_tracker = 0;
+    bit recent = 0;
+    bit skip_halve = 0;
     longint low[NUM_PORTS];
     longint high[NUM_PORTS];
+    longint covered_high[NUM_PORTS];
+    bit [NUM_SRC-1:0] may;
+    int cycles = int'(rfm_bill_cycles(c.cmd == CMD_RFMSB));
     bill_event_t e;
     for (int b = 0; b < NUM_BANKS; b++) begin
       covered[b] = 0;
@@ -201,32 +327,54 @@
       for (int i = 0; i < NUM_BA; i++)
         if (all_banks || i == int'(c.ba)) covered[bank_index(r, g, i)] = 1;
     if (!is_rfm) begin
+      if (c.cmd == CMD_REFAB && bill_after_srx[s][r]) begin
+        skip_halve = 1;
+        bill_after_srx[s][r] = 0;
+      end
       for (int b = 0; b < NUM_BANKS; b++)
         if (covered[b]) begin
           bill_raa[s][b] = (bill_raa[s][b] > cfg.raa_ref_dec) ? bill_raa[s][b] - cfg.raa_ref_dec : 0;
-          bill_halve(s, b);
+          if (!skip_halve) bill_halve(s, b);
         end
       return;
     end
 
     for (int b = 0; b < NUM_BANKS; b++) begin
-      trigger[b] = covered[b] && cfg.raaimt != 0 && bill_raa[s][b] >= cfg.raaimt;
+      bit tracker = covered[b] && track_need(s, b);
+      trigger[b] = tracker || (covered[b] && cfg.raaimt != 0 && bill_raa[s][b] >= cfg.raaimt);
       if (trigger[b]) any_trigger = 1;
+      if (tracker) any_tracker = 1;
+      if (covered[b] && tb_cycle() - bill_last_act[s][b] < BILL_NEED_LAG) recent = 1;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       low[p] = 0;
       high[p] = 0;
-      for (int b = 0; b < NUM_BANKS; b++)
+      covered_high[p] = 0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (covered[b]) covered_high[p] += bill_high[s][b][p];
         if (trigger[b]) begin
           low[p] += bill_low[s][b][p];
           high[p] += bill_high[s][b][p];
         end
+      end
     end
 
-    // ties rotate, so port 3 is certain only when it beats every other port's largest possible count
     e.cycle = tb_cycle();
     e.sc = s;
+    e.cycles = cycles;
+    e.exact = 0;
+    e.largest = -1;
     e.guess = -1;
+    e.sources = 0;
+    e.low = '0;
+    e.high = '0;
+    e.sum_low = 0;
+    e.sum_high = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      e.count_low[p] = 16'(low[p]);
+      e.count_high[p] = 16'(high[p]);
+      if (high[p] > 0) e.sources++;
+    end
     if (any_trigger) begin
       longint best = 0;
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -238,19 +386,68 @@
         end
       end
     end
-    e.someone = 0;
-    e.someone_known = any_trigger;
-    for (int p = 0; p < NUM_PORTS; p++) if (high[p] > 0) e.someone = 1;
-    if (!any_trigger) e.outcome = BILL_UNKNOWN;
-    else if (!e.someone) e.outcome = BILL_NOBODY;
-    else begin
-      bit port3_wins = (low[3] > 0);
-      bit port3_loses = (high[3] == 0);
-      for (int p = 0; p < 3; p++) begin
-        if (high[p] >= low[3]) port3_wins = 0;
-        if (low[p] > high[3]) port3_loses = 1;
+
+    // an ACT to a covered bank in the last cycles may or may not count towards the need
+    if (recent) begin
+      e.mode = BILL_UNKNOWN;
+      for (int p = 0; p < NUM_PORTS; p++) if (covered_high[p] > 0) e.high[p] = 9'(cycles);
+      e.sum_high = cycles;
+      bill_pointer[s] = -1;
+    end else if (!any_trigger || e.sources == 0) begin
+      e.mode = BILL_NOBODY;
+      e.exact = 1;
+    end else begin
+      bit exact_counts = 1;
+      bit someone = 0;
+      int largest;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (low[p] != high[p]) exact_counts = 0;
+        if (low[p] > 0) someone = 1;
       end
-      e.outcome = port3_wins ? BILL_PORT3 : port3_loses ? BILL_OTHER : BILL_UNKNOWN;
+      e.mode = (any_tracker || cycles < 4) ? BILL_WHOLE : BILL_SPLIT;
+      largest = bill_largest(low, high, bill_pointer[s], may);
+      e.largest = largest;
+      e.sum_low = someone ? cycles : 0;
+      e.sum_high = cycles;
+      if (e.mode == BILL_WHOLE) begin
+        for (int p = 0; p < NUM_PORTS; p++) if (may[p]) e.high[p] = 9'(cycles);
+        if (largest >= 0) e.low[largest] = 9'(cycles);
+        e.exact = (largest >= 0);
+      end else if (exact_counts) begin
+        // with the tie unresolved, any tied source may take the difference
+        for (int p = 0; p < NUM_PORTS; p++) e.low[p] = 9'(cycles);
+        for (int k = 0; k < NUM_PORTS; k++) begin
+          int part[NUM_PORTS];
+          if (largest >= 0 ? (k != largest) : !may[k]) continue;
+          bill_split_exact(low, cycles, k, part);
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            if (e.low[p] > 9'(part[p])) e.low[p] = 9'(part[p]);
+            if (e.high[p] < 9'(part[p])) e.high[p] = 9'(part[p]);
+          end
+        end
+        e.exact = (largest >= 0);
+      end else begin
+        // each part lies within one cycle of T * S(p) / S, and the part of the largest source within one cycle
+        // per source
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          longint others_low = 0, others_high = 0;
+          real share_low, share_high;
+          int part_low, part_high;
+          if (high[p] == 0) continue;
+          for (int q = 0; q < NUM_PORTS; q++)
+            if (q != p) begin
+              others_low += low[q];
+              others_high += high[q];
+            end
+          share_low = (low[p] == 0) ? 0.0 : real'(cycles) * real'(low[p]) / real'(low[p] + others_high);
+          share_high = real'(cycles) * real'(high[p]) / real'(high[p] + others_low);
+          part_low = int'($floor(share_low)) - 1 - (may[p] ? NUM_SRC : 0);
+          part_high = int'($ceil(share_high)) + 1 + (may[p] ? NUM_SRC : 0);
+          e.low[p] = 9'((part_low < 0) ? 0 : part_low);
+          e.high[p] = 9'((part_high > cycles) ? cycles : part_high);
+        end
+      end
+      bill_pointer[s] = largest;
     end
     bill_events.push_back(e);
 
@@ -258,6 +455,7 @@
       if (covered[b]) begin
         bill_raa[s][b] = (bill_raa[s][b] > cfg.raaimt) ? bill_raa[s][b] - cfg.raaimt : 0;
         bill_halve(s, b);
+        for (int k = 0; k < BILL_TRACK_ENTRIES; k++) track_estimate[s][b][k] = 0;
       end
   endfunction
 
@@ -267,43 +465,276 @@
     return (cycles > 255) ? 255 : cycles;
   endfunction
 
-  // RFM_BILL_3 must grow by the billed time of every RFM that the model gives to port 3, and the bills of all
-  // ports together by that of every RFM billed to anyone. Each set of register reads starts at t_start or t_end,
-  // so an RFM from eight cycles before that until the reads are done may be counted on either side.
+  // Each RFM_BILL register must grow by the parts of the RFMs that the model gives its port, and the registers
+  // together by the RFM time billed to any port. The report of an RFM reaches the registers some cycles after
+  // the RFM, so an RFM within BILL_EDGE cycles of either set of reads may be counted on either side.
+  localparam int BILL_EDGE = 64;
+
   function automatic void check_bills(string metric, bit [31:0] start_bill[NUM_PORTS], bit [31:0] end_bill[NUM_PORTS],
                                       longint t_start, longint t_end);
-    int unsigned bill = rfm_bill_cycles(cfg.ref_mode == REF_2X_SB);
-    longint port3_low = 0, port3_high = 0;
-    longint sum_low = 0, sum_high = 0;
-    longint port3_seen = longint'(end_bill[3] - start_bill[3]);
-    longint sum_seen = 0;
+    longint low[NUM_PORTS], high[NUM_PORTS], seen[NUM_PORTS];
+    longint sum_low = 0, sum_high = 0, sum_seen = 0;
     int counted[4] = '{default: 0};
-    int guessed = 0;
-    for (int p = 0; p < NUM_PORTS; p++) sum_seen += longint'(end_bill[p] - start_bill[p]);
+    int guessed[NUM_PORTS];
+    int inexact = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      low[p] = 0;
+      high[p] = 0;
+      guessed[p] = 0;
+      seen[p] = longint'(end_bill[p] - start_bill[p]);
+      sum_seen += seen[p];
+    end
     foreach (bill_events[i]) begin
       bill_event_t e = bill_events[i];
-      bit at_edge = (e.cycle < t_start + 48) || (e.cycle >= t_end - 8);
-      if (e.cycle < t_start - 8 || e.cycle >= t_end + 48) continue;
-      counted[int'(e.outcome)]++;
-      if (e.guess == 3) guessed++;
-      if (e.outcome == BILL_PORT3 && !at_edge) port3_low += bill;
-      if (e.outcome == BILL_PORT3 || e.outcome == BILL_UNKNOWN) port3_high += bill;
-      if (e.someone && e.someone_known && !at_edge) sum_low += bill;
-      if (e.someone || !e.someone_known) sum_high += bill;
+      bit at_edge = (e.cycle < t_start + BILL_EDGE) || (e.cycle >= t_end - BILL_EDGE);
+      if (e.cycle < t_start - BILL_EDGE || e.cycle >= t_end + BILL_EDGE) continue;
+      counted[int'(e.mode)]++;
+      if (!e.exact) inexact++;
+      if (e.guess >= 0) guessed[e.guess]++;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (!at_edge) low[p] += longint'(e.low[p]);
+        high[p] += longint'(e.high[p]);
+      end
+      if (!at_edge) sum_low += e.sum_low;
+      sum_high += e.sum_high;
     end
-    $display("METRIC %s rfm_model port3 %0d other %0d nobody %0d unknown %0d bill %0d cycles", metric,
-             counted[int'(BILL_PORT3)], counted[int'(BILL_OTHER)], counted[int'(BILL_NOBODY)],
-             counted[int'(BILL_UNKNOWN)], bill);
-    $display("METRIC %s rfm_model estimate port3 %0d, giving each ACT to the next CAS to its bank", metric, guessed);
-    $display("METRIC %s rfm_bill_3 %0d expected %0d to %0d, all ports %0d expected %0d to %0d", metric, port3_seen,
-             port3_low, port3_high, sum_seen, sum_low, sum_high);
-    if (port3_seen < port3_low || port3_seen > port3_high)
-      note_fail($sformatf("%s RFM_BILL_3", metric), $sformatf("%0d to %0d cycles, from the ACTs to the triggering banks",
-                                                              port3_low, port3_high), $sformatf("%0d", port3_seen));
+    $display("METRIC %s rfm_model whole %0d split %0d nobody %0d unknown %0d, %0d not decided exactly, bill %0d cycles",
+             metric, counted[int'(BILL_WHOLE)], counted[int'(BILL_SPLIT)], counted[int'(BILL_NOBODY)],
+             counted[int'(BILL_UNKNOWN)], inexact, rfm_bill_cycles(cfg.ref_mode == REF_2X_SB));
+    $display("METRIC %s rfm_model estimate, largest by the next CAS to each bank: p0 %0d p1 %0d p2 %0d p3 %0d", metric,
+             guessed[0], guessed[1], guessed[2], guessed[3]);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      $display("METRIC %s rfm_bill_%0d %0d expected %0d to %0d", metric, p, seen[p], low[p], high[p]);
+      if (seen[p] < low[p] || seen[p] > high[p])
+        note_fail($sformatf("%s RFM_BILL_%0d", metric, p),
+                  $sformatf("%0d to %0d cycles, from the ACTs to the triggering banks", low[p], high[p]),
+                  $sformatf("%0d", seen[p]));
+    end
+    $display("METRIC %s rfm_bill all ports %0d expected %0d to %0d", metric, sum_seen, sum_low, sum_high);
     if (sum_seen < sum_low || sum_seen > sum_high)
       note_fail($sformatf("%s RFM_BILL sum", metric), $sformatf("%0d to %0d cycles", sum_low, sum_high),
                 $sformatf("%0d", sum_seen));
   endfunction
+
+  // Ports 0 to 2 read lines of rows of their own in rank 0 of sc0, one read every 8, 12 and 24 cycles, with the
+  // closed page policy, so nearly every read is an ACT and the ACTs come in the proportion 3:2:1. Port 2 reads
+  // bank groups 0 to 3 only, so its part of an RFM depends on which banks trigger it. The bills are read with
+  // the rank idle and every RFM that it owed issued, so no RFM falls near a read.
+  localparam int SPLIT_BANKS = 8;
+  localparam int SPLIT_ROWS = 8;
+  localparam int SPLIT_WINDOW = 16000;
+  localparam int SPLIT_SETTLE = 3000;
+  localparam int SPLIT_QUEUED = 8;
+  localparam int SPLIT_HOT_ROW = 5000;
+  localparam int SPLIT_MIN_RFM = 8;
+
+  bit split_stop;
+  int split_running;
+
+  task automatic paced_reads(int port, int period);
+    int item = 0;
+    split_running++;
+    if (seed != 1) repeat ($urandom_range(period - 1)) @(posedge clk);
+    while (!split_stop) begin
+      tb_axi_txn t;
+      repeat (period) @(posedge clk);
+      if (masters[port].queued() >= SPLIT_QUEUED) continue;
+      t = line_txn(1'b0, port_list[port][item%port_list[port].size()], '1, 8'(item % 4));
+      item++;
+      if (!locks.can_read(t)) continue;
+      locks.take(t);
+      masters[port].send(t);
+    end
+    split_running--;
+  endtask
+
+  task automatic split_phase(int period[3], output bit [31:0] after[NUM_PORTS], output longint rfm_cmds,
+                             output longint acts[NUM_PORTS], output bit ok);
+    bit [31:0] act_regs[NUM_PORTS];
+    longint acts_start[NUM_PORTS];
+    longint rfm_start = watch_total(CMD_RFMAB) + watch_total(CMD_RFMSB);
+    for (int p = 0; p < NUM_PORTS; p++) acts_start[p] = own_act_total[p];
+    split_stop = 0;
+    split_running = 0;
+    for (int p = 0; p < 3; p++) begin
+      automatic int port = p;
+      automatic int every = period[p];
+      fork
+        paced_reads(port, every);
+      join_none
+    end
+    repeat (SPLIT_WINDOW) @(posedge clk);
+    split_stop = 1;
+    wait (split_running == 0);
+    wait_all_idle();
+    repeat (SPLIT_SETTLE) @(posedge clk);
+    read_bills(after, act_regs, ok);
+    rfm_cmds = watch_total(CMD_RFMAB) + watch_total(CMD_RFMSB) - rfm_start;
+    for (int p = 0; p < NUM_PORTS; p++) acts[p] = own_act_total[p] - acts_start[p];
+  endtask
+
+  // The RFM_BILL growth of each port must equal the model's sum of its parts, and lie within the rounding bound
+  // of the sum of T * S(p) / S over the split RFMs (T over the whole ones to the largest source). A part other
+  // than the largest is within 0.75 cycles of T * S(p) / S, because F(p) loses less than T / 1024 and c(p) is
+  // rounded to nearest. The largest part is T less the others, so it is within 0.75 cycles per other source.
+  function automatic void judge_split(string label, bill_mode_e want, int first, int last,
+                                      bit [31:0] start_bill[NUM_PORTS], bit [31:0] end_bill[NUM_PORTS],
+                                      longint rfm_cmds, longint acts[NUM_PORTS]);
+    longint seen[NUM_PORTS], low[NUM_PORTS], high[NUM_PORTS];
+    longint whole_part[NUM_PORTS];
+    real share[NUM_PORTS], slack[NUM_PORTS], split_part[NUM_PORTS];
+    longint sum_seen = 0, act_sum = 0, billed = 0;
+    int wrong_mode = 0, inexact = 0, nobody = 0, not_largest = 0;
+    int cycles = int'(rfm_bill_cycles(cfg.ref_mode == REF_2X_SB));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      seen[p] = longint'(end_bill[p] - start_bill[p]);
+      sum_seen += seen[p];
+      act_sum += acts[p];
+      low[p] = 0;
+      high[p] = 0;
+      whole_part[p] = 0;
+      share[p] = 0.0;
+      slack[p] = 0.0;
+      split_part[p] = 0.0;
+    end
+    for (int i = first; i < last; i++) begin
+      bill_event_t e = bill_events[i];
+      longint total = 0;
+      if (e.mode == BILL_NOBODY) nobody++;
+      else billed += e.cycles;
+      if (e.mode != want) wrong_mode++;
+      if (!e.exact) inexact++;
+      if (e.largest != 0) not_largest++;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        low[p] += longint'(e.low[p]);
+        high[p] += longint'(e.high[p]);
+        total += longint'(e.count_low[p]);
+      end
+      if (e.largest >= 0) whole_part[e.largest] += e.cycles;
+      if (total == 0) continue;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        real part = real'(e.cycles) * real'(e.count_low[p]) / real'(total);
+        split_part[p] += part;
+        if (e.mode == BILL_SPLIT) begin
+          share[p] += part;
+          if (e.count_low[p] != 0) slack[p] += (p == e.largest && e.sources > 2) ? 0.75 * real'(e.sources - 1) : 0.75;
+        end
+      end
+      if (e.mode == BILL_WHOLE && e.largest >= 0) share[e.largest] += real'(e.cycles);
+    end
+
+    $display("METRIC %s rfm_commands %0d model whole %0d split %0d nobody %0d, %0d not decided exactly, bill %0d cycles",
+             label, rfm_cmds, (want == BILL_WHOLE) ? last - first - wrong_mode : 0,
+             (want == BILL_SPLIT) ? last - first - wrong_mode : 0, nobody, inexact, cycles);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      $display("METRIC %s p%0d acts %0d (%0.4f of the ACTs) rfm_bill %0d (%0.4f of the bills) rule %0.1f +- %0.1f model %0d to %0d split %0.1f whole %0d",
+               label, p, acts[p], (act_sum == 0) ? 0.0 : real'(acts[p]) / real'(act_sum), seen[p],
+               (sum_seen == 0) ? 0.0 : real'(seen[p]) / real'(sum_seen), share[p], slack[p], low[p], high[p],
+               split_part[p], whole_part[p]);
+      if (seen[p] < low[p] || seen[p] > high[p])
+        note_fail($sformatf("%s RFM_BILL_%0d model", label, p), $sformatf(
+                  "%0d to %0d cycles, the parts that the billing model gives the port", low[p], high[p]),
+                  $sformatf("%0d", seen[p]));
+      if (real'(seen[p]) < share[p] - slack[p] || real'(seen[p]) > share[p] + slack[p])
+        note_fail($sformatf("%s RFM_BILL_%0d rule", label, p), $sformatf(
+                  "%0.1f +- %0.1f cycles, %s", share[p], slack[p], (want == BILL_SPLIT) ?
+                  "T * S(p) / S over the RFMs within the rounding bound" : "T for each RFM whose largest sum is the port's"),
+                  $sformatf("%0d", seen[p]));
+    end
+    $display("METRIC %s rfm_bill all ports %0d, rfm_commands * T %0d, billed by the model %0d", label, sum_seen,
+             rfm_cmds * cycles, billed);
+    if (sum_seen != rfm_cmds * cycles)
+      note_fail($sformatf("%s RFM_BILL sum", label), $sformatf("%0d cycles, %0d RFMs of %0d cycles", rfm_cmds * cycles,
+                                                               rfm_cmds, cycles), $sformatf("%0d", sum_seen));
+
+    // scenario
+    if (rfm_cmds < SPLIT_MIN_RFM)
+      note_fail($sformatf("%s scenario", label), $sformatf("at least %0d RFMs", SPLIT_MIN_RFM),
+                $sformatf("%0d", rfm_cmds));
+    if (rfm_cmds != longint'(last - first))
+      note_fail($sformatf("%s scenario", label), $sformatf("%0d RFMs seen by the billing model", rfm_cmds),
+                $sformatf("%0d", last - first));
+    if (wrong_mode != 0 || inexact != 0 || nobody != 0)
+      note_fail($sformatf("%s scenario", label), $sformatf("every RFM billed %s to a known part by the model",
+                                                           (want == BILL_SPLIT) ? "split" : "whole"),
+                $sformatf("%0d in another mode, %0d not decided exactly, %0d billed to nobody", wrong_mode, inexact,
+                          nobody));
+    if (want == BILL_WHOLE && not_largest != 0)
+      note_fail($sformatf("%s scenario", label), "port 0 with the largest sum of every RFM",
+                $sformatf("%0d RFMs with another", not_largest));
+  endfunction
+
+  task automatic test_rh_billing_split();
+    int period[3] = '{8, 12, 24};
+    bit [31:0] start_bill[NUM_PORTS], mid_bill[NUM_PORTS], end_bill[NUM_PORTS];
+    bit [31:0] act_regs[NUM_PORTS];
+    bit ok_start, ok_mid, ok_end;
+    longint rfm_cmds;
+    longint acts[NUM_PORTS];
+    int first;
+    int unsigned estimate = 0;
+    int unsigned raa = 0;
+
+    // the tracker never asks, so every RFM comes from RAA counts
+    cfg.page_policy = PAGE_CLOSED;
+    cfg.raaimt = 10'd16;
+    cfg.raammt = 10'd48;
+    cfg.raa_ref_dec = 10'd4;
+    cfg.row_req_level = 16'hFFFF;
+    cfg.row_threshold = 16'hFFFF;
+    start_watch();
+    bring_up();
+    start_service_watch();
+    for (int p = 0; p < 3; p++) begin
+      int groups = (p == 2) ? SPLIT_BANKS / 2 : SPLIT_BANKS;
+      port_list[p].delete();
+      for (int k = 0; k < groups * SPLIT_ROWS * 4; k++) begin
+        bit [33:0] l = coord_line(1'b0, 1'b0, 3'(k % groups), 2'd0, 18'(3000 + 100 * p + (k / groups) % SPLIT_ROWS),
+                                  7'(k / (groups * SPLIT_ROWS)));
+        preload_line(l, random_line_data());
+        own_line(p, l);
+        port_list[p].push_back(l);
+      end
+    end
+    set_outstanding(16, 16);
+    read_bills(start_bill, act_regs, ok_start);
+    first = bill_events.size();
+    split_phase(period, mid_bill, rfm_cmds, acts, ok_mid);
+    for (int b = 0; b < NUM_BANKS; b++) if (bill_raa[0][b] > raa) raa = bill_raa[0][b];
+    if (raa >= cfg.raaimt)
+      note_fail("rh_billing_split scenario", $sformatf("every RAA count below RAAIMT %0d with the rank idle",
+                                                       cfg.raaimt), $sformatf("%0d", raa));
+    judge_split("rh_billing_split", BILL_SPLIT, first, bill_events.size(), start_bill, mid_bill, rfm_cmds, acts);
+
+    // Port 0 now reads one hot row of bank group 0, which ports 1 and 2 also read, and only its tracker can ask,
+    // because RAAIMT is out of reach. The device models take the new levels with the controller idle.
+    for (int b = 0; b < NUM_BANKS; b++) if (track_largest(0, b) > estimate) estimate = track_largest(0, b);
+    cfg.raaimt = 10'd1000;
+    cfg.raammt = 10'd1023;
+    cfg.row_req_level = 16'd40;
+    cfg.row_threshold = 16'd48;
+    if (estimate >= cfg.row_req_level)
+      note_fail("rh_billing_whole scenario", $sformatf("every tracker estimate below the new ROW_REQ_LEVEL %0d",
+                                                       cfg.row_req_level), $sformatf("%0d", estimate));
+    apb_drv.write_ok(REG_RH_RAA, {6'd0, cfg.raammt, 6'd0, cfg.raaimt});
+    apb_drv.write_ok(REG_RH_ROW, {cfg.row_threshold, cfg.row_req_level});
+    dram_cfg = cfg.dram_cfg();
+    port_list[0].delete();
+    for (int k = 0; k < 64; k++) begin
+      bit [33:0] l = coord_line(1'b0, 1'b0, 3'd0, 2'd0, 18'(SPLIT_HOT_ROW), 7'(k));
+      preload_line(l, random_line_data());
+      own_line(0, l);
+      port_list[0].push_back(l);
+    end
+    first = bill_events.size();
+    split_phase(period, end_bill, rfm_cmds, acts, ok_end);
+    $display("METRIC rh_billing_whole hot bank acts %0d, largest tracker estimate before the phase %0d",
+             watch_bank_acts[0][bank_index(0, 0, 0)], estimate);
+    judge_split("rh_billing_whole", BILL_WHOLE, first, bill_events.size(), mid_bill, end_bill, rfm_cmds, acts);
+    bills_readable(ok_start && ok_mid && ok_end);
+    end_watch();
+    end_checks();
+  endtask
 
   // Weighted max-min shares of a delivered rate in lines per cycle: each port in among takes its weight's part,
   // a port's AXI intake of one line per cycle caps it, and what a capped port cannot take goes to the others
@@ -842,8 +1273,8 @@
   endtask
 
   // Port 3 hammers rows of one sc0 bank under a small hammer budget while ports 0 to 2 stream, then stops. A
-  // reference of its hammer level follows the DFI: ACT_COST for each ACT to a row of port 3 only, the billed time
-  // of each RFM that the billing model gives to port 3, and HAMMER_REFILL every 64 cycles. The RFMs that the model
+  // reference of its hammer level follows the DFI: ACT_COST for each ACT to a row of port 3 only, the part of
+  // each RFM that the billing model gives to port 3, and HAMMER_REFILL every 64 cycles. The RFMs that the model
   // cannot decide give a lower and an upper bound. The refill phase and the delay from a report to the DFI are not
   // modelled, so the bounds must hold with a margin of one refill for PROGRESS_LAG cycles before a QOS_STATUS read
   // is judged by them. ACT_COST is raised to 4 because at the reset cost of 2 the hammer's ACTs alone, about 1.6 per
@@ -889,7 +1320,6 @@
 
   task automatic hammer_reference(int act_cost);
     int next_bill = bill_events.size();
-    int bill = int'(rfm_bill_cycles(cfg.ref_mode == REF_2X_SB));
     int release_level = (PROGRESS_BUDGET + 3) / 4;
     longint acts_seen = own_act_total[3];
     hammer_low = PROGRESS_BUDGET;
@@ -905,11 +1335,8 @@
       hammer_low -= acts * act_cost;
       hammer_high -= acts * act_cost;
       while (next_bill < bill_events.size()) begin
-        if (bill_events[next_bill].outcome == BILL_PORT3) begin
-          hammer_low -= bill;
-          hammer_high -= bill;
-        end
-        if (bill_events[next_bill].outcome == BILL_UNKNOWN) hammer_low -= bill;
+        hammer_low -= longint'(bill_events[next_bill].high[3]);
+        hammer_high -= longint'(bill_events[next_bill].low[3]);
         next_bill++;
       end
       if ((tb_cycle() - progress_start) % 64 == 63) begin
