@@ -117,7 +117,7 @@ Interfaces with a ready signal use the AXI valid and ready rule. Interfaces with
    * - ``sc_qa_service``
      - sch
      - qa
-     - Bursts, ACTs, billed turnaround and RFM cycles of the cycle and the source charged for each. Admission registers it before use.
+     - Bursts, ACTs and billed turnaround of the cycle with the source charged for each, and the RFM time billed to every source. Admission registers it before use.
    * - ``sc_qa_hold``
      - ip
      - qa
@@ -352,7 +352,7 @@ Billing pipeline
    * - Stage
      - Work
    * - 1
-     - Per source, the cost of the report (bursts, turnaround and RFM cycles) and the hammer part (ACT_COST per ACT, RFM cycles). The new-row fields of the report are not read. The satisfied flag of each source, from its current level (at least 512), its refusal count (below 8), its want count (below 16) and the absence of an RFM bill for it in the report. The source billed for each turnaround, the first set bit of ``turn_srcs`` after the source billed last, kept per subchannel. The total cost C of the cycle and the cost C_U of the sources that are not satisfied. The weight of each active source, their sum W and the sum W_U over the active sources that are not satisfied, from the registered activity flags. A compare of the weights with last cycle's, and the sources active now but not in the previous cycle.
+     - Per source, the cost of the report (bursts, turnaround and RFM cycles) and the hammer part (ACT_COST per ACT, RFM cycles). The new-row fields of the report are not read. The satisfied flag of each source, from its current level (at least 512), its refusal count (below 8), its want count (below 16) and a zero RFM part for it in the report. The source billed for each turnaround, the first set bit of ``turn_srcs`` after the source billed last, kept per subchannel. The total cost C of the cycle and the cost C_U of the sources that are not satisfied. The weight of each active source, their sum W and the sum W_U over the active sources that are not satisfied, from the registered activity flags. A compare of the weights with last cycle's, and the sources active now but not in the previous cycle.
    * - 2
      - Earnings w(s) * C or w(s) * C_U (4 x 11 bits) and charges cost(s) * W or cost(s) * W_U (11 x 7 bits) into flops, the pair chosen by the source's satisfied flag.
    * - 3
@@ -995,7 +995,9 @@ Billing
 
 ``qs_rh_bill`` keeps the billing counts per bank and source, 8 bits each, 64 by 5 in flops. The bank's five counts share one incrementer, because a bank receives at most one ACT per cycle. A bank shrinks (all five counts shifted right by one) when a refresh or RFM covering it is in stage 1 or when its ACT finds the count of its source at 255. The ACT's own count is then the shifted value plus one.
 
-Every refresh and RFM acknowledge loads stage 0 with the covered banks of its rank, and an RFM also with its triggering mask, which ``qs_refresh_rh`` forms as the covered banks with any RFM need in the acknowledge cycle. Nothing but flops hangs on the acknowledge.
+Every refresh and RFM acknowledge loads stage 0 with the covered banks of its rank, and an RFM also with its triggering mask and its tracker mask, which ``qs_refresh_rh`` forms as the covered banks with any RFM need, and with a tracker request or block, in the acknowledge cycle. Nothing but flops hangs on the acknowledge.
+
+The split of Interface specification, Refresh, RFM billing, is computed without a divide operator. Each fraction F(s) comes from a restoring division of S(s) by S, two quotient bits a stage, which is exact because every S(s) lies below S when the RFM is split. Every sum, the largest-source pick and the sum of the rounded parts are balanced trees, because synthesis keeps the structure of the RTL.
 
 .. list-table:: Billing pipeline
    :header-rows: 1
@@ -1008,12 +1010,27 @@ Every refresh and RFM acknowledge loads stage 0 with the covered banks of its ra
      - Covered and triggering masks of the rank, and tRFM rounded up to cycles, registered.
    * - 1
      - next
-     - For an RFM, the counts of the triggering banks summed per source and bank index over the eight bank groups, registered. The covered counts are halved, and an ACT reported in this cycle counts after the halving.
+     - For an RFM, the counts of the triggering banks summed per source and bank index over the eight bank groups, registered, each sum a tree of three adder levels. Whole mode is flagged when a triggering bank is in the tracker mask or T is below 4. The covered counts are halved, and an ACT reported in this cycle counts after the halving.
    * - 2
      - next
-     - The four index sums added per source, the largest total found, and among the sources with that total the first after the last source billed, by a rotating find-first over five bits. ``rh_qa_service`` and the last source billed are registered.
+     - The four index sums added per source into S(s), registered.
+   * - 3
+     - next
+     - S as a tree of the five S(s), and the largest source by a tree of compares on S(s) extended by its distance from the last source billed, so a tie needs no rule of its own. Whole mode is also set when only one S(s) is nonzero. The last source billed is updated here, so the next RFM sees it at once.
+   * - 4 to 8
+     - next five
+     - Restoring division, two bits of every F(s) a stage, each bit a 17-bit subtract and select.
+   * - 9
+     - next
+     - T times F(s) plus 512, an 8 by 10 multiply per source, and the top eight bits kept as c(s).
+   * - 10
+     - next
+     - The sum of the five c(s), modulo 256, which is enough because the corrected part lies in 0 to 255.
+   * - 11
+     - next
+     - The difference T minus the sum added to the part of the largest source, or all of T to it in whole mode. ``rh_qa_service`` is registered.
 
-``rh_qa_service`` carries the bill three cycles after the acknowledge. A zero total leaves ``rfm_valid`` low and the last source billed unchanged. Two acknowledges are at least two cycles apart, so the halving of one is always done before the next reads the counts. The subchannel merges the RFM fields into the scheduler's service record field by field.
+``rh_qa_service`` carries the bill RFM_BILL_LAG (12) cycles after the acknowledge, one report per RFM, so RFMs in consecutive cycles need no queue. A zero S leaves ``rfm_valid`` low and the last source billed unchanged. Every stage drops its bill when the subchannel stops running. Two acknowledges are at least two cycles apart, so the halving of one is always done before the next reads the counts. The subchannel merges the RFM fields into the scheduler's service record field by field.
 
 ``qs_rh_row_bill`` keeps the row that each source last activated in each bank in a 64 x 90 ``qs_ram_1r1w`` (five 18-bit rows a word), and a valid bit per bank and source in flops, which a stop clears. An ACT of a known source reads its bank's word in the cycle it is reported. In the next cycle the source's field is compared with the ACT's row, the field is replaced and the word written back, and the valid bit is set. The bill, ``new_row_valid`` with the source, is registered, so it follows the ACT report by two cycles and the scheduler's ACT report by one. A bank takes no ACT while its previous ACT's tracker update is in flight, but a word written in the cycle of a read to the same bank is still forwarded from a register, as in the tracker.
 

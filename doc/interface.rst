@@ -550,9 +550,24 @@ An ACT, refresh or RFM takes effect in command order, so an ACT placed before a 
 
 Each RFM is billed for its triggering banks. These are the banks it covers that have an RFM need when the RFM is issued: an RAA count at or above RAAIMT, a tracker request, an RAA count at RAAMMT or a tracker at ROW_THRESHOLD. A bank whose ACTs are only blocked by another bank's tracker is not a triggering bank. The need is judged from the ACTs placed at least three controller cycles before the RFM. An ACT to a covered bank placed later, which is possible only when tRAS + tRP is below 24 nCK, is counted in the bill, but may or may not make its bank a triggering bank.
 
-The RFM is billed to the requester with the largest count summed over the triggering banks. On a tie it goes to the first of the tied requesters in the order 0, 1, 2, 3, 4, 0 that follows the requester billed last for an RFM on the subchannel, starting after requester 4 when the subchannel starts running. The billed time is tRFMab or tRFMsb rounded up to whole controller cycles, at most 255. An RFM with no triggering bank, or whose triggering banks all have counts of zero, is billed to no requester, and no RFM time is charged for it. An RFM can be left without a triggering bank when RAAIMT, RAAMMT or the RH_ROW levels are raised between its request and its issue.
+The RFM time T is tRFMab or tRFMsb rounded up to whole controller cycles, at most 255. Let S(s) be the count of requester s summed over the triggering banks, and S the sum of S(s) over the five requesters. The largest requester is the one with the largest S(s). On a tie it is the first of the tied requesters in the order 0, 1, 2, 3, 4, 0 that follows the largest requester of the previous billed RFM on the subchannel, starting after requester 4 when the subchannel starts running.
 
-A requester that streams over many banks of a rank is therefore charged for an RFMab that one hammered bank asks for only when its own count in that bank is the largest, and the same holds for a requester that made a few ACTs to a row whose estimate another requester had raised.
+The RFM is billed whole, all of T to the largest requester, when a triggering bank has a tracker request or a tracker at ROW_THRESHOLD, when T is below 4, or when only one S(s) is nonzero. Otherwise every requester pays a part in proportion to its ACTs:
+
+.. code-block:: none
+
+   F(s) = floor(1024 * S(s) / S)
+   c(s) = floor((T * F(s) + 512) / 1024)
+   part(s) = c(s) for every requester but the largest
+   part(largest) = c(largest) + T - (c(0) + c(1) + c(2) + c(3) + c(4))
+
+The parts add up to exactly T, a requester with S(s) of zero pays nothing, and a requester whose share rounds to zero cycles pays nothing either. T - sum c(s) lies between -2 and +3, and the largest part is never negative, because T is at least 4 in this case. An RFM with no triggering bank, or with S of zero, is billed to no requester and leaves the order of the largest requester unchanged. An RFM can be left without a triggering bank when RAAIMT, RAAMMT or the RH_ROW levels are raised between its request and its issue.
+
+For example, with T = 100 and counts of 5, 2 and 1 for requesters 0, 1 and 2 in the one triggering bank, F is 640, 256 and 128, c is 63, 25 and 13, and requester 0 gives back one cycle, so the parts are 62, 25 and 13.
+
+An RFM that the rolling counts alone ask for is caused by every requester that raised them, so each pays for its own ACTs. A hot row's mitigation stays with the requester that hammered it, because any tracker bank keeps the RFM whole, and a requester that made a few ACTs to a row whose estimate another requester had raised is charged only when its count is the largest. A requester that keeps its rows below the tracker levels while raising the rolling counts pays its part of every such RFM, which is the share of the ACTs that it placed.
+
+The bill of an RFM reaches admission as one service report, RFM_BILL_LAG = 12 controller cycles after the cycle in which the scheduler acknowledges the RFM to the refresh unit. A bill still in flight when the subchannel stops running or is reset is dropped.
 
 Stop and reset
 ~~~~~~~~~~~~~~
@@ -763,14 +778,14 @@ Service is counted in data-bus cycles. Each subchannel reports the service of a 
      - turn_cycles
      - yes
      - no
-   * - rfm_valid, rfm_src, rfm_cycles
-     - rfm_cycles
+   * - rfm_valid, rfm_cycles[s]
+     - rfm_cycles[s]
      - yes
      - yes
 
 An ACT is reported on act_valid with the source of the request that caused it, and every ACT is charged to that source's hammer bucket only. The share buckets pay bursts, turnaround cycles and billed RFM time, so saturating ports divide the delivered bursts by weight whatever their row-hit rate. The new_row_valid and new_row_src fields of a report are not billed.
 
-Every RFM is billed to at most one source, chosen by the rule given under RFM billing in the Refresh section. The data-bus turnaround lost when a write issues outside a write drain, because reads of the same line wait for it, is billed once. turn_srcs has a bit for the source of each of those reads, counted from the first read that waits while no other does, and the turnaround is billed to the first source of turn_srcs after the source billed last for a turnaround in that subchannel (in the order 0, 1, 2, 3, 4, 0, starting after 4 at reset). Writes that issue outside a drain with no RD between them share one turnaround, which the first of them reports. Source numbers 5 to 7 in the other fields are ignored. Source 4 has no hammer bucket, so its ACTs are billed to no bucket and its RFM cost reaches only its share bucket.
+An RFM report carries one part per source (rfm_cycles[s], eight bits each, for sources 0 to 4), set by the rule given under RFM billing in the Refresh section, and rfm_valid is asserted when at least one part is nonzero. Each source pays its own part, and the parts are ignored while rfm_valid is low. The data-bus turnaround lost when a write issues outside a write drain, because reads of the same line wait for it, is billed once. turn_srcs has a bit for the source of each of those reads, counted from the first read that waits while no other does, and the turnaround is billed to the first source of turn_srcs after the source billed last for a turnaround in that subchannel (in the order 0, 1, 2, 3, 4, 0, starting after 4 at reset). Writes that issue outside a drain with no RD between them share one turnaround, which the first of them reports. Source numbers 5 to 7 in the other fields are ignored. Source 4 has no hammer bucket, so its ACTs are billed to no bucket and its RFM cost reaches only its share bucket.
 
 Let cost(s) be the sum over both subchannels of the costs billed to source s in one cycle, and C the sum of cost(s) over the five sources.
 
@@ -785,7 +800,7 @@ A host port is short in cycle t when ARVALID, AWVALID or WVALID of its AXI port 
 
 Service is shared by weighted max-min fairness among the active sources. A host port takes at most one line per cycle, and a source may take less because it has fewer requests. Such a source receives what it takes, and the service it leaves is divided among the other active sources by their weights, again capped by what each takes. The levels track the division among the sources that want more than they receive, so service that a source takes because no other active source wanted it leaves no debt.
 
-The share level L(s) of a source lies between -32768 and 1024 (LEVEL_CEIL). A source is satisfied for the report of cycle t when its level in cycle t + 1 is at least 512, it is neither backlogged nor wanting, and the report bills it no RFM. An RFM bill is therefore always shared with the sources that lost its time. Let A be the set of sources active in cycle t, w(s) the weight of source s and W the sum of w(s) over A. Let W_U be the sum of w(s) over the sources of A that are not satisfied, and C_U the sum of cost(s) over the sources that are not satisfied. The report of cycle t changes the level of every share bucket by
+The share level L(s) of a source lies between -32768 and 1024 (LEVEL_CEIL). A source is satisfied for the report of cycle t when its level in cycle t + 1 is at least 512, it is neither backlogged nor wanting, and the report bills it no RFM time (its rfm_cycles[s] is zero or rfm_valid is low). A source that pays a part of an RFM is therefore always priced with the sources that lost its time. Let A be the set of sources active in cycle t, w(s) the weight of source s and W the sum of w(s) over A. Let W_U be the sum of w(s) over the sources of A that are not satisfied, and C_U the sum of cost(s) over the sources that are not satisfied. The report of cycle t changes the level of every share bucket by
 
 .. code-block:: none
 

@@ -359,7 +359,7 @@ Class value 0 is reserved for the patrol scrub and reads back as written, but a 
    * - 0x140 + 4p
      - RFM_BILL_p (p = 0 to 3)
      - RO
-     - [31:0] RFM time billed to port p on both subchannels, in cycles, wrapping
+     - [31:0] RFM time billed to port p on both subchannels, in cycles, wrapping. A split RFM adds the part of port p.
      - 0
    * - 0x150 + 4p
      - ACT_BILL_p (p = 0 to 3)

@@ -6,6 +6,8 @@ rtl/sva/qs_init_power_chk.sv
 rtl/sva/qs_init_power_bind.sv
 rtl/sva/qs_refresh_rh_chk.sv
 rtl/sva/qs_refresh_rh_bind.sv
+rtl/sva/qs_rh_bill_chk.sv
+rtl/sva/qs_rh_bill_bind.sv
 rtl/sva/qs_ecc_chk.sv
 rtl/sva/qs_ecc_bind.sv
 rtl/sva/qs_ras_chk.sv

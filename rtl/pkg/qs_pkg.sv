@@ -78,6 +78,8 @@ package qs_pkg;
   localparam int unsigned NCK_LONG_W = 12;
   localparam int unsigned REFI_W = 16;
   localparam int unsigned RFM_COST_W = 8;
+  localparam int unsigned RFM_BILL_LAG = 12;
+  localparam int unsigned RFM_SPLIT_MIN_CYCLES = 4;
   localparam int unsigned TURN_COST_W = 4;
 
   typedef enum logic [1:0] {
@@ -248,8 +250,7 @@ package qs_pkg;
     logic [NUM_SRC-1:0]    turn_srcs;
     logic [TURN_COST_W-1:0] turn_cycles;
     logic                  rfm_valid;
-    logic [SRC_W-1:0]      rfm_src;
-    logic [RFM_COST_W-1:0] rfm_cycles;
+    logic [NUM_SRC-1:0][RFM_COST_W-1:0] rfm_cycles;
   } qs_service_t;
 
   // dfi command record, one per slot

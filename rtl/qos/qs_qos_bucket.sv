@@ -109,23 +109,24 @@ module qs_qos_bucket
     end
   end
 
+  // each source pays its own part of an rfm
+  logic [NUM_SRC-1:0][NUM_SC-1:0][COST_W-1:0] rfm_part;
+
+  always_comb begin
+    for (int unsigned sc = 0; sc < NUM_SC; sc++) begin
+      for (int unsigned s = 0; s < NUM_SRC; s++) begin
+        rfm_part[s][sc] = service_q[sc].rfm_valid ? COST_W'(service_q[sc].rfm_cycles[s]) : '0;
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned sc = 0; sc < NUM_SC; sc++) begin
       for (int unsigned s = 0; s < NUM_SRC; s++) begin
         hammer_part[s][sc] = billed(
           service_q[sc].act_valid, service_q[sc].act_src, SRC_W'(s), COST_W'(cfg_act_cost)
-        ) + billed(
-          service_q[sc].rfm_valid,
-          service_q[sc].rfm_src,
-          SRC_W'(s),
-          COST_W'(service_q[sc].rfm_cycles)
-        );
-        cost_part[s][sc] = billed(
-          service_q[sc].rfm_valid,
-          service_q[sc].rfm_src,
-          SRC_W'(s),
-          COST_W'(service_q[sc].rfm_cycles)
-        ) + billed(
+        ) + rfm_part[s][sc];
+        cost_part[s][sc] = rfm_part[s][sc] + billed(
           service_q[sc].cas_valid, service_q[sc].cas_src, SRC_W'(s), COST_W'(1)
         ) + (turn_pick[sc][s] ? COST_W'(service_q[sc].turn_cycles) : '0);
       end
@@ -146,7 +147,7 @@ module qs_qos_bucket
       for (int unsigned sc = 0; sc < NUM_SC; sc++) cost_d[s] = cost_d[s] + cost_part[s][sc];
       rfm_billed[s] = 1'b0;
       for (int unsigned sc = 0; sc < NUM_SC; sc++) begin
-        if (service_q[sc].rfm_valid && (service_q[sc].rfm_src == SRC_W'(s))) rfm_billed[s] = 1'b1;
+        if (rfm_part[s][sc] != '0) rfm_billed[s] = 1'b1;
       end
       satisfied_d[s] = !level_q[s][LEVEL_W-1] && (level_q[s] >= LEVEL_W'(LEVEL_SATISFIED)) &&
                        !backlog_q[s][BACKLOG_W-1] && !wanting[s] && !rfm_billed[s];

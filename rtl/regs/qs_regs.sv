@@ -847,8 +847,8 @@ module qs_regs
         rfm_add = '0;
         act_add = '0;
         for (int s = 0; s < int'(NUM_SC); s++) begin
-          if (sc_reg_service[s].rfm_valid && sc_reg_service[s].rfm_src == SRC_W'(unsigned'(p))) begin
-            rfm_add = rfm_add + (RFM_COST_W + 1)'(sc_reg_service[s].rfm_cycles);
+          if (sc_reg_service[s].rfm_valid) begin
+            rfm_add = rfm_add + (RFM_COST_W + 1)'(sc_reg_service[s].rfm_cycles[p]);
           end
           if (sc_reg_service[s].act_valid && sc_reg_service[s].act_src == SRC_W'(unsigned'(p))) begin
             act_add = act_add + 2'd1;

@@ -616,9 +616,11 @@ module qs_refresh_rh
   // every covered bank whose own flags ask for an rfm takes part in its bill
   logic [NUM_BANKS-1:0] bank_need;
   logic [NUM_BANKS-1:0] ack_trigger;
+  logic [NUM_BANKS-1:0] ack_tracker;
 
   assign bank_need   = raa_req | raa_block | trk_req | trk_block;
   assign ack_trigger = bank_need & ack_banks;
+  assign ack_tracker = (trk_req | trk_block) & ack_banks;
 
   qs_rh_bill #(
       .BUILT_BANKS(HAMMER_BANKS)
@@ -634,6 +636,7 @@ module qs_refresh_rh
       .ack_rank     (req_q.rank),
       .ack_banks    (ack_banks),
       .ack_trigger  (ack_trigger),
+      .ack_tracker  (ack_tracker),
       .rfm_cycles   (rfm_cycles),
       .rh_qa_service(rfm_service)
   );

@@ -17,6 +17,7 @@ module qs_rh_bill
     input logic [    RANK_W-1:0] ack_rank,
     input logic [ NUM_BANKS-1:0] ack_banks,
     input logic [ NUM_BANKS-1:0] ack_trigger,
+    input logic [ NUM_BANKS-1:0] ack_tracker,
     input logic [RFM_COST_W-1:0] rfm_cycles,
 
     output qs_service_t rh_qa_service
@@ -25,6 +26,12 @@ module qs_rh_bill
   localparam int unsigned RANK_BANKS = NUM_BG * NUM_BA;
   localparam int unsigned INDEX_SUM_W = ACT_CNT_W + BG_W;
   localparam int unsigned SUM_W = INDEX_SUM_W + BA_W;
+  localparam int unsigned TOTAL_W = SUM_W + SRC_W;
+  localparam int unsigned FRAC_W = 10;
+  localparam int unsigned REM_W = TOTAL_W + 1;
+  localparam int unsigned DIV_STEPS = 2;
+  localparam int unsigned DIV_STAGES = FRAC_W / DIV_STEPS;
+  localparam int unsigned PRODUCT_W = RFM_COST_W + FRAC_W;
 
   typedef logic [NUM_SRC-1:0][ACT_CNT_W-1:0] src_counts_t;
   typedef logic [NUM_RANKS-1:0][RANK_BANKS-1:0] rank_banks_t;
@@ -35,25 +42,68 @@ module qs_rh_bill
     logic [RANK_W-1:0]     rank;
     logic [RANK_BANKS-1:0] banks;
     logic [RANK_BANKS-1:0] trigger;
+    logic [RANK_BANKS-1:0] tracker;
     logic [RFM_COST_W-1:0] cycles;
   } snap_t;
 
   typedef struct packed {
     logic                                            valid;
+    logic                                            whole;
     logic [RFM_COST_W-1:0]                           cycles;
     logic [NUM_BA-1:0][NUM_SRC-1:0][INDEX_SUM_W-1:0] partial;
   } part_t;
 
+  typedef struct packed {
+    logic                          valid;
+    logic                          whole;
+    logic [RFM_COST_W-1:0]         cycles;
+    logic [NUM_SRC-1:0][SUM_W-1:0] total;
+  } total_t;
+
+  typedef struct packed {
+    logic                               valid;
+    logic                               whole;
+    logic [RFM_COST_W-1:0]              cycles;
+    logic [SRC_W-1:0]                   best;
+    logic [TOTAL_W-1:0]                 divisor;
+    logic [NUM_SRC-1:0][REM_W-1:0]      remainder;
+    logic [NUM_SRC-1:0][FRAC_W-1:0]     fraction;
+  } divide_t;
+
+  typedef struct packed {
+    logic                               valid;
+    logic                               whole;
+    logic [RFM_COST_W-1:0]              cycles;
+    logic [SRC_W-1:0]                   best;
+    logic [NUM_SRC-1:0][RFM_COST_W-1:0] part;
+  } part_share_t;
+
+  typedef struct packed {
+    logic                               valid;
+    logic                               whole;
+    logic [RFM_COST_W-1:0]              cycles;
+    logic [SRC_W-1:0]                   best;
+    logic [NUM_SRC-1:0][RFM_COST_W-1:0] part;
+    logic [RFM_COST_W-1:0]              part_sum;
+  } part_sum_t;
+
   src_counts_t [NUM_BANKS-1:0] count_q;
   rank_banks_t ack_banks_rank;
   rank_banks_t ack_trigger_rank;
+  rank_banks_t ack_tracker_rank;
   snap_t s1_q;
   part_t s2_q;
+  total_t s3_q;
+  divide_t s4_q;
+  divide_t div_q[DIV_STAGES];
+  part_share_t mul_q;
+  part_sum_t add_q;
   logic [SRC_W-1:0] last_src_q;
 
   // stage 0: masks of the acknowledged rank
   assign ack_banks_rank   = rank_banks_t'(ack_banks);
   assign ack_trigger_rank = rank_banks_t'(ack_trigger);
+  assign ack_tracker_rank = rank_banks_t'(ack_tracker);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -65,6 +115,7 @@ module qs_rh_bill
         s1_q.rank    <= ack_rank;
         s1_q.banks   <= ack_banks_rank[ack_rank];
         s1_q.trigger <= ack_trigger_rank[ack_rank];
+        s1_q.tracker <= ack_tracker_rank[ack_rank];
         s1_q.cycles  <= rfm_cycles;
       end
     end
@@ -119,22 +170,40 @@ module qs_rh_bill
     end
   end
 
-  // stage 1: triggering banks summed per bank index
+  // stage 1: triggering banks summed per bank index, as a tree over the bank groups
+  logic [NUM_BA-1:0][NUM_SRC-1:0][NUM_BG-1:0][INDEX_SUM_W-1:0] index_leaf;
+  logic [NUM_BA-1:0][NUM_SRC-1:0][NUM_BG/2-1:0][INDEX_SUM_W-1:0] index_pair;
+  logic [NUM_BA-1:0][NUM_SRC-1:0][NUM_BG/4-1:0][INDEX_SUM_W-1:0] index_quad;
   logic [NUM_BA-1:0][NUM_SRC-1:0][INDEX_SUM_W-1:0] index_sum;
+  logic whole_s1;
+
+  if (NUM_BG != 8 || NUM_BA != 4 || NUM_SRC != 5) begin : g_size_check
+    $error("bill trees are built for 8 bank groups, 4 bank indexes and 5 sources");
+  end
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_BA; i++) begin
       for (int unsigned s = 0; s < NUM_SRC; s++) begin
-        index_sum[i][s] = '0;
         for (int unsigned g = 0; g < NUM_BG; g++) begin
-          if (s1_q.trigger[g*NUM_BA+i]) begin
-            index_sum[i][s] = index_sum[i][s] +
-                INDEX_SUM_W'(count_q[{s1_q.rank, BG_W'(g), BA_W'(i)}][s]);
-          end
+          index_leaf[i][s][g] = s1_q.trigger[g*NUM_BA+i] ?
+              INDEX_SUM_W'(count_q[{s1_q.rank, BG_W'(g), BA_W'(i)}][s]) : '0;
         end
+        for (int unsigned k = 0; k < NUM_BG / 2; k++) begin
+          index_pair[i][s][k] = index_leaf[i][s][2*k] + index_leaf[i][s][2*k+1];
+        end
+        for (int unsigned k = 0; k < NUM_BG / 4; k++) begin
+          index_quad[i][s][k] = index_pair[i][s][2*k] + index_pair[i][s][2*k+1];
+        end
+        index_sum[i][s] = index_quad[i][s][0] + index_quad[i][s][1];
       end
     end
   end
+
+  // a tracker bank keeps its hot row's mitigation on one source. A bill under
+  // RFM_SPLIT_MIN_CYCLES also goes whole, because below it the rounding can leave the largest
+  // source a negative part.
+  assign whole_s1 = ((s1_q.tracker & s1_q.trigger) != '0) ||
+                    (s1_q.cycles < RFM_COST_W'(RFM_SPLIT_MIN_CYCLES));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,54 +211,235 @@ module qs_rh_bill
     end else begin
       s2_q.valid <= s1_q.valid && s1_q.rfm && run;
       if (s1_q.valid && s1_q.rfm) begin
+        s2_q.whole   <= whole_s1;
         s2_q.cycles  <= s1_q.cycles;
         s2_q.partial <= index_sum;
       end
     end
   end
 
-  // stage 2: most acts wins, a tie goes to the first source after the last one billed
+  // stage 2: sum per source
   logic [NUM_SRC-1:0][SUM_W-1:0] total;
-  logic [SUM_W-1:0] best_sum;
-  logic [NUM_SRC-1:0] tied;
-  logic [SRC_W-1:0] best_src;
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_SRC; s++) begin
-      total[s] = '0;
-      for (int unsigned i = 0; i < NUM_BA; i++) total[s] = total[s] + SUM_W'(s2_q.partial[i][s]);
+      total[s] = (SUM_W'(s2_q.partial[0][s]) + SUM_W'(s2_q.partial[1][s])) +
+                 (SUM_W'(s2_q.partial[2][s]) + SUM_W'(s2_q.partial[3][s]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_q <= '0;
+    end else begin
+      s3_q.valid <= s2_q.valid && run;
+      if (s2_q.valid) begin
+        s3_q.whole  <= s2_q.whole;
+        s3_q.cycles <= s2_q.cycles;
+        s3_q.total  <= total;
+      end
+    end
+  end
+
+  // stage 3: sum over sources and largest source
+  // ties go to the first source after the last one billed, so each source carries its distance
+  // from that point as the low bits of its key and the tree needs no tie rule
+  typedef logic [SUM_W+SRC_W-1:0] key_t;
+
+  logic [TOTAL_W-1:0] divisor;
+  logic [NUM_SRC-1:0] nonzero;
+  logic single;
+  key_t [NUM_SRC-1:0] key;
+  key_t [1:0] key_pair;
+  logic [1:0][SRC_W-1:0] src_pair;
+  key_t key_quad;
+  logic [SRC_W-1:0] src_quad;
+  logic [SRC_W-1:0] best_src;
+
+  always_comb begin
+    divisor = ((TOTAL_W'(s3_q.total[0]) + TOTAL_W'(s3_q.total[1])) +
+               (TOTAL_W'(s3_q.total[2]) + TOTAL_W'(s3_q.total[3]))) + TOTAL_W'(s3_q.total[4]);
+
+    for (int unsigned s = 0; s < NUM_SRC; s++) nonzero[s] = (s3_q.total[s] != '0);
+    single = $onehot(nonzero);
+
+    for (int unsigned s = 0; s < NUM_SRC; s++) begin
+      logic [SRC_W:0] distance;
+      distance = (SRC_W + 1)'(s + NUM_SRC - 1) - (SRC_W + 1)'(last_src_q);
+      if (distance >= (SRC_W + 1)'(NUM_SRC)) distance = distance - (SRC_W + 1)'(NUM_SRC);
+      key[s] = {s3_q.total[s], SRC_W'(NUM_SRC - 1) - SRC_W'(distance)};
     end
 
-    best_sum = total[0];
-    for (int unsigned s = 1; s < NUM_SRC; s++) begin
-      if (total[s] > best_sum) best_sum = total[s];
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (key[2*k+1] > key[2*k]) begin
+        key_pair[k] = key[2*k+1];
+        src_pair[k] = SRC_W'(2 * k + 1);
+      end else begin
+        key_pair[k] = key[2*k];
+        src_pair[k] = SRC_W'(2 * k);
+      end
+    end
+    if (key_pair[1] > key_pair[0]) begin
+      key_quad = key_pair[1];
+      src_quad = src_pair[1];
+    end else begin
+      key_quad = key_pair[0];
+      src_quad = src_pair[0];
+    end
+    best_src = (key[4] > key_quad) ? SRC_W'(4) : src_quad;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_q       <= '0;
+      last_src_q <= SRC_W'(NUM_SRC - 1);
+    end else if (!run) begin
+      s4_q       <= '0;
+      last_src_q <= SRC_W'(NUM_SRC - 1);
+    end else begin
+      s4_q.valid <= s3_q.valid && (divisor != '0);
+      if (s3_q.valid && (divisor != '0)) begin
+        s4_q.whole    <= s3_q.whole || single;
+        s4_q.cycles   <= s3_q.cycles;
+        s4_q.best     <= best_src;
+        s4_q.divisor  <= divisor;
+        s4_q.fraction <= '0;
+        for (int unsigned s = 0; s < NUM_SRC; s++) begin
+          s4_q.remainder[s] <= REM_W'(s3_q.total[s]);
+        end
+        last_src_q <= best_src;
+      end
+    end
+  end
+
+  // stages 4 to 8: restoring division of each sum by the total, two fraction bits a stage
+  // every sum lies below the total when two or more are nonzero, so the quotient is a fraction
+  for (genvar k = 0; k < DIV_STAGES; k++) begin : g_divide
+    divide_t div_in;
+    logic [NUM_SRC-1:0][REM_W-1:0] remainder_next;
+    logic [NUM_SRC-1:0][FRAC_W-1:0] fraction_next;
+
+    if (k == 0) begin : g_first
+      assign div_in = s4_q;
+    end else begin : g_next
+      assign div_in = div_q[k-1];
     end
 
-    for (int unsigned s = 0; s < NUM_SRC; s++) tied[s] = (total[s] == best_sum);
+    always_comb begin
+      remainder_next = div_in.remainder;
+      fraction_next  = div_in.fraction;
+      for (int unsigned step = 0; step < DIV_STEPS; step++) begin
+        for (int unsigned s = 0; s < NUM_SRC; s++) begin
+          logic [REM_W-1:0] doubled;
+          logic [REM_W:0] less;
+          doubled = {remainder_next[s][REM_W-2:0], 1'b0};
+          less = {1'b0, doubled} - (REM_W + 1)'(div_in.divisor);
+          fraction_next[s] = {fraction_next[s][FRAC_W-2:0], !less[REM_W]};
+          remainder_next[s] = less[REM_W] ? doubled : less[REM_W-1:0];
+        end
+      end
+    end
 
-    best_src = last_src_q;
-    for (int unsigned step = NUM_SRC; step > 0; step--) begin
-      logic [SRC_W:0] pos;
-      pos = {1'b0, last_src_q} + (SRC_W + 1)'(step);
-      if (pos >= (SRC_W + 1)'(NUM_SRC)) pos = pos - (SRC_W + 1)'(NUM_SRC);
-      if (tied[SRC_W'(pos)]) best_src = SRC_W'(pos);
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        div_q[k] <= '0;
+      end else begin
+        div_q[k].valid <= div_in.valid && run;
+        if (div_in.valid) begin
+          div_q[k].whole     <= div_in.whole;
+          div_q[k].cycles    <= div_in.cycles;
+          div_q[k].best      <= div_in.best;
+          div_q[k].divisor   <= div_in.divisor;
+          div_q[k].remainder <= remainder_next;
+          div_q[k].fraction  <= fraction_next;
+        end
+      end
+    end
+  end
+
+  // stage 9: rfm time times each fraction, rounded to nearest
+  logic div_last_valid;
+  logic div_last_whole;
+  logic [RFM_COST_W-1:0] div_last_cycles;
+  logic [SRC_W-1:0] div_last_best;
+  logic [NUM_SRC-1:0][FRAC_W-1:0] div_last_fraction;
+  logic [NUM_SRC-1:0][PRODUCT_W-1:0] product;
+
+  assign div_last_valid    = div_q[DIV_STAGES-1].valid;
+  assign div_last_whole    = div_q[DIV_STAGES-1].whole;
+  assign div_last_cycles   = div_q[DIV_STAGES-1].cycles;
+  assign div_last_best     = div_q[DIV_STAGES-1].best;
+  assign div_last_fraction = div_q[DIV_STAGES-1].fraction;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SRC; s++) begin
+      product[s] = PRODUCT_W'(div_last_cycles) * PRODUCT_W'(div_last_fraction[s]) +
+                   PRODUCT_W'(1 << (FRAC_W - 1));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mul_q <= '0;
+    end else begin
+      mul_q.valid <= div_last_valid && run;
+      if (div_last_valid) begin
+        mul_q.whole  <= div_last_whole;
+        mul_q.cycles <= div_last_cycles;
+        mul_q.best   <= div_last_best;
+        for (int unsigned s = 0; s < NUM_SRC; s++) begin
+          mul_q.part[s] <= product[s][PRODUCT_W-1:FRAC_W];
+        end
+      end
+    end
+  end
+
+  // stage 10: sum of the rounded parts
+  // the sum is kept modulo 2^8, which is enough because the corrected part lies in 0 to 255
+  logic [RFM_COST_W-1:0] part_sum;
+
+  assign part_sum = ((mul_q.part[0] + mul_q.part[1]) + (mul_q.part[2] + mul_q.part[3])) +
+                    mul_q.part[4];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      add_q <= '0;
+    end else begin
+      add_q.valid <= mul_q.valid && run;
+      if (mul_q.valid) begin
+        add_q.whole    <= mul_q.whole;
+        add_q.cycles   <= mul_q.cycles;
+        add_q.best     <= mul_q.best;
+        add_q.part     <= mul_q.part;
+        add_q.part_sum <= part_sum;
+      end
+    end
+  end
+
+  // stage 11: the rounding difference goes to the largest source
+  // in split mode the difference lies between -2 and +3 cycles, and the largest part is at least 2
+  // whenever it is -2, so no part goes negative
+  logic [RFM_COST_W-1:0] difference;
+  logic [NUM_SRC-1:0][RFM_COST_W-1:0] bill;
+
+  always_comb begin
+    difference = add_q.cycles - add_q.part_sum;
+    for (int unsigned s = 0; s < NUM_SRC; s++) begin
+      if (add_q.best != SRC_W'(s)) bill[s] = add_q.whole ? '0 : add_q.part[s];
+      else bill[s] = add_q.whole ? add_q.cycles : add_q.part[s] + difference;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rh_qa_service <= '0;
-      last_src_q    <= SRC_W'(NUM_SRC - 1);
     end else if (!run) begin
       rh_qa_service <= '0;
-      last_src_q    <= SRC_W'(NUM_SRC - 1);
     end else begin
       rh_qa_service <= '0;
-      if (s2_q.valid && best_sum != '0) begin
+      if (add_q.valid && (add_q.cycles != '0)) begin
         rh_qa_service.rfm_valid  <= 1'b1;
-        rh_qa_service.rfm_src    <= best_src;
-        rh_qa_service.rfm_cycles <= s2_q.cycles;
-        last_src_q               <= best_src;
+        rh_qa_service.rfm_cycles <= bill;
       end
     end
   end

@@ -1308,7 +1308,6 @@ module qs_scheduler
       sch_qa_service.turn_srcs <= cq_sch_wr_entry[turn_idx].dep_srcs;
       sch_qa_service.turn_cycles <= turn_cycles;
       sch_qa_service.rfm_valid <= 1'b0;
-      sch_qa_service.rfm_src <= '0;
       sch_qa_service.rfm_cycles <= '0;
     end
   end

@@ -365,7 +365,6 @@ module qs_subchannel
   always_comb begin
     sc_qa_service            = sch_qa_service;
     sc_qa_service.rfm_valid  = rh_qa_service.rfm_valid;
-    sc_qa_service.rfm_src    = rh_qa_service.rfm_src;
     sc_qa_service.rfm_cycles = rh_qa_service.rfm_cycles;
     sc_qa_service.new_row_valid = rh_qa_service.new_row_valid;
     sc_qa_service.new_row_src = rh_qa_service.new_row_src;

@@ -37,8 +37,7 @@ module qs_refresh_rh_chk
   logic [NUM_RANKS-1:0][NUM_BA-1:0] refsb_ready_prev_q;
   logic [NUM_RANKS-1:0][NUM_BA-1:0] repeat_prev_q;
   logic ack_prev_q;
-  logic rfm_pulse_prev_q;
-  logic rfm_pulse_prev2_q;
+  logic [RFM_BILL_LAG-2:0] rfm_pulse_line_q;
   qs_act_evt_t act_prev_q;
   qs_act_evt_t act_prev2_q;
   logic run_prev2_q;
@@ -60,8 +59,7 @@ module qs_refresh_rh_chk
     refsb_ready_prev_q <= te_rh_refsb_ready;
     repeat_prev_q     <= sb_repeat;
     ack_prev_q        <= sch_rh_maint_ack;
-    rfm_pulse_prev_q  <= rh_rfm_pulse;
-    rfm_pulse_prev2_q <= rfm_pulse_prev_q;
+    rfm_pulse_line_q  <= {rfm_pulse_line_q[RFM_BILL_LAG-3:0], rh_rfm_pulse};
     act_prev_q        <= sch_rh_act;
     act_prev2_q       <= act_prev_q;
     run_prev2_q       <= run_prev_q;
@@ -189,8 +187,7 @@ module qs_refresh_rh_chk
   else $error("new-row bill without an act of its source");
   a_bill_after_rfm :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rh_qa_service.rfm_valid |-> rfm_pulse_prev2_q && rh_qa_service.rfm_src < SRC_W'(NUM_SRC) &&
-      rh_qa_service.rfm_cycles != '0)
+      rh_qa_service.rfm_valid |-> rfm_pulse_line_q[RFM_BILL_LAG-2] && rh_qa_service.rfm_cycles != '0)
   else $error("rfm billed without an rfm");
 
   // row tracker against an in-order reference, reached through the tracker's own signals

@@ -254,6 +254,7 @@ module qs_scheduler_chk
 
   // the refresh unit fills the rfm fields, never the scheduler
   a_no_rfm_billing :
-  assert property (@(posedge clk) disable iff (!rst_n) !sch_qa_service.rfm_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !sch_qa_service.rfm_valid && sch_qa_service.rfm_cycles == '0);
 
 endmodule

@@ -103,6 +103,8 @@ module tb_qos_admit;
   int new_row_percent[NUM_SRC];
   int rfm_every[NUM_SRC];
   int rfm_cycles;
+  int rfm_share_src;
+  int rfm_share_percent;
   bit random_reports;
   int urgent_percent;
   int hold_percent;
@@ -371,7 +373,7 @@ module tb_qos_admit;
 
   function automatic longint report_cost(qs_service_t r, int sc, int s, qs_cfg_t c, bit hammer_only);
     longint cost = 0;
-    if (r.rfm_valid && int'(r.rfm_src) == s) cost += r.rfm_cycles;
+    if (r.rfm_valid) cost += r.rfm_cycles[s];
     if (hammer_only) begin
       if (r.act_valid && int'(r.act_src) == s) cost += c.qos.act_cost;
       return cost;
@@ -458,7 +460,7 @@ module tb_qos_admit;
           end
         end
         satisfied[s] = (n >= 2) && (level_hist[(n-2)%HIST][s] >= LEVEL_SATISFIED) && (backlog[s] < 8) &&
-            !(report[0].rfm_valid && int'(report[0].rfm_src) == s) && !(report[1].rfm_valid && int'(report[1].rfm_src) == s);
+            !(report[0].rfm_valid && report[0].rfm_cycles[s] != 0) && !(report[1].rfm_valid && report[1].rfm_cycles[s] != 0);
         if (satisfied[s] && s < NUM_PORTS && want[s] >= 16) begin
           satisfied[s] = 1'b0;
           wanting_priced++;
@@ -804,8 +806,13 @@ module tb_qos_admit;
           if (rfm_every[e.src] != 0 && ++rfm_count[e.src] >= rfm_every[e.src]) begin
             rfm_count[e.src] = 0;
             service[sc].rfm_valid = 1'b1;
-            service[sc].rfm_src = SRC_W'(e.src);
-            service[sc].rfm_cycles = RFM_COST_W'(rfm_cycles);
+            service[sc].rfm_cycles[e.src] = RFM_COST_W'(rfm_cycles);
+            if (rfm_share_src >= 0 && rfm_share_src != e.src) begin
+              int share;
+              share = rfm_cycles * rfm_share_percent / 100;
+              service[sc].rfm_cycles[e.src] = RFM_COST_W'(rfm_cycles - share);
+              service[sc].rfm_cycles[rfm_share_src] = RFM_COST_W'(share);
+            end
           end
           if (e.is_write) retire[sc].wr_count[e.src] = 2'd1;
           else retire[sc].rd_count[e.src] = 2'd1;
@@ -837,8 +844,12 @@ module tb_qos_admit;
         end
         if ($urandom_range(0, 99) == 0) begin
           service[sc].rfm_valid = 1'b1;
-          service[sc].rfm_src = SRC_W'($urandom_range(0, 7));
-          service[sc].rfm_cycles = RFM_COST_W'($urandom());
+          for (int s = 0; s < NUM_SRC; s++)
+            service[sc].rfm_cycles[s] = ($urandom_range(0, 1) == 0) ? '0 : RFM_COST_W'($urandom());
+        end
+        // parts without the valid bit are not billed
+        if ($urandom_range(0, 99) == 0 && !service[sc].rfm_valid) begin
+          service[sc].rfm_cycles[$urandom_range(0, NUM_SRC - 1)] = RFM_COST_W'($urandom());
         end
         if ($urandom_range(0, 99) == 0) begin
           service[sc].cas_valid = 1'b1;
@@ -925,6 +936,8 @@ module tb_qos_admit;
       rfm_every[s] = 0;
     end
     rfm_cycles = 0;
+    rfm_share_src = -1;
+    rfm_share_percent = 0;
     serve_percent = 100;
     random_reports = 1'b0;
     urgent_percent = 0;
@@ -1045,6 +1058,8 @@ module tb_qos_admit;
       for (int s = 0; s < NUM_SRC; s++) act_percent[s] = $urandom_range(0, 100);
       rfm_every[0] = $urandom_range(0, 20);
       rfm_cycles = $urandom_range(0, 255);
+      rfm_share_src = $urandom_range(0, 1) ? -1 : $urandom_range(0, NUM_SRC - 1);
+      rfm_share_percent = $urandom_range(0, 100);
       random_reports = 1'b1;
       urgent_percent = $urandom_range(0, 2);
       hold_percent = $urandom_range(0, 1) * 3;
@@ -1393,6 +1408,41 @@ module tb_qos_admit;
       $fatal(1, "return: port 1 level %0d, its debt was %0d", flag_level[1], debt);
   endtask
 
+  // An rfm split between a busy port and a light one. Port 0 pays three quarters of every rfm and
+  // port 3, which asks for little, the rest, so port 3 is priced with the others in every cycle
+  // that bills it a part and its hammer bucket pays its parts. Port 2 makes as many ACTs as
+  // port 3 and is billed nothing.
+  task automatic test_rfm_split();
+    qs_cfg_t c;
+    int charged;
+    default_knobs();
+    c = base_cfg();
+    c.qos.act_cost = 8'd1;
+    c.qos.hammer_budget = 16'd20000;
+    c.qos.hammer_refill = 8'd40;
+    saturate_reads(0, 100);
+    saturate_reads(1, 100);
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      request_percent[sc][0][2] = 5;
+      request_percent[sc][0][3] = 5;
+    end
+    act_percent[2] = 100;
+    act_percent[3] = 100;
+    rfm_every[0] = 16;
+    rfm_cycles = 120;
+    rfm_share_src = 3;
+    rfm_share_percent = 25;
+    do_reset(c);
+    repeat (3000) @(negedge clk);
+    clear_measurements();
+    repeat (20000) @(negedge clk);
+    charged = hammer[2] - hammer[3];
+    $display("rfm split: served %0d %0d %0d %0d, hammer levels %0d %0d %0d %0d", served[0], served[1], served[2],
+             served[3], hammer[0], hammer[1], hammer[2], hammer[3]);
+    if (charged < 1000) $fatal(1, "rfm split: port 3 hammer level %0d not below port 2 level %0d", hammer[3], hammer[2]);
+    if (hammer[1] < hammer[0] + 1000) $fatal(1, "rfm split: port 0 hammer level %0d not below port 1 level %0d", hammer[0], hammer[1]);
+  endtask
+
   // a hammering port is throttled and recovers, and the others keep going
   task automatic test_hammer();
     qs_cfg_t c;
@@ -1470,6 +1520,7 @@ module tb_qos_admit;
     test_work_conserving();
     test_escalation();
     test_hammer();
+    test_rfm_split();
     test_new_row();
     test_weight_write();
     test_surplus();

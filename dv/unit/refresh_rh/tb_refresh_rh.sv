@@ -10,7 +10,9 @@ module tb_refresh_rh;
   // figures from the refresh sections of the specification and the design description
   localparam int unsigned TRACKER_K = 4;
   localparam int unsigned TRACKER_LAG = 3;
-  localparam int unsigned BILL_LAG = 3;
+  localparam int unsigned BILL_LAG = 12;
+  localparam int unsigned SPLIT_MIN = 4;
+  localparam int unsigned FRACTION_ONE = 1024;
   localparam int unsigned ACT_COUNT_MAX = 255;
   localparam int unsigned RAA_MAX = 1023;
   localparam int unsigned EST_MAX = 65535;
@@ -150,6 +152,7 @@ module tb_refresh_rh;
     bit billed;
     int src;
     int cycles;
+    int part[NUM_SRC];
   } bill_t;
   bill_t pending_bills[$];
 
@@ -172,6 +175,12 @@ module tb_refresh_rh;
   int unsigned unbilled_seen;
   int unsigned bills_moved;
   int unsigned ties_rotated;
+  int unsigned split_bills;
+  int unsigned split_differences;
+  int unsigned whole_tracker_bills;
+  int unsigned split_seen[NUM_SRC];
+  int last_part[NUM_SRC];
+  bit last_part_valid;
   int unsigned count_halvings;
   int unsigned saturation_halvings;
   int last_billed;
@@ -795,16 +804,22 @@ module tb_refresh_rh;
       bill_t bill;
       bill = pending_bills.pop_front();
       if (bill.billed) begin
-        if (!rh_qa_service.rfm_valid || int'(rh_qa_service.rfm_src) != bill.src ||
-            int'(rh_qa_service.rfm_cycles) != bill.cycles)
+        bit same;
+        same = rh_qa_service.rfm_valid;
+        for (int s = 0; s < NUM_SRC; s++) begin
+          if (int'(rh_qa_service.rfm_cycles[s]) != bill.part[s]) same = 1'b0;
+          last_part[s] = int'(rh_qa_service.rfm_cycles[s]);
+        end
+        last_part_valid = 1'b1;
+        if (!same)
           $fatal(
               1,
-              "rfm billing %0d src %0d cycles %0d, model src %0d cycles %0d",
+              "rfm billing %0d parts %p, model parts %p of %0d cycles, largest source %0d",
               rh_qa_service.rfm_valid,
-              rh_qa_service.rfm_src,
               rh_qa_service.rfm_cycles,
-              bill.src,
-              bill.cycles
+              bill.part,
+              bill.cycles,
+              bill.src
           );
         bills_seen++;
       end else begin
@@ -950,7 +965,12 @@ module tb_refresh_rh;
           int cover_sum[NUM_SRC];
           int best;
           int cover_best;
+          int total;
+          int nonzero;
+          int part_sum;
+          bit tracker;
           rfm_seen++;
+          tracker = 1'b0;
 
           // triggering banks from the flags of the acknowledge cycle
           for (int s = 0; s < NUM_SRC; s++) begin
@@ -961,6 +981,7 @@ module tb_refresh_rh;
             if (!covers(acked, b)) continue;
             for (int s = 0; s < NUM_SRC; s++) cover_sum[s] += act_count[b][s];
             if (!bank_need_prev(b)) continue;
+            if (trk_req_prev[b] || trk_blk_prev[b]) tracker = 1'b1;
             for (int s = 0; s < NUM_SRC; s++) sum[s] += act_count[b][s];
           end
 
@@ -979,6 +1000,34 @@ module tb_refresh_rh;
           bill.src = best;
           bill.cycles = (int'((acked.cmd == CMD_RFMAB) ? cfg.timing.rfmab : cfg.timing.rfmsb) + 7) / 8;
           if (bill.cycles > COST_MAX) bill.cycles = COST_MAX;
+          if (bill.cycles == 0) bill.billed = 1'b0;
+
+          // parts: whole to the largest source on a tracker bank, a short rfm or a lone source,
+          // otherwise in proportion to the sums, rounded, with the difference to the largest
+          total = 0;
+          nonzero = 0;
+          for (int s = 0; s < NUM_SRC; s++) begin
+            total += sum[s];
+            if (sum[s] != 0) nonzero++;
+            bill.part[s] = 0;
+          end
+          if (bill.billed && (tracker || bill.cycles < SPLIT_MIN || nonzero == 1)) begin
+            bill.part[best] = bill.cycles;
+            if (tracker && nonzero > 1) whole_tracker_bills++;
+          end else if (bill.billed) begin
+            part_sum = 0;
+            for (int s = 0; s < NUM_SRC; s++) begin
+              longint fraction;
+              fraction = (longint'(sum[s]) * FRACTION_ONE) / total;
+              bill.part[s] = int'((longint'(bill.cycles) * fraction + FRACTION_ONE / 2) / FRACTION_ONE);
+              part_sum += bill.part[s];
+              if (bill.part[s] != 0) split_seen[s]++;
+            end
+            bill.part[best] += bill.cycles - part_sum;
+            if (bill.part[best] < 0) $fatal(1, "model part below zero");
+            split_bills++;
+            if (part_sum != bill.cycles) split_differences++;
+          end
           pending_bills.push_back(bill);
 
           // how often the covered-bank sum would have billed another source, and rotated ties
@@ -1534,6 +1583,10 @@ module tb_refresh_rh;
 
   // one act from the billing task, held back while the bank is blocked
   task automatic bill_act(int b, int src);
+    bill_act_row(b, src, b);
+  endtask
+
+  task automatic bill_act_row(int b, int src, int row);
     if (!rh_sch_act_block[b]) begin
       sch_rh_act <= '{
           valid: 1'b1,
@@ -1542,7 +1595,7 @@ module tb_refresh_rh;
               bg: BG_W'((b / NUM_BA) % NUM_BG),
               ba: BA_W'(index_of(b))
           },
-          row: 18'(b),
+          row: 18'(row),
           src: SRC_W'(src)
       };
     end
@@ -1626,6 +1679,87 @@ module tb_refresh_rh;
       repeat (40) @(posedge clk);
       resp_kind = RESP_HOLD;
     end
+    cfg.rh.raaimt = 10'd0;
+    stop_run(0);
+  endtask
+
+  // one rfm of a split case: acts per source to one bank, each to its own row, then the rfm
+  // and its parts against figures worked out by hand from the billing rule
+  task automatic split_case(string name, int b, int raaimt, int rfm_nck, int acts[NUM_SRC],
+                            int expected[NUM_SRC]);
+    int row;
+    row = 1000;
+    cfg.rh.raaimt = 10'(raaimt);
+    cfg.timing.rfmab = NCK_LONG_W'(rfm_nck);
+    last_part_valid = 1'b0;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      for (int n = 0; n < acts[s]; n++) begin
+        bill_act_row(b, s, row);
+        row++;
+      end
+    end
+    resp_kind = RESP_ALL;
+    repeat (40) @(posedge clk);
+    resp_kind = RESP_HOLD;
+    repeat (4) @(posedge clk);
+    if (!last_part_valid) $fatal(1, "split case %s: no rfm bill", name);
+    for (int s = 0; s < NUM_SRC; s++) begin
+      if (last_part[s] != expected[s])
+        $fatal(1, "split case %s: parts %p, expected %p", name, last_part, expected);
+    end
+    $display("split case %s: parts %p", name, last_part);
+  endtask
+
+  // Proportional parts with a negative and a positive difference, a source whose part rounds
+  // to zero, a tracker bank that keeps the rfm whole, and an rfm too short to split. The run
+  // starts fresh, so the first tie goes to source 0 and each case leaves the largest source as
+  // the rotation point of the next.
+  task automatic split_cases();
+    int acts[NUM_SRC];
+    int expected[NUM_SRC];
+    configure(4, 4, 60000, 1'b1, REF_1X_AB);
+    cfg.density = DENS_16GB;
+    cfg.rh.raammt = 10'd0;
+    cfg.rh.raa_ref_dec = 10'd0;
+    resp_kind = RESP_HOLD;
+    busy_kind = BUSY_ALL;
+    act_kind = ACT_TASK;
+    start_run();
+    repeat (2) @(posedge clk);
+
+    // 5:2:1 of 100 cycles rounds to 63, 25 and 13, and the largest gives one back
+    acts = '{5, 2, 1, 0, 0};
+    expected = '{62, 25, 13, 0, 0};
+    split_case("proportion", bank_of(0, 1, 1), 8, 800, acts, expected);
+
+    // three equal sums of 7 cycles round to 2 each, and the tie after source 0 takes the rest
+    acts = '{1, 1, 1, 0, 0};
+    expected = '{2, 3, 2, 0, 0};
+    split_case("rounding", bank_of(0, 2, 2), 3, 56, acts, expected);
+
+    // source 4 holds 1 of 16 acts, worth 0.44 of 7 cycles, and pays nothing
+    acts = '{0, 0, 5, 10, 1};
+    expected = '{0, 0, 2, 5, 0};
+    split_case("round to zero", bank_of(0, 3, 3), 16, 56, acts, expected);
+
+    // a hot row of source 3 in one bank and an rfm need from counts alone in another
+    cfg.rh.row_req_level = 16'd5;
+    cfg.rh.row_threshold = 16'd0;
+    acts = '{3, 3, 0, 0, 0};
+    for (int s = 0; s < NUM_SRC; s++) begin
+      for (int n = 0; n < acts[s]; n++) bill_act_row(bank_of(0, 5, 1), s, 2000 + 4 * s + n);
+    end
+    for (int n = 0; n < 5; n++) bill_act_row(bank_of(0, 4, 0), 3, 77);
+    acts = '{0, 0, 0, 0, 0};
+    expected = '{0, 0, 0, 100, 0};
+    split_case("tracker whole", bank_of(0, 5, 1), 6, 800, acts, expected);
+    cfg.rh.row_req_level = 16'd0;
+
+    // four equal sums of a 2-cycle rfm go whole to the first tied source after source 3
+    acts = '{1, 1, 1, 1, 0};
+    expected = '{2, 0, 0, 0, 0};
+    split_case("short whole", bank_of(0, 6, 2), 4, 16, acts, expected);
+
     cfg.rh.raaimt = 10'd0;
     stop_run(0);
   endtask
@@ -1747,6 +1881,11 @@ module tb_refresh_rh;
     unbilled_seen = 0;
     bills_moved = 0;
     ties_rotated = 0;
+    split_bills = 0;
+    split_differences = 0;
+    whole_tracker_bills = 0;
+    for (int s = 0; s < NUM_SRC; s++) split_seen[s] = 0;
+    last_part_valid = 1'b0;
     count_halvings = 0;
     saturation_halvings = 0;
     loads_checked = 0;
@@ -1791,6 +1930,7 @@ module tb_refresh_rh;
     tracker_cases(REF_2X_SB);
     billing_cases(REF_1X_AB);
     billing_cases(REF_2X_SB);
+    split_cases();
     for (int i = 0; i < 6; i++) random_mix(40_000);
 
     // an unbilled RFM is rare in random traffic, so mix on until one is seen
@@ -1806,6 +1946,10 @@ module tb_refresh_rh;
         bills_moved, ties_rotated, count_halvings, saturation_halvings);
     if (bills_moved == 0 || ties_rotated == 0 || count_halvings == 0 || saturation_halvings == 0)
       $fatal(1, "a billing case was never exercised");
+    $display("split bills %0d, with a rounding difference %0d, whole on a tracker bank %0d, parts per source %p",
+             split_bills, split_differences, whole_tracker_bills, split_seen);
+    if (split_bills == 0 || split_differences == 0 || whole_tracker_bills == 0)
+      $fatal(1, "a split billing case was never exercised");
     $display("new-row bills %0d, reopens of the source's own row %0d", new_rows_seen, reopens_seen);
     if (new_rows_seen == 0 || reopens_seen == 0) $fatal(1, "a new-row billing case was never exercised");
     if (refsb_seen == 0 || rfm_seen == 0 || bills_seen == 0 || unbilled_seen == 0 || withdraws_seen == 0)

@@ -576,10 +576,10 @@ module tb_regs;
 
     for (int s = 0; s < NUM_SC; s++) begin
       qs_service_t v;
-      v = pulses_on ? qs_service_t'({$urandom, $urandom}) : '0;
+      v = pulses_on ? qs_service_t'($bits(qs_service_t)'({$urandom, $urandom})) : '0;
       sc_reg_service[s] <= v;
       if (rst_n) begin
-        if (v.rfm_valid && v.rfm_src < NUM_PORTS) rfm_bill[v.rfm_src] += v.rfm_cycles;
+        if (v.rfm_valid) for (int p = 0; p < NUM_PORTS; p++) rfm_bill[p] += v.rfm_cycles[p];
         if (v.act_valid && v.act_src < NUM_PORTS) act_bill[v.act_src] += 1;
       end
     end
