@@ -889,7 +889,7 @@ The bound checker ``qs_timing_engine_chk`` asserts that every pick and every iss
 Refresh and row hammer
 ----------------------
 
-``qs_refresh_rh`` holds the refresh credits and the request to the scheduler. Four parts sit beside it: ``qs_rh_raa`` (RAA counts), ``qs_rh_tracker`` (row trackers), ``qs_rh_bill`` (RFM billing) and ``qs_rh_row_bill`` (the new-row bill for the share buckets). Every output is registered.
+``qs_refresh_rh`` holds the refresh credits and the request to the scheduler. Four parts sit beside it: ``qs_rh_raa`` (RAA counts), ``qs_rh_tracker`` (row trackers), ``qs_rh_bill`` (RFM billing, with ``qs_rh_allowance`` inside it) and ``qs_rh_row_bill`` (the new-row bill for the share buckets). Every output is registered.
 
 .. list-table:: Ports of ``qs_refresh_rh``
    :header-rows: 1
@@ -993,11 +993,13 @@ The flags of an ACT reported in cycle A are visible from cycle A + 3. ``trk_busy
 Billing
 ~~~~~~~
 
-``qs_rh_bill`` keeps the billing counts per bank and source, 8 bits each, 64 by 5 in flops. The bank's five counts share one incrementer, because a bank receives at most one ACT per cycle. A bank shrinks (all five counts shifted right by one) when a refresh or RFM covering it is in stage 1 or when its ACT finds the count of its source at 255. The ACT's own count is then the shifted value plus one.
+``qs_rh_bill`` keeps the billing counts per bank and source, 8 bits each, 64 by 5 in flops. The bank's five counts share one incrementer, because a bank receives at most one ACT per cycle. A bank ages its counts when a refresh or RFM covering it is in stage 1: a refresh takes each source's allowance off its count with a floor at zero, and an RFM shifts all five right by one. A bank also shrinks (all five aged counts shifted right by one) when its ACT finds the aged count of its source at 255, and the ACT's own count is then the shifted value plus one.
 
-Every refresh and RFM acknowledge loads stage 0 with the covered banks of its rank, and an RFM also with its triggering mask and its tracker mask, which ``qs_refresh_rh`` forms as the covered banks with any RFM need, and with a tracker request or block, in the acknowledge cycle. Nothing but flops hangs on the acknowledge.
+``qs_rh_allowance`` forms the five allowances floor(RH_RAA_DEC * w(s) / W) with one restoring divider that produces a quotient bit a cycle. It loads a source's product and the weight sum, takes 14 steps and writes the allowance, clamped to 255, then moves to the next source, so all five are formed every 75 cycles and follow a change of the settings within 90.
 
-The split of Interface specification, Refresh, RFM billing, is computed without a divide operator. Each fraction F(s) comes from a restoring division of S(s) by S, two quotient bits a stage, which is exact because every S(s) lies below S when the RFM is split. Every sum, the largest-source pick and the sum of the rounded parts are balanced trees, because synthesis keeps the structure of the RTL.
+Every refresh and RFM acknowledge loads stage 0 with the covered banks of its rank, and an RFM also with its triggering mask, which ``qs_refresh_rh`` forms as the covered banks with any RFM need in the acknowledge cycle. Nothing but flops hangs on the acknowledge.
+
+The split of Interface specification, Refresh, RFM billing, is computed without a divide operator. Each part c(s) comes from a restoring division of T * S(s) by S, two quotient bits a stage. Eight quotient bits are enough because T is below 256, so the high part of each product is already below S. Every sum, the largest-source pick and the sum of the parts are balanced trees, because synthesis keeps the structure of the RTL.
 
 .. list-table:: Billing pipeline
    :header-rows: 1
@@ -1010,27 +1012,24 @@ The split of Interface specification, Refresh, RFM billing, is computed without 
      - Covered and triggering masks of the rank, and tRFM rounded up to cycles, registered.
    * - 1
      - next
-     - For an RFM, the counts of the triggering banks summed per source and bank index over the eight bank groups, registered, each sum a tree of three adder levels. Whole mode is flagged when a triggering bank is in the tracker mask or T is below 4. The covered counts are halved, and an ACT reported in this cycle counts after the halving.
+     - For an RFM, the counts of the triggering banks summed per source and bank index over the eight bank groups, registered, each sum a tree of three adder levels. The covered counts are aged, and an ACT reported in this cycle counts after the aging.
    * - 2
      - next
      - The four index sums added per source into S(s), registered.
    * - 3
      - next
-     - S as a tree of the five S(s), and the largest source by a tree of compares on S(s) extended by its distance from the last source billed, so a tie needs no rule of its own. Whole mode is also set when only one S(s) is nonzero. The last source billed is updated here, so the next RFM sees it at once.
-   * - 4 to 8
-     - next five
-     - Restoring division, two bits of every F(s) a stage, each bit a 17-bit subtract and select.
-   * - 9
-     - next
-     - T times F(s) plus 512, an 8 by 10 multiply per source, and the top eight bits kept as c(s).
-   * - 10
+     - S as a tree of the five S(s), the products T * S(s) (8 by 13 bits), and the largest source by a tree of compares on S(s) extended by its distance from the last source billed, so a tie needs no rule of its own. The last source billed is updated here, so the next RFM sees it at once.
+   * - 4 to 7
+     - next four
+     - Restoring division, two bits of every c(s) a stage, each bit a 17-bit subtract and select.
+   * - 8
      - next
      - The sum of the five c(s), modulo 256, which is enough because the corrected part lies in 0 to 255.
-   * - 11
+   * - 9
      - next
-     - The difference T minus the sum added to the part of the largest source, or all of T to it in whole mode. ``rh_qa_service`` is registered.
+     - T minus the sum added to the part of the largest source. ``rh_qa_service`` is registered.
 
-``rh_qa_service`` carries the bill RFM_BILL_LAG (12) cycles after the acknowledge, one report per RFM, so RFMs in consecutive cycles need no queue. A zero S leaves ``rfm_valid`` low and the last source billed unchanged. Every stage drops its bill when the subchannel stops running. Two acknowledges are at least two cycles apart, so the halving of one is always done before the next reads the counts. The subchannel merges the RFM fields into the scheduler's service record field by field.
+``rh_qa_service`` carries the bill RFM_BILL_LAG (10) cycles after the acknowledge, one report per RFM, so RFMs in consecutive cycles need no queue. A zero S leaves ``rfm_valid`` low and the last source billed unchanged. Every stage drops its bill when the subchannel stops running. Two acknowledges are at least two cycles apart, so the aging of one is always done before the next reads the counts. The subchannel merges the RFM fields into the scheduler's service record field by field.
 
 ``qs_rh_row_bill`` keeps the row that each source last activated in each bank in a 64 x 90 ``qs_ram_1r1w`` (five 18-bit rows a word), and a valid bit per bank and source in flops, which a stop clears. An ACT of a known source reads its bank's word in the cycle it is reported. In the next cycle the source's field is compared with the ACT's row, the field is replaced and the word written back, and the valid bit is set. The bill, ``new_row_valid`` with the source, is registered, so it follows the ACT report by two cycles and the scheduler's ACT report by one. A bank takes no ACT while its previous ACT's tracker update is in flight, but a word written in the cycle of a read to the same bank is still forwarded from a register, as in the tracker.
 

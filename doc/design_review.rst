@@ -1108,3 +1108,53 @@ Two rules for the high-class tail in the REFsb mode went to one reviewer who had
      - low
      - Rules not taken.
      - not covered, the rules are not in the design
+
+Review of the proportional RFM bill
+-----------------------------------
+
+Every RFM was billed whole to the requester with the largest billing count over its triggering banks, so with weights 4:2:1:1 and three ports reading random lines of one rank (qos_byte_loops), port 0 paid every RFMab that all readers had raised and received 0.529 to 0.540 of the readers' bursts against at least 0.543. A rule that split each RFM in proportion to the counts, kept it whole when a triggering bank's need came from a row tracker, rounded each part to nearest and gave the difference to the largest requester went to one reviewer who had no part in it, with the requirements, the plan, the specification and the proposal. The reviewer worked the cases by hand and enumerated the rounding rule over every T from 1 to 255 with counts of 0 to 8 for five requesters and with random 13-bit counts. Cases that showed no fault were T of 1 and 255, requesters billed nothing, the field widths and the divider depth, RFMs in consecutive cycles and the halving after an RFM, the level update of a report that bills satisfied and unsatisfied sources, the hammer buckets and source 4, inactive sources, reset, and the later report against the allowance of qos_hammer_progress. The rule as built is the one in Refresh, RFM billing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - Whole mode was not reachable at the reset values. Under load a bank reaches RAAMMT (96) long before any estimate reaches ROW_REQ_LEVEL (768), so every RFM of the hammer tests was split, and three random readers held about 18% of S in a bank hammered on rows R and R+2. No ROW_REQ_LEVEL separates the cases, because random reads raise space-saving estimates as fast as a hammer that cycles four or more rows. A bystander with 1 ACT beside 31 paid 3 cycles.
+     - high
+     - Whole mode was dropped and every RFM is split. A refresh covering a bank no longer halves its counts but lowers each requester's count by its refresh allowance floor(RH_RAA_DEC * w(s) / W), formed by a small sequential divider, so a requester whose ACTs stay within its weighted part of the refresh drain holds no count.
+     - the refresh unit test (the allowance case with hand-worked counts, and the billing model on every RFM), rh_billing_bystander, qos_hammer_isolation, qos_hammer_share, qos_byte_loops
+   * - P2
+     - A hammerer that inherits estimates pays little. With RAAIMT 64, RAAMMT 192, ROW_REQ_LEVEL 48 and ROW_THRESHOLD 64, readers made 148 ACTs to distinct rows of one bank (port 0 made 74), and a hammerer then reached ROW_THRESHOLD on one row with 27 ACTs. The whole rule billed all 107 cycles to port 0. This is also in the design that preceded the split.
+     - high
+     - Not built. Recording the source of the last hit in each tracker entry and billing a tracker RFM to it needs a new field in the tracker RAM. Under the split the hammerer pays its part, 27 of the counts.
+     - not covered
+   * - P3
+     - Rounding to nearest made the largest part negative. T of 3 with five equal counts gave c = 1 for each requester, so the difference was -2 and the largest requester was billed 255 cycles in its 8-bit field. T of 2 with four equal counts did the same.
+     - medium
+     - Each part is floor(T * S(s) / S), and the 0 to 4 cycles left go to the largest requester, so no part is negative.
+     - the refresh unit test (five requesters leaving 4 cycles, a one-cycle RFM, a requester below one cycle), the bill checker (parts add up to T)
+   * - P4
+     - The stage of the tie pointer was not stated. If the pointer moved as the bill left the divider, two RFMs within the divider latency could both send a tie to one requester.
+     - low
+     - The largest requester is chosen, and the pointer moves, in stage 3, ahead of the divider.
+     - the refresh unit test's billing model of the rotation. No directed case places two RFMs within 10 cycles.
+   * - P5
+     - A clear of CTRL.START a few cycles after an RFM issues drops its bill, and the longer pipeline widens that window. The specification said neither way.
+     - low
+     - Every stage is gated with the run signal, and Refresh, RFM billing states that an RFM acknowledged less than 10 cycles before a stop is billed to no requester.
+     - the bill checker (a bill only after an RFM acknowledged RFM_BILL_LAG cycles before with the subchannel running, and no such RFM with a nonzero sum left unbilled)
+   * - P6
+     - The top-level billing models and the RFM_BILL sum assumed whole bills. The sum of the four RFM_BILL registers falls short of T when the RAS manager has a count in a triggering bank.
+     - low
+     - The register table states that the RAS manager's part is in no register. The top-level models are rebuilt separately.
+     - qos_hammer_isolation, qos_hammer_progress
+   * - P7
+     - The predicted 0.576 for port 0 in qos_byte_loops is the top of a range. With one ACT per burst the proportional rule makes the RFM cost neutral, and the prediction is 0.571 to 0.577 over port 0's measured 49% to 58% of the ACTs, which leaves port 2 close to its limit of 0.150.
+     - low
+     - None in the design. The figure is quoted as a range.
+     - qos_byte_loops

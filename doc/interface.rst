@@ -543,31 +543,32 @@ RFM billing
 Every ACT is billed to the requester whose request caused it (ports 0 to 3, and the RAS manager as source 4). For each bank and requester the controller keeps an 8-bit billing count, which ages as follows:
 
 * an ACT adds one to the count of its requester, but when that count is already 255, all five counts of the bank are first halved (shifted right by one bit), so their order is kept,
-* every REFab or REFsb that covers the bank halves its five counts, except the REFab sent after an SRX,
+* every REFab or REFsb that covers the bank lowers the count of each requester s by its refresh allowance A(s), to no less than zero, except the REFab sent after an SRX,
 * every RFM that covers the bank halves its five counts, after the RFM has been billed.
 
-An ACT, refresh or RFM takes effect in command order, so an ACT placed before a refresh or RFM is counted before the halving.
+The refresh allowance shares RH_RAA_DEC among the requesters by their share weights, A(s) = floor(RH_RAA_DEC * w(s) / W), where w(s) is QOS_PORTp.WEIGHT of port s, or QOS_RAS.SCRUB_WEIGHT for requester 4, and W is the sum of the five weights. A(s) is zero when W is zero, and an allowance above 255 clears the count. A(s) follows a change of RH_RAA_DEC or of a weight within 100 cycles. A requester whose ACTs to a bank stay within its weighted part of what refresh takes off the RAA count therefore keeps a count near zero there.
+
+An ACT, refresh or RFM takes effect in command order, so an ACT placed before a refresh or RFM is counted before the aging.
 
 Each RFM is billed for its triggering banks. These are the banks it covers that have an RFM need when the RFM is issued: an RAA count at or above RAAIMT, a tracker request, an RAA count at RAAMMT or a tracker at ROW_THRESHOLD. A bank whose ACTs are only blocked by another bank's tracker is not a triggering bank. The need is judged from the ACTs placed at least three controller cycles before the RFM. An ACT to a covered bank placed later, which is possible only when tRAS + tRP is below 24 nCK, is counted in the bill, but may or may not make its bank a triggering bank.
 
 The RFM time T is tRFMab or tRFMsb rounded up to whole controller cycles, at most 255. Let S(s) be the count of requester s summed over the triggering banks, and S the sum of S(s) over the five requesters. The largest requester is the one with the largest S(s). On a tie it is the first of the tied requesters in the order 0, 1, 2, 3, 4, 0 that follows the largest requester of the previous billed RFM on the subchannel, starting after requester 4 when the subchannel starts running.
 
-The RFM is billed whole, all of T to the largest requester, when a triggering bank has a tracker request or a tracker at ROW_THRESHOLD, when T is below 4, or when only one S(s) is nonzero. Otherwise every requester pays a part in proportion to its ACTs:
+Every requester pays a part of T in proportion to its ACTs, and the cycles left by rounding down go to the largest requester:
 
 .. code-block:: none
 
-   F(s) = floor(1024 * S(s) / S)
-   c(s) = floor((T * F(s) + 512) / 1024)
+   c(s) = floor(T * S(s) / S)
    part(s) = c(s) for every requester but the largest
    part(largest) = c(largest) + T - (c(0) + c(1) + c(2) + c(3) + c(4))
 
-The parts add up to exactly T, a requester with S(s) of zero pays nothing, and a requester whose share rounds to zero cycles pays nothing either. T - sum c(s) lies between -2 and +3, and the largest part is never negative, because T is at least 4 in this case. An RFM with no triggering bank, or with S of zero, is billed to no requester and leaves the order of the largest requester unchanged. An RFM can be left without a triggering bank when RAAIMT, RAAMMT or the RH_ROW levels are raised between its request and its issue.
+The parts add up to exactly T, and T minus the sum of c(s) lies between 0 and 4. A requester with S(s) of zero pays nothing, a requester whose share is below one cycle pays nothing, and a lone requester pays all of T. An RFM with no triggering bank, or with S of zero, is billed to no requester and leaves the order of the largest requester unchanged. An RFM can be left without a triggering bank when RAAIMT, RAAMMT or the RH_ROW levels are raised between its request and its issue.
 
-For example, with T = 100 and counts of 5, 2 and 1 for requesters 0, 1 and 2 in the one triggering bank, F is 640, 256 and 128, c is 63, 25 and 13, and requester 0 gives back one cycle, so the parts are 62, 25 and 13.
+For example, with T = 100 and counts of 5, 2 and 1 for requesters 0, 1 and 2 in the one triggering bank, c is 62, 25 and 12, and requester 0 also takes the one cycle left, so the parts are 63, 25 and 12.
 
-An RFM that the rolling counts alone ask for is caused by every requester that raised them, so each pays for its own ACTs. A hot row's mitigation stays with the requester that hammered it, because any tracker bank keeps the RFM whole, and a requester that made a few ACTs to a row whose estimate another requester had raised is charged only when its count is the largest. A requester that keeps its rows below the tracker levels while raising the rolling counts pays its part of every such RFM, which is the share of the ACTs that it placed.
+Each requester pays for the ACTs that it placed beyond its refresh allowance, whichever counter asked for the RFM. A requester that made a few ACTs to a hammered bank pays the matching few cycles.
 
-The bill of an RFM reaches admission as one service report, RFM_BILL_LAG = 12 controller cycles after the cycle in which the scheduler acknowledges the RFM to the refresh unit. A bill still in flight when the subchannel stops running or is reset is dropped.
+The bill of an RFM reaches admission as one service report, RFM_BILL_LAG = 10 controller cycles after the cycle in which the scheduler acknowledges the RFM to the refresh unit. A bill is dropped when the subchannel stops running or is reset in any of the 10 cycles from the acknowledge, so an RFM acknowledged less than 10 cycles before a stop is billed to no requester.
 
 Stop and reset
 ~~~~~~~~~~~~~~

@@ -277,7 +277,7 @@ Refresh and row hammer
    * - 0x0A4
      - RH_RAA_DEC
      - RW
-     - [9:0] RAA decrement per REF
+     - [9:0] RAA decrement per REF, also shared by weight as the refresh allowances of the billing counts
      - 0x00000020
    * - 0x0A8
      - RH_ROW
@@ -359,7 +359,7 @@ Class value 0 is reserved for the patrol scrub and reads back as written, but a 
    * - 0x140 + 4p
      - RFM_BILL_p (p = 0 to 3)
      - RO
-     - [31:0] RFM time billed to port p on both subchannels, in cycles, wrapping. A split RFM adds the part of port p.
+     - [31:0] RFM time billed to port p on both subchannels, in cycles, wrapping. A split RFM adds the part of port p, and the part of the RAS manager is in no register.
      - 0
    * - 0x150 + 4p
      - ACT_BILL_p (p = 0 to 3)

@@ -38,6 +38,7 @@ rtl/subch/qs_te_rank.sv
 rtl/subch/qs_timing_engine.sv
 rtl/subch/qs_rh_raa.sv
 rtl/subch/qs_rh_tracker.sv
+rtl/subch/qs_rh_allowance.sv
 rtl/subch/qs_rh_bill.sv
 rtl/subch/qs_rh_row_bill.sv
 rtl/subch/qs_il_pick.sv

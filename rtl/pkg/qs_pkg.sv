@@ -78,8 +78,7 @@ package qs_pkg;
   localparam int unsigned NCK_LONG_W = 12;
   localparam int unsigned REFI_W = 16;
   localparam int unsigned RFM_COST_W = 8;
-  localparam int unsigned RFM_BILL_LAG = 12;
-  localparam int unsigned RFM_SPLIT_MIN_CYCLES = 4;
+  localparam int unsigned RFM_BILL_LAG = 10;
   localparam int unsigned TURN_COST_W = 4;
 
   typedef enum logic [1:0] {

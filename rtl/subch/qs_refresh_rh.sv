@@ -616,11 +616,16 @@ module qs_refresh_rh
   // every covered bank whose own flags ask for an rfm takes part in its bill
   logic [NUM_BANKS-1:0] bank_need;
   logic [NUM_BANKS-1:0] ack_trigger;
-  logic [NUM_BANKS-1:0] ack_tracker;
 
   assign bank_need   = raa_req | raa_block | trk_req | trk_block;
   assign ack_trigger = bank_need & ack_banks;
-  assign ack_tracker = (trk_req | trk_block) & ack_banks;
+
+  logic [NUM_SRC-1:0][3:0] bill_weight;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) bill_weight[p] = cfg.qos.port[p].weight;
+    bill_weight[SRC_RAS] = cfg.qos.scrub_weight;
+  end
 
   qs_rh_bill #(
       .BUILT_BANKS(HAMMER_BANKS)
@@ -636,8 +641,9 @@ module qs_refresh_rh
       .ack_rank     (req_q.rank),
       .ack_banks    (ack_banks),
       .ack_trigger  (ack_trigger),
-      .ack_tracker  (ack_tracker),
       .rfm_cycles   (rfm_cycles),
+      .raa_ref_dec  (cfg.rh.raa_ref_dec),
+      .weight       (bill_weight),
       .rh_qa_service(rfm_service)
   );
 

@@ -17,8 +17,10 @@ module qs_rh_bill
     input logic [    RANK_W-1:0] ack_rank,
     input logic [ NUM_BANKS-1:0] ack_banks,
     input logic [ NUM_BANKS-1:0] ack_trigger,
-    input logic [ NUM_BANKS-1:0] ack_tracker,
     input logic [RFM_COST_W-1:0] rfm_cycles,
+
+    input logic [                9:0] raa_ref_dec,
+    input logic [NUM_SRC-1:0][   3:0] weight,
 
     output qs_service_t rh_qa_service
 );
@@ -27,11 +29,10 @@ module qs_rh_bill
   localparam int unsigned INDEX_SUM_W = ACT_CNT_W + BG_W;
   localparam int unsigned SUM_W = INDEX_SUM_W + BA_W;
   localparam int unsigned TOTAL_W = SUM_W + SRC_W;
-  localparam int unsigned FRAC_W = 10;
+  localparam int unsigned PRODUCT_W = RFM_COST_W + SUM_W;
   localparam int unsigned REM_W = TOTAL_W + 1;
   localparam int unsigned DIV_STEPS = 2;
-  localparam int unsigned DIV_STAGES = FRAC_W / DIV_STEPS;
-  localparam int unsigned PRODUCT_W = RFM_COST_W + FRAC_W;
+  localparam int unsigned DIV_STAGES = RFM_COST_W / DIV_STEPS;
 
   typedef logic [NUM_SRC-1:0][ACT_CNT_W-1:0] src_counts_t;
   typedef logic [NUM_RANKS-1:0][RANK_BANKS-1:0] rank_banks_t;
@@ -42,45 +43,33 @@ module qs_rh_bill
     logic [RANK_W-1:0]     rank;
     logic [RANK_BANKS-1:0] banks;
     logic [RANK_BANKS-1:0] trigger;
-    logic [RANK_BANKS-1:0] tracker;
     logic [RFM_COST_W-1:0] cycles;
   } snap_t;
 
   typedef struct packed {
     logic                                            valid;
-    logic                                            whole;
     logic [RFM_COST_W-1:0]                           cycles;
     logic [NUM_BA-1:0][NUM_SRC-1:0][INDEX_SUM_W-1:0] partial;
   } part_t;
 
   typedef struct packed {
     logic                          valid;
-    logic                          whole;
     logic [RFM_COST_W-1:0]         cycles;
     logic [NUM_SRC-1:0][SUM_W-1:0] total;
   } total_t;
 
+  // the quotient bits take the place of the low dividend bits as these shift out
   typedef struct packed {
     logic                               valid;
-    logic                               whole;
     logic [RFM_COST_W-1:0]              cycles;
     logic [SRC_W-1:0]                   best;
     logic [TOTAL_W-1:0]                 divisor;
     logic [NUM_SRC-1:0][REM_W-1:0]      remainder;
-    logic [NUM_SRC-1:0][FRAC_W-1:0]     fraction;
+    logic [NUM_SRC-1:0][RFM_COST_W-1:0] low;
   } divide_t;
 
   typedef struct packed {
     logic                               valid;
-    logic                               whole;
-    logic [RFM_COST_W-1:0]              cycles;
-    logic [SRC_W-1:0]                   best;
-    logic [NUM_SRC-1:0][RFM_COST_W-1:0] part;
-  } part_share_t;
-
-  typedef struct packed {
-    logic                               valid;
-    logic                               whole;
     logic [RFM_COST_W-1:0]              cycles;
     logic [SRC_W-1:0]                   best;
     logic [NUM_SRC-1:0][RFM_COST_W-1:0] part;
@@ -90,20 +79,18 @@ module qs_rh_bill
   src_counts_t [NUM_BANKS-1:0] count_q;
   rank_banks_t ack_banks_rank;
   rank_banks_t ack_trigger_rank;
-  rank_banks_t ack_tracker_rank;
   snap_t s1_q;
   part_t s2_q;
   total_t s3_q;
   divide_t s4_q;
   divide_t div_q[DIV_STAGES];
-  part_share_t mul_q;
   part_sum_t add_q;
   logic [SRC_W-1:0] last_src_q;
+  logic [NUM_SRC-1:0][ACT_CNT_W-1:0] allowance;
 
   // stage 0: masks of the acknowledged rank
   assign ack_banks_rank   = rank_banks_t'(ack_banks);
   assign ack_trigger_rank = rank_banks_t'(ack_trigger);
-  assign ack_tracker_rank = rank_banks_t'(ack_tracker);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,16 +102,27 @@ module qs_rh_bill
         s1_q.rank    <= ack_rank;
         s1_q.banks   <= ack_banks_rank[ack_rank];
         s1_q.trigger <= ack_trigger_rank[ack_rank];
-        s1_q.tracker <= ack_tracker_rank[ack_rank];
         s1_q.cycles  <= rfm_cycles;
       end
     end
   end
 
+  // refresh allowance per source
+  qs_rh_allowance #(
+      .ACT_CNT_W(ACT_CNT_W)
+  ) u_allowance (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .raa_ref_dec(raa_ref_dec),
+      .weight     (weight),
+      .allowance_q(allowance)
+  );
+
   // act counts per bank and source
-  // a refresh or rfm halves the counts it covers one cycle after its acknowledge, once stage 1
-  // has read them, so an act of that cycle counts after the halving. An act that would
-  // saturate its count halves the bank's five counts first, which keeps their order.
+  // a refresh or rfm ages the counts it covers one cycle after its acknowledge, once stage 1
+  // has read them, so an act of that cycle counts after the aging. A refresh takes each
+  // source's allowance off its count and an rfm halves the counts. An act that would saturate
+  // its count halves the bank's five counts first, which keeps their order.
   logic src_known;
   logic [SRC_W-1:0] src_pick;
 
@@ -136,16 +134,31 @@ module qs_rh_bill
     // layout build uses
     if (b < BUILT_BANKS) begin : g_count
       logic act_hit;
-      logic halve_hit;
+      logic cover_hit;
+      logic ref_hit;
+      logic rfm_hit;
       logic shrink;
+      src_counts_t aged;
       logic [ACT_CNT_W-1:0] picked;
       logic [ACT_CNT_W-1:0] raised;
 
       assign act_hit = act_valid && src_known && (act_bank == BANK_W'(unsigned'(b)));
-      assign halve_hit = s1_q.valid && (s1_q.rank == RANK_W'(b / RANK_BANKS)) &&
+      assign cover_hit = s1_q.valid && (s1_q.rank == RANK_W'(b / RANK_BANKS)) &&
                          s1_q.banks[b % RANK_BANKS];
-      assign picked = count_q[b][src_pick];
-      assign shrink = halve_hit || (act_hit && picked == '1);
+      assign ref_hit = cover_hit && !s1_q.rfm;
+      assign rfm_hit = cover_hit && s1_q.rfm;
+
+      always_comb begin
+        for (int unsigned s = 0; s < NUM_SRC; s++) begin
+          if (rfm_hit) aged[s] = count_q[b][s] >> 1;
+          else if (ref_hit && count_q[b][s] > allowance[s]) aged[s] = count_q[b][s] - allowance[s];
+          else if (ref_hit) aged[s] = '0;
+          else aged[s] = count_q[b][s];
+        end
+      end
+
+      assign picked = aged[src_pick];
+      assign shrink = act_hit && picked == '1;
       assign raised = (shrink ? picked >> 1 : picked) + 1'b1;
 
       for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
@@ -161,7 +174,9 @@ module qs_rh_bill
           end else if (src_hit) begin
             count_q[b][s] <= raised;
           end else if (shrink) begin
-            count_q[b][s] <= count_q[b][s] >> 1;
+            count_q[b][s] <= aged[s] >> 1;
+          end else if (cover_hit) begin
+            count_q[b][s] <= aged[s];
           end
         end
       end
@@ -175,7 +190,6 @@ module qs_rh_bill
   logic [NUM_BA-1:0][NUM_SRC-1:0][NUM_BG/2-1:0][INDEX_SUM_W-1:0] index_pair;
   logic [NUM_BA-1:0][NUM_SRC-1:0][NUM_BG/4-1:0][INDEX_SUM_W-1:0] index_quad;
   logic [NUM_BA-1:0][NUM_SRC-1:0][INDEX_SUM_W-1:0] index_sum;
-  logic whole_s1;
 
   if (NUM_BG != 8 || NUM_BA != 4 || NUM_SRC != 5) begin : g_size_check
     $error("bill trees are built for 8 bank groups, 4 bank indexes and 5 sources");
@@ -199,19 +213,12 @@ module qs_rh_bill
     end
   end
 
-  // a tracker bank keeps its hot row's mitigation on one source. A bill under
-  // RFM_SPLIT_MIN_CYCLES also goes whole, because below it the rounding can leave the largest
-  // source a negative part.
-  assign whole_s1 = ((s1_q.tracker & s1_q.trigger) != '0) ||
-                    (s1_q.cycles < RFM_COST_W'(RFM_SPLIT_MIN_CYCLES));
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_q <= '0;
     end else begin
       s2_q.valid <= s1_q.valid && s1_q.rfm && run;
       if (s1_q.valid && s1_q.rfm) begin
-        s2_q.whole   <= whole_s1;
         s2_q.cycles  <= s1_q.cycles;
         s2_q.partial <= index_sum;
       end
@@ -234,21 +241,19 @@ module qs_rh_bill
     end else begin
       s3_q.valid <= s2_q.valid && run;
       if (s2_q.valid) begin
-        s3_q.whole  <= s2_q.whole;
         s3_q.cycles <= s2_q.cycles;
         s3_q.total  <= total;
       end
     end
   end
 
-  // stage 3: sum over sources and largest source
+  // stage 3: sum over sources, largest source and rfm time times each sum
   // ties go to the first source after the last one billed, so each source carries its distance
   // from that point as the low bits of its key and the tree needs no tie rule
   typedef logic [SUM_W+SRC_W-1:0] key_t;
 
   logic [TOTAL_W-1:0] divisor;
-  logic [NUM_SRC-1:0] nonzero;
-  logic single;
+  logic [NUM_SRC-1:0][PRODUCT_W-1:0] product;
   key_t [NUM_SRC-1:0] key;
   key_t [1:0] key_pair;
   logic [1:0][SRC_W-1:0] src_pair;
@@ -260,8 +265,9 @@ module qs_rh_bill
     divisor = ((TOTAL_W'(s3_q.total[0]) + TOTAL_W'(s3_q.total[1])) +
                (TOTAL_W'(s3_q.total[2]) + TOTAL_W'(s3_q.total[3]))) + TOTAL_W'(s3_q.total[4]);
 
-    for (int unsigned s = 0; s < NUM_SRC; s++) nonzero[s] = (s3_q.total[s] != '0);
-    single = $onehot(nonzero);
+    for (int unsigned s = 0; s < NUM_SRC; s++) begin
+      product[s] = PRODUCT_W'(s3_q.cycles) * PRODUCT_W'(s3_q.total[s]);
+    end
 
     for (int unsigned s = 0; s < NUM_SRC; s++) begin
       logic [SRC_W:0] distance;
@@ -289,6 +295,7 @@ module qs_rh_bill
     best_src = (key[4] > key_quad) ? SRC_W'(4) : src_quad;
   end
 
+  // the high part of every product lies below the divisor, because the rfm time is below 256
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s4_q       <= '0;
@@ -299,25 +306,23 @@ module qs_rh_bill
     end else begin
       s4_q.valid <= s3_q.valid && (divisor != '0);
       if (s3_q.valid && (divisor != '0)) begin
-        s4_q.whole    <= s3_q.whole || single;
-        s4_q.cycles   <= s3_q.cycles;
-        s4_q.best     <= best_src;
-        s4_q.divisor  <= divisor;
-        s4_q.fraction <= '0;
+        s4_q.cycles  <= s3_q.cycles;
+        s4_q.best    <= best_src;
+        s4_q.divisor <= divisor;
         for (int unsigned s = 0; s < NUM_SRC; s++) begin
-          s4_q.remainder[s] <= REM_W'(s3_q.total[s]);
+          s4_q.remainder[s] <= REM_W'(product[s][PRODUCT_W-1:RFM_COST_W]);
+          s4_q.low[s]       <= product[s][RFM_COST_W-1:0];
         end
         last_src_q <= best_src;
       end
     end
   end
 
-  // stages 4 to 8: restoring division of each sum by the total, two fraction bits a stage
-  // every sum lies below the total when two or more are nonzero, so the quotient is a fraction
+  // stages 4 to 7: restoring division of each product by the total, two quotient bits a stage
   for (genvar k = 0; k < DIV_STAGES; k++) begin : g_divide
     divide_t div_in;
     logic [NUM_SRC-1:0][REM_W-1:0] remainder_next;
-    logic [NUM_SRC-1:0][FRAC_W-1:0] fraction_next;
+    logic [NUM_SRC-1:0][RFM_COST_W-1:0] low_next;
 
     if (k == 0) begin : g_first
       assign div_in = s4_q;
@@ -327,14 +332,14 @@ module qs_rh_bill
 
     always_comb begin
       remainder_next = div_in.remainder;
-      fraction_next  = div_in.fraction;
+      low_next       = div_in.low;
       for (int unsigned step = 0; step < DIV_STEPS; step++) begin
         for (int unsigned s = 0; s < NUM_SRC; s++) begin
           logic [REM_W-1:0] doubled;
           logic [REM_W:0] less;
-          doubled = {remainder_next[s][REM_W-2:0], 1'b0};
+          doubled = {remainder_next[s][REM_W-2:0], low_next[s][RFM_COST_W-1]};
           less = {1'b0, doubled} - (REM_W + 1)'(div_in.divisor);
-          fraction_next[s] = {fraction_next[s][FRAC_W-2:0], !less[REM_W]};
+          low_next[s] = {low_next[s][RFM_COST_W-2:0], !less[REM_W]};
           remainder_next[s] = less[REM_W] ? doubled : less[REM_W-1:0];
         end
       end
@@ -346,87 +351,53 @@ module qs_rh_bill
       end else begin
         div_q[k].valid <= div_in.valid && run;
         if (div_in.valid) begin
-          div_q[k].whole     <= div_in.whole;
           div_q[k].cycles    <= div_in.cycles;
           div_q[k].best      <= div_in.best;
           div_q[k].divisor   <= div_in.divisor;
           div_q[k].remainder <= remainder_next;
-          div_q[k].fraction  <= fraction_next;
+          div_q[k].low       <= low_next;
         end
       end
     end
   end
 
-  // stage 9: rfm time times each fraction, rounded to nearest
+  // stage 8: sum of the parts
+  // the sum is kept modulo 2^8, which is enough because the corrected part lies in 0 to 255
   logic div_last_valid;
-  logic div_last_whole;
   logic [RFM_COST_W-1:0] div_last_cycles;
   logic [SRC_W-1:0] div_last_best;
-  logic [NUM_SRC-1:0][FRAC_W-1:0] div_last_fraction;
-  logic [NUM_SRC-1:0][PRODUCT_W-1:0] product;
-
-  assign div_last_valid    = div_q[DIV_STAGES-1].valid;
-  assign div_last_whole    = div_q[DIV_STAGES-1].whole;
-  assign div_last_cycles   = div_q[DIV_STAGES-1].cycles;
-  assign div_last_best     = div_q[DIV_STAGES-1].best;
-  assign div_last_fraction = div_q[DIV_STAGES-1].fraction;
-
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_SRC; s++) begin
-      product[s] = PRODUCT_W'(div_last_cycles) * PRODUCT_W'(div_last_fraction[s]) +
-                   PRODUCT_W'(1 << (FRAC_W - 1));
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mul_q <= '0;
-    end else begin
-      mul_q.valid <= div_last_valid && run;
-      if (div_last_valid) begin
-        mul_q.whole  <= div_last_whole;
-        mul_q.cycles <= div_last_cycles;
-        mul_q.best   <= div_last_best;
-        for (int unsigned s = 0; s < NUM_SRC; s++) begin
-          mul_q.part[s] <= product[s][PRODUCT_W-1:FRAC_W];
-        end
-      end
-    end
-  end
-
-  // stage 10: sum of the rounded parts
-  // the sum is kept modulo 2^8, which is enough because the corrected part lies in 0 to 255
+  logic [NUM_SRC-1:0][RFM_COST_W-1:0] quotient;
   logic [RFM_COST_W-1:0] part_sum;
 
-  assign part_sum = ((mul_q.part[0] + mul_q.part[1]) + (mul_q.part[2] + mul_q.part[3])) +
-                    mul_q.part[4];
+  assign div_last_valid  = div_q[DIV_STAGES-1].valid;
+  assign div_last_cycles = div_q[DIV_STAGES-1].cycles;
+  assign div_last_best   = div_q[DIV_STAGES-1].best;
+  assign quotient        = div_q[DIV_STAGES-1].low;
+
+  assign part_sum = ((quotient[0] + quotient[1]) + (quotient[2] + quotient[3])) + quotient[4];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       add_q <= '0;
     end else begin
-      add_q.valid <= mul_q.valid && run;
-      if (mul_q.valid) begin
-        add_q.whole    <= mul_q.whole;
-        add_q.cycles   <= mul_q.cycles;
-        add_q.best     <= mul_q.best;
-        add_q.part     <= mul_q.part;
+      add_q.valid <= div_last_valid && run;
+      if (div_last_valid) begin
+        add_q.cycles   <= div_last_cycles;
+        add_q.best     <= div_last_best;
+        add_q.part     <= quotient;
         add_q.part_sum <= part_sum;
       end
     end
   end
 
-  // stage 11: the rounding difference goes to the largest source
-  // in split mode the difference lies between -2 and +3 cycles, and the largest part is at least 2
-  // whenever it is -2, so no part goes negative
+  // stage 9: the cycles left by the floors go to the largest source
   logic [RFM_COST_W-1:0] difference;
   logic [NUM_SRC-1:0][RFM_COST_W-1:0] bill;
 
   always_comb begin
     difference = add_q.cycles - add_q.part_sum;
     for (int unsigned s = 0; s < NUM_SRC; s++) begin
-      if (add_q.best != SRC_W'(s)) bill[s] = add_q.whole ? '0 : add_q.part[s];
-      else bill[s] = add_q.whole ? add_q.cycles : add_q.part[s] + difference;
+      bill[s] = (add_q.best == SRC_W'(s)) ? add_q.part[s] + difference : add_q.part[s];
     end
   end
 

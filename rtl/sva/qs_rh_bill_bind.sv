@@ -6,8 +6,6 @@ bind qs_rh_bill qs_rh_bill_chk #(
     .run          (run),
     .ack_valid    (ack_valid),
     .ack_rfm      (ack_rfm),
-    .ack_trigger  (ack_trigger),
-    .ack_tracker  (ack_tracker),
     .rfm_cycles   (rfm_cycles),
     .total_valid  (s3_q.valid),
     .total        (s3_q.total),

@@ -9,8 +9,6 @@ module qs_rh_bill_chk
 
     input logic                  ack_valid,
     input logic                  ack_rfm,
-    input logic [ NUM_BANKS-1:0] ack_trigger,
-    input logic [ NUM_BANKS-1:0] ack_tracker,
     input logic [RFM_COST_W-1:0] rfm_cycles,
 
     input logic                          total_valid,
@@ -24,7 +22,6 @@ module qs_rh_bill_chk
 
   typedef struct packed {
     logic                  valid;
-    logic                  tracker;
     logic [RFM_COST_W-1:0] cycles;
   } ack_record_t;
 
@@ -43,7 +40,6 @@ module qs_rh_bill_chk
 
   always_comb begin
     ack_now.valid = ack_valid && ack_rfm;
-    ack_now.tracker = (ack_tracker & ack_trigger) != '0;
     ack_now.cycles = rfm_cycles;
     for (int unsigned s = 0; s < NUM_SRC; s++) nonzero_now[s] = total[s] != '0;
     ack_due = ack_line_q[RFM_BILL_LAG-1];
@@ -91,11 +87,10 @@ module qs_rh_bill_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       rh_qa_service.rfm_valid |-> (part_nonzero & ~nonzero_due) == '0)
   else $error("rfm part for a source with no billing count");
-  a_bill_whole :
+  a_bill_lone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rh_qa_service.rfm_valid && (ack_due.tracker || ack_due.cycles < RFM_COST_W'(RFM_SPLIT_MIN_CYCLES))
-      |-> $onehot(part_nonzero))
-  else $error("whole rfm bill split");
+      rh_qa_service.rfm_valid && $onehot(nonzero_due) |-> $onehot(part_nonzero))
+  else $error("rfm of one source split");
   a_bill_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       !rh_qa_service.rfm_valid |-> rh_qa_service.rfm_cycles == '0)

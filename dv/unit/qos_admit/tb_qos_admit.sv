@@ -1419,7 +1419,7 @@ module tb_qos_admit;
     c = base_cfg();
     c.qos.act_cost = 8'd1;
     c.qos.hammer_budget = 16'd20000;
-    c.qos.hammer_refill = 8'd40;
+    c.qos.hammer_refill = 8'd4;
     saturate_reads(0, 100);
     saturate_reads(1, 100);
     for (int sc = 0; sc < NUM_SC; sc++) begin

@@ -10,9 +10,8 @@ module tb_refresh_rh;
   // figures from the refresh sections of the specification and the design description
   localparam int unsigned TRACKER_K = 4;
   localparam int unsigned TRACKER_LAG = 3;
-  localparam int unsigned BILL_LAG = 12;
-  localparam int unsigned SPLIT_MIN = 4;
-  localparam int unsigned FRACTION_ONE = 1024;
+  localparam int unsigned BILL_LAG = 10;
+  localparam int unsigned ALLOWANCE_SETTLE = 100;
   localparam int unsigned ACT_COUNT_MAX = 255;
   localparam int unsigned RAA_MAX = 1023;
   localparam int unsigned EST_MAX = 65535;
@@ -177,7 +176,7 @@ module tb_refresh_rh;
   int unsigned ties_rotated;
   int unsigned split_bills;
   int unsigned split_differences;
-  int unsigned whole_tracker_bills;
+  int unsigned allowance_agings;
   int unsigned split_seen[NUM_SRC];
   int last_part[NUM_SRC];
   bit last_part_valid;
@@ -286,6 +285,28 @@ module tb_refresh_rh;
     for (int s = 0; s < NUM_SRC; s++) begin
       if (act_count[b][s] != 0) count_halvings++;
       act_count[b][s] = act_count[b][s] / 2;
+    end
+  endfunction
+
+  // refresh allowance of a source: RH_RAA_DEC shared by the five weights
+  function automatic int unsigned allowance_of(int s);
+    int unsigned weight_sum;
+    int unsigned weight[NUM_SRC];
+    for (int p = 0; p < NUM_PORTS; p++) weight[p] = cfg.qos.port[p].weight;
+    weight[NUM_SRC-1] = cfg.qos.scrub_weight;
+    weight_sum = 0;
+    for (int k = 0; k < NUM_SRC; k++) weight_sum += weight[k];
+    if (weight_sum == 0) return 0;
+    return (int'(cfg.rh.raa_ref_dec) * weight[s]) / weight_sum;
+  endfunction
+
+  // billing counts of a bank after a refresh, each less its source's allowance
+  function automatic void age_counts(int b);
+    for (int s = 0; s < NUM_SRC; s++) begin
+      int unsigned allowance;
+      allowance = allowance_of(s);
+      if (act_count[b][s] != 0 && allowance != 0) allowance_agings++;
+      act_count[b][s] = (act_count[b][s] > allowance) ? act_count[b][s] - allowance : 0;
     end
   endfunction
 
@@ -966,11 +987,8 @@ module tb_refresh_rh;
           int best;
           int cover_best;
           int total;
-          int nonzero;
           int part_sum;
-          bit tracker;
           rfm_seen++;
-          tracker = 1'b0;
 
           // triggering banks from the flags of the acknowledge cycle
           for (int s = 0; s < NUM_SRC; s++) begin
@@ -981,7 +999,6 @@ module tb_refresh_rh;
             if (!covers(acked, b)) continue;
             for (int s = 0; s < NUM_SRC; s++) cover_sum[s] += act_count[b][s];
             if (!bank_need_prev(b)) continue;
-            if (trk_req_prev[b] || trk_blk_prev[b]) tracker = 1'b1;
             for (int s = 0; s < NUM_SRC; s++) sum[s] += act_count[b][s];
           end
 
@@ -1002,29 +1019,22 @@ module tb_refresh_rh;
           if (bill.cycles > COST_MAX) bill.cycles = COST_MAX;
           if (bill.cycles == 0) bill.billed = 1'b0;
 
-          // parts: whole to the largest source on a tracker bank, a short rfm or a lone source,
-          // otherwise in proportion to the sums, rounded, with the difference to the largest
+          // parts: the floor of each source's share of the rfm time, and the cycles left to the
+          // largest source
           total = 0;
-          nonzero = 0;
           for (int s = 0; s < NUM_SRC; s++) begin
             total += sum[s];
-            if (sum[s] != 0) nonzero++;
             bill.part[s] = 0;
           end
-          if (bill.billed && (tracker || bill.cycles < SPLIT_MIN || nonzero == 1)) begin
-            bill.part[best] = bill.cycles;
-            if (tracker && nonzero > 1) whole_tracker_bills++;
-          end else if (bill.billed) begin
+          if (bill.billed) begin
             part_sum = 0;
             for (int s = 0; s < NUM_SRC; s++) begin
-              longint fraction;
-              fraction = (longint'(sum[s]) * FRACTION_ONE) / total;
-              bill.part[s] = int'((longint'(bill.cycles) * fraction + FRACTION_ONE / 2) / FRACTION_ONE);
+              bill.part[s] = (bill.cycles * sum[s]) / total;
               part_sum += bill.part[s];
               if (bill.part[s] != 0) split_seen[s]++;
             end
+            if (bill.cycles - part_sum > 4) $fatal(1, "model difference %0d above 4", bill.cycles - part_sum);
             bill.part[best] += bill.cycles - part_sum;
-            if (bill.part[best] < 0) $fatal(1, "model part below zero");
             split_bills++;
             if (part_sum != bill.cycles) split_differences++;
           end
@@ -1047,7 +1057,8 @@ module tb_refresh_rh;
         if (!covers(acked, b)) continue;
         amount = (acked.cmd inside {CMD_REFAB, CMD_REFSB}) ? cfg.rh.raa_ref_dec : cfg.rh.raaimt;
         raa[b] = (raa[b] > amount) ? raa[b] - amount : 0;
-        halve_counts(b);
+        if (acked.cmd inside {CMD_RFMAB, CMD_RFMSB}) halve_counts(b);
+        else age_counts(b);
         if (acked.cmd inside {CMD_RFMAB, CMD_RFMSB}) begin
           tracker_clear(b);
           hist_clear[0][b] = 1'b1;
@@ -1252,6 +1263,8 @@ module tb_refresh_rh;
     cfg.timing.rfc1 = NCK_LONG_W'($urandom_range(900, 0));
     cfg.timing.rfc2 = NCK_LONG_W'($urandom_range(500, 0));
     cfg.timing.rfcsb = NCK_LONG_W'($urandom_range(400, 0));
+    for (int p = 0; p < NUM_PORTS; p++) cfg.qos.port[p].weight = 4'($urandom_range(15, 0));
+    cfg.qos.scrub_weight = 4'($urandom_range(3, 0));
     postpone_max = int'(postpone);
     pullin_max = int'(pullin);
     refi_nck = int'(refi);
@@ -1261,7 +1274,8 @@ module tb_refresh_rh;
     $display("%0d run: mode %0d ranks %0d density %0d RAAIMT %0d RAAMMT %0d row levels %0d %0d",
              cycle, cfg.rh.ref_mode, cfg.rank2 + 1, cfg.density, cfg.rh.raaimt, cfg.rh.raammt,
              cfg.rh.row_req_level, cfg.rh.row_threshold);
-    @(posedge clk);
+    // the allowances follow the settings within ALLOWANCE_SETTLE cycles
+    repeat (ALLOWANCE_SETTLE) @(posedge clk);
     model_clear();
     ip_rh_run <= 1'b1;
   endtask
@@ -1710,10 +1724,10 @@ module tb_refresh_rh;
     $display("split case %s: parts %p", name, last_part);
   endtask
 
-  // Proportional parts with a negative and a positive difference, a source whose part rounds
-  // to zero, a tracker bank that keeps the rfm whole, and an rfm too short to split. The run
-  // starts fresh, so the first tie goes to source 0 and each case leaves the largest source as
-  // the rotation point of the next.
+  // Parts of one, three and five sources, with the floors leaving 0 to 4 cycles to the largest
+  // source, a source whose share is below one cycle, and a one-cycle rfm. The run starts fresh,
+  // so the first tie goes to source 0 and each case leaves the largest source as the rotation
+  // point of the next.
   task automatic split_cases();
     int acts[NUM_SRC];
     int expected[NUM_SRC];
@@ -1727,40 +1741,103 @@ module tb_refresh_rh;
     start_run();
     repeat (2) @(posedge clk);
 
-    // 5:2:1 of 100 cycles rounds to 63, 25 and 13, and the largest gives one back
+    // 5:2:1 of 100 cycles: floors 62, 25 and 12, one cycle left
     acts = '{5, 2, 1, 0, 0};
-    expected = '{62, 25, 13, 0, 0};
+    expected = '{63, 25, 12, 0, 0};
     split_case("proportion", bank_of(0, 1, 1), 8, 800, acts, expected);
 
-    // three equal sums of 7 cycles round to 2 each, and the tie after source 0 takes the rest
+    // three equal sums of 7 cycles: 2 each, and the tie after source 0 takes the cycle left
     acts = '{1, 1, 1, 0, 0};
     expected = '{2, 3, 2, 0, 0};
-    split_case("rounding", bank_of(0, 2, 2), 3, 56, acts, expected);
+    split_case("tie", bank_of(0, 2, 2), 3, 56, acts, expected);
 
     // source 4 holds 1 of 16 acts, worth 0.44 of 7 cycles, and pays nothing
     acts = '{0, 0, 5, 10, 1};
     expected = '{0, 0, 2, 5, 0};
-    split_case("round to zero", bank_of(0, 3, 3), 16, 56, acts, expected);
+    split_case("below one cycle", bank_of(0, 3, 3), 16, 56, acts, expected);
 
-    // a hot row of source 3 in one bank and an rfm need from counts alone in another
-    cfg.rh.row_req_level = 16'd5;
-    cfg.rh.row_threshold = 16'd0;
-    acts = '{3, 3, 0, 0, 0};
-    for (int s = 0; s < NUM_SRC; s++) begin
-      for (int n = 0; n < acts[s]; n++) bill_act_row(bank_of(0, 5, 1), s, 2000 + 4 * s + n);
+    // five sources of 255 cycles: floors 15, 31, 47, 63 and 95, four cycles left
+    acts = '{1, 2, 3, 4, 6};
+    expected = '{15, 31, 47, 63, 99};
+    split_case("five sources", bank_of(0, 4, 0), 16, 2040, acts, expected);
+
+    // a one-cycle rfm of two equal sums goes to the first tied source after source 4
+    acts = '{1, 1, 0, 0, 0};
+    expected = '{1, 0, 0, 0, 0};
+    split_case("one cycle", bank_of(0, 5, 1), 2, 8, acts, expected);
+
+    // a lone source pays all of it
+    acts = '{0, 0, 4, 0, 0};
+    expected = '{0, 0, 100, 0, 0};
+    split_case("lone source", bank_of(0, 6, 2), 4, 800, acts, expected);
+
+    // the count at RAAIMT asks for an rfm, and RAAIMT is raised before it issues, so no bank
+    // triggers it and nobody is billed
+    begin
+      int unbilled;
+      unbilled = unbilled_seen;
+      cfg.rh.raaimt = 10'd4;
+      for (int n = 0; n < 4; n++) bill_act_row(bank_of(0, 7, 0), 1, 4000 + n);
+      repeat (4) @(posedge clk);
+      cfg.rh.raaimt = 10'd16;
+      last_part_valid = 1'b0;
+      resp_kind = RESP_ALL;
+      repeat (40) @(posedge clk);
+      resp_kind = RESP_HOLD;
+      repeat (4) @(posedge clk);
+      if (last_part_valid || unbilled_seen != unbilled + 1)
+        $fatal(1, "split case no trigger: bill %0d, unbilled rfms %0d", last_part_valid, unbilled_seen - unbilled);
     end
-    for (int n = 0; n < 5; n++) bill_act_row(bank_of(0, 4, 0), 3, 77);
-    acts = '{0, 0, 0, 0, 0};
-    expected = '{0, 0, 0, 100, 0};
-    split_case("tracker whole", bank_of(0, 5, 1), 6, 800, acts, expected);
-    cfg.rh.row_req_level = 16'd0;
-
-    // four equal sums of a 2-cycle rfm go whole to the first tied source after source 3
-    acts = '{1, 1, 1, 1, 0};
-    expected = '{2, 0, 0, 0, 0};
-    split_case("short whole", bank_of(0, 6, 2), 4, 16, acts, expected);
 
     cfg.rh.raaimt = 10'd0;
+    stop_run(0);
+  endtask
+
+  // Refresh aging: weights 4:2:1:1 and 0 with RH_RAA_DEC 16 give allowances of 8, 4, 2, 2 and 0,
+  // so one REFab takes counts of 20, 6, 1, 3 and 5 to 12, 2, 0, 1 and 5, and the 100-cycle rfm
+  // that follows splits 60, 10, 0, 5 and 25.
+  task automatic allowance_case();
+    int acts[NUM_SRC];
+    int expected[NUM_SRC];
+    int b;
+    configure(4, 1, 60000, 1'b0, REF_1X_AB);
+    cfg.density = DENS_16GB;
+    cfg.rh.raaimt = 10'd0;
+    cfg.rh.raammt = 10'd0;
+    cfg.rh.raa_ref_dec = 10'd16;
+    cfg.qos.port[0].weight = 4'd4;
+    cfg.qos.port[1].weight = 4'd2;
+    cfg.qos.port[2].weight = 4'd1;
+    cfg.qos.port[3].weight = 4'd1;
+    cfg.qos.scrub_weight = 4'd0;
+    resp_kind = RESP_HOLD;
+    busy_kind = BUSY_ALL;
+    act_kind = ACT_TASK;
+    start_run();
+    repeat (2) @(posedge clk);
+    b = bank_of(0, 7, 3);
+    acts = '{20, 6, 1, 3, 5};
+    for (int s = 0; s < NUM_SRC; s++) begin
+      for (int n = 0; n < acts[s]; n++) bill_act_row(b, s, 3000 + 64 * s + n);
+    end
+
+    // one REFab pulled in on an idle rank, the only one that the pull-in limit of 1 allows
+    busy_kind = BUSY_NONE;
+    resp_kind = RESP_ALL;
+    for (int n = 0; !rh_refab_pulse; n++) begin
+      if (n > 20000) $fatal(1, "allowance case: no REFab pulled in");
+      @(posedge clk);
+    end
+    resp_kind = RESP_HOLD;
+    busy_kind = BUSY_ALL;
+    repeat (4) @(posedge clk);
+    if (act_count[b][0] != 12 || act_count[b][1] != 2 || act_count[b][2] != 0 || act_count[b][3] != 1 ||
+        act_count[b][4] != 5)
+      $fatal(1, "allowance case: model counts %0d %0d %0d %0d %0d after the REFab", act_count[b][0],
+             act_count[b][1], act_count[b][2], act_count[b][3], act_count[b][4]);
+    acts = '{0, 0, 0, 0, 0};
+    expected = '{60, 10, 0, 5, 25};
+    split_case("refresh allowance", b, 16, 800, acts, expected);
     stop_run(0);
   endtask
 
@@ -1883,7 +1960,7 @@ module tb_refresh_rh;
     ties_rotated = 0;
     split_bills = 0;
     split_differences = 0;
-    whole_tracker_bills = 0;
+    allowance_agings = 0;
     for (int s = 0; s < NUM_SRC; s++) split_seen[s] = 0;
     last_part_valid = 1'b0;
     count_halvings = 0;
@@ -1931,6 +2008,7 @@ module tb_refresh_rh;
     billing_cases(REF_1X_AB);
     billing_cases(REF_2X_SB);
     split_cases();
+    allowance_case();
     for (int i = 0; i < 6; i++) random_mix(40_000);
 
     // an unbilled RFM is rare in random traffic, so mix on until one is seen
@@ -1946,9 +2024,9 @@ module tb_refresh_rh;
         bills_moved, ties_rotated, count_halvings, saturation_halvings);
     if (bills_moved == 0 || ties_rotated == 0 || count_halvings == 0 || saturation_halvings == 0)
       $fatal(1, "a billing case was never exercised");
-    $display("split bills %0d, with a rounding difference %0d, whole on a tracker bank %0d, parts per source %p",
-             split_bills, split_differences, whole_tracker_bills, split_seen);
-    if (split_bills == 0 || split_differences == 0 || whole_tracker_bills == 0)
+    $display("split bills %0d, with cycles left by the floors %0d, counts aged by an allowance %0d, parts per source %p",
+             split_bills, split_differences, allowance_agings, split_seen);
+    if (split_bills == 0 || split_differences == 0 || allowance_agings == 0)
       $fatal(1, "a split billing case was never exercised");
     $display("new-row bills %0d, reopens of the source's own row %0d", new_rows_seen, reopens_seen);
     if (new_rows_seen == 0 || reopens_seen == 0) $fatal(1, "a new-row billing case was never exercised");
