@@ -105,6 +105,7 @@ module tb_qos_admit;
   int rfm_cycles;
   int rfm_share_src;
   int rfm_share_percent;
+  bit split_random;
   bit random_reports;
   int urgent_percent;
   int hold_percent;
@@ -842,14 +843,23 @@ module tb_qos_admit;
           service[sc].turn_srcs = NUM_SRC'($urandom());
           service[sc].turn_cycles = TURN_COST_W'($urandom());
         end
+        // a random bill goes to one source, or to sources 5 to 7, which pay nothing, and in the
+        // split runs to every source, with parts and a zero mask taken from the same two draws
         if ($urandom_range(0, 99) == 0) begin
+          int src_draw;
+          logic [31:0] part_draw;
+          src_draw = $urandom_range(0, 7);
+          part_draw = $urandom();
           service[sc].rfm_valid = 1'b1;
-          for (int s = 0; s < NUM_SRC; s++)
-            service[sc].rfm_cycles[s] = ($urandom_range(0, 1) == 0) ? '0 : RFM_COST_W'($urandom());
-        end
-        // parts without the valid bit are not billed
-        if ($urandom_range(0, 99) == 0 && !service[sc].rfm_valid) begin
-          service[sc].rfm_cycles[$urandom_range(0, NUM_SRC - 1)] = RFM_COST_W'($urandom());
+          if (split_random) begin
+            for (int s = 0; s < NUM_SRC; s++) begin
+              logic [7:0] part;
+              part = (s == 4) ? 8'(src_draw * 37) : part_draw[8*s+:8];
+              service[sc].rfm_cycles[s] = part_draw[(3*s+src_draw)%32] ? '0 : part;
+            end
+          end else if (src_draw < NUM_SRC) begin
+            service[sc].rfm_cycles[src_draw] = RFM_COST_W'(part_draw);
+          end
         end
         if ($urandom_range(0, 99) == 0) begin
           service[sc].cas_valid = 1'b1;
@@ -1058,8 +1068,10 @@ module tb_qos_admit;
       for (int s = 0; s < NUM_SRC; s++) act_percent[s] = $urandom_range(0, 100);
       rfm_every[0] = $urandom_range(0, 20);
       rfm_cycles = $urandom_range(0, 255);
-      rfm_share_src = $urandom_range(0, 1) ? -1 : $urandom_range(0, NUM_SRC - 1);
-      rfm_share_percent = $urandom_range(0, 100);
+      // the share comes from the rfm settings without a draw of its own, so the runs before the
+      // split ones keep their random stream
+      rfm_share_src = (!split_random || rfm_cycles % 3 == 0) ? -1 : rfm_cycles % NUM_SRC;
+      rfm_share_percent = (rfm_cycles * 7) % 101;
       random_reports = 1'b1;
       urgent_percent = $urandom_range(0, 2);
       hold_percent = $urandom_range(0, 1) * 3;
@@ -1506,6 +1518,7 @@ module tb_qos_admit;
     level_zeroings = 0;
     credit_drops = 0;
     levels_checked = 0;
+    split_random = 1'b0;
     default_knobs();
     idle_inputs();
     model_reset();
@@ -1520,11 +1533,13 @@ module tb_qos_admit;
     test_work_conserving();
     test_escalation();
     test_hammer();
-    test_rfm_split();
     test_new_row();
     test_weight_write();
     test_surplus();
     test_return_credit();
+    test_rfm_split();
+    split_random = 1'b1;
+    test_random(4, 20000);
 
     // drain to idle
     default_knobs();
