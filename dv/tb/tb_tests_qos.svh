@@ -79,6 +79,7 @@
     forever begin
       @(posedge clk);
       if (!rst_n) continue;
+      bill_allowance_follow();
       for (int s = 0; s < NUM_SC; s++)
         for (int k = 0; k < NUM_SLOTS; k++) if (dfi_cmd[s][k].valid) service_command(s, dfi_cmd[s][k]);
       if (window_on) begin
@@ -127,13 +128,13 @@
 
   // RFM billing model: for each bank and port a lower and an upper bound of the billing count. An ACT adds one to
   // both bounds of the port when its row holds lines of that port only, and to the upper bound of every port with
-  // lines in the row otherwise. A refresh or an RFM covering the bank halves every count, and so both bounds. The
-  // tests that use the model leave the scrub off, so source 4 holds no count. The row trackers follow the ACTs on
-  // the DFI exactly, and they decide whether an RFM is billed whole or split.
+  // lines in the row otherwise. A refresh lowers every count by its port's allowance and an RFM halves it, both
+  // monotonic, so the bounds follow. The tests that use the model leave the scrub off, so source 4 holds no count
+  // and no register shows a part of it. The row trackers follow the ACTs on the DFI exactly, because a tracker
+  // request makes its bank a triggering bank.
 
   typedef enum int {
     BILL_NOBODY,
-    BILL_WHOLE,
     BILL_SPLIT,
     BILL_UNKNOWN
   } bill_mode_e;
@@ -141,9 +142,14 @@
   localparam int unsigned BILL_COUNT_MAX = 255;
   localparam int BILL_TRACK_ENTRIES = 4;
   localparam int BILL_NEED_LAG = 3;
-  localparam int BILL_FRACTION_BITS = 10;
+  // the controller follows a setting within 100 cycles of its APB write, which the model does not see
+  localparam int BILL_ALLOWANCE_LAG = 128;
 
-  // low and high bound the cycles billed to each port; share is T * S(p) / S of a split, for the report
+  // QOS_RAS.SCRUB_WEIGHT at its reset value, which no test changes
+  localparam int BILL_SCRUB_WEIGHT = 1;
+
+  // low and high bound the cycles billed to each port, count_low and count_high its sum S(p), and banks and
+  // trackers count the triggering banks and those with a tracker need
   typedef struct {
     longint     cycle;
     int         sc;
@@ -153,6 +159,8 @@
     int         guess;
     int         cycles;
     int         sources;
+    int         banks;
+    int         trackers;
     bit [NUM_PORTS-1:0][8:0] low;
     bit [NUM_PORTS-1:0][8:0] high;
     bit [NUM_PORTS-1:0][15:0] count_low;
@@ -169,7 +177,12 @@
   longint bill_last_act[NUM_SC][NUM_BANKS];
   bit bill_after_srx[NUM_SC][NUM_RANKS];
 
-  // last source billed for an RFM, -1 once the model cannot tell
+  // refresh allowance from the settings, and the one before its last change
+  int unsigned allowance_now[NUM_PORTS];
+  int unsigned allowance_before[NUM_PORTS];
+  longint allowance_changed;
+
+  // largest source of the last billed RFM, -1 once the model cannot tell
   int bill_pointer[NUM_SC];
 
   // estimate for the report only: an ACT is given to the port of the next CAS to its bank
@@ -197,7 +210,32 @@
         end
       end
     end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      allowance_now[p] = 0;
+      allowance_before[p] = 0;
+    end
+    allowance_changed = -1000;
+    bill_allowance_follow();
+    allowance_changed = -1000;
     bill_events.delete();
+  endfunction
+
+  // A(s) = floor(RH_RAA_DEC * w(s) / W), sampled every cycle
+  function automatic void bill_allowance_follow();
+    int unsigned weight_sum = BILL_SCRUB_WEIGHT;
+    bit changed = 0;
+    int unsigned next[NUM_PORTS];
+    for (int p = 0; p < NUM_PORTS; p++) weight_sum += int'(cfg.qos_port[p][3:0]);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      next[p] = (weight_sum == 0) ? 0 : int'(cfg.raa_ref_dec) * int'(cfg.qos_port[p][3:0]) / weight_sum;
+      if (next[p] != allowance_now[p]) changed = 1;
+    end
+    if (!changed) return;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      allowance_before[p] = allowance_now[p];
+      allowance_now[p] = next[p];
+    end
+    allowance_changed = tb_cycle();
   endfunction
 
   function automatic void track_act(int s, int b, bit [17:0] row);
@@ -262,6 +300,20 @@
     end
   endfunction
 
+  // within the lag of a change the refresh may use either allowance
+  function automatic void bill_refresh_age(int s, int b);
+    bit settled = tb_cycle() - allowance_changed > BILL_ALLOWANCE_LAG;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int unsigned most = allowance_now[p];
+      int unsigned least = allowance_now[p];
+      if (!settled && allowance_before[p] > most) most = allowance_before[p];
+      if (!settled && allowance_before[p] < least) least = allowance_before[p];
+      bill_low[s][b][p] = (bill_low[s][b][p] > most) ? bill_low[s][b][p] - most : 0;
+      bill_high[s][b][p] = (bill_high[s][b][p] > least) ? bill_high[s][b][p] - least : 0;
+      bill_guess[s][b][p] = (bill_guess[s][b][p] > allowance_now[p]) ? bill_guess[s][b][p] - allowance_now[p] : 0;
+    end
+  endfunction
+
   // first source of the set after the pointer, in the order 0, 1, 2, 3, 4, 0
   function automatic int bill_rotate(bit [NUM_SRC-1:0] tied, int pointer);
     for (int k = 1; k <= NUM_SRC; k++)
@@ -287,16 +339,14 @@
     return -1;
   endfunction
 
-  // the split of one RFM with exact sums and a known largest source
+  // c(s) = floor(T * S(s) / S), and the cycles left go to the largest source
   function automatic void bill_split_exact(longint count[NUM_PORTS], int cycles, int largest,
                                            output int part[NUM_PORTS]);
     longint total = 0;
     int given = 0;
     for (int p = 0; p < NUM_PORTS; p++) total += count[p];
     for (int p = 0; p < NUM_PORTS; p++) begin
-      longint fraction = (longint'(count[p]) << BILL_FRACTION_BITS) / total;
-      part[p] = int'((longint'(cycles) * fraction + (1 << (BILL_FRACTION_BITS - 1))) >> BILL_FRACTION_BITS);
-      if (count[p] == total) part[p] = cycles;
+      part[p] = int'(longint'(cycles) * count[p] / total);
       given += part[p];
     end
     part[largest] += cycles - given;
@@ -310,9 +360,10 @@
     bit covered[NUM_BANKS];
     bit trigger[NUM_BANKS];
     bit any_trigger = 0;
-    bit any_tracker = 0;
     bit recent = 0;
-    bit skip_halve = 0;
+    bit after_srx = 0;
+    int banks = 0;
+    int trackers = 0;
     longint low[NUM_PORTS];
     longint high[NUM_PORTS];
     longint covered_high[NUM_PORTS];
@@ -328,13 +379,13 @@
         if (all_banks || i == int'(c.ba)) covered[bank_index(r, g, i)] = 1;
     if (!is_rfm) begin
       if (c.cmd == CMD_REFAB && bill_after_srx[s][r]) begin
-        skip_halve = 1;
+        after_srx = 1;
         bill_after_srx[s][r] = 0;
       end
       for (int b = 0; b < NUM_BANKS; b++)
         if (covered[b]) begin
           bill_raa[s][b] = (bill_raa[s][b] > cfg.raa_ref_dec) ? bill_raa[s][b] - cfg.raa_ref_dec : 0;
-          if (!skip_halve) bill_halve(s, b);
+          if (!after_srx) bill_refresh_age(s, b);
         end
       return;
     end
@@ -342,8 +393,11 @@
     for (int b = 0; b < NUM_BANKS; b++) begin
       bit tracker = covered[b] && track_need(s, b);
       trigger[b] = tracker || (covered[b] && cfg.raaimt != 0 && bill_raa[s][b] >= cfg.raaimt);
-      if (trigger[b]) any_trigger = 1;
-      if (tracker) any_tracker = 1;
+      if (trigger[b]) begin
+        any_trigger = 1;
+        banks++;
+      end
+      if (tracker) trackers++;
       if (covered[b] && tb_cycle() - bill_last_act[s][b] < BILL_NEED_LAG) recent = 1;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -366,6 +420,8 @@
     e.largest = -1;
     e.guess = -1;
     e.sources = 0;
+    e.banks = banks;
+    e.trackers = trackers;
     e.low = '0;
     e.high = '0;
     e.sum_low = 0;
@@ -404,17 +460,13 @@
         if (low[p] != high[p]) exact_counts = 0;
         if (low[p] > 0) someone = 1;
       end
-      e.mode = (any_tracker || cycles < 4) ? BILL_WHOLE : BILL_SPLIT;
+      e.mode = BILL_SPLIT;
       largest = bill_largest(low, high, bill_pointer[s], may);
       e.largest = largest;
       e.sum_low = someone ? cycles : 0;
       e.sum_high = cycles;
-      if (e.mode == BILL_WHOLE) begin
-        for (int p = 0; p < NUM_PORTS; p++) if (may[p]) e.high[p] = 9'(cycles);
-        if (largest >= 0) e.low[largest] = 9'(cycles);
-        e.exact = (largest >= 0);
-      end else if (exact_counts) begin
-        // with the tie unresolved, any tied source may take the difference
+      if (exact_counts) begin
+        // with the tie unresolved, any tied source may take the cycles left
         for (int p = 0; p < NUM_PORTS; p++) e.low[p] = 9'(cycles);
         for (int k = 0; k < NUM_PORTS; k++) begin
           int part[NUM_PORTS];
@@ -427,23 +479,19 @@
         end
         e.exact = (largest >= 0);
       end else begin
-        // each part lies within one cycle of T * S(p) / S, and the part of the largest source within one cycle
-        // per source
+        // c(p) rises with S(p) and falls with the other sums, and the largest source adds at most 4 cycles
         for (int p = 0; p < NUM_PORTS; p++) begin
           longint others_low = 0, others_high = 0;
-          real share_low, share_high;
-          int part_low, part_high;
+          longint part_low, part_high;
           if (high[p] == 0) continue;
           for (int q = 0; q < NUM_PORTS; q++)
             if (q != p) begin
               others_low += low[q];
               others_high += high[q];
             end
-          share_low = (low[p] == 0) ? 0.0 : real'(cycles) * real'(low[p]) / real'(low[p] + others_high);
-          share_high = real'(cycles) * real'(high[p]) / real'(high[p] + others_low);
-          part_low = int'($floor(share_low)) - 1 - (may[p] ? NUM_SRC : 0);
-          part_high = int'($ceil(share_high)) + 1 + (may[p] ? NUM_SRC : 0);
-          e.low[p] = 9'((part_low < 0) ? 0 : part_low);
+          part_low = longint'(cycles) * low[p] / (low[p] + others_high + ((low[p] + others_high == 0) ? 1 : 0));
+          part_high = longint'(cycles) * high[p] / (high[p] + others_low) + (may[p] ? NUM_SRC - 1 : 0);
+          e.low[p] = 9'(part_low);
           e.high[p] = 9'((part_high > cycles) ? cycles : part_high);
         end
       end
@@ -466,15 +514,15 @@
   endfunction
 
   // Each RFM_BILL register must grow by the parts of the RFMs that the model gives its port, and the registers
-  // together by the RFM time billed to any port. The report of an RFM reaches the registers some cycles after
-  // the RFM, so an RFM within BILL_EDGE cycles of either set of reads may be counted on either side.
+  // together by the RFM time billed to any port. A bill reaches the registers RFM_BILL_LAG cycles after its RFM
+  // is acknowledged, so an RFM within BILL_EDGE cycles of either set of reads may be counted on either side.
   localparam int BILL_EDGE = 64;
 
   function automatic void check_bills(string metric, bit [31:0] start_bill[NUM_PORTS], bit [31:0] end_bill[NUM_PORTS],
                                       longint t_start, longint t_end);
     longint low[NUM_PORTS], high[NUM_PORTS], seen[NUM_PORTS];
     longint sum_low = 0, sum_high = 0, sum_seen = 0;
-    int counted[4] = '{default: 0};
+    int counted[3] = '{default: 0};
     int guessed[NUM_PORTS];
     int inexact = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -498,8 +546,8 @@
       if (!at_edge) sum_low += e.sum_low;
       sum_high += e.sum_high;
     end
-    $display("METRIC %s rfm_model whole %0d split %0d nobody %0d unknown %0d, %0d not decided exactly, bill %0d cycles",
-             metric, counted[int'(BILL_WHOLE)], counted[int'(BILL_SPLIT)], counted[int'(BILL_NOBODY)],
+    $display("METRIC %s rfm_model split %0d nobody %0d unknown %0d, %0d not decided exactly, bill %0d cycles",
+             metric, counted[int'(BILL_SPLIT)], counted[int'(BILL_NOBODY)],
              counted[int'(BILL_UNKNOWN)], inexact, rfm_bill_cycles(cfg.ref_mode == REF_2X_SB));
     $display("METRIC %s rfm_model estimate, largest by the next CAS to each bank: p0 %0d p1 %0d p2 %0d p3 %0d", metric,
              guessed[0], guessed[1], guessed[2], guessed[3]);
@@ -518,8 +566,9 @@
 
   // Ports 0 to 2 read lines of rows of their own in rank 0 of sc0, one read every 8, 12 and 24 cycles, with the
   // closed page policy, so nearly every read is an ACT and the ACTs come in the proportion 3:2:1. Port 2 reads
-  // bank groups 0 to 3 only, so its part of an RFM depends on which banks trigger it. The bills are read with
-  // the rank idle and every RFM that it owed issued, so no RFM falls near a read.
+  // bank groups 0 to 3 only, so its part of an RFM depends on which banks trigger it. The weights are 4:2:1:1,
+  // so the refresh allowances differ. The bills are read with the rank idle and every RFM that it owed issued,
+  // so no RFM falls near a read.
   localparam int SPLIT_BANKS = 8;
   localparam int SPLIT_ROWS = 8;
   localparam int SPLIT_WINDOW = 16000;
@@ -574,17 +623,17 @@
   endtask
 
   // The RFM_BILL growth of each port must equal the model's sum of its parts, and lie within the rounding bound
-  // of the sum of T * S(p) / S over the split RFMs (T over the whole ones to the largest source). A part other
-  // than the largest is within 0.75 cycles of T * S(p) / S, because F(p) loses less than T / 1024 and c(p) is
-  // rounded to nearest. The largest part is T less the others, so it is within 0.75 cycles per other source.
-  function automatic void judge_split(string label, bill_mode_e want, int first, int last,
+  // of the sum of x = T * S(p) / S over the RFMs. A part other than the largest is floor(x), so within one cycle
+  // below x. The largest part is T less the others, so it lies above x by less than one cycle per other source.
+  function automatic void judge_split(string label, bit tracker_phase, int first, int last,
                                       bit [31:0] start_bill[NUM_PORTS], bit [31:0] end_bill[NUM_PORTS],
                                       longint rfm_cmds, longint acts[NUM_PORTS]);
     longint seen[NUM_PORTS], low[NUM_PORTS], high[NUM_PORTS];
-    longint whole_part[NUM_PORTS];
-    real share[NUM_PORTS], slack[NUM_PORTS], split_part[NUM_PORTS];
+    longint largest_count[NUM_PORTS];
+    real share[NUM_PORTS], share_low[NUM_PORTS], share_high[NUM_PORTS];
     longint sum_seen = 0, act_sum = 0, billed = 0;
-    int wrong_mode = 0, inexact = 0, nobody = 0, not_largest = 0;
+    int wrong_mode = 0, inexact = 0, nobody = 0, wrong_trackers = 0;
+    int banks = 0;
     int cycles = int'(rfm_bill_cycles(cfg.ref_mode == REF_2X_SB));
     for (int p = 0; p < NUM_PORTS; p++) begin
       seen[p] = longint'(end_bill[p] - start_bill[p]);
@@ -592,54 +641,53 @@
       act_sum += acts[p];
       low[p] = 0;
       high[p] = 0;
-      whole_part[p] = 0;
+      largest_count[p] = 0;
       share[p] = 0.0;
-      slack[p] = 0.0;
-      split_part[p] = 0.0;
+      share_low[p] = 0.0;
+      share_high[p] = 0.0;
     end
     for (int i = first; i < last; i++) begin
       bill_event_t e = bill_events[i];
       longint total = 0;
       if (e.mode == BILL_NOBODY) nobody++;
       else billed += e.cycles;
-      if (e.mode != want) wrong_mode++;
+      if (e.mode != BILL_SPLIT) wrong_mode++;
       if (!e.exact) inexact++;
-      if (e.largest != 0) not_largest++;
+      if (tracker_phase ? (e.trackers == 0) : (e.trackers != 0)) wrong_trackers++;
+      banks += e.banks;
+      if (e.largest >= 0) largest_count[e.largest]++;
       for (int p = 0; p < NUM_PORTS; p++) begin
         low[p] += longint'(e.low[p]);
         high[p] += longint'(e.high[p]);
         total += longint'(e.count_low[p]);
       end
-      if (e.largest >= 0) whole_part[e.largest] += e.cycles;
-      if (total == 0) continue;
+      if (total == 0 || !e.exact) continue;
       for (int p = 0; p < NUM_PORTS; p++) begin
         real part = real'(e.cycles) * real'(e.count_low[p]) / real'(total);
-        split_part[p] += part;
-        if (e.mode == BILL_SPLIT) begin
-          share[p] += part;
-          if (e.count_low[p] != 0) slack[p] += (p == e.largest && e.sources > 2) ? 0.75 * real'(e.sources - 1) : 0.75;
-        end
+        share[p] += part;
+        share_low[p] += part - ((p != e.largest && e.count_low[p] != 0) ? 1.0 : 0.0);
+        share_high[p] += part + ((p == e.largest) ? real'(e.sources - 1) : 0.0);
       end
-      if (e.mode == BILL_WHOLE && e.largest >= 0) share[e.largest] += real'(e.cycles);
     end
 
-    $display("METRIC %s rfm_commands %0d model whole %0d split %0d nobody %0d, %0d not decided exactly, bill %0d cycles",
-             label, rfm_cmds, (want == BILL_WHOLE) ? last - first - wrong_mode : 0,
-             (want == BILL_SPLIT) ? last - first - wrong_mode : 0, nobody, inexact, cycles);
+    $display("METRIC %s rfm_commands %0d model split %0d nobody %0d, %0d not decided exactly, %0.1f triggering banks per RFM, bill %0d cycles",
+             label, rfm_cmds, last - first - wrong_mode, nobody, inexact,
+             (last == first) ? 0.0 : real'(banks) / real'(last - first), cycles);
+    $display("METRIC %s allowance p0 %0d p1 %0d p2 %0d p3 %0d per refresh, RH_RAA_DEC %0d", label, allowance_now[0],
+             allowance_now[1], allowance_now[2], allowance_now[3], cfg.raa_ref_dec);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      $display("METRIC %s p%0d acts %0d (%0.4f of the ACTs) rfm_bill %0d (%0.4f of the bills) rule %0.1f +- %0.1f model %0d to %0d split %0.1f whole %0d",
+      $display("METRIC %s p%0d acts %0d (%0.4f of the ACTs) rfm_bill %0d (%0.4f of the bills) proportional %0.1f bound %0.1f to %0.1f model %0d to %0d largest in %0d RFMs",
                label, p, acts[p], (act_sum == 0) ? 0.0 : real'(acts[p]) / real'(act_sum), seen[p],
-               (sum_seen == 0) ? 0.0 : real'(seen[p]) / real'(sum_seen), share[p], slack[p], low[p], high[p],
-               split_part[p], whole_part[p]);
+               (sum_seen == 0) ? 0.0 : real'(seen[p]) / real'(sum_seen), share[p], share_low[p], share_high[p],
+               low[p], high[p], largest_count[p]);
       if (seen[p] < low[p] || seen[p] > high[p])
         note_fail($sformatf("%s RFM_BILL_%0d model", label, p), $sformatf(
                   "%0d to %0d cycles, the parts that the billing model gives the port", low[p], high[p]),
                   $sformatf("%0d", seen[p]));
-      if (real'(seen[p]) < share[p] - slack[p] || real'(seen[p]) > share[p] + slack[p])
-        note_fail($sformatf("%s RFM_BILL_%0d rule", label, p), $sformatf(
-                  "%0.1f +- %0.1f cycles, %s", share[p], slack[p], (want == BILL_SPLIT) ?
-                  "T * S(p) / S over the RFMs within the rounding bound" : "T for each RFM whose largest sum is the port's"),
-                  $sformatf("%0d", seen[p]));
+      if (real'(seen[p]) < share_low[p] - 0.001 || real'(seen[p]) > share_high[p] + 0.001)
+        note_fail($sformatf("%s RFM_BILL_%0d proportional", label, p), $sformatf(
+                  "%0.1f to %0.1f cycles, the sum of T * S(p) / S within the rounding bound", share_low[p],
+                  share_high[p]), $sformatf("%0d", seen[p]));
     end
     $display("METRIC %s rfm_bill all ports %0d, rfm_commands * T %0d, billed by the model %0d", label, sum_seen,
              rfm_cmds * cycles, billed);
@@ -655,16 +703,23 @@
       note_fail($sformatf("%s scenario", label), $sformatf("%0d RFMs seen by the billing model", rfm_cmds),
                 $sformatf("%0d", last - first));
     if (wrong_mode != 0 || inexact != 0 || nobody != 0)
-      note_fail($sformatf("%s scenario", label), $sformatf("every RFM billed %s to a known part by the model",
-                                                           (want == BILL_SPLIT) ? "split" : "whole"),
-                $sformatf("%0d in another mode, %0d not decided exactly, %0d billed to nobody", wrong_mode, inexact,
-                          nobody));
-    if (want == BILL_WHOLE && not_largest != 0)
-      note_fail($sformatf("%s scenario", label), "port 0 with the largest sum of every RFM",
-                $sformatf("%0d RFMs with another", not_largest));
+      note_fail($sformatf("%s scenario", label), "every RFM split by the model into known parts",
+                $sformatf("%0d billed to nobody or not known, %0d not decided exactly", wrong_mode, inexact));
+    if (wrong_trackers != 0)
+      note_fail($sformatf("%s scenario", label), tracker_phase ? "a tracker bank among the triggering banks of every RFM" :
+                "no tracker bank among the triggering banks", $sformatf("%0d RFMs otherwise", wrong_trackers));
   endfunction
 
+  // Refresh allowance changes take effect within 100 cycles, so they are written just after a REFab of rank 0.
+  task automatic wait_refab_rank0();
+    longint refab = watch_refab[0][0];
+    longint t_start = tb_cycle();
+    while (watch_refab[0][0] == refab && tb_cycle() - t_start < 4000) @(posedge clk);
+    if (watch_refab[0][0] == refab) note_fail("rh_billing_tracker scenario", "a REFab of rank 0 within 4000 cycles", "none");
+  endtask
+
   task automatic test_rh_billing_split();
+    int weight[NUM_PORTS] = '{4, 2, 1, 1};
     int period[3] = '{8, 12, 24};
     bit [31:0] start_bill[NUM_PORTS], mid_bill[NUM_PORTS], end_bill[NUM_PORTS];
     bit [31:0] act_regs[NUM_PORTS];
@@ -676,10 +731,11 @@
     int unsigned raa = 0;
 
     // the tracker never asks, so every RFM comes from RAA counts
+    set_weights(weight);
     cfg.page_policy = PAGE_CLOSED;
     cfg.raaimt = 10'd16;
     cfg.raammt = 10'd48;
-    cfg.raa_ref_dec = 10'd4;
+    cfg.raa_ref_dec = 10'd10;
     cfg.row_req_level = 16'hFFFF;
     cfg.row_threshold = 16'hFFFF;
     start_watch();
@@ -704,19 +760,24 @@
     if (raa >= cfg.raaimt)
       note_fail("rh_billing_split scenario", $sformatf("every RAA count below RAAIMT %0d with the rank idle",
                                                        cfg.raaimt), $sformatf("%0d", raa));
-    judge_split("rh_billing_split", BILL_SPLIT, first, bill_events.size(), start_bill, mid_bill, rfm_cmds, acts);
+    judge_split("rh_billing_split", 1'b0, first, bill_events.size(), start_bill, mid_bill, rfm_cmds, acts);
 
     // Port 0 now reads one hot row of bank group 0, which ports 1 and 2 also read, and only its tracker can ask,
-    // because RAAIMT is out of reach. The device models take the new levels with the controller idle.
+    // because RAAIMT is out of reach. The larger RH_RAA_DEC raises the allowances to 28, 14 and 7, about what
+    // ports 1 and 2 place in the hot bank between refreshes. The device models take the new levels with the
+    // controller idle.
     for (int b = 0; b < NUM_BANKS; b++) if (track_largest(0, b) > estimate) estimate = track_largest(0, b);
+    wait_refab_rank0();
     cfg.raaimt = 10'd1000;
     cfg.raammt = 10'd1023;
+    cfg.raa_ref_dec = 10'd64;
     cfg.row_req_level = 16'd40;
     cfg.row_threshold = 16'd48;
     if (estimate >= cfg.row_req_level)
-      note_fail("rh_billing_whole scenario", $sformatf("every tracker estimate below the new ROW_REQ_LEVEL %0d",
-                                                       cfg.row_req_level), $sformatf("%0d", estimate));
+      note_fail("rh_billing_tracker scenario", $sformatf("every tracker estimate below the new ROW_REQ_LEVEL %0d",
+                                                         cfg.row_req_level), $sformatf("%0d", estimate));
     apb_drv.write_ok(REG_RH_RAA, {6'd0, cfg.raammt, 6'd0, cfg.raaimt});
+    apb_drv.write_ok(REG_RH_RAA_DEC, {22'd0, cfg.raa_ref_dec});
     apb_drv.write_ok(REG_RH_ROW, {cfg.row_threshold, cfg.row_req_level});
     dram_cfg = cfg.dram_cfg();
     port_list[0].delete();
@@ -726,11 +787,12 @@
       own_line(0, l);
       port_list[0].push_back(l);
     end
+    repeat (BILL_ALLOWANCE_LAG) @(posedge clk);
     first = bill_events.size();
     split_phase(period, end_bill, rfm_cmds, acts, ok_end);
-    $display("METRIC rh_billing_whole hot bank acts %0d, largest tracker estimate before the phase %0d",
+    $display("METRIC rh_billing_tracker hot bank acts %0d, largest tracker estimate before the phase %0d",
              watch_bank_acts[0][bank_index(0, 0, 0)], estimate);
-    judge_split("rh_billing_whole", BILL_WHOLE, first, bill_events.size(), mid_bill, end_bill, rfm_cmds, acts);
+    judge_split("rh_billing_tracker", 1'b1, first, bill_events.size(), mid_bill, end_bill, rfm_cmds, acts);
     bills_readable(ok_start && ok_mid && ok_end);
     end_watch();
     end_checks();
