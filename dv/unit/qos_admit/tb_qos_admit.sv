@@ -1537,9 +1537,10 @@ module tb_qos_admit;
     test_weight_write();
     test_surplus();
     test_return_credit();
-    test_rfm_split();
     split_random = 1'b1;
     test_random(4, 20000);
+    split_random = 1'b0;
+    test_rfm_split();
 
     // drain to idle
     default_knobs();
