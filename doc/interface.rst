@@ -562,7 +562,7 @@ Every requester pays a part of T in proportion to its ACTs, and the cycles left 
    part(s) = c(s) for every requester but the largest
    part(largest) = c(largest) + T - (c(0) + c(1) + c(2) + c(3) + c(4))
 
-The parts add up to exactly T, and T minus the sum of c(s) lies between 0 and 4. A requester with S(s) of zero pays nothing, a requester whose share is below one cycle pays nothing, and a lone requester pays all of T. An RFM with no triggering bank, or with S of zero, is billed to no requester and leaves the order of the largest requester unchanged. An RFM can be left without a triggering bank when RAAIMT, RAAMMT or the RH_ROW levels are raised between its request and its issue.
+The parts add up to exactly T, and T minus the sum of c(s) lies between 0 and 4. A requester with S(s) of zero pays nothing, a requester other than the largest whose share is below one cycle pays nothing, and a lone requester pays all of T. An RFM with no triggering bank, or with S of zero, is billed to no requester and leaves the order of the largest requester unchanged. An RFM can be left without a triggering bank when RAAIMT, RAAMMT or the RH_ROW levels are raised between its request and its issue.
 
 For example, with T = 100 and counts of 5, 2 and 1 for requesters 0, 1 and 2 in the one triggering bank, c is 62, 25 and 12, and requester 0 also takes the one cycle left, so the parts are 63, 25 and 12.
 

@@ -148,11 +148,13 @@ module qs_rh_bill
       assign ref_hit = cover_hit && !s1_q.rfm;
       assign rfm_hit = cover_hit && s1_q.rfm;
 
+      // one subtract per count, whose borrow gives the floor at zero
       always_comb begin
         for (int unsigned s = 0; s < NUM_SRC; s++) begin
+          logic [ACT_CNT_W:0] less;
+          less = {1'b0, count_q[b][s]} - {1'b0, allowance[s]};
           if (rfm_hit) aged[s] = count_q[b][s] >> 1;
-          else if (ref_hit && count_q[b][s] > allowance[s]) aged[s] = count_q[b][s] - allowance[s];
-          else if (ref_hit) aged[s] = '0;
+          else if (ref_hit) aged[s] = less[ACT_CNT_W] ? '0 : less[ACT_CNT_W-1:0];
           else aged[s] = count_q[b][s];
         end
       end
