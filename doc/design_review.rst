@@ -1151,8 +1151,8 @@ Every RFM was billed whole to the requester with the largest billing count over 
    * - P6
      - The top-level billing models and the RFM_BILL sum assumed whole bills. The sum of the four RFM_BILL registers falls short of T when the RAS manager has a count in a triggering bank.
      - low
-     - The register table states that the RAS manager's part is in no register. The top-level models are rebuilt separately.
-     - qos_hammer_isolation, qos_hammer_progress
+     - The register table states that the RAS manager's part is in no register. The top-level billing model follows the split with bounds.
+     - qos_hammer_isolation, rh_billing_split
    * - P7
      - The predicted 0.576 for port 0 in qos_byte_loops is the top of a range. With one ACT per burst the proportional rule makes the RFM cost neutral, and the prediction is 0.571 to 0.577 over port 0's measured 49% to 58% of the ACTs, which leaves port 2 close to its limit of 0.150.
      - low
