@@ -48,6 +48,7 @@
           end
     end
     if (c.cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB}) bill_maintenance(s, c);
+    if (c.cmd == CMD_SRX) bill_after_srx[s][c.rank] = 1'b1;
     if (c.cmd inside {CMD_RD, CMD_WR}) begin
       tb_coord_t k;
       bit [33:0] line;
@@ -78,6 +79,7 @@
     forever begin
       @(posedge clk);
       if (!rst_n) continue;
+      bill_allowance_follow();
       for (int s = 0; s < NUM_SC; s++)
         for (int k = 0; k < NUM_SLOTS; k++) if (dfi_cmd[s][k].valid) service_command(s, dfi_cmd[s][k]);
       if (window_on) begin
@@ -95,6 +97,7 @@
   task automatic start_service_watch();
     if (service_running) return;
     service_running = 1'b1;
+    bill_clear();
     fork
       service_watch();
     join_none
@@ -125,55 +128,170 @@
 
   // RFM billing model: for each bank and port a lower and an upper bound of the billing count. An ACT adds one to
   // both bounds of the port when its row holds lines of that port only, and to the upper bound of every port with
-  // lines in the row otherwise. A refresh or an RFM covering the bank halves every count, and so both bounds.
+  // lines in the row otherwise. A refresh lowers every count by its port's allowance and an RFM halves it, both
+  // monotonic, so the bounds follow. The tests that use the model leave the scrub off, so source 4 holds no count
+  // and no register shows a part of it. The row trackers follow the ACTs on the DFI exactly, because a tracker
+  // request makes its bank a triggering bank.
 
   typedef enum int {
     BILL_NOBODY,
-    BILL_PORT3,
-    BILL_OTHER,
+    BILL_SPLIT,
     BILL_UNKNOWN
-  } bill_outcome_e;
+  } bill_mode_e;
 
+  localparam int unsigned BILL_COUNT_MAX = 255;
+  localparam int BILL_TRACK_ENTRIES = 4;
+  localparam int BILL_NEED_LAG = 3;
+  // the controller follows a setting within 100 cycles of its APB write, which the model does not see
+  localparam int BILL_ALLOWANCE_LAG = 128;
+
+  // QOS_RAS.SCRUB_WEIGHT at its reset value, which no test changes
+  localparam int BILL_SCRUB_WEIGHT = 1;
+
+  // low and high bound the cycles billed to each port, count_low and count_high its sum S(p), and banks and
+  // trackers count the triggering banks and those with a tracker need
   typedef struct {
-    longint        cycle;
-    int            sc;
-    bill_outcome_e outcome;
-    int            guess;
-    bit            someone;
-    bit            someone_known;
+    longint     cycle;
+    int         sc;
+    bill_mode_e mode;
+    bit         exact;
+    int         largest;
+    int         guess;
+    int         cycles;
+    int         sources;
+    int         banks;
+    int         trackers;
+    bit [NUM_PORTS-1:0][8:0] low;
+    bit [NUM_PORTS-1:0][8:0] high;
+    bit [NUM_PORTS-1:0][15:0] count_low;
+    bit [NUM_PORTS-1:0][15:0] count_high;
+    int         sum_low;
+    int         sum_high;
   } bill_event_t;
 
   int unsigned bill_raa[NUM_SC][NUM_BANKS];
-  localparam int unsigned BILL_COUNT_MAX = 1023;
-
   int unsigned bill_low[NUM_SC][NUM_BANKS][NUM_PORTS];
   int unsigned bill_high[NUM_SC][NUM_BANKS][NUM_PORTS];
+  bit [17:0] track_row[NUM_SC][NUM_BANKS][BILL_TRACK_ENTRIES];
+  int unsigned track_estimate[NUM_SC][NUM_BANKS][BILL_TRACK_ENTRIES];
+  longint bill_last_act[NUM_SC][NUM_BANKS];
+  bit bill_after_srx[NUM_SC][NUM_RANKS];
+
+  // refresh allowance from the settings, and the one before its last change
+  int unsigned allowance_now[NUM_PORTS];
+  int unsigned allowance_before[NUM_PORTS];
+  longint allowance_changed;
+
+  // largest source of the last billed RFM, -1 once the model cannot tell
+  int bill_pointer[NUM_SC];
 
   // estimate for the report only: an ACT is given to the port of the next CAS to its bank
   int unsigned bill_guess[NUM_SC][NUM_BANKS][NUM_PORTS];
   bit act_open[NUM_SC][NUM_BANKS];
   bill_event_t bill_events[$];
 
+  // the subchannels start running with every count and tracker clear
+  function automatic void bill_clear();
+    for (int s = 0; s < NUM_SC; s++) begin
+      bill_pointer[s] = NUM_SRC - 1;
+      for (int r = 0; r < NUM_RANKS; r++) bill_after_srx[s][r] = 0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        bill_raa[s][b] = 0;
+        bill_last_act[s][b] = -100;
+        act_open[s][b] = 0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          bill_low[s][b][p] = 0;
+          bill_high[s][b][p] = 0;
+          bill_guess[s][b][p] = 0;
+        end
+        for (int e = 0; e < BILL_TRACK_ENTRIES; e++) begin
+          track_row[s][b][e] = '0;
+          track_estimate[s][b][e] = 0;
+        end
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      allowance_now[p] = 0;
+      allowance_before[p] = 0;
+    end
+    allowance_changed = -1000;
+    bill_allowance_follow();
+    allowance_changed = -1000;
+    bill_events.delete();
+  endfunction
+
+  // A(s) = floor(RH_RAA_DEC * w(s) / W), sampled every cycle
+  function automatic void bill_allowance_follow();
+    int unsigned weight_sum = BILL_SCRUB_WEIGHT;
+    bit changed = 0;
+    int unsigned next[NUM_PORTS];
+    for (int p = 0; p < NUM_PORTS; p++) weight_sum += int'(cfg.qos_port[p][3:0]);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      next[p] = (weight_sum == 0) ? 0 : int'(cfg.raa_ref_dec) * int'(cfg.qos_port[p][3:0]) / weight_sum;
+      if (next[p] != allowance_now[p]) changed = 1;
+    end
+    if (!changed) return;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      allowance_before[p] = allowance_now[p];
+      allowance_now[p] = next[p];
+    end
+    allowance_changed = tb_cycle();
+  endfunction
+
+  function automatic void track_act(int s, int b, bit [17:0] row);
+    int pick = 0;
+    for (int e = 0; e < BILL_TRACK_ENTRIES; e++)
+      if (track_estimate[s][b][e] != 0 && track_row[s][b][e] == row) begin
+        if (track_estimate[s][b][e] < 65535) track_estimate[s][b][e]++;
+        return;
+      end
+    for (int e = 1; e < BILL_TRACK_ENTRIES; e++) if (track_estimate[s][b][e] < track_estimate[s][b][pick]) pick = e;
+    track_row[s][b][pick] = row;
+    track_estimate[s][b][pick]++;
+  endfunction
+
+  function automatic int unsigned track_largest(int s, int b);
+    int unsigned largest = 0;
+    for (int e = 0; e < BILL_TRACK_ENTRIES; e++)
+      if (track_estimate[s][b][e] > largest) largest = track_estimate[s][b][e];
+    return largest;
+  endfunction
+
+  function automatic bit track_need(int s, int b);
+    int unsigned largest = track_largest(s, b);
+    return (cfg.row_req_level != 0 && largest >= cfg.row_req_level) ||
+        (cfg.row_threshold != 0 && largest >= cfg.row_threshold);
+  endfunction
+
   function automatic void bill_act(int s, qs_dfi_cmd_t c);
     int b = bank_index(int'(c.rank), int'(c.bg), int'(c.ba));
     bit [24:0] k = row_key(1'(s), c.rank, c.bg, c.ba, c.row);
     bit [NUM_PORTS-1:0] owners = row_owners.exists(k) ? row_owners[k] : '1;
+    bit sure = 0;
+    bit maybe = 0;
     if (bill_raa[s][b] < 1023) bill_raa[s][b]++;
     act_open[s][b] = 1'b1;
+    bill_last_act[s][b] = tb_cycle();
+    track_act(s, b, c.row);
+
+    // a requester count at 255 halves the bank first, which the bounds decide only for a known requester at 255
     for (int p = 0; p < NUM_PORTS; p++)
       if (owners[p] && bill_high[s][b][p] >= BILL_COUNT_MAX) begin
-        bill_halve(s, b);
-        break;
+        maybe = 1;
+        if ($countones(owners) == 1 && bill_low[s][b][p] >= BILL_COUNT_MAX) sure = 1;
       end
+    if (sure) begin
+      bill_halve(s, b);
+    end else if (maybe) begin
+      for (int p = 0; p < NUM_PORTS; p++) bill_low[s][b][p] >>= 1;
+    end
     for (int p = 0; p < NUM_PORTS; p++)
       if (owners[p]) begin
-        bill_high[s][b][p]++;
+        if (bill_high[s][b][p] < BILL_COUNT_MAX) bill_high[s][b][p]++;
         if ($countones(owners) == 1) bill_low[s][b][p]++;
       end
   endfunction
 
-  // a count about to saturate halves the bank's counts first; the model halves when the upper bound would, so
-  // this bound is only exact while no count comes near saturation
   function automatic void bill_halve(int s, int b);
     for (int p = 0; p < NUM_PORTS; p++) begin
       bill_low[s][b][p] >>= 1;
@@ -182,7 +300,59 @@
     end
   endfunction
 
-  // the triggering banks are the covered banks with a need, here those at or above RAAIMT
+  // within the lag of a change the refresh may use either allowance
+  function automatic void bill_refresh_age(int s, int b);
+    bit settled = tb_cycle() - allowance_changed > BILL_ALLOWANCE_LAG;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int unsigned most = allowance_now[p];
+      int unsigned least = allowance_now[p];
+      if (!settled && allowance_before[p] > most) most = allowance_before[p];
+      if (!settled && allowance_before[p] < least) least = allowance_before[p];
+      bill_low[s][b][p] = (bill_low[s][b][p] > most) ? bill_low[s][b][p] - most : 0;
+      bill_high[s][b][p] = (bill_high[s][b][p] > least) ? bill_high[s][b][p] - least : 0;
+      bill_guess[s][b][p] = (bill_guess[s][b][p] > allowance_now[p]) ? bill_guess[s][b][p] - allowance_now[p] : 0;
+    end
+  endfunction
+
+  // first source of the set after the pointer, in the order 0, 1, 2, 3, 4, 0
+  function automatic int bill_rotate(bit [NUM_SRC-1:0] tied, int pointer);
+    for (int k = 1; k <= NUM_SRC; k++)
+      if (tied[(pointer + k) % NUM_SRC]) return (pointer + k) % NUM_SRC;
+    return -1;
+  endfunction
+
+  // the sources that may hold the largest sum, and the one that does when the bounds and pointer tell
+  function automatic int bill_largest(longint low[NUM_PORTS], longint high[NUM_PORTS], int pointer,
+                                      output bit [NUM_SRC-1:0] may);
+    longint top_low = 0;
+    bit exact = 1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (low[p] > top_low) top_low = low[p];
+      if (low[p] != high[p]) exact = 0;
+    end
+    may = '0;
+    for (int p = 0; p < NUM_PORTS; p++) if (high[p] > 0 && high[p] >= top_low) may[p] = 1;
+    if ($countones(may) == 1) begin
+      for (int p = 0; p < NUM_PORTS; p++) if (may[p]) return p;
+    end
+    if (exact && pointer >= 0) return bill_rotate(may, pointer);
+    return -1;
+  endfunction
+
+  // c(s) = floor(T * S(s) / S), and the cycles left go to the largest source
+  function automatic void bill_split_exact(longint count[NUM_PORTS], int cycles, int largest,
+                                           output int part[NUM_PORTS]);
+    longint total = 0;
+    int given = 0;
+    for (int p = 0; p < NUM_PORTS; p++) total += count[p];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      part[p] = int'(longint'(cycles) * count[p] / total);
+      given += part[p];
+    end
+    part[largest] += cycles - given;
+  endfunction
+
+  // the triggering banks are the covered banks with a need, from the RAA count or from the tracker
   function automatic void bill_maintenance(int s, qs_dfi_cmd_t c);
     int r = int'(c.rank);
     bit is_rfm = c.cmd inside {CMD_RFMAB, CMD_RFMSB};
@@ -190,8 +360,15 @@
     bit covered[NUM_BANKS];
     bit trigger[NUM_BANKS];
     bit any_trigger = 0;
+    bit recent = 0;
+    bit after_srx = 0;
+    int banks = 0;
+    int trackers = 0;
     longint low[NUM_PORTS];
     longint high[NUM_PORTS];
+    longint covered_high[NUM_PORTS];
+    bit [NUM_SRC-1:0] may;
+    int cycles = int'(rfm_bill_cycles(c.cmd == CMD_RFMSB));
     bill_event_t e;
     for (int b = 0; b < NUM_BANKS; b++) begin
       covered[b] = 0;
@@ -201,32 +378,59 @@
       for (int i = 0; i < NUM_BA; i++)
         if (all_banks || i == int'(c.ba)) covered[bank_index(r, g, i)] = 1;
     if (!is_rfm) begin
+      if (c.cmd == CMD_REFAB && bill_after_srx[s][r]) begin
+        after_srx = 1;
+        bill_after_srx[s][r] = 0;
+      end
       for (int b = 0; b < NUM_BANKS; b++)
         if (covered[b]) begin
           bill_raa[s][b] = (bill_raa[s][b] > cfg.raa_ref_dec) ? bill_raa[s][b] - cfg.raa_ref_dec : 0;
-          bill_halve(s, b);
+          if (!after_srx) bill_refresh_age(s, b);
         end
       return;
     end
 
     for (int b = 0; b < NUM_BANKS; b++) begin
-      trigger[b] = covered[b] && cfg.raaimt != 0 && bill_raa[s][b] >= cfg.raaimt;
-      if (trigger[b]) any_trigger = 1;
+      bit tracker = covered[b] && track_need(s, b);
+      trigger[b] = tracker || (covered[b] && cfg.raaimt != 0 && bill_raa[s][b] >= cfg.raaimt);
+      if (trigger[b]) begin
+        any_trigger = 1;
+        banks++;
+      end
+      if (tracker) trackers++;
+      if (covered[b] && tb_cycle() - bill_last_act[s][b] < BILL_NEED_LAG) recent = 1;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       low[p] = 0;
       high[p] = 0;
-      for (int b = 0; b < NUM_BANKS; b++)
+      covered_high[p] = 0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (covered[b]) covered_high[p] += bill_high[s][b][p];
         if (trigger[b]) begin
           low[p] += bill_low[s][b][p];
           high[p] += bill_high[s][b][p];
         end
+      end
     end
 
-    // ties rotate, so port 3 is certain only when it beats every other port's largest possible count
     e.cycle = tb_cycle();
     e.sc = s;
+    e.cycles = cycles;
+    e.exact = 0;
+    e.largest = -1;
     e.guess = -1;
+    e.sources = 0;
+    e.banks = banks;
+    e.trackers = trackers;
+    e.low = '0;
+    e.high = '0;
+    e.sum_low = 0;
+    e.sum_high = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      e.count_low[p] = 16'(low[p]);
+      e.count_high[p] = 16'(high[p]);
+      if (high[p] > 0) e.sources++;
+    end
     if (any_trigger) begin
       longint best = 0;
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -238,19 +442,60 @@
         end
       end
     end
-    e.someone = 0;
-    e.someone_known = any_trigger;
-    for (int p = 0; p < NUM_PORTS; p++) if (high[p] > 0) e.someone = 1;
-    if (!any_trigger) e.outcome = BILL_UNKNOWN;
-    else if (!e.someone) e.outcome = BILL_NOBODY;
-    else begin
-      bit port3_wins = (low[3] > 0);
-      bit port3_loses = (high[3] == 0);
-      for (int p = 0; p < 3; p++) begin
-        if (high[p] >= low[3]) port3_wins = 0;
-        if (low[p] > high[3]) port3_loses = 1;
+
+    // an ACT to a covered bank in the last cycles may or may not count towards the need
+    if (recent) begin
+      e.mode = BILL_UNKNOWN;
+      for (int p = 0; p < NUM_PORTS; p++) if (covered_high[p] > 0) e.high[p] = 9'(cycles);
+      e.sum_high = cycles;
+      bill_pointer[s] = -1;
+    end else if (!any_trigger || e.sources == 0) begin
+      e.mode = BILL_NOBODY;
+      e.exact = 1;
+    end else begin
+      bit exact_counts = 1;
+      bit someone = 0;
+      int largest;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (low[p] != high[p]) exact_counts = 0;
+        if (low[p] > 0) someone = 1;
       end
-      e.outcome = port3_wins ? BILL_PORT3 : port3_loses ? BILL_OTHER : BILL_UNKNOWN;
+      e.mode = BILL_SPLIT;
+      largest = bill_largest(low, high, bill_pointer[s], may);
+      e.largest = largest;
+      e.sum_low = someone ? cycles : 0;
+      e.sum_high = cycles;
+      if (exact_counts) begin
+        // with the tie unresolved, any tied source may take the cycles left
+        for (int p = 0; p < NUM_PORTS; p++) e.low[p] = 9'(cycles);
+        for (int k = 0; k < NUM_PORTS; k++) begin
+          int part[NUM_PORTS];
+          if (largest >= 0 ? (k != largest) : !may[k]) continue;
+          bill_split_exact(low, cycles, k, part);
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            if (e.low[p] > 9'(part[p])) e.low[p] = 9'(part[p]);
+            if (e.high[p] < 9'(part[p])) e.high[p] = 9'(part[p]);
+          end
+        end
+        e.exact = (largest >= 0);
+      end else begin
+        // c(p) rises with S(p) and falls with the other sums, and the largest source adds at most 4 cycles
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          longint others_low = 0, others_high = 0;
+          longint part_low, part_high;
+          if (high[p] == 0) continue;
+          for (int q = 0; q < NUM_PORTS; q++)
+            if (q != p) begin
+              others_low += low[q];
+              others_high += high[q];
+            end
+          part_low = longint'(cycles) * low[p] / (low[p] + others_high + ((low[p] + others_high == 0) ? 1 : 0));
+          part_high = longint'(cycles) * high[p] / (high[p] + others_low) + (may[p] ? NUM_SRC - 1 : 0);
+          e.low[p] = 9'(part_low);
+          e.high[p] = 9'((part_high > cycles) ? cycles : part_high);
+        end
+      end
+      bill_pointer[s] = largest;
     end
     bill_events.push_back(e);
 
@@ -258,6 +503,7 @@
       if (covered[b]) begin
         bill_raa[s][b] = (bill_raa[s][b] > cfg.raaimt) ? bill_raa[s][b] - cfg.raaimt : 0;
         bill_halve(s, b);
+        for (int k = 0; k < BILL_TRACK_ENTRIES; k++) track_estimate[s][b][k] = 0;
       end
   endfunction
 
@@ -267,43 +513,290 @@
     return (cycles > 255) ? 255 : cycles;
   endfunction
 
-  // RFM_BILL_3 must grow by the billed time of every RFM that the model gives to port 3, and the bills of all
-  // ports together by that of every RFM billed to anyone. Each set of register reads starts at t_start or t_end,
-  // so an RFM from eight cycles before that until the reads are done may be counted on either side.
+  // Each RFM_BILL register must grow by the parts of the RFMs that the model gives its port, and the registers
+  // together by the RFM time billed to any port. A bill reaches the registers RFM_BILL_LAG cycles after its RFM
+  // is acknowledged, so an RFM within BILL_EDGE cycles of either set of reads may be counted on either side.
+  localparam int BILL_EDGE = 64;
+
   function automatic void check_bills(string metric, bit [31:0] start_bill[NUM_PORTS], bit [31:0] end_bill[NUM_PORTS],
                                       longint t_start, longint t_end);
-    int unsigned bill = rfm_bill_cycles(cfg.ref_mode == REF_2X_SB);
-    longint port3_low = 0, port3_high = 0;
-    longint sum_low = 0, sum_high = 0;
-    longint port3_seen = longint'(end_bill[3] - start_bill[3]);
-    longint sum_seen = 0;
-    int counted[4] = '{default: 0};
-    int guessed = 0;
-    for (int p = 0; p < NUM_PORTS; p++) sum_seen += longint'(end_bill[p] - start_bill[p]);
+    longint low[NUM_PORTS], high[NUM_PORTS], seen[NUM_PORTS];
+    longint sum_low = 0, sum_high = 0, sum_seen = 0;
+    int counted[3] = '{default: 0};
+    int guessed[NUM_PORTS];
+    int inexact = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      low[p] = 0;
+      high[p] = 0;
+      guessed[p] = 0;
+      seen[p] = longint'(end_bill[p] - start_bill[p]);
+      sum_seen += seen[p];
+    end
     foreach (bill_events[i]) begin
       bill_event_t e = bill_events[i];
-      bit at_edge = (e.cycle < t_start + 48) || (e.cycle >= t_end - 8);
-      if (e.cycle < t_start - 8 || e.cycle >= t_end + 48) continue;
-      counted[int'(e.outcome)]++;
-      if (e.guess == 3) guessed++;
-      if (e.outcome == BILL_PORT3 && !at_edge) port3_low += bill;
-      if (e.outcome == BILL_PORT3 || e.outcome == BILL_UNKNOWN) port3_high += bill;
-      if (e.someone && e.someone_known && !at_edge) sum_low += bill;
-      if (e.someone || !e.someone_known) sum_high += bill;
+      bit at_edge = (e.cycle < t_start + BILL_EDGE) || (e.cycle >= t_end - BILL_EDGE);
+      if (e.cycle < t_start - BILL_EDGE || e.cycle >= t_end + BILL_EDGE) continue;
+      counted[int'(e.mode)]++;
+      if (!e.exact) inexact++;
+      if (e.guess >= 0) guessed[e.guess]++;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (!at_edge) low[p] += longint'(e.low[p]);
+        high[p] += longint'(e.high[p]);
+      end
+      if (!at_edge) sum_low += e.sum_low;
+      sum_high += e.sum_high;
     end
-    $display("METRIC %s rfm_model port3 %0d other %0d nobody %0d unknown %0d bill %0d cycles", metric,
-             counted[int'(BILL_PORT3)], counted[int'(BILL_OTHER)], counted[int'(BILL_NOBODY)],
-             counted[int'(BILL_UNKNOWN)], bill);
-    $display("METRIC %s rfm_model estimate port3 %0d, giving each ACT to the next CAS to its bank", metric, guessed);
-    $display("METRIC %s rfm_bill_3 %0d expected %0d to %0d, all ports %0d expected %0d to %0d", metric, port3_seen,
-             port3_low, port3_high, sum_seen, sum_low, sum_high);
-    if (port3_seen < port3_low || port3_seen > port3_high)
-      note_fail($sformatf("%s RFM_BILL_3", metric), $sformatf("%0d to %0d cycles, from the ACTs to the triggering banks",
-                                                              port3_low, port3_high), $sformatf("%0d", port3_seen));
+    $display("METRIC %s rfm_model split %0d nobody %0d unknown %0d, %0d not decided exactly, bill %0d cycles",
+             metric, counted[int'(BILL_SPLIT)], counted[int'(BILL_NOBODY)],
+             counted[int'(BILL_UNKNOWN)], inexact, rfm_bill_cycles(cfg.ref_mode == REF_2X_SB));
+    $display("METRIC %s rfm_model estimate, largest by the next CAS to each bank: p0 %0d p1 %0d p2 %0d p3 %0d", metric,
+             guessed[0], guessed[1], guessed[2], guessed[3]);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      $display("METRIC %s rfm_bill_%0d %0d expected %0d to %0d", metric, p, seen[p], low[p], high[p]);
+      if (seen[p] < low[p] || seen[p] > high[p])
+        note_fail($sformatf("%s RFM_BILL_%0d", metric, p),
+                  $sformatf("%0d to %0d cycles, from the ACTs to the triggering banks", low[p], high[p]),
+                  $sformatf("%0d", seen[p]));
+    end
+    $display("METRIC %s rfm_bill all ports %0d expected %0d to %0d", metric, sum_seen, sum_low, sum_high);
     if (sum_seen < sum_low || sum_seen > sum_high)
       note_fail($sformatf("%s RFM_BILL sum", metric), $sformatf("%0d to %0d cycles", sum_low, sum_high),
                 $sformatf("%0d", sum_seen));
   endfunction
+
+  // Ports 0 to 2 read lines of rows of their own in rank 0 of sc0, one read every 8, 12 and 24 cycles, with the
+  // closed page policy, so nearly every read is an ACT and the ACTs come in the proportion 3:2:1. Port 2 reads
+  // bank groups 0 to 3 only, so its part of an RFM depends on which banks trigger it. The weights are 4:2:1:1,
+  // so the refresh allowances differ. The bills are read with the rank idle and every RFM that it owed issued,
+  // so no RFM falls near a read.
+  localparam int SPLIT_BANKS = 8;
+  localparam int SPLIT_ROWS = 8;
+  localparam int SPLIT_WINDOW = 16000;
+  localparam int SPLIT_SETTLE = 3000;
+  localparam int SPLIT_QUEUED = 8;
+  localparam int SPLIT_HOT_ROW = 5000;
+  localparam int SPLIT_MIN_RFM = 8;
+
+  bit split_stop;
+  int split_running;
+
+  task automatic paced_reads(int port, int period);
+    int item = 0;
+    split_running++;
+    if (seed != 1) repeat ($urandom_range(period - 1)) @(posedge clk);
+    while (!split_stop) begin
+      tb_axi_txn t;
+      repeat (period) @(posedge clk);
+      if (masters[port].queued() >= SPLIT_QUEUED) continue;
+      t = line_txn(1'b0, port_list[port][item%port_list[port].size()], '1, 8'(item % 4));
+      item++;
+      if (!locks.can_read(t)) continue;
+      locks.take(t);
+      masters[port].send(t);
+    end
+    split_running--;
+  endtask
+
+  task automatic split_phase(int period[3], output bit [31:0] after[NUM_PORTS], output longint rfm_cmds,
+                             output longint acts[NUM_PORTS], output bit ok);
+    bit [31:0] act_regs[NUM_PORTS];
+    longint acts_start[NUM_PORTS];
+    longint rfm_start = watch_total(CMD_RFMAB) + watch_total(CMD_RFMSB);
+    for (int p = 0; p < NUM_PORTS; p++) acts_start[p] = own_act_total[p];
+    split_stop = 0;
+    split_running = 0;
+    for (int p = 0; p < 3; p++) begin
+      automatic int port = p;
+      automatic int every = period[p];
+      fork
+        paced_reads(port, every);
+      join_none
+    end
+    repeat (SPLIT_WINDOW) @(posedge clk);
+    split_stop = 1;
+    wait (split_running == 0);
+    wait_all_idle();
+    repeat (SPLIT_SETTLE) @(posedge clk);
+    read_bills(after, act_regs, ok);
+    rfm_cmds = watch_total(CMD_RFMAB) + watch_total(CMD_RFMSB) - rfm_start;
+    for (int p = 0; p < NUM_PORTS; p++) acts[p] = own_act_total[p] - acts_start[p];
+  endtask
+
+  // The RFM_BILL growth of each port must equal the model's sum of its parts, and lie within the rounding bound
+  // of the sum of x = T * S(p) / S over the RFMs. A part other than the largest is floor(x), so within one cycle
+  // below x. The largest part is T less the others, so it lies above x by less than one cycle per other source.
+  function automatic void judge_split(string label, bit tracker_phase, int first, int last,
+                                      bit [31:0] start_bill[NUM_PORTS], bit [31:0] end_bill[NUM_PORTS],
+                                      longint rfm_cmds, longint acts[NUM_PORTS]);
+    longint seen[NUM_PORTS], low[NUM_PORTS], high[NUM_PORTS];
+    longint largest_count[NUM_PORTS];
+    real share[NUM_PORTS], share_low[NUM_PORTS], share_high[NUM_PORTS];
+    longint sum_seen = 0, act_sum = 0, billed = 0;
+    int wrong_mode = 0, inexact = 0, nobody = 0, wrong_trackers = 0;
+    int banks = 0;
+    int cycles = int'(rfm_bill_cycles(cfg.ref_mode == REF_2X_SB));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      seen[p] = longint'(end_bill[p] - start_bill[p]);
+      sum_seen += seen[p];
+      act_sum += acts[p];
+      low[p] = 0;
+      high[p] = 0;
+      largest_count[p] = 0;
+      share[p] = 0.0;
+      share_low[p] = 0.0;
+      share_high[p] = 0.0;
+    end
+    for (int i = first; i < last; i++) begin
+      bill_event_t e = bill_events[i];
+      longint total = 0;
+      if (e.mode == BILL_NOBODY) nobody++;
+      else billed += e.cycles;
+      if (e.mode != BILL_SPLIT) wrong_mode++;
+      if (!e.exact) inexact++;
+      if (tracker_phase ? (e.trackers == 0) : (e.trackers != 0)) wrong_trackers++;
+      banks += e.banks;
+      if (e.largest >= 0) largest_count[e.largest]++;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        low[p] += longint'(e.low[p]);
+        high[p] += longint'(e.high[p]);
+        total += longint'(e.count_low[p]);
+      end
+      if (total == 0 || !e.exact) continue;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        real part = real'(e.cycles) * real'(e.count_low[p]) / real'(total);
+        share[p] += part;
+        share_low[p] += part - ((p != e.largest && e.count_low[p] != 0) ? 1.0 : 0.0);
+        share_high[p] += part + ((p == e.largest) ? real'(e.sources - 1) : 0.0);
+      end
+    end
+
+    $display("METRIC %s rfm_commands %0d model split %0d nobody %0d, %0d not decided exactly, %0.1f triggering banks per RFM, bill %0d cycles",
+             label, rfm_cmds, last - first - wrong_mode, nobody, inexact,
+             (last == first) ? 0.0 : real'(banks) / real'(last - first), cycles);
+    $display("METRIC %s allowance p0 %0d p1 %0d p2 %0d p3 %0d per refresh, RH_RAA_DEC %0d", label, allowance_now[0],
+             allowance_now[1], allowance_now[2], allowance_now[3], cfg.raa_ref_dec);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      $display("METRIC %s p%0d acts %0d (%0.4f of the ACTs) rfm_bill %0d (%0.4f of the bills) proportional %0.1f bound %0.1f to %0.1f model %0d to %0d largest in %0d RFMs",
+               label, p, acts[p], (act_sum == 0) ? 0.0 : real'(acts[p]) / real'(act_sum), seen[p],
+               (sum_seen == 0) ? 0.0 : real'(seen[p]) / real'(sum_seen), share[p], share_low[p], share_high[p],
+               low[p], high[p], largest_count[p]);
+      if (seen[p] < low[p] || seen[p] > high[p])
+        note_fail($sformatf("%s RFM_BILL_%0d model", label, p), $sformatf(
+                  "%0d to %0d cycles, the parts that the billing model gives the port", low[p], high[p]),
+                  $sformatf("%0d", seen[p]));
+      if (real'(seen[p]) < share_low[p] - 0.001 || real'(seen[p]) > share_high[p] + 0.001)
+        note_fail($sformatf("%s RFM_BILL_%0d proportional", label, p), $sformatf(
+                  "%0.1f to %0.1f cycles, the sum of T * S(p) / S within the rounding bound", share_low[p],
+                  share_high[p]), $sformatf("%0d", seen[p]));
+    end
+    $display("METRIC %s rfm_bill all ports %0d, rfm_commands * T %0d, billed by the model %0d", label, sum_seen,
+             rfm_cmds * cycles, billed);
+    if (sum_seen != rfm_cmds * cycles)
+      note_fail($sformatf("%s RFM_BILL sum", label), $sformatf("%0d cycles, %0d RFMs of %0d cycles", rfm_cmds * cycles,
+                                                               rfm_cmds, cycles), $sformatf("%0d", sum_seen));
+
+    // scenario
+    if (rfm_cmds < SPLIT_MIN_RFM)
+      note_fail($sformatf("%s scenario", label), $sformatf("at least %0d RFMs", SPLIT_MIN_RFM),
+                $sformatf("%0d", rfm_cmds));
+    if (rfm_cmds != longint'(last - first))
+      note_fail($sformatf("%s scenario", label), $sformatf("%0d RFMs seen by the billing model", rfm_cmds),
+                $sformatf("%0d", last - first));
+    if (wrong_mode != 0 || inexact != 0 || nobody != 0)
+      note_fail($sformatf("%s scenario", label), "every RFM split by the model into known parts",
+                $sformatf("%0d billed to nobody or not known, %0d not decided exactly", wrong_mode, inexact));
+    if (wrong_trackers != 0)
+      note_fail($sformatf("%s scenario", label), tracker_phase ? "a tracker bank among the triggering banks of every RFM" :
+                "no tracker bank among the triggering banks", $sformatf("%0d RFMs otherwise", wrong_trackers));
+  endfunction
+
+  // Refresh allowance changes take effect within 100 cycles, so they are written just after a REFab of rank 0.
+  task automatic wait_refab_rank0();
+    longint refab = watch_refab[0][0];
+    longint t_start = tb_cycle();
+    while (watch_refab[0][0] == refab && tb_cycle() - t_start < 4000) @(posedge clk);
+    if (watch_refab[0][0] == refab) note_fail("rh_billing_tracker scenario", "a REFab of rank 0 within 4000 cycles", "none");
+  endtask
+
+  task automatic test_rh_billing_split();
+    int weight[NUM_PORTS] = '{4, 2, 1, 1};
+    int period[3] = '{8, 12, 24};
+    bit [31:0] start_bill[NUM_PORTS], mid_bill[NUM_PORTS], end_bill[NUM_PORTS];
+    bit [31:0] act_regs[NUM_PORTS];
+    bit ok_start, ok_mid, ok_end;
+    longint rfm_cmds;
+    longint acts[NUM_PORTS];
+    int first;
+    int unsigned estimate = 0;
+    int unsigned raa = 0;
+
+    // the tracker never asks, so every RFM comes from RAA counts
+    set_weights(weight);
+    cfg.page_policy = PAGE_CLOSED;
+    cfg.raaimt = 10'd16;
+    cfg.raammt = 10'd48;
+    cfg.raa_ref_dec = 10'd10;
+    cfg.row_req_level = 16'hFFFF;
+    cfg.row_threshold = 16'hFFFF;
+    start_watch();
+    bring_up();
+    start_service_watch();
+    for (int p = 0; p < 3; p++) begin
+      int groups = (p == 2) ? SPLIT_BANKS / 2 : SPLIT_BANKS;
+      port_list[p].delete();
+      for (int k = 0; k < groups * SPLIT_ROWS * 4; k++) begin
+        bit [33:0] l = coord_line(1'b0, 1'b0, 3'(k % groups), 2'd0, 18'(3000 + 100 * p + (k / groups) % SPLIT_ROWS),
+                                  7'(k / (groups * SPLIT_ROWS)));
+        preload_line(l, random_line_data());
+        own_line(p, l);
+        port_list[p].push_back(l);
+      end
+    end
+    set_outstanding(16, 16);
+    read_bills(start_bill, act_regs, ok_start);
+    first = bill_events.size();
+    split_phase(period, mid_bill, rfm_cmds, acts, ok_mid);
+    for (int b = 0; b < NUM_BANKS; b++) if (bill_raa[0][b] > raa) raa = bill_raa[0][b];
+    if (raa >= cfg.raaimt)
+      note_fail("rh_billing_split scenario", $sformatf("every RAA count below RAAIMT %0d with the rank idle",
+                                                       cfg.raaimt), $sformatf("%0d", raa));
+    judge_split("rh_billing_split", 1'b0, first, bill_events.size(), start_bill, mid_bill, rfm_cmds, acts);
+
+    // Port 0 now reads one hot row of bank group 0, which ports 1 and 2 also read, and only its tracker can ask,
+    // because RAAIMT is out of reach. The larger RH_RAA_DEC raises the allowances to 28, 14 and 7, about what
+    // ports 1 and 2 place in the hot bank between refreshes. The device models take the new levels with the
+    // controller idle.
+    for (int b = 0; b < NUM_BANKS; b++) if (track_largest(0, b) > estimate) estimate = track_largest(0, b);
+    wait_refab_rank0();
+    cfg.raaimt = 10'd1000;
+    cfg.raammt = 10'd1023;
+    cfg.raa_ref_dec = 10'd64;
+    cfg.row_req_level = 16'd40;
+    cfg.row_threshold = 16'd48;
+    if (estimate >= cfg.row_req_level)
+      note_fail("rh_billing_tracker scenario", $sformatf("every tracker estimate below the new ROW_REQ_LEVEL %0d",
+                                                         cfg.row_req_level), $sformatf("%0d", estimate));
+    apb_drv.write_ok(REG_RH_RAA, {6'd0, cfg.raammt, 6'd0, cfg.raaimt});
+    apb_drv.write_ok(REG_RH_RAA_DEC, {22'd0, cfg.raa_ref_dec});
+    apb_drv.write_ok(REG_RH_ROW, {cfg.row_threshold, cfg.row_req_level});
+    dram_cfg = cfg.dram_cfg();
+    port_list[0].delete();
+    for (int k = 0; k < 64; k++) begin
+      bit [33:0] l = coord_line(1'b0, 1'b0, 3'd0, 2'd0, 18'(SPLIT_HOT_ROW), 7'(k));
+      preload_line(l, random_line_data());
+      own_line(0, l);
+      port_list[0].push_back(l);
+    end
+    repeat (BILL_ALLOWANCE_LAG) @(posedge clk);
+    first = bill_events.size();
+    split_phase(period, end_bill, rfm_cmds, acts, ok_end);
+    $display("METRIC rh_billing_tracker hot bank acts %0d, largest tracker estimate before the phase %0d",
+             watch_bank_acts[0][bank_index(0, 0, 0)], estimate);
+    judge_split("rh_billing_tracker", 1'b1, first, bill_events.size(), mid_bill, end_bill, rfm_cmds, acts);
+    bills_readable(ok_start && ok_mid && ok_end);
+    end_watch();
+    end_checks();
+  endtask
 
   // Weighted max-min shares of a delivered rate in lines per cycle: each port in among takes its weight's part,
   // a port's AXI intake of one line per cycle caps it, and what a capped port cannot take goes to the others
@@ -842,8 +1335,8 @@
   endtask
 
   // Port 3 hammers rows of one sc0 bank under a small hammer budget while ports 0 to 2 stream, then stops. A
-  // reference of its hammer level follows the DFI: ACT_COST for each ACT to a row of port 3 only, the billed time
-  // of each RFM that the billing model gives to port 3, and HAMMER_REFILL every 64 cycles. The RFMs that the model
+  // reference of its hammer level follows the DFI: ACT_COST for each ACT to a row of port 3 only, the part of
+  // each RFM that the billing model gives to port 3, and HAMMER_REFILL every 64 cycles. The RFMs that the model
   // cannot decide give a lower and an upper bound. The refill phase and the delay from a report to the DFI are not
   // modelled, so the bounds must hold with a margin of one refill for PROGRESS_LAG cycles before a QOS_STATUS read
   // is judged by them. ACT_COST is raised to 4 because at the reset cost of 2 the hammer's ACTs alone, about 1.6 per
@@ -889,7 +1382,6 @@
 
   task automatic hammer_reference(int act_cost);
     int next_bill = bill_events.size();
-    int bill = int'(rfm_bill_cycles(cfg.ref_mode == REF_2X_SB));
     int release_level = (PROGRESS_BUDGET + 3) / 4;
     longint acts_seen = own_act_total[3];
     hammer_low = PROGRESS_BUDGET;
@@ -905,11 +1397,8 @@
       hammer_low -= acts * act_cost;
       hammer_high -= acts * act_cost;
       while (next_bill < bill_events.size()) begin
-        if (bill_events[next_bill].outcome == BILL_PORT3) begin
-          hammer_low -= bill;
-          hammer_high -= bill;
-        end
-        if (bill_events[next_bill].outcome == BILL_UNKNOWN) hammer_low -= bill;
+        hammer_low -= longint'(bill_events[next_bill].high[3]);
+        hammer_high -= longint'(bill_events[next_bill].low[3]);
         next_bill++;
       end
       if ((tb_cycle() - progress_start) % 64 == 63) begin

@@ -620,6 +620,13 @@ module qs_refresh_rh
   assign bank_need   = raa_req | raa_block | trk_req | trk_block;
   assign ack_trigger = bank_need & ack_banks;
 
+  logic [NUM_SRC-1:0][3:0] bill_weight;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) bill_weight[p] = cfg.qos.port[p].weight;
+    bill_weight[SRC_RAS] = cfg.qos.scrub_weight;
+  end
+
   qs_rh_bill #(
       .BUILT_BANKS(HAMMER_BANKS)
   ) u_bill (
@@ -635,6 +642,8 @@ module qs_refresh_rh
       .ack_banks    (ack_banks),
       .ack_trigger  (ack_trigger),
       .rfm_cycles   (rfm_cycles),
+      .raa_ref_dec  (cfg.rh.raa_ref_dec),
+      .weight       (bill_weight),
       .rh_qa_service(rfm_service)
   );
 
