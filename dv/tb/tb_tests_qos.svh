@@ -771,8 +771,8 @@
     cfg.raaimt = 10'd1000;
     cfg.raammt = 10'd1023;
     cfg.raa_ref_dec = 10'd64;
-    cfg.row_req_level = 16'd24;
-    cfg.row_threshold = 16'd32;
+    cfg.row_req_level = 16'd40;
+    cfg.row_threshold = 16'd48;
     if (estimate >= cfg.row_req_level)
       note_fail("rh_billing_tracker scenario", $sformatf("every tracker estimate below the new ROW_REQ_LEVEL %0d",
                                                          cfg.row_req_level), $sformatf("%0d", estimate));
