@@ -130,7 +130,7 @@ module qs_regs
   localparam int CAUSE_ENCODING = 3;
   localparam int CAUSE_ZERO_TIMING = 4;
   localparam int CAUSE_RESERVED = 5;
-  localparam int CAUSE_SR_EXIT = 6;
+  localparam int CAUSE_REFRESH_LIMIT = 6;
   localparam int CAUSE_SHORT_TRP = 7;
   localparam int CAUSE_LONG_RTRS = 8;
   localparam int CAUSE_GROUP_ORDER = 9;
@@ -139,6 +139,11 @@ module qs_regs
   // command that can fall due with it at four cycles each
   localparam logic [5:0] EXIT_MARGIN_AB = 6'd8;
   localparam logic [5:0] EXIT_MARGIN_SB = 6'd40;
+  // refresh service bound, in controller cycles: the fixed pipeline of one urgent refresh (eight
+  // serial forced PREs with REFsb, one PREab otherwise), and the boundary and reload margin
+  localparam logic [5:0] SERVICE_FIXED_SB = 6'd12;
+  localparam logic [5:0] SERVICE_FIXED_AB = 6'd6;
+  localparam logic [13:0] SERVICE_MARGIN = 14'd4;
   localparam logic [7:0] TRP_MIN_NCK = 8'd9;
   localparam logic [7:0] RTRS_MAX_NCK = 8'd8;
 
@@ -148,6 +153,10 @@ module qs_regs
   localparam int RUN_W_W = 5;
   localparam int CHECK_LAT = 3;
   localparam logic [RUN_W_W+1:0] FIXED_LINE_BITS = (RUN_W_W + 2)'(1 + BG_W + COL_W);
+
+  function automatic logic [6:0] max_cycles(logic [6:0] a, logic [6:0] b);
+    return (a > b) ? a : b;
+  endfunction
 
   function automatic logic [WORD_W-1:0] store_word(int index);
     logic [WORD_W-1:0] result;
@@ -393,6 +402,29 @@ module qs_regs
   logic [10:0] exit_need_s1_q;
   logic [12:0] exit_interval_s1_q;
   logic exit_no_postpone_s1_q;
+  logic [6:0] service_ras;
+  logic [6:0] service_wr;
+  logic [6:0] service_rtp;
+  logic [6:0] service_mrd;
+  logic [6:0] service_mrr;
+  logic [6:0] service_zqlat;
+  logic [6:0] service_wake;
+  logic [11:0] service_rfc_nck;
+  logic [11:0] service_rfm_nck;
+  logic [9:0] service_own;
+  logic [9:0] service_rfm;
+  logic [1:0] service_shift;
+  logic [6:0] service_close_s1_q;
+  logic [6:0] service_mode_s1_q;
+  logic [6:0] service_step_s1_q;
+  logic [9:0] service_own_s1_q;
+  logic [9:0] service_rfm_s1_q;
+  logic [9:0] service_busy_s1_q;
+  logic [1:0] service_shift_s1_q;
+  logic [9:0] service_close_scaled;
+  logic [9:0] service_mode_scaled;
+  logic [9:0] service_step_scaled;
+  logic [13:0] service_need;
 
   // apb decode
   assign apb_setup = psel && !penable;
@@ -659,6 +691,58 @@ module qs_regs
   assign exit_refi_cycles = (dram_ref_mode == REF_1X_AB) ? store_q[R_TIMING+7][15:3] :
       store_q[R_TIMING+7][31:19];
 
+  // refresh service bound, the cycle counts of its rules
+  assign service_ras = 7'((9'(store_q[R_TIMING+1][7:0]) + 9'd11) >> 3);
+  assign service_wr = 7'((10'(store_q[R_TIMING][15:8]) + 10'(store_q[R_TIMING+1][23:16]) + 10'd13) >> 3);
+  assign service_rtp = 7'((9'(store_q[R_TIMING+1][15:8]) + 9'd7) >> 3);
+  assign service_mrd = 7'((9'(store_q[R_TIMING+4][23:16]) + 9'd9) >> 3);
+  assign service_mrr = 7'((9'(store_q[R_TIMING+4][31:24]) + 9'd7) >> 3);
+  assign service_zqlat = 7'((9'(store_q[R_TIMING+10][23:16]) + 9'd9) >> 3);
+  assign service_wake = 7'((10'(store_q[R_TIMING+9][31:24]) + 10'(store_q[R_TIMING+9][23:16]) + 10'd49)
+      >> 3);
+
+  always_comb begin
+    case (dram_ref_mode)
+      REF_1X_AB: service_rfc_nck = store_q[R_TIMING+5][11:0];
+      REF_2X_AB: service_rfc_nck = store_q[R_TIMING+5][27:16];
+      default:   service_rfc_nck = store_q[R_TIMING+6][11:0];
+    endcase
+    service_rfm_nck = (dram_ref_mode == REF_2X_SB) ? store_q[R_TIMING+8][27:16] :
+        store_q[R_TIMING+8][11:0];
+  end
+
+  assign service_own = 10'((13'(service_rfc_nck) + 13'd9) >> 3);
+  assign service_rfm = 10'((13'(service_rfm_nck) + 13'd9) >> 3);
+
+  // refresh targets per subchannel N enter as N + 1 = 2 ** shift + 1
+  always_comb begin
+    if (dram_ref_mode != REF_2X_SB) service_shift = dram_rank2 ? 2'd1 : 2'd0;
+    else if (dram_density == DENS_8GB) service_shift = dram_rank2 ? 2'd2 : 2'd1;
+    else service_shift = dram_rank2 ? 2'd3 : 2'd2;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      service_close_s1_q <= '0;
+      service_mode_s1_q  <= '0;
+      service_step_s1_q  <= '0;
+      service_own_s1_q   <= '0;
+      service_rfm_s1_q   <= '0;
+      service_busy_s1_q  <= '0;
+      service_shift_s1_q <= '0;
+    end else if (check_active) begin
+      service_close_s1_q <= max_cycles(max_cycles(service_ras, service_wr), service_rtp);
+      service_mode_s1_q  <= max_cycles(max_cycles(service_mrd, service_mrr),
+                                       max_cycles(service_zqlat, service_wake));
+      service_step_s1_q  <= 7'((9'(store_q[R_TIMING][31:24]) + 9'd10) >> 3)
+          + 7'((dram_ref_mode == REF_2X_SB) ? SERVICE_FIXED_SB : SERVICE_FIXED_AB);
+      service_own_s1_q   <= service_own;
+      service_rfm_s1_q   <= service_rfm;
+      service_busy_s1_q  <= (service_own > service_rfm) ? service_own : service_rfm;
+      service_shift_s1_q <= service_shift;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_mask_s1_q  <= '0;
@@ -715,6 +799,15 @@ module qs_regs
 
   assign map_expect = (MAP_SPAN'(1'b1) << line_bits_s1_q) - MAP_SPAN'(1'b1);
 
+  // (N + 1) services, the own refresh time, and a blocking RFM held when the first one falls due
+  assign service_close_scaled = 10'(service_close_s1_q) << service_shift_s1_q;
+  assign service_mode_scaled = 10'(service_mode_s1_q) << service_shift_s1_q;
+  assign service_step_scaled = 10'(service_step_s1_q) << service_shift_s1_q;
+  assign service_need = 14'(service_close_scaled) + 14'(service_mode_scaled)
+      + 14'(service_step_scaled) + 14'(service_close_s1_q) + 14'(service_mode_s1_q)
+      + 14'(service_step_s1_q) + 14'(service_own_s1_q) + 14'(service_rfm_s1_q)
+      + 14'(service_busy_s1_q) + SERVICE_MARGIN;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cause_s2_q <= '0;
@@ -723,8 +816,9 @@ module qs_regs
       cause_s2_q[CAUSE_OVERLAP] <= map_overlap;
       cause_s2_q[CAUSE_COVER] <= (map_union != map_expect)
           || (line_bits_s1_q > (RUN_W_W + 2)'(LINE_ADDR_W));
-      cause_s2_q[CAUSE_SR_EXIT] <= exit_no_postpone_s1_q
-          || (13'(exit_need_s1_q) > exit_interval_s1_q);
+      cause_s2_q[CAUSE_REFRESH_LIMIT] <= exit_no_postpone_s1_q
+          || (13'(exit_need_s1_q) > exit_interval_s1_q)
+          || (service_need > 14'(exit_interval_s1_q));
     end
   end
 

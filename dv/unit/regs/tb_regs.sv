@@ -848,6 +848,8 @@ module tb_regs;
 
     test_refresh_checks();
 
+    test_service_checks();
+
     // random legal and random illegal maps
     for (int i = 0; i < 40; i++) begin
       density = $urandom_range(3, 0);
@@ -936,6 +938,49 @@ module tb_regs;
     return postpone == 0 || (xs + 7) / 8 + 2 * ((rfc + 7) / 8) + ((mode == 2) ? 40 : 8) > refi / 8;
   endfunction
 
+  // Refresh service bound, from the condition of the Registers specification, with every rule in
+  // whole cycles: (N + 1) S + own + rfm + max(own, rfm) + 4 <= floor(tREFI / 8).
+  function automatic int unsigned cycles_of(int unsigned nck);
+    return (nck + 7) / 8;
+  endfunction
+
+  function automatic int unsigned larger(int unsigned a, int unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic int unsigned service_need();
+    int unsigned mode;
+    int unsigned targets;
+    int unsigned close;
+    int unsigned wait_mode;
+    int unsigned step;
+    int unsigned own;
+    int unsigned rfm;
+    mode = model['h020][7:6];
+    targets = model['h020][0] ? 2 : 1;
+    if (mode == 2) targets *= (model['h020][3:2] == 0) ? 2 : 4;
+    close = larger(larger(cycles_of(model['h064][7:0] + 4),
+                          cycles_of(model['h060][15:8] + model['h064][23:16] + 6)),
+                   cycles_of(model['h064][15:8]));
+    wait_mode = larger(larger(cycles_of(model['h070][23:16] + 2), cycles_of(model['h070][31:24])),
+                       larger(cycles_of(model['h088][23:16] + 2),
+                              (model['h084][31:24] + model['h084][23:16] + 49) / 8));
+    step = cycles_of(model['h060][31:24] + 3) + ((mode == 2) ? 12 : 6);
+    case (mode)
+      0: own = cycles_of(model['h074][11:0] + 2);
+      1: own = cycles_of(model['h074][27:16] + 2);
+      default: own = cycles_of(model['h078][11:0] + 2);
+    endcase
+    rfm = cycles_of(((mode == 2) ? model['h080][27:16] : model['h080][11:0]) + 2);
+    return (targets + 1) * (close + wait_mode + step) + own + rfm + larger(own, rfm) + 4;
+  endfunction
+
+  function automatic logic service_refused();
+    int unsigned refi;
+    refi = (model['h020][7:6] == 0) ? model['h07C][15:0] : model['h07C][31:16];
+    return service_need() > refi / 8;
+  endfunction
+
   task automatic program_exit(int unsigned xs, int unsigned rfc1, int unsigned rfc2,
                               int unsigned refi1, int unsigned refi2, int unsigned mode,
                               int unsigned postpone);
@@ -950,24 +995,34 @@ module tb_regs;
                            int unsigned refi1, int unsigned refi2, int unsigned mode,
                            int unsigned postpone);
     program_exit(xs, rfc1, rfc2, refi1, refi2, mode, postpone);
-    start_and_check(exit_refused(xs, rfc1, rfc2, refi1, refi2, mode, postpone) ? 8'h40 : 8'h00);
+    start_and_check((exit_refused(xs, rfc1, rfc2, refi1, refi2, mode, postpone) || service_refused()) ?
+                    8'h40 : 8'h00);
     stop();
   endtask
 
-  task automatic test_exit_checks();
-    // the short-interval set with the performance tXS is refused, and passes with tXS 192
-    exit_case(870, 160, 96, 640, 320, 0, 2);
-    if (!model_cfg_err) $fatal(1, "tXS 870 with tREFI1 640 accepted");
-    exit_case(192, 160, 96, 640, 320, 0, 2);
-    if (model_cfg_err) $fatal(1, "tXS 192 with tREFI1 640 refused");
+  task automatic exit_edge(int unsigned xs, int unsigned rfc1, int unsigned rfc2,
+                           int unsigned refi1, int unsigned refi2, int unsigned mode,
+                           logic refused);
+    exit_case(xs, rfc1, rfc2, refi1, refi2, mode, 2);
+    if (service_refused()) $fatal(1, "exit case REF_MODE %0d refused by the service bound", mode);
+    if (model_cfg_err != refused)
+      $fatal(1, "exit case REF_MODE %0d tXS %0d %s", mode, xs, refused ? "accepted" : "refused");
+  endtask
 
-    // either side of the limit in each mode: 24 + 40 + 8 = 72 and 24 + 24 + 40 = 88 cycles
-    exit_case(192, 160, 96, 576, 320, 0, 2);
-    exit_case(192, 160, 96, 575, 320, 0, 2);
-    exit_case(192, 160, 96, 640, 320, 1, 2);
-    exit_case(192, 160, 96, 640, 640, 1, 2);
-    exit_case(192, 160, 96, 640, 704, 2, 2);
-    exit_case(192, 160, 96, 640, 703, 2, 2);
+  task automatic test_exit_checks();
+    // The RFM times of the short-interval set keep the service bound below the exit bound, so
+    // that these cases meet the exit bound alone.
+    reg_write('h078, (model['h078] & ~32'hFFF) | 64, 4'h3);
+    reg_write('h080, (64 << 16) | 160, 4'hF);
+
+    // either side of the limit in each mode: 150 + 40 + 8 = 198, 150 + 24 + 8 = 182 and
+    // 250 + 24 + 40 = 314 cycles
+    exit_edge(1200, 160, 96, 1584, 320, 0, 1'b0);
+    exit_edge(1200, 160, 96, 1583, 320, 0, 1'b1);
+    exit_edge(1200, 160, 96, 640, 1456, 1, 1'b0);
+    exit_edge(1200, 160, 96, 640, 1455, 1, 1'b1);
+    exit_edge(2000, 160, 96, 640, 2512, 2, 1'b0);
+    exit_edge(2000, 160, 96, 640, 2511, 2, 1'b1);
 
     // no postponement never meets it
     exit_case(870, 850, 461, 11232, 5616, 0, 0);
@@ -978,6 +1033,96 @@ module tb_regs;
       exit_case($urandom_range(1200, 1), $urandom_range(900, 1), $urandom_range(600, 1),
                 $urandom_range(4000, 100), $urandom_range(2000, 50), $urandom_range(2, 0),
                 $urandom_range(3, 0));
+    end
+    restore_defaults();
+  endtask
+
+  // one setting at the service bound and one interval below it; the exit bound stays met
+  task automatic service_edge(int unsigned mode, int unsigned density, logic rank2);
+    int unsigned need;
+    tb_map_t m;
+    m = legal_map(density, rank2, 0);
+    program_map(density, rank2, 0, m);
+    reg_write('h020, (model['h020] & ~32'hC0) | (mode << 6), 4'h1);
+    // a short tXS, and tRFC2 96 in REFsb, keep the exit bound below the service bound
+    reg_write('h084, (model['h084] & ~32'hFFF) | 8, 4'h3);
+    if (mode == 2) reg_write('h074, (model['h074] & ~32'h0FFF_0000) | (96 << 16), 4'hC);
+    reg_write('h090, (model['h090] & ~32'hF) | 2, 4'h1);
+    need = service_need();
+    for (int below = 0; below < 2; below++) begin
+      int unsigned refi;
+      refi = 8 * need - below;
+      if (mode == 0) reg_write('h07C, (model['h07C] & ~32'hFFFF) | refi, 4'h3);
+      else reg_write('h07C, (model['h07C] & ~32'hFFFF_0000) | (refi << 16), 4'hC);
+      if (exit_refused(8, model['h074][11:0], model['h074][27:16], model['h07C][15:0],
+                       model['h07C][31:16], mode, 2))
+        $fatal(1, "service case REF_MODE %0d tREFI %0d refused by the exit bound", mode, refi);
+      start_and_check(model_causes());
+      stop();
+      if (model_cfg_err != (below == 1))
+        $fatal(1, "service case REF_MODE %0d density %0d rank2 %0d need %0d tREFI %0d %s", mode,
+               density, rank2, need, refi, (below == 1) ? "accepted" : "refused");
+    end
+  endtask
+
+  task automatic random_service_rules();
+    reg_write('h060, (model['h060] & ~32'hFFFF_FF00) | ($urandom_range(255, 9) << 24)
+              | ($urandom_range(60, 1) << 16) | ($urandom_range(255, 32) << 8), 4'hE);
+    reg_write('h064, (model['h064] & ~32'h00FF_FFFF) | ($urandom_range(255, 1) << 16)
+              | ($urandom_range(255, 1) << 8) | $urandom_range(255, 1), 4'h7);
+    reg_write('h070, (model['h070] & ~32'hFFFF_0000) | ($urandom_range(255, 1) << 24)
+              | ($urandom_range(255, 1) << 16), 4'hC);
+    reg_write('h074, ($urandom_range(600, 1) << 16) | $urandom_range(900, 1), 4'hF);
+    reg_write('h078, (model['h078] & ~32'hFFF) | $urandom_range(4095, 1), 4'h3);
+    reg_write('h080, ($urandom_range(4095, 1) << 16) | $urandom_range(4095, 1), 4'hF);
+    reg_write('h084, (model['h084] & ~32'hFFFF_0000) | ($urandom_range(255, 0) << 24)
+              | ($urandom_range(255, 0) << 16), 4'hC);
+    reg_write('h088, (model['h088] & ~32'hFF_0000) | ($urandom_range(255, 0) << 16), 4'h4);
+  endtask
+
+  task automatic test_service_checks();
+    // the performance set in every mode and geometry
+    for (int mode = 0; mode < 3; mode++) begin
+      for (int density = 0; density < 2; density++) begin
+        for (int rank2 = 0; rank2 < 2; rank2++) service_edge(mode, density, 1'(rank2));
+      end
+    end
+    restore_defaults();
+
+    // the short-interval set is refused in REFsb at its own tREFI2 with the performance
+    // close-out, and tREFI2 4712 nCK is the shortest accepted with two ranks of 16 Gb
+    reg_write('h020, (model['h020] & ~32'hC0) | (2 << 6), 4'h1);
+    reg_write('h074, (96 << 16) | 160, 4'hF);
+    reg_write('h078, (model['h078] & ~32'hFFF) | 64, 4'h3);
+    reg_write('h080, (64 << 16) | 160, 4'hF);
+    reg_write('h084, (model['h084] & ~32'hFFF) | 192, 4'h3);
+    reg_write('h07C, (800 << 16) | 1600, 4'hF);
+    start_and_check(8'h40);
+    stop();
+    restore_defaults();
+    program_map(1, 1'b1, 0, legal_map(1, 1'b1, 0));
+    reg_write('h020, (model['h020] & ~32'hC0) | (2 << 6), 4'h1);
+    if (service_need() != 589) $fatal(1, "service need %0d with the performance set", service_need());
+    reg_write('h07C, (model['h07C] & ~32'hFFFF_0000) | (4712 << 16), 4'hC);
+    start_and_check('0);
+    stop();
+    reg_write('h07C, (model['h07C] & ~32'hFFFF_0000) | (4711 << 16), 4'hC);
+    start_and_check(8'h40);
+    stop();
+    restore_defaults();
+
+    // a tRFCsb above the interval is refused with no other rule near it
+    reg_write('h020, (model['h020] & ~32'hC0) | (2 << 6), 4'h1);
+    reg_write('h078, (model['h078] & ~32'hFFF) | 4095, 4'h3);
+    reg_write('h07C, (model['h07C] & ~32'hFFFF_0000) | (2120 << 16), 4'hC);
+    start_and_check(8'h40);
+    stop();
+    restore_defaults();
+
+    // random rules, each at its bound and one interval below it
+    for (int i = 0; i < 40; i++) begin
+      random_service_rules();
+      service_edge($urandom_range(2, 0), $urandom_range(3, 0), 1'($urandom_range(1, 0)));
     end
     restore_defaults();
   endtask
@@ -1037,7 +1182,8 @@ module tb_regs;
         || t3[7:0] == 0 || rfc1 == 0 || refi1 == 0
         || (mode != 0 && (rfc2 == 0 || refi2 == 0)) || (mode == 2 && rfcsb == 0);
     c[5] = rsv_rd > 92 || rsv_wr > 60;
-    c[6] = exit_refused(model['h084][11:0], rfc1, rfc2, refi1, refi2, mode, model['h090][3:0]);
+    c[6] = exit_refused(model['h084][11:0], rfc1, rfc2, refi1, refi2, mode, model['h090][3:0])
+        || service_refused();
     c[7] = t0[31:24] < 9;
     c[8] = model['h070][15:8] > 8;
     c[9] = t2[23:16] < t2[15:8] || t3[7:0] < t2[31:24] || t3[31:24] < t3[23:16];
