@@ -1260,8 +1260,11 @@ Setting the start bit runs a three-cycle configuration check. When it passes, ``
 * a zero value of tRCD, tRP, tRAS, tRC, tCCD_S, tCCD_L, tRFC1 or tREFI1, of tRFC2 or tREFI2 in the 2x modes, or of tRFCsb in the REFsb mode,
 * read or write reserves that sum to more than the queue depth less four,
 * timing values that leave no room for the refresh limit after a self-refresh exit, or a tRP of 8 nCK or less,
+* timing values under which the urgent refreshes of every target and their close-outs do not fit in one interval (the refresh service condition),
 * a tRTRS above 8 nCK, because a rank streaming CAS commands would then hold off every CAS of the other rank without bound,
 * a tRRD_L, tCCD_L or tWTR_L below its short counterpart, for which the timing engine's legal bits would not be exact.
+
+The refresh service condition is formed in the same two register stages as the other checks. The first rounds each rule to cycles and takes the maxima, and the second adds the scaled terms in one sum and compares it with the interval. The factor N + 1 is 2, 3, 5 or 9, so it is a shift and an add.
 
 A write to a quiescent-only register during the check restarts it. The block reports quiescent when the hold bit is set, admission and all ports are idle, no mailbox command is busy, and both subchannels have an empty queue, all banks closed and idle timers, and an idle PHY interface and ECC, and all of this has held for four cycles in a row, so that a write-back still inside the RAS manager is not missed. A write that clears CTRL.START is refused in its setup cycle, with the other PSLVERR causes, unless RUNNING is clear, no subchannel has finished power-up, or the block is held and quiescent. An accepted clear drops RUNNING in the edge of the write. Open banks with nothing queued are closed by the scheduler while the hold bit is set (Scheduler), so with the open page policy quiescence does not wait for a refresh. Interrupt causes are sticky, cleared by writing ones, and gated by the enable register.
 

@@ -1096,8 +1096,8 @@ Two rules for the high-class tail in the REFsb mode went to one reviewer who had
    * - Y3
      - The start-time checks do not tie tRFCsb or the close-out time to tREFI2. tREFI2 of 2120 nCK with tRFCsb of 4095 nCK passes them, and each index then takes at most one REFsb every 512 cycles while its credit rises every 265, so a credit passes POSTPONE_MAX within about ten intervals with no traffic. This is in the design.
      - medium
-     - Not built. A start-time check of tRFCsb and the close-out budget against tREFI2 is needed.
-     - refresh_refsb_short_trefi covers the close-out case at tREFI2 of 800 nCK and fails, out of the CI list (README, Known issues). The tRFCsb case has no test.
+     - The start-time checks refuse, with cause bit 14, every setting that breaks the refresh service condition (Registers, Refresh service condition). It bounds the serial close-outs of all urgent targets, one blocking RFM, one mode-register, ZQ or power-down command per refresh and each target's own tRFC by the interval, in all three refresh modes, because the REFab modes had the same gap with a blocking RFMab. Both cases of this row are refused. Extended-temperature intervals in the 2x modes are refused too, and the bound is not combined with the one after a self-refresh exit.
+     - register unit test (seeds 1 to 3), each mode and geometry at the bound and one nCK below it, the tREFI2 800 and tRFCsb 4095 settings refused. No top-level test of the refused settings.
    * - Y4
      - The RD under the mask delays the forced PRE by one cycle even when no RD is taken, because stage one sees the bank outside its mask until the PRE soon bit is set.
      - low

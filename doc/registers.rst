@@ -110,13 +110,44 @@ While ``HOLD`` is set, an open bank with no request for it in the command queue 
    * - 13
      - the reserved read or write entries of the four ports and the RAS manager exceed the queue size less four
    * - 14
-     - the refresh limit cannot be kept after a self-refresh exit: POSTPONE_MAX is 0, or tXS, tRFC and tREFI of the refresh mode break the condition given under Self-refresh exit in :doc:`interface`
+     - the refresh limit cannot be kept: POSTPONE_MAX is 0, tXS, tRFC and tREFI of the refresh mode break the condition given under Self-refresh exit in :doc:`interface`, or the timing values break the refresh service condition below
    * - 15
      - tRP is 8 nCK or less (a tRP of 0 sets bit 12 as well)
    * - 16
      - tRTRS is above 8 nCK
    * - 17
      - tRRD_L is less than tRRD_S, tCCD_L is less than tCCD_S, or tWTR_L is less than tWTR_S
+
+Refresh service condition
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The refresh unit offers one refresh at a time, and an urgent refresh first closes the open banks of its target, so the urgent refreshes of every target must be served within one interval together with their close-outs. Start is refused with cause bit 14 unless
+
+   (N + 1) * S + F + R + max(F, R) + 4 <= floor(tREFI / 8)
+
+All terms are in controller cycles and are formed from the programmed values in nCK. In the table, ceil(x) stands for ceil(x / 8).
+
+.. list-table:: Terms of the refresh service condition
+   :header-rows: 1
+
+   * - Term
+     - Value
+   * - N
+     - refresh targets of a subchannel: the ranks in the REFab modes, and the ranks times the bank indexes (4, or 2 with 8 Gb devices) in the REFsb mode
+   * - S
+     - C + ceil(tRP + 3) + M + K, with K of 12 in the REFsb mode and 6 in the REFab modes
+   * - C
+     - max(ceil(tRAS + 4), ceil(CWL + tWR + 6), ceil(tRTP))
+   * - M
+     - max(ceil(tMRD + 2), ceil(tMRR), ceil(tZQLAT + 2), floor((tPD + tXP + 49) / 8))
+   * - F
+     - ceil(tRFC + 2), with tRFC1, tRFC2 or tRFCsb of the refresh mode
+   * - R
+     - ceil(tRFM + 2), with tRFMsb in the REFsb mode and tRFMab in the REFab modes
+   * - tREFI
+     - tREFI1 in the 1x mode, tREFI2 in the 2x modes
+
+S bounds the time from the offer of one urgent refresh to the offer of the next. It covers the last ACT and CAS to the target, its PREs (eight, one per cycle, in the REFsb mode, and one PREab in the REFab modes), tRP, the pipeline, and one mode-register, ZQ or power-down command that can take the maintenance slot between two refreshes. At most N refreshes fall urgent in one interval. A blocking RFM already offered when the first of them falls urgent adds one close-out, its wait for tRFC or tRFM and its own tRFM. F keeps the next urgent refresh of each target clear of its own tRFC. POSTPONE_MAX and PULLIN_MAX do not enter. The performance timing set with two ranks of 16 Gb devices needs 454 of 1404 cycles in the 1x mode, 405 of 702 in the 2x REFab mode and 589 of 702 in the REFsb mode, where tREFI2 of 4712 nCK is the shortest accepted. In the 2x modes an extended-temperature interval (tREFI2 of 0.975 us) is refused.
 
 DRAM configuration (quiescent-only)
 -----------------------------------

@@ -705,6 +705,7 @@ module qs_regs
     case (dram_ref_mode)
       REF_1X_AB: service_rfc_nck = store_q[R_TIMING+5][11:0];
       REF_2X_AB: service_rfc_nck = store_q[R_TIMING+5][27:16];
+      REF_2X_SB: service_rfc_nck = store_q[R_TIMING+6][11:0];
       default:   service_rfc_nck = store_q[R_TIMING+6][11:0];
     endcase
     service_rfm_nck = (dram_ref_mode == REF_2X_SB) ? store_q[R_TIMING+8][27:16] :
@@ -732,13 +733,14 @@ module qs_regs
       service_shift_s1_q <= '0;
     end else if (check_active) begin
       service_close_s1_q <= max_cycles(max_cycles(service_ras, service_wr), service_rtp);
-      service_mode_s1_q  <= max_cycles(max_cycles(service_mrd, service_mrr),
-                                       max_cycles(service_zqlat, service_wake));
-      service_step_s1_q  <= 7'((9'(store_q[R_TIMING][31:24]) + 9'd10) >> 3)
+      service_mode_s1_q <= max_cycles(
+          max_cycles(service_mrd, service_mrr), max_cycles(service_zqlat, service_wake)
+      );
+      service_step_s1_q <= 7'((9'(store_q[R_TIMING][31:24]) + 9'd10) >> 3)
           + 7'((dram_ref_mode == REF_2X_SB) ? SERVICE_FIXED_SB : SERVICE_FIXED_AB);
-      service_own_s1_q   <= service_own;
-      service_rfm_s1_q   <= service_rfm;
-      service_busy_s1_q  <= (service_own > service_rfm) ? service_own : service_rfm;
+      service_own_s1_q <= service_own;
+      service_rfm_s1_q <= service_rfm;
+      service_busy_s1_q <= (service_own > service_rfm) ? service_own : service_rfm;
       service_shift_s1_q <= service_shift;
     end
   end
