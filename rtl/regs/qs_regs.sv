@@ -693,13 +693,14 @@ module qs_regs
 
   // refresh service bound, the cycle counts of its rules
   assign service_ras = 7'((9'(store_q[R_TIMING+1][7:0]) + 9'd11) >> 3);
-  assign service_wr = 7'((10'(store_q[R_TIMING][15:8]) + 10'(store_q[R_TIMING+1][23:16]) + 10'd13) >> 3);
+  assign service_wr = 7'((10'(store_q[R_TIMING][15:8]) + 10'(store_q[R_TIMING+1][23:16]) + 10'd13)
+      >> 3);
   assign service_rtp = 7'((9'(store_q[R_TIMING+1][15:8]) + 9'd7) >> 3);
   assign service_mrd = 7'((9'(store_q[R_TIMING+4][23:16]) + 9'd9) >> 3);
   assign service_mrr = 7'((9'(store_q[R_TIMING+4][31:24]) + 9'd7) >> 3);
   assign service_zqlat = 7'((9'(store_q[R_TIMING+10][23:16]) + 9'd9) >> 3);
-  assign service_wake = 7'((10'(store_q[R_TIMING+9][31:24]) + 10'(store_q[R_TIMING+9][23:16]) + 10'd49)
-      >> 3);
+  assign service_wake = 7'((10'(store_q[R_TIMING+9][31:24]) + 10'(store_q[R_TIMING+9][23:16])
+      + 10'd49) >> 3);
 
   always_comb begin
     case (dram_ref_mode)

@@ -995,8 +995,8 @@ module tb_regs;
                            int unsigned refi1, int unsigned refi2, int unsigned mode,
                            int unsigned postpone);
     program_exit(xs, rfc1, rfc2, refi1, refi2, mode, postpone);
-    start_and_check((exit_refused(xs, rfc1, rfc2, refi1, refi2, mode, postpone) || service_refused()) ?
-                    8'h40 : 8'h00);
+    start_and_check((exit_refused(xs, rfc1, rfc2, refi1, refi2, mode, postpone)
+                     || service_refused()) ? 8'h40 : 8'h00);
     stop();
   endtask
 
@@ -1102,7 +1102,8 @@ module tb_regs;
     restore_defaults();
     program_map(1, 1'b1, 0, legal_map(1, 1'b1, 0));
     reg_write('h020, (model['h020] & ~32'hC0) | (2 << 6), 4'h1);
-    if (service_need() != 589) $fatal(1, "service need %0d with the performance set", service_need());
+    if (service_need() != 589)
+      $fatal(1, "service need %0d with the performance set", service_need());
     reg_write('h07C, (model['h07C] & ~32'hFFFF_0000) | (4712 << 16), 4'hC);
     start_and_check('0);
     stop();
