@@ -146,7 +146,7 @@
 
   localparam bit [31:0] CAUSE_RESERVED = 32'h1 << 11;
   localparam bit [31:0] CAUSE_ZERO_TIMING = 32'h1 << 12;
-  localparam bit [31:0] CAUSE_SR_EXIT = 32'h1 << 14;
+  localparam bit [31:0] CAUSE_REFRESH_LIMIT = 32'h1 << 14;
 
   // As cfg_refused, but every check is noted, so that each case is reported. A start that is taken instead is
   // ended with a reset, which gives the next case a clean controller.
@@ -250,10 +250,10 @@
     cfg.ref_mode = REF_2X_AB;
     cfg.timing = base;
     cfg.timing.refi2 = '0;
-    start_refused("REF_MODE 1 tREFI2 0", CAUSE_ZERO_TIMING | CAUSE_SR_EXIT);
+    start_refused("REF_MODE 1 tREFI2 0", CAUSE_ZERO_TIMING | CAUSE_REFRESH_LIMIT);
 
     cfg.ref_mode = REF_2X_SB;
-    start_refused("REF_MODE 2 tREFI2 0", CAUSE_ZERO_TIMING | CAUSE_SR_EXIT);
+    start_refused("REF_MODE 2 tREFI2 0", CAUSE_ZERO_TIMING | CAUSE_REFRESH_LIMIT);
 
     // values that the mode does not use may be zero
     cfg.ref_mode = REF_1X_AB;
