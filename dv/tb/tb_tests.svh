@@ -1957,6 +1957,9 @@
   task automatic test_ref_streak_refsb();
     qs_timing_cfg_t stress = stress_streak_timing();
     stress.refsbrd = 16;
+
+    // the shortest tREFI2 that the refresh service condition accepts for this set
+    stress.refi2 = 16'd3824;
     start_watch();
     refsb_streak_phase(tb_perf_timing(), "perf");
     refresh_check_on = 1'b0;

@@ -520,10 +520,14 @@
 
   task automatic test_refresh_urgent_act();
     qs_timing_cfg_t t;
-    urgent_phase(tb_stress_short_refi(), 4000, "short_refi");
+
+    // each short set at the shortest tREFI1 that the refresh service condition accepts
+    t = tb_stress_short_refi();
+    t.refi1 = 1568;
+    urgent_phase(t, 4000, "short_refi");
     apply_reset(4);
     t = tb_stress_tight_rc();
-    t.refi1 = 640;
+    t.refi1 = 1184;
     t.rfc1 = 160;
     t.xs = 192;
     t.rfmab = 160;
@@ -543,7 +547,7 @@
     qs_timing_cfg_t t = tb_stress_short_refi();
     t.zqcal = 512;
     t.refi1 = 3072;
-    t.refi2 = 1536;
+    t.refi2 = 3776;
     cfg.timing = t;
     cfg.ref_mode = mode;
     cfg.postpone_max = 2;
@@ -1041,7 +1045,7 @@
   function automatic qs_timing_cfg_t stream_timing(int ccd_s, int ccd_l);
     qs_timing_cfg_t t = tb_stress_short_refi();
     t.refi1 = 1600;
-    t.refi2 = 800;
+    t.refi2 = 3776;
     t.ccd_s = 8'(ccd_s);
     t.ccd_l = 8'(ccd_l);
     t.ccd_l_wr = 16;

@@ -340,7 +340,7 @@
     longint t0;
 
     max_cycles = 200000;
-    cfg.timing.refi1 = 3000;
+    cfg.timing.refi1 = 3632;
     cfg.postpone_max = 8;
     cfg.pullin_max = 1;
     wide_raa();
@@ -1119,7 +1119,7 @@
     int due_exits = 0;
     int active = 0;
     t.refi1 = 2400;
-    t.refi2 = 1200;
+    t.refi2 = 3776;
     t.xs = 200;
     cfg.timing = t;
     cfg.ref_mode = mode;

@@ -529,7 +529,7 @@
     cfg.timing.rfmab = 12'd160;
     cfg.timing.rfmsb = 12'd64;
     cfg.timing.refi1 = 16'd1600;
-    cfg.timing.refi2 = 16'd800;
+    cfg.timing.refi2 = 16'd3776;
     cfg.timing.xs = 12'd192;
     cfg.timing.zqcal = 16'd512;
     cfg.raaimt = 10'd4;

@@ -503,6 +503,8 @@ module tb_top
     t.rfcsb = 80;
     t.refi1 = 2000;
     t.refi2 = 1000;
+    t.rfmab = 120;
+    t.rfmsb = 80;
     t.xs = 152;
     return t;
   endfunction
