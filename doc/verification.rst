@@ -208,7 +208,7 @@ Tests
    * - raw_during_drain
      - 60 writes to different rows fill the write queue. Each line is read from another port as soon as its B arrives, while WR commands are still being issued.
    * - refresh_in_hit_streak
-     - two ports stream row hits to one bank of each subchannel while refresh falls due, first with the performance set, then with small tRCD and tRTP and a short tREFI. POSTPONE_MAX is 1.
+     - two ports stream row hits to one bank of each subchannel while refresh falls due, first with the performance set, then with small tRCD and tRTP, a short tREFI, and tRFMab and tRFMsb equal to tRFC1 and tRFCsb. POSTPONE_MAX is 1.
    * - b2b_bank_hits
      - four ports read one row of one bank back to back with tCCD_L of 8 nCK
    * - adaptive_hit_before_rda
@@ -278,19 +278,19 @@ Tests
    * - rh_billing_bystander
      - port 3 cycles eight rows of one bank of rank 0, port 2 streams in rank 1 and reads a new row of that bank every 64th read, and ports 0 and 1 stream in rank 1. The bystander's RFM_BILL must be at most 5% of the hammerer's, and the ACT_BILL of the four ports must add up to the ACTs seen on the DFI.
    * - ref_streak_refsb
-     - refresh_in_hit_streak in the 2x REFsb mode, with the performance set and then with the stress set of refresh_in_hit_streak (tREFSBRD 16). At least two refreshes must cover the streaming bank in each phase, and REFsb commands must be seen.
+     - refresh_in_hit_streak in the 2x REFsb mode, with the performance set and then with the stress set of refresh_in_hit_streak (tREFSBRD 16, and tREFI2 of 3824 nCK, the shortest that the refresh service condition of Registers accepts for that set). At least two refreshes must cover the streaming bank in each phase, and REFsb commands must be seen.
    * - ref_never_late_refsb
      - 60,000 cycles of random traffic in the 2x REFsb mode with POSTPONE_MAX 1 and PULLIN_MAX 2, alternating saturated stretches of 3,000 to 9,000 cycles with idle gaps of 300 to 3,000 cycles. REFsb commands must be seen.
    * - ref_never_late_refab
      - the same traffic for 30,000 cycles in the 1x mode, then, after a reset, for 30,000 cycles in the 2x REFab mode
    * - refresh_refsb_short_trefi
-     - the 2x REFsb mode with the open page policy, two ranks, tREFI2 of 800 nCK, tRFC2 96 and tXS 192 (so that cause bit 14 stays clear) and the reset REF_CFG. Four ports send runs of four 1 KB bursts, 30% of them writes, to consecutive columns of random rows out of 256 of a random bank index and rank, so rows of every bank stay open. Two phases of 9,000 cycles with a reset between: tRFCsb 64 and tREFSBRD 16 nCK, then tRFCsb and tREFSBRD of 1 nCK, the shortest that the start-time checks accept. No credit may pass POSTPONE_MAX (Interface specification, Refresh credit), which the device model also checks in every cycle, and every bank index of both ranks of both subchannels must receive at least eight REFsb in each phase. The test fails on the device model and on the refresh unit's checker (a credit of rank 1 past POSTPONE_MAX), which no known-failure entry may excuse, so it is not in top_tests.txt and runs only by name (README, Known issues).
+     - the 2x REFsb mode with the open page policy, two ranks, the performance set with tRFC2 96, tXS 192, tRFMsb 64, tRFCsb 64 and tREFSBRD 16 nCK, and the reset REF_CFG. Settings that the refresh service condition of Registers refuses must be refused at START with STATUS.CFG_ERR, cause bit 14 alone and interrupt cause 5: tREFI2 of 800 nCK with tRFCsb 64, the same with tRFCsb and tREFSBRD of 1, and tREFI2 one below the shortest accepted value. The shortest accepted tREFI2 (3776 nCK) then runs for 16,000 cycles while four ports send runs of four 1 KB bursts, 30% of them writes, to consecutive columns of random rows out of 256 of a random bank index and rank, so rows of every bank stay open. The scoreboard checks every read and the device model every command and credit, no credit may pass POSTPONE_MAX, every bank index of both ranks of both subchannels must receive at least eight REFsb, at least 2,000 reads must be checked and the worst credit must reach POSTPONE_MAX - 1, or the case is not reached. After a reset, the tight_rc set with one rank, tRFMsb 64 and tREFI2 of 2120 nCK must be refused with tRFCsb of 4095 nCK and with one more than the longest accepted tRFCsb, and the longest accepted tRFCsb runs for 30 intervals with no traffic, in which no credit may pass POSTPONE_MAX and every bank index must receive at least 28 REFsb. Two ranks leave no accepted tRFCsb at that interval.
    * - qos_rand_one_port
      - the reset register values. Port 0 alone sends uniform random single-line reads over both ranks, all banks and 1024 rows, with up to 256 outstanding at its master, for 2,000 cycles of warm-up and a window of 12,000. The utilization of each subchannel is reported and not judged, because one port takes at most one line per cycle, half of what the two subchannels deliver, so the 60% target for uniform random reads over two ranks is judged with four ports in perf_rand_read. QOS_STATUS is read every eight cycles or so through the window, and THROTTLED must stay clear for port 0, because the reset HAMMER_REFILL and ACT_COST allow one ACT per cycle (Interface specification, Hammer throttling). ACT_BILL_0 gives the ACTs per cycle. At least 500 reads of QOS_STATUS must be made, and no RFM may issue, or the run has not reached its case.
    * - qos_rand_rw_one_port
      - qos_rand_one_port with 35% of the lines full-line writes, so that AR and AW carry lines in the same cycles and the port can take more than one line per cycle. THROTTLED must stay clear for port 0, and the utilization is reported only.
    * - sched_escalated_miss_wait
-     - ports 0 and 1 in the high class at weight 4 stream single-line reads through one row of seven banks each, in the bank groups of sc0 rank 0 other than that of a random bank B, keeping the shared read entries full. Port 2 (normal, weight 0) and port 3 (normal, weight 0, no read reserve) come from a first phase in which ports 0 and 1 keep one read each in flight while port 3 takes service, so ports 0 and 1 stay in profile and port 3 is out of profile. Four times, port 3 reads a row of B, which waits at admission until it escalates, and ESC_AGE - 40 cycles after its ARVALID port 2 reads another row of B, which opens before the miss is inserted and whose row hit loses the CAS pick to the stream. The miss must be answered within the escalation bound below, and within the hold bound below. At least two of the four trials must show the opener's ACT before the miss's and its RD at least 16 cycles after tRCD, or not before the miss's ACT.
+     - ports 0 and 1 in the high class at weight 4 stream single-line reads through one row of seven banks each, in the bank groups of sc0 rank 0 other than that of a random bank B. Every stream line carries one flipped symbol, and automatic marking and write-back are off, so each stream read waits for the decoder and the stream keeps the 32 correction places full, as in design review N2. RDs then issue at the decoder's rate, the stream holds the shared read entries, and ESC_AGE is 3000 cycles, so that no stream entry escalates in the queue. Port 2 (normal, weight 0) and port 3 (normal, weight 0, no read reserve) come from a first phase in which ports 0 and 1 keep one read each in flight while port 3 takes service. Four times, port 3 reads a row of B, which waits at admission until it escalates, and ESC_AGE - 40 cycles after its ARVALID port 2 reads another row of B, which opens before the miss is inserted and whose RD loses every free correction place to the stream. The miss must be answered within the hold bound below, and within the escalation bound where the opener's row was not held at the miss's escalation. At least two of the four trials must show the opener's ACT before the miss's and its RD at least 16 cycles after tRCD, or not before the miss's ACT.
 
 The performance tests use the performance timing set, refresh on and two ranks of 16 Gb, and measure over 12,000 cycles after 2,000 cycles of warm-up. Utilization is the number of DFI data phases with write enable or read valid over all phases of the window. A test that misses its target fails. They also print delivered bandwidth per port and the 50th and 99th percentile read latency per port, from AR handshake to the first R beat.
 
@@ -331,7 +331,7 @@ The bound of qos_reserves follows from Interface specification, Quality of servi
 
 The escalation bound of the row conflict tests follows from Interface specification, Quality of service, where age-based escalation bounds the time that any request waits and the scheduler serves urgent entries ahead of class and row hits. The specification gives no order among urgent entries, so the bound lets an urgent request wait for one service of every other line that can be in flight to its bank. A request is inserted within the four front-end cycles of the design description's budget and is urgent SCHED1.ESC_AGE cycles later. One service is the close of the open row (tRC after its ACT for a read, or CWL + 8 + tWR and then tRP for a write), tRCD to the CAS and three cycles for the fixed slots, all rounded up to whole cycles. One refresh with the close of a row (tRFC1 and tRAS) is added, and the return of the data (CL, PHY_RDLAT and the burst, four cycles to R and one spare). For a pair of reads after power-up with the timing of sched_row_conflict and the reset ESC_AGE of 256, the bound is 332 cycles.
 
-sched_escalated_miss_wait applies the escalation bound from the miss's ARVALID with one line ahead of it, the opener's, and adds ten cycles for the turn of an escalated request at admission, because the miss waits there for ESC_AGE before it enters. The refresh term is counted once for each REFab, RFMab, PREab, or REFsb or RFMsb of the bank's index, seen on rank 0 during the wait, and left out otherwise. With the performance set and the reset ESC_AGE that is 338 cycles without a refresh. Interface specification, Scheduling, lets an escalated request close a held row only once the row has served a CAS or its hold has ended, 192 cycles after its ACT at the latest. The hold bound therefore takes the later of the escalation point (ARVALID plus 270 cycles) and the opener's ACT plus 192 cycles, and adds tRP, tRCD, three cycles of slots, the return and the same refresh term. The reads that each stream port keeps outstanding (64) and the opener's lead before the miss escalates (40 cycles) can be changed with ``+miss_flood_out=<n>`` and ``+miss_lead=<n>``.
+sched_escalated_miss_wait applies the escalation bound from the miss's ARVALID with one line ahead of it, the opener's, and adds ten cycles for the turn of an escalated request at admission, because the miss waits there for ESC_AGE before it enters. The refresh term is counted once for each REFab, RFMab, PREab, or REFsb or RFMsb of the bank's index, seen on rank 0 during the wait, and left out otherwise. While the decoder holds a backlog a correction place frees once per decode, so both bounds add one decode of 18 cycles and the cycle in which the line leaves (Interface specification, Correction rate). With the performance set, ESC_AGE of 3000 and the correction term, the escalation bound is 3101 cycles without a refresh. Interface specification, Scheduling, lets an escalated request close a held row only once the row has served a CAS or its hold has ended, 192 cycles after its ACT at the latest. The hold bound therefore takes the later of the escalation point (ARVALID plus ESC_AGE plus 14 cycles) and the opener's ACT plus 192 cycles, and adds tRP, tRCD, three cycles of slots, the return, the correction term and the same refresh term. The escalation bound counts only tRC for the close of the opener's row, so a trial in which the opener's row was opened before the miss's ACT and had no RD by the escalation point is judged by the hold bound alone. The reads that each stream port keeps outstanding (64), the opener's lead before the miss escalates (40 cycles), ESC_AGE, the stream banks and the flipped symbols can be changed with ``+miss_flood_out=<n>``, ``+miss_lead=<n>``, ``+miss_esc_age=<n>``, ``+miss_stream=<0|1|2>`` and ``+miss_flip=<0|1>``.
 
 qos_runtime_change waits longer than the settling time that the specification gives (Interface specification, Quality of service, Run-time changes), by a bound that does not rely on the levels being cleared at a weight change. The swap keeps W at 8, so a stored level keeps its scale. Right after the change, ports 0 and 3 still receive their old rates, so the level of port 0 falls and that of port 3 rises by 3R per cycle, where R is the service cost per cycle, which is at least the number of bursts per cycle measured over 6,000 cycles before the change. A level lies between -32768 and 32767, so after 32768 / (3R) cycles both levels have crossed every value at which the old order held. The test waits that time, rounded up to whole thousands (6,000 cycles at the 1.97 bursts per cycle measured with seed 1) and reported in four parts, then judges the new shares over 12,000 cycles.
 
@@ -386,7 +386,7 @@ The ECC and RAS tests live in ``tb_tests_ras.svh`` and the power tests in ``tb_t
    * - pwr_restart_in_states
      - PD_IDLE of 300 cycles and PULLIN_MAX 0, so that no refresh is pulled in on idle rank 0. Writes and reads of 24 lines of rank 0 on both subchannels run until rank 1 of both subchannels is powered down and a bank is open both in the timing engines and in the device models, within 20,000 cycles. CTRL.START is then cleared, ``dfi_reset_n`` must be low on both subchannels within eight cycles of the write, and four cycles later every bank table must be closed, no rank powered down or in self-refresh in either timing engine, and PWR_STATUS 0. START is set again, power-up must finish, and the 24 lines are written and read back. The same stop follows with every rank in self-refresh after SR_REQ, with a write offered while START is clear that must complete and read back after the next power-up.
    * - pwr_sr_postponed
-     - tREFI1 of 3000 nCK, POSTPONE_MAX 8 and PULLIN_MAX 1. Saturating traffic over both subchannels and ranks runs until the device model shows a credit of at least 3 on subchannel 0 rank 0, and SR_REQ is then set. Every rank must reach self-refresh within 30,000 cycles, and at least one must enter with a credit of 1 or more, or the test fails as not having reached its case. Traffic restarts 1000 cycles later, SR_REQ is cleared 200 cycles after that, so every rank leaves with queued work, and traffic runs for POSTPONE_MAX + 2 intervals. The device model flags the carried refreshes if they are not sent within the postponement limit.
+     - tREFI1 of 3632 nCK (the shortest that the refresh service condition accepts with the performance set), POSTPONE_MAX 8 and PULLIN_MAX 1. Saturating traffic over both subchannels and ranks runs until the device model shows a credit of at least 3 on subchannel 0 rank 0, and SR_REQ is then set. Every rank must reach self-refresh within 30,000 cycles, and at least one must enter with a credit of 1 or more, or the test fails as not having reached its case. Traffic restarts 1000 cycles later, SR_REQ is cleared 200 cycles after that, so every rank leaves with queued work, and traffic runs for POSTPONE_MAX + 2 intervals. The device model flags the carried refreshes if they are not sent within the postponement limit.
    * - pwr_mr_under_traffic
      - Saturating traffic on subchannel 0 rank 0 and both ranks of subchannel 1. The power-up MR table is read back from subchannel 0 rank 1, then 24 mailbox commands (one MRW to two MRR) go to mode registers 32 to 39 of that rank, whose values in the device models differ by subchannel and rank. Each command must raise cause 6 with MR_STATUS.BUSY clear, each MRW must set the device model's register, and each MRR must return its value in MR_STATUS.DATA. Every MRW and MRR on the DFI must go to subchannel 0 rank 1, and none may raise an ECC event (causes 0 and 1, ERR_FIRST_INFO). Traffic keeps flowing: over the command sequence, subchannel 0 rank 0 keeps at least half of its CAS rate and subchannel 1 at least 0.8 of its utilization, each against 3000 cycles before the commands. The device model checks tMRD, tMRR and the read-data phases of the MRR bursts.
    * - pwr_sre_credit_limit
@@ -398,7 +398,7 @@ The ECC and RAS tests live in ``tb_tests_ras.svh`` and the power tests in ``tb_t
    * - stop_under_traffic
      - CTRL writes that clear START, with the rule of Registers (CTRL). A clear before START is accepted. Under random traffic, six writes at random times with START clear and HOLD, SR_REQ or neither set must answer PSLVERR and leave CTRL at 0x1, and so must two such writes once the traffic has stopped and HOLD was set while a write waits at admission. After HOLD, STATUS.QUIESCENT and a clear, which must be accepted with ``dfi_reset_n`` low within eight cycles, eight writes are offered while stopped, START is set with HOLD, HOLD is cleared after power-up, the writes are read back and random traffic continues. Then START is cleared during power-up with twelve writes queued or waiting, power-up reruns, and every line is read back. Every response is checked by the scoreboard.
    * - pwr_srx_refresh_due
-     - tREFI1 2400 nCK, tRFC1 160, tXS 200, POSTPONE_MAX 2 and PULLIN_MAX 1, SR_IDLE of 150 cycles, traffic to one rank at a time. The idle rank enters self-refresh and is woken by traffic once the busy rank owes a refresh, six times with the ranks taking turns, in the 1x REFab and the 2x REFsb modes. The device model's refresh-postponement check must stay silent, and the busy rank must owe a refresh at the SRX in at least half of the exits. In a copy, the device model's refresh-postponement check fails when the controller is programmed with POSTPONE_MAX 3 and the model keeps 2 and the exit count fails when an exit is counted only at a credit of 3.
+     - tREFI1 2400 nCK, tREFI2 3776 nCK, tRFC1 160, tXS 200, POSTPONE_MAX 2 and PULLIN_MAX 1, SR_IDLE of 150 cycles, traffic to one rank at a time. The idle rank enters self-refresh and is woken by traffic once the busy rank owes a refresh, six times with the ranks taking turns, in the 1x REFab and the 2x REFsb modes. The device model's refresh-postponement check must stay silent, and the busy rank must owe a refresh at the SRX in at least half of the exits. In a copy, the device model's refresh-postponement check fails when the controller is programmed with POSTPONE_MAX 3 and the model keeps 2 and the exit count fails when an exit is counted only at a credit of 3.
    * - qos_escalated_write
      - Four ports write 1 KB bursts over their own regions with weights 4, 2, 1 and 0, port 3 with no write reserve, ESC_AGE 128 and at most 12 writes outstanding per port, so the write queues never fill. Over 20,000 cycles the wait of port 3's write requester at the admission of each subchannel, counted as the specification counts it, must stay within ESC_AGE + 10 cycles. Port 3 must be out of profile in at least half of 40 samples of QOS_STATUS.IN_PROFILE, and some of its writes must be admitted only after escalating, or the test fails as not having reached its case.
 
@@ -431,13 +431,13 @@ These tests live in ``tb_tests_loop.svh``. They drive the AXI ports so that comm
    * - wtr_dependency_write
      - ports 1 to 3 stream row-hit reads over all bank groups of rank 0 while port 0 writes a partial line in bank 1 of one of the groups and reads it as soon as the B arrives, 40 times. The write queue stays below its watermark and reads are pending, so the write is served outside a drain and the read batch resumes at once. Runs with the performance set and with the turnaround stress set (tWTR_S 32, tWTR_L 64). Each run must show at least 20 WRs followed by a RD of the same rank within CWL + 8 + tWTR_L + 64 nCK. Three more runs read only the three other banks of the written bank group, so the next RD of the group waits for tWTR_L alone. With tWTR_L 34, CWL + 8 + tWTR_L is 88 nCK, and at least five RDs must lie exactly 88 nCK after the last WR of their group. About one write in ten is followed by a RD at that boundary, so the two runs at tWTR_L 34 take 120 writes instead of 40. The same run is repeated with the device model told tWTR_L 35, and the model must flag tWTR_L once for every RD within 89 nCK of its group's WR and for nothing else. With tWTR_L 35 at least five RDs must lie at 96 nCK, the next whole cycle.
    * - b2b_streams_ccd_l8, b2b_streams_ccd_equal
-     - 32 lines of one row in each of four banks per subchannel, two of them in one bank group, so every access after the first ACT is a row hit. Four ports read all four banks for 2,000 cycles, then also write one line in five for 2,000 cycles, then read only the two banks of the one bank group for 2,000 cycles. The scheduler rotates over the bank groups that have work, so RD pairs of one bank group at tCCD_L come mostly from the last part. tREFI1 1600 and tREFI2 800 nCK with POSTPONE_MAX 1, so each refresh turns urgent at its boundary inside the streams, in the 1x REFab mode and in the 2x REFsb mode. b2b_streams_ccd_l8 runs with tCCD_S and tCCD_L of 8 nCK and b2b_streams_ccd_equal with both at 12. The scoreboard checks every read and the device model every command. Each run must show at least 200 RDs that follow a RD to the same bank group within tCCD_L rounded up to whole cycles, and at least eight refreshes covering a bank that took a CAS in the 128 nCK before them. In a copy, the RD-pair count of b2b_streams_ccd_equal fails when the controller is programmed with tCCD_L of 17 nCK while the pairs are counted within 16 nCK and its refresh count fails when tREFI1 and tREFI2 are longer than the run.
+     - 32 lines of one row in each of four banks per subchannel, two of them in one bank group, so every access after the first ACT is a row hit. Four ports read all four banks for 2,000 cycles, then also write one line in five for 2,000 cycles, then read only the two banks of the one bank group for 2,000 cycles. The scheduler rotates over the bank groups that have work, so RD pairs of one bank group at tCCD_L come mostly from the last part. tREFI1 1600 and tREFI2 3776 nCK (the shortest tREFI2 that the refresh service condition accepts) with POSTPONE_MAX 1, so each refresh turns urgent at its boundary inside the streams, in the 1x REFab mode and in the 2x REFsb mode. b2b_streams_ccd_l8 runs with tCCD_S and tCCD_L of 8 nCK and b2b_streams_ccd_equal with both at 12. The scoreboard checks every read and the device model every command. Each run must show at least 200 RDs that follow a RD to the same bank group within tCCD_L rounded up to whole cycles, and at least eight refreshes covering a bank that took a CAS in the 128 nCK before them. In a copy, the RD-pair count of b2b_streams_ccd_equal fails when the controller is programmed with tCCD_L of 17 nCK while the pairs are counted within 16 nCK and its refresh count fails when tREFI1 and tREFI2 are longer than the run.
    * - refresh_urgent_act
-     - POSTPONE_MAX 1 and PULLIN_MAX 1, so a refresh turns urgent at each interval boundary, under random reads of four ports over 1024 rows of both ranks. Runs of 4,000 cycles with tREFI1 640 nCK (tRFC1 160), with the same intervals and the tRC of two cycles, and a run of 6,000 cycles with the performance set. Each run must show at least four REFabs that follow an ACT to their rank by at most tRC + 64 nCK.
+     - POSTPONE_MAX 1 and PULLIN_MAX 1, so a refresh turns urgent at each interval boundary, under random reads of four ports over 1024 rows of both ranks. Runs of 4,000 cycles with the short refresh set at tREFI1 1568 nCK (tRFC1 160) and with the tRC of two cycles at tREFI1 1184 nCK, each the shortest that the refresh service condition accepts, and a run of 6,000 cycles with the performance set. Each run must show at least four REFabs that follow an ACT to their rank by at most tRC + 64 nCK.
    * - ref_owed_at_idle
      - tREFI1 4000 nCK, POSTPONE_MAX 6, PULLIN_MAX 0, the closed page policy, and RAAIMT, RAAMMT and the RH_ROW levels at zero, so no RFM competes with the refresh. Four ports stream reads and writes (one in five) to rank 0 of both subchannels across one, two and then three interval boundaries, so its refresh is postponed, and stop 62 to 187 cycles after the last of them, with every bank closing by auto-precharge. Every REFab to rank 0 after the last bank command of a stop with a refresh owed must come with the credit below POSTPONE_MAX and at most 8 cycles after the first cycle that starts at or after both the CK from which it is owed and the CK at which the rank is ready by the DFI trace. It is owed from the last bank command, or from the previous REFab while that leaves a credit of 1 or more, and otherwise from the interval boundary that raises the credit to 1. The rank is ready when every bank is precharged for tRP, with the internal precharge of an RDA or WRA counted at its earliest legal PRE, and tRFC1 and tRFMab of its previous REFab and RFMab have passed. The 8 cycles are the allowance K of the REFab modes in Interface specification, Self-refresh exit, which covers the pipeline from the refresh unit to the DFI, and they are far below the pull-in wait of 107 cycles and the interval of 500 cycles. Each stop must be followed by at least as many REFabs as the credit at its last bank command, counted from the device model's interval boundaries and the traced REFabs, and at least three of the six stops must end with a refresh owed.
    * - maintenance_pairs
-     - traffic to both ranks, to rank 1 alone, mailbox commands to all four subchannel and rank combinations beside traffic to both, one MRW and one MRR of the same register to each combination while only the other rank carries traffic, traffic to rank 0 alone, and CTRL.SR_REQ set for 500 cycles under traffic, with tREFI1 3072 and tREFI2 1536 nCK (tXS 192), tZQCAL 512 nCK, ZQ_INTERVAL 500, PD_IDLE 24, RAAIMT 8, RAAMMT 24 and RH_RAA_DEC 4. Runs in the 1x REFab mode and in the 2x REFsb mode. REFab or REFsb, RFMab or RFMsb, MRW, MRR, MPC, PDE and PDX must each be seen within 64 nCK of an ACT, RD, WR or PRE to the other rank, and PREab, SRE and SRX must be seen. The counts, and how many fell in the same DFI cycle as such a command, are reported.
+     - traffic to both ranks, to rank 1 alone, mailbox commands to all four subchannel and rank combinations beside traffic to both, one MRW and one MRR of the same register to each combination while only the other rank carries traffic, traffic to rank 0 alone, and CTRL.SR_REQ set for 500 cycles under traffic, with tREFI1 3072 and tREFI2 3776 nCK (tXS 192), tZQCAL 512 nCK, ZQ_INTERVAL 500, PD_IDLE 24, RAAIMT 8, RAAMMT 24 and RH_RAA_DEC 4. Runs in the 1x REFab mode and in the 2x REFsb mode. REFab or REFsb, RFMab or RFMsb, MRW, MRR, MPC, PDE and PDX must each be seen within 64 nCK of an ACT, RD, WR or PRE to the other rank, and PREab, SRE and SRX must be seen. The counts, and how many fell in the same DFI cycle as such a command, are reported.
    * - mrr_read_traffic
      - reads of four ports over both ranks of both subchannels, with 32 mailbox commands (one MRW to three MRRs) to all four subchannel and rank combinations. Every MRR must return the device model's register through MR_STATUS.DATA, every read is checked by the scoreboard, no ECC event may be raised, and at least eight MRRs must fall within 64 nCK of a RD.
    * - read_then_write_bank
