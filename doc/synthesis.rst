@@ -154,10 +154,10 @@ Every figure below comes from ``make synth UNIT=<unit>`` at full size, with WNS 
      - ``cfg[383]`` to a marking count register, through the registered decay tick
      - the tree
    * - qs_regs
-     - 17503
+     - 18421
      - 0
-     - 1339.5
-     - not recorded
+     - 930.6
+     - ``rst_n`` to ``pready``, with the start-time checks outside the 20 worst endpoints (at least 1099.9 ps)
      - the tree
 
 Later runs of the same ECC sources gave 111,572 cells for ``qs_ecc`` (in ``make synth UNIT=qs_ddrc``) and 93,399 for ``qs_ecc_rd``, with the same WNS, for a cause not looked into. The mapping alone can move a path by about 300 ps, as the worst path of ``qs_read_return`` had 1012.7 ps before its ``BANK_ENTRIES`` parameter, which leaves the logic unchanged.
