@@ -439,7 +439,7 @@ The controller keeps a refresh credit per rank and bank index. The credit of ran
 
 Power-up ends with the ZQCAL latch sent to the last configured rank (rank 1 with two ranks, rank 0 otherwise). If T is the DFI cycle that carries that latch, the interval boundaries fall on CK cycles 8T + k * tREFI for k = 1, 2 and so on, for both ranks. The controller's interval timer starts in cycle T, so its count of boundaries is exactly this one. Refresh debt is not counted before power-up ends, because no data is stored in the DRAM before then. Software must program tREFI1 and tREFI2 above 8 nCK.
 
-The controller keeps every credit between -PULLIN_MAX and POSTPONE_MAX (REF_CFG) at every moment, in every mode, with any setting that the start-time checks accept. Those checks tie the timing values to tREFI through the condition under Self-refresh exit and the refresh service condition (Start-time checks in :doc:`registers`). The upper bound is checked one controller cycle after each interval boundary. Software must program POSTPONE_MAX + PULLIN_MAX of at least 1, because with both limits at zero the credit cannot stay in range across an interval boundary.
+The controller keeps every credit between -PULLIN_MAX and POSTPONE_MAX (REF_CFG) at every moment, in every mode. The start-time checks tie the timing values to tREFI so that this holds under any traffic, through the refresh service condition (Start-time checks in :doc:`registers`) and the condition under Self-refresh exit. Two cases are not covered by either bound: a self-refresh exit that falls while the other rank closes out urgent refreshes, and a rank without queued work that powers down with an urgent refresh while a blocking RFM of the other rank is offered at each of its wake-ups. The upper bound is checked one controller cycle after each interval boundary. Software must program POSTPONE_MAX + PULLIN_MAX of at least 1, because with both limits at zero the credit cannot stay in range across an interval boundary.
 
 A rank in self-refresh keeps its credits. An interval boundary that falls between its SRE and its SRX is not counted for it, and at the SRX every negative credit of the rank is raised to zero, so refreshes postponed before the SRE are still owed and pulled-in ones are dropped. The REFab sent after the SRX is not subtracted.
 
@@ -1055,7 +1055,7 @@ with the values of the refresh mode in this table (all values in nCK, the result
      - tREFI2
      - 40
 
-K covers the pipeline between the refresh unit and the scheduler and one refresh command every four cycles for each rank, or for each rank and bank index in the REFsb mode. Urgent indexes take no ACT, so no close-out falls between them. The same K and the factor 2 apply with one rank, which makes the check stricter than that case needs. With POSTPONE_MAX at zero the credit is at the limit at SRX, so a boundary that follows before any refresh passes it, and the check refuses POSTPONE_MAX of zero even where self-refresh is never used. The condition does not cover the close-out of open banks of the other rank when an urgent refresh or RFM of that rank is offered first. The refresh service condition bounds those close-outs without an exit, and the two conditions are not combined into one bound.
+K covers the pipeline between the refresh unit and the scheduler and one refresh command every four cycles for each rank, or for each rank and bank index in the REFsb mode. Urgent indexes take no ACT, so no close-out falls between them. The same K and the factor 2 apply with one rank, which makes the check stricter than that case needs. With POSTPONE_MAX at zero the credit is at the limit at SRX, so a boundary that follows before any refresh passes it, and the check refuses POSTPONE_MAX of zero even where self-refresh is never used. The condition does not cover the close-out of open banks of the other rank when an urgent refresh or RFM of that rank is offered first. The refresh service condition bounds those close-outs without an exit, and no bound covers the two together.
 
 Status and interrupts
 ^^^^^^^^^^^^^^^^^^^^^
