@@ -1037,7 +1037,7 @@ module tb_regs;
     restore_defaults();
   endtask
 
-  // one setting at the service bound and one interval below it; the exit bound stays met
+  // one setting at the service bound and one with tREFI 1 nCK below it, with the exit bound met
   task automatic service_edge(int unsigned mode, int unsigned density, logic rank2);
     int unsigned need;
     tb_map_t m;
@@ -1120,7 +1120,7 @@ module tb_regs;
     stop();
     restore_defaults();
 
-    // random rules, each at its bound and one interval below it
+    // random rules, each at its bound and 1 nCK below it
     for (int i = 0; i < 40; i++) begin
       random_service_rules();
       service_edge($urandom_range(2, 0), $urandom_range(3, 0), 1'($urandom_range(1, 0)));
