@@ -92,7 +92,7 @@ Every figure below comes from ``make synth UNIT=<unit>`` at full size, with WNS 
      - 0
      - 28.0, TNS 0.0
      - ``il_sch_issue[151]`` (the entry of the previous CAS, which masks its leaf) through the miss trees to ``sch_il_pre_win[65]``
-     - the tree, except that the OR function giving only the root returned the whole node array
+     - the tree
    * - qs_timing_engine
      - 39782
      - 0
@@ -164,7 +164,7 @@ Later runs of the same ECC sources gave 111,572 cells for ``qs_ecc`` (in ``make 
 
 ``qs_scheduler`` meets its slack budget by 28.0 ps and misses its cell budget. ``make synth UNIT=qs_scheduler`` has run at full size on twelve versions of the unit since stage one was rebuilt, and the fewest cells were 118,223 (WNS -2203.2 ps), on the second. The last three versions wrote stage one in logarithmic depth: each leaf's level comes as a thermometer, a leaf matches the best level by its two digits, the index and payload leave through one select per level of the index tree, the PRE priority loops and the work and high-work gathers are balanced selects or reductions, each miss candidate looks up its bank before the choice among candidates, and the row of the CAS winner is selected after the flops from registered open rows. The first of them gave 175,767 cells and -66.5 ps (TNS -446.7 ps) and the second 176,567 cells and 0.2 ps, against 171,558 cells and -270.6 ps on the sources before them. The third, in which every balanced OR of stage one is one function of ``qs_sch_pkg`` and the registered CAS record has no row field, gave the figure of the table, 2050 cells fewer than the second. Of its worst path, 504 ps lie between the input (after its quarter-period input delay) and the tree, 200 ps of them in the buffers that spread the input bit, 1146 ps in the miss tree and 395 ps in the miss record and the choice of the PRE winner, so a margin of 28.0 ps will not survive placement. The cells lie mostly in the pick trees and in the rest of the unit (about 57,000, of which about 12,000 decode the banks of the 160 entries into 64 work bits), and the 100,000 budget needs an architectural change. The worst hold slack at BC before placement is -70.0 ps, which the layout repairs.
 
-The tree differs from the third version in one function: the OR that gives only the root folds its bits in place instead of building the whole node array, because with the array seed 1 of the scheduler's unit test took 344 s of CPU time in Verilator, against 113 s before the shared function and 141 s with the root folded in place, on a machine that ran other jobs. The tree has not been synthesized at full size. Yosys proves the picks of both forms equal to the picks before the shared function, as described below.
+The tree differs from the third version in one function: the OR that gives only the root folds its bits in place instead of building the whole node array, because with the array seed 1 of the scheduler's unit test took 344 s of CPU time in Verilator, against 113 s before the shared function and 141 s with the root folded in place, on a machine that ran other jobs. ``make synth UNIT=qs_scheduler`` on the tree gives the same 174,517 cells and 28.0 ps. Yosys proves the picks of both forms equal to the picks before the shared function, as described below.
 
 The picks of the tree were proved equal to the picks before the shared OR function, with the Yosys passes ``equiv_make``, ``equiv_simple`` and ``equiv_induct`` over two steps on the flattened modules, at small sizes: ``qs_sch_prio_pick`` with 8 leaves and 4 levels, 6 leaves and 2 levels (the crossing picks), and 12 leaves and 32 levels, ``qs_sch_group_pick`` with 16 leaves served over four bank groups and with 12 leaves over two, and the lowest-bank choice of the PRE winner at four banks. A prio pick with one AND changed into an OR fails the same proof with three unproven points. Handing each pick the key and letting it form the thermometer and the digits itself was proved equal in the same way, and was not taken, because synthesis keeps every tree as a module of its own, so the 12 trees would each repeat the recoding of the 96 leaves that the scheduler now forms once, and no synthesis has shown its slack.
 
@@ -489,12 +489,38 @@ The figures come from ``make pnr PNR_UNITS=<unit>`` with ``NUM_CORES=4``, on a m
      - 27.3 and 18.2
      - pass
      - 53 min, 7.3 GB
+   * - qs_ecc_dec
+     - 33960
+     - 4393.8
+     - 1226.7 and 1514.3
+     - 79.8 and 12.4
+     - 1352.6 and 1514.3
+     - 133.2 and 36.2
+     - 0
+     - 34.3 and 24.9
+     - pass
+     - 60 min from global routing, 10.1 GB
+   * - qs_phy_if at ``WR_DEPTH 16``, ``TAG_DEPTH 16`` and ``DATA_DEVS 5``
+     - 29883 before placement
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - fail, global routing ended with congestion
+     - 56 min, 1.4 GB
 
 The removal slack of ``qs_init_power`` at BC, 20.1 ps, is the hold repair margin. ``qs_issue_loop`` went at a core utilization of 14%, derived from its 5040 port bits. The figures of ``qs_timing_engine`` and ``qs_issue_loop`` are from the global-route database, because their detailed router passed 12 GB in its first iteration and was stopped above 13 GB, the most that one layout could take on the machine, with ``qs_timing_engine`` 70% through it at 5232 violations and ``qs_issue_loop`` 40% through it at 1934. Neither stop counts as an attempt, and both units must be laid out on a machine with more memory.
 
 ``qs_regs`` went with ``NUM_CORES=4``. Its hold slack at BC, 12.1 ps, lies below the repair margin of 20 ps because detailed routing took some of it, and it is positive, so the unit passes. A layout of ``qs_ras`` at ``RECORD_DEVS 3`` with ``NUM_CORES=3`` reached the first optimization iteration of detailed routing (2948 violations at 70% of it, 9.9 GB) and was stopped after 102 minutes, when a simulator build beside it left less than 1.5 GB of the machine free. It does not count as an attempt.
 
-Not run: a layout under these checks of ``qs_qos_admit``, ``qs_host_port``, ``qs_read_return``, ``qs_ras`` (stopped, above), ``qs_ecc_dec``, ``qs_cmd_queue``, ``qs_scheduler``, ``qs_refresh_rh`` and ``qs_phy_if``.
+``qs_ecc_dec`` and ``qs_phy_if`` went with ``NUM_CORES=3``. The detailed route of ``qs_ecc_dec`` was stopped once for memory, when simulator builds beside it left less than 1.5 GB of the machine free, and the flow was resumed from its global-route database, which does not count as an attempt. Its hold slack at BC, 12.4 ps, lies below the repair margin for the same reason as that of ``qs_regs``. ``qs_phy_if`` is a first attempt that failed: clock tree synthesis repaired hold at 4780 endpoints with 15,292 buffers, and global routing then ended with an overflow of 45 (at most 3 horizontal and 4 vertical) at a total usage of 19.6%, which the flow refuses. A lower core utilization or a smaller hold repair at its ports has not been tried.
+
+The layout of ``qs_regs`` was made on the sources before the refresh service check and the RFM bill sums, which changed the unit (``make synth UNIT=qs_regs`` gives 18,421 cells against 17,503 before), so it no longer holds for the tree. ``qs_ecc_dec`` and ``qs_init_power`` have not changed since their layouts.
+
+Not run: a layout under these checks of ``qs_qos_admit``, ``qs_host_port``, ``qs_read_return``, ``qs_ras`` (stopped, above), ``qs_cmd_queue``, ``qs_scheduler``, ``qs_refresh_rh``, and of ``qs_regs`` on its present sources.
 
 Layouts under earlier constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
