@@ -643,13 +643,13 @@ Gate-level results
      - ``qs_init_power``, 2920 cells
      - pass, every output known for the 413 sampled cycles, 16 of them in reset
    * - ``tb_gate_reset``
-     - ``qs_ddrc``
-     - not run, the compile did not start
+     - ``qs_ddrc`` of commit bcb0104, 1,031,961 cell instances
+     - pass, every control output known for the 413 sampled cycles, 16 of them in reset. Compile 73 s and 5.7 GB, run 131 s and 2.5 GB
    * - ``tb_gate_smoke``
-     - ``qs_ddrc``
-     - not run
+     - the same
+     - pass, INIT_DONE 817 cycles after START, the four lines in the DRAM models by cycle 994, every read-back correct, over in 1088 cycles. Compile 75 s and 5.7 GB, run 251 s and 2.5 GB
 
-No gate-level check of the controller has passed, and no top-level test has run on its netlist. The linked netlists of the second ``make synth UNIT=qs_ddrc`` (commit bcb0104) were flattened with the command of ``scripts/gate_sim.sh`` into 1,031,961 cell instances (98 MB of Verilog) in 27 s. The controller compile was not started, because ``GATE_MEM_GB`` plus ``GATE_RESERVE_GB`` (8 and 10 GB) were never free on the shared machine in the time available. From the ten unit netlists below (4.6 kB per cell), the compile of the controller is estimated at about 7 GB, which is an estimate and not a measurement.
+The linked netlists of the second ``make synth UNIT=qs_ddrc`` (commit bcb0104) were flattened with the command of ``scripts/gate_sim.sh`` into 1,031,961 cell instances (98 MB of Verilog) in 27 s. That synthesis did not give its ``SYNTH`` line (its OpenSTA step was stopped, above), so the script, which requires the timing report, was not run on it as a whole. Its compile and simulation commands were run by hand on the flattened netlist, with the same ``iverilog`` options, ``-B`` folder, memory limit of 9 GB and a time-out of 3600 s (reset) and 5400 s (smoke). The netlist is that of the tree at commit bcb0104, so the later changes to ``qs_regs``, ``qs_refresh_rh``, ``qs_qos_admit`` and ``qs_scheduler`` have not been simulated at gate level.
 
 The one attempt with the cells inline, on netlists of the sources before the registered hit cap of ``qs_scheduler``, failed (``GATE_BENCHES=reset GATE_MEM_GB=10``). The 972,310 cell instances of the unit netlists became 1,546,025 cells, because the subchannel units are instantiated twice. The compile peaked at 5.93 GB within three minutes, spent more than nine further minutes of CPU time in ``nodangle`` and was stopped after 12.5 minutes. The trials below found that cause and a second one, and they are the reason for the UDPs, the cell modules and the dropped functor.
 
