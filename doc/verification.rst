@@ -250,7 +250,7 @@ Tests
    * - qos_share_mix_own
      - weights 4:2:1:1, the reset page policy and address map and two ranks. Every port makes random single-line accesses over its own rows, half reads and half full-line writes, up to 256 outstanding. After 2,500 cycles every share must be within 5% of 4:2:1:1 over 8,000 cycles (Interface specification, Quality of service, Share buckets), and every port must saturate. The fraction of cycles in which each port's AXI transfers wait is reported. On seed 1 the shares were 0.496, 0.256, 0.129 and 0.120.
    * - qos_byte_loops
-     - weights 4:2:1:1, the reset page policy and address map and one rank. Ports 0 to 2 make random single-line reads over their own rows. Port 3 loops on four lines of one row of one bank, 32 columns apart and drawn from the seed, each a one-byte write followed by a read of the same line, so its reads wait for writes that issue outside the drains and port 3 is billed the turnarounds (Interface specification, Quality of service, Cost of service). The shares of ports 0 to 2 among themselves must be within 5% of 4:2:1 over 8,000 cycles, and port 3 must complete at least 8 loops. On seed 1 ports 0 to 2 received 0.540, 0.307 and 0.153, so all three miss their bands, which is a listed known failure.
+     - weights 4:2:1:1, the reset page policy and address map and one rank. Ports 0 to 2 make random single-line reads over their own rows. Port 3 loops on four lines of one row of one bank, 32 columns apart and drawn from the seed, each a one-byte write followed by a read of the same line, so its reads wait for writes that issue outside the drains and port 3 is billed the turnarounds (Interface specification, Quality of service, Cost of service). The shares of ports 0 to 2 among themselves must be within 5% of 4:2:1 over 8,000 cycles, and port 3 must complete at least 8 loops. With the RFM time split by ACT counts, ports 0 and 2 received 0.567 and 0.145 on seed 1, 0.568 and 0.145 on seed 2 and 0.567 and 0.147 on seed 3, within their bands.
    * - qos_hi_latency_p99
      - the reset page policy and address map, two ranks, the 2x REFsb mode and port 0 in the high class. Port 0 reads one random line of its own at a time, 10 to 40 cycles after the previous read returned. 200 reads with the other ports idle give the idle median. Ports 1 to 3 then saturate with random single-line reads, and after 2,000 cycles the 99th percentile of port 0's reads over 12,000 cycles, from the AR handshake, must be at most three times the idle median, the requirement's latency target. Ports 1 to 3 must saturate and REFsb commands must be seen. Every read above the bound is printed with whether a REFsb, REFab or RFM of its subchannel fell between 60 cycles before its AR handshake and its first beat. On seed 1 the idle median was 31 cycles and the 99th percentile 107 against a bound of 93, a listed known failure, and 8 of the 9 reads above the bound met a refresh or RFM.
    * - sched_hit_cap_write
@@ -276,9 +276,11 @@ Tests
    * - rh_rfm_under_load
      - with RAAIMT 32 and RAAMMT 96, port 3 cycles eight rows of one bank while ports 0 to 2 stream row hits to bank index 0 of six other groups of the rank, so an RFM of that index has to close busy banks. No ACT may take a bank past RAAMMT, RFMs must issue, at least one must find a count above RAAIMT, and the model's count after every RFM is compared as described above.
    * - rh_billing_bystander
-     - port 3 cycles eight rows of one bank of rank 0, port 2 streams in rank 1 and reads a new row of that bank every 64th read, and ports 0 and 1 stream in rank 1. The bystander's RFM_BILL must be at most 5% of the hammerer's, and the ACT_BILL of the four ports must add up to the ACTs seen on the DFI.
+     - port 3 cycles eight rows of one bank of rank 0, port 2 streams in rank 1 and reads a new row of that bank every 64th read, and ports 0 and 1 stream in rank 1. Every port's RFM_BILL must match the billing model below, and the ACT_BILL of the four ports must add up to the ACTs seen on the DFI.
+   * - rh_billing_split
+     - weights 4:2:1:1 and the closed page policy. Ports 0 to 2 read new rows of the same rank's banks on fixed schedules of one read per 8, 12 and 24 cycles, so their ACTs come 3:2:1. In the first phase the row-tracker levels are at their largest and RAAIMT is 16, so every RFM is asked for by an RAA count. In the second, port 0 hammers one row with ROW_REQ_LEVEL 40 and ROW_THRESHOLD 48 while ports 1 and 2 read that bank. Each port's RFM_BILL must equal the model's parts and lie within the rounding bound of the summed shares, the four must add up to the RFMs on the DFI times the billed time, and the second phase must see at least 8 RFMs.
    * - ref_streak_refsb
-     - refresh_in_hit_streak in the 2x REFsb mode, with the performance set and then with the stress set of refresh_in_hit_streak (tREFSBRD 16, and tREFI2 of 3824 nCK, the shortest that the refresh service condition of Registers accepts for that set). At least two refreshes must cover the streaming bank in each phase, and REFsb commands must be seen.
+     - refresh_in_hit_streak in the 2x REFsb mode, with the performance set and then with the stress set of refresh_in_hit_streak (tREFSBRD 16, and tREFI2 of 3824 nCK, the shortest that the refresh service condition of Registers accepts for that set). Each streak lasts three intervals of the longer of tREFI1 and tREFI2. At least two refreshes must cover the streaming bank in each phase, and REFsb commands must be seen.
    * - ref_never_late_refsb
      - 60,000 cycles of random traffic in the 2x REFsb mode with POSTPONE_MAX 1 and PULLIN_MAX 2, alternating saturated stretches of 3,000 to 9,000 cycles with idle gaps of 300 to 3,000 cycles. REFsb commands must be seen.
    * - ref_never_late_refab
@@ -290,7 +292,7 @@ Tests
    * - qos_rand_rw_one_port
      - qos_rand_one_port with 35% of the lines full-line writes, so that AR and AW carry lines in the same cycles and the port can take more than one line per cycle. THROTTLED must stay clear for port 0, and the utilization is reported only.
    * - sched_escalated_miss_wait
-     - ports 0 and 1 in the high class at weight 4 stream single-line reads through one row of seven banks each, in the bank groups of sc0 rank 0 other than that of a random bank B. Every stream line carries one flipped symbol, and automatic marking and write-back are off, so each stream read waits for the decoder and the stream keeps the 32 correction places full, as in design review N2. RDs then issue at the decoder's rate, the stream holds the shared read entries, and ESC_AGE is 3000 cycles, so that no stream entry escalates in the queue. Port 2 (normal, weight 0) and port 3 (normal, weight 0, no read reserve) come from a first phase in which ports 0 and 1 keep one read each in flight while port 3 takes service. Four times, port 3 reads a row of B, which waits at admission until it escalates, and ESC_AGE - 40 cycles after its ARVALID port 2 reads another row of B, which opens before the miss is inserted and whose RD loses every free correction place to the stream. The miss must be answered within the hold bound below, and within the escalation bound where the opener's row was not held at the miss's escalation. At least two of the four trials must show the opener's ACT before the miss's and its RD at least 16 cycles after tRCD, or not before the miss's ACT.
+     - ports 0 and 1 in the high class at weight 4 stream single-line reads through one row of seven banks each, in the bank groups of sc0 rank 0 other than that of a random bank B. Every stream line carries one flipped symbol, and automatic marking and write-back are off, so each stream read waits for the decoder and the stream keeps the 32 correction places full, as in design review N2. RDs then issue at the decoder's rate, the stream holds the shared read entries, and ESC_AGE is 3000 cycles, so that no stream entry escalates in the queue. Port 2 (normal, weight 0) and port 3 (normal, weight 0, no read reserve) come from a first phase in which ports 0 and 1 keep one read each in flight while port 3 takes service. Four times, port 3 reads a row of B, which waits at admission until it escalates, and ESC_AGE - 40 cycles after its ARVALID port 2 reads another row of B, which opens before the miss is inserted and whose RD loses every free correction place to the stream. The miss must be answered within the hold bound below, and within the escalation bound where the opener's row was not held at the miss's escalation. At least two of the four trials must show the opener's ACT before the miss's and its RD at least 16 cycles after tRCD, or not before the miss's ACT. On seeds 1 to 3 no trial reaches the case: the shared read entries stay below the shared size less four, so port 3's miss is admitted at once and opens its row before port 2's read, and only escalates in the queue. Keeping the shared read entries full (more outstanding reads per stream port) has not been tried.
 
 The performance tests use the performance timing set, refresh on and two ranks of 16 Gb, and measure over 12,000 cycles after 2,000 cycles of warm-up. Utilization is the number of DFI data phases with write enable or read valid over all phases of the window. A test that misses its target fails. They also print delivered bandwidth per port and the 50th and 99th percentile read latency per port, from AR handshake to the first R beat.
 
@@ -315,7 +317,7 @@ An idle port that wrongly earned tokens would reach the upper level bound of 327
 
 Interface specification, Quality of service, does not say how bandwidth that the DRAM loses to a hammering port's RFMs is shared among the other ports. qos_hammer_isolation therefore judges each other port against the bursts it received in an 8,000-cycle window of the same run, before the hammering began, in which port 3 streamed at the same weight. The hammering window is also 8,000 cycles, after 3,000 cycles of warm-up.
 
-The billing model of qos_hammer_isolation follows the DFI and the RFM billing rule of Interface specification, Refresh. It keeps the RAA count of every bank and, for every bank and port, a lower and an upper bound of the billing count. An ACT raises both bounds of a port when its row holds lines of that port only, and the upper bound of each port with lines in the row otherwise. Every REF or RFM covering a bank halves both bounds, as it halves the counts. At each RFM the triggering banks are the covered banks at or above RAAIMT. The RFM is billed to port 3 for certain when the lower bound of port 3, summed over the triggering banks, exceeds the upper bound of every other port, because ties rotate. The expected growth of RFM_BILL_3 is the billed time (tRFMab rounded up to cycles, 107 with the performance set) for every such RFM, plus at most that for every RFM that the model cannot decide, and an RFM close to a register read may fall on either side of it. The sum of the four RFM_BILL registers must grow by the billed time of every RFM whose triggering banks had an ACT. Row-tracker requests are not modelled. An estimate never exceeds the ACTs to its bank since the bank's last RFM, and with RAAMMT 96 the hammered bank reaches RAAMMT after about 150 ACTs in this test, far below ROW_REQ_LEVEL (768), so every RFM is triggered by an RAA count. An RFM that finds no covered bank at RAAIMT or above is counted as undecided.
+The billing model of qos_hammer_isolation, qos_hammer_progress, rh_billing_bystander and rh_billing_split follows the DFI and the RFM billing rule of Interface specification, Refresh. It keeps the RAA count and the row trackers of every bank exactly, and for every bank and port a lower and an upper bound of the billing count. An ACT raises both bounds of a port when its row holds lines of that port only, and the upper bound of each port with lines in the row otherwise. A saturating count halves the bank's bounds, every refresh covering a bank lowers each port's bounds by its refresh allowance (taking both the old and the new allowance for 128 cycles after a change of a weight or of RH_RAA_DEC), and every RFM halves the bounds of the banks it covers after it is billed. At each RFM the triggering banks are the covered banks with an RAA or tracker need three cycles before it, and the model forms a bound on each port's part of the billed time from the bounds on the summed counts, exact when every count is known, with the tie pointer of the largest requester. The register totals must lie within the sums of these bounds, with an RFM within 64 cycles of a register read counted on either side of it, and the four RFM_BILL registers must grow by the billed time of every RFM that bills a port. The model assumes that the patrol scrub is off and that QOS_RAS.SCRUB_WEIGHT keeps its reset value.
 
 The reference of qos_hammer_progress follows the hammer bucket of Interface specification, Hammer throttling, from the DFI. It starts full at HAMMER_BUDGET once the settings are written, takes ACT_COST for every ACT to a row of port 3, takes the billed RFM time for every RFM that the billing model gives to port 3, gains HAMMER_REFILL every 64 cycles and is clamped to plus and minus HAMMER_BUDGET. An RFM that the model cannot decide is taken from the lower bound only. The refill phase and the few cycles from a service report to its DFI command are not modelled, so a QOS_STATUS read is judged only when the bound has held for the 32 cycles before the read, with a margin of one refill. Port 3 must be throttled while the upper bound is at or below -4, and it must be released while the lower bound is at or above a quarter of the budget plus one refill and two ACT costs (44). At the reset ACT_COST of 2 the hammer's ACTs, about 1.6 per 64 cycles on seed 1, cost less than a refill that a throttled port still outruns, so ACT_COST is raised to 4 and the throttle does not depend on the RFM bills alone. A throttle that never releases, or that releases late, therefore fails once port 3 stops, because the bucket then only refills. The wrong reads of each side are reported in one failure line, which gives the cycle of the first wrong read and how many of the reads judged on that side were wrong, and the side whose first wrong read came earlier is the test's failure.
 

@@ -1925,7 +1925,8 @@
     port_depth[0] = 2;
     port_depth[1] = 2;
     set_outstanding(4, 8);
-    duration = 3 * int'(timing.refi1) / 8;
+    // three REFsb intervals, and no fewer cycles than three REFab intervals
+    duration = 3 * int'((timing.refi2 > timing.refi1) ? timing.refi2 : timing.refi1) / 8;
     start_drivers();
     fork
       begin

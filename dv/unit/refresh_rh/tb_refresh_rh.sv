@@ -177,6 +177,7 @@ module tb_refresh_rh;
   int unsigned split_bills;
   int unsigned split_differences;
   int unsigned allowance_agings;
+  int unsigned mix_runs;
   int unsigned split_seen[NUM_SRC];
   int last_part[NUM_SRC];
   bit last_part_valid;
@@ -1875,6 +1876,17 @@ module tb_refresh_rh;
     cfg.rh.raaimt = 10'($urandom_range(24, 2));
     cfg.rh.raammt = cfg.rh.raaimt + 10'($urandom_range(30, 0));
     cfg.rh.raa_ref_dec = 10'($urandom_range(12, 0));
+
+    // the first run takes every weight at zero, and the second an allowance past a count's range
+    if (mix_runs == 0) begin
+      for (int p = 0; p < NUM_PORTS; p++) cfg.qos.port[p].weight = 4'd0;
+      cfg.qos.scrub_weight = 4'd0;
+    end else if (mix_runs == 1) begin
+      cfg.rh.raa_ref_dec = 10'($urandom_range(1023, 600));
+      cfg.qos.port[0].weight = 4'd8;
+      for (int p = 1; p < NUM_PORTS; p++) cfg.qos.port[p].weight = 4'd1;
+    end
+    mix_runs++;
     cfg.rh.row_req_level = 16'($urandom_range(20, 2));
     cfg.rh.row_threshold = cfg.rh.row_req_level + 16'($urandom_range(10, 0));
     resp_kind = RESP_REAL;
@@ -1961,6 +1973,7 @@ module tb_refresh_rh;
     split_bills = 0;
     split_differences = 0;
     allowance_agings = 0;
+    mix_runs = 0;
     for (int s = 0; s < NUM_SRC; s++) split_seen[s] = 0;
     last_part_valid = 1'b0;
     count_halvings = 0;

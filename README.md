@@ -24,12 +24,12 @@ The specification is doc/interface.rst, with the register map in doc/registers.r
 | QoS and admission | one insert per cycle per subchannel, reserved read and write entries per port and for the RAS manager, share buckets per port and for the patrol scrub shared among active ports only, three classes plus scrub with in-profile ports first, age escalation at admission and in the queues, share buckets billed in bursts, RFM time and forced turnarounds, hammer buckets billed in ACTs and RFM time with throttling, HOLD |
 | Command queue | 96 read and 64 write entries per subchannel, address-conflict detection on every insert, forwarding from full-line writes, read-modify-write for partial writes and RAS write-backs through a 16-line merge buffer, writes never merged, row hits kept by bank broadcasts, 16-bit entry ages |
 | Scheduler and timing engine | two-stage FR-FCFS pick (stage one registers a CAS, ACT and PRE winner per bank group from the batch direction, with a small pick for commands that cross a batch and a rotating age order, and stage two in ``qs_issue_loop`` picks among the 16 winners of each kind) with a row-hit cap that counts the CASes in flight, a row hold that keeps a miss from closing a row before it has served the request that opened it, escalated entries first, bank-group rotation, rank-switch limit, read/write batching with watermarks and minimum batch, open, closed and adaptive page policy, one CAS, ACT, PRE and maintenance command per cycle at fixed slots (CAS 0, maintenance 2, PRE 5, ACT 6), and a timing engine that applies every programmed rule of doc/interface.rst in whole cycles through registered legal bits |
-| Refresh and row hammer | REFab in the 1x and 2x modes and REFsb in the 2x mode, postponement and pull-in within the programmed limits, a stagger of ranks (REFab) or of ranks and bank indexes (REFsb) over the interval, REFsb rounds that keep an index with queued work from a second REFsb before the others, RAA counters with RFMab or RFMsb, space-saving row trackers (four entries per bank in a RAM), ACT blocking at RAAMMT and at the row threshold, RFM billing to the port with the largest aged ACT count in the banks that asked for the RFM |
+| Refresh and row hammer | REFab in the 1x and 2x modes and REFsb in the 2x mode, postponement and pull-in within the programmed limits, a stagger of ranks (REFab) or of ranks and bank indexes (REFsb) over the interval, REFsb rounds that keep an index with queued work from a second REFsb before the others, RAA counters with RFMab or RFMsb, space-saving row trackers (four entries per bank in a RAM), ACT blocking at RAAMMT and at the row threshold, RFM time split among the requesters in proportion to their ACT counts in the banks that asked for the RFM, each count lowered at every refresh by the requester's weighted part of the refresh drain |
 | ECC | RS(80,64) over GF(2^8) as galois builds it, one-stage encoder, zero-syndrome fast path, erasure stage for a marked device (two added cycles while a mark is set), iterative decoder (Berlekamp-Massey with erasures, Chien, Forney) correcting up to eight symbols, or a marked device plus four symbols, 32-entry correction buffer with RD credits, poison, modes off, detect and correct |
 | RAS | error log (first and last), corrected-symbol counters per subchannel, rank and device, automatic marking over distinct lines and rows with decay and the one-mark rule, software marks, patrol scrub as its own class, demand and scrub write-back with a dropped count, interrupt causes |
 | Read return | per-port reorder buffer in two banks, per-ID order, RRESP and RUSER poison per beat |
 | Init and power | power-up with dfi_reset_n, dfi_init_start and dfi_init_complete, MR table writes, ZQ calibration at start and at a programmed interval, power-down by idle time, self-refresh by request or idle timer with write drain, MR mailbox, per-rank power state and self-refresh interrupts |
-| Registers | APB4 register block with PSLVERR on unmapped addresses and on quiescent-only registers while running, start-time configuration checks, billing and admission status, interrupt status and enable |
+| Registers | APB4 register block with PSLVERR on unmapped addresses and on quiescent-only registers while running, start-time configuration checks (among them a bound that refuses any refresh setting whose urgent refreshes cannot all be served within one interval), billing and admission status, interrupt status and enable |
 
 ## Running
 
@@ -61,9 +61,10 @@ A top-level test that fails on the design as it stands is listed in dv/tests/kno
 | .ci/run on a clean clone with an empty HOME, on the tree before the scheduler, billing, counter and start-check mends, nothing else running | 8 | 35 min 30 s, exit 0 | `/usr/bin/time` around `bash .ci/run` |
 | .ci/run on a clean clone of the tree before the changes to the unit builds and the mutant limit | 8 | 2,266 s, exit 2. The coverage part passed in 1,122 s (9,991 s user and 304 s system CPU). The failing part was printed above the visible output. A stopped rehearsal on an older tree with the same build flags timed out mutant rows 55 and 56 on the scheduler unit test at the fixed 600 s limit, and seed 1 of that test took 1,566 s of wall time and 833 s of CPU on its -O0 coverage simulator | the run's own `ci:` lines, and `/usr/bin/time` around the scheduler test |
 | .ci/run on a clean clone with an empty HOME, on this tree before mutant rows 74 and 76 left the table, nothing else running | 8 | 2,268 s, exit 2. lint (146 s), elab (221 s), formal (305 s), the unit coverage builds (663 s) and runs (160 s, 46 passed), the tb_top coverage build (1,452 s) and the top-level runs with the coverage report (715 s, lines 99.1%, branches 98.7%, 92 of 92 cover points, every failure a listed known failure) passed. mutants (1,439 s) killed 56 rows and kept row 55 waived, and failed on rows 74 and 76, whose lines the scheduler rewrite had removed. Those rows are now out of the table, and .ci/run was not run again | `/usr/bin/time` around `bash .ci/run`, and the run's own `ci:` lines |
-| `make ci` on two cores, this tree | 2 | not measured; estimated at about 145 minutes, over the 120 minutes that CI allows | the 17,453 s of CPU time (user and system) of the 8-core run above divided by two |
+| .ci/run on a clean clone with an empty HOME, on this tree before its last two testbench changes, nothing else running at first | 8 | 2,265 s, exit 2 (14,255 s user and 633 s system CPU). lint (195 s), elab (190 s), formal (302 s), the unit coverage builds (645 s) and runs (178 s), the tb_top coverage build (1,634 s) and mutants (1,326 s, 56 killed, row 55 waived) passed. The top-level runs failed on ref_streak_refsb seed 1, whose stress streak had become shorter than two REFsb intervals at the tREFI2 that the refresh service condition accepts, and the report on 85.7% of the lines of qs_rh_allowance and on the refsb_in_streak cover point. The streak was lengthened and random_mix of the refresh_rh unit test now takes every weight at zero once and an allowance above 255 once. On the same clone, the rebuilt refresh_rh coverage simulator passed seeds 1 to 3, the rebuilt tb_top coverage simulator passed ref_streak_refsb seed 1 (3 REFsb of the streaming index in the stress streak on each subchannel), and the coverage report then gave lines 99.1%, branches 98.7% and 92 of 92 cover points with every file at or above 90%. .ci/run was not run again in full | `/usr/bin/time` around `bash .ci/run`, the run's own `ci:` lines, then `scripts/run_tests.sh` and `scripts/coverage_report.py` by hand |
+| `make ci` on two cores, this tree | 2 | not measured; about 135 minutes by a scheduling model of the Makefile's order and job counts over measured CPU times of the parts, over the 120 minutes that CI allows | doc/verification.rst, Continuous integration |
 
-The CI selection of top-level tests was run on the plain build of this tree before the last scheduler change (each miss candidate's bank looked up before the choice), with `scripts/run_tests.sh top <build> dv/tests/cases/top_tests.txt dv/tests/known_failures.txt ci` and TEST_JOBS=8: 98 passed, 4 known failures, and 3 failures of new tests, which are now listed (qos_rand_rw_one_port and sched_escalated_miss_wait) or kept out of the list (refresh_refsb_short_trefi, see Known issues). Seeds 2 and 3 of the new tests were run on the same build. On the final scheduler, the scheduler unit test (seeds 1 to 3) and the top tests smoke, rand_rw, perf_seq_read, perf_rand_read, qos_share_read, qos_hi_latency, sched_hit_cap_open and sched_row_conflict (seed 1) pass. `make regress` was not run on this tree.
+In that .ci/run every other top-level test of the CI list passed or failed only on its listed checks: 101 passed, 4 known failures (b2b_streams_ccd_l8, qos_hi_latency_p99, qos_rand_rw_one_port and sched_escalated_miss_wait), and qos_turnaround seed 1 passed against its old listing, which was then removed. `make regress` was not run on this tree. The seeds after the first of the tests whose timing sets moved to accepted refresh intervals were not run.
 
 ## Measured results
 
@@ -80,17 +81,17 @@ Top-level figures come from `make test-top` and `make regress`, on seed 1 unless
 | The same with a mix | within 5% of each share | 0.493, 0.253, 0.126 and 0.128 over the whole window | `make test-top`, qos_share_mix |
 | The same with random single-line reads and full-line writes half and half over each port's own rows, reset register values | within 5% of each share | 0.496, 0.256, 0.129 and 0.120 on seed 1, 0.488, 0.254, 0.129, 0.129 on seed 2 and 0.481, 0.261, 0.128, 0.131 on seed 3 | `make test-top` and `make regress`, qos_share_mix_own |
 | Shares of ports 0 to 2 while port 3 idles, against weighted max-min shares among the ports with requests, then all four after port 3 returns and the settling time | within 5% of each share | 0.567, 0.290, 0.143 against 0.571, 0.286, 0.143 while port 3 idles, then 0.504, 0.249, 0.122 and 0.124 after the settling time | `make test-top`, qos_idle_return |
-| Shares of three reading ports at 4:2:1 while a fourth loops on one-byte writes and reads, 16 transactions outstanding per reader | within 5% of each share | 0.541, 0.308, 0.151 on seed 1 (fixed lines), missed on every port, and 0.569, 0.284, 0.147 on seed 2 and 0.571, 0.288, 0.141 on seed 3 (lines drawn from the seed), against 0.571, 0.286, 0.143 | `make test-top` and `make regress`, qos_turnaround |
-| The same with random single-line reads over each port's own rows, one rank, 256 reads outstanding per reader | within 5% of each share | 0.540, 0.307, 0.153 on seed 1, 0.531, 0.311, 0.158 on seed 2 and 0.529, 0.314, 0.157 on seed 3 against 0.571, 0.286, 0.143, every port missed | `make test-top` and `make regress`, qos_byte_loops |
+| Shares of three reading ports at 4:2:1 while a fourth loops on one-byte writes and reads, 16 transactions outstanding per reader | within 5% of each share | 0.553, 0.299, 0.147 on seed 1 (fixed lines), 0.569, 0.291, 0.140 on seed 2 and 0.560, 0.293, 0.147 on seed 3 (lines drawn from the seed), against 0.571, 0.286, 0.143 | `make test-top` and `make regress`, qos_turnaround |
+| The same with random single-line reads over each port's own rows, one rank, 256 reads outstanding per reader | within 5% of each share | ports 0 and 2 at 0.567 and 0.145 on seed 1 (port 1 at 0.287), 0.568 and 0.145 on seed 2 and 0.567 and 0.147 on seed 3, against 0.571, 0.286, 0.143 | `make test-top` and `make regress`, qos_byte_loops |
 | Shares after the weights are swapped to 1:2:1:4 under load, from the settling time on | within 5% of each share | 0.123, 0.252, 0.123, 0.502 against 0.125, 0.25, 0.125, 0.5 | `make test-top`, qos_runtime_change |
 | Time from AWVALID to B of a port's write while another port floods the queues | at most idle + ESC_AGE + 10 (271 cycles) | at most 93 cycles | `make test-top`, qos_reserves |
 | Admission wait of an escalated write of an out-of-profile port | at most ESC_AGE + 10 (138 cycles in the test) | at most 128 cycles | `make test-top`, qos_escalated_write |
 | Every accepted AXI transaction completes while CTRL.START is cleared at random times under traffic, or the clear is refused with PSLVERR | no watchdog expiry, no lost response | met on seeds 1 to 5 | `make test-top` and `make regress`, stop_under_traffic |
-| Other ports' share while one port hammers one bank | at least 90% | 112.2%, 108.0% and 108.2% of their bursts before the hammering | `make test-top`, qos_hammer_isolation |
+| Other ports' share while one port hammers one bank | at least 90% | 113.9%, 110.1% and 108.9% of their bursts before the hammering | `make test-top`, qos_hammer_isolation |
 | Other ports' bandwidth while port 1 hammers rows R and R + 2 of bank 0 in four bank groups, against their bandwidth before, reset register values, weights 4:2:1:1 | at least 90% | at least 94.0% of it on seeds 1 to 3 (102.1%, 95.5% and 95.6% on seed 1), with shares of 0.501, 0.249, 0.126 and 0.125 while port 1 hammers on seed 1 and every share within its band on seeds 1 to 3 | `make test-top` and `make regress`, qos_hammer_share |
 | The same while port 3 hammers | at least 90% | at least 95.1% of it on seeds 1 to 3, with shares of 0.499, 0.251, 0.126 and 0.124 on seed 1 and every share within its band on seeds 1 to 3 | `make test-top` and `make regress`, qos_hammer_share_p3 |
 | Streaming ports' share of the cost of service (bursts and billed RFM time, as the share buckets bill it) while two ports take turns in 32 banks | at least 90% of each share | 0.5141 and 0.2570 on seed 1, 0.5155 and 0.2570 on seed 2 and 0.5129 and 0.2550 on seed 3 against 0.5 and 0.25, with 101.6% and 100.6% of their rates before the turns on seed 1 | `make test-top` and `make regress`, qos_row_alternate |
-| RFM time billed to the hammering port | every RFM that its ACTs triggered (428 cycles by the test's billing model) | 428 cycles, none to the other ports | `make test-top`, qos_hammer_isolation |
+| RFM time billed while one port hammers one bank and the others stream | each port within the billing model's bounds, 428 cycles in all | 327 cycles to the hammering port (bounds 202 to 428), 72 and 29 to two streaming ports, 428 in all | `make test-top`, qos_hammer_isolation |
 | Idle read latency of a high-class port from ARVALID, median | reported | 31 cycles in the 2x REFsb mode and 32 in the REFab mode | `make test-top`, qos_hi_latency |
 | High-priority 99th-percentile read latency from ARVALID, other ports saturating with 1 KB reads, performance timing set, 2x REFsb | at most three times idle (93 cycles) | 76, 82 and 91 cycles on seeds 1 to 3 against an idle median of 31 | `make test-top` and `make regress`, qos_hi_latency |
 | The same in REFab mode | reported | 64, 64 and 61 cycles on seeds 1 to 3 against an idle median of 32 | `make test-top`, qos_hi_latency |
@@ -98,8 +99,10 @@ Top-level figures come from `make test-top` and `make regress`, on seed 1 unless
 | Two reads to two rows of one bank with tRCD 27, tRP 28, tRAS 28 to 31 and tRC 74 nCK, in every page policy | both answered within the escalation bound (332 cycles in the test) | at most 63 cycles, 2 ACTs and 1 PRE per pair | `make test-top`, sched_row_conflict |
 | Row hits per ACT while a read to another row of the bank waits, open page policy, HIT_CAP 6, 12 and 5 | at most HIT_CAP | at most 6, 12 and 5 | `make test-top`, sched_hit_cap_open |
 | Event counters against the commands on the DFI over self-refresh exits and stops | equal | equal after each of 3 exits and 8 stops on seed 1 | `make test-top`, evt_refab_count |
+| Refresh credit at the shortest tREFI2 that the refresh service condition accepts (3776 nCK, 2x REFsb, open page, two ranks, four ports keeping rows of every bank open), where 800 nCK broke the limit before the condition | never past POSTPONE_MAX (4) | at most 4, every refused setting refused with cause bit 14 | `make test-top`, refresh_refsb_short_trefi |
 | Rows past the activation threshold, four ports hammering one bank | none | none, at most 32 ACTs to a row against 64 | `make test-top`, rh_four_port_hammer |
-| RFM time billed to a bystander making occasional ACTs to the hammered bank | near zero | 0 cycles, against 856 for the hammerer | `make test-top`, rh_billing_bystander |
+| RFM time billed to a bystander making occasional ACTs to the hammered bank | its part by its ACTs beyond its refresh allowance, as the billing model gives it | 21 cycles, against 728 for the hammerer, both equal to the model | `make test-top`, rh_billing_bystander |
+| RFM time split among three ports whose ACTs come 3:2:1, every RFM asked for by RAA counts | each part within the rounding bound of its share and equal to the billing model | 1379, 1018 and 920 cycles of 3317 (31 RFMs), each equal to the model | `make test-top` and `make regress`, rh_billing_split |
 | Utilization after a device fails mid-burst and is marked | more than half of the healthy figure | 91.9% (sc0) and 96.7% (sc1) of it, all data correct | `make test-top`, ecc_device_fail_midburst |
 | Miscorrection on random two-device errors | reported | 0 of 1600 lines at the top level, 0 of 4000 at unit level, 1 to 2 of 4000 with one of the two devices marked | `make test-top`, ecc_two_device_rate, and `make test-unit UNITS=ecc` |
 | Decoder throughput | one line per 20 cycles | 18 cycles per line, 15 with a mark | `make test-unit UNITS=ecc` |
@@ -118,15 +121,15 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | Unit | Cells | WNS (ps) |
 |---|---|---|
 | qs_host_port (PORT_ID 0, request FIFOs of eight lines) | 25423 | +1389.3 |
-| qs_qos_admit | 22786 | +243.5 |
+| qs_qos_admit | 22946 | +243.5 |
 | qs_cmd_queue | 152966 | +660.5 |
-| qs_scheduler | 176567 (budget 100,000, missed) | +0.2 |
-| qs_scheduler at READ_DEPTH 12 and WRITE_DEPTH 12, the layout size (`make synth UNIT=qs_scheduler UNIT_PARAMS="READ_DEPTH 12 WRITE_DEPTH 12"`), past the 40,000 cells of one layout run | 42152 | +498.5 |
+| qs_scheduler | 174517 (budget 100,000, missed) | +28.0 |
+| qs_scheduler at READ_DEPTH 8 and WRITE_DEPTH 8, the layout size (`make synth UNIT=qs_scheduler UNIT_PARAMS="READ_DEPTH 8 WRITE_DEPTH 8"`), before the shared OR function of stage one | 35263 | +568.5 |
 | qs_timing_engine | 39782 (budget 40,000) | +714.5 |
-| qs_issue_loop (flat) | 52455, loop path 1803.1 ps against 2.5 ns | +898.6 |
+| qs_issue_loop (flat), with the row of the CAS winner selected after the scheduler's flops | 52455, loop path 1803.1 ps against 2.5 ns | +898.6 |
 | qs_issue_loop at BUILT_BG 4, the layout size | 28542, loop path 1638.2 ps | +1081.0 |
-| qs_refresh_rh | 59714 | +577.7 |
-| qs_refresh_rh at HAMMER_BANKS 16 (`UNIT_PARAMS="HAMMER_BANKS 16"`), the layout size, on the sources before the REFsb round | 24937 | +581.0 |
+| qs_refresh_rh, with the RFM bill split and the refresh allowances | 86958 | +609.6 |
+| qs_refresh_rh at HAMMER_BANKS 16 (`UNIT_PARAMS="HAMMER_BANKS 16"`), the layout size, on the sources before the REFsb round and the RFM bill split | 24937 | +581.0 |
 | qs_init_power | 2920 | +1134.8 |
 | qs_ecc | 111319 | +1309.0 |
 | qs_ecc_rd | 93497 | +1266.3 |
@@ -137,50 +140,54 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | qs_phy_if at WR_DEPTH 16, TAG_DEPTH 16 and DATA_DEVS 5, the layout size | 29883 | +1388.7 |
 | qs_ras | 74635 | +380.5 |
 | qs_ras at RECORD_DEVS 3 (`UNIT_PARAMS="RECORD_DEVS 3"`), the layout size | 27799 | +1236.8 |
-| qs_regs | 17503 | +1339.5 |
+| qs_regs | 18396 | +930.6 (from rst_n to pready) |
 
 Layout at 2778 ps, `make pnr`, each unit from the same config and SDC. After clock tree synthesis every port delay is taken from the unit's own earliest clock sink at each corner, with a skew budget of 80 ps between units, and rst_n carries the synchronizer's launch and a budget of 1000 ps for the top-level reset tree (Synthesis, Constraints). Setup, hold, recovery, removal and skew are judged at both corners (WC and BC). Cells and area exclude tap, filler and decap cells.
 
 | Unit | Size | Cells | Area (um²) | WNS at WC and BC (ps) | Hold at WC and BC (ps) | Router violations | Skew at WC and BC (ps) | Result |
 |---|---|---|---|---|---|---|---|---|
 | qs_init_power | whole | 4153 | 439.8 | +904.1, +1447.5 | +67.3, +14.8 | 0 | 15.5, 10.4 | pass |
-| qs_regs | whole | 21823 | 2662.6 | +482.4, +808.4 | +81.7, +12.1 | 0 | 27.3, 18.2 | pass |
+| qs_regs, on the sources before the refresh service check and the RFM bill split | whole | 21823 | 2662.6 | +482.4, +808.4 | +81.7, +12.1 | 0 | 27.3, 18.2 | pass, no longer the tree's |
+| qs_ecc_dec | whole | 33960 | 4393.8 | +1226.7, +1514.3 | +79.8, +12.4 | 0 | 34.3, 24.9 | pass |
+| qs_phy_if | WR_DEPTH 16, TAG_DEPTH 16, DATA_DEVS 5 | 29883 before placement | not reached | not reached | not reached | not reached | not reached | fail, global routing overflow of 45 after 15,292 hold buffers (first attempt) |
 | qs_timing_engine, after global routing | whole | 52234 | 6561.5 | +481.2, +1200.3 | +88.5, +19.5 | not reached | 35.8, 28.5 | not finished, detailed routing passed 13 GB |
 | qs_issue_loop, after global routing | BUILT_BG 4 | 38521 | 4523.9 | +307.5, +1163.9 | +83.7, +19.6 | not reached | 71.8, 56.8 | not finished, detailed routing passed 13 GB |
 
-The layouts under the earlier checks, with rst_n as a false path, setup judged at WC only and hold and skew at BC only, are kept in the Synthesis document (Layout results). qs_ecc_dec passed with them, and qs_host_port failed hold by 9.9 ps after detailed routing, before hold was repaired to a margin of 20 ps.
+The layouts under the earlier checks, with rst_n as a false path, setup judged at WC only and hold and skew at BC only, are kept in the Synthesis document (Layout results). qs_host_port failed hold by 9.9 ps after detailed routing, before hold was repaired to a margin of 20 ps.
 
-Gate level, `make gate`: the synthesized qs_ecc_enc netlist matches galois on all 256 codewords, and the qs_init_power netlist, started from unknown state in Icarus, keeps every output known through a 16-cycle reset and 400 cycles after it. The gate script writes every cell inline from Liberty-generated models (scripts/gen_cell_models.py), which takes Icarus 4.8 to 5.7 kB per cell to compile. The reset check of the whole controller's linked netlist compiled within 5.93 GB but had not finished compiling after 12.5 minutes in Icarus's `nodangle` pass and was stopped, so `make gate` fails for the reset check, and the smoke test (initialization, then a write and a read-back on every port) has not run on the netlist. The smoke test passes on the RTL in Verilator.
+Gate level, `make gate`: the synthesized qs_ecc_enc netlist matches galois on all 256 codewords, and the qs_init_power netlist, started from unknown state in Icarus, keeps every output known through a 16-cycle reset and 400 cycles after it. The whole controller's netlist, linked from the unit netlists of the second `make synth UNIT=qs_ddrc` on the sources before this tree's billing, refresh-check and scheduler changes (1,031,961 cell instances), passes the reset check (every control output known through a 16-cycle reset from unknown state and 397 cycles after it) and the smoke test (initialization, then a write and a read-back on every port, all correct), each compiled in about 75 s and 5.7 GB with the combinational cells as UDPs, the flops as cell modules and Icarus's `nodangle` functor dropped. Those two runs used the script's commands by hand, because that synthesis gave no timing report (below), which the script requires. The netlist of this tree has not been simulated.
 
-Whole design, `make synth UNIT=qs_ddrc` (bottom-up: each unit and parameter set synthesized once, the glue with the units as black boxes, timed linked in OpenSTA at WC): 1,547,807 cells, WNS -304.3 ps without the paths of the unbuffered reset tree (inside qs_scheduler, from `cas_phase_q` to `sch_il_cas_win`), and -373,673.5 ps with them, in 3580 s with a peak of 4.7 GB in OpenSTA. Every unit netlist was built in that run, from the sources of the tree before the BUILT_BG parameter of qs_issue_loop, which leaves its logic at the default size unchanged.
+Whole design, `make synth UNIT=qs_ddrc` (bottom-up: each unit and parameter set synthesized once, the glue with the units as black boxes, timed linked in OpenSTA at WC): 1,547,807 cells, WNS -304.3 ps without the paths of the unbuffered reset tree (inside qs_scheduler, from `cas_phase_q` to `sch_il_cas_win`), and -373,673.5 ps with them, in 3580 s with a peak of 4.7 GB in OpenSTA. Every unit netlist was built in that run, from the sources of the tree before the BUILT_BG parameter of qs_issue_loop, which leaves its logic at the default size unchanged. A second run, on the sources before this tree's billing, refresh-check and scheduler changes, built all 19 unit netlists (1,022,865 cells, TNS 0 in each, worst qs_scheduler at +0.2 ps) and linked them, and its OpenSTA step was stopped unfinished after 13 minutes, so the whole design has no timing on those sources.
 
 ## Known issues
 
 Failing top-level tests (dv/tests/known_failures.txt names the check and the seeds of each):
 
 - qos_hi_latency_p99: with the reset timing set, the 2x REFsb mode and three ports saturating with random single-line reads of their own rows, the high-class p99 from the AR handshake is 107, 116 and 128 cycles on seeds 1 to 3 against 93 (three times the idle median of 31). Of the 25 reads above 93 cycles, 23 met a REFsb, REFab or RFM on their subchannel between 60 cycles before their AR and their R. The two others have not been traced. qos_hi_latency, which loads the other ports with 1 KB reads on the performance timing set, meets the same target (76, 82 and 91 cycles).
-- qos_turnaround, seed 1: while port 3 loops on one-byte writes and reads, ports 0 to 2 receive 0.541, 0.308 and 0.151 against 0.571, 0.286 and 0.143. Port 0 is held by its reorder buffer, which holds 62 and 63 of its 64 lines per subchannel, about 35 of them complete and waiting for older lines of their AXI ID, so ports 1 and 2 take the rest. Seeds 2 and 3, whose lines are drawn from the seed, pass.
-- qos_byte_loops: in the same loops with 256 random single-line reads outstanding per reader and one rank, ports 0 to 2 receive 0.529 to 0.540, 0.307 to 0.314 and 0.153 to 0.158 on seeds 1 to 3. The reorder buffer is not the limit there (full in at most 4% of the cycles). Every RFM is billed whole to the port with the most ACTs to its triggering banks (Interface specification, RFM billing), and port 0, which makes 49% to 58% of the ACTs, pays all of them: 7 RFMab of about 107 cycles in the window of seed 1, which predicts 0.543 for port 0 against 0.540 seen. Billing an RFM in proportion to the ACTs of each source, kept whole for RFMs that the row tracker triggers so that a bystander is not charged, would predict about 0.576. It is not built.
-- With a 1-bit AXI ID (`make VERILATOR="verilator -GID_W=1"`, outside CI, on the tree before the last scheduler and test changes): qos_byte_loops gives 0.408, 0.427 and 0.362 for port 0 on seeds 1 to 3, qos_hi_latency_p99 126, 135 and 121 cycles against 93, and qos_share_mix_own misses on seed 3 (port 2 at 0.1323 and port 3 at 0.1319 against at most 0.13125) and passes on seeds 1 and 2.
+- With a 1-bit AXI ID (`make VERILATOR="verilator -GID_W=1"`, outside CI, on a tree before the proportional RFM bill and the last scheduler and test changes, not run again): qos_byte_loops gives 0.408, 0.427 and 0.362 for port 0 on seeds 1 to 3, qos_hi_latency_p99 126, 135 and 121 cycles against 93, and qos_share_mix_own misses on seed 3 (port 2 at 0.1323 and port 3 at 0.1319 against at most 0.13125) and passes on seeds 1 and 2.
 - b2b_streams_ccd_l8: no data or timing error, but the test's own threshold of 200 same-group read pairs at tCCD_L of 8 nCK is not reached on seeds 1 to 5, because one bank group seldom takes RDs in two cycles in a row, which the rule allows.
 
-- refresh_refsb_short_trefi (not in top_tests.txt, run by name with `+test=refresh_refsb_short_trefi`): in the 2x REFsb mode with the open page policy, tREFI2 of 800 nCK, tRFCsb of 64 nCK and four ports keeping rows of every bank open, a refresh credit of rank 1 passes POSTPONE_MAX on seeds 1 to 5, which the device model and the refresh unit's checker report. This breaks the invariant that refresh is never postponed past the programmed limit. Only the banks of the one refresh that is offered are closed, so each urgent REFsb waits for its own close-out, and eight close-outs and tRFCsb do not fit in one interval. No known-failure entry may excuse a device-model failure, so the test is kept out of the CI list. The mend needs parallel close-outs of every urgent index, or a start-time check that refuses such settings, and neither is built. The start-time checks also do not tie tRFCsb to tREFI2, so tREFI2 of 2120 nCK with tRFCsb of 4095 nCK starts, which by hand calculation lets a credit pass POSTPONE_MAX with no traffic (doc/design_review.rst, Y3). No test covers that setting.
+- The refresh service condition (Registers, STATUS cause bit 14) refuses, besides the settings under which the invariant could be broken, both 2x refresh modes at the extended-temperature interval (tREFI2 of 0.975 us, for example 589 cycles needed against 351 with the performance set in the REFsb mode). The 1x mode is accepted there. Serving such intervals needs close-outs of several urgent indexes in parallel, which is not built. Two cases are outside the condition's derivation and have no test: a self-refresh exit while the other rank closes out urgent refreshes, and an idle rank that keeps powering down with an urgent refresh while blocking RFMs of the other rank are offered (Interface specification, Refresh).
+- sched_escalated_miss_wait: with a correction-place shortage added to its stimulus the test still does not reach its case (an opener whose row hit keeps losing the CAS pick, 0 of 4 on seed 1), so the escalation bound behind a held row (doc/design_review.rst, N2) is still not measured.
 - qos_rand_rw_one_port: one port with random single-line reads and full-line writes over both ranks, at the reset register values, is throttled by its hammer bucket (THROTTLED in 238 of 1091 reads of QOS_STATUS on seed 1) although it hammers no row, because it takes more than one ACT per cycle while HAMMER_REFILL pays for one (doc/design_review.rst, K3). qos_rand_one_port, with reads only, is not throttled.
-- sched_escalated_miss_wait: the test does not reach its case (an opener whose row hit keeps losing the CAS pick) on seed 1, so the escalation bound behind a held row (doc/design_review.rst, N2) is still not measured.
 
 Missed budgets and targets, after two attempts each:
 
-- CI on two cores: `make ci` is estimated at about 145 minutes on two cores from the CPU time of its 8-core run (see CI), against the 120 minutes that .ci/run has. The unit simulators now compile their evaluation code at -O1, which cut the scheduler unit test from 833 s to 197 s of CPU, but the top-level coverage build and runs alone take about 6,260 s of CPU and the mutant rows about 4,700 s. Nothing was moved out of CI.
-- qs_scheduler: 176,567 cells against 100,000 (`make synth UNIT=qs_scheduler`). Its WNS before placement is +0.2 ps, which meets the clock but will not survive placement. Stage one now matches the best level of each leaf by its two digits from thermometer ORs, passes the payload and index through one select per level of the index tree, looks up each miss candidate's bank before the choice among candidates, and selects the CAS winner's row after the flops from registered open rows, all in logarithmic depth. The two attempts of this rewrite took the unit from -270.6 ps to -66.5 ps and then to +0.2 ps. The worst path runs from the entry of the previous CAS on `il_sch_issue` (after its quarter-period input delay) through the miss trees to `sch_il_pre_win`. The cell budget needs an architectural change. At the layout size (READ_DEPTH and WRITE_DEPTH 12) the unit now has 42,152 cells, past the 40,000 of one layout run, because the registered open rows do not shrink with the depth. qs_issue_loop and the whole controller (`make synth UNIT=qs_ddrc`) were not synthesized again with the new row select on `sch_il_cas_win`.
+- CI on two cores: a scheduling model of `make ci` on two cores, built from measured CPU times of its parts and the Makefile's order and job counts, gives about 135 minutes against the 120 that .ci/run has (164 minutes for the tree before the per-file stimulus levels of the unit builds, the mutant error limit and the mutant job count). The .ci/run of this tree took 14,887 s of CPU on 8 cores, about 124 minutes if divided by two. The top-level coverage build and runs take about 10,500 s of that. Nothing was moved out of CI, and no run on two cores was made (doc/verification.rst, Continuous integration).
+- qs_scheduler: 174,517 cells against 100,000 (`make synth UNIT=qs_scheduler`), with a WNS before placement of +28.0 ps, which meets the clock but will not survive placement. Stage one is written in logarithmic depth (thermometer levels, a two-digit match, one select per level of the index tree, balanced ORs from one shared function, each miss candidate's bank looked up before the choice, and the CAS winner's row selected after the flops). The worst path runs from the entry of the previous CAS on `il_sch_issue` (after its quarter-period input delay) through the miss trees to `sch_il_pre_win`. The cell budget needs an architectural change. The layout size is now READ_DEPTH and WRITE_DEPTH 8 (35,263 cells before the shared OR function), and no layout of it has run.
 - The share buckets pay bursts, turnaround cycles and RFM time, and ACT_COST reaches only the hammer buckets, so the DRAM time that a port's ACTs cost lowers the total that all ports divide by weight. While one port hammers two rows per bank group the others keep at least 94% of their bandwidth (qos_hammer_share), but a port whose requests each need an ACT pays the same share price per burst as a port that streams row hits. The new-row table of the refresh unit (`qs_rh_row_bill`), which the earlier bill read, is still built and is read by nothing. The hammer bucket has no margin at the reset HAMMER_REFILL for a port that takes more than one line per cycle of random traffic (doc/design_review.rst, K3), which qos_rand_rw_one_port shows (see the failing tests above).
 - The idle read overhead counted from the RTL is 13 cycles against the planned 12 (doc/design.rst, Latencies).
 
 Layout and gate-level sign-off is incomplete:
 
-- qs_init_power and qs_regs have passed layout under the checks at both corners. qs_timing_engine and qs_issue_loop (at BUILT_BG 4) met every check after global routing, but their detailed routes need more than the 13 GB that they could take on the machine. A layout of qs_ras (at RECORD_DEVS 3) was stopped in detailed routing after 102 minutes, when a simulator build beside it left less than 1.5 GB free, which does not count as an attempt. qs_qos_admit, qs_host_port, qs_ecc_dec, qs_cmd_queue, qs_ras, qs_read_return (at BANK_ENTRIES 32), qs_scheduler (at READ_DEPTH and WRITE_DEPTH 12), qs_refresh_rh (at HAMMER_BANKS 16) and qs_phy_if (at WR_DEPTH and TAG_DEPTH 16, DATA_DEVS 5) have no layout under them. One layout at a time takes 13 to 102 minutes and 3 to more than 13 GB.
-- The whole controller's netlist has not been simulated: neither its gate-level reset check nor a top-level test has run on it (`make gate`). Its Icarus compile fits in 6 GB with the inline cells but did not finish within 12.5 minutes.
+- qs_init_power and qs_ecc_dec have passed layout under the checks at both corners on the present sources. qs_regs passed on its sources before the refresh service check and the RFM bill sums and has not been laid out since. qs_phy_if (at WR_DEPTH and TAG_DEPTH 16, DATA_DEVS 5) failed its first attempt in global routing with an overflow of 45 after 15,292 hold buffers. qs_timing_engine and qs_issue_loop (at BUILT_BG 4) met every check after global routing, but their detailed routes need more than the 13 GB that they could take on the machine. Layouts of qs_ras (at RECORD_DEVS 3) were stopped twice to free the machine, neither an attempt. qs_qos_admit, qs_host_port, qs_cmd_queue, qs_ras, qs_read_return (at BANK_ENTRIES 32), qs_scheduler (at READ_DEPTH and WRITE_DEPTH 8), qs_refresh_rh (at HAMMER_BANKS 16, not synthesized again since the RFM bill split) and qs_phy_if have no passing layout under them. One layout at a time takes 13 to 102 minutes and 1.4 to more than 13 GB.
+- The gate-level reset check and smoke test passed on the netlist of the sources before this tree's billing, refresh-check and scheduler changes, run by hand with the commands of `make gate`, because the `make synth UNIT=qs_ddrc` behind it stopped in OpenSTA without a timing report. The netlist of this tree has not been synthesized as a whole, timed or simulated.
 
 Weaknesses found and left:
+
+- A requester that finds row-tracker estimates raised by others' ACTs can make a bank's tracker ask for an RFM with few ACTs of its own and pay only its part of the counts, so a hammer that inherits estimates is billed little (doc/design_review.rst, Review of the proportional RFM bill, P2). The rule of the earlier whole bill had the same fault. A per-entry source in the tracker RAM would close it and is not built.
+- The RFM bill split and the refresh allowances added about 27,000 cells to qs_refresh_rh (86,958 against 59,714), most of them in the 320 per-bank, per-source aging subtractors. In qos_byte_loops port 2 receives 0.145 to 0.147 against at most 0.150.
+- At the shortest accepted tREFI2 of refresh_refsb_short_trefi the worst refresh credit reached POSTPONE_MAX exactly on seeds 2 and 3, so the condition leaves no margin there. The tests whose stress sets the condition refused (refresh_urgent_act, maintenance_pairs, b2b_streams_ccd_equal, b2b_streams_ccd_l8, pwr_sr_postponed, pwr_srx_refresh_due, evt_refab_count and ref_streak_refsb) now run at the shortest accepted intervals of their sets and see fewer refreshes than before.
 
 - TIMING4.tRTRS above 8 nCK is refused at start (STATUS cause bit 16). With such a value a rank that issues a CAS at least every second cycle would keep the other rank's soon bits clear, so an escalated read of the other rank would wait until the stream paused, which nothing bounds in the REFsb mode (doc/design_review.rst, T1). The wait is not bounded in the design.
 - When one subchannel never finishes power-up and the other does, a clear of CTRL.START is refused and QUIESCENT never reads 1, so only rst_n stops the controller (doc/design_review.rst, V4).
@@ -189,7 +196,7 @@ Weaknesses found and left:
 - A port counts as wanting more than it receives when its AXI transfers wait without an admission in more than one cycle in nine, which the AXI valid and ready bits measure. A host-port flag for a full reorder or write buffer would tell these waits from handshake latency exactly, and it does not exist.
 - A stop of a running controller now needs HOLD and QUIESCENT, so a stop with rows open on a powered-down rank can no longer be made, and pwr_restart_in_states no longer covers it.
 - The reference model holds at most 20,000 states of one line. Partial writes that keep overlapping one another with no read between them can approach that limit (2,668 states were seen with rare reads), although the random tests stay below 130.
-- The two-core time of .ci/run is an estimate formed from CPU times measured on a loaded machine, not a measurement (see CI above).
+- The two-core time of .ci/run is a model over CPU times measured on a loaded machine, not a measurement (see CI above).
 - The C++ files of the top-level testbench's test tasks take over an hour to compile at -O1 on this machine, so the top-level builds compile those files at -O0 and the rest of the model at -O1.
 - qos_hammer_isolation judges the hammering port's progress through its probe writes, whose B marks admission. Its reads are reported and not judged, because the specification bounds admission and not the time the scheduler takes to serve an admitted request.
 - Age order within one priority tier of stage one is a descending rotation from the entry last served in the bank group, not exact age. Escalated entries go first, which bounds every wait.
