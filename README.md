@@ -95,7 +95,7 @@ Top-level figures come from `make test-top` and `make regress`, on seed 1 unless
 | Idle read latency of a high-class port from ARVALID, median | reported | 31 cycles in the 2x REFsb mode and 32 in the REFab mode | `make test-top`, qos_hi_latency |
 | High-priority 99th-percentile read latency from ARVALID, other ports saturating with 1 KB reads, performance timing set, 2x REFsb | at most three times idle (93 cycles) | 76, 82 and 91 cycles on seeds 1 to 3 against an idle median of 31 | `make test-top` and `make regress`, qos_hi_latency |
 | The same in REFab mode | reported | 64, 64 and 61 cycles on seeds 1 to 3 against an idle median of 32 | `make test-top`, qos_hi_latency |
-| High-priority 99th-percentile read latency from the AR handshake, other ports saturating with random single-line reads, reset timing set, 2x REFsb | at most three times idle (93 cycles) | 107, 116 and 128 cycles on seeds 1 to 3 against an idle median of 31, missed. Of the 25 reads above 93 cycles, 23 met a REFsb, REFab or RFM on their subchannel between 60 cycles before the AR and the R | `make test-top` and `make regress`, qos_hi_latency_p99 |
+| High-priority 99th-percentile read latency from the AR handshake, other ports saturating with random single-line reads, reset timing set, 2x REFsb | at most three times idle (93 cycles) | 123 cycles on seed 1 against an idle median of 31, missed, with all 7 reads above 93 cycles meeting a REFsb, REFab or RFM on their subchannel between 60 cycles before the AR and the R (107, 116 and 128 on seeds 1 to 3 before the proportional RFM bill, seeds 2 and 3 not run since) | `make test-top` and `make regress`, qos_hi_latency_p99 |
 | Two reads to two rows of one bank with tRCD 27, tRP 28, tRAS 28 to 31 and tRC 74 nCK, in every page policy | both answered within the escalation bound (332 cycles in the test) | at most 63 cycles, 2 ACTs and 1 PRE per pair | `make test-top`, sched_row_conflict |
 | Row hits per ACT while a read to another row of the bank waits, open page policy, HIT_CAP 6, 12 and 5 | at most HIT_CAP | at most 6, 12 and 5 | `make test-top`, sched_hit_cap_open |
 | Event counters against the commands on the DFI over self-refresh exits and stops | equal | equal after each of 3 exits and 8 stops on seed 1 | `make test-top`, evt_refab_count |
@@ -163,7 +163,7 @@ Whole design, `make synth UNIT=qs_ddrc` (bottom-up: each unit and parameter set 
 
 Failing top-level tests (dv/tests/known_failures.txt names the check and the seeds of each):
 
-- qos_hi_latency_p99: with the reset timing set, the 2x REFsb mode and three ports saturating with random single-line reads of their own rows, the high-class p99 from the AR handshake is 107, 116 and 128 cycles on seeds 1 to 3 against 93 (three times the idle median of 31). Of the 25 reads above 93 cycles, 23 met a REFsb, REFab or RFM on their subchannel between 60 cycles before their AR and their R. The two others have not been traced. qos_hi_latency, which loads the other ports with 1 KB reads on the performance timing set, meets the same target (76, 82 and 91 cycles).
+- qos_hi_latency_p99: with the reset timing set, the 2x REFsb mode and three ports saturating with random single-line reads of their own rows, the high-class p99 from the AR handshake is 123 cycles on seed 1 against 93 (three times the idle median of 31), and each of the 7 reads above 93 cycles met a REFsb, REFab or RFM on its subchannel between 60 cycles before its AR and its R. Before the proportional RFM bill it was 107, 116 and 128 on seeds 1 to 3. qos_hi_latency, which loads the other ports with 1 KB reads on the performance timing set, meets the same target (76, 82 and 91 cycles).
 - With a 1-bit AXI ID (`make VERILATOR="verilator -GID_W=1"`, outside CI, on a tree before the proportional RFM bill and the last scheduler and test changes, not run again): qos_byte_loops gives 0.408, 0.427 and 0.362 for port 0 on seeds 1 to 3, qos_hi_latency_p99 126, 135 and 121 cycles against 93, and qos_share_mix_own misses on seed 3 (port 2 at 0.1323 and port 3 at 0.1319 against at most 0.13125) and passes on seeds 1 and 2.
 - b2b_streams_ccd_l8: no data or timing error, but the test's own threshold of 200 same-group read pairs at tCCD_L of 8 nCK is not reached on seeds 1 to 5, because one bank group seldom takes RDs in two cycles in a row, which the rule allows.
 
