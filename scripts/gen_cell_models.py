@@ -389,12 +389,7 @@ class Cell:
         ]))
 
     def module(self):
-        ports = self.outputs + self.inputs
-        lines = [f"module {self.name} ({', '.join(ports)});"]
-        if self.outputs:
-            lines.append(f"  output {', '.join(self.outputs)};")
-        if self.inputs:
-            lines.append(f"  input {', '.join(self.inputs)};")
+        lines = module_header(self)
         if self.state:
             lines.append(f"  reg {', '.join(self.state)};")
         lines += self.blocks
@@ -563,15 +558,20 @@ def flatten(netlists, cells, output, instances=False):
     return count
 
 
-def wrapped(cell):
-    """A module holding the inline form of the cell on its own ports."""
-    ports = cell.outputs + cell.inputs
-    lines = [f"module {cell.name} ({', '.join(ports)});"]
+def module_header(cell):
+    """The module line and port declarations of a cell."""
+    lines = [f"module {cell.name} ({', '.join(cell.outputs + cell.inputs)});"]
     if cell.outputs:
         lines.append(f"  output {', '.join(cell.outputs)};")
     if cell.inputs:
         lines.append(f"  input {', '.join(cell.inputs)};")
-    lines += inline(cell, 0, {pin: pin for pin in ports})
+    return lines
+
+
+def wrapped(cell):
+    """A module holding the inline form of the cell on its own ports."""
+    lines = module_header(cell)
+    lines += inline(cell, 0, {pin: pin for pin in cell.outputs + cell.inputs})
     lines.append("endmodule")
     return '\n'.join(lines)
 
