@@ -38,8 +38,9 @@ mkdir -p "$ivl_base"
 ln -s "$ivl_home"/* "$ivl_base"/
 rm "$ivl_base/vvp.conf"
 grep -v '^functor:nodangle$' "$ivl_home/vvp.conf" > "$ivl_base/vvp.conf"
+iverilog_cmd=(iverilog -B "$ivl_base" -g2012)
 compile() {
-  iverilog -B "$ivl_base" -g2012 "$@"
+  "${iverilog_cmd[@]}" "$@"
 }
 
 netlist() {
@@ -110,7 +111,7 @@ wait_for_memory() {
 for bench in ${GATE_BENCHES:-reset smoke}; do
   wait_for_memory
   if ! (ulimit -v $limit_kb; /usr/bin/time -f '%e %M' -o "$build/gate/${bench}_build.time" \
-    iverilog -B "$ivl_base" -g2012 -I dv/gate -o "$build/gate/$bench.vvp" -s "tb_gate_$bench" rtl/pkg/qs_pkg.sv \
+    "${iverilog_cmd[@]}" -I dv/gate -o "$build/gate/$bench.vvp" -s "tb_gate_$bench" rtl/pkg/qs_pkg.sv \
     "$ddrc_netlist" dv/gate/fakeregfile_64x64.v "dv/gate/tb_gate_$bench.sv") > "$build/gate/${bench}_build.log" 2>&1; then
     tail -n 20 "$build/gate/${bench}_build.log"
     echo "FAIL gate $bench: netlist did not compile"
