@@ -73,8 +73,41 @@ set clock_pin [get_pins -of_objects $launch_cell -filter "is_clock"]
 set_assigned_delay -cell -max -from $clock_pin -to $launch_pin $qs_reset_launch_max
 set_assigned_delay -cell -min -from $clock_pin -to $launch_pin $qs_reset_launch_min
 set reset_loads [leaf_pins $reset_net input]
-set_assigned_delay -net -max -from $root -to $reset_loads $qs_reset_tree
-set_assigned_delay -net -min -from $root -to $reset_loads 0
+
+# set_assigned_delay -net searches all of the driver's edges once for every load, which is
+# quadratic in the loads and did not finish on the reset net of the whole controller. The same
+# arc delays are set here in one pass over the driver's edges.
+proc assign_net_delay { driver loads min_max delay } {
+  set wanted [dict create]
+  foreach load $loads {
+    foreach vertex [$load vertices] {
+      dict set wanted $vertex 1
+    }
+  }
+  set scene [sta::cmd_scene]
+  set value [sta::time_ui_sta $delay]
+  set found [dict create]
+  foreach vertex [$driver vertices] {
+    set edges [$vertex out_edge_iterator]
+    while { [$edges has_next] } {
+      set edge [$edges next]
+      set to [$edge to]
+      if { [dict exists $wanted $to] && ![sta::timing_role_is_check [$edge role]] } {
+        foreach arc [$edge timing_arcs] {
+          sta::set_arc_delay $edge $arc $scene $min_max $value
+        }
+        dict set found $to 1
+      }
+    }
+    $edges finish
+  }
+  if { [dict size $found] != [dict size $wanted] } {
+    puts stderr "ddrc_timing: [expr {[dict size $wanted] - [dict size $found]}] reset loads have no arc from the driver"
+    exit 1
+  }
+}
+assign_net_delay $root $reset_loads max $qs_reset_tree
+assign_net_delay $root $reset_loads min 0
 set_assigned_transition 0 $root
 puts [format "ddrc_timing: reset from %s through %s to %d pins" [get_full_name $launch_cell] \
   [get_full_name $root] [llength $reset_loads]]

@@ -41,27 +41,67 @@ if [[ $stage == synth && $unit == qs_ddrc ]]; then
   mkdir -p "$top"
   summary=$top/units.txt
   : > "$summary"
+  # longest first, so that parallel runs end close together
   units=(
-    "qs_init_power SC_ID 0" "qs_init_power SC_ID 1" qs_regs qs_qos_admit
-    "qs_host_port PORT_ID 0" "qs_host_port PORT_ID 1" "qs_host_port PORT_ID 2" "qs_host_port PORT_ID 3"
-    "qs_read_return PORT_ID 0" "qs_read_return PORT_ID 1" "qs_read_return PORT_ID 2"
-    "qs_read_return PORT_ID 3" qs_issue_loop qs_refresh_rh qs_phy_if qs_ras qs_ecc qs_cmd_queue
-    qs_scheduler
+    qs_scheduler qs_cmd_queue qs_issue_loop qs_ecc "qs_read_return PORT_ID 3" "qs_read_return PORT_ID 1"
+    "qs_read_return PORT_ID 2" "qs_read_return PORT_ID 0" qs_refresh_rh qs_ras qs_qos_admit qs_phy_if
+    "qs_host_port PORT_ID 0" "qs_host_port PORT_ID 2" "qs_host_port PORT_ID 3" qs_regs
+    "qs_host_port PORT_ID 1" "qs_init_power SC_ID 1" "qs_init_power SC_ID 0"
   )
+  # SYNTH_JOBS unit runs at once, but the full-size scheduler takes the memory of several
+  # other units, so it runs with none beside it
+  parallel=${SYNTH_JOBS:-1}
+  alone=qs_scheduler
+  unit_dir() {
+    local dir=$build/$1
+    [[ -z $2 ]] || dir=$dir$(printf '__%s_%s' $2)
+    echo "$dir"
+  }
+  declare -A origin
+  for entry in "${units[@]}"; do
+    read -r name params <<< "$entry"
+    dir=$(unit_dir "$name" "$params")
+    rm -f "$dir.status"
+    if [[ -f $dir/sources.sha256 && -f $dir/synth_timing.rpt &&
+      $(cat "$dir/sources.sha256") == $(source_hash "$name" "$params") ]]; then
+      origin[$dir]=reused
+      continue
+    fi
+    origin[$dir]=built
+    mkdir -p "$dir"
+    limit=$parallel
+    [[ $name != "$alone" ]] || limit=1
+    while (($(jobs -rp | wc -l) >= limit)); do
+      wait -n || true
+    done
+    (
+      status=0
+      UNIT_PARAMS=$params /usr/bin/time -f '%e %M' -o "$dir.time" "$root/syn/run_flow.sh" synth "$build" "$name" \
+        > "$dir.log" 2>&1 || status=$?
+      echo $status > "$dir.status"
+    ) &
+    if [[ $name == "$alone" ]]; then
+      wait
+    fi
+  done
+  wait
+
+  failed=0
+  for entry in "${units[@]}"; do
+    read -r name params <<< "$entry"
+    dir=$(unit_dir "$name" "$params")
+    if [[ ${origin[$dir]} == built && $(cat "$dir.status" 2> /dev/null) != 0 ]]; then
+      tail -n 20 "$dir.log"
+      echo "SYNTH qs_ddrc failed: $name $params"
+      failed=1
+    fi
+  done
+  ((failed == 0)) || exit 1
+
   links=()
   for entry in "${units[@]}"; do
     read -r name params <<< "$entry"
-    dir=$build/$name
-    [[ -z $params ]] || dir=$dir$(printf '__%s_%s' $params)
-    if [[ -f $dir/sources.sha256 && -f $dir/synth_timing.rpt &&
-      $(cat "$dir/sources.sha256") == $(source_hash "$name" "$params") ]]; then
-      how=reused
-    else
-      how=built
-      mkdir -p "$dir"
-      UNIT_PARAMS=$params /usr/bin/time -f '%e %M' -o "$dir.time" "$root/syn/run_flow.sh" synth "$build" "$name" \
-        > "$dir.log" 2>&1 || { tail -n 20 "$dir.log"; echo "SYNTH qs_ddrc failed: $name $params"; exit 1; }
-    fi
+    dir=$(unit_dir "$name" "$params")
     # run time and peak memory of the flow's synthesis steps, from their own logs
     read -r seconds peak_kb < <(awk '/^Elapsed time:/ {
         elapsed = $3; sub(/\[.*$/, "", elapsed)
@@ -70,7 +110,7 @@ if [[ $stage == synth && $unit == qs_ddrc ]]; then
         total += t; kb = $NF; sub(/KB\.$/, "", kb); if (kb + 0 > peak) peak = kb + 0 }
       END { printf "%d %d\n", total, peak }' "$dir"/logs/asap7/"$name"/base/1_*.log)
     line=$(grep '^SYNTH ' "$dir/synth_timing.rpt")
-    echo "UNIT $(basename "$dir") $how ${line#SYNTH $name } seconds $seconds peak_mb $((peak_kb / 1024))" |
+    echo "UNIT $(basename "$dir") ${origin[$dir]} ${line#SYNTH $name } seconds $seconds peak_mb $((peak_kb / 1024))" |
       tee -a "$summary"
     netlist=$dir/results/asap7/$name/base/1_2_yosys.v
     if [[ $params == *_ID* ]]; then
