@@ -188,44 +188,16 @@ Whole controller
    RESET qs_ddrc pins <loads> recovery_ps <slack> removal_ps <slack>
    SYNTH qs_ddrc cells <cells> wns_ps <slack> tns_ps <total>
 
-A unit netlist whose ``sources.sha256`` matches is reused, and ``syn/qs_ddrc/units.txt`` lists every unit netlist with its figures, run time and peak memory.
+A unit netlist whose ``sources.sha256`` matches is reused, and ``syn/qs_ddrc/units.txt`` lists every unit netlist with its figures, run time and peak memory. ``SYNTH_JOBS`` sets how many unit runs go at once (1 by default), and every unit run is the same as with one job. The units start longest first, and the full-size ``qs_scheduler`` always runs with no other unit beside it. A failed unit is reported once every unit run has ended.
 
 The synchronizer's last flop and its net get the reset launch and tree budget, as a unit's ``rst_n`` does, because the one unbuffered net before placement would give a delay that says nothing about the design. ``SYNTH`` covers every path, ``DATA`` excludes the paths from the synchronizer, and ``RESET`` gives the pins that the reset reaches and their worst recovery and removal slack, at WC only.
+
+The tree budget is set on the arcs of the reset net by walking the driver's edges once. ``set_assigned_delay -net`` is not used there, because it searches every edge of the driver for each load in Tcl, so its time grows with the square of the loads. On generated netlists of the synchronizer and one reset net (not kept in the tree), the command took 4 s for 1000 loads, 18 s for 2000 and 92 s for 4000, which comes to about 7.5 hours for the 68,160 loads of the controller. The one-pass form gave the same summary lines on those netlists and the same path report at 4000 loads, and without either form the recovery slack grew by the 1000 ps of the tree. It fails the run when a load has no arc from the driver.
 
 Results of the whole controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The one complete ``make synth UNIT=qs_ddrc`` ran in an empty build folder, beside other jobs, on the sources before the ``BUILT_BG`` parameter of ``qs_issue_loop`` and before the reset budget, when the units' ``rst_n`` was a false path. A step's run time sums the flow's canonicalization, synthesis and database steps, and its peak memory is that of the largest.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Result
-     - Run time (s)
-     - Peak memory (MB)
-   * - the 19 unit netlists, one after another
-     - 964,201 cells in the distinct netlists
-     - 3133
-     - 1713 (``qs_cmd_queue``)
-   * - top level with the units as black boxes
-     - 9172 cells of glue
-     - 16
-     - 177
-   * - OpenSTA on the linked netlists, WC
-     - 1,547,807 cells, WNS -373,673.5 ps, TNS -19,034,840,242.6 ps
-     - 134 for both timings
-     - 4736
-   * - the same without paths from the reset synchronizer
-     - WNS -304.3 ps, TNS -176,020.2 ps
-     - included above
-     - 4736
-
-The run took 3580 s of wall time, 952 s of it in ``qs_cmd_queue``, and its cell count counts the six subchannel units twice.
-
-The worst endpoints of the full timing are asynchronous pins of ``qs_host_port`` and the ``pready`` output, reached through the unbuffered reset net. Without them the worst paths lie inside ``qs_scheduler``, from ``cas_phase_q`` to ``sch_il_cas_win[422]`` (-304.3 ps) and to ``sch_il_pre_win[71]`` (-295.5 ps), and no phase flop reaches the leaves or records of the present scheduler. No failing path between units was found, but the report was read only as far as the scheduler's endpoints. The whole design has no budget of its own and misses the clock because ``qs_scheduler`` does.
-
-A second ``make synth UNIT=qs_ddrc``, on the sources of commit bcb0104 with the reset budget, ran in an empty build folder beside other jobs, at a load average of about 24 on 8 cores. Its unit netlists are below, with TNS 0.0 ps for each. The figures do not cover later changes to ``qs_regs``, ``qs_refresh_rh`` with ``qs_rh_bill``, ``qs_qos_admit`` with ``qs_qos_bucket`` and ``qs_scheduler``.
+``make synth UNIT=qs_ddrc SYNTH_JOBS=3`` ran on the sources of commit 4818e25 in an empty build folder, beside other jobs at a load average of 12 to 15 on 8 cores. Every unit netlist has a TNS of 0.0 ps. A unit's run time sums the flow's canonicalization, synthesis and database steps, and its peak memory is that of the largest.
 
 .. list-table::
    :header-rows: 1
@@ -235,100 +207,135 @@ A second ``make synth UNIT=qs_ddrc``, on the sources of commit bcb0104 with the 
      - WNS (ps)
      - Run time (s)
      - Peak memory (MB)
-   * - qs_init_power (``SC_ID`` 0)
-     - 2920
-     - 1134.8
-     - 20
-     - 290
-   * - qs_init_power (``SC_ID`` 1)
-     - 2920
-     - 1134.8
-     - 27
-     - 290
-   * - qs_regs
-     - 17,503
-     - 930.6
-     - 95
-     - 324
-   * - qs_qos_admit
-     - 22,786
-     - 243.5
-     - 234
-     - 336
-   * - qs_host_port (``PORT_ID`` 0)
-     - 25,423
-     - 1389.3
-     - 115
-     - 348
-   * - qs_host_port (``PORT_ID`` 1)
-     - 25,409
-     - 1360.6
-     - 87
-     - 348
-   * - qs_host_port (``PORT_ID`` 2)
-     - 25,409
-     - 1360.6
-     - 113
-     - 348
-   * - qs_host_port (``PORT_ID`` 3)
-     - 25,412
-     - 1354.9
-     - 106
-     - 348
+   * - qs_scheduler
+     - 175,156
+     - 6.0
+     - 683
+     - 1095
+   * - qs_cmd_queue
+     - 152,972
+     - 725.0
+     - 1862
+     - 1696
+   * - qs_issue_loop
+     - 53,511
+     - 901.1
+     - 1014
+     - 951
+   * - qs_ecc
+     - 111,572
+     - 1309.0
+     - 611
+     - 546
    * - qs_read_return (``PORT_ID`` 0)
      - 44,700
      - 703.1
-     - 302
-     - 391
+     - 176
+     - 392
    * - qs_read_return (``PORT_ID`` 1)
      - 45,536
      - 1018.1
-     - 336
+     - 251
      - 394
    * - qs_read_return (``PORT_ID`` 2)
      - 45,536
      - 1018.1
-     - 333
-     - 394
+     - 210
+     - 393
    * - qs_read_return (``PORT_ID`` 3)
      - 45,517
      - 726.8
-     - 517
-     - 394
-   * - qs_issue_loop
-     - 52,455
-     - 898.6
-     - 863
-     - 953
+     - 194
+     - 393
    * - qs_refresh_rh
-     - 59,714
-     - 577.7
-     - 328
-     - 423
-   * - qs_phy_if
-     - 65,879
-     - 1376.9
-     - 204
-     - 440
+     - 86,844
+     - 658.0
+     - 446
+     - 531
    * - qs_ras
      - 74,635
      - 380.5
-     - 253
+     - 192
      - 472
-   * - qs_ecc
-     - 111,572
-     - 1309.0
-     - 491
-     - 547
-   * - qs_cmd_queue
-     - 152,972
-     - 725.0
-     - 1342
-     - 1684
+   * - qs_qos_admit
+     - 22,946
+     - 243.5
+     - 135
+     - 336
+   * - qs_phy_if
+     - 65,879
+     - 1376.9
+     - 191
+     - 441
+   * - qs_host_port (``PORT_ID`` 0)
+     - 25,423
+     - 1389.3
+     - 63
+     - 348
+   * - qs_host_port (``PORT_ID`` 1)
+     - 25,409
+     - 1360.6
+     - 76
+     - 349
+   * - qs_host_port (``PORT_ID`` 2)
+     - 25,409
+     - 1360.6
+     - 80
+     - 348
+   * - qs_host_port (``PORT_ID`` 3)
+     - 25,412
+     - 1354.9
+     - 75
+     - 348
+   * - qs_regs
+     - 18,268
+     - 930.6
+     - 96
+     - 326
+   * - qs_init_power (``SC_ID`` 0)
+     - 2920
+     - 1134.8
+     - 21
+     - 290
+   * - qs_init_power (``SC_ID`` 1)
+     - 2920
+     - 1134.8
+     - 26
+     - 290
 
-The 19 unit netlists hold 1,022,865 cells. Their synthesis steps took 6545 s and at most 1684 MB (``qs_cmd_queue``), and the runs 7272 s of wall time. The top level with the units as black boxes gave 9293 cells of glue in 27 s and 213 MB. OpenSTA on the linked netlists was stopped after 13 minutes of wall time (12 min 55 s of CPU time) at 3.7 GB, before it had printed a result, against 134 s for the first run. This run therefore has no ``SYNTH``, ``DATA`` or ``RESET`` line, and the cause of the longer timing was not looked into.
+.. list-table::
+   :header-rows: 1
 
-Not run: the timing of the second run, and therefore any ``RESET`` line for the whole design, the hold check at BC on the whole design, and a flat synthesis. The reset budget was tried on a hand-written netlist of the synchronizer and two units, where the recovery paths arrived at 1131.5 ps. The one flat attempt was killed for memory in Yosys's generic passes after 1 h 38 min.
+   * - Step
+     - Result
+     - Run time (s)
+     - Peak memory (MB)
+   * - the 19 unit netlists, three at a time
+     - 1,050,565 cells in the distinct netlists
+     - 6402
+     - 1696 (``qs_cmd_queue``)
+   * - top level with the units as black boxes
+     - 9293 cells of glue
+     - 22
+     - 211
+   * - OpenSTA on the linked netlists, WC
+     - 1,705,767 cells, WNS 392.9 ps, TNS 0.0 ps
+     - 206 for both timings
+     - 5361
+   * - the same without paths from the reset synchronizer
+     - WNS 392.9 ps, TNS 0.0 ps
+     - included above
+     - 5361
+   * - recovery and removal of the synchronized reset
+     - 68,160 pins, recovery 1659.0 ps, removal 1.5 ps
+     - included above
+     - 5361
+
+The run took 3175 s of wall time. The unit netlists took 2938 s of it, 864 s for ``qs_scheduler`` alone and 2074 s for the other 18, of which ``qs_cmd_queue`` ran for 1903 s. The cell count of the timing counts the six subchannel units twice.
+
+The worst path, with 392.9 ps of slack in each subchannel, starts at the rank state of ``qs_init_power`` (``g_rank[1].u_rank/state_q[0]``), leaves the unit 444 ps after the clock, inside the port budget of 694.5 ps, and ends in the miss trees of ``qs_scheduler`` at ``sch_il_pre_win[51]``. Every recovery path arrives at 1131.5 ps, the launch and tree budget. As for a single unit, the removal slack with ideal clocks measures the budget alone and is not judged.
+
+Not run: the hold check at BC on the whole design, and a flat synthesis. The one flat attempt, on earlier sources, was killed for memory in Yosys's generic passes after 1 h 38 min.
 
 Layout
 ------
@@ -645,7 +652,7 @@ The unit netlists are synthesized when they are missing. The controller checks t
 Gate-level results
 ------------------
 
-``make gate`` with UDPs and cell modules, in a build folder of its own, gives:
+``make gate BUILD=<build folder> GATE_MEM_GB=7`` with UDPs and cell modules, on the sources of commit 4818e25 and the linked netlists of the ``make synth UNIT=qs_ddrc`` under Results of the whole controller, in the same build folder, gives:
 
 .. list-table::
    :header-rows: 1
@@ -660,13 +667,13 @@ Gate-level results
      - ``qs_init_power``, 2920 cells
      - pass, every output known for the 413 sampled cycles, 16 of them in reset
    * - ``tb_gate_reset``
-     - ``qs_ddrc`` of commit bcb0104, 1,031,961 cell instances
-     - pass, every control output known for the 413 sampled cycles, 16 of them in reset. Compile 73 s and 5.7 GB, run 131 s and 2.5 GB
+     - ``qs_ddrc``, 1,059,661 cell instances
+     - pass, every control output known for the 413 sampled cycles, 16 of them in reset. Compile 96 s and 6.0 GB, run 168 s and 2.6 GB
    * - ``tb_gate_smoke``
      - the same
-     - pass, INIT_DONE 817 cycles after START, the four lines in the DRAM models by cycle 994, every read-back correct, over in 1088 cycles. Compile 75 s and 5.7 GB, run 251 s and 2.5 GB
+     - pass, INIT_DONE 817 cycles after START, the four lines in the DRAM models by cycle 994, every read-back correct, over in 1088 cycles. Compile 82 s and 6.0 GB, run 320 s and 2.6 GB
 
-The linked netlists of the second ``make synth UNIT=qs_ddrc`` (commit bcb0104) were flattened with the command of ``scripts/gate_sim.sh`` into 1,031,961 cell instances (98 MB of Verilog) in 27 s. That synthesis did not give its ``SYNTH`` line (its OpenSTA step was stopped, above), so the script, which requires the timing report, was not run on it as a whole. Its compile and simulation commands were run by hand on the flattened netlist, with the same ``iverilog`` options, ``-B`` folder, memory limit of 9 GB and a time-out of 3600 s (reset) and 5400 s (smoke). The netlist is that of the tree at commit bcb0104, so the later changes to ``qs_regs``, ``qs_refresh_rh``, ``qs_qos_admit`` and ``qs_scheduler`` have not been simulated at gate level.
+The flattened netlist (101 MB of Verilog) writes each module once, so its 1,059,661 cell instances count the six subchannel units once and leave out the macros. Each controller check waited until 9 GB were free (``GATE_RESERVE_GB=2``) and ran beside other jobs, and both compiles peaked at 6.0 GB against the limit of 7 GB. Not run: a simulation with timing annotation.
 
 The one attempt with the cells inline, on netlists of the sources before the registered hit cap of ``qs_scheduler``, failed (``GATE_BENCHES=reset GATE_MEM_GB=10``). The 972,310 cell instances of the unit netlists became 1,546,025 cells, because the subchannel units are instantiated twice. The compile peaked at 5.93 GB within three minutes, spent more than nine further minutes of CPU time in ``nodangle`` and was stopped after 12.5 minutes. The trials below found that cause and a second one, and they are the reason for the UDPs, the cell modules and the dropped functor.
 

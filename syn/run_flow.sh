@@ -48,8 +48,7 @@ if [[ $stage == synth && $unit == qs_ddrc ]]; then
     "qs_host_port PORT_ID 0" "qs_host_port PORT_ID 2" "qs_host_port PORT_ID 3" qs_regs
     "qs_host_port PORT_ID 1" "qs_init_power SC_ID 1" "qs_init_power SC_ID 0"
   )
-  # SYNTH_JOBS unit runs at once, but the full-size scheduler takes the memory of several
-  # other units, so it runs with none beside it
+  # SYNTH_JOBS unit runs at once, except the full-size scheduler, which runs alone
   parallel=${SYNTH_JOBS:-1}
   alone=qs_scheduler
   unit_dir() {
