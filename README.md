@@ -160,9 +160,9 @@ Layout at 2778 ps, `make pnr`, each unit from the same config and SDC. After clo
 
 The layouts under the earlier checks, with rst_n as a false path, setup judged at WC only and hold and skew at BC only, are kept in the Synthesis document (Layout results). qs_host_port failed hold by 9.9 ps after detailed routing, before hold was repaired to a margin of 20 ps.
 
-Gate level, `make gate`: the synthesized qs_ecc_enc netlist matches galois on all 256 codewords, and the qs_init_power netlist, started from unknown state in Icarus, keeps every output known through a 16-cycle reset and 400 cycles after it. The whole controller's netlist, linked from the unit netlists of the second `make synth UNIT=qs_ddrc` on the sources before this tree's billing, refresh-check and scheduler changes (1,031,961 cell instances), passes the reset check (every control output known through a 16-cycle reset from unknown state and 397 cycles after it) and the smoke test (initialization, then a write and a read-back on every port, all correct), each compiled in about 75 s and 5.7 GB with the combinational cells as UDPs, the flops as cell modules and Icarus's `nodangle` functor dropped. Those two runs used the script's commands by hand, because that synthesis gave no timing report (below), which the script requires. The netlist of this tree has not been simulated.
+Whole design, `make synth UNIT=qs_ddrc SYNTH_JOBS=3` on the sources of commit 4818e25 (bottom-up: each unit and parameter set synthesized once, three at a time with the full-size qs_scheduler alone, the glue with the units as black boxes, then the linked netlists timed in OpenSTA at WC): 1,705,767 cells, WNS +392.9 ps and TNS 0 on data paths, reset recovery slack +1659.0 ps over 68,160 reset pins, every unit netlist at TNS 0 and the worst unit qs_scheduler at +6.0 ps. The worst path runs from a rank state flop of qs_init_power, leaves that unit within its budget and ends at `sch_il_pre_win` of qs_scheduler. The run took 3175 s of wall time, 49 minutes of it in the unit syntheses, with a peak of 5.4 GB in OpenSTA. Not run: the hold check at BC on the whole design and a flat synthesis.
 
-Whole design, `make synth UNIT=qs_ddrc` (bottom-up: each unit and parameter set synthesized once, the glue with the units as black boxes, timed linked in OpenSTA at WC): 1,547,807 cells, WNS -304.3 ps without the paths of the unbuffered reset tree (inside qs_scheduler, from `cas_phase_q` to `sch_il_cas_win`), and -373,673.5 ps with them, in 3580 s with a peak of 4.7 GB in OpenSTA. Every unit netlist was built in that run, from the sources of the tree before the BUILT_BG parameter of qs_issue_loop, which leaves its logic at the default size unchanged. A second run, on the sources before this tree's billing, refresh-check and scheduler changes, built all 19 unit netlists (1,022,865 cells, TNS 0 in each, worst qs_scheduler at +0.2 ps) and linked them, and its OpenSTA step was stopped unfinished after 13 minutes, so the whole design has no timing on those sources.
+Gate level, `make gate` on the netlists of that run, with the combinational cells as UDPs, the flops as cell modules and Icarus's `nodangle` functor dropped: the qs_ecc_enc netlist matches galois on all 256 codewords, the qs_init_power netlist keeps every output known from unknown state through a 16-cycle reset and 400 cycles after it, and the whole controller (1,059,661 cell instances once flattened) passes the reset check (every control output known through reset from unknown state and after it) and the smoke test (INIT_DONE 817 cycles after START, then a write and a read-back on every port, all correct, over in 1088 cycles), each compiled in 96 s or less and 6.0 GB and run in at most 320 s and 2.6 GB. No gate simulation with timing annotation was run.
 
 ## Known issues
 
