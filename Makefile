@@ -27,6 +27,7 @@ FORMAL_JOBS ?= $(CORES)
 MUTANT_JOBS ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 2 )))
 MUTANT_BUILD_JOBS ?= 1
 MUTANT_BASE ?= $(BUILD)
+MUTANT_WAIVED ?= skip
 export TEST_JOBS
 
 # object cache
@@ -67,14 +68,14 @@ UNITS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
 
 all: ci
 
-# coverage is the test run of ci. Its top-level build spends most of its time compiling one file
-# on one core, so lint, elab, formal and the unit tests run beside it. The mutant rows start once
-# the unit tests have run, because their coverage builds fill the object cache and their wall times
-# set the limits of the rows. Every part runs even after another fails. The output of each part is
-# printed whole when it ends, with its wall and CPU time, so that the time on fewer cores can be
-# estimated from one run. The 1-bit ID build starts only after the coverage build has ended, because
-# two top-level builds at once do not fit in the memory of the CI machine, and its tests then run
-# beside the coverage runs.
+# coverage is the test run of ci. Its top-level build spends long stretches on one thread, in
+# Verilator and in the largest test task file, so lint, elab, formal and the unit tests run beside
+# it. The mutant rows start once the unit tests have run, because their coverage builds fill the
+# object cache and their wall times set the limits of the rows. Every part runs even after another
+# fails. The output of each part is printed whole when it ends, with its wall and CPU time, so that
+# the time on fewer cores can be estimated from one run. The 1-bit ID build is left to test and
+# regress, because as a second top-level build it would take about a fifth of the CPU time of ci
+# for its five runs.
 CI_LOG = $(BUILD)/ci
 
 ci:
@@ -96,10 +97,7 @@ ci:
 	part mutants & \
 	mutants_pid=$$!; \
 	wait $$top_pid || status=1; \
-	part test-top-id1-ci & \
-	id1_pid=$$!; \
 	part coverage-top-runs || status=1; \
-	wait $$id1_pid || status=1; \
 	wait $$mutants_pid || status=1; \
 	wait $$checks_pid || status=1; \
 	exit $$status
@@ -161,7 +159,7 @@ test-top: $(BUILD)/top/Vtb_top $(BUILD)/top_id1/Vtb_top
 test-top-id1: $(BUILD)/top_id1/Vtb_top
 	scripts/run_tests.sh top $(BUILD) dv/tests/cases/top_tests_id1.txt dv/tests/known_failures.txt all top_id1
 
-# the lowest seed of each test of the 1-bit ID list, without coverage, for ci
+# the lowest seed of each test of the 1-bit ID list, without coverage
 test-top-id1-ci: $(BUILD)/top_id1/Vtb_top
 	scripts/run_tests.sh top $(BUILD) dv/tests/cases/top_tests_id1.txt dv/tests/known_failures.txt ci top_id1
 
@@ -274,7 +272,7 @@ gate:
 	scripts/gate_sim.sh $(BUILD)
 
 mutants:
-	UNIT_JOBS=$(MUTANT_BUILD_JOBS) BASE_BUILD=$(MUTANT_BASE) scripts/run_mutants.sh $(BUILD)/mutants dv/mutants/mutants.tsv $(MUTANT_JOBS)
+	UNIT_JOBS=$(MUTANT_BUILD_JOBS) BASE_BUILD=$(MUTANT_BASE) WAIVED=$(MUTANT_WAIVED) scripts/run_mutants.sh $(BUILD)/mutants dv/mutants/mutants.tsv $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)

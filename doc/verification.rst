@@ -893,7 +893,7 @@ In the ``mutants`` part of ``.ci/run`` on a clean clone of this tree before rows
 Continuous integration
 ----------------------
 
-``.ci/run`` installs make, g++, python3, perl and ccache from Debian's packages, checks the tools of the machine image, and runs ``make -k -j<cores> ci`` with the core count from ``nproc``. The parts of ``make ci`` overlap as follows, because the top-level coverage build spends most of its time compiling the C++ of the test tasks, one file on one core.
+``.ci/run`` installs make, g++, python3, perl and ccache from Debian's packages, checks the tools of the machine image, and runs ``make -k -j<cores> ci`` with the core count from ``nproc``. The parts of ``make ci`` overlap as follows, because the top-level coverage build spends long stretches on one thread, in Verilator and in the largest test task file.
 
 .. list-table::
    :header-rows: 1
@@ -908,8 +908,8 @@ Continuous integration
      - ``coverage-units``, the coverage simulators of the unit testbenches, then ``coverage-unit-runs``, every unit test on its seeds, then ``coverage-top-runs``, the top-level part of the CI list and the report, once the top-level build is done
    * - planted faults
      - ``mutants``, from the end of ``coverage-unit-runs``
-   * - 1-bit ID build, then tests
-     - ``test-top-id1-ci``, once the top-level coverage build is done, because two top-level builds at once do not fit in memory. It builds ``tb_top`` with 1-bit IDs, without coverage, and runs the lowest seed of each test of ``top_tests_id1.txt`` beside ``coverage-top-runs``.
+
+The 1-bit ID build is not part of ``make ci``. It is a second top-level build of about 2,700 s of CPU for the five runs of the CI selection of ``top_tests_id1.txt``, four of which fail on listed checks, and with it the model below puts ``make ci`` on two cores at 123 minutes against the 120 allowed. ``make test`` and ``make regress`` still build it and run its list, and ``make test-top-id1-ci`` runs the CI selection of that list.
 
 ``make coverage`` is ``coverage-unit-runs`` followed by ``coverage-top-runs``. The report of ``coverage-top-runs`` merges the data files of both, so it is judged on the whole CI list only when the unit runs came first. Each part's output is printed when it ends and is followed by a line ``ci: <part> took <wall> s wall, <user> s user and <system> s system CPU``, in which the CPU time covers every process the part started. A failed part fails ``make ci`` but stops no other part.
 
@@ -1003,6 +1003,8 @@ Every job count follows the core count:
 
 A mutant copy is built with the flags of the coverage build of its unit test, so it finds the unchanged objects in the cache and recompiles only the generated files that its change touches. The plain unit build of row 24 (``qs_cmd_queue.sv``) took 22.6 s of CPU with the cache filled by the unchanged build, against 129 s without the cache and with Verilator's grouping of generated files by job count, which unit builds used before. The wall-clock limit of a mutant's seed is five times the wall time of the unchanged test on that seed in ``coverage-unit-runs``, and at least 600 s. The limit only guards against a hang, because each unit testbench stops itself on its cycle watchdog. With the former fixed limit of 600 s, rows 55 and 56 (``qs_il_maint.sv``) timed out on seed 1 of the scheduler unit test on its -O0 coverage simulator, which takes longer than that on a loaded machine, so ``mutants`` failed on row 56. With the new limit and the -O1 simulator, row 56 was killed on seed 1 by the issue loop's checker (``a_urgent_refresh_served``), row 58 was killed on seed 1, and row 55 passed all three seeds, the first in 598 s of wall time, and keeps its waiver. A mutant's seed runs with ``+verilator+error+limit+1``, so the simulator stops at its first ``%Error``, which kills the row whatever follows. Before, a run went on to the end of its test after a checker had fired, and a run that then passed the wall-clock limit would have counted as a time-out. No row of the last ``.ci/run`` did so. The unit and top-level tests of ``make coverage`` keep the raised error limit, because their verdicts and the known-failure list read the whole log.
 
+A waived row is not run by default (``MUTANT_WAIVED=skip``), because its outcome cannot change the verdict of the target. It is reported as ``NOTRUN`` with the reason of its waiver, and ``make mutants MUTANT_WAIVED=run`` runs it as before. Row 55, the only waived row, took 571 s of CPU in the measured run on two cores, 82 s for its build and 489 s for the three seeds of the scheduler unit test that it survives, a sixth of the whole part. The runner prints the CPU time of every row it runs after the row's result.
+
 The windows of six tests were shortened where the measurement or check needed less. Each was run on the plain build on the seeds given, with all of the top-level C++ at -O0 at the time.
 
 .. list-table::
@@ -1036,7 +1038,7 @@ The windows of six tests were shortened where the measurement or check needed le
 CPU time
 ~~~~~~~~
 
-The time of ``make ci`` on two cores is estimated, not measured. The parts were modelled in the Makefile's order and with its job counts on two cores, each core shared equally among the jobs that can run at that moment. A part's jobs take the CPU times below, a unit build its Verilator time on one thread and its compile on two, and a mutant row its build and then its runs on one thread. The model gives the time at which the last part ends. It shows that the old setting of one mutant row at a time on two cores left the mutants running alone on one core for the last 45 minutes, so the estimate of 145 minutes, which was half the CPU time, was short of the model's 164 minutes. With two rows at a time both cores stay busy to the end, and the estimate is half the CPU time.
+The time of ``make ci`` on two cores is modelled, not measured, because no top-level build was made on two cores. The parts that need no top-level build were measured on this tree, one after another, with ``taskset -c 0,1``, ``CORES=2`` and an empty object cache, on a machine that ran other work, so their CPU times hold and their wall times are longer than on an idle machine. The other figures come from the runs that the table names.
 
 .. list-table::
    :header-rows: 1
@@ -1045,40 +1047,58 @@ The time of ``make ci`` on two cores is estimated, not measured. The parts were 
      - Before (s of CPU)
      - After (s of CPU)
      - Source
-   * - ``lint``, ``elab``
-     - 242
-     - 242
-     - a ``.ci/run`` on an earlier tree, not changed since
+   * - ``lint``
+     - 74
+     - 74
+     - measured on two cores
+   * - ``elab``
+     - 133
+     - 133
+     - measured on two cores
    * - ``formal``
-     - 695
-     - 695
-     - the same run, split among the tasks by their wall times
+     - 478
+     - 478
+     - measured on two cores
    * - ``coverage-units``
-     - 3,735
-     - 2,936
-     - the 14 unit builds, each made once at each setting on this machine, two at a time, with an object cache of its own for each setting, under load averages of 15 to 22 from other work
+     - 2,049
+     - 2,049
+     - measured on two cores, 316 s of it in Verilator
    * - ``coverage-unit-runs``
-     - 1,122
-     - 1,144
-     - the 46 runs on those builds, with three seeds of 197 s for the scheduler and five of 12 s for the timing engine taken from the measurements above
-   * - ``coverage-top``, ``coverage-top-runs``
-     - 6,260
-     - 6,260
-     - the last ``.ci/run``, not changed
+     - 697
+     - 697
+     - measured on two cores
    * - ``mutants``
-     - 4,700
-     - about 4,720
-     - the last ``.ci/run``. After, the rows of the five testbenches above are charged the change of their seed-1 run
+     - 3,391
+     - 2,820
+     - measured on two cores. After, the same run without row 55
+   * - ``coverage-top``
+     - 2,701
+     - 2,701
+     - the plain ``tb_top`` build of this tree, timed with ``/usr/bin/time`` (``JOBS=3``), of which 715 s in Verilator. The coverage build is taken to cost the same.
+   * - ``coverage-top-runs``
+     - 2,888
+     - 2,888
+     - the CI selection of ``top_tests.txt``, 113 runs, on the plain simulator of that build, run two at a time on two cores with ``scripts/run_tests.sh top`` and its ``ci`` selection, as ``coverage-top-runs`` runs them. The runs took 2,888 s, 2,482 s of it in the 104 runs that reported their own CPU time. The 9 known failures stop before the report and share the rest. The coverage runs are taken to cost the same.
+   * - ``test-top-id1-ci``
+     - 2,906
+     - 0
+     - the build as ``coverage-top``, and its five QoS runs at the mean CPU time of the QoS runs of ``coverage-top-runs`` that reported theirs (46 s)
    * - total
-     - 16,754
-     - 15,996
+     - 15,327
+     - 11,850
      -
    * - two cores, model
-     - 164 min
-     - 135 min
+     - 128 min
+     - 99 min
      -
 
-The estimate remains over the 120 minutes that CI allows. A mutant row costs its Verilator run and the run of its unit test up to the kill. The copies of rows 12 and 24 compiled 12 and 6 generated files and found the others in the cache. Of 19 rows run with the present runner (rows 1 to 5, 10, 18, 24, 25, 31 to 34, 45, 46, 49, 50, 59 and 65), 17 were stopped by a check of the testbench and 2 by a bound checker, so stopping at the first ``%Error`` saved little there, and Verilator took 1.5 to 24 s of CPU for a row. An ecc row spends 152 s in Verilator, and the scheduler and register-block builds 139 s and 59 s. Most of that is the expanded stimulus of the testbench. In the ecc verilation, 52% of the time went to gate optimization and 22% to loop unrolling. A ``no_inline -task`` line in a Verilator control file would keep the tasks whole, but Verilator 5.052 refuses it ("Unsupported: no_inline for tasks"), so that would take the ``no_inline_task`` metacomment in the testbench sources. The top-level build and runs, 39% of the total, were not changed. A SymbiYosys run of ``host_wbuf`` with ``abc bmc3`` took 118 s of CPU against 158 s with ``smtbmc yices``, which was not adopted for the small gain.
+The model runs the parts in the Makefile's order and with its job counts on two cores. Every thread shares the cores equally with the other threads that can run at that moment and takes at most one core. A unit build is its Verilator time on one thread, then its compile as two equal jobs, with the part's measured compile time divided among the builds by their wall times. The top-level build is its Verilator time on one thread, then the largest test task file (about 580 s, from the CPU time of its compiler process, sampled during the plain build) and the other 479 generated files (1,405 s) on two jobs. A mutant row is its build and then its runs on one thread, at the times measured for that row. A top-level run takes the CPU time that the plain simulator reported for that test, in the order of the list. The coverage build and runs of ``tb_top`` and the 1-bit ID build are therefore modelled, while every other part is measured. Run with eight cores, the same model gives 48 minutes for the tree before, against 45 min 17 s for the last ``.ci/run`` on eight cores, which had a filled object cache.
+
+Taking row 55 out of the default run saves 571 s, and taking the 1-bit ID build out of ``make ci`` saves 2,906 s. With both, the model ends at 99 minutes, against 128 before and 123 with row 55 alone taken out. The top-level runs end last, at 99 minutes, and the mutants end at 88. Both cores stay busy to the end in every case, so the run is bound by its CPU time, and a different order of the parts gains nothing. Running the checks and the mutants at nice 10 was modelled as well and gave 99 minutes. It was not adopted, also because the mutant rows and the formal tasks have wall-clock limits (the limit of a row under Planted faults and ``FORMAL_TIMEOUT``), which a process held back by its priority could pass. The largest test task file of ``tb_top`` is already the fifth compile of its build, so starting it first would gain about a minute, and the build order was left alone.
+
+The coverage counters make a top-level run slower than on the plain simulator, which the model leaves out. With the top-level runs at the 3,559 s that the last cold ``.ci/run`` implies (its 6,260 s for ``coverage-top`` and ``coverage-top-runs`` less the build above), the model gives 104 minutes after and 133 before.
+
+The largest items left are the top-level coverage build and the Verilator runs of the mutant rows. The build spends 715 s in Verilator and compiles 294 MB of test task C++ in 76 files at -O0. The mutant row builds took 2,500 s, about 1,500 s of it in Verilator (521 s for the five ecc rows, 303 s for the four scheduler rows and 285 s for the seven register-block rows). Both come from the testbench stimulus, whose task calls Verilator expands in place, and keeping the tasks whole would take the ``no_inline_task`` metacomment in the testbench sources. The formal tasks took 478 s and the unit runs 697 s, so no proof depth, engine or seed was changed. An earlier run of ``host_wbuf`` with ``abc bmc3`` took 118 s of CPU against 158 s with ``smtbmc yices``, which would save less than a minute on two cores.
 
 Running
 -------
@@ -1100,7 +1120,7 @@ One test can be built with the testbench lint on and run alone with the Makefile
 
    make -C dv/tb run TEST=rand_rw SEED=3
 
-The ID width of the host ports is a parameter of ``tb_top`` (``ID_W``), which passes it to ``qs_ddrc``. ``make test-top`` also builds ``tb_top`` with 1-bit IDs (``$(BUILD)/top_id1/Vtb_top``, the plain build with ``-GID_W=1``) and runs every line of ``dv/tests/cases/top_tests_id1.txt`` on it, with the same known-failure list. ``make test-top-id1`` builds and runs that list alone, ``make regress`` runs its further seeds, and ``make ci`` runs its lowest seed of each test without coverage (Continuous integration).
+The ID width of the host ports is a parameter of ``tb_top`` (``ID_W``), which passes it to ``qs_ddrc``. ``make test-top`` also builds ``tb_top`` with 1-bit IDs (``$(BUILD)/top_id1/Vtb_top``, the plain build with ``-GID_W=1``) and runs every line of ``dv/tests/cases/top_tests_id1.txt`` on it, with the same known-failure list. ``make test-top-id1`` builds and runs that list alone, ``make regress`` runs its further seeds, and ``make test-top-id1-ci`` runs its lowest seed of each test, which ``make ci`` leaves out (Continuous integration).
 
 With one ID bit a port has only two IDs, so its read data returns in AR order within two long chains, and the reorder buffer holds many lines of one ID. Only tests that draw their IDs below 2^ID_W are listed for this build: qos_byte_loops_rid, qos_idle_port, qos_one_bank_reader, qos_one_bank_reader_p3 and qos_hi_latency_p99. ``write_line`` and ``read_line`` give a port its number modulo 2^ID_W as the ID. The other tests use IDs of up to 8 bits, which the 1-bit build truncates, so their scoreboards would see IDs they did not send. qos_byte_loops and qos_share_mix_own also draw their IDs below 2^ID_W and can be run on this build by hand.
 

@@ -11,6 +11,7 @@
 # at least LIMIT_MIN seconds. That time is read from the passing run of make coverage in BASE_BUILD when
 # it is newer than the simulator, and is otherwise measured here first. The limit only guards against a
 # hang, because every unit testbench stops itself on its cycle watchdog well inside it.
+# A waived row can neither fail nor pass the target, so it is only run with WAIVED=run.
 set -u
 build=${1:-build/mutants}
 table=${2:-dv/mutants/mutants.tsv}
@@ -20,6 +21,7 @@ mkdir -p "$build"
 base=${BASE_BUILD:-build}
 factor=${LIMIT_FACTOR:-5}
 minimum=${LIMIT_MIN:-600}
+waived_rows=${WAIVED:-skip}
 export CCACHE_DIR=${CCACHE_DIR:-$(realpath -m "$base")/ccache}
 
 seeds_of() {
@@ -63,7 +65,10 @@ indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstri
 lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
-  if ! ${BUILD_WRAPPER:-} make -C "$work" BUILD=build UNIT_JOBS="${UNIT_JOBS:-2}" "build/cov/unit/$test/Vtb_$test.bin" > "$work/build.log" 2>&1; then
+  local built
+  { time ${BUILD_WRAPPER:-} make -C "$work" BUILD=build UNIT_JOBS="${UNIT_JOBS:-2}" "build/cov/unit/$test/Vtb_$test.bin" > "$work/build.log" 2>&1; } 2> "$build/m$id.build.time"
+  built=$?
+  if [ $built -ne 0 ]; then
     echo "NOBUILD mutant $id ($file:$line)" > "$result"
     return
   fi
@@ -124,8 +129,16 @@ while IFS=$'\t' read -r id file line class operator test old new; do
   [ "$id" = id ] && continue
   [ -z "$id" ] && continue
   ids+=("$id")
+  rm -f "$build/m$id.time" "$build/m$id.build.time" "$build/m$id.err"
+  if [ "$waived_rows" = skip ] && grep -q "^$id[[:space:]]" dv/mutants/waivers.txt 2>/dev/null; then
+    echo "NOTRUN mutant $id ($file:$line)" > "$build/m$id.result"
+    continue
+  fi
   while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do wait -n; done
-  run_row "$id" "$file" "$line" "$operator" "$test" "$old" "$new" &
+  (
+    TIMEFORMAT="%0R %0U %0S"
+    { time run_row "$id" "$file" "$line" "$operator" "$test" "$old" "$new" 2> "$build/m$id.err"; } 2> "$build/m$id.time"
+  ) &
 done < "$table"
 wait
 
@@ -135,6 +148,13 @@ broken=0
 waived=0
 for id in "${ids[@]}"; do
   line=$(cat "$build/m$id.result" 2>/dev/null || echo "NORESULT mutant $id")
+  if [ -s "$build/m$id.time" ]; then
+    read -r wall user system < <(tail -n 1 "$build/m$id.time")
+    build_user=0
+    build_system=0
+    [ -s "$build/m$id.build.time" ] && read -r wall build_user build_system < <(tail -n 1 "$build/m$id.build.time")
+    line="$line, $((user + system)) s CPU, $((build_user + build_system)) s of it in the build"
+  fi
   if grep -q "^$id[[:space:]]" dv/mutants/waivers.txt 2>/dev/null && ! [[ $line == KILLED* ]]; then
     echo "$line (waived: $(awk -v i="$id" '$1 == i { $1 = ""; print substr($0, 2) }' dv/mutants/waivers.txt))"
     waived=$((waived + 1))
