@@ -13,4 +13,4 @@ Every row of mutants.tsv is a deliberate test bug: a one-line change to an RTL f
 
 The copy builds the row's unit test with the flags of `make coverage` and through the object cache of the build folder, which the unchanged coverage builds fill first, so it recompiles only the generated files that its change touches.
 
-A row counts as killed only when the test fails, a bound checker prints `%Error`, or its cycle watchdog fires. A build error or a wall-clock time-out is not a kill. The wall-clock limit of a seed is five times the wall time of the unchanged test on that seed, and at least 600 s, so it only stops a hang and never decides a row. The unchanged time is read from the passing run of that seed in `make coverage` when the run is newer than the simulator, and is otherwise measured by running the unchanged simulator first. A row whose unchanged test does not pass on a seed is reported as unjudged and counts as not killed. waivers.txt lists at most two rows that are not killed, each with its reason.
+A row counts as killed only when the test fails, a bound checker prints `%Error`, or its cycle watchdog fires. A build error or a wall-clock time-out is not a kill. The wall-clock limit of a seed is five times the wall time of the unchanged test on that seed, and at least 600 s, so it only stops a hang and never decides a row. The unchanged time is read from the passing run of that seed in `make coverage` when the run is newer than the simulator, and is otherwise measured by running the unchanged simulator first. A row whose unchanged test does not pass on a seed is reported as unjudged and counts as not killed. waivers.txt lists at most two rows that are not killed, each with its reason. A waived row is not run unless MUTANT_WAIVED=run is given, because its result cannot change the verdict, and it is reported as NOTRUN.
