@@ -490,16 +490,16 @@ The figures come from ``make pnr PNR_UNITS=<unit>`` with ``NUM_CORES=4``, on a m
      - not finished, stopped for memory in detailed routing
      - 43 min to the stop, 13.3 GB
    * - qs_regs
-     - 21823
-     - 2662.6
-     - 482.4 and 808.4
-     - 81.7 and 12.1
-     - 482.4 and 1093.9
-     - 81.7 and 28.5
+     - 23009
+     - 2790.3
+     - 621.9 and 803.8
+     - 82.8 and 11.5
+     - 786.6 and 1252.8
+     - 89.2 and 25.9
      - 0
-     - 27.3 and 18.2
+     - 24.7 and 16.2
      - pass
-     - 53 min, 7.3 GB
+     - 30 min for the last detailed route and the rest of the flow, 7.6 GB
    * - qs_ecc_dec
      - 33960
      - 4393.8
@@ -536,15 +536,15 @@ The figures come from ``make pnr PNR_UNITS=<unit>`` with ``NUM_CORES=4``, on a m
 
 The removal slack of ``qs_init_power`` at BC, 20.1 ps, is the hold repair margin. ``qs_issue_loop`` went at a core utilization of 14%, derived from its 5040 port bits. The figures of ``qs_timing_engine`` and ``qs_issue_loop`` are from the global-route database, because their detailed router passed 12 GB in its first iteration and was stopped above 13 GB, the most that one layout could take on the machine, with ``qs_timing_engine`` 70% through it at 5232 violations and ``qs_issue_loop`` 40% through it at 1934. Neither stop counts as an attempt, and both units must be laid out on a machine with more memory.
 
-``qs_regs`` went with ``NUM_CORES=4``. Its hold slack at BC, 12.1 ps, lies below the repair margin of 20 ps because detailed routing took some of it, and it is positive, so the unit passes. A layout of ``qs_ras`` at ``RECORD_DEVS 3`` with ``NUM_CORES=3`` reached the first optimization iteration of detailed routing (2948 violations at 70% of it, 9.9 GB) and was stopped after 102 minutes, when a simulator build beside it left less than 1.5 GB of the machine free. It does not count as an attempt.
+``qs_regs`` went with ``NUM_CORES=4`` on the sources of the tree. Its detailed route was stopped twice, once by the memory guard when a simulator build beside it left less than 1.5 GB of the machine free and once when the shell that had started it was restarted, and the flow was resumed each time from its global-route database, which does not count as an attempt. Its hold slack at BC, 11.5 ps, lies below the repair margin of 20 ps because detailed routing took some of it, and it is positive, so the unit passes. A layout of ``qs_ras`` at ``RECORD_DEVS 3`` with ``NUM_CORES=3`` reached the first optimization iteration of detailed routing (2948 violations at 70% of it, 9.9 GB) and was stopped after 102 minutes, when a simulator build beside it left less than 1.5 GB of the machine free. It does not count as an attempt.
 
 ``qs_ecc_dec`` and ``qs_phy_if`` went with ``NUM_CORES=3``. The detailed route of ``qs_ecc_dec`` was stopped once for memory, when simulator builds beside it left less than 1.5 GB of the machine free, and the flow was resumed from its global-route database, which does not count as an attempt. Its hold slack at BC, 12.4 ps, lies below the repair margin for the same reason as that of ``qs_regs``. ``qs_phy_if`` is a first attempt that failed: clock tree synthesis repaired hold at 4780 endpoints with 15,292 buffers, and global routing then ended with an overflow of 45 (at most 3 horizontal and 4 vertical) at a total usage of 19.6%, which the flow refuses. A lower core utilization or a smaller hold repair at its ports has not been tried.
 
-The layout of ``qs_regs`` was made on the sources before the refresh service check and the RFM bill sums, which changed the unit (``make synth UNIT=qs_regs`` gives 18,268 cells against 17,503 before), so it no longer holds for the tree. ``qs_ecc_dec`` and ``qs_init_power`` have not changed since their layouts.
+``qs_ecc_dec`` and ``qs_init_power`` have not changed since their layouts.
 
 ``qs_cmd_queue`` went with ``NUM_CORES=4`` at a core utilization of 16%, derived from its 3524 port bits. Its hold slack at BC, 9.2 ps, lies below the repair margin for the same reason as that of ``qs_regs``, and its removal slack at BC is 28.0 ps. A layout of ``qs_read_return`` at ``BANK_ENTRIES 32`` with ``NUM_CORES=4`` left 14,215 violations after the initial detailed route and was stopped in the first optimization iteration at a peak of 14.2 GB, so that simulator builds could run. It does not count as an attempt.
 
-Not run: a layout under these checks of ``qs_qos_admit``, ``qs_host_port``, ``qs_read_return`` (stopped, above), ``qs_ras`` (stopped, above), ``qs_scheduler``, ``qs_refresh_rh``, and of ``qs_regs`` on its present sources.
+Not run: a layout under these checks of ``qs_qos_admit``, ``qs_host_port``, ``qs_read_return`` (stopped, above), ``qs_ras`` (stopped, above), ``qs_scheduler`` and ``qs_refresh_rh``.
 
 Layouts under earlier constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

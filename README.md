@@ -151,7 +151,7 @@ Layout at 2778 ps, `make pnr`, each unit from the same config and SDC. After clo
 | Unit | Size | Cells | Area (um²) | WNS at WC and BC (ps) | Hold at WC and BC (ps) | Router violations | Skew at WC and BC (ps) | Result |
 |---|---|---|---|---|---|---|---|---|
 | qs_init_power | whole | 4153 | 439.8 | +904.1, +1447.5 | +67.3, +14.8 | 0 | 15.5, 10.4 | pass |
-| qs_regs, on the sources before the refresh service check and the RFM bill split | whole | 21823 | 2662.6 | +482.4, +808.4 | +81.7, +12.1 | 0 | 27.3, 18.2 | pass, no longer the tree's |
+| qs_regs | whole | 23009 | 2790.3 | +621.9, +803.8 | +82.8, +11.5 | 0 | 24.7, 16.2 | pass |
 | qs_ecc_dec | whole | 33960 | 4393.8 | +1226.7, +1514.3 | +79.8, +12.4 | 0 | 34.3, 24.9 | pass |
 | qs_cmd_queue | READ_DEPTH 8, WRITE_DEPTH 8 | 18567 | 2254.7 | +541.0, +979.9 | +79.7, +9.2 | 0 | 33.5, 21.9 | pass |
 | qs_phy_if | WR_DEPTH 16, TAG_DEPTH 16, DATA_DEVS 5 | 29883 before placement | not reached | not reached | not reached | not reached | not reached | fail, global routing overflow of 45 after 15,292 hold buffers (first attempt) |
@@ -189,8 +189,8 @@ Missed budgets and targets, after two attempts each:
 
 Layout and gate-level sign-off is incomplete:
 
-- qs_init_power, qs_ecc_dec and qs_cmd_queue (at READ_DEPTH and WRITE_DEPTH 8) have passed layout under the checks at both corners on the present sources. qs_regs passed on its sources before the refresh service check and the RFM bill sums and has not been laid out since. qs_phy_if (at WR_DEPTH and TAG_DEPTH 16, DATA_DEVS 5) failed its first attempt in global routing with an overflow of 45 after 15,292 hold buffers. qs_timing_engine and qs_issue_loop (at BUILT_BG 4, on its sources before the close set of urgent targets) met every check after global routing, but their detailed routes need more than the 13 GB that they could take on the machine. Layouts of qs_ras (at RECORD_DEVS 3) were stopped twice and one of qs_read_return (at BANK_ENTRIES 32, 14,215 violations after the initial detailed route, 14.2 GB) once to free the machine, none an attempt. qs_qos_admit, qs_host_port, qs_ras, qs_read_return, qs_scheduler (at READ_DEPTH and WRITE_DEPTH 8), qs_refresh_rh (at HAMMER_BANKS 16, now 40,321 cells) and qs_phy_if have no passing layout under them. qs_regs, qs_scheduler, qs_issue_loop and qs_refresh_rh changed in this tree. One layout at a time takes 13 to 102 minutes and 1.4 to more than 13 GB.
-- The gate-level reset check and smoke test passed on the netlist of the sources before this tree's billing, refresh-check and scheduler changes, run by hand with the commands of `make gate`, because the `make synth UNIT=qs_ddrc` behind it stopped in OpenSTA without a timing report. The netlist of this tree has not been synthesized as a whole, timed or simulated.
+- qs_init_power, qs_regs, qs_ecc_dec and qs_cmd_queue (at READ_DEPTH and WRITE_DEPTH 8) have passed layout under the checks at both corners on the present sources. qs_phy_if (at WR_DEPTH and TAG_DEPTH 16, DATA_DEVS 5) failed its first attempt in global routing with an overflow of 45 after 15,292 hold buffers. qs_timing_engine and qs_issue_loop (at BUILT_BG 4, on its sources before the close set of urgent targets) met every check after global routing, but their detailed routes need more than the 13 GB that they could take on the machine. Layouts of qs_ras (at RECORD_DEVS 3) were stopped twice and one of qs_read_return (at BANK_ENTRIES 32, 14,215 violations after the initial detailed route, 14.2 GB) once to free the machine, none an attempt. qs_qos_admit, qs_host_port, qs_ras, qs_read_return, qs_scheduler (at READ_DEPTH and WRITE_DEPTH 8), qs_refresh_rh (at HAMMER_BANKS 16, now 40,321 cells) and qs_phy_if have no passing layout under them. qs_scheduler, qs_issue_loop and qs_refresh_rh changed in the trees before this one. One layout at a time takes 13 to 102 minutes and 1.4 to more than 13 GB.
+- The whole netlist was synthesized, timed and simulated at gate level on the sources of commit 4818e25 (above). Not run: the hold check at BC on the whole design, a flat synthesis and a gate simulation with timing annotation.
 
 Weaknesses found and left:
 
