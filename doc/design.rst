@@ -340,7 +340,10 @@ Admission keeps, per subchannel, the number of read and write entries held by ea
 
 * the subchannel is not held (``sc_qa_hold``), and for a host port the registered hold is clear,
 * the queue total is below its depth,
-* the source holds fewer entries than its reserve, or the request is escalated and the queue's shared use is below the shared capacity, or the shared use is below the shared capacity minus ``ESC_HEADROOM`` (4, registered beside the capacity) and, when the source's registered in-profile flag is clear, below a quarter of the capacity. The quarter rule applies only while a source with its in-profile flag set holds more entries of the queue than its reserve (five compares of the registered counts), and it is skipped in a cycle that follows a service report without ``cas_valid``, registered per subchannel.
+* the source holds fewer entries than its reserve, or the request is escalated and the queue's shared use is below the shared capacity, or the shared use is below the shared capacity minus ``ESC_HEADROOM`` (4, registered beside the capacity) and, when the source's registered in-profile flag is clear, below a quarter of the capacity. The quarter rule applies only while a source with its in-profile flag set holds more entries of the queue than its reserve (five compares of the registered counts), and it is skipped in a cycle that follows a service report without ``cas_valid``, registered per subchannel. For the read queue a slow reader does not count.
+* for a read, the source holds fewer read entries than its registered read limit.
+
+The slow level and the read limit come from two 7-bit saturating counts per subchannel and source, the read retirements of the current window of 256 cycles and those of the last one, with an 8-bit free-running window counter shared by both subchannels. The slow level (``TURNOVER_FLOOR``, 8, plus the larger count) and the limit (RSV_RD plus the slow level) are formed from the next-state counts and registered, so the eligibility path sees one registered compare per source. Both reset to all ones, so nothing is slow or limited before the first update.
 
 Retirements arrive one cycle after the command queue retires the entries, so occupancy can read one entry high for a cycle, never low.
 
@@ -366,7 +369,7 @@ Billing pipeline
 
 The out-of-profile tier needs the order of the five levels. Stage four compares every pair on the upper eight bits of the level (ten 8-bit comparisons with the sign bit inverted) and counts, for each source, the levels above its own. That count is the source's rank, and equal upper bits give equal ranks. Doing this once per cycle for five sources keeps level comparisons out of the per-subchannel arbiters, which only see a 4-bit tier. Ranking on the full level would let the highest source win every cycle until its charges arrive, about a queue residence later, so one port would fill the queue in long runs and leave the scheduler fewer streams to interleave. In steps of 256, close sources share a tier and take turns.
 
-A source is active when any of its four requesters is valid or any of its four held counts is nonzero, registered once. It is refused when any of its four requesters is valid and not granted, registered once, and a saturating 4-bit counter per source counts refused cycles up and other cycles down. A host port is short when one of its AXI AR, AW and W channels waits and neither subchannel grants it, registered once from the top-level valid and the host port's ready, and a 6-bit counter per port adds 8 up to 63 in a short cycle and subtracts one otherwise. The refill timer is a free-running 6-bit counter from reset.
+A source is active when any of its four requesters is valid or any of its four held counts is nonzero, registered once. It is refused when any of its four requesters is valid and not granted, other than a read of a slow reader in that subchannel, registered once, and a saturating 4-bit counter per source counts refused cycles up and other cycles down. A host port is short when one of its AXI AR, AW and W channels waits, neither subchannel grants it and it is a slow reader in neither, registered once from the top-level valid and the host port's ready, and a 6-bit counter per port adds 8 up to 63 in a short cycle and subtracts one otherwise. The refill timer is a free-running 6-bit counter from reset.
 
 The satisfied flag needs all of its conditions. A saturating port also rises to the ceiling when another source pays large RFM charges, and if it then counted as satisfied the payer would be the only source left in the second sum and its charges would cancel, so a saturating port is kept out by its refusals. A port at its intake limit is still refused now and then when another source of its tier wins the round robin, and the band from 512 to the ceiling keeps it from dropping out for a single cycle, because every such exit hands its clipped earnings to the others as debt. The want count covers a port that admission never refuses but that takes less than its intake limit, because its reorder buffer or write buffer is full and its AXI transfers wait. Such a port waits in runs of a few cycles between runs of admissions, so the count rises by 8 and saturates at 63 to carry it through a run of 16 admissions, and its threshold of 16 keeps the single wait of an AXI handshake from taking a light port out of the satisfied set.
 

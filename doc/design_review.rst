@@ -1270,3 +1270,46 @@ With weights 4:2:1:1 and ports 0 to 2 saturating with random single-line reads a
      - none in the tree
 
 Without the admission block, the held flag, the satisfied rule and the weighted rank were run once at the top level, on the CI coverage build of seed 1. qos_share_mix (port 2 at 0.115 against at least 0.11875), qos_idle_return (port 2 at 0.157 against at most 0.150) and qos_byte_loops_rid (port 2 at 0.151) missed their bands, and the first two had passed before. The three changes were therefore taken out, and the admission and bucket units are those of the tree before this review.
+
+
+Review of the read limit
+------------------------
+
+A port reading random rows of one bank per subchannel took less than its share and stayed in profile, so it filled the shared read entries up to its reorder buffer and kept the quarter limit raised, and the other ports were left with their reserves. Its AXI transfers waited, so it was wanting and never satisfied, and its clipped earnings became debt of the others, which then shared one out-of-profile tier. On seed 1 of qos_one_bank_reader the admission probe showed the reader in profile in every cycle, wanting in every cycle and at a mean level of 997, with 19.8 and 43.7 reads queued in the two subchannels, while ports 1 to 3 were out of profile in every cycle at mean levels of -4459, -8566 and -7994 and were refused by the quarter limit in 12% to 39% of their cycles. The read limit of Quality of service, Read limit in :doc:`interface` went to one reviewer who had no part in it, with the requirements, the plan, the specification and the proposal. The reviewer worked the cases by hand with the performance timing set and the register reset values, and read no RTL. Cases that showed no fault were the hammering port of qos_hammer_share, the share tests with a full read queue, the returns from idle of qos_idle_return, qos_idle_level and qos_runtime_change, the loop ports of qos_turnaround and qos_byte_loops, the probes of qos_reserves and qos_escalated_write, the hammering port of qos_hammer_isolation and qos_hammer_progress, rh_billing_split, the high-class ports of qos_hi_latency, gaming the quarter trigger or the short and refused flags, ordering, forwarded reads, the field widths, write-backs and the patrol scrub.
+
+As proposed, only a read held at the limit left the refused and short flags and the quarter trigger. The probe showed that the reader's AXI reads wait for its reorder buffer in 92% of the cycles, so it seldom presents a read at all, and the admission unit test with the reader bound by 20 outstanding lines per subchannel confirmed that the others still divided their bursts near 1.1:1:1. Those three rules therefore use the slow level, the limit without the reserve. With that change the admission unit test gives 0.494, 0.253 and 0.253 for ports 1 to 3 on seed 1, each keeping at least 92.9% of its bursts, where the tree before it gave 0.355, 0.324 and 0.321. The limit has not been run at the top level, so qos_one_bank_reader and qos_one_bank_reader_p3 stay listed as known failures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - The limit follows a source's retirements over all banks. Port 0 keeps about 55 reads of random rows of one bank outstanding per subchannel beside a sequential stream of its own at 0.17 lines per cycle per subchannel. It retires about 58 reads per window, so its limit is 70, above the 64 it can hold, and in profile it keeps the quarter limit raised for the others as before. A port that reads five or more banks in turn escapes the limit in the same way.
+     - high
+     - Not fixed. A limit on the reads that wait on one bank needs the bank of each retiring read, which the retire report of the command queue does not carry. The specification states the weakness.
+     - not covered
+   * - U2
+     - A source at its limit holds its entries for more than a window on average, so at the reset ESC_AGE they are escalated in the queue, and other sources' reads to the same bank wait behind them in the scheduler's escalation order (a high-class read of qos_hi_latency_p99 to that bank for 256 cycles or more).
+     - medium
+     - Not fixed. It comes from the escalation order of the scheduler and was there before the limit, which lowers the number of such entries from up to 64 to about 26 per subchannel. The same delay holds the other ports' reads to that bank, and their reorder buffers then hold later lines of the same ID (port 1 of qos_one_bank_reader found its reorder buffer full in 46% of the cycles of subchannel 0, against 8% without the reader, and in qos_one_bank_reader_p3 port 0 was held by its reorder buffer in 69% of the cycles, which was the main loss of that test).
+     - not covered
+   * - U3
+     - The proposal bounded a held read by one retirement of its source, but the limit can fall at a window boundary, and after two windows without retirements a burst of more than RSV_RD + 8 reads to one subchannel waits at admission and can be inserted without the urgent flag. Escalation bounds of tests that assume insertion within the front-end cycles could then be missed.
+     - medium
+     - The specification bounds the wait by the retirement of every read that the source held in the subchannel when the wait began, because a source presents one read request per subchannel at a time. The row-conflict tests keep 4 reads outstanding per port, within the reserve, and rh_min_levels counts every line in flight as waiting on one bank.
+     - top tests sched_row_conflict, sched_row_conflict_rand, sched_row_conflict_drain and rh_min_levels
+   * - U4
+     - Under a correction backlog the sum of the limits keeps the shared read use below the size that sched_escalated_miss_wait needs, so its case becomes harder to reach.
+     - low
+     - Not changed. The test stays a known failure whose case is not reached.
+     - top test sched_escalated_miss_wait, a known failure
+   * - U5
+     - The proposal tied the limit to ESC_AGE, gave the unit-test figure of 78 entries for the top level and did not name the changed short and refused flags.
+     - low
+     - The specification gives the window of 256 cycles on its own, the design description names the changed flags, and the top-level figure is 64.
+     - specification text

@@ -795,9 +795,9 @@ Share buckets
 
 A source is active in cycle t when it presents a request at either subchannel in cycle t, or when it holds an entry in either queue at the start of cycle t. Admission counts held entries as the requests it inserted before cycle t minus the retirements reported on ``sc_qa_retire`` before cycle t.
 
-A source is refused in cycle t when one of its requests is presented in cycle t and not admitted. Each source has a refusal count from 0 to 15, which rises by one in a cycle in which the source is refused and falls by one in any other cycle. A source is backlogged while its refusal count is 8 or more.
+A source is refused in cycle t when one of its requests is presented in cycle t and not admitted, other than a read request of a slow reader (Read limit). Each source has a refusal count from 0 to 15, which rises by one in a cycle in which the source is refused and falls by one in any other cycle. A source is backlogged while its refusal count is 8 or more.
 
-A host port is short in cycle t when ARVALID, AWVALID or WVALID of its AXI port is asserted without the matching ready in cycle t, and none of its requests is admitted in either subchannel in cycle t. Each host port has a want count from 0 to 63, which rises by 8 (to at most 63) in a cycle in which the port is short and falls by one in any other cycle. A port is wanting while its want count is 16 or more, so a port that is short in more than one cycle in nine over a long run is wanting, and the single short cycle of an AXI handshake is not enough. A port whose reorder buffer or write buffer is full takes less than its intake limit while its AXI transfers wait, and is wanting. Source 4 is never wanting.
+A host port is short in cycle t when ARVALID, AWVALID or WVALID of its AXI port is asserted without the matching ready in cycle t, none of its requests is admitted in either subchannel in cycle t, and the port is not a slow reader in either subchannel in cycle t. Each host port has a want count from 0 to 63, which rises by 8 (to at most 63) in a cycle in which the port is short and falls by one in any other cycle. A port is wanting while its want count is 16 or more, so a port that is short in more than one cycle in nine over a long run is wanting, and the single short cycle of an AXI handshake is not enough. A port whose reorder buffer or write buffer is full takes less than its intake limit while its AXI transfers wait, and is wanting. Source 4 is never wanting.
 
 Service is shared by weighted max-min fairness among the active sources. A host port takes at most one line per cycle, and a source may take less because it has fewer requests. Such a source receives what it takes, and the service it leaves is divided among the other active sources by their weights, again capped by what each takes. The levels track the division among the sources that want more than they receive, so service that a source takes because no other active source wanted it leaves no debt.
 
@@ -821,7 +821,8 @@ A request is eligible when all of these hold:
 
 * the subchannel is not held (``sc_qa_hold``), and for a host port CTRL.HOLD is clear,
 * the target queue holds fewer entries than its depth (96 reads, 64 writes),
-* its source holds fewer entries of that queue than its reserve (QOS_PORTp.RSV_RD and RSV_WR, QOS_RAS.RSV_RD and RSV_WR), or the request is escalated and the entries that all sources hold above their reserves (the shared use) are fewer than the queue depth minus the sum of the reserves (the shared size), or the shared use is fewer than the shared size minus 4 and, for a source out of profile, also fewer than a quarter of the shared size rounded down. This quarter limit applies only while some source in profile holds more entries of that queue in that subchannel than its reserve, and not in a cycle that follows a report of the subchannel without a burst (``cas_valid`` clear),
+* for a read, its source holds fewer read entries of that subchannel than its read limit (Read limit),
+* its source holds fewer entries of that queue than its reserve (QOS_PORTp.RSV_RD and RSV_WR, QOS_RAS.RSV_RD and RSV_WR), or the request is escalated and the entries that all sources hold above their reserves (the shared use) are fewer than the queue depth minus the sum of the reserves (the shared size), or the shared use is fewer than the shared size minus 4 and, for a source out of profile, also fewer than a quarter of the shared size rounded down. This quarter limit applies only while some source in profile holds more entries of that queue in that subchannel than its reserve (for the read queue, a source that is not a slow reader), and not in a cycle that follows a report of the subchannel without a burst (``cas_valid`` clear),
 * its port is not throttled, or the throttle rule below admits it.
 
 Whenever a request of a subchannel is eligible, exactly one request is admitted into that subchannel in that cycle, so admission never idles while an eligible request waits. It is taken from the highest tier that holds an eligible request:
@@ -848,7 +849,18 @@ The step of a source is its level divided by 256 and rounded down (an arithmetic
 
 A reserve guarantees entries, not bandwidth. A source below its reserve is always eligible unless the subchannel or the host ports are held or the port is throttled, so no port can fill a queue.
 
-The quarter limit keeps sources that are out of profile from filling the queue. A host port keeps a bounded number of lines outstanding (its reorder buffer and write buffer), so its bandwidth is roughly its queued lines divided by the time they wait, and a queue filled by other ports would cap it below its share even while it is in profile. With the weights 4:2:1:1, read queues of 96 entries and the reset reserves (shared size 78), ports 1 to 3 out of profile stop taking shared read entries once 19 are in use, and port 0 in profile may take the rest. A source in profile may fill the whole shared size. When the sources in profile hold no shared entries, or the data bus of the subchannel was idle in the previous cycle, the sources in profile are not using the bus fully (for example a port whose few reads all miss in one bank), so the others may then take every shared entry. An escalated request is exempt from the limit, and the last four entries of the shared size are kept for escalated requests, so escalation still bounds the wait of a source without a reserve, such as the patrol scrub with RSV_RD of zero, while sources in profile keep the shared entries full.
+The quarter limit keeps sources that are out of profile from filling the queue. A host port keeps a bounded number of lines outstanding (its reorder buffer and write buffer), so its bandwidth is roughly its queued lines divided by the time they wait, and a queue filled by other ports would cap it below its share even while it is in profile. With the weights 4:2:1:1, read queues of 96 entries and the reset reserves (shared size 78), ports 1 to 3 out of profile stop taking shared read entries once 19 are in use, and port 0 in profile may take the rest. A source in profile may fill the whole shared size, with its reads up to its read limit. When the sources in profile hold no shared entries, or the data bus of the subchannel was idle in the previous cycle, the sources in profile are not using the bus fully (for example a port whose few reads all miss in one bank), so the others may then take every shared entry. An escalated request is exempt from the limit, and the last four entries of the shared size are kept for escalated requests, so escalation still bounds the wait of a source without a reserve, such as the patrol scrub with RSV_RD of zero, while sources in profile keep the shared entries full.
+
+Read limit
+~~~~~~~~~~
+
+Admission counts, per subchannel and source, the read retirements reported on ``sc_qa_retire`` in windows of 256 cycles, counted from the first cycle after reset (cycles 0 to 255, 256 to 511 and so on). The count of a window saturates at 127. In each cycle t, with the counts and the window position as of cycle t - 1 (so including the retirements reported up to cycle t - 1), a source's slow level in a subchannel is 8 plus the larger of the count of the current window and the count of the last completed window, and its read limit is its RSV_RD of cycle t - 1 plus the slow level. A source is a slow reader in the subchannel while it holds at least its slow level in read entries there, and it is at its read limit while it holds at least its read limit. In the first cycle after reset no source is slow or at its limit. A source below its reserve is never at its limit, and a source that retires at least 88 reads of a subchannel per window is never limited there.
+
+A source whose reads retire within about one window holds fewer reads than its slow level, so only a source whose reads wait longer is slow, such as a port whose reads all miss in one bank. Such a port receives far less than its share and stays in profile. Without the limit it would fill the shared read entries up to its reorder buffer, and the other ports, left with their reserves, could not keep the banks busy. The limit holds escalated requests too. A source presents one read request per subchannel at a time, so while its read is held no other read of the source enters that subchannel, and the held read is eligible at the latest once every read that its source held in the subchannel at the start of the wait has retired. Those reads are queued and are served within the queue's escalation bounds, so the wait is bounded, but it can exceed ESC_AGE and the ten cycles of the round robin, and a read held for fewer than ESC_AGE cycles is inserted without the urgent flag.
+
+A slow reader does not raise the quarter limit of the read queue. A read request of a slow reader is not a refusal, and a host port that is a slow reader in either subchannel is not short (Share buckets). Its own banks slow such a port, not the other sources, and its AXI transfers wait mostly because its reorder buffer is full of its own lines. At the ceiling it is therefore satisfied and priced against all the service, and the other sources divide their service among themselves by weight.
+
+The counts cover a source's retirements over all banks. The limit therefore does not hold a source that keeps many reads waiting on one bank beside a fast stream of its own, or that reads five or more banks in turn, and such a source can still fill the shared read entries while it is in profile.
 
 Escalation
 ~~~~~~~~~~
@@ -898,7 +910,9 @@ Admission registers its settings, its service input and its decision state, so e
    * - weights of cycle c that differ from those of cycle c - 1
      - every positive share level is set to zero, and every negative one kept, before the report of cycle c - 1, the first priced with the new weights, is added, giving the levels of cycle c + 3
    * - ESC_AGE, reserves and CTRL.HOLD of cycle c
-     - admission of cycle c + 1, including the shared size and its quarter
+     - admission of cycle c + 1, including the shared size, its quarter and the read limits
+   * - read retirements reported on ``sc_qa_retire`` in cycle c
+     - the slow level and read limit of cycle c + 1. The count of the window that ends in cycle c (c = 255 modulo 256) is the last completed window's count from cycle c + 1
    * - THROTTLE_INTERVAL of cycle c
      - the gap that follows an admission in cycle c
 

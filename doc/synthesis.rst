@@ -76,10 +76,10 @@ Every figure below comes from ``make synth UNIT=<unit>`` at full size, with WNS 
      - not recorded
      - the tree
    * - qs_qos_admit
-     - 22946
+     - 24626
      - 0
-     - 243.5
-     - ``hp_qa_rd_req[177]`` to ``hp_qa_rd_ready[0]``, an input-to-output path
+     - 309.4
+     - ``sc_qa_hold[1]`` to ``hp_qa_wr_ready[4]``, an input-to-output path
      - the tree
    * - qs_cmd_queue
      - 152972

@@ -86,6 +86,10 @@ module qs_qos_admit
   logic [NUM_SC-1:0][NUM_PORTS-1:0] port_admitted;
   logic [NUM_PORTS-1:0][GAP_W-1:0] gap_q;
   logic [NUM_PORTS-1:0] turn_sc_q;
+  logic [TURNOVER_W-1:0] window_q;
+  logic window_end;
+  logic [NUM_SC-1:0][NUM_PORTS-1:0] port_rd_slow;
+  logic [NUM_PORTS-1:0] port_slow;
 
   // admission reads the qos fields, hold and esc_age of the bundle
   qs_cfg_t unused_cfg;
@@ -99,6 +103,14 @@ module qs_qos_admit
     if (!rst_n) active_q <= 1'b0;
     else active_q <= 1'b1;
   end
+
+  // turnover window
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) window_q <= '0;
+    else window_q <= window_q + 1'b1;
+  end
+
+  assign window_end = (window_q == '1);
 
   // reserved and shared entries, registered from the configuration
   always_comb begin
@@ -201,6 +213,18 @@ module qs_qos_admit
     logic bus_idle_q;
     logic [NUM_QUEUES-1:0] profile_over;
 
+    logic [NUM_SRC-1:0][Q_CNT_W:0] turnover_sum;
+    logic [NUM_SRC-1:0][Q_CNT_W-1:0] turnover_d;
+    logic [NUM_SRC-1:0][Q_CNT_W-1:0] turnover_q;
+    logic [NUM_SRC-1:0][Q_CNT_W-1:0] turnover_last_d;
+    logic [NUM_SRC-1:0][Q_CNT_W-1:0] turnover_last_q;
+    logic [NUM_SRC-1:0][Q_CNT_W:0] rd_slow_level_d;
+    logic [NUM_SRC-1:0][Q_CNT_W:0] rd_slow_level_q;
+    logic [NUM_SRC-1:0][Q_CNT_W:0] rd_limit_d;
+    logic [NUM_SRC-1:0][Q_CNT_W:0] rd_limit_q;
+    logic [NUM_SRC-1:0] rd_slow;
+    logic [NUM_SRC-1:0] rd_at_limit;
+
     // requesters
     always_comb begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -234,12 +258,21 @@ module qs_qos_admit
       end
     end
 
-    // sources in profile holding shared entries
+    // slow sources and sources at their read limit
+    always_comb begin
+      for (int unsigned s = 0; s < NUM_SRC; s++) begin
+        rd_slow[s] = ({1'b0, occ_q[Q_RD][s]} >= rd_slow_level_q[s]);
+        rd_at_limit[s] = ({1'b0, occ_q[Q_RD][s]} >= rd_limit_q[s]);
+      end
+    end
+
+    // sources in profile holding shared entries, other than slow readers
     always_comb begin
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
         profile_over[q] = 1'b0;
         for (int unsigned s = 0; s < NUM_SRC; s++) begin
-          if (bucket_in_profile_q[s] && (occ_q[q][s] > Q_CNT_W'(reserve_q[q][s])))
+          if (bucket_in_profile_q[s] && (occ_q[q][s] > Q_CNT_W'(reserve_q[q][s]))
+              && !((q == Q_RD) && rd_slow[s]))
             profile_over[q] = 1'b1;
         end
       end
@@ -255,12 +288,14 @@ module qs_qos_admit
     // idle cases keep the data bus fed when the sources in profile cannot use it.
     // the last ESC_HEADROOM shared entries are left to escalated requests, which
     // are also exempt from the quarter, so a full queue cannot hold an escalated
-    // request past ESC_AGE
+    // request past ESC_AGE. the read limit holds escalated reads as well, because
+    // reads that wait on one bank escalate while they wait for it, and the
+    // source's own entries still retire
     always_comb begin
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
         for (int unsigned s = 0; s < NUM_SRC; s++) begin
           open[q][s] = active_q && !sc_qa_hold[sc] && allowed[q][s] && valid[q][s]
-              && (total_q[q] < queue_depth[q])
+              && (total_q[q] < queue_depth[q]) && !((q == Q_RD) && rd_at_limit[s])
               && ((occ_q[q][s] < Q_CNT_W'(reserve_q[q][s]))
                   || (escalated[q][s] && (shared_q[q] < shared_cap_q[q]))
                   || ((shared_q[q] < plain_cap_q[q])
@@ -418,13 +453,52 @@ module qs_qos_admit
       end
     end
 
+    // read turnover and read limit
+    // a source is slow once it holds TURNOVER_FLOOR reads more than it retired in
+    // the current or the last window, and it may hold its reserve on top of that.
+    // reads beyond the limit would wait longer than a window, which only happens
+    // when they queue on a few banks, and they would keep other sources from the
+    // banks they could use
+    always_comb begin
+      for (int unsigned s = 0; s < NUM_SRC; s++) begin
+        turnover_sum[s] = {1'b0, turnover_q[s]} + (Q_CNT_W + 1)'(retire[Q_RD][s]);
+        if (turnover_sum[s][Q_CNT_W]) turnover_sum[s] = (Q_CNT_W + 1)'({Q_CNT_W{1'b1}});
+        if (window_end) begin
+          turnover_d[s] = '0;
+          turnover_last_d[s] = turnover_sum[s][Q_CNT_W-1:0];
+        end else begin
+          turnover_d[s] = turnover_sum[s][Q_CNT_W-1:0];
+          turnover_last_d[s] = turnover_last_q[s];
+        end
+        rd_slow_level_d[s] = (Q_CNT_W + 1)'(TURNOVER_FLOOR) + ((turnover_d[s] > turnover_last_d[s]) ?
+            (Q_CNT_W + 1)'(turnover_d[s]) : (Q_CNT_W + 1)'(turnover_last_d[s]));
+        rd_limit_d[s] = (Q_CNT_W + 1)'(reserve[Q_RD][s]) + rd_slow_level_d[s];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        turnover_q <= '0;
+        turnover_last_q <= '0;
+        rd_slow_level_q <= '1;
+        rd_limit_q <= '1;
+      end else begin
+        turnover_q <= turnover_d;
+        turnover_last_q <= turnover_last_d;
+        rd_slow_level_q <= rd_slow_level_d;
+        rd_limit_q <= rd_limit_d;
+      end
+    end
+
     // source activity for the buckets
     always_comb begin
       for (int unsigned s = 0; s < NUM_SRC; s++) begin
         src_valid[sc][s] = valid[Q_RD][s] || valid[Q_WR][s];
         src_held[sc][s] = (occ_q[Q_RD][s] != '0) || (occ_q[Q_WR][s] != '0);
-        src_refused[sc][s] = (valid[Q_RD][s] && !grant[Q_RD][s]) || (valid[Q_WR][s] && !grant[Q_WR][s]);
+        src_refused[sc][s] = (valid[Q_RD][s] && !grant[Q_RD][s] && !rd_slow[s]) ||
+            (valid[Q_WR][s] && !grant[Q_WR][s]);
       end
+      for (int unsigned p = 0; p < NUM_PORTS; p++) port_rd_slow[sc][p] = rd_slow[p];
     end
 
     assign sc_quiet[sc]   = (valid == '0);
@@ -451,8 +525,16 @@ module qs_qos_admit
 
   // activity, status and idle
   // a port is short in a cycle in which one of its axi transfers waits and none of its lines is
-  // admitted, so it takes less than its intake limit
+  // admitted, so it takes less than its intake limit. a port that is a slow reader in either
+  // subchannel is not short, and its reads are not refused there, because its own banks slow it
+  // and not the others. its axi transfers mostly wait for its reorder buffer
   logic [NUM_PORTS-1:0] axi_wait;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      port_slow[p] = port_rd_slow[0][p] || port_rd_slow[1][p];
+    end
+  end
 
   assign axi_wait = (axi_qa_arvalid & ~hp_qa_arready) | (axi_qa_awvalid & ~hp_qa_awready) |
                     (axi_qa_wvalid & ~hp_qa_wready);
@@ -464,7 +546,7 @@ module qs_qos_admit
       port_short_q <= '0;
       qa_reg_idle <= 1'b0;
     end else begin
-      port_short_q <= axi_wait & ~(port_admitted[0] | port_admitted[1]);
+      port_short_q <= axi_wait & ~(port_admitted[0] | port_admitted[1]) & ~port_slow;
       for (int unsigned s = 0; s < NUM_SRC; s++) begin
         src_active_q[s] <= src_valid[0][s] || src_valid[1][s] || src_held[0][s] || src_held[1][s];
         src_refused_q[s] <= src_refused[0][s] || src_refused[1][s];

@@ -51,6 +51,11 @@ package qs_qos_pkg;
   // shared entries that only escalated requests may take
   localparam int unsigned ESC_HEADROOM = 4;
 
+  // read turnover window of 256 cycles. A source holds at most TURNOVER_FLOOR shared read entries
+  // beyond the reads it retired in the current or the last window
+  localparam int unsigned TURNOVER_W = 8;
+  localparam int unsigned TURNOVER_FLOOR = 8;
+
   // admission wait and throttle gap, as wide as their settings
   localparam int unsigned WAIT_W = 16;
   localparam int unsigned GAP_W = 16;

@@ -148,6 +148,64 @@ module qs_qos_admit_chk
       else $error("write queue overfilled");
   end
 
+  // read limit per source: its reserve, 8 and the larger of its read retirements in the current
+  // and the last window of 256 cycles
+  localparam int unsigned LIMIT_W = Q_CNT_W + 1;
+
+  logic [7:0] window_q;
+  logic [NUM_SC-1:0][NUM_SRC-1:0][LIMIT_W-1:0] reads_q;
+  logic [NUM_SC-1:0][NUM_SRC-1:0][LIMIT_W-1:0] retired_now_q;
+  logic [NUM_SC-1:0][NUM_SRC-1:0][LIMIT_W-1:0] retired_last_q;
+  logic [NUM_SC-1:0][NUM_SRC-1:0][LIMIT_W-1:0] limit_q;
+  logic [NUM_SC-1:0][NUM_SRC-1:0][LIMIT_W-1:0] now_d;
+  logic [NUM_SC-1:0][NUM_SRC-1:0][LIMIT_W-1:0] last_d;
+  logic [NUM_SRC-1:0][4:0] rd_reserve;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) rd_reserve[p] = cfg.qos.port[p].rsv_rd;
+    rd_reserve[NUM_PORTS] = cfg.qos.ras_rsv_rd;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        now_d[sc][s] = retired_now_q[sc][s] + LIMIT_W'(sc_qa_retire[sc].rd_count[s]);
+        if (now_d[sc][s] > LIMIT_W'(127)) now_d[sc][s] = LIMIT_W'(127);
+        last_d[sc][s] = retired_last_q[sc][s];
+        if (window_q == 8'd255) begin
+          last_d[sc][s] = now_d[sc][s];
+          now_d[sc][s] = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_q <= '0;
+      reads_q <= '0;
+      retired_now_q <= '0;
+      retired_last_q <= '0;
+      limit_q <= '1;
+    end else begin
+      window_q <= window_q + 1'b1;
+      for (int sc = 0; sc < NUM_SC; sc++) begin
+        for (int s = 0; s < NUM_SRC; s++) begin
+          reads_q[sc][s] <= reads_q[sc][s] - LIMIT_W'(sc_qa_retire[sc].rd_count[s]) + LIMIT_W'(grants[sc][s]);
+          retired_now_q[sc][s] <= now_d[sc][s];
+          retired_last_q[sc][s] <= last_d[sc][s];
+          limit_q[sc][s] <= LIMIT_W'(rd_reserve[s]) + LIMIT_W'(8) +
+              ((now_d[sc][s] > last_d[sc][s]) ? now_d[sc][s] : last_d[sc][s]);
+        end
+      end
+    end
+  end
+
+  for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_limit
+    for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
+      a_rd_limit: assert property (@(posedge clk) disable iff (!rst_n)
+          grants[sc][s] |-> reads_q[sc][s] < limit_q[sc][s])
+        else $error("read admitted at its source's read limit");
+    end
+  end
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_sc
       a_rd_stable: assert property (@(posedge clk) disable iff (!rst_n)

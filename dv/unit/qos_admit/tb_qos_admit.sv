@@ -9,6 +9,9 @@ module tb_qos_admit;
   localparam int LEVEL_CEIL = 1024;
   localparam int LEVEL_SATISFIED = 512;
   localparam int ESC_HEADROOM = 4;
+  localparam int TURNOVER_WINDOW = 256;
+  localparam int TURNOVER_FLOOR = 8;
+  localparam int TURNOVER_MAX = 127;
   localparam int LEVEL_MIN = -32768;
   localparam int HAMMER_RESET = 65535;
   localparam int WAIT_MAX = 65535;
@@ -89,6 +92,7 @@ module tb_qos_admit;
     bit is_write;
     longint ready_at;
     bit hammer;
+    int bank;
   } entry_t;
 
   int unsigned seed;
@@ -114,6 +118,16 @@ module tb_qos_admit;
   int return_delay;
   bit serve_oldest;
   int axi_wait_percent[NUM_PORTS];
+  // entries of a slow source leave at most once in that many cycles per subchannel, as reads
+  // that all wait on one bank do
+  int slow_every[NUM_SRC];
+  longint slow_served[NUM_SC][NUM_SRC];
+  // with a bank time, every entry has one of 64 banks (a one-bank source always bank 0), and a
+  // bank serves one entry per bank time
+  localparam int NUM_BANKS = 64;
+  int bank_time;
+  bit one_bank[NUM_SRC];
+  longint bank_free_at[NUM_SC][NUM_BANKS];
   // the axi channels draw from a generator of their own, so the other stimulus keeps its
   // sequence; a seeded $random would reseed the simulator's generator
   int unsigned axi_state = 32'h2545_f491;
@@ -137,6 +151,10 @@ module tb_qos_admit;
   // model state
   int depth[NUM_QUEUES];
   int occ[NUM_SC][NUM_QUEUES][NUM_SRC];
+  int turnover[NUM_SC][NUM_SRC];
+  int turnover_last[NUM_SC][NUM_SRC];
+  int rd_limit[NUM_SC][NUM_SRC];
+  int slow_level[NUM_SC][NUM_SRC];
   longint level[NUM_SRC];
   longint level_hist[HIST][NUM_SRC];
   longint flag_level[NUM_SRC];
@@ -186,6 +204,8 @@ module tb_qos_admit;
   longint urgent_inserts;
   longint reserve_only_cycles;
   longint limit_refusals;
+  longint rd_limit_holds;
+  int max_rd_held[NUM_SRC];
   longint out_of_profile_cycles[NUM_PORTS];
   longint throttled_cycles[NUM_PORTS];
 
@@ -240,9 +260,25 @@ module tb_qos_admit;
     return (sum >= depth[q]) ? 0 : depth[q] - sum;
   endfunction
 
-  // a source in profile holds entries above its reserve
+  // a source holds as many reads as its read limit allows
+  function automatic bit at_limit(int sc, int s);
+    return occ[sc][0][s] >= rd_limit[sc][s];
+  endfunction
+
+  // a slow reader holds at least 8 reads more than it retired in the current or the last window
+  function automatic bit slow(int sc, int s);
+    return occ[sc][0][s] >= slow_level[sc][s];
+  endfunction
+
+  // a source in profile holds entries above its reserve, and for reads is not slow
   function automatic bit profile_over(int sc, int q);
-    for (int s = 0; s < NUM_SRC; s++) if (in_profile[s] && occ[sc][q][s] > reserve_seen[q][s]) return 1'b1;
+    for (int s = 0; s < NUM_SRC; s++)
+      if (in_profile[s] && occ[sc][q][s] > reserve_seen[q][s] && !(q == 0 && slow(sc, s))) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit port_slow(int p);
+    for (int sc = 0; sc < NUM_SC; sc++) if (slow(sc, p)) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -254,6 +290,7 @@ module tb_qos_admit;
     if (sc_qa_hold[sc]) return 1'b0;
     if (s != int'(SRC_RAS) && hold_seen) return 1'b0;
     if (total(sc, q) >= depth[q]) return 1'b0;
+    if (q == 0 && at_limit(sc, s)) return 1'b0;
     if (occ[sc][q][s] < reserve_seen[q][s]) return 1'b1;
     if (req_escalated(sc, q, s)) return shared_used(sc, q) < shared_size(q);
     if (shared_used(sc, q) >= shared_size(q) - ESC_HEADROOM) return 1'b0;
@@ -304,6 +341,14 @@ module tb_qos_admit;
           escalated[sc][q][s] = 1'b0;
         end
       end
+      for (int s = 0; s < NUM_SRC; s++) begin
+        turnover[sc][s] = 0;
+        turnover_last[sc][s] = 0;
+        rd_limit[sc][s] = 255;
+        slow_level[sc][s] = 255;
+        slow_served[sc][s] = -1000000;
+      end
+      for (int b = 0; b < NUM_BANKS; b++) bank_free_at[sc][b] = 0;
       for (int r = 0; r < NUM_REQ; r++) passed_over[sc][r] = 0;
     end
     for (int s = 0; s < NUM_SRC; s++) begin
@@ -344,6 +389,7 @@ module tb_qos_admit;
       served[s] = 0;
       admitted[s] = 0;
       max_admit_wait[s] = 0;
+      max_rd_held[s] = 0;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       out_of_profile_cycles[p] = 0;
@@ -556,7 +602,8 @@ module tb_qos_admit;
       if (exp_insert_valid[sc]) begin
         if (exp_insert[sc].urgent) urgent_inserts++;
         queued[sc].push_back('{src: int'(exp_insert[sc].src), is_write: exp_insert[sc].is_write,
-                               ready_at: n + 1, hammer: 1'b0});
+                               ready_at: n + 1, hammer: 1'b0, bank: 0});
+        if (bank_time != 0 && !one_bank[exp_insert[sc].src]) queued[sc][$].bank = $urandom_range(0, NUM_BANKS - 1);
       end
       for (int p = 0; p < NUM_PORTS; p++) admitted_port[sc][p] = 1'b0;
     end
@@ -658,7 +705,8 @@ module tb_qos_admit;
       for (int sc = 0; sc < NUM_SC; sc++) begin
         for (int q = 0; q < NUM_QUEUES; q++) begin
           if (in_valid(sc, q, s) || occ[sc][q][s] != 0) active_hist[n%HIST][s] = 1'b1;
-          if (in_valid(sc, q, s) && !in_ready(sc, q, s)) refused_hist[n%HIST][s] = 1'b1;
+          if (in_valid(sc, q, s) && !in_ready(sc, q, s) && !(q == 0 && slow(sc, s))) refused_hist[n%HIST][s] = 1'b1;
+          if (q == 0 && in_valid(sc, q, s) && at_limit(sc, s)) rd_limit_holds++;
         end
       end
     end
@@ -667,7 +715,8 @@ module tb_qos_admit;
     // a port whose axi transfer waits while none of its lines is admitted is short of its limit
     for (int p = 0; p < NUM_PORTS; p++) begin
       short_hist[n%HIST][p] = ((axi_qa_arvalid[p] && !hp_qa_arready[p]) || (axi_qa_awvalid[p] && !hp_qa_awready[p]) ||
-                               (axi_qa_wvalid[p] && !hp_qa_wready[p])) && !admitted_port[0][p] && !admitted_port[1][p];
+                               (axi_qa_wvalid[p] && !hp_qa_wready[p])) && !admitted_port[0][p] && !admitted_port[1][p] &&
+                              !port_slow(p);
     end
 
     // admission wait and escalation seen next cycle
@@ -708,6 +757,22 @@ module tb_qos_admit;
         if (total(sc, q) > depth[q]) $fatal(1, "cycle %0d sc %0d: queue %0d overfilled", n, sc, q);
         if (total(sc, q) != 0) all_zero = 1'b0;
       end
+      // reads retired in the current and the last window, and the limit seen next cycle
+      for (int s = 0; s < NUM_SRC; s++) begin
+        int sum;
+        if (occ[sc][0][s] > max_rd_held[s]) max_rd_held[s] = occ[sc][0][s];
+        sum = turnover[sc][s] + int'(sc_qa_retire[sc].rd_count[s]);
+        if (sum > TURNOVER_MAX) sum = TURNOVER_MAX;
+        if ((n % TURNOVER_WINDOW) == TURNOVER_WINDOW - 1) begin
+          turnover_last[sc][s] = sum;
+          turnover[sc][s] = 0;
+        end else begin
+          turnover[sc][s] = sum;
+        end
+        slow_level[sc][s] = TURNOVER_FLOOR +
+            ((turnover[sc][s] > turnover_last[sc][s]) ? turnover[sc][s] : turnover_last[sc][s]);
+        rd_limit[sc][s] = reserve_of(cfg, 0, s) + slow_level[sc][s];
+      end
     end
     exp_idle = !any_valid && all_zero;
 
@@ -728,6 +793,27 @@ module tb_qos_admit;
     req = qs_line_req_t'({$urandom(), $urandom()});
     req.urgent = ($urandom_range(0, 99) < urgent_percent);
     return req;
+  endfunction
+
+  function automatic bit slow_any();
+    if (bank_time != 0) return 1'b1;
+    for (int s = 0; s < NUM_SRC; s++) if (slow_every[s] != 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // a random entry among those that may leave, or -1
+  function automatic int slow_pick(int sc);
+    int candidates[$];
+    for (int i = 0; i < queued[sc].size(); i++) begin
+      int s;
+      s = queued[sc][i].src;
+      if (queued[sc][i].ready_at > n) continue;
+      if (slow_every[s] != 0 && n - slow_served[sc][s] < slow_every[s]) continue;
+      if (bank_time != 0 && bank_free_at[sc][queued[sc][i].bank] > n) continue;
+      candidates.push_back(i);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(0, candidates.size() - 1)];
   endfunction
 
   // service model: each cycle a subchannel may serve one queued entry, which
@@ -790,8 +876,11 @@ module tb_qos_admit;
       service[sc] = '0;
       if (queued[sc].size() != 0 && $urandom_range(0, 99) < serve_percent) begin
         pick = serve_oldest ? 0 : $urandom_range(0, queued[sc].size() - 1);
-        e = queued[sc][pick];
-        if (e.ready_at <= n) begin
+        if (slow_any()) pick = slow_pick(sc);
+        if (pick >= 0) e = queued[sc][pick];
+        if (pick >= 0 && e.ready_at <= n) begin
+          if (slow_every[e.src] != 0) slow_served[sc][e.src] = n;
+          if (bank_time != 0) bank_free_at[sc][e.bank] = n + bank_time;
           queued[sc].delete(pick);
           if (!e.is_write && line_limit[e.src] != 0) returns[sc][e.src].push_back(n + return_delay);
           service[sc].cas_valid = 1'b1;
@@ -957,6 +1046,11 @@ module tb_qos_admit;
     return_delay = 0;
     serve_oldest = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) axi_wait_percent[p] = 0;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      slow_every[s] = 0;
+      one_bank[s] = 1'b0;
+    end
+    bank_time = 0;
   endtask
 
   function automatic qs_cfg_t base_cfg();
@@ -1369,6 +1463,94 @@ module tb_qos_admit;
     end
   endtask
 
+  // Port 0 of weight 4 reads one bank per subchannel, so each of its reads leaves only every nine
+  // cycles, and its AXI transfers always wait. It receives what its banks give, holds no more reads
+  // than its read limit, and the other three divide the rest 2:1:1 among themselves.
+  task automatic test_slow_source();
+    qs_cfg_t c;
+    int weights[NUM_PORTS];
+    real expect_share[NUM_PORTS];
+    longint others;
+    longint holds;
+    int held_bound;
+    default_knobs();
+    c = base_cfg();
+    weights = '{4, 2, 1, 1};
+    expect_share = '{0.0, 0.5, 0.25, 0.25};
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      c.qos.port[p].weight = 4'(weights[p]);
+      saturate_reads(p, 100);
+    end
+    slow_every[0] = 9;
+    axi_wait_percent[0] = 100;
+    do_reset(c);
+    repeat (20000) @(negedge clk);
+    clear_measurements();
+    holds = rd_limit_holds;
+    repeat (60000) @(negedge clk);
+    others = served[1] + served[2] + served[3];
+    $display("slow source: served %0d %0d %0d %0d, port 0 held at most %0d reads, level %0d, held at its limit in %0d cycles",
+             served[0], served[1], served[2], served[3], max_rd_held[0], flag_level[0], rd_limit_holds - holds);
+    if (real'(served[0]) < 0.9 * 60000.0 * 2.0 / 9.0) $fatal(1, "slow source: port 0 served only %0d bursts", served[0]);
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      real got;
+      got = real'(served[p]) / real'(others);
+      if (got < 0.95 * expect_share[p] || got > 1.05 * expect_share[p])
+        $fatal(1, "slow source: port %0d served %0d of %0d, share %0.4f against %0.4f", p, served[p], others, got,
+               expect_share[p]);
+    end
+    held_bound = 4 + TURNOVER_FLOOR + (TURNOVER_WINDOW + slow_every[0] - 1) / slow_every[0] + 1;
+    if (max_rd_held[0] > held_bound) $fatal(1, "slow source: port 0 held %0d reads, bound %0d", max_rd_held[0], held_bound);
+    if (rd_limit_holds == holds) $fatal(1, "slow source: port 0 never reached its read limit");
+  endtask
+
+  // Every read takes its bank for 18 cycles, and ports keep at most 64 reads per subchannel
+  // outstanding, as a reorder buffer does. Ports 1 to 3 read random banks, first with port 0 idle,
+  // then with port 0 reading bank 0 alone with its AXI transfers waiting. They must again divide
+  // their bursts 2:1:1, and each must keep at least 90% of its bursts.
+  task automatic test_one_bank(int one_bank_lines);
+    qs_cfg_t c;
+    int weights[NUM_PORTS];
+    real expect_share[NUM_PORTS];
+    longint base[NUM_PORTS];
+    longint others;
+    default_knobs();
+    c = base_cfg();
+    weights = '{4, 2, 1, 1};
+    expect_share = '{0.0, 0.5, 0.25, 0.25};
+    for (int p = 0; p < NUM_PORTS; p++) c.qos.port[p].weight = 4'(weights[p]);
+    for (int p = 1; p < NUM_PORTS; p++) line_limit[p] = 64;
+    c.sched.esc_age = 16'd256;
+    return_delay = 20;
+    bank_time = 18;
+    one_bank[0] = 1'b1;
+    do_reset(c);
+    repeat (10000) @(negedge clk);
+    clear_measurements();
+    repeat (30000) @(negedge clk);
+    for (int p = 0; p < NUM_PORTS; p++) base[p] = served[p];
+    $display("one bank: port 0 idle, served %0d %0d %0d %0d in 30000 cycles", served[0], served[1], served[2], served[3]);
+
+    axi_wait_percent[0] = 100;
+    line_limit[0] = one_bank_lines;
+    repeat (10000) @(negedge clk);
+    clear_measurements();
+    repeat (30000) @(negedge clk);
+    others = served[1] + served[2] + served[3];
+    $display("one bank: port 0 on bank 0 with %0d lines outstanding, served %0d %0d %0d %0d, port 0 held at most %0d reads",
+             one_bank_lines, served[0], served[1], served[2], served[3], max_rd_held[0]);
+    if (served[0] == 0) $fatal(1, "one bank: port 0 served nothing");
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      real got;
+      got = real'(served[p]) / real'(others);
+      if (got < 0.95 * expect_share[p] || got > 1.05 * expect_share[p])
+        $fatal(1, "one bank: port %0d served %0d of %0d, share %0.4f against %0.4f", p, served[p], others, got,
+               expect_share[p]);
+      if (real'(served[p]) < 0.9 * real'(base[p]))
+        $fatal(1, "one bank: port %0d kept %0d of %0d bursts", p, served[p], base[p]);
+    end
+  endtask
+
   task automatic wait_level(int s, longint bound, bit above, string name);
     for (int k = 0; k < 40000; k++) begin
       if (above ? (flag_level[s] > bound) : (flag_level[s] < bound)) return;
@@ -1515,6 +1697,7 @@ module tb_qos_admit;
     urgent_inserts = 0;
     reserve_only_cycles = 0;
     limit_refusals = 0;
+    rd_limit_holds = 0;
     level_zeroings = 0;
     credit_drops = 0;
     levels_checked = 0;
@@ -1536,6 +1719,9 @@ module tb_qos_admit;
     test_new_row();
     test_weight_write();
     test_surplus();
+    test_slow_source();
+    test_one_bank(64);
+    test_one_bank(20);
     test_return_credit();
     split_random = 1'b1;
     test_random(4, 20000);
@@ -1552,6 +1738,7 @@ module tb_qos_admit;
              throttle_rises, throttle_falls, reserve_only_cycles, limit_refusals);
     $display("share levels checked %0d, weight writes priced %0d, credit dropped on return %0d", levels_checked,
              level_zeroings, credit_drops);
+    $display("reads held at their read limit %0d", rd_limit_holds);
     if (throttle_blocked == 0 || reserve_only_cycles == 0 || limit_refusals == 0) $fatal(1, "stimulus too weak");
     if (level_zeroings == 0 || credit_drops == 0) $fatal(1, "stimulus too weak for the level rules");
     $display("sources priced as wanting that were otherwise satisfied %0d", wanting_priced);
