@@ -375,12 +375,278 @@
     end_checks();
   endtask
 
+  // ROW_THRESHOLD 1 with read batches shorter than tRCD
+
+  localparam int SHORT_BATCH_READS = 8;
+  localparam int SHORT_BATCH_ROUNDS = 3;
+  localparam int SHORT_BATCH_ESC_AGE = 32;
+  localparam int SHORT_BATCH_ROWS = 4096;
+  localparam int SHORT_BATCH_CUT_LEAST = 4;
+
+  // full-line writes to random rows of one rank of sc0
+  task automatic rank_flood(int port, bit rank);
+    while (!drain_flood_stop) begin
+      tb_axi_txn t;
+      bit [33:0] l;
+      if (masters[port].queued() >= 4) begin
+        @(posedge clk);
+        continue;
+      end
+      l = coord_line(1'b0, rank, 3'($urandom_range(NUM_BG - 1)), 2'($urandom_range(NUM_BA - 1)),
+                     18'($urandom_range(SHORT_BATCH_ROWS - 1)), 7'($urandom_range(127)));
+      t = line_txn(1'b1, l, '1, 8'($urandom_range(3)));
+      if (!locks.can_write(t)) begin
+        @(posedge clk);
+        continue;
+      end
+      locks.take(t);
+      masters[port].send(t);
+    end
+  endtask
+
+  // The drain bound with every write that the queue holds and every read of the round waiting on the read's
+  // bank. Both ranks are refreshed, so one refresh of each rank is added for every tREFI1 that the wait spans.
+  function automatic int short_batch_bound();
+    int bound = min_level_bound(WRITE_QUEUE_DEPTH + SHORT_BATCH_READS, 1'b1);
+    int refreshes = 2 * (bound * 8 / int'(cfg.timing.refi1) + 1);
+    return bound + (refreshes - 1) * (nck_cycles(int'(cfg.timing.rfc1)) + nck_cycles(int'(cfg.timing.ras)));
+  endfunction
+
+  // Writes accepted on ports 1 to 3 less the WRs placed on sc0, sampled each cycle while the rounds run. B follows
+  // admission, so the estimate never runs ahead of the queue, and a full estimate means that a drain runs.
+  bit short_batch_sampling;
+  int short_batch_full_level;
+  longint short_batch_b_base;
+  longint short_batch_first;
+  bit short_batch_full_q[$];
+  int short_batch_gaps[$];
+
+  task automatic short_batch_sample();
+    int gap = 0;
+    short_batch_full_q.delete();
+    short_batch_gaps.delete();
+    while (short_batch_sampling) begin
+      longint accepted;
+      bit full;
+      @(posedge clk);
+      if (short_batch_full_q.size() == 0) short_batch_first = tb_cycle();
+      accepted = -short_batch_b_base;
+      for (int p = 1; p < NUM_PORTS; p++) accepted += sb[p].b_count;
+      full = (accepted - longint'(watch_cmds[0][int'(CMD_WR)]) >= longint'(short_batch_full_level));
+      short_batch_full_q.push_back(full);
+      if (!full) gap++;
+      else if (gap > 0) begin
+        short_batch_gaps.push_back(gap);
+        gap = 0;
+      end
+    end
+  endtask
+
+  function automatic bit short_batch_full_at(longint cycle);
+    longint i = cycle - short_batch_first;
+    return (i >= 0 && i < longint'(short_batch_full_q.size())) ? short_batch_full_q[i] : 1'b0;
+  endfunction
+
+  function automatic bit short_batch_full_over(longint from_cycle, longint to_cycle);
+    for (longint c = from_cycle; c <= to_cycle; c++) if (!short_batch_full_at(c)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  typedef struct {
+    int openings;
+    int lost;
+    int crossed;
+    int rfm_between;
+  } short_batch_count_t;
+
+  // Every ACT of the row of a round's read is an opening. It is lost when its bank closes, by a PRE or a PREab,
+  // before any RD to the bank while the write queue stays full from the first cycle in which the RD is legal (one
+  // cycle after tRCD, with the ACT in slot 6 and the RD in slot 0) to the close. It has crossed when its RD issues
+  // with the queue full in that cycle and the two before, which keeps out an RD at the end of a read batch. Either
+  // way the read batch that chose the ACT had turned to a drain before the RD was legal.
+  function automatic void short_batch_openings(int mark, tb_coord_t reads[$], output short_batch_count_t n);
+    int rcd = nck_cycles(int'(cfg.timing.rcd));
+    n = '{default: 0};
+    for (int i = mark; i < trace[0].size(); i++) begin
+      qs_dfi_cmd_t a = trace[0][i].cmd;
+      longint act_cycle = trace[0][i].ck / 8;
+      longint end_cycle = -1;
+      bit mine = 1'b0;
+      bit served = 1'b0;
+      bit rfm = 1'b0;
+      if (a.cmd != CMD_ACT || a.rank != 1'b0) continue;
+      foreach (reads[r])
+        if (a.bg == reads[r].bg && a.ba == reads[r].ba && a.row == reads[r].row) mine = 1'b1;
+      if (!mine) continue;
+      n.openings++;
+      for (int j = i + 1; j < trace[0].size() && end_cycle < 0; j++) begin
+        qs_dfi_cmd_t c = trace[0][j].cmd;
+        bit own_bank = (c.rank == 1'b0 && c.bg == a.bg && c.ba == a.ba);
+        if (c.cmd inside {CMD_RFMAB, CMD_RFMSB} && c.rank == 1'b0) rfm = 1'b1;
+        if ((c.cmd == CMD_RD && own_bank) || (c.cmd == CMD_PRE && own_bank) ||
+            (c.cmd == CMD_PREAB && c.rank == 1'b0)) begin
+          end_cycle = trace[0][j].ck / 8;
+          served = (c.cmd == CMD_RD);
+        end
+      end
+      if (end_cycle < 0) continue;
+      if (served && short_batch_full_over(end_cycle - 2, end_cycle)) n.crossed++;
+      else if (!served && end_cycle > act_cycle + longint'(rcd) &&
+               short_batch_full_over(act_cycle + longint'(rcd) + 1, end_cycle))
+        n.lost++;
+      else continue;
+      if (rfm) n.rfm_between++;
+    end
+  endfunction
+
+  // ROW_THRESHOLD 1, two ranks, ports 1 to 3 keeping the write queue full with writes to rank 1, and port 0 in
+  // the high class reading rank 0 with MIN_BATCH 1, so every read batch ends when the next write enters
+  task automatic test_rh_min_levels_short_batch();
+    string label = "rh_min_levels_short_batch";
+    bit running;
+    int bound;
+    int rounds_run = 0;
+    short_batch_count_t total = '{default: 0};
+    longint worst = 0;
+    int gap_sum = 0;
+    int gap_max = 0;
+    int esc = SHORT_BATCH_ESC_AGE;
+    int min_batch = 1;
+    int rcd = 0;
+    max_cycles = 80000;
+    short_batch_full_level = WRITE_QUEUE_DEPTH;
+    void'($value$plusargs("short_batch_full=%d", short_batch_full_level));
+    void'($value$plusargs("short_batch_esc_age=%d", esc));
+    void'($value$plusargs("short_batch_min_batch=%d", min_batch));
+    void'($value$plusargs("short_batch_rcd=%d", rcd));
+    cfg.rank2 = 1'b1;
+    cfg.density = DENS_16GB;
+    cfg.set_default_map();
+    cfg.page_policy = PAGE_OPEN;
+    cfg.ref_mode = REF_1X_AB;
+    cfg.timing = tb_perf_timing();
+    cfg.timing.rfmab = 12'd64;
+    if (rcd > 0) cfg.timing.rcd = 8'(rcd);
+    cfg.row_threshold = 16'd1;
+    cfg.row_req_level = 16'd0;
+    cfg.sched0 = 32'h1000_1030 | (32'(min_batch) << 16);
+    cfg.sched1 = {16'(esc), 16'h0008};
+
+    // Port 0 keeps no write entries and the RAS manager none at all, so the writers can fill all 64. The short
+    // ESC_AGE escalates the writers that wait at admission, which are then the only ones that may take the last
+    // four shared entries, so the queue is full again within a few cycles of each WR.
+    cfg.qos_port[0] = 32'h0000_0434;
+    apb_drv.write_ok(REG_HAMMER0, 32'h0080_0000);
+    apb_drv.write_ok(REG_QOS_RAS, 32'h0001_0000);
+    limit_start(label, running);
+    if (!running) begin
+      end_checks();
+      return;
+    end
+    start_watch();
+    trace_start();
+    set_outstanding(16, SHORT_BATCH_READS);
+    bound = short_batch_bound();
+
+    // the write queue is empty here, and watch_cmds counts the WRs from here on
+    short_batch_b_base = 0;
+    for (int p = 1; p < NUM_PORTS; p++) short_batch_b_base += sb[p].b_count;
+    drain_flood_stop = 1'b0;
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      automatic int port = p;
+      fork
+        rank_flood(port, 1'b1);
+      join_none
+    end
+    repeat (DRAIN_WARM_CYCLES) @(posedge clk);
+
+    short_batch_sampling = 1'b1;
+    fork
+      short_batch_sample();
+    join_none
+
+    for (int k = 0; k < SHORT_BATCH_ROUNDS; k++) begin
+      tb_axi_txn reads[$];
+      tb_coord_t coords[$];
+      short_batch_count_t n;
+      tb_axi_txn late = null;
+      int answered = 0;
+      int mark = trace[0].size();
+      longint t0 = tb_cycle();
+      longint wrs_before = watch_cmds[0][int'(CMD_WR)];
+      longint rfms_before = rfm_total();
+
+      // one read in each bank group of rank 0, to a random bank and row
+      for (int g = 0; g < NUM_BG; g++) begin
+        bit [33:0] l = coord_line(1'b0, 1'b0, 3'(g), 2'($urandom_range(NUM_BA - 1)),
+                                  18'($urandom_range(SHORT_BATCH_ROWS - 1)), 7'($urandom_range(127)));
+        tb_axi_txn t;
+        if (!locks.is_ready(l)) preload_line(l, random_line_data());
+        t = line_txn(1'b0, l, '1, 8'($urandom_range(3)));
+        masters[0].send(t);
+        reads.push_back(t);
+        coords.push_back(cfg.decode(l));
+      end
+
+      forever begin
+        answered = 0;
+        late = null;
+        foreach (reads[i]) begin
+          longint from = (reads[i].t_valid != 0) ? reads[i].t_valid : t0;
+          if (reads[i].t_resp != 0) begin
+            answered++;
+            if (reads[i].t_resp - from > worst) worst = reads[i].t_resp - from;
+          end else if (late == null && tb_cycle() - from > longint'(bound)) late = reads[i];
+        end
+        if (answered == reads.size() || late != null) break;
+        @(posedge clk);
+      end
+      rounds_run++;
+
+      short_batch_openings(mark, coords, n);
+      total.openings += n.openings;
+      total.lost += n.lost;
+      total.crossed += n.crossed;
+      total.rfm_between += n.rfm_between;
+      $display("METRIC %s round %0d reads %0d answered %0d bound %0d openings %0d lost %0d crossed %0d rfm_between %0d WR %0d RFM %0d cycles %0d",
+               label, k + 1, reads.size(), answered, bound, n.openings, n.lost, n.crossed, n.rfm_between,
+               watch_cmds[0][int'(CMD_WR)] - wrs_before, rfm_total() - rfms_before, tb_cycle() - t0);
+      if (late != null) begin
+        note_fail($sformatf("%s read answered within the escalation bound", label),
+                  $sformatf("every read of round %0d answered within %0d cycles of its ARVALID", k + 1, bound),
+                  $sformatf("%0d of %0d answered by cycle %0d, open: %s, with %0d openings of the round's rows, %0d of them closed in a drain before their RD",
+                            answered, reads.size(), tb_cycle(), late.describe(), n.openings, n.lost));
+        break;
+      end
+      repeat ($urandom_range(50, 200)) @(posedge clk);
+    end
+    short_batch_sampling = 1'b0;
+
+    // without the flood the drains end, so the reads of a round that was cut off must still be answered
+    drain_flood_stop = 1'b1;
+    wait_all_idle(100000);
+    end_watch();
+    trace_on = 1'b0;
+    foreach (short_batch_gaps[i]) begin
+      gap_sum += short_batch_gaps[i];
+      if (short_batch_gaps[i] > gap_max) gap_max = short_batch_gaps[i];
+    end
+    $display("METRIC %s rounds %0d worst %0d bound %0d openings %0d lost %0d crossed %0d rfm_between %0d full %0d of %0d cycles, %0d gaps of mean %0.1f max %0d",
+             label, rounds_run, worst, bound, total.openings, total.lost, total.crossed, total.rfm_between,
+             short_batch_full_q.sum() with (int'(item)), short_batch_full_q.size(), short_batch_gaps.size(),
+             (short_batch_gaps.size() > 0) ? real'(gap_sum) / real'(short_batch_gaps.size()) : 0.0, gap_max);
+    need_reached($sformatf("%s: read rows opened before a drain that came within tRCD", label),
+                 total.lost + total.crossed, SHORT_BATCH_CUT_LEAST);
+    end_checks();
+  endtask
+
   task automatic run_limit_test(string name, output bit known);
     known = 1'b1;
     case (name)
       "ref_ext_temp": test_ref_ext_temp();
       "rh_min_levels": test_rh_min_levels();
       "rh_min_levels_drain": test_rh_min_levels_drain();
+      "rh_min_levels_short_batch": test_rh_min_levels_short_batch();
       default: known = 1'b0;
     endcase
   endtask

@@ -550,13 +550,17 @@
   // another row of the miss's bank just before, and its row hit loses every CAS pick to the stream. Ports 2 and 3
   // have weight 0, and a first phase in which port 3 takes service while ports 0 and 1 only keep one read each in
   // flight raises ports 0 and 1 to the ceiling, so they stay in profile during the stream.
+  // Port 2 and the RAS manager reserve 31 read entries each, which they hardly use, so the shared size drops to 26
+  // and the stream fills the shared entries once ports 0 and 1 hold 30 reads of sc0 between them.
   task automatic test_sched_escalated_miss_wait();
     int reached_count = 0;
     int flood_out = 64;
     int lead = 40;
     int flip = 1;
     int esc;
+    int reserve = 31;
     miss_stream = 0;
+    void'($value$plusargs("miss_reserve=%d", reserve));
     void'($value$plusargs("miss_flood_out=%d", flood_out));
     void'($value$plusargs("miss_lead=%d", lead));
     void'($value$plusargs("miss_stream=%d", miss_stream));
@@ -567,7 +571,7 @@
     max_cycles = 100000 + 4 * MISS_TRIALS * esc;
     cfg.qos_port[0] = 32'h0004_0434;
     cfg.qos_port[1] = 32'h0004_0434;
-    cfg.qos_port[2] = 32'h0004_0420;
+    cfg.qos_port[2] = 32'h0004_0020 | (32'(reserve) << 8);
     cfg.qos_port[3] = 32'h0004_0020;
     cfg.sched1[31:16] = 16'(esc);
 
@@ -575,6 +579,7 @@
     if (miss_flip) cfg.ras_cfg = 32'h0000_0400;
     miss_bg = $urandom_range(NUM_BG - 1);
     miss_ba = $urandom_range(NUM_BA - 1);
+    apb_drv.write_ok(REG_QOS_RAS, 32'h0001_0200 | 32'(reserve));
     bring_up();
     trace_start();
     masters[3].max_rd_out = 16;
@@ -609,8 +614,8 @@
     perf_stop = 1;
     wait_all_idle(60000 + 100 * flood_out);
     trace_on = 1'b0;
-    $display("METRIC sched_escalated_miss_wait bg %0d ba %0d ESC_AGE %0d stream %0d flip %0d stream outstanding %0d lead %0d reached %0d of %0d",
-             miss_bg, miss_ba, esc_age(), miss_stream, miss_flip, flood_out, lead, reached_count, MISS_TRIALS);
+    $display("METRIC sched_escalated_miss_wait bg %0d ba %0d ESC_AGE %0d stream %0d flip %0d stream outstanding %0d lead %0d reserve %0d reached %0d of %0d",
+             miss_bg, miss_ba, esc_age(), miss_stream, miss_flip, flood_out, lead, reserve, reached_count, MISS_TRIALS);
     need_reached("escalated miss behind an opener that loses the CAS pick", reached_count, 2);
     end_checks();
   endtask
