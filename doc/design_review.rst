@@ -1207,7 +1207,7 @@ The refresh unit offered one refresh at a time, and only the banks of the reques
      - At ROW_THRESHOLD 1 with the write queue kept full, read batches last two to four cycles. A read opens its row in one batch, its RD is legal only in the next drain, the RFM that its own ACT caused closes the row hard during the drain, and the read is never answered.
      - high
      - Letting a soft-held opener cross the batch through the crossing pick would serve it. Not built, and listed under Known issues as a hang at those settings.
-     - rh_min_levels_short_batch, which keeps read batches shorter than tRCD with MIN_BATCH 1, ESC_AGE 32 and the writes on the other rank. rh_min_levels_drain keeps the write queue full at ROW_THRESHOLD 1 but does not reach the trace (its reads were answered within 62 cycles on seed 1)
+     - rh_min_levels_short_batch, which keeps read batches shorter than tRCD with MIN_BATCH 1, ESC_AGE 32 and the writes on the other rank, and has not yet been run. rh_min_levels_drain keeps the write queue full at ROW_THRESHOLD 1 but does not reach the trace (its reads were answered within 62 cycles on seed 1)
    * - C8
      - The stated reason for the constant of the condition held for the performance set only.
      - low
