@@ -503,13 +503,17 @@ The scheduler picks, each cycle, at most one CAS (RD or WR, with or without auto
 Stage one
 ~~~~~~~~~
 
-Stage one sees the queue through two views of 96 leaves. The batch view holds the read table during a read batch and the write table during a drain (leaves 64 to 95 are then empty). The crossing view holds the other table, restricted to the commands that may issue against the batch: RMW reads and writes with ``wr_dep`` during a read batch, and reads with ``rd_dep`` during a drain. An RMW read in a drain is in the batch view. A leaf takes part when its entry is valid, has ``cas_ok`` and is not the entry of the previous cycle's CAS. That entry number is decoded in two halves of four bits, so each leaf ANDs one bit of each. It is a CAS leaf when it is a row hit and a miss leaf otherwise.
+Stage one sees the queue through two views of 96 leaves. The batch view holds the read table during a read batch and the write table during a drain (leaves 64 to 95 are then empty). The crossing view holds the other table, restricted to the commands that may issue against the batch: RMW reads and writes with ``wr_dep`` during a read batch, reads with ``rd_dep`` during a drain, and row hits that opened their row under a soft close (below). An RMW read in a drain is in the batch view. A leaf takes part when its entry is valid, has ``cas_ok`` and is not the entry of the previous cycle's CAS. That entry number is decoded in two halves of four bits, so each leaf ANDs one bit of each. It is a CAS leaf when it is a row hit and a miss leaf otherwise.
 
-Per-bank conditions are formed once per bank from the timing engine's soon bits (``te_sch_*_rdy``, legal in the cycle after the coming one), the bank table, the hit counters and the previous cycle's issue record. A bank that received a command in the previous cycle or is in the close mask is blocked. A bank under a soft close whose row is held for its opener (described under Maintenance) is blocked for everything but its CAS, until the issue record shows a CAS to it.
+Per-bank conditions are formed once per bank from the timing engine's soon bits (``te_sch_*_rdy``, legal in the cycle after the coming one), the bank table, the hit counters and the previous cycle's issue record. A bank that received a command in the previous cycle or is in the close mask is blocked. A bank under a soft close whose row is held for its opener (described under Maintenance) is blocked for everything but its CAS, and for the CAS too in the cycle after the issue record shows one to it.
 
 The hit counter of a bank counts the CASes of the issue record since the bank's last ACT. Stage one registers a winner before the previous one has issued, so up to two CASes to a bank are not yet counted: the CAS of the previous cycle, and the group's held winner, which may issue in the current cycle. The counter is compared with ``HIT_CAP`` less zero, one and two, and these compares are registered with the counter, because they feed the trees and the configuration input arrives late in the cycle. A bank is at its cap for its held winner when the counter plus the previous cycle's CAS reaches the cap, and for a new winner when the held winner on the bank also counts. A new winner of the same entry as the held one is therefore counted twice, so when the last CAS under the cap loses stage two in the cycle its tree turns, it waits for the next turn and the PRE may go first. The compares are loaded from the ``HIT_CAP`` input and the counter's next value, so a new cap applies to the winners formed from the cycle after it reaches the unit input, and at most two CASes chosen under the old cap issue after that.
 
-A row is held for the entry that opened it. From its ACT until the first CAS to the bank no PRE is offered for a miss, escalated or not, because with tRCD ending after tRAS a PRE for another row could otherwise close every row before its CAS and neither request would ever be served. An entry of the batch view cannot issue while the batch has turned to the other table, so its hold is suspended then and resumes if the batch turns back. A drain can therefore close a row opened for a read, and a read batch one opened for a write. An entry that opened its row as a crossing command can issue in either direction and keeps its hold. The hold ends on the third tick of a free-running 64-cycle counter after the ACT, between 129 and 192 cycles later. Miss records are dropped when the batch turns, so the ACT of cycle t was chosen in the direction of cycle t - 1, and the opener counts as crossing when its table differs from that direction. The hold is one flop per bank, set from the next-cycle values of the counter, the opener's table and the direction. It also goes to the issue loop (``sch_il_row_held``), because a soft close keeps the same rows.
+A row is held for the entry that opened it. From its ACT until the first CAS to the bank no PRE is offered for a miss, escalated or not, because with tRCD ending after tRAS a PRE for another row could otherwise close every row before its CAS and neither request would ever be served. An entry of the batch view cannot issue while the batch has turned to the other table, so its hold is suspended then and resumes if the batch turns back. A drain can therefore close a row opened for a read, and a read batch one opened for a write. An entry that opened its row as a crossing command can issue in either direction and keeps its hold. The hold ends on the third tick of a free-running 64-cycle counter after the ACT, between 129 and 192 cycles later. Miss records are dropped when the batch turns, so the ACT of cycle t was chosen in the direction of cycle t - 1, and the opener counts as crossing when its table differs from that direction. The hold is one flop per bank, set from the next-cycle values of the counter, the opener's table and the direction. While the refresh unit blocks ACTs to the bank, the hold also covers an opener of the other table until the opener's own CAS, because a miss could not open its row before the RFM, whose close then serves the opener.
+
+A second flop per bank is the hold of a soft close (described under Maintenance). It has no direction term, and it ends with the CAS of an entry that opened the row (below), at the hold age, or when the row reaches its hit cap, not with any CAS. Other row hits can therefore issue on the row while the opener waits, and none of them takes the row from it. At the hit cap the cap rule prevails and the opener loses the row. This flop also goes to the issue loop (``sch_il_row_held``), so an RFM never closes a row before its opener's CAS, whichever table the batch serves.
+
+An opener of the other table issues through the crossing pick. Each queue entry has an opener flag, set by its ACT in the issue record and cleared by its own CAS, when the summary shows the entry free, and when it won the crossing pick for a soft bank whose row is no longer held. A second bit per entry, registered from the flag and the soft close of the entry's rank and bank index, places a row-hit entry in the crossing CAS view. A soft close covers whole bank indexes of a rank, so the lookup needs eight values. The crossing winner carries an opener bit, and such a winner takes its group only while its bank is soft and held. A winner whose bank is soft and held but whose CAS is not yet legal keeps the crossing pick, as a dependency does. Without the crossing, a read batch of a few cycles between forced drains opens a row whose RD becomes legal only in the drain, the RFM of that ACT closes the row there, and the read opens it again in the next batch, without end.
 
 Every leaf selects its table with its own copies of the direction flop, one for the batch view and one for the crossing view. Each copy is an instance of ``qs_sch_drain_copy``, which synthesis keeps as a level of hierarchy so that the copies are not merged back into one flop. A bound assertion checks that every copy equals ``sch_il_drain``. The phase counters that turn the trees over their bank groups are copied the same way, because the next phase is known a cycle ahead. Every tree has one copy per slice of 16 leaves, which selects the bank conditions of the slice's group and drives the group compare of its leaves, and every bank group has one copy that selects between a new and a held record. No assertion checks the phase copies.
 
@@ -537,14 +541,14 @@ The pick itself (``qs_sch_prio_pick``) finds the best level without a search ove
      - Tree k serves group 4k + p, where p counts 0 to 3.
    * - Crossing CAS
      - 1
-     - All groups. Its winner's bank is checked after the pick, within each group.
+     - All groups. Its winner's bank is checked after the pick, within each group, with the soft hold for an opener.
    * - Crossing miss
      - 1
      - All groups. Its winner's bank is checked after the pick, within each group.
 
 A group that is not served in a cycle keeps its record from the previous cycle. A held CAS record is dropped when its entry's CAS issued, its bank is no longer ready for it, the batch turned or a hold covers its direction. A new record needs no such check, because the trees and the crossing pick look at the bank before they choose. A held miss record is dropped when its ACT issued, its bank is blocked or the batch turns. A CAS tree serves each group every second cycle. A CAS holds the other banks of its group for tCCD_L, and when that ends three or more cycles later it can end on either parity of the turn. The soon bit of the cycle before the CAS therefore also makes a bank ready in the cycle after it, so a winner is in place by the first legal cycle (with tCCD_L of 17 nCK the next RD of the group follows three cycles later, not four). Stage two still requires the legal bit, and a winner formed this way that is not yet ready only holds its group's record for a cycle. The crossing winner replaces its group's record unless that record is escalated and the crossing one is not.
 
-Every cycle each record is checked again against the current bank conditions, and only a record whose bank is ready leaves as a winner. The miss record becomes the ACT winner when its bank is closed and ACT ready, and the PRE winner when its bank is open and PRE ready. A bank that maintenance asks to close, that is open and whose PRE soon bit is set takes the PRE winner's place with the forced flag, unless the close is soft and the row is held, or the bank's rank is closed by the chosen PREab. Of several such banks in a group the lowest of the chosen request's own banks goes first, with the urgent flag, and then the lowest of the others. While CTRL.HOLD is set, an open bank with PRE soon and no entry of either queue takes the place next, as an urgent PRE without the forced flag, so rows left open by the open-page policy close without waiting for a refresh. The per-bank queue bits behind it are registered from the summary, like the work bits of the maintenance choice. The CAS winner's row is the timing engine's open row of its bank, and its column and source come from the tree. The open rows of all banks are registered, and the row of each CAS winner is selected after the flops by the registered bank, because the bank of a new winner leaves the tree too late for the select. The registered CAS record therefore has no row, and ``sch_il_cas_win`` carries the same row in every cycle as a row registered with the record.
+Every cycle each record is checked again against the current bank conditions, and only a record whose bank is ready leaves as a winner. The miss record becomes the ACT winner when its bank is closed and ACT ready, and the PRE winner when its bank is open and PRE ready. A bank that maintenance asks to close, that is open and whose PRE soon bit is set takes the PRE winner's place with the forced flag, unless the close is soft and the row is held, or the bank's rank is closed by the chosen PREab and the close is hard. Of several such banks in a group the lowest of the chosen request's own banks goes first, with the urgent flag, and then the lowest of the others. While CTRL.HOLD is set, an open bank with PRE soon and no entry of either queue takes the place next, as an urgent PRE without the forced flag, so rows left open by the open-page policy close without waiting for a refresh. The per-bank queue bits behind it are registered from the summary, like the work bits of the maintenance choice. The CAS winner's row is the timing engine's open row of its bank, and its column and source come from the tree. The open rows of all banks are registered, and the row of each CAS winner is selected after the flops by the registered bank, because the bank of a new winner leaves the tree too late for the select. The registered CAS record therefore has no row, and ``sch_il_cas_win`` carries the same row in every cycle as a row registered with the record.
 
 The page policy sets auto-precharge on the CAS winner: always when closed and never when open. When adaptive, it is set when the winner was the only CAS leaf of its group in that tree. An RMW RD never carries auto-precharge, and a crossing WR carries it only under the closed policy.
 
@@ -561,7 +565,7 @@ Stage two (``qs_il_stage2``) picks at most one CAS, one ACT and one PRE among th
      - Dropped when
      - Key, highest first
    * - CAS
-     - its RD or WR legal bit is clear, its bank received a command in the previous cycle or is in the hard part of the close mask, it is the entry of the previous cycle's CAS, it is an RD without an ECC credit, its entry is not in the queue of the batch direction (the write queue during a drain, the read queue otherwise, so an RMW read goes with the drain) and no dependency lets it cross, or the maintenance command excludes its rank
+     - its RD or WR legal bit is clear, its bank received a command in the previous cycle or is in the hard part of the close mask, it is the entry of the previous cycle's CAS, it is an RD without an ECC credit, its entry is not in the queue of the batch direction (the write queue during a drain, the read queue otherwise, so an RMW read goes with the drain) and stage one did not choose it as a crossing command, or the maintenance command excludes its rank
      - escalated, same rank or rank switch allowed, class HIGH, age tier, same rank, group above the last CAS group
    * - ACT
      - its legal bit is clear, its bank received a command in the previous cycle, is in the close mask or has its ACTs blocked, or the maintenance command excludes its rank
@@ -583,9 +587,9 @@ Maintenance
 
 The maintenance choice (``qs_il_maint``) is made from the requests and registered one cycle ahead, so no request from the refresh or init unit reaches stage two combinationally. The init unit's request wins unless an urgent refresh waits. While the refresh unit offers the REFab or REFsb of a target in ``rh_sch_close``, or such a refresh issued in the last three cycles and the next may not show yet, the init unit's MRW, MRR, MPC, PDE and SRE wait, and only PDX, SRX and its REFab after SRX are taken, so that at most the command chosen in the cycle before falls into the close-outs. A request of a rank that cannot take a command does not reach the maintenance choice, and blocking RFMs do not count, so an urgent target on a powered-down rank holds nothing back, and the init unit's waiting command goes ahead of the PDX that the rank needs. A refresh or RFM request is taken when it is urgent, or when no queued entry targets its rank and bank index (stage one registers one work bit per rank and bank index). A request is ignored in the cycle its command issues and in the next one, because the requester still shows it until it sees the acknowledge.
 
-The choice register holds the command (``il_te_maint``), its requester, the close mask, a one-hot select of its legal bit, and the same-cycle exclusions. REFab, RFMab and SRE with an open bank in their rank are replaced by a PREab. REFsb and RFMsb are chosen as they are and wait for their banks to close. The close mask holds the target banks of REFab, RFMab, REFsb, RFMsb and SRE, and every bank of ``rh_sch_close``, the banks of every urgent refresh target, whichever request is chosen. Stage two keeps CAS and ACT off those banks from the cycle the mask is registered, and stage one from the next cycle, through ``il_sch_issue.close``. Stage one then offers forced PREs for the open banks of the mask, one per bank group and the chosen request's own banks first, and stage two takes one PRE a cycle, forced PREs first and in turn over the groups above the last PRE. A rank that the chosen PREab closes takes no single forced PRE, so in the REFab modes every PRE slot goes to the other urgent rank. The close-outs of all urgent targets therefore overlap, and the refresh unit's offers only decide the order of the refreshes. A refresh that falls due in a row-hit streak ends the streak after the CAS already issued.
+The choice register holds the command (``il_te_maint``), its requester, the close mask, a one-hot select of its legal bit, and the same-cycle exclusions. REFab, RFMab and SRE with an open bank in their rank are replaced by a PREab. REFsb and RFMsb are chosen as they are and wait for their banks to close. The close mask holds the target banks of REFab, RFMab, REFsb, RFMsb and SRE, and every bank of ``rh_sch_close``, the banks of every urgent refresh target, whichever request is chosen. Stage two keeps CAS and ACT off those banks from the cycle the mask is registered, and stage one from the next cycle, through ``il_sch_issue.close``. Stage one then offers forced PREs for the open banks of the mask, one per bank group and the chosen request's own banks first, and stage two takes one PRE a cycle, forced PREs first and in turn over the groups above the last PRE. A rank that the chosen PREab closes takes no single forced PRE, so in the REFab modes every PRE slot goes to the other urgent rank (a soft close, described next, is the exception). The close-outs of all urgent targets therefore overlap, and the refresh unit's offers only decide the order of the refreshes. A refresh that falls due in a row-hit streak ends the streak after the CAS already issued.
 
-An RFMab or RFMsb chosen while ``rh_sch_urgent`` is clear closes its banks softly (``il_sch_issue.soft_close``). A row of a soft bank that is held for its opener (the row hold of Stage one) keeps its CAS. Stage two refuses CASes only to the hard part of the close mask, a register of its own, so the soft part adds nothing to the issue loop. Stage one forms CAS winners for a soft bank only while its row is held and the issue record shows no CAS to the bank, so the row serves its opener and at most one more CAS, a winner registered in the cycle of the opener's CAS. Any soft bank can also take, in the first cycle of the close, the CAS winner that stage one registered before it saw the close. No forced PRE goes to a held row. The PREab of an RFMab waits, without its exclusions, while in the cycle before an open bank of the rank was held or had taken an ACT in the cycle before that, which a register formed from the hold and the issue record gives, and in the first cycle that it is chosen, because that register cannot see an ACT of the cycle just before. ACTs stay refused. When the hold ends, the close goes on as a hard one. Every other close is hard, and a soft close becomes hard in the cycle after ``rh_sch_urgent`` rises. A row opened for a request is therefore never closed by an RFM before its first CAS, unless a refresh falls urgent or the hold runs out, so settings at which every ACT makes its bank need a blocking RFM still serve every request.
+An RFMab or RFMsb chosen while ``rh_sch_urgent`` is clear closes its banks softly (``il_sch_issue.soft_close``). A row of a soft bank that is held for its opener (the row hold of Stage one, without its direction term) keeps its CAS, and an opener of the other table crosses the batch for it. Stage two refuses CASes only to the hard part of the close mask, a register of its own, so the soft part adds nothing to the issue loop. Stage one forms CAS winners for a soft bank only while its row is held, so the row serves its opener and at most one more CAS, a winner registered in the cycle of the opener's CAS, besides row hits that issue before the opener. Any soft bank can also take, in the first cycle of the close, the CAS winner that stage one registered before it saw the close. No forced PRE goes to a held row. A soft bank whose row is not held takes single forced PREs even while the chosen PREab waits to close its rank, because its row hits would otherwise keep the crossing pick from an opener that the PREab waits for. The PREab of an RFMab waits, without its exclusions, while in the cycle before an open bank of the rank was held or had taken an ACT in the cycle before that, which a register formed from the hold and the issue record gives, and in the first cycle that it is chosen, because that register cannot see an ACT of the cycle just before. ACTs stay refused. When the hold ends, the close goes on as a hard one. Every other close is hard, and a soft close becomes hard in the cycle after ``rh_sch_urgent`` rises. A row opened for a request is therefore never closed by an RFM before its first CAS, unless a refresh falls urgent or the hold runs out, so settings at which every ACT makes its bank need a blocking RFM still serve every request.
 
 The registered command issues when the legal bit of its kind and rank is set, the requester still shows the request it was chosen from, and, for a PREab that closes banks, its rank still has an open bank and, under a soft close, no held row. The first term alone drives the exclusions, so the compare with the live request stays off the pick path, and a request withdrawn in that cycle only costs the cycle's other picks to its rank.
 
@@ -626,7 +630,7 @@ The write occupancy counts write entries that do not wait for older reads, less 
    * - Cut a drain
      - A high-class or escalated read is pending, the queue is not full and at least ``min_batch`` WRs were issued in the drain.
 
-A stream of CASes in the batch direction leaves the data bus no gap to turn around, so a dependency could wait behind it without bound. While a write with ``wr_dep`` is a row hit outside a drain, every RD is held back, and while a read with ``rd_dep`` is a row hit in a drain, every WR is held back, until the dependency has issued.
+A stream of CASes in the batch direction leaves the data bus no gap to turn around, so a dependency could wait behind it without bound. While a write with ``wr_dep`` is a row hit outside a drain, every RD is held back, and while a read with ``rd_dep`` is a row hit in a drain, every WR is held back, until the dependency has issued. An entry in the crossing view as a soft-held opener holds back the other direction in the same way.
 
 No CAS winner is registered in the cycle that the batch turns, so the winners that stage two sees always match ``sch_il_drain``. A batch turn therefore costs one cycle without CAS winners.
 
@@ -658,7 +662,7 @@ Every result of the issue loop is registered and valid in the cycle after the co
 
 Hit counters per bank count CASes since the bank's last ACT.
 
-``qs_scheduler`` registers the service record for admission one cycle after the issue record, so two cycles after issue. A WR issued outside a drain for an entry with ``wr_dep`` reports the data-bus turnaround with the mask of sources whose reads wait for it (``dep_srcs``, carried as ``turn_srcs``), and admission bills it to one of them in turn. A flag set by such a WR and cleared by the next RD keeps a second WR let out before any RD from reporting the same turnaround again. The bill is ``ceil((rtw + cwl + wtr_s - 8) / 8)`` controller cycles, saturated at 15, with the programmed values in nCK and the BL16 burst of 8 nCK. It counts the idle data bus before the write burst (tRTW + CWL - CL - 8) and after it up to the next read burst of the same rank (tWTR_S + CL). This is the cost when the reads that follow are to the same rank. When the next read goes to the other rank less is lost, and the bill is an upper bound.
+``qs_scheduler`` registers the service record for admission one cycle after the issue record, so two cycles after issue. A WR issued outside a drain for an entry with ``wr_dep`` reports the data-bus turnaround with the mask of sources whose reads wait for it (``dep_srcs``, carried as ``turn_srcs``), and admission bills it to one of them in turn. A flag set by such a WR and cleared by the next RD keeps a second WR let out before any RD from reporting the same turnaround again. The WR of an opener that crosses a read batch under a soft close reports no turnaround, because no read waits for it. The bill is ``ceil((rtw + cwl + wtr_s - 8) / 8)`` controller cycles, saturated at 15, with the programmed values in nCK and the BL16 burst of 8 nCK. It counts the idle data bus before the write burst (tRTW + CWL - CL - 8) and after it up to the next read burst of the same rank (tWTR_S + CL). This is the cost when the reads that follow are to the same rank. When the next read goes to the other rank less is lost, and the bill is an upper bound.
 
 ``sch_rh_hi_work`` has one bit per bank, set when a valid entry of class HIGH targets the bank. Stage one gathers it over eight cycles, 20 entries a cycle, and updates the output every eight cycles, so it lags the queue by up to 16 cycles.
 

@@ -1061,7 +1061,7 @@ With tRCD 27, tRP 28, tRAS 28 and tRC 74 nCK, a PRE became legal one cycle befor
    * - N5
      - With ROW_THRESHOLD 1, or RAAIMT 1 with RH_RAA_DEC 0, each ACT makes the blocking RFM urgent, and its close-out takes the row before its first CAS, so the same request repeats the ACT and no CAS reaches the rank. This predates the hold.
      - low
-     - An RFM closes softly while no refresh is urgent, so a row that has not served its opener keeps it under the row hold (Review of the overlapped close-outs and the soft RFM close). Reads are answered at these levels unless full-queue drains leave read batches shorter than the opener's ACT-to-CAS time (C7 there).
+     - An RFM closes softly while no refresh is urgent, so a row that has not served its opener keeps it under the row hold (Review of the overlapped close-outs and the soft RFM close), and since the crossing of a soft-held opener (Review of the soft-held opener crossing) also when full-queue drains leave read batches shorter than the opener's ACT-to-CAS time.
      - not covered
    * - N6
      - A registered cap and registered compares would apply a written HIT_CAP two cycles late, so three CASes could follow the old cap.
@@ -1186,7 +1186,7 @@ The refresh unit offered one refresh at a time, and only the banks of the reques
    * - C3
      - The soft hold ignored the batch direction. A blocking RFMab chosen during a write drain waited up to 192 cycles for a read opener that could not issue, its close set refused the ACTs that the drain needed, and no read issued on the subchannel.
      - medium
-     - The soft hold is the row hold of the scheduler, which is suspended while the opener's table is not the batch direction.
+     - The soft hold was the row hold of the scheduler, suspended while the opener's table is not the batch direction. It is now a hold without the direction term, and the opener crosses the batch to issue its CAS (Review of the soft-held opener crossing, S3 there for a leaf that kept the crossing pick).
      - scheduler unit test
    * - C4
      - Forced PREs took the lowest open bank of each group, so the target on offer could close last of 64 banks, and in the REFab modes the rank on offer took PRE slots that its PREab made useless.
@@ -1206,8 +1206,8 @@ The refresh unit offered one refresh at a time, and only the banks of the reques
    * - C7
      - At ROW_THRESHOLD 1 with the write queue kept full, read batches last two to four cycles. A read opens its row in one batch, its RD is legal only in the next drain, the RFM that its own ACT caused closes the row hard during the drain, and the read is never answered.
      - high
-     - Letting a soft-held opener cross the batch through the crossing pick would serve it. Not built, and listed under Known issues as a hang at those settings.
-     - none. rh_min_levels_drain keeps the write queue full at ROW_THRESHOLD 1 and does not reach the trace (its reads were answered within 62 cycles on seed 1)
+     - A soft-held opener crosses the batch through the crossing pick, and its row is kept for it in either direction (Review of the soft-held opener crossing).
+     - scheduler unit test (RFMab and RFMsb of a read opened before a drain, and the cases of S1 to S3 of the review of the soft-held opener crossing), rh_min_levels_drain
    * - C8
      - The stated reason for the constant of the condition held for the performance set only.
      - low
@@ -1270,3 +1270,55 @@ With weights 4:2:1:1 and ports 0 to 2 saturating with random single-line reads a
      - none in the tree
 
 Without the admission block, the held flag, the satisfied rule and the weighted rank were run once at the top level, on the CI coverage build of seed 1. qos_share_mix (port 2 at 0.115 against at least 0.11875), qos_idle_return (port 2 at 0.157 against at most 0.150) and qos_byte_loops_rid (port 2 at 0.151) missed their bands, and the first two had passed before. The three changes were therefore taken out, and the admission and bucket units are those of the tree before this review.
+
+Review of the soft-held opener crossing
+---------------------------------------
+
+Row C7 of the review of the soft RFM close left a hang at the smallest row-hammer levels. With the write queue kept full, read batches last a few cycles, a read's RD becomes legal only in the drain after its ACT, the row hold of the scheduler is suspended there, and the RFM that the read's own ACT asks for closes the row before the RD, round after round. A proposal to keep the row of a soft close for its opener in either batch direction, and to let the opener cross the batch through the crossing pick with the turnaround holds of a dependency, went to one reviewer who had no part in it, with the requirements, the plan, the specification, the design description and the proposal. The reviewer worked the cases by hand with the fixed command slots and the performance timing set and read no RTL. Cases that showed no fault were the C7 trace itself with RFMab and RFMsb (the RD crossing two to three cycles after the soft close reaches stage one), a read batch that closes a read's row in a drain without an RFM, a hard close or a soft close that turns hard, the RAA and tracker bounds, the lookup of the soft close by rank and bank index, a read opener and a write opener under one RFMab, an RMW read as the opener, the symmetric write case, two openers before one block, self-refresh entry, power-down, HOLD and a stop. The 2x REFab mode and an init command taken ahead of a blocking RFM were not worked separately.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - The C7 trace plus a write to another column of the read's row kept queued. The write is a row hit of the drain at the end of tRCD, a cycle before the read can cross, and its WR ended the hold, so the soft close took the row from the read every round.
+     - high
+     - The hold of a soft close ends with the CAS of an entry that opened the row (an opener flag per entry), at the hold age, or at HIT_CAP, not with any CAS. Row hits may still issue on the row before the opener.
+     - scheduler unit test (RFMsb of a read opened before a drain, with writes to its row)
+   * - S2
+     - The refresh unit's request register was busy, so the RFM of the read's ACT was chosen more than tRAS after it. A write miss to the read's bank, escalated or not, closed the row in the drain, although it could not open its own row before that RFM, and the read opened the row again in the next batch.
+     - high
+     - A bank whose ACTs the refresh unit blocks keeps its row against misses in either batch direction until the opener's CAS.
+     - scheduler unit test (RFMab of a read opened before a drain, with writes to its bank)
+   * - S3
+     - Under an RFMab, a crossing read of another bank of the rank whose row was soft but no longer held won the crossing pick on class every cycle and never became ready. The PREab waited for the opener, which could not take the pick, and the bank of the blocking read stayed open because a PREab rank took no single forced PRE. No CAS issued on the subchannel until the hold age.
+     - high
+     - A soft bank whose row is not held takes single forced PREs even while the chosen PREab waits to close its rank, so the blocking read becomes a miss and leaves the crossing CAS pick.
+     - scheduler unit test (RFMab of a read opened before a drain, with an escalated crossing read on another bank)
+   * - S4
+     - The turnaround that an opener forces on the other direction is billed to no source, so a port whose ACTs keep causing blocking RFMs costs others a turnaround per event without paying.
+     - low
+     - Not built. A dependency read that crosses a drain is not billed either, and billing the opener's source would change the service report of the specification.
+     - none
+   * - S5
+     - An opener flag outlives the loss of its row. When another entry opens the same row under a later soft close, the stale entry crosses, holds back the batch and takes the row's opener CAS, so the new opener loses one round.
+     - low
+     - Not built. Each stale flag costs at most one round, and its entry is served in it.
+     - none
+   * - S6
+     - The specification still said that writes issue in drains except for the ordering cases, listed the hold exceptions without the RFM case, and claimed an opener's first CAS that S1 refuted.
+     - low
+     - The Scheduling section of the specification and the Stage one, Maintenance, Write batching and Issue results sections of the design description were brought in line, and C3 and C7 above name this review.
+     - not a test item
+   * - S7
+     - No area or timing figure was given for a unit already over its cell budget with a WNS of +6 ps on a path from the issue record.
+     - low
+     - Open. The ACT-entry decode and the soft-close lookup end in registers, but the opener terms load the decoded CAS entry on the worst path, and the full size misses the clock by 18.4 ps (below).
+     - make synth of qs_scheduler
+
+The five cases of the scheduler unit test named above fail on the sources before the change (seed 1) and pass on seeds 1 to 3 after it, with every other case of that test. ``make synth UNIT=qs_scheduler UNIT_PARAMS="READ_DEPTH 8 WRITE_DEPTH 8"`` gave 37,623 cells and a WNS of 561.2 ps, against 36,104 cells and 577.9 ps before. At full size ``make synth UNIT=qs_scheduler`` gave 180,948 cells and a WNS of -18.4 ps (TNS -43.5 ps), against 175,156 cells and 6.0 ps, so the unit now misses its slack budget. The worst path runs from the CAS entry of the issue record (``il_sch_issue`` bit 347) through the miss tree to ``sch_il_pre_win``, the path that had 6.0 ps before, and the change adds two loads to each bit of the decoded CAS entry there (the opener flag clear and the opener CAS test). Taking those two terms from a registered copy of the issue record's CAS, a cycle later, is the planned mend and has not been built or synthesized. The top-level tests were not run on the changed sources.

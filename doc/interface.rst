@@ -395,11 +395,11 @@ Scheduling
 
 The scheduler of each subchannel chooses among its queued requests by the rules below, within the timing rules and the escalation rule of Quality of service. SCHED0, SCHED1.RANK_SWITCH_LIMIT and DRAM_CFG.PAGE_POLICY set them.
 
-A row that the scheduler opens for a request is not closed for a request to another row of its bank before a CAS to that bank has issued. The exceptions are an ordinary read that opened the row while a write drain runs, an ordinary write that opened it while reads are batched, and any row from 129 cycles after its ACT (192 at the latest). Closes for refresh and self-refresh are not held back. A close for an RFM while no refresh is urgent keeps a row under the same hold, so the request that opened it issues its first CAS before the PRE or PREab, and the close turns immediate when a refresh falls urgent. An escalated request to another row closes a row once it has served a CAS or its hold has ended.
+A row that the scheduler opens for a request is not closed for a request to another row of its bank before a CAS to that bank has issued. The exceptions are an ordinary read that opened the row while a write drain runs, an ordinary write that opened it while reads are batched, and any row from 129 cycles after its ACT (192 at the latest). While the bank needs an RFM before its next ACT, the two exceptions of the batch direction do not apply, and the row is kept until the CAS of the request that opened it. Closes for refresh and self-refresh are not held back. A close for an RFM while no refresh is urgent waits, in either batch direction, until the request that opened the row has issued its CAS, the row has served HIT_CAP CASes, or 129 cycles have passed since its ACT (192 at the latest). Such a read then issues its RD during a write drain, and such a write its WR while reads are batched. The close turns immediate when a refresh falls urgent. An escalated request to another row closes a row once it has served a CAS or its hold has ended.
 
 From the sixth cycle after a request to another row of a bank enters the command queue, and for as long as that request can issue in the current batch direction, the open row serves at most SCHED0.HIT_CAP CASes after its ACT (0: no cap). A written HIT_CAP applies from the cycle after it reaches the scheduler, so at most two CASes chosen under the old cap may still follow.
 
-Apart from the cases of Memory ordering, writes issue in drains. A drain starts when the write queue is full, when writes are queued and no read is pending, when WQ_HIGH writes are queued, or when an escalated write is queued. It ends when no write is left, or when reads are pending, at most WQ_LOW writes are queued and no escalated write is. A high-class or escalated read ends it once MIN_BATCH WRs have issued in it. While the write queue is full, a drain does not end. After a drain that such a read has ended, WQ_HIGH and escalated writes start no drain until no high-class or escalated read is pending. Writes that wait for an older read are not counted, and reads that wait for a write are not pending.
+Apart from the cases of Memory ordering and a write that opened a row that an RFM closes (above), writes issue in drains. A drain starts when the write queue is full, when writes are queued and no read is pending, when WQ_HIGH writes are queued, or when an escalated write is queued. It ends when no write is left, or when reads are pending, at most WQ_LOW writes are queued and no escalated write is. A high-class or escalated read ends it once MIN_BATCH WRs have issued in it. While the write queue is full, a drain does not end. After a drain that such a read has ended, WQ_HIGH and escalated writes start no drain until no high-class or escalated read is pending. Writes that wait for an older read are not counted, and reads that wait for a write are not pending.
 
 After RANK_SWITCH_LIMIT consecutive CASes that each change rank, a CAS to the rank of the last CAS is preferred above class (0: switching free).
 

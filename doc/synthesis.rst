@@ -170,6 +170,8 @@ The picks of the tree were proved equal to the picks before the shared OR functi
 
 The close set of every urgent refresh target, the soft close of an RFM and the forced-PRE order were measured with ``make synth UNIT=qs_issue_loop`` and ``make synth UNIT=qs_scheduler UNIT_PARAMS="READ_DEPTH 8 WRITE_DEPTH 8"``, and both were run on the same machine on the sources before them (commit 54056ad). ``qs_issue_loop`` went from 52,455 to 53,511 cells, its WNS from 898.6 to 901.1 ps and the arrival of its loop from 1803.1 to 1794.6 ps. The soft part of the close set reaches stage two only through a register of the maintenance choice, and the scheduler's row hold only through the registered wait of the PREab, so neither input is on the loop. ``qs_scheduler`` at the layout size went from 35,094 cells and 570.0 ps to 36,104 cells and 577.9 ps. At full size it gave 175,156 cells and 6.0 ps on the same worst path as before, against 174,517 cells and 28.0 ps in the earlier run of the table, which was not repeated on this machine, so ``qs_scheduler`` still meets its slack budget by a margin that will not survive placement.
 
+The crossing of a soft-held opener (Design review, Review of the soft-held opener crossing) took ``qs_scheduler`` at the layout size to 37,623 cells and 561.2 ps, and at full size to 180,948 cells and -18.4 ps (TNS -43.5 ps), on the worst path from ``il_sch_issue`` through the miss tree to ``sch_il_pre_win``. The unit therefore misses its slack budget on the present sources, and the figures of the table above are those before that change.
+
 ``qs_issue_loop`` was synthesized again on the tree, after the row of ``sch_il_cas_win`` moved behind a four-way select after the scheduler's flops, and gave the figures of the table unchanged, because its input delay stands for that select. Bit 688 of the loop line is the ``is_rd`` bit of bank group 14. Timed with OpenSTA alone on the same netlist and constraints, without the flow's wire settings, the row bits reach only the command slot registers (``il_phy_slots``), with 908.4 ps of arrival and 1858.2 ps of slack, and the worst path from the bank bits of the record arrives at ``te_all_idle`` after 1810.7 ps.
 
 Loop chains outside the scheduler

@@ -605,10 +605,14 @@ A slot monitor keeps, for every bank, whether its row has served an RD or WR sin
      - tRP 28, tRAS 28, tRC 74 and tRCD 27 or 43 nCK. Reads to another bank group keep a read batch going, and two partial writes with ``wr_dep`` to rows 120 and 121 of one bank cross it, each with its RMW read and then its WR. No drain may start, both writes must complete within 600 cycles, and no PRE may close a row before its RMW read.
    * - drain on a read row
      - the same timing. A read opens its row, then 50 writes to another row of the bank start a drain. The first WR must issue within 150 cycles and before the read, because the read cannot issue in the drain, and everything must complete.
+   * - opener across a drain
+     - the performance set with tRFMab and tRFMsb of 64 nCK, a refresh-unit model that blocks the bank and asks for a blocking RFM after every ACT to rank 0, and a write flood on open rows of rank 1 that refills the write queue as soon as entries free, so a high-class read to a closed bank of rank 0 gets read batches of a few cycles between forced drains. The read must be answered within 3,000 cycles with its RD in a drain, no PRE or PREab may close a row before its opener's CAS, and at least one cycle of a soft close on the read's row must be seen, or the case is not reached. It runs with RFMab and with RFMsb, then with RFMab and a write to another row of the read's bank queued after each ACT of the read, with the RFM asked for 16 cycles after the ACT, and then with RFMsb and a write to another column of the read's row queued after each ACT of the read.
    * - cap in flight
      - reads to two rows of one bank are kept at 16 each, so a miss always waits. Every streak must be at most HIT_CAP long and at least half of the streaks must reach it, at caps 6, 12 and 16 (the last with tCCD_L of 8 nCK). After 1,500 cycles the cap is rewritten to 2, 5 and 1, and the streaks that open four or more cycles after the write are judged against the new cap.
 
 Against the sources before the row hold, on seed 1, the PRE-before-CAS cases with tRAS 28 fail with 50 ACTs and 50 early PREs in 600 cycles (56 and 55 with the credit held), the crossing cases fail with 60 ACTs and 60 early PREs, and the cap cases find streaks of 9 at a cap of 6, 15 at 12, 7 at 5, 19 at 16 and 3 at 1. The cases with tRAS 29 to 31 were not run alone on those sources. The drain case passes on them too, and it guards the exception of the hold for an opener in the other table.
+
+The five opener-across-a-drain cases fail against the sources before the crossing of a soft-held opener, on seed 1 of a build that runs them alone: the first read is not served within 3,000 cycles, with 80 ACTs and 79 RFMs to rank 0 in the RFMab and RFMsb cases, 103 ACTs with the writes to the read's bank or row, and 149 ACTs with the escalated crossing read. On seeds 1 to 3 of ``make test-unit UNITS=scheduler`` every case of the scheduler unit test passes. The worst read took 16 or 17 cycles in the RFMab and RFMsb cases, 82 to 143 cycles with the writes to the read's bank (all served in read batches, after 40 to 46 drain cycles in which a read row was exposed to a write's PRE), 56 to 95 cycles with the writes to its row and 37 to 55 cycles with the escalated crossing read.
 
 Cover points
 ------------

@@ -84,6 +84,7 @@ module qs_scheduler
 
   typedef struct packed {
     logic [BANK_GROUP_W-1:0] group;
+    logic                    opener;
     cas_pay_t                pay;
   } cross_cas_pay_t;
 
@@ -96,6 +97,7 @@ module qs_scheduler
     logic [BA_W-1:0]   ba;
     logic              is_rd;
     logic              any_batch;
+    logic              opener;
     logic              ap;
     logic [COL_W-1:0]  col;
     logic [SRC_W-1:0]  src;
@@ -193,8 +195,14 @@ module qs_scheduler
   // row cannot close it while the opener waits for its RD or WR (tRCD can end after tRAS). An
   // opener of the batch view cannot issue while the batch has turned to the other table, so its
   // hold is suspended then. A crossing opener can issue in either direction and keeps its hold.
-  // The hold ends on the third tick of 64 cycles after the ACT. A soft close for an RFM keeps
-  // the row under the same hold.
+  // The hold ends on the third tick of 64 cycles after the ACT.
+  //
+  // A second hold per bank ignores the direction and ends with a CAS of an entry that opened the
+  // row, or when the row reaches its hit cap, not with any CAS. A soft close for an RFM keeps the
+  // row under it, because the opener may then cross the batch, and a row hit of the batch table
+  // must not take the row's last CAS before the opener. A bank whose ACTs the refresh unit blocks
+  // also keeps its row under it against misses, because a miss could not open its row before the
+  // RFM anyway.
   localparam int unsigned TICK_W = 6;
   localparam int unsigned HOLD_AGE_W = 2;
 
@@ -204,7 +212,11 @@ module qs_scheduler
   logic [NUM_BANKS-1:0] opener_cross_q;
   logic [NUM_BANKS-1:0][HOLD_AGE_W-1:0] hold_age_q;
   logic [NUM_BANKS-1:0] pre_hold_q;
+  logic [NUM_BANKS-1:0] row_held_q;
   logic [NUM_BANKS-1:0] hold_over_q;
+  logic [NUM_BANKS-1:0] opener_wait_q;
+  logic [NUM_BANKS-1:0] opener_wait_d;
+  logic cas_by_opener;
   logic [NUM_BANKS-1:0] opener_wr_d;
   logic [NUM_BANKS-1:0] opener_cross_d;
   logic [NUM_BANKS-1:0][HOLD_AGE_W-1:0] hold_age_d;
@@ -216,7 +228,10 @@ module qs_scheduler
       opener_wr_d[b] = opener_wr_q[b];
       opener_cross_d[b] = opener_cross_q[b];
       hold_age_d[b] = hold_age_q[b];
+      opener_wait_d[b] = opener_wait_q[b];
+      if (issue.cas_valid && issue.cas_bank == BANK_W'(b) && cas_by_opener) opener_wait_d[b] = 1'b0;
       if (issue.act_valid && issue.act_bank == BANK_W'(b)) begin
+        opener_wait_d[b] = 1'b1;
         opener_wr_d[b] = (issue.act_entry >= ENT_W'(RQ_DEPTH));
         opener_cross_d[b] = ((issue.act_entry >= ENT_W'(RQ_DEPTH)) != drain_prev_q);
         hold_age_d[b] = '0;
@@ -234,17 +249,22 @@ module qs_scheduler
       opener_cross_q <= '0;
       hold_age_q <= '0;
       pre_hold_q <= '0;
+      row_held_q <= '0;
       hold_over_q <= '0;
+      opener_wait_q <= '0;
     end else begin
       hold_tick_q <= hold_tick_q + 1'b1;
       drain_prev_q <= drain_q;
       opener_wr_q <= opener_wr_d;
       opener_cross_q <= opener_cross_d;
       hold_age_q <= hold_age_d;
+      opener_wait_q <= opener_wait_d;
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
         hold_over_q[b] <= (hits_d[b] != '0) || (hold_age_d[b] == '1);
-        pre_hold_q[b] <= (hits_d[b] == '0) && (hold_age_d[b] != '1) &&
-                         (opener_cross_d[b] || (opener_wr_d[b] == drain_d));
+        row_held_q[b] <= opener_wait_d[b] && (hold_age_d[b] != '1) && !cap_ahead_d[b][0];
+        pre_hold_q[b] <= (hold_age_d[b] != '1) &&
+                         (((hits_d[b] == '0) && (opener_cross_d[b] || (opener_wr_d[b] == drain_d))) ||
+                          (opener_wait_d[b] && rh_sch_act_block[b]));
       end
     end
   end
@@ -261,7 +281,7 @@ module qs_scheduler
     end
   end
 
-  assign sch_il_row_held = pre_hold_q;
+  assign sch_il_row_held = row_held_q;
 
   // per-bank conditions, in two kinds where a CAS winner may already be in flight: for a new
   // winner and for the held one
@@ -319,9 +339,9 @@ module qs_scheduler
       cas_issued = issue.cas_valid && (issue.cas_bank == BANK_W'(b));
 
       // Stage two passes every CAS of a soft bank, so a held row takes its CAS winners here only
-      // until a CAS to the bank is seen. The hold shows that CAS a cycle late, and one winner
-      // registered before it was seen can still follow.
-      soft_hold[b] = issue.soft_close[b] && pre_hold_q[b];
+      // while it is held, and none in the cycle after a CAS to the bank. The hold shows the
+      // opener's CAS a cycle late, and one winner registered before it was seen can still follow.
+      soft_hold[b] = issue.soft_close[b] && row_held_q[b];
       cas_blocked[b] = issue.changed[b] || (issue.close[b] && !(soft_hold[b] && !cas_issued));
 
       // A capped streak stops once a miss waits for the bank. The cap counts the previous
@@ -392,6 +412,88 @@ module qs_scheduler
     end
   end
 
+  // Entries that opened their row and have not issued a CAS since. Under a soft close such an
+  // entry joins the crossing view, so a row opened in one batch serves its opener in the next
+  // one before the RFM closes it. A flag is also cleared when its entry won the crossing pick for
+  // a bank that no longer holds its row, because that entry would otherwise keep the pick.
+  logic [(1<<MASK_LOW_W)-1:0] act_entry_low;
+  logic [MASK_HIGH_N-1:0] act_entry_high;
+  logic [(1<<MASK_LOW_W)-1:0] stale_entry_low;
+  logic [MASK_HIGH_N-1:0] stale_entry_high;
+  logic [NUM_RANKS-1:0][NUM_BA-1:0] soft_index;
+  logic cross_stale;
+  logic cross_stale_q;
+  logic [ENT_W-1:0] cross_stale_entry;
+  logic [ENT_W-1:0] cross_stale_entry_q;
+  logic [ READ_DEPTH-1:0] rd_opened_d;
+  logic [WRITE_DEPTH-1:0] wr_opened_d;
+  logic [ READ_DEPTH-1:0] rd_opened_q;
+  logic [WRITE_DEPTH-1:0] wr_opened_q;
+  logic [ READ_DEPTH-1:0] rd_cross_open_d;
+  logic [WRITE_DEPTH-1:0] wr_cross_open_d;
+  logic [ READ_DEPTH-1:0] rd_cross_open_q;
+  logic [WRITE_DEPTH-1:0] wr_cross_open_q;
+
+  // a soft close covers whole bank indexes of a rank
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      for (int unsigned a = 0; a < NUM_BA; a++) begin
+        logic [NUM_BG-1:0] at_group;
+        for (int unsigned g = 0; g < NUM_BG; g++) at_group[g] = issue.soft_close[(r*NUM_BG+g)*NUM_BA+a];
+        soft_index[r][a] = |at_group;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < (1 << MASK_LOW_W); l++) begin
+      act_entry_low[l] = (issue.act_entry[MASK_LOW_W-1:0] == MASK_LOW_W'(l));
+      stale_entry_low[l] = (cross_stale_entry_q[MASK_LOW_W-1:0] == MASK_LOW_W'(l));
+    end
+    for (int unsigned h = 0; h < MASK_HIGH_N; h++) begin
+      act_entry_high[h] = issue.act_valid && (issue.act_entry[ENT_W-1:MASK_LOW_W] == (ENT_W - MASK_LOW_W)'(h));
+      stale_entry_high[h] = cross_stale_q &&
+                            (cross_stale_entry_q[ENT_W-1:MASK_LOW_W] == (ENT_W - MASK_LOW_W)'(h));
+    end
+    for (int unsigned i = 0; i < READ_DEPTH; i++) begin
+      logic set;
+      logic stale;
+      set = act_entry_high[i>>MASK_LOW_W] && act_entry_low[i%(1<<MASK_LOW_W)];
+      stale = stale_entry_high[i>>MASK_LOW_W] && stale_entry_low[i%(1<<MASK_LOW_W)];
+      rd_opened_d[i] = cq_sch_rd_entry[i].valid && (set || (rd_opened_q[i] && !rd_masked[i] && !stale));
+      rd_cross_open_d[i] = rd_opened_d[i] && soft_index[cq_sch_rd_entry[i].addr.rank][cq_sch_rd_entry[i].addr.ba];
+    end
+    for (int unsigned j = 0; j < WRITE_DEPTH; j++) begin
+      logic set;
+      logic stale;
+      set = act_entry_high[(RQ_DEPTH+j)>>MASK_LOW_W] && act_entry_low[(RQ_DEPTH+j)%(1<<MASK_LOW_W)];
+      stale = stale_entry_high[(RQ_DEPTH+j)>>MASK_LOW_W] && stale_entry_low[(RQ_DEPTH+j)%(1<<MASK_LOW_W)];
+      wr_opened_d[j] = cq_sch_wr_entry[j].valid && (set || (wr_opened_q[j] && !wr_masked[j] && !stale));
+      wr_cross_open_d[j] = wr_opened_d[j] && soft_index[cq_sch_wr_entry[j].addr.rank][cq_sch_wr_entry[j].addr.ba];
+    end
+  end
+
+  // the CAS in the issue record is an opener's
+  assign cas_by_opener = |(rd_masked & rd_opened_q) || |(wr_masked & wr_opened_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_opened_q <= '0;
+      wr_opened_q <= '0;
+      rd_cross_open_q <= '0;
+      wr_cross_open_q <= '0;
+      cross_stale_q <= 1'b0;
+      cross_stale_entry_q <= '0;
+    end else begin
+      rd_opened_q <= rd_opened_d;
+      wr_opened_q <= wr_opened_d;
+      rd_cross_open_q <= rd_cross_open_d;
+      wr_cross_open_q <= wr_cross_open_d;
+      cross_stale_q <= cross_stale;
+      cross_stale_entry_q <= cross_stale_entry;
+    end
+  end
+
   // leaves: the batch view holds the entries of the current direction, the crossing view the
   // entries that may issue against it (rmw reads and writes a read waits on in a read batch,
   // reads a write waits on in a drain)
@@ -449,6 +551,8 @@ module qs_scheduler
       logic wr_here;
       logic batch_base;
       logic cross_base;
+      logic cross_dep;
+      logic cross_open;
       logic cross_is_rd;
       cas_pay_t cas_pay;
       miss_pay_t miss_pay;
@@ -490,16 +594,21 @@ module qs_scheduler
       // crossing view
       crossing = cross_drain_q[i] ? rd : wr;
       cross_is_rd = cross_drain_q[i] || wr.need_rd;
-      cross_base = crossing.valid && crossing.cas_ok && !(cross_drain_q[i] ? rd_here : wr_here) &&
-                   (cross_drain_q[i] ? rd.rd_dep : (wr.need_rd || wr.wr_dep));
-      cross_cas[i] = cross_base && crossing.row_hit && !(!cross_drain_q[i] && wr.need_rd && hold_rd_q);
-      cross_miss[i] = cross_base && !crossing.row_hit;
+      cross_dep = cross_drain_q[i] ? rd.rd_dep : (wr.need_rd || wr.wr_dep);
+      cross_open = 1'b0;
+      if (i < READ_DEPTH && cross_drain_q[i]) cross_open = rd_cross_open_q[i];
+      if (i < WRITE_DEPTH && !cross_drain_q[i]) cross_open = wr_cross_open_q[i];
+      cross_base = crossing.valid && crossing.cas_ok && !(cross_drain_q[i] ? rd_here : wr_here);
+      cross_cas[i] = cross_base && crossing.row_hit && (cross_dep || cross_open) &&
+                     !(!cross_drain_q[i] && wr.need_rd && hold_rd_q);
+      cross_miss[i] = cross_base && cross_dep && !crossing.row_hit;
       cross_level_high[i] = crossing.urgent ? 2'b10 : 2'b01;
       cross_level_low[i] = 1'b1;
       cross_over[i] = crossing.urgent;
       cross_high[i] = crossing.high;
       cross_cas_rec = '{
           group: {crossing.addr.rank, crossing.addr.bg},
+          opener: !cross_dep,
           pay: '{col: crossing.addr.col, src: crossing.src, ba: crossing.addr.ba, is_rd: cross_is_rd}
       };
       cross_cas_pay[i] = cross_cas_rec;
@@ -820,6 +929,7 @@ module qs_scheduler
     cross_cas_win.ba = cross_cas_rec.pay.ba;
     cross_cas_win.is_rd = cross_cas_rec.pay.is_rd;
     cross_cas_win.any_batch = 1'b1;
+    cross_cas_win.opener = cross_cas_rec.opener;
     cross_cas_win.ap = !cross_cas_rec.pay.is_rd && (cfg.sched.page_policy == PAGE_CLOSED);
     cross_cas_win.col = cross_cas_rec.pay.col;
     cross_cas_win.src = cross_cas_rec.pay.src;
@@ -835,6 +945,8 @@ module qs_scheduler
     pre_want_d = '0;
     pre_urgent_d = '0;
     miss_seen_d = miss_seen_q;
+    cross_stale = 1'b0;
+    cross_stale_entry = cross_cas_win.entry;
 
     for (int unsigned g = 0; g < NUM_BANK_GROUPS; g++) begin
       cas_rec_t cas_held;
@@ -912,10 +1024,19 @@ module qs_scheduler
       cas_tree.src = pay.src;
       cas_base = cas_served_q[g] ? cas_tree : cas_held;
 
-      // a ready crossing command takes its group unless it would pass an escalated one. Its
-      // bank is looked up within each group, so no lookup spans the 64 banks.
+      // A ready crossing command takes its group unless it would pass an escalated one. Its
+      // bank is looked up within each group, so no lookup spans the 64 banks. An opener crosses
+      // only while its bank is soft and still held, and one whose soft bank has let the row go
+      // gives up its flag.
       cross_bank = {BANK_GROUP_W'(g), cross_cas_rec.pay.ba};
       cross_ready = cross_cas_rec.pay.is_rd ? bank_cross_rd_ok[cross_bank] : bank_cross_wr_ok[cross_bank];
+      if (cross_cas_rec.opener) begin
+        cross_ready = cross_ready && soft_hold[cross_bank];
+        if (cross_cas_win.valid && cross_cas_rec.group == BANK_GROUP_W'(g) && issue.soft_close[cross_bank] &&
+            !soft_hold[cross_bank]) begin
+          cross_stale = 1'b1;
+        end
+      end
       cross_take = cross_cas_win.valid && cross_ready && cross_cas_rec.group == BANK_GROUP_W'(g) &&
                    (!cas_base.valid || !cas_base.prio[PRIO_W-1] || cross_cas_win.prio[PRIO_W-1]);
       cas_next = cross_take ? cross_cas_win : cas_base;
@@ -965,7 +1086,7 @@ module qs_scheduler
         bank_pre[a] = te_cq_bank_open[b] && bank_pre_ok[b];
         bank_pre_urgent[a] = te_cq_bank_open[b] && bank_pre_urgent_ok[b];
         forced_pre[a] = issue.close[b] && te_cq_bank_open[b] && te_sch_pre_rdy[b] && !issue.changed[b] &&
-                        !soft_hold[b] && !issue.close_rank[b];
+                        !soft_hold[b] && (!issue.close_rank[b] || issue.soft_close[b]);
         forced_first[a] = forced_pre[a] && issue.close_first[b];
         idle_pre[a] = cfg.hold && !bank_work_q[b] && te_cq_bank_open[b] && te_sch_pre_rdy[b] && !bank_blocked[b];
       end
@@ -982,9 +1103,11 @@ module qs_scheduler
       act_win_d[g].valid = miss_act && !batch_turn;
 
       // Banks a refresh needs closed go first, those of the chosen request ahead of the other
-      // urgent targets, which the urgent bit marks for stage two. Under HOLD a row with nothing
-      // queued for its bank closes next, ahead of the misses, so that quiescence does not wait for
-      // a refresh.
+      // urgent targets, which the urgent bit marks for stage two. A soft bank that no longer
+      // holds its row closes alone even when a PREab will close its rank, so that its row hits
+      // leave the crossing pick to the opener that the PREab waits for. Under HOLD a row with
+      // nothing queued for its bank closes next, ahead of the misses, so that quiescence does not
+      // wait for a refresh.
       first_pick = lowest_bank(forced_first);
       forced_pick = first_pick[BA_W] ? first_pick : lowest_bank(forced_pre);
       idle_pick = lowest_bank(idle_pre);
@@ -1091,7 +1214,7 @@ module qs_scheduler
       rd = cq_sch_rd_entry[i];
       rd_pend[i] = rd.valid && !rd.rd_blocked;
       rd_hi_pend[i] = rd_pend[i] && (rd.high || rd.urgent);
-      rd_dep_ready[i] = rd.valid && rd.rd_dep && rd.cas_ok && rd.row_hit;
+      rd_dep_ready[i] = rd.valid && (rd.rd_dep || rd_cross_open_q[i]) && rd.cas_ok && rd.row_hit;
       rd_valid[i] = rd.valid;
       rd_bank[i] = {rd.addr.rank, rd.addr.bg, rd.addr.ba};
     end
@@ -1102,7 +1225,7 @@ module qs_scheduler
       wr = cq_sch_wr_entry[j];
       wr_pend[j] = wr.valid && !wr.rd_blocked;
       wr_urgent[j] = wr_pend[j] && wr.urgent;
-      wr_dep_ready[j] = wr.valid && !wr.need_rd && wr.wr_dep && wr.cas_ok && wr.row_hit;
+      wr_dep_ready[j] = wr.valid && !wr.need_rd && (wr.wr_dep || wr_cross_open_q[j]) && wr.cas_ok && wr.row_hit;
       wr_valid[j] = wr.valid;
       wr_bank[j] = {wr.addr.rank, wr.addr.bg, wr.addr.ba};
     end
@@ -1339,7 +1462,7 @@ module qs_scheduler
       for (int unsigned g = 0; g < NUM_BANK_GROUPS; g++) begin
         cas_src_q[g] <= cas_win_q[g].src;
         act_src_q[g] <= act_win_q[g].src;
-        cas_turn_q[g] <= cas_win_q[g].any_batch && !cas_win_q[g].is_rd;
+        cas_turn_q[g] <= cas_win_q[g].any_batch && !cas_win_q[g].opener && !cas_win_q[g].is_rd;
       end
       sch_qa_service.cas_valid <= issue.cas_valid;
       sch_qa_service.cas_src <= cas_src_q[issue.cas_bank[BANK_W-1:BA_W]];

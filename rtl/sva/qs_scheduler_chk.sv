@@ -28,6 +28,7 @@ module qs_scheduler_chk
 
   qs_cq_entry_t [NUM_ENT-1:0] ent_q;
   logic [NUM_BANKS-1:0] open_q;
+  logic [NUM_ENT-1:0] opened_q;
 
   // entry numbers keep the layout of the full queues, writes from RQ_DEPTH on
   always_ff @(posedge clk) begin
@@ -51,14 +52,17 @@ module qs_scheduler_chk
         ent_q[sch_il_cas_win[g].entry].addr.col == sch_il_cas_win[g].col &&
         ent_q[sch_il_cas_win[g].entry].src == sch_il_cas_win[g].src);
 
-    // a winner outside the batch direction is a command that crosses it
+    // a winner outside the batch direction is a command that crosses it, or an entry that opened
+    // its row
     a_cas_win_batch :
     assert property (@(posedge clk) disable iff (!rst_n)
       sch_il_cas_win[g].valid |->
         (sch_il_cas_win[g].any_batch ?
-           (sch_il_drain ? ent_q[sch_il_cas_win[g].entry].rd_dep && sch_il_cas_win[g].entry < ENT_W'(RQ_DEPTH) :
+           (sch_il_drain ? (ent_q[sch_il_cas_win[g].entry].rd_dep || opened_q[sch_il_cas_win[g].entry]) &&
+                           sch_il_cas_win[g].entry < ENT_W'(RQ_DEPTH) :
                            sch_il_cas_win[g].entry >= ENT_W'(RQ_DEPTH) &&
-                           (ent_q[sch_il_cas_win[g].entry].need_rd || ent_q[sch_il_cas_win[g].entry].wr_dep)) :
+                           (ent_q[sch_il_cas_win[g].entry].need_rd || ent_q[sch_il_cas_win[g].entry].wr_dep ||
+                            opened_q[sch_il_cas_win[g].entry])) :
            (sch_il_cas_win[g].entry >= ENT_W'(RQ_DEPTH)) == sch_il_drain));
 
     // an rmw read never closes its row
@@ -105,8 +109,13 @@ module qs_scheduler_chk
       ent_valid_q <= '0;
       rd_issued_q <= '0;
       wr_issued_q <= '0;
+      opened_q <= '0;
     end else begin
       ent_valid_q <= ent_valid;
+      for (int unsigned e = 0; e < NUM_ENT; e++) begin
+        if (il_sch_issue.act_valid && il_sch_issue.act_entry == ENT_W'(e)) opened_q[e] <= 1'b1;
+        else if (ent_valid[e] && !ent_valid_q[e]) opened_q[e] <= 1'b0;
+      end
       for (int unsigned e = 0; e < NUM_ENT; e++) begin
         if (il_sch_issue.cas_valid && il_sch_issue.cas_entry == ENT_W'(e)) begin
           if (il_sch_issue.cas_rd) rd_issued_q[e] <= 1'b1;
@@ -180,12 +189,14 @@ module qs_scheduler_chk
   // crossing command. An ACT in cycle t was chosen in the direction of cycle t - 1, because the
   // miss records are dropped when the batch turns.
   logic [NUM_BANKS-1:0] held_q;
+  logic [NUM_BANKS-1:0] held_any_q;
   logic [NUM_BANKS-1:0] soft_p1;
   logic [NUM_BANKS-1:0] rank_close_p1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
+      held_any_q <= '0;
       soft_p1 <= '0;
       rank_close_p1 <= '0;
     end else begin
@@ -194,6 +205,7 @@ module qs_scheduler_chk
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
         held_q[b] <= unserved_q[b] && (opener_cross_q[b] || opener_wr_q[b] == sch_il_drain) &&
                      (open_age_q[b] < AGE_W'(HOLD_MIN));
+        held_any_q[b] <= unserved_q[b] && (open_age_q[b] < AGE_W'(HOLD_MIN));
       end
     end
   end
@@ -206,16 +218,17 @@ module qs_scheduler_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       sch_il_pre_win[g].valid && !sch_il_pre_win[g].forced |-> !held_q[{GROUP_ID, sch_il_pre_win[g].ba}]);
 
-    // nor does a forced PRE of a soft close
+    // nor does a forced PRE of a soft close, whatever the batch direction
     a_soft_pre_after_opener :
     assert property (@(posedge clk) disable iff (!rst_n)
       sch_il_pre_win[g].valid && sch_il_pre_win[g].forced && soft_p1[{GROUP_ID, sch_il_pre_win[g].ba}] |->
-        !held_q[{GROUP_ID, sch_il_pre_win[g].ba}]);
+        !held_any_q[{GROUP_ID, sch_il_pre_win[g].ba}]);
 
-    // a rank that the chosen PREab closes takes no single forced PRE
+    // a rank that the chosen PREab closes takes no single forced PRE, unless the close is soft
     a_no_forced_pre_under_preab :
     assert property (@(posedge clk) disable iff (!rst_n)
-      sch_il_pre_win[g].valid && sch_il_pre_win[g].forced |-> !rank_close_p1[{GROUP_ID, sch_il_pre_win[g].ba}]);
+      sch_il_pre_win[g].valid && sch_il_pre_win[g].forced |->
+        !rank_close_p1[{GROUP_ID, sch_il_pre_win[g].ba}] || soft_p1[{GROUP_ID, sch_il_pre_win[g].ba}]);
   end
 
   // Cycles in a row with a miss leaf of the batch direction (valid, cas_ok, no row hit) for each

@@ -482,9 +482,13 @@ module tb_scheduler;
 
   // The refresh unit at the smallest row-hammer levels: every ACT makes its bank need a blocking
   // RFM, and ACTs to the bank stay blocked until an RFM covers it. One RFM is offered at a time,
-  // from the cycle after the acknowledge of the one before.
+  // from the cycle after the acknowledge of the one before, and rfm_lag cycles after the last ACT
+  // that needs one.
   bit rfm_model;
   bit rfm_sb;
+  bit [NUM_RANKS-1:0] rfm_ranks;
+  int rfm_lag;
+  int rfm_wait;
   int rfm_issued;
   int soft_kept;
   bit [NUM_BANKS-1:0] rfm_need;
@@ -492,9 +496,11 @@ module tb_scheduler;
   always @(negedge clk) begin
     if (rst_n && rfm_model) begin
       if ((issue.soft_close & row_held & bank_open) != '0) soft_kept++;
-      if (rh_act.valid) begin
+      if (rfm_wait > 0) rfm_wait--;
+      if (rh_act.valid && rfm_ranks[rh_act.bank.rank]) begin
         rfm_need[qs_bank_index(rh_act.bank)] = 1'b1;
         rh_act_block[qs_bank_index(rh_act.bank)] = 1'b1;
+        rfm_wait = rfm_lag;
       end
       if (rh_ack && rh_maint.valid) begin
         for (int b = 0; b < NUM_BANKS; b++) begin
@@ -504,7 +510,7 @@ module tb_scheduler;
           end
         end
         rfm_issued++;
-      end else if (!rh_maint.valid && rfm_need != '0) begin
+      end else if (!rh_maint.valid && rfm_need != '0 && rfm_wait == 0) begin
         int b;
         b = 0;
         while (!rfm_need[b]) b++;
@@ -529,6 +535,9 @@ module tb_scheduler;
     rh_close = '0;
     rh_urgent = 1'b0;
     rfm_model = 0;
+    rfm_ranks = '1;
+    rfm_lag = 0;
+    rfm_wait = 0;
     ip_run = 1'b0;
     dram_cfg = tb_default_dram_cfg(timing);
     repeat (3) @(posedge clk);
@@ -839,6 +848,24 @@ module tb_scheduler;
       if (rq[i].valid && rq[i].rank == rank && rq[i].bg == bg && rq[i].ba == ba && rq[i].row == row) n++;
     end
     for (int i = n; i < level; i++) void'(insert(0, rank, bg, ba, row));
+  endtask
+
+  function automatic bit wq_on_bank(int rank, int bg, int ba);
+    for (int i = 0; i < WQ_DEPTH; i++) begin
+      if (wq[i].valid && wq[i].rank == rank && wq[i].bg == bg && wq[i].ba == ba) return 1;
+    end
+    return 0;
+  endfunction
+
+  // one escalated read with rd_dep to the row, inserted when none is queued
+  task automatic keep_dep_read(int rank, int bg, int ba, int row);
+    int e;
+    for (int i = 0; i < RQ_DEPTH; i++) begin
+      if (rq[i].valid && rq[i].rd_dep && rq[i].rank == rank && rq[i].bg == bg && rq[i].ba == ba && rq[i].row == row)
+        return;
+    end
+    e = insert(0, rank, bg, ba, row, 0, CLS_NORMAL, 0, 1);
+    if (e >= 0) rq[e].urgent = 1;
   endtask
 
   // row hits over the bank groups of both ranks
@@ -2015,6 +2042,143 @@ module tb_scheduler;
     credit_random = 1;
   endtask
 
+  // A write flood on rank 1 keeps the write queue close to full, so each high-class read on rank 0
+  // gets read batches of a few cycles between forced drains. Every ACT to rank 0 needs a
+  // blocking RFM. The read's RD becomes legal only in the drain after its ACT, where the RFM of
+  // that ACT closes the rank. The read must still be served, and its row must serve it first.
+  // With bank_writes 1 every ACT of the read is followed by a write to another row of its bank,
+  // and the RFM is asked for 16 cycles after the ACT, later than the PRE for that write becomes
+  // legal in the drain. With bank_writes 2 the write goes to another column of the read's row,
+  // so it is a row hit of the drain before the read can cross. With bank_writes 3 an escalated
+  // read that a write waits on is kept queued to an open row of another bank of rank 0, so it
+  // wins the crossing pick but cannot issue while its bank is under the soft close.
+  task automatic test_rfm_drain_opener(bit same_bank, int bank_writes, string name);
+    localparam int BOUND = 3000;
+    localparam int READS = 8;
+    qs_timing_cfg_t t;
+    int r;
+    int row;
+    int n;
+    int worst;
+    int acts_before;
+    int rfms_before;
+    int wr_before;
+    int batches;
+    int batch_len;
+    int batch_max;
+    int crossed;
+    int soft_cycles;
+    int exposed;
+    int bank_rows;
+    bit rd_in_drain;
+    bit drain_seen;
+    t = tb_perf_timing();
+    t.rfmab = 64;
+    t.rfmsb = 64;
+    reset_all(t);
+    cfg.sched.page_policy = PAGE_OPEN;
+    cfg.rh.ref_mode = same_bank ? REF_2X_SB : REF_1X_AB;
+    dram_cfg.ref_mode = cfg.rh.ref_mode;
+    credit_random = 0;
+
+    // open one row per group of rank 1 for the writes, and one of rank 0 for the escalated reads
+    for (int g = 0; g < NUM_BG; g++) void'(insert(0, 1, g, 0, 9));
+    if (bank_writes == 3) void'(insert(0, 0, 5, 0, 77));
+    wait_empty("rfm drain opener warm-up", 2000);
+
+    early_pres = 0;
+    early_preabs = 0;
+    rfm_need = '0;
+    rfm_sb = same_bank;
+    rfm_ranks = 2'b01;
+    rfm_issued = 0;
+    rfm_lag = (bank_writes == 1) ? 16 : 0;
+    rfm_model = 1;
+    for (int i = 0; i < 40; i++) begin
+      @(negedge clk);
+      while (insert(1, 1, $urandom_range(NUM_BG - 1, 0), 0, 9) >= 0) begin
+      end
+    end
+
+    // one high-class read at a time, each to a new row of bank 9 (rank 0, group 2, bank 1)
+    acts_before = acts_on_rank[0];
+    rfms_before = rfm_issued;
+    wr_before = served_wr;
+    batches = 0;
+    batch_len = 0;
+    batch_max = 0;
+    crossed = 0;
+    soft_cycles = 0;
+    exposed = 0;
+    bank_rows = 0;
+    worst = 0;
+    drain_seen = drain;
+    for (int k = 0; k < READS; k++) begin
+      row = 300 + k;
+      r = insert(0, 0, 2, 1, row, 0, CLS_HIGH);
+      rd_in_drain = 0;
+      n = 0;
+      while (rq[r].valid) begin
+        @(negedge clk);
+        if (issue.soft_close[9] && row_held[9] && bank_open[9] && open_row[9] == ROW_W'(row)) soft_cycles++;
+        if (drain && bank_open[9] && open_row[9] == ROW_W'(row) && row_unserved[9] && pre_rdy[9] && wq_on_bank(0, 2, 1))
+          exposed++;
+        if (bank_writes == 3) keep_dep_read(0, 5, 0, 77);
+        if (bank_writes inside {1, 2} && rh_act.valid && qs_bank_index(rh_act.bank) == 9 &&
+            rh_act.row == ROW_W'(row)) begin
+          void'(insert(1, 0, 2, 1, (bank_writes == 1) ? 400 + bank_rows : row));
+          bank_rows = (bank_rows + 1) % 8;
+        end
+        if (drain && slots[SLOT_CAS].valid && slots[SLOT_CAS].cmd == CMD_RD && slots[SLOT_CAS].rank == 1'b0 &&
+            slots[SLOT_CAS].bg == 3'd2 && slots[SLOT_CAS].ba == 2'd1 && slots[SLOT_CAS].row == ROW_W'(row))
+          rd_in_drain = 1;
+        while (insert(1, 1, $urandom_range(NUM_BG - 1, 0), 0, 9) >= 0) begin
+        end
+        if (!drain) batch_len++;
+        if (drain && !drain_seen) begin
+          batches++;
+          if (batch_len > batch_max) batch_max = batch_len;
+          batch_len = 0;
+        end
+        drain_seen = drain;
+        if (++n > BOUND)
+          $fatal(1, "%s: read %0d not served after %0d cycles, %0d ACTs and %0d RFMs to rank 0, %0d WRs, %0d read batches of at most %0d cycles",
+                 name, k + 1, BOUND, acts_on_rank[0] - acts_before, rfm_issued - rfms_before, served_wr - wr_before,
+                 batches, batch_max);
+      end
+      crossed += rd_in_drain;
+      if (n > worst) worst = n;
+      repeat ($urandom_range(40, 10)) begin
+        @(negedge clk);
+        while (insert(1, 1, $urandom_range(NUM_BG - 1, 0), 0, 9) >= 0) begin
+        end
+      end
+    end
+    if (early_pres != 0 || early_preabs != 0)
+      $fatal(1, "%s: %0d PREs and %0d PREab closes of rows that had not served their opener", name, early_pres,
+             early_preabs);
+    // the write case is reached when an unserved read row sits in a drain with the write's PRE legal
+    if (batches == 0 || soft_cycles == 0 || (bank_writes == 1 ? exposed == 0 : crossed == 0))
+      $fatal(1, "%s: the case is not reached, %0d read batches, %0d cycles of a soft close on a read's row, %0d RDs in a drain, %0d drain cycles with a read row exposed to a write's PRE",
+             name, batches, soft_cycles, crossed, exposed);
+    $display("%s: %0d reads served, worst %0d cycles, %0d of them in a drain, %0d ACTs and %0d RFMs to rank 0, %0d cycles of a soft close on a read's row, %0d drain cycles with a read row exposed to a write's PRE, %0d WRs and %0d read batches of at most %0d cycles meanwhile",
+             name, READS, worst, crossed, acts_on_rank[0] - acts_before, rfm_issued - rfms_before, soft_cycles, exposed,
+             served_wr - wr_before, batches, batch_max);
+    n = 0;
+    while (rfm_need != '0 || rh_maint.valid) begin
+      @(negedge clk);
+      if (++n > 2000) $fatal(1, "%s: RFMs still owed after the reads", name);
+    end
+    rfm_model = 0;
+    rfm_ranks = '1;
+    rfm_lag = 0;
+    rh_act_block = '0;
+    wait_empty(name, 6000);
+    cfg.rh.ref_mode = REF_1X_AB;
+    dram_cfg.ref_mode = REF_1X_AB;
+    credit_random = 1;
+  endtask
+
   // The eight REFsb targets of two ranks fall urgent together while every bank is open, and the
   // refresh unit offers them one at a time, the highest bank index first. Every target closes at
   // once, so all 64 banks close at one PRE a cycle instead of one close-out after the other, and
@@ -2237,6 +2401,11 @@ module tb_scheduler;
     test_rfm_each_act(1'b1, PAGE_ADAPTIVE, "RFMsb after every ACT, adaptive page");
     test_rfm_each_act(1'b0, PAGE_OPEN, "RFMab after every ACT, PREab legal before the RD", 1'b1);
     test_rfm_each_act(1'b1, PAGE_OPEN, "RFMsb after every ACT, PRE legal before the RD", 1'b1);
+    test_rfm_drain_opener(1'b0, 0, "RFMab of a read opened before a drain");
+    test_rfm_drain_opener(1'b1, 0, "RFMsb of a read opened before a drain");
+    test_rfm_drain_opener(1'b0, 1, "RFMab of a read opened before a drain, writes to its bank");
+    test_rfm_drain_opener(1'b1, 2, "RFMsb of a read opened before a drain, writes to its row");
+    test_rfm_drain_opener(1'b0, 3, "RFMab of a read opened before a drain, escalated crossing read on another bank");
     test_parallel_closeouts();
     test_init_waits_for_urgent();
     test_random(6000);
