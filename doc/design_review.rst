@@ -1318,7 +1318,7 @@ Row C7 of the review of the soft RFM close left a hang at the smallest row-hamme
    * - S7
      - No area or timing figure was given for a unit already over its cell budget with a WNS of +6 ps on a path from the issue record.
      - low
-     - Open. The ACT-entry decode and the soft-close lookup end in registers, but the opener terms load the decoded CAS entry on the worst path, and the full size misses the clock by 18.4 ps (below).
+     - Open. The ACT-entry decode and the soft-close lookup end in registers, but the full size misses the clock by 18.4 ps on a path from the CAS entry of the issue record, and two mends of it did not meet the clock (below).
      - make synth of qs_scheduler
 
-The five cases of the scheduler unit test named above fail on the sources before the change (seed 1) and pass on seeds 1 to 3 after it, with every other case of that test. ``make synth UNIT=qs_scheduler UNIT_PARAMS="READ_DEPTH 8 WRITE_DEPTH 8"`` gave 37,623 cells and a WNS of 561.2 ps, against 36,104 cells and 577.9 ps before. At full size ``make synth UNIT=qs_scheduler`` gave 180,948 cells and a WNS of -18.4 ps (TNS -43.5 ps), against 175,156 cells and 6.0 ps, so the unit now misses its slack budget. The worst path runs from the CAS entry of the issue record (``il_sch_issue`` bit 347) through the miss tree to ``sch_il_pre_win``, the path that had 6.0 ps before, and the change adds two loads to each bit of the decoded CAS entry there (the opener flag clear and the opener CAS test). Taking those two terms from a registered copy of the issue record's CAS, a cycle later, is the planned mend and has not been built or synthesized. The top-level tests were not run on the changed sources.
+The five cases of the scheduler unit test named above fail on the sources before the change (seed 1) and pass on seeds 1 to 3 after it, with every other case of that test. ``make synth UNIT=qs_scheduler UNIT_PARAMS="READ_DEPTH 8 WRITE_DEPTH 8"`` gave 37,623 cells and a WNS of 561.2 ps, against 36,104 cells and 577.9 ps before. At full size ``make synth UNIT=qs_scheduler`` gave 180,948 cells and a WNS of -18.4 ps (TNS -43.5 ps), against 175,156 cells and 6.0 ps, so the unit now misses its slack budget. The worst path runs from the CAS entry of the issue record (``il_sch_issue`` bit 347) through the miss tree to ``sch_il_pre_win``, the path that had 6.0 ps before, and the change adds two loads to each bit of the decoded CAS entry there (the opener flag clear and the opener CAS test). Taking those two terms from a registered copy of the issue record's CAS, a cycle later, was built and gave 181,386 cells and -20.4 ps (TNS -102.0 ps), and decoding the CAS entry from quarters as well gave 181,341 cells and -31.4 ps (TNS -59.6 ps), as the Synthesis description records. Each bit of the CAS entry also feeds the compare with the held CAS record of every bank group, and those loads remain, so neither mend is in the tree. The top-level tests were not run on the changed sources.

@@ -172,6 +172,8 @@ The close set of every urgent refresh target, the soft close of an RFM and the f
 
 The crossing of a soft-held opener (Design review, Review of the soft-held opener crossing) took ``qs_scheduler`` at the layout size to 37,623 cells and 561.2 ps, and at full size to 180,948 cells and -18.4 ps (TNS -43.5 ps), on the worst path from ``il_sch_issue`` through the miss tree to ``sch_il_pre_win``. The unit therefore misses its slack budget on the present sources, and the figures of the table above are those before that change.
 
+Two mends of that path were synthesized at full size, and neither is in the tree. Taking the opener flag clear and the opener CAS test from a registered copy of the issue record's CAS, a cycle later, gave 181,386 cells and -20.4 ps (TNS -102.0 ps), with the worst path from ``il_sch_issue[349]``, the top bit of the CAS entry. Decoding each half of the CAS entry as an AND of two decoded quarters as well gave 181,341 cells and -31.4 ps (TNS -59.6 ps) from ``il_sch_issue[343]``, and 38,032 cells and 541.9 ps at the layout size. In both netlists each bit of the CAS entry still drives about 35 loads through a chain of three buffers and an inverter before the decode, mostly the compares of the issue record's entry with the held CAS record of each of the 16 bank groups. The loads of the opener terms are therefore not the whole cause, and the next mend must take those compares off the input bits. The scheduler unit test passed on seeds 1 to 3 with each mend.
+
 ``qs_issue_loop`` was synthesized again on the tree, after the row of ``sch_il_cas_win`` moved behind a four-way select after the scheduler's flops, and gave the figures of the table unchanged, because its input delay stands for that select. Bit 688 of the loop line is the ``is_rd`` bit of bank group 14. Timed with OpenSTA alone on the same netlist and constraints, without the flow's wire settings, the row bits reach only the command slot registers (``il_phy_slots``), with 908.4 ps of arrival and 1858.2 ps of slack, and the worst path from the bank bits of the record arrives at ``te_all_idle`` after 1810.7 ps.
 
 Loop chains outside the scheduler

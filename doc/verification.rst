@@ -614,6 +614,8 @@ Against the sources before the row hold, on seed 1, the PRE-before-CAS cases wit
 
 The five opener-across-a-drain cases fail against the sources before the crossing of a soft-held opener, on seed 1 of a build that runs them alone: the first read is not served within 3,000 cycles, with 80 ACTs and 79 RFMs to rank 0 in the RFMab and RFMsb cases, 103 ACTs with the writes to the read's bank or row, and 149 ACTs with the escalated crossing read. On seeds 1 to 3 of ``make test-unit UNITS=scheduler`` every case of the scheduler unit test passes. The worst read took 16 or 17 cycles in the RFMab and RFMsb cases, 82 to 143 cycles with the writes to the read's bank (all served in read batches, after 40 to 46 drain cycles in which a read row was exposed to a write's PRE), 56 to 95 cycles with the writes to its row and 37 to 55 cycles with the escalated crossing read.
 
+In every RFM case of the scheduler unit test a monitor follows the issue record from each ACT to the first CAS of the entry that the ACT was for. The row hold (``sch_il_row_held``) must be off two cycles after that CAS record. When the CAS came under a soft close on a held row, at most one more CAS may reach the bank and the bank must close within 48 cycles, and each case must see at least one such CAS. On seeds 1 to 3 the banks closed at most 17 cycles after the opener's CAS.
+
 Cover points
 ------------
 

@@ -131,6 +131,32 @@ module qs_scheduler_chk
   assign issued_before = il_sch_issue.cas_rd ? rd_issued_q[il_sch_issue.cas_entry] :
                                                wr_issued_q[il_sch_issue.cas_entry];
 
+  // Only the previous cycle's CAS is masked from the leaves, so its entry must leave the summary in
+  // the next cycle, or lack cas_ok after its RMW read.
+  logic [NUM_ENT-1:0] ent_cas_ok;
+  logic cas_prev_valid_q;
+  logic [ENT_W-1:0] cas_prev_entry_q;
+
+  always_comb begin
+    ent_cas_ok = '0;
+    for (int unsigned e = 0; e < READ_DEPTH; e++) ent_cas_ok[e] = cq_sch_rd_entry[e].cas_ok;
+    for (int unsigned e = 0; e < WRITE_DEPTH; e++) ent_cas_ok[RQ_DEPTH+e] = cq_sch_wr_entry[e].cas_ok;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cas_prev_valid_q <= 1'b0;
+      cas_prev_entry_q <= '0;
+    end else begin
+      cas_prev_valid_q <= il_sch_issue.cas_valid;
+      cas_prev_entry_q <= il_sch_issue.cas_entry;
+    end
+  end
+
+  a_cas_entry_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cas_prev_valid_q |-> !ent_valid[cas_prev_entry_q] || !ent_cas_ok[cas_prev_entry_q]);
+
   // a read entry issues one RD, and a write entry at most one RMW read and one WR
   a_cas_once_per_entry :
   assert property (@(posedge clk) disable iff (!rst_n) il_sch_issue.cas_valid |-> !issued_before);

@@ -228,6 +228,78 @@ module tb_scheduler;
     end
   end
 
+  // The end of a row's hold at its opener's CAS, as the issue record shows it. The hold sent to
+  // the issue loop must be off two cycles after that record. Under a soft close at most one more
+  // CAS may reach the bank (a winner registered before the record), and the bank must then close.
+  localparam int OPENER_CLOSE_BOUND = 48;
+  int opener_entry[NUM_BANKS];
+  bit [NUM_BANKS-1:0] opener_pending;
+  longint opener_cas_at[NUM_BANKS];
+  bit [NUM_BANKS-1:0] opener_check_held;
+  bit [NUM_BANKS-1:0] opener_soft_watch;
+  int opener_late_cas[NUM_BANKS];
+  int opener_soft_cases;
+  int opener_late_holds;
+  int opener_extra_cas;
+  int opener_slow_closes;
+  int opener_close_worst;
+
+  function automatic void opener_watch_clear();
+    opener_soft_cases = 0;
+    opener_late_holds = 0;
+    opener_extra_cas = 0;
+    opener_slow_closes = 0;
+    opener_close_worst = 0;
+    opener_soft_watch = '0;
+    opener_check_held = '0;
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      opener_pending = '0;
+      opener_check_held = '0;
+      opener_soft_watch = '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        int age;
+        age = int'(cycle - opener_cas_at[b]);
+        if (opener_check_held[b] && age == 2) begin
+          opener_check_held[b] = 0;
+          if (row_held[b]) opener_late_holds++;
+        end
+        if (opener_soft_watch[b]) begin
+          if (issue.cas_valid && int'(issue.cas_bank) == b && issue.soft_close[b] && issue.close[b]) begin
+            if (++opener_late_cas[b] == 2) opener_extra_cas++;
+          end
+          if (!bank_open[b] || !issue.soft_close[b]) begin
+            opener_soft_watch[b] = 0;
+            if (age > opener_close_worst) opener_close_worst = age;
+          end else if (age > OPENER_CLOSE_BOUND) begin
+            opener_soft_watch[b] = 0;
+            opener_slow_closes++;
+          end
+        end
+      end
+      if (issue.cas_valid && opener_pending[int'(issue.cas_bank)] &&
+          opener_entry[int'(issue.cas_bank)] == int'(issue.cas_entry)) begin
+        int b;
+        b = int'(issue.cas_bank);
+        opener_pending[b] = 0;
+        opener_cas_at[b] = cycle;
+        opener_check_held[b] = row_held[b];
+        if (issue.soft_close[b] && issue.close[b] && row_held[b]) begin
+          opener_soft_watch[b] = 1;
+          opener_late_cas[b] = 0;
+          opener_soft_cases++;
+        end
+      end
+      if (issue.act_valid) begin
+        opener_pending[int'(issue.act_bank)] = 1;
+        opener_entry[int'(issue.act_bank)] = int'(issue.act_entry);
+      end
+    end
+  end
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -1982,6 +2054,16 @@ module tb_scheduler;
              pick_checks);
   endtask
 
+  // the hold ends with the opener's CAS, and a soft-closed bank then closes
+  task automatic check_opener_ends(string name);
+    if (opener_soft_cases == 0) $fatal(1, "%s: the case is not reached, no opener CAS under a soft close", name);
+    if (opener_late_holds != 0 || opener_extra_cas != 0 || opener_slow_closes != 0)
+      $fatal(1, "%s: after an opener's CAS, %0d holds still on two cycles later, %0d soft banks with two more CASes, %0d soft banks still open after %0d cycles",
+             name, opener_late_holds, opener_extra_cas, opener_slow_closes, OPENER_CLOSE_BOUND);
+    $display("%s: %0d opener CASes under a soft close, closed at most %0d cycles later", name, opener_soft_cases,
+             opener_close_worst);
+  endtask
+
   // Every ACT needs a blocking RFM. The RFM closes its banks softly, so each row serves the
   // read it was opened for before it closes, and all eight reads are served. With early_pre the
   // PRE and PREab of a bank are legal before the RD of its new row (tRCD 27, tRAS 28 nCK).
@@ -2005,6 +2087,7 @@ module tb_scheduler;
     credit_random = 0;
     early_pres = 0;
     early_preabs = 0;
+    opener_watch_clear();
     acts_before = acts_on_rank[0] + acts_on_rank[1];
     rfm_need = '0;
     rfm_sb = same_bank;
@@ -2033,6 +2116,7 @@ module tb_scheduler;
     if (rfm_issued == 0 || soft_kept == 0)
       $fatal(1, "%s: the case is not reached, %0d RFMs and %0d cycles with a soft close on a held row", name,
              rfm_issued, soft_kept);
+    check_opener_ends(name);
     $display("%s: 8 reads served with %0d ACTs, %0d RFMs in %0d cycles, %0d cycles with a held row under a soft close",
              name, acts_on_rank[0] + acts_on_rank[1] - acts_before, rfm_issued, n, soft_kept);
     rfm_model = 0;
@@ -2088,6 +2172,7 @@ module tb_scheduler;
 
     early_pres = 0;
     early_preabs = 0;
+    opener_watch_clear();
     rfm_need = '0;
     rfm_sb = same_bank;
     rfm_ranks = 2'b01;
@@ -2158,6 +2243,7 @@ module tb_scheduler;
       $fatal(1, "%s: %0d PREs and %0d PREab closes of rows that had not served their opener", name, early_pres,
              early_preabs);
     // the write case is reached when an unserved read row sits in a drain with the write's PRE legal
+    check_opener_ends(name);
     if (batches == 0 || soft_cycles == 0 || (bank_writes == 1 ? exposed == 0 : crossed == 0))
       $fatal(1, "%s: the case is not reached, %0d read batches, %0d cycles of a soft close on a read's row, %0d RDs in a drain, %0d drain cycles with a read row exposed to a write's PRE",
              name, batches, soft_cycles, crossed, exposed);
