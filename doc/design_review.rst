@@ -1277,7 +1277,7 @@ Review of the read limit
 
 A port reading random rows of one bank per subchannel took less than its share and stayed in profile, so it filled the shared read entries up to its reorder buffer and kept the quarter limit raised, and the other ports were left with their reserves. Its AXI transfers waited, so it was wanting and never satisfied, and its clipped earnings became debt of the others, which then shared one out-of-profile tier. On seed 1 of qos_one_bank_reader the admission probe showed the reader in profile in every cycle, wanting in every cycle and at a mean level of 997, with 19.8 and 43.7 reads queued in the two subchannels, while ports 1 to 3 were out of profile in every cycle at mean levels of -4459, -8566 and -7994 and were refused by the quarter limit in 12% to 39% of their cycles. The read limit of Quality of service, Read limit in :doc:`interface` went to one reviewer who had no part in it, with the requirements, the plan, the specification and the proposal. The reviewer worked the cases by hand with the performance timing set and the register reset values, and read no RTL. Cases that showed no fault were the hammering port of qos_hammer_share, the share tests with a full read queue, the returns from idle of qos_idle_return, qos_idle_level and qos_runtime_change, the loop ports of qos_turnaround and qos_byte_loops, the probes of qos_reserves and qos_escalated_write, the hammering port of qos_hammer_isolation and qos_hammer_progress, rh_billing_split, the high-class ports of qos_hi_latency, gaming the quarter trigger or the short and refused flags, ordering, forwarded reads, the field widths, write-backs and the patrol scrub.
 
-As proposed, only a read held at the limit left the refused and short flags and the quarter trigger. The probe showed that the reader's AXI reads wait for its reorder buffer in 92% of the cycles, so it seldom presents a read at all, and the admission unit test with the reader bound by 20 outstanding lines per subchannel confirmed that the others still divided their bursts near 1.1:1:1. Those three rules therefore use the slow level, the limit without the reserve. With that change the admission unit test gives 0.494, 0.253 and 0.253 for ports 1 to 3 on seed 1, each keeping at least 92.9% of its bursts, where the tree before it gave 0.355, 0.324 and 0.321. The limit has not been run at the top level, so qos_one_bank_reader and qos_one_bank_reader_p3 stay listed as known failures.
+As proposed, only a read held at the limit left the refused and short flags and the quarter trigger. The probe showed that the reader's AXI reads wait for its reorder buffer in 92% of the cycles, so it seldom presents a read at all, and the admission unit test with the reader bound by 20 outstanding lines per subchannel confirmed that the others still divided their bursts near 1.1:1:1. Those three rules therefore use the slow level, the limit without the reserve. With that change the admission unit test gives 0.494, 0.253 and 0.253 for ports 1 to 3 on seed 1, each keeping at least 92.9% of its bursts, where the tree before it gave 0.355, 0.324 and 0.321. At the top level, on seeds 1 to 3 with 8-bit IDs, the limit raised the data-bus utilization of qos_one_bank_reader from 0.47 to 0.49 to 0.63 or 0.64, and the other ports now keep 0.65 to 0.81 of their bursts without the reader (0.38 to 0.70 before), which is still short of 0.90 because of U2. qos_one_bank_reader and qos_one_bank_reader_p3 therefore stay listed as known failures. The 1-bit ID build was not run with the limit.
 
 .. list-table::
    :header-rows: 1
@@ -1364,4 +1364,4 @@ Row C7 of the review of the soft RFM close left a hang at the smallest row-hamme
      - Open. The ACT-entry decode and the soft-close lookup end in registers, but the full size misses the clock by 18.4 ps on a path from the CAS entry of the issue record, and two mends of it did not meet the clock (below).
      - make synth of qs_scheduler
 
-The five cases of the scheduler unit test named above fail on the sources before the change (seed 1) and pass on seeds 1 to 3 after it, with every other case of that test. ``make synth UNIT=qs_scheduler UNIT_PARAMS="READ_DEPTH 8 WRITE_DEPTH 8"`` gave 37,623 cells and a WNS of 561.2 ps, against 36,104 cells and 577.9 ps before. At full size ``make synth UNIT=qs_scheduler`` gave 180,948 cells and a WNS of -18.4 ps (TNS -43.5 ps), against 175,156 cells and 6.0 ps, so the unit now misses its slack budget. The worst path runs from the CAS entry of the issue record (``il_sch_issue`` bit 347) through the miss tree to ``sch_il_pre_win``, the path that had 6.0 ps before, and the change adds two loads to each bit of the decoded CAS entry there (the opener flag clear and the opener CAS test). Taking those two terms from a registered copy of the issue record's CAS, a cycle later, was built and gave 181,386 cells and -20.4 ps (TNS -102.0 ps), and decoding the CAS entry from quarters as well gave 181,341 cells and -31.4 ps (TNS -59.6 ps), as the Synthesis description records. Each bit of the CAS entry also feeds the compare with the held CAS record of every bank group, and those loads remain, so neither mend is in the tree. The top-level tests were not run on the changed sources.
+The five cases of the scheduler unit test named above fail on the sources before the change (seed 1) and pass on seeds 1 to 3 after it, with every other case of that test. ``make synth UNIT=qs_scheduler UNIT_PARAMS="READ_DEPTH 8 WRITE_DEPTH 8"`` gave 37,623 cells and a WNS of 561.2 ps, against 36,104 cells and 577.9 ps before. At full size ``make synth UNIT=qs_scheduler`` gave 180,948 cells and a WNS of -18.4 ps (TNS -43.5 ps), against 175,156 cells and 6.0 ps, so the unit now misses its slack budget. The worst path runs from the CAS entry of the issue record (``il_sch_issue`` bit 347) through the miss tree to ``sch_il_pre_win``, the path that had 6.0 ps before, and the change adds two loads to each bit of the decoded CAS entry there (the opener flag clear and the opener CAS test). Taking those two terms from a registered copy of the issue record's CAS, a cycle later, was built and gave 181,386 cells and -20.4 ps (TNS -102.0 ps), and decoding the CAS entry from quarters as well gave 181,341 cells and -31.4 ps (TNS -59.6 ps), as the Synthesis description records. Each bit of the CAS entry also feeds the compare with the held CAS record of every bank group, and those loads remain, so neither mend is in the tree. On the top level, every test of the CI list passed on seed 1 with the change and the read limit of admission together, or failed only on its listed checks, and rh_min_levels_short_batch, written for the C7 trace, does not reach it. qos_hi_latency_p99 rose from 113 to 133 cycles on seed 1 and qos_hi_latency seed 3 from 92 to 98, and which of the two changes moved them was not traced.

@@ -302,13 +302,13 @@ Tests
    * - rh_min_levels_drain
      - one rank, the performance set with tRFMab 64 nCK, ROW_THRESHOLD 1 with ROW_REQ_LEVEL 0, HAMMER_BUDGET 0, port 1 in the high class and QOS_RAS with no reserved entries, so that the host ports can fill the write queue. Four ports write full lines to random lines without pause. After 2,000 cycles port 1 reads a random line eight times, one at a time and 50 to 200 cycles apart. The high-class read cuts each drain short, the full queue starts the next one within a few cycles, and the RFM that the read's own ACT asks for is chosen while that drain runs. Each read must be answered within the bound below, and WRs must issue while the reads wait.
    * - rh_min_levels_short_batch
-     - two ranks, the performance set with tRFMab 64 nCK, ROW_THRESHOLD 1 with ROW_REQ_LEVEL 0, HAMMER_BUDGET 0, MIN_BATCH 1 and ESC_AGE 32. Port 0 is in the high class with no reserved write entries and QOS_RAS has none, so ports 1 to 3 can fill all 64 write entries. They write full lines to random rows of rank 1 of sc0 without pause. Every write ACT makes rank 1 need a blocking RFM, so a WR issues only every few tens of cycles, and a writer that waits at admission escalates after 32 cycles and takes the entry that the next WR frees. The drain that a high-class read ends after its one WR is therefore followed by a read batch of a few cycles, shorter than the 7 cycles from ACT to RD. After 2,000 cycles port 0 reads a random row in each bank group of rank 0, in three rounds of eight. Every read must be answered within the bound below, and the scoreboard checks its data. An opening of a read's row is counted when it ends in a drain: the bank closes before its RD while the write queue stays full from the first cycle in which the RD is legal, or the RD issues while the queue has been full for three cycles. At least four such openings must be seen, or the case is not reached. The occupancy is the writes with a B response less the WRs on the DFI, which never runs ahead of the queue because B follows admission. The level counted as full, ESC_AGE, MIN_BATCH and tRCD can be changed with ``+short_batch_full=<n>``, ``+short_batch_esc_age=<n>``, ``+short_batch_min_batch=<n>`` and ``+short_batch_rcd=<nCK>``. The test has not yet been run, because its build did not complete.
+     - two ranks, the performance set with tRFMab 64 nCK, ROW_THRESHOLD 1 with ROW_REQ_LEVEL 0, HAMMER_BUDGET 0, MIN_BATCH 1 and ESC_AGE 32. Port 0 is in the high class with no reserved write entries and QOS_RAS has none, so ports 1 to 3 can fill all 64 write entries. They write full lines to random rows of rank 1 of sc0 without pause. Every write ACT makes rank 1 need a blocking RFM, so a WR issues only every few tens of cycles, and a writer that waits at admission escalates after 32 cycles and takes the entry that the next WR frees. The drain that a high-class read ends after its one WR is therefore followed by a read batch of a few cycles, shorter than the 7 cycles from ACT to RD. After 2,000 cycles port 0 reads a random row in each bank group of rank 0, in three rounds of eight. Every read must be answered within the bound below, and the scoreboard checks its data. An opening of a read's row is counted when it ends in a drain: the bank closes before its RD while the write queue stays full from the first cycle in which the RD is legal, or the RD issues while the queue has been full for three cycles. At least four such openings must be seen, or the case is not reached. The occupancy is the writes with a B response less the WRs on the DFI, which never runs ahead of the queue because B follows admission. The level counted as full, ESC_AGE, MIN_BATCH and tRCD can be changed with ``+short_batch_full=<n>``, ``+short_batch_esc_age=<n>``, ``+short_batch_min_batch=<n>`` and ``+short_batch_rcd=<nCK>``. On seeds 1 to 3 every read was answered and correct, within 79, 112 and 76 cycles, but no read row was opened before a drain that came within tRCD, so the case is not reached and the test is a known failure.
    * - qos_rand_one_port
      - the reset register values. Port 0 alone sends uniform random single-line reads over both ranks, all banks and 1024 rows, with up to 256 outstanding at its master, for 2,000 cycles of warm-up and a window of 12,000. The utilization of each subchannel is reported and not judged, because one port takes at most one line per cycle, half of what the two subchannels deliver, so the 60% target for uniform random reads over two ranks is judged with four ports in perf_rand_read. QOS_STATUS is read every eight cycles or so through the window, and THROTTLED must stay clear for port 0, because the reset HAMMER_REFILL and ACT_COST allow one ACT per cycle (Interface specification, Hammer throttling). ACT_BILL_0 gives the ACTs per cycle. At least 500 reads of QOS_STATUS must be made, and no RFM may issue, or the run has not reached its case.
    * - qos_rand_rw_one_port
      - qos_rand_one_port with 35% of the lines full-line writes, so that AR and AW carry lines in the same cycles and the port can take more than one line per cycle. THROTTLED must stay clear for port 0, and the utilization is reported only.
    * - sched_escalated_miss_wait
-     - ports 0 and 1 in the high class at weight 4 stream single-line reads through one row of seven banks each, in the bank groups of sc0 rank 0 other than that of a random bank B. Every stream line carries one flipped symbol, and automatic marking and write-back are off, so each stream read waits for the decoder and the stream keeps the 32 correction places full, as in design review N2. RDs then issue at the decoder's rate, and ESC_AGE is 3000 cycles, so that no stream entry escalates in the queue. Port 2 and the RAS manager reserve 31 read entries each, which they hardly use, so the shared size is 26 and the stream holds the shared read entries once ports 0 and 1 have 30 reads of sc0 queued between them. Port 2 (normal, weight 0) and port 3 (normal, weight 0, no read reserve) come from a first phase in which ports 0 and 1 keep one read each in flight while port 3 takes service. Four times, port 3 reads a row of B, which waits at admission until it escalates, and ESC_AGE - 40 cycles after its ARVALID port 2 reads another row of B, which opens before the miss is inserted and whose RD loses every free correction place to the stream. The miss must be answered within the hold bound below, and within the escalation bound where the opener's row was not held at the miss's escalation. At least two of the four trials must show the opener's ACT before the miss's and its RD at least 16 cycles after tRCD, or not before the miss's ACT. With the reset reserves no trial reached the case on seeds 1 to 3. The shared read entries stayed below the shared size less four, so port 3's miss was admitted at once and opened its row before port 2's read (11 to 18 cycles after its ARVALID on seed 1), and only escalated in the queue. The reserves of port 2 and the RAS manager were raised for that reason, and the test has not yet been run with them.
+     - ports 0 and 1 in the high class at weight 4 stream single-line reads through one row of seven banks each, in the bank groups of sc0 rank 0 other than that of a random bank B. Every stream line carries one flipped symbol, and automatic marking and write-back are off, so each stream read waits for the decoder and the stream keeps the 32 correction places full, as in design review N2. RDs then issue at the decoder's rate, and ESC_AGE is 3000 cycles, so that no stream entry escalates in the queue. Port 2 and the RAS manager reserve 31 read entries each, which they hardly use, so the shared size is 26 and the stream holds the shared read entries once ports 0 and 1 have 30 reads of sc0 queued between them. Port 2 (normal, weight 0) and port 3 (normal, weight 0, no read reserve) come from a first phase in which ports 0 and 1 keep one read each in flight while port 3 takes service. Four times, port 3 reads a row of B, which waits at admission until it escalates, and ESC_AGE - 40 cycles after its ARVALID port 2 reads another row of B, which opens before the miss is inserted and whose RD loses every free correction place to the stream. The miss must be answered within the hold bound below, and within the escalation bound where the opener's row was not held at the miss's escalation. At least two of the four trials must show the opener's ACT before the miss's and its RD at least 16 cycles after tRCD, or not before the miss's ACT. With the reset reserves no trial reached the case on seeds 1 to 3. The shared read entries stayed below the shared size less four, so port 3's miss was admitted at once and opened its row before port 2's read (11 to 18 cycles after its ARVALID on seed 1), and only escalated in the queue. The reserves of port 2 and the RAS manager were raised for that reason. With them 3 of the 4 trials reach the case on each of seeds 1 to 3, and every trial meets its bound.
 
 The performance tests use the performance timing set, refresh on and two ranks of 16 Gb, and measure over 12,000 cycles after 2,000 cycles of warm-up. Utilization is the number of DFI data phases with write enable or read valid over all phases of the window. A test that misses its target fails. They also print delivered bandwidth per port and the 50th and 99th percentile read latency per port, from AR handshake to the first R beat.
 

@@ -21,9 +21,9 @@ The specification is doc/interface.rst, with the register map in doc/registers.r
 | Area | Built |
 |---|---|
 | Host ports | four AXI4 slaves (512-bit data, 40-bit address, ID width a parameter), INCR, WRAP and FIXED bursts, narrow and unaligned beats merged per line, exclusive access answered OKAY, DECERR beyond the configured capacity, B in AW order, run-time address map with split column and row-parity XOR hashing, write buffers of 64 lines per port and subchannel, request FIFOs of eight lines per port, subchannel and direction |
-| QoS and admission | one insert per cycle per subchannel, reserved read and write entries per port and for the RAS manager, share buckets per port and for the patrol scrub shared among active ports only, three classes plus scrub with in-profile ports first, age escalation at admission and in the queues, share buckets billed in bursts, RFM time and forced turnarounds, hammer buckets billed in ACTs and RFM time with throttling, HOLD |
+| QoS and admission | one insert per cycle per subchannel, reserved read and write entries per port and for the RAS manager, share buckets per port and for the patrol scrub shared among active ports only, three classes plus scrub with in-profile ports first, age escalation at admission and in the queues, a read limit per source and subchannel from the source's own read turnover, share buckets billed in bursts, RFM time and forced turnarounds, hammer buckets billed in ACTs and RFM time with throttling, HOLD |
 | Command queue | 96 read and 64 write entries per subchannel, address-conflict detection on every insert, forwarding from full-line writes, read-modify-write for partial writes and RAS write-backs through a 16-line merge buffer, writes never merged, row hits kept by bank broadcasts, 16-bit entry ages |
-| Scheduler and timing engine | two-stage FR-FCFS pick (stage one registers a CAS, ACT and PRE winner per bank group from the batch direction, with a small pick for commands that cross a batch and a rotating age order, and stage two in ``qs_issue_loop`` picks among the 16 winners of each kind) with a row-hit cap that counts the CASes in flight, a row hold that keeps a miss from closing a row before it has served the request that opened it, escalated entries first, bank-group rotation, rank-switch limit, read/write batching with watermarks and minimum batch, open, closed and adaptive page policy, one CAS, ACT, PRE and maintenance command per cycle at fixed slots (CAS 0, maintenance 2, PRE 5, ACT 6), and a timing engine that applies every programmed rule of doc/interface.rst in whole cycles through registered legal bits |
+| Scheduler and timing engine | two-stage FR-FCFS pick (stage one registers a CAS, ACT and PRE winner per bank group from the batch direction, with a small pick for commands that cross a batch and a rotating age order, and stage two in ``qs_issue_loop`` picks among the 16 winners of each kind) with a row-hit cap that counts the CASes in flight, a row hold that keeps a miss from closing a row before it has served the request that opened it, a row kept for its opener under an RFM close in either batch direction with the opener crossing the batch, escalated entries first, bank-group rotation, rank-switch limit, read/write batching with watermarks and minimum batch, open, closed and adaptive page policy, one CAS, ACT, PRE and maintenance command per cycle at fixed slots (CAS 0, maintenance 2, PRE 5, ACT 6), and a timing engine that applies every programmed rule of doc/interface.rst in whole cycles through registered legal bits |
 | Refresh and row hammer | REFab in the 1x and 2x modes and REFsb in the 2x mode, postponement and pull-in within the programmed limits, a stagger of ranks (REFab) or of ranks and bank indexes (REFsb) over the interval, REFsb rounds that keep an index with queued work from a second REFsb before the others, RAA counters with RFMab or RFMsb, space-saving row trackers (four entries per bank in a RAM), ACT blocking at RAAMMT and at the row threshold, RFM time split among the requesters in proportion to their ACT counts in the banks that asked for the RFM, each count lowered at every refresh by the requester's weighted part of the refresh drain |
 | ECC | RS(80,64) over GF(2^8) as galois builds it, one-stage encoder, zero-syndrome fast path, erasure stage for a marked device (two added cycles while a mark is set), iterative decoder (Berlekamp-Massey with erasures, Chien, Forney) correcting up to eight symbols, or a marked device plus four symbols, 32-entry correction buffer with RD credits, poison, modes off, detect and correct |
 | RAS | error log (first and last), corrected-symbol counters per subchannel, rank and device, automatic marking over distinct lines and rows with decay and the one-mark rule, software marks, patrol scrub as its own class, demand and scrub write-back with a dropped count, interrupt causes |
@@ -94,13 +94,14 @@ Top-level figures come from `make test-top` and `make regress`, on seed 1 unless
 | Streaming ports' share of the cost of service (bursts and billed RFM time, as the share buckets bill it) while two ports take turns in 32 banks | at least 90% of each share | 0.5141 and 0.2570 on seed 1, 0.5155 and 0.2570 on seed 2 and 0.5129 and 0.2550 on seed 3 against 0.5 and 0.25, with 101.6% and 100.6% of their rates before the turns on seed 1 | `make test-top` and `make regress`, qos_row_alternate |
 | RFM time billed while one port hammers one bank and the others stream | each port within the billing model's bounds, 428 cycles in all | 327 cycles to the hammering port (bounds 202 to 428), 72 and 29 to two streaming ports, 428 in all | `make test-top`, qos_hammer_isolation |
 | Idle read latency of a high-class port from ARVALID, median | reported | 31 cycles in the 2x REFsb mode and 32 in the REFab mode | `make test-top`, qos_hi_latency |
-| High-priority 99th-percentile read latency from ARVALID, other ports saturating with 1 KB reads, performance timing set, 2x REFsb | at most three times idle (93 cycles) | 95 cycles on seed 1 against an idle median of 31, missed (76, 82 and 91 on seeds 1 to 3 before the banks of every urgent target were closed together) | `make test-top` and `make regress`, qos_hi_latency |
+| High-priority 99th-percentile read latency from ARVALID, other ports saturating with 1 KB reads, performance timing set, 2x REFsb | at most three times idle (93 cycles) | 91, 83 and 98 cycles on seeds 1 to 3 against an idle median of 31, missed on seed 3 (95, 81 and 92 before the read limit and the soft-held opener crossing) | `make test-top` and `make regress`, qos_hi_latency |
 | The same in REFab mode | reported | 62 cycles on seed 1 against an idle median of 32 | `make test-top`, qos_hi_latency |
-| High-priority 99th-percentile read latency from the AR handshake, other ports saturating with random single-line reads, reset timing set, 2x REFsb | at most three times idle (93 cycles) | 113 cycles on seed 1 against an idle median of 31, missed, with all 7 reads above 93 cycles meeting a REFsb, REFab or RFM on their subchannel between 60 cycles before the AR and the R. Seeds 2 and 3 were not run on this tree | `make test-top` and `make regress`, qos_hi_latency_p99 |
+| High-priority 99th-percentile read latency from the AR handshake, other ports saturating with random single-line reads, reset timing set, 2x REFsb | at most three times idle (93 cycles) | 133 cycles on seed 1 against an idle median of 31, missed (113 before the read limit and the soft-held opener crossing). Seeds 2 and 3 were not run on this tree | `make test-top` and `make regress`, qos_hi_latency_p99 |
 | Two reads to two rows of one bank with tRCD 27, tRP 28, tRAS 28 to 31 and tRC 74 nCK, in every page policy | both answered within the escalation bound (332 cycles in the test) | at most 63 cycles, 2 ACTs and 1 PRE per pair | `make test-top`, sched_row_conflict |
 | Row hits per ACT while a read to another row of the bank waits, open page policy, HIT_CAP 6, 12 and 5 | at most HIT_CAP | at most 6, 12 and 5 | `make test-top`, sched_hit_cap_open |
 | Start and refresh credit at the extended-temperature interval (tREFI1 5616, tREFI2 2808 nCK), performance set, two 16 Gb ranks, 2x REFab and 2x REFsb, random traffic and then rows kept open in every bank | START accepted, every credit between -PULLIN_MAX and POSTPONE_MAX | accepted in both modes, credits from -1 to 4 against -4 and 4, at least 39 refreshes per target in 42 intervals | `make test-top`, ref_ext_temp |
 | Reads answered at the smallest row-hammer levels (ROW_THRESHOLD 1, or RAAIMT 1 with RAAMMT 2 and RH_RAA_DEC 0), open and closed page, four ports with 8 and then 16 reads each | every read within the escalation bound (1536 and 2752 cycles in the test) | every read answered, at most 326 cycles, one ACT per read | `make test-top`, rh_min_levels |
+| Escalated read miss behind a row held for an opener that loses the CAS pick to reads waiting for the decoder (design review N2) | within the escalation bound, or the hold bound of 192 cycles after the opener's ACT | 3 of 4 trials reach the case on each of seeds 1 to 3, every trial within its bound | `make test-top` and `make regress`, sched_escalated_miss_wait |
 | Shares of three readers at 4:2:1 with random IDs (up to eight) and 400 reads outstanding, port 3 idle, two ranks | within 5% of each share | 0.569, 0.285, 0.146 on seed 1 | `make test-top`, qos_idle_port |
 | Event counters against the commands on the DFI over self-refresh exits and stops | equal | equal after each of 3 exits and 8 stops on seed 1 | `make test-top`, evt_refab_count |
 | Refresh credit at the shortest tREFI2 that the refresh service condition accepts (1408 nCK with tRFCsb and tRFMsb of 64 nCK, 2x REFsb, open page, two ranks, four ports keeping rows of every bank open), where 800 nCK broke the limit before the condition | never past POSTPONE_MAX (4) | at most 4, every refused setting refused with cause bit 14 | `make test-top`, refresh_refsb_short_trefi |
@@ -125,10 +126,10 @@ Synthesis before placement at the slow corner (2778 ps), `make synth UNIT=<unit>
 | Unit | Cells | WNS (ps) |
 |---|---|---|
 | qs_host_port (PORT_ID 0, request FIFOs of eight lines) | 25423 | +1389.3 |
-| qs_qos_admit | 22946 | +243.5 |
+| qs_qos_admit, with the read limit | 24626 | +309.4 |
 | qs_cmd_queue | 152966 | +660.5 |
-| qs_scheduler, with the close set of urgent targets and the soft RFM close | 175156 (budget 100,000, missed) | +6.0 |
-| qs_scheduler at READ_DEPTH 8 and WRITE_DEPTH 8, the layout size (`make synth UNIT=qs_scheduler UNIT_PARAMS="READ_DEPTH 8 WRITE_DEPTH 8"`) | 36104 | +577.9 |
+| qs_scheduler, with the soft-held opener crossing | 180948 (budget 100,000, missed) | -18.4 (TNS -43.5), missed |
+| qs_scheduler at READ_DEPTH 8 and WRITE_DEPTH 8, the layout size (`make synth UNIT=qs_scheduler UNIT_PARAMS="READ_DEPTH 8 WRITE_DEPTH 8"`) | 37623 | +561.2 |
 | qs_timing_engine | 39782 (budget 40,000) | +714.5 |
 | qs_issue_loop (flat), with the row of the CAS winner selected after the scheduler's flops | 53511, loop path 1794.6 ps against 2.5 ns | +901.1 |
 | qs_issue_loop at BUILT_BG 4, the layout size, on the sources before the close set of urgent targets | 28542, loop path 1638.2 ps | +1081.0 |
@@ -160,7 +161,7 @@ Layout at 2778 ps, `make pnr`, each unit from the same config and SDC. After clo
 
 The layouts under the earlier checks, with rst_n as a false path, setup judged at WC only and hold and skew at BC only, are kept in the Synthesis document (Layout results). qs_host_port failed hold by 9.9 ps after detailed routing, before hold was repaired to a margin of 20 ps.
 
-Whole design, `make synth UNIT=qs_ddrc SYNTH_JOBS=3` on the sources of commit 4818e25 (bottom-up: each unit and parameter set synthesized once, three at a time with the full-size qs_scheduler alone, the glue with the units as black boxes, then the linked netlists timed in OpenSTA at WC): 1,705,767 cells, WNS +392.9 ps and TNS 0 on data paths, reset recovery slack +1659.0 ps over 68,160 reset pins, every unit netlist at TNS 0 and the worst unit qs_scheduler at +6.0 ps. The worst path runs from a rank state flop of qs_init_power, leaves that unit within its budget and ends at `sch_il_pre_win` of qs_scheduler. The run took 3175 s of wall time, 49 minutes of it in the unit syntheses, with a peak of 5.4 GB in OpenSTA. Not run: the hold check at BC on the whole design and a flat synthesis.
+Whole design, `make synth UNIT=qs_ddrc SYNTH_JOBS=3` on the sources of commit 4818e25 (bottom-up: each unit and parameter set synthesized once, three at a time with the full-size qs_scheduler alone, the glue with the units as black boxes, then the linked netlists timed in OpenSTA at WC): 1,705,767 cells, WNS +392.9 ps and TNS 0 on data paths, reset recovery slack +1659.0 ps over 68,160 reset pins, every unit netlist at TNS 0 and the worst unit qs_scheduler at +6.0 ps. The worst path runs from a rank state flop of qs_init_power, leaves that unit within its budget and ends at `sch_il_pre_win` of qs_scheduler. The run took 3175 s of wall time, 49 minutes of it in the unit syntheses, with a peak of 5.4 GB in OpenSTA. Not run: the hold check at BC on the whole design and a flat synthesis. Since that commit qs_qos_admit (read limit) and qs_scheduler (soft-held opener crossing) have changed, so the whole-design figures do not cover them.
 
 Gate level, `make gate` on the netlists of that run, with the combinational cells as UDPs, the flops as cell modules and Icarus's `nodangle` functor dropped: the qs_ecc_enc netlist matches galois on all 256 codewords, the qs_init_power netlist keeps every output known from unknown state through a 16-cycle reset and 400 cycles after it, and the whole controller (1,059,661 cell instances once flattened) passes the reset check (every control output known through reset from unknown state and after it) and the smoke test (INIT_DONE 817 cycles after START, then a write and a read-back on every port, all correct, over in 1088 cycles), each compiled in 96 s or less and 6.0 GB and run in at most 320 s and 2.6 GB. No gate simulation with timing annotation was run.
 
@@ -168,23 +169,23 @@ Gate level, `make gate` on the netlists of that run, with the combinational cell
 
 Failing top-level tests (dv/tests/known_failures.txt names the check and the seeds of each):
 
-- qos_hi_latency_p99: with the reset timing set, the 2x REFsb mode and three ports saturating with random single-line reads of their own rows, the high-class p99 from the AR handshake is 113, 103 and 101 cycles on seeds 1 to 3 with 8-bit IDs and 112, 131 and 121 with 1-bit IDs, against 93 (three times the idle median of 31). On seed 1 each of the 7 reads above 93 cycles met a REFsb, REFab or RFM on its subchannel between 60 cycles before its AR and its R. The target has had more than two attempts and is listed as a miss.
-- qos_hi_latency: with 1 KB reads on the other ports and the performance set, the REFsb p99 is 95 cycles on seed 1 against 93. It was 76 before every urgent refresh target was closed together, which blocks more banks at once. The test passed before this tree. Seeds 2 and 3 were not run on this tree.
-- Shares when a port is held by its reorder buffer: with at most eight random IDs per reader and 400 reads outstanding, qos_byte_loops_rid gives 0.529, 0.305 and 0.166 on seed 1 and 0.531, 0.302 and 0.167 on seed 2 with 8-bit IDs (seed 3 within its bands), and port 0 at 0.441, 0.401 and 0.434 on seeds 1 to 3 with 1-bit IDs, against at least 0.543, at most 0.300 and at most 0.150. A mend (a held flag, pricing a wanting port as satisfied unless held, and ranking by level per unit of weight) moved qos_share_mix and qos_idle_return out of their bands and was taken out (doc/design_review.rst, Review of the held rule and the weighted rank). qos_idle_port, three readers and no loops, meets its bands on seeds 1 to 3 of both builds.
-- qos_one_bank_reader and qos_one_bank_reader_p3: a port reading random rows of one bank per subchannel with 400 reads outstanding cuts the data-bus utilization from about 0.8 to 0.33 to 0.49, and the other ports keep 0.26 to 0.70 of their bandwidth without it against at least 0.90, on seeds 1 to 3 of both builds. The cause has not been traced. Its slow lines are likely to fill the shared queue entries, because admission does not limit a source by the bank it waits on.
+- qos_hi_latency_p99: with the reset timing set, the 2x REFsb mode and three ports saturating with random single-line reads of their own rows, the high-class p99 from the AR handshake is 133 cycles on seed 1 against 93 (three times the idle median of 31). Before the read limit and the soft-held opener crossing it was 113, 103 and 101 on seeds 1 to 3 with 8-bit IDs and 112, 131 and 121 with 1-bit IDs, and a DFI trace of those three seeds split the 18 reads above 93 cycles into two causes. In 11 (100 to 149 cycles) the read misses on a bank whose row a lower-class read opened a few cycles before, and that read's RD follows its ACT by 56 to 110 cycles because its bank group serves other open rows first, so the row hold keeps the bank from the high-class read. In 7 (94 to 107 cycles) the read waits for a REFsb of its own bank index that turned urgent at its stagger point. Which change raised seed 1 to 133 was not traced. The target has had more than two attempts and is listed as a miss.
+- qos_hi_latency: with 1 KB reads on the other ports and the performance set, the REFsb p99 is 91, 83 and 98 cycles on seeds 1 to 3 against 93, so seed 3 misses (95, 81 and 92 before the read limit and the soft-held opener crossing). Seed 3 passed before this tree.
+- Shares when a port is held by its reorder buffer: with at most eight random IDs per reader and 400 reads outstanding, qos_byte_loops_rid gave 0.529, 0.305 and 0.166 on seed 1 and 0.531, 0.302 and 0.167 on seed 2 with 8-bit IDs before the read limit (seed 3 within its bands), and 0.559, 0.290 and 0.151 on seed 1 with it, and port 0 at 0.441, 0.401 and 0.434 on seeds 1 to 3 with 1-bit IDs before the read limit (not run with it), against at least 0.543, at most 0.300 and at most 0.150. A mend (a held flag, pricing a wanting port as satisfied unless held, and ranking by level per unit of weight) moved qos_share_mix and qos_idle_return out of their bands and was taken out (doc/design_review.rst, Review of the held rule and the weighted rank). qos_idle_port, three readers and no loops, meets its bands on seeds 1 to 3 of both builds.
+- qos_one_bank_reader and qos_one_bank_reader_p3: a port reading random rows of one bank per subchannel with 400 reads outstanding cuts the data-bus utilization from about 0.8 to 0.63 to 0.66, and the other ports keep 0.55 to 0.93 of their bandwidth without it against at least 0.90, on seeds 1 to 3 with 8-bit IDs. Before the read limit the reader stayed in profile, filled the shared read entries and kept the quarter limit raised, and its clipped earnings became debt of the others, which gave 0.33 to 0.49 and 0.26 to 0.70. The rest of the loss comes from the other ports' reads to the reader's bank, which wait behind the reader's escalated entries and fill their reorder buffers with later lines of the same ID (doc/design_review.rst, Review of the read limit, U2). The 1-bit ID build was not run with the read limit, and its figures are those of the tree before it (0.26 to 0.91 kept).
 - Seed 1 of these runs comes from `make ci`, and seeds 2 and 3 from scripts/run_tests.sh on the same simulators, not from `make regress`.
 - qos_share_mix_own with 1-bit IDs, run by hand on a tree before the proportional RFM bill and not run again: port 2 at 0.1323 and port 3 at 0.1319 against at most 0.13125 on seed 3, within the bands on seeds 1 and 2.
 - b2b_streams_ccd_l8: no data or timing error, but the test's own threshold of 200 same-group read pairs at tCCD_L of 8 nCK is not reached on seeds 1 to 5, because one bank group seldom takes RDs in two cycles in a row, which the rule allows.
 
 - The banks of every urgent refresh target close at once, so the refresh service condition (Registers, STATUS cause bit 14) pays one close-out per interval and accepts every refresh mode at the extended-temperature interval (tREFI2 of 2808 nCK: 342 of 351 cycles in the 2x REFab mode and 293 in the REFsb mode with the performance set and two 16 Gb ranks). Three cases lie outside the condition's derivation and have no test: a self-refresh exit while the other rank closes out urgent refreshes, a mode-register, MPC or MRR command to one rank that waits for that rank's tRFC or tRFM in the init unit's one request register ahead of the other rank's PDX (RFMs closer than tRFM keep it waiting, doc/design_review.rst, C6), and the first cycle of a PREab's wait for a soft-held row when tRAS is 4 nCK or less, which costs an ACT (C9).
-- sched_escalated_miss_wait: with a correction-place shortage added to its stimulus the test still does not reach its case (an opener whose row hit keeps losing the CAS pick, 0 of 4 on seed 1), so the escalation bound behind a held row (doc/design_review.rst, N2) is still not measured.
+- rh_min_levels_short_batch: every read is answered and correct, but the test does not reach the trace of design review C7 (no read row opened before a drain that came within tRCD, 0 of at least 4 on seeds 1 to 3), so the soft-held opener crossing is checked for that trace by the scheduler unit test only.
 - qos_rand_rw_one_port: one port with random single-line reads and full-line writes over both ranks, at the reset register values, is throttled by its hammer bucket (THROTTLED in 238 of 1091 reads of QOS_STATUS on seed 1) although it hammers no row, because it takes more than one ACT per cycle while HAMMER_REFILL pays for one (doc/design_review.rst, K3). qos_rand_one_port, with reads only, is not throttled.
 
 Missed budgets and targets, after two attempts each:
 
 - CI on two cores: the model above gives about 99 minutes against the 120 that .ci/run has, which is inside the limit but not well inside it, and it is a model, not a run on two cores. To get there CI leaves out the 1-bit ID build (`make test-top-id1-ci`) and the waived mutant row (`make mutants MUTANT_WAIVED=run`). The 1-bit ID build is a second top-level build of about 2,700 s of CPU for five runs, four of which fail on listed checks, and with it CI on two cores would take about 123 minutes by the same model. `make test` and `make regress` still build it and run its list, so a regression of a 1-bit ID test (qos_idle_port passes) is no longer caught by CI.
-- qs_scheduler: 175,156 cells against 100,000 (`make synth UNIT=qs_scheduler`), with a WNS before placement of +6.0 ps, which meets the clock but will not survive placement. Stage one is written in logarithmic depth (thermometer levels, a two-digit match, one select per level of the index tree, balanced ORs from one shared function, each miss candidate's bank looked up before the choice, and the CAS winner's row selected after the flops). The worst path runs from the entry of the previous CAS on `il_sch_issue` (after its quarter-period input delay) through the miss trees to `sch_il_pre_win`. The cell budget needs an architectural change. The layout size is READ_DEPTH and WRITE_DEPTH 8 (36,104 cells), and no layout of it has run.
-- The share buckets pay bursts, turnaround cycles and RFM time, and ACT_COST reaches only the hammer buckets, so the DRAM time that a port's ACTs cost lowers the total that all ports divide by weight. While one port hammers two rows per bank group the others keep at least 94% of their bandwidth (qos_hammer_share), but a port whose requests each need an ACT pays the same share price per burst as a port that streams row hits. The new-row table of the refresh unit (`qs_rh_row_bill`), which the earlier bill read, is still built and is read by nothing. The hammer bucket has no margin at the reset HAMMER_REFILL for a port that takes more than one line per cycle of random traffic (doc/design_review.rst, K3), which qos_rand_rw_one_port shows (see the failing tests above).
+- qs_scheduler: 180,948 cells against 100,000 and a WNS before placement of -18.4 ps (TNS -43.5 ps) against 0 (`make synth UNIT=qs_scheduler`), so it misses both its cell and its slack budget. It met the clock by 6.0 ps at 175,156 cells before the soft-held opener crossing, which adds two loads to each decoded bit of the CAS entry of the issue record. The worst path runs from that entry (`il_sch_issue` bit 347, after its quarter-period input delay) through the miss trees to `sch_il_pre_win`. Taking the opener terms from a registered copy of the issue record gave -20.4 ps, and decoding the entry from quarters as well -31.4 ps, because each entry bit also drives the compare with the held CAS record of all 16 bank groups (doc/synthesis.rst). Stage one is written in logarithmic depth (thermometer levels, a two-digit match, one select per level of the index tree, balanced ORs from one shared function, each miss candidate's bank looked up before the choice, and the CAS winner's row selected after the flops). The cell budget needs an architectural change. The layout size is READ_DEPTH and WRITE_DEPTH 8 (37,623 cells, +561.2 ps), and no layout of it has run.
+- The share buckets pay bursts, turnaround cycles and RFM time, and ACT_COST reaches only the hammer buckets, so the DRAM time that a port's ACTs cost lowers the total that all ports divide by weight. While one port hammers two rows per bank group the others keep at least 94% of their bandwidth (qos_hammer_share), but a port whose requests each need an ACT pays the same share price per burst as a port that streams row hits. The new-row table of the refresh unit (`qs_rh_row_bill`), which the earlier bill read, is still built and is read by nothing. The hammer bucket has no margin at the reset HAMMER_REFILL for a port that takes more than one line per cycle of random traffic (doc/design_review.rst, K3), which qos_rand_rw_one_port shows (see the failing tests above). The read limit bounds the entries of a source whose reads all wait on a few banks, but it follows the source's retirements over all banks, so a port that keeps many reads on one bank beside a fast stream of its own, or reads five or more banks in turn, escapes it (doc/design_review.rst, U1).
 - The idle read overhead counted from the RTL is 13 cycles against the planned 12 (doc/design.rst, Latencies).
 
 Layout and gate-level sign-off is incomplete:
@@ -213,8 +214,8 @@ Weaknesses found and left:
 - In self-refresh entry the admission hold stops every rank of the subchannel.
 - qs_cmd_queue, qs_scheduler, qs_issue_loop, qs_ecc, qs_ecc_rd, qs_phy_if, qs_ras, qs_read_return and qs_refresh_rh are past the 40,000-cell layout size at their full size. Each has a module parameter for a reduced layout size except qs_ecc and qs_ecc_rd, of which qs_ecc_dec is laid out whole. The reduced sizes are linted and synthesized, and no simulation runs them.
 - A written SCHED0.HIT_CAP applies from the next cycle, and up to two CASes chosen under the old cap can still follow. A streak sometimes ends one CAS short of the cap, when its last hit loses stage two in the cycle that its group's tree turns.
-- The row hold keeps a miss from closing a row until the row has served a CAS, for at most 192 cycles. An escalated miss therefore waits up to 192 cycles and its PRE behind an opener that keeps losing stage two, for example to a high-class port's reads for the correction-buffer credit, where priority inheritance would serve it sooner (doc/design_review.rst, N2). sched_escalated_miss_wait, written for that case, does not reach it (see the failing tests above).
-- At the smallest row-hammer levels (RH_ROW.ROW_THRESHOLD of 1, or RAAIMT of 1 with RH_RAA_DEC of 0) every ACT makes its bank need a blocking RFM. The RFM's close now lets the row serve its opener first while the opener's table is the batch direction, so reads are answered (rh_min_levels). By hand, with the write queue kept full, read batches last a few cycles, a read's RD falls into the next drain, and the RFM that its own ACT caused closes the row during that drain every time, so the read is never answered (doc/design_review.rst, C7). rh_min_levels_drain, which keeps the write queue full at ROW_THRESHOLD 1, does not reach that trace: its eight high-class reads were answered within 62 cycles on seed 1. No start-time check refuses these settings, because RH_ROW and RH_RAA may be written while running.
+- The row hold keeps a miss from closing a row until the row has served a CAS, for at most 192 cycles. An escalated miss therefore waits up to 192 cycles and its PRE behind an opener that keeps losing stage two, for example to a high-class port's reads for the correction-buffer credit, where priority inheritance would serve it sooner (doc/design_review.rst, N2). sched_escalated_miss_wait reaches that case in 3 of its 4 trials and each wait stays within the hold bound.
+- At the smallest row-hammer levels (RH_ROW.ROW_THRESHOLD of 1, or RAAIMT of 1 with RH_RAA_DEC of 0) every ACT makes its bank need a blocking RFM. The RFM's close keeps a row for the request that opened it in either batch direction, and that request crosses the batch to issue its CAS, so reads are answered even when a full write queue leaves read batches of a few cycles (scheduler unit test, doc/design_review.rst, S1 to S3). No top-level test reaches that trace (rh_min_levels_short_batch above). An opener still loses its row when the row reaches HIT_CAP first, a crossing opener's turnaround is billed to nobody (S4), and a stale opener flag can cost a later opener one round (S5). No start-time check refuses these settings, because RH_ROW and RH_RAA may be written while running.
 - The refresh unit still drives the REFab, REFsb and RFM pulses that the event counters used before they counted from the DFI slots. Nothing but the refresh unit's checker reads them, and the Verilator waiver in qs_subchannel says so.
 - The top-level reset tree from the synchronizer to the units is budgeted at 1000 ps in the unit constraints, an estimate, because the top level has not been laid out.
 - In ref_owed_at_idle a REFab that becomes owed at an interval boundary on the idle rank issues exactly 8 cycles after the boundary, the whole allowance, three or four times per run. The cause has not been traced.
