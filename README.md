@@ -63,9 +63,10 @@ A top-level test that fails on the design as it stands is listed in dv/tests/kno
 | .ci/run on a clean clone with an empty HOME, on this tree before mutant rows 74 and 76 left the table, nothing else running | 8 | 2,268 s, exit 2. lint (146 s), elab (221 s), formal (305 s), the unit coverage builds (663 s) and runs (160 s, 46 passed), the tb_top coverage build (1,452 s) and the top-level runs with the coverage report (715 s, lines 99.1%, branches 98.7%, 92 of 92 cover points, every failure a listed known failure) passed. mutants (1,439 s) killed 56 rows and kept row 55 waived, and failed on rows 74 and 76, whose lines the scheduler rewrite had removed. Those rows are now out of the table, and .ci/run was not run again | `/usr/bin/time` around `bash .ci/run`, and the run's own `ci:` lines |
 | .ci/run on a clean clone with an empty HOME, on this tree before its last two testbench changes, nothing else running at first | 8 | 2,265 s, exit 2 (14,255 s user and 633 s system CPU). lint (195 s), elab (190 s), formal (302 s), the unit coverage builds (645 s) and runs (178 s), the tb_top coverage build (1,634 s) and mutants (1,326 s, 56 killed, row 55 waived) passed. The top-level runs failed on ref_streak_refsb seed 1, whose stress streak had become shorter than two REFsb intervals at the tREFI2 that the refresh service condition accepts, and the report on 85.7% of the lines of qs_rh_allowance and on the refsb_in_streak cover point. The streak was lengthened and random_mix of the refresh_rh unit test now takes every weight at zero once and an allowance above 255 once. On the same clone, the rebuilt refresh_rh coverage simulator passed seeds 1 to 3, the rebuilt tb_top coverage simulator passed ref_streak_refsb seed 1 (3 REFsb of the streaming index in the stress streak on each subchannel), and the coverage report then gave lines 99.1%, branches 98.7% and 92 of 92 cover points with every file at or above 90%. .ci/run was not run again in full | `/usr/bin/time` around `bash .ci/run`, the run's own `ci:` lines, then `scripts/run_tests.sh` and `scripts/coverage_report.py` by hand |
 | .ci/run on a clone of this tree before its last known-failure lines, with an empty HOME and the object cache of an earlier clone copied in, nothing else running | 8 | 45 min 17 s, exit 2. lint (68 s), elab (125 s), formal (125 s), the unit coverage builds (88 s) and runs (156 s, 46 passed), mutants (609 s, 56 killed, row 55 waived), the tb_top coverage build (1,329 s) and its runs with the coverage report (320 s, lines 99.1%, branches 98.8%, 92 of 92 cover points) ran. The top-level runs failed on qos_hi_latency, qos_byte_loops_rid, the two one-bank reader tests and seed 1 of qos_rand_one_port, and the 1-bit ID part (1,384 s) on three tests, none of them listed then. Their checks are now listed, and on the same clone `scripts/run_tests.sh` gave known failures only for both lists' failing runs. .ci/run was not run again in full | `/usr/bin/time` around `bash .ci/run`, the run's own `ci:` lines, then `scripts/run_tests.sh` by hand |
+| .ci/run on a clean clone of this tree before its last known-failure lines, with an empty HOME and an empty object cache, beside a plain tb_top build and top-level runs for the first half hour | 8 | 46 min 17 s, exit 2. lint (235 s), elab (417 s), formal (485 s, 8 passed), the unit coverage builds (1,078 s) and runs (215 s, 46 passed), mutants (776 s, 56 killed, row 55 waived and not run), the tb_top coverage build (2,347 s) and its runs with the coverage report (424 s, lines 99.1%, branches 98.8%, 92 of 92 cover points) ran. The top-level runs failed on rh_min_levels_short_batch alone, which was not listed then. Its check is now listed, and on the same clone `scripts/run_tests.sh` gave a known failure for it and passes for qos_hi_latency and sched_escalated_miss_wait on seed 1. .ci/run was not run again in full | `/usr/bin/time` around `bash .ci/run`, the run's own `ci:` lines, then `scripts/run_tests.sh` by hand |
 | `make ci` on two cores, this tree | 2 | not measured; about 99 minutes by a model of the Makefile's order and job counts over the CPU times of every part without a top-level build, measured on two cores, and of the plain tb_top build and the top-level runs of this tree (104 minutes with the top-level runs at the figure of the last cold .ci/run) | doc/verification.rst, Continuous integration |
 
-In the last .ci/run, 104 top-level tests of the CI list passed and the others failed only on their listed checks once the lines above were added. ref_ext_temp, rh_min_levels and rh_min_levels_drain passed against their first listings, which were removed. `make regress` was not run on this tree. The seeds after the first of the tests whose timing sets moved to accepted refresh intervals were not run.
+In the last .ci/run, 106 top-level tests of the CI list passed and the others failed only on their listed checks once the line for rh_min_levels_short_batch was added. `make regress` was not run on this tree, and the 1-bit ID list was not run with the read limit and the soft-held opener crossing.
 
 ## Measured results
 
